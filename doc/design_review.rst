@@ -1,0 +1,105 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could
+show. A second reading of the plan added cases D1 to D4. Each row gives the
+failing case, its severity, the fix that the architecture and
+``interface.rst`` now carry, and the test or run that covers it. "Not yet"
+means that the test does not exist in this release, and the README lists it
+as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Fully connected 384 to 256 at batch 256 needs two vertical passes whose psums fill the whole buffer, so no legal folding exists.
+     - high
+     - An output-width (batch) tile in the loop nest, row-major ``[N][C]`` inputs and ``ce`` up to 8.
+     - not yet (``FC`` is not built)
+   * - R2
+     - Depthwise 7x7x64: columns of different channel groups share a column ID, so one group's row reaches all of them.
+     - high
+     - In depthwise mode the row match is off and the PE column ID includes the job's channel group.
+     - ``noc_mcast`` checks depthwise delivery; depthwise layers not yet
+   * - R3
+     - A later layer's loads land on banks still holding the previous layer's output tile.
+     - high
+     - One layer owns the GLB at a time. Loads of the next layer wait until the previous store has read its last word.
+     - ``top_conv_b2b``
+   * - R4
+     - Tiled convolution followed by pooling puts pooling windows across tile seams.
+     - high
+     - Tiles overlap, rows are recomputed, pooling has its own pipeline. Tiles are defined in pooled rows (see D2).
+     - not yet (``POOL`` is not built)
+   * - R5
+     - A feeder following the DMA into the same bank halves both rates, and whole-buffer handover idles the read channel.
+     - high
+     - Streamed regions are rings of bank-sized slots with full flags.
+     - not yet (``WSTREAM`` is not built)
+   * - R6
+     - SLVERR on layer N+1's first weight read while layer N drains destroys N's output or its record.
+     - high
+     - An error stops only the failing layer and later ones. Bursts carry their layer, earlier layers finish first.
+     - not yet
+   * - R7
+     - A reset with reads outstanding leaves stale R beats that are taken as the next descriptor.
+     - high
+     - ``rst_n`` is the AXI reset, the memory resets with the block, ``RREADY`` and ``BREADY`` only while outstanding.
+     - ``top_reset`` and the AXI assertions of the top-level testbench
+   * - R8
+     - Abort while an address is presented, or during a record write, breaks AXI.
+     - medium
+     - A presented address stays valid until accepted, a started record completes.
+     - not yet
+   * - R9
+     - A 128-bit ifmap bus needs twice the port's cycles on the depthwise layer.
+     - high
+     - 256-bit global ifmap stage, 128 bits per cycle from each row stage.
+     - ``noc_mcast`` rate check; depthwise target run not yet
+   * - R10
+     - The depthwise target needs the ifmap faster than the AXI port can deliver it.
+     - high
+     - None possible. Measured as stated and listed as a known issue with its bound of about 6.8%.
+     - not yet (depthwise not built)
+   * - R11
+     - With 11-tap kernels the ifmap FIFO cannot hold a lookahead block.
+     - medium
+     - A PE keeps at most ``ce (S - 1)`` entries, and ``ce (S - 1) + 4 <= 16`` is a legality rule.
+     - ``pe_random`` with ``S`` up to 11; top-level 11x11 stride-4 not yet
+   * - R12
+     - Layout of the reduced build with a 32-lane PPU is far past the router's capacity.
+     - high
+     - ``make pnr`` runs unit by unit with an 8-lane PPU in the reduced build.
+     - not yet
+   * - R13
+     - Each 112-byte ifmap row issued as its own burst caps the read channel at 0.62 beats per cycle.
+     - medium
+     - Rows contiguous in DRAM are merged into 16-beat bursts.
+     - ``dma_random`` burst check
+   * - D1
+     - A three-slot ring holding less than one pass's rows hangs, because position-block order advances every row together and no slot ever fills.
+     - high
+     - Ring data is stored in pass order and the layer check requires slots for one pass plus one.
+     - not yet (``WSTREAM`` is not built), rule in ``interface.rst``
+   * - D2
+     - 3x3 stride-2 pad-1 pooling on 8-row tiles loses the windows that span a seam, whichever way the overlap is counted.
+     - high
+     - Tiles are defined in pooled rows, each starting at ``k q stride - pad`` and spanning ``(q - 1) stride + window`` rows.
+     - not yet (``POOL`` is not built), rule in ``interface.rst``
+   * - D3
+     - An 8-tap kernel with ``ce = 2`` fills the 16-entry FIFO and never frees room for a 4-entry part, so the array hangs.
+     - high
+     - Channel groups are interleaved by position and ``ce (S - 1) + 4 <= 16`` is a legality rule.
+     - ``cmd_ring`` illegal-descriptor cases; ``pe_random`` with ``ce = 2``
+   * - D4
+     - A late SLVERR on layer N's write arrives after layer N+1 has stored its output. Resume reruns N+1 on its own modified data.
+     - high
+     - A layer's first write waits until every write of earlier layers is acknowledged, so N+1 has written nothing when N fails and reruns cleanly.
+     - ``dma_random`` write-order check; top-level case not yet

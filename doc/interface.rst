@@ -1,0 +1,681 @@
+Interface specification
+=======================
+
+Bozcaada-NPU runs one neural-network layer at a time from 128-byte
+descriptors in a ring in memory. Software writes descriptors and tensors to
+memory, programs the ring through the APB registers and advances the ring
+tail. The block fetches each descriptor over its AXI master, checks it, runs
+it, writes a 32-byte completion record and raises its interrupt if the
+descriptor asks for it. Every tensor, descriptor and record transfer uses the
+AXI master.
+
+This note gives everything that can be seen at the ports: the port list, the
+registers, the descriptor and record formats, the tensor layouts, the
+arithmetic, the order of events and the counters. A testbench built from it
+alone must be able to predict every output byte, record, interrupt and access
+counter. The dataflow follows the row-stationary scheme of "Eyeriss: A
+Spatial Architecture for Energy-Efficient Dataflow for Convolutional Neural
+Networks" (ISCA 2016), section "Row Stationary Dataflow".
+
+Ports
+-----
+
+There is one clock and one synchronous active-low reset. Top-level parameters
+are ``ARRAY_ROWS`` and ``ARRAY_COLS`` (16 each), ``GLB_BANKS`` (32 banks of
+8 KiB) and ``PPU_LANES`` (32). The reduced build uses 4, 4, 4 and 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Notes
+   * - ``clk``
+     - 1
+     - in
+     - 533 MHz target
+   * - ``rst_n``
+     - 1
+     - in
+     - synchronous, active low, also the AXI reset
+   * - ``o_axi_aw{id,addr,len,size,burst,lock,cache,prot,qos,valid}``, ``i_axi_awready``
+     - 4, 40, 8, 3, 2, 1, 4, 3, 4, 1
+     - 
+     - AXI4 write address
+   * - ``o_axi_w{data,strb,last,valid}``, ``i_axi_wready``
+     - 256, 32, 1, 1
+     - 
+     - AXI4 write data
+   * - ``i_axi_b{id,resp,valid}``, ``o_axi_bready``
+     - 4, 2, 1
+     - 
+     - AXI4 write response
+   * - ``o_axi_ar{id,addr,len,size,burst,lock,cache,prot,qos,valid}``, ``i_axi_arready``
+     - 4, 40, 8, 3, 2, 1, 4, 3, 4, 1
+     - 
+     - AXI4 read address
+   * - ``i_axi_r{id,data,resp,last,valid}``, ``o_axi_rready``
+     - 4, 256, 2, 1, 1
+     - 
+     - AXI4 read data
+   * - ``i_apb_{psel,penable,pwrite,paddr,pwdata,pstrb,pprot}``
+     - 1, 1, 1, 12, 32, 4, 3
+     - in
+     - APB4 slave
+   * - ``o_apb_{prdata,pready,pslverr}``
+     - 32, 1, 1
+     - out
+     - 
+   * - ``o_irq``
+     - 1
+     - out
+     - level, active high
+
+Reset
+~~~~~
+
+While ``rst_n`` is low no port accepts or starts a transfer: every AXI valid
+and ready output and ``o_apb_pready`` are low, and ``o_irq`` is low. Reset
+clears every register of the block except the contents of the buffer and
+scratchpad RAMs, which no logic reads before writing them.
+
+``rst_n`` is also the reset of the AXI interconnect, so a reset drops every
+outstanding AXI transaction on both sides. The memory system must reset with
+the block. After reset the block starts no AXI transfer until software enables
+it. An APB access whose setup phase is in the first cycle after ``rst_n``
+rises completes normally.
+
+AXI usage
+~~~~~~~~~
+
+* Every burst is INCR with ``SIZE`` = 5 (32 bytes), ``LEN`` at most 15, and
+  never crosses a 4 KiB boundary. ``LOCK``, ``CACHE``, ``PROT`` and ``QOS``
+  are zero.
+* Reads use ID 0 for descriptors and ID 1 for tensors. Responses of different
+  IDs may return in any order. Up to 32 tensor read bursts are outstanding.
+* Writes use ID 0 and complete in order. ``WSTRB`` marks exactly the bytes of
+  the transfer, or is zero on the beats of a burst cancelled by an error.
+* ``RREADY`` is high only while a read burst is outstanding and ``BREADY``
+  only while a write burst is outstanding.
+* ``RREADY`` can fall while a buffer bank is busy. ``WVALID`` can precede or
+  follow ``AWVALID`` of its burst.
+
+Registers
+---------
+
+Registers are 32 bits at word addresses. ``PSTRB`` must be all ones on a
+write, and a write with another strobe gets ``PSLVERR`` and changes nothing.
+An access to an address that is not listed, or a write to a read-only
+register, gets ``PSLVERR`` and changes nothing. Every access completes with
+one wait state (``PREADY`` is high in the second cycle of the access phase).
+``PPROT`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x425A0100
+     - identification and version
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - [7:0] ``ARRAY_ROWS``, [15:8] ``ARRAY_COLS``, [23:16] ``GLB_BANKS``, [31:24] ``PPU_LANES``
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``ABORT`` (write one, reads zero), [2] ``RESUME`` (write one, reads zero), [3] ``CNT_CLEAR`` (write one, reads zero)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``HALTED``, [2] ``ABORTING``
+   * - 0x010
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - ring base [31:7], bits [6:0] read as zero
+   * - 0x014
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - [7:0] ring base [39:32]
+   * - 0x018
+     - ``RING_SIZE``
+     - RW
+     - 1
+     - [4:0] log2 of the number of slots, 1 to 15
+   * - 0x01C
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - [15:0] tail slot, written by software
+   * - 0x020
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - [15:0] head slot, the next descriptor to complete
+   * - 0x024
+     - ``REC_BASE_LO``
+     - RW
+     - 0
+     - record base [31:5], bits [4:0] read as zero
+   * - 0x028
+     - ``REC_BASE_HI``
+     - RW
+     - 0
+     - [7:0] record base [39:32]
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``DONE``, [1] ``ERROR``, [2] ``ABORT_DONE``
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x040
+     - ``ERR_INFO``
+     - RO
+     - 0
+     - [7:0] status, [15:8] detail, [17:16] AXI response
+   * - 0x044
+     - ``ERR_INDEX``
+     - RO
+     - 0
+     - [15:0] ring slot of the failing descriptor
+   * - 0x048
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - failing AXI address [31:0]
+   * - 0x04C
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [7:0] failing AXI address [39:32]
+   * - 0x100 + 8i
+     - ``CNT_LO[i]``
+     - RO
+     - 0
+     - counter i [31:0], reading it latches [63:32] for ``CNT_HI[i]``
+   * - 0x104 + 8i
+     - ``CNT_HI[i]``
+     - RO
+     - 0
+     - counter i [63:32] as latched by the last read of any ``CNT_LO``
+
+Unused bits read as zero and ignore writes. ``RING_SIZE`` values outside 1 to
+15 are written as the nearest limit. ``RING_TAIL`` bits at or above the ring
+size are ignored by the engine.
+
+Register rules
+~~~~~~~~~~~~~~
+
+* ``RING_BASE_*``, ``RING_SIZE`` and ``REC_BASE_*`` can be written only while
+  ``STATUS.BUSY`` is clear. A write while busy gets ``PSLVERR``. A write to
+  ``RING_BASE_*`` or ``RING_SIZE`` also sets head and tail to zero.
+* ``RING_TAIL`` can be written at any time. The engine compares head and tail
+  every cycle, so a doorbell takes effect within a few cycles whatever the
+  engine is doing. A doorbell while aborting or halted is stored and acted on
+  only after ``RESUME``.
+* ``IRQ_STATUS`` bits are set by events and cleared by writing one. When an
+  event sets a bit in the same cycle as software clears it, the bit ends set.
+* ``o_irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. It is a level and falls
+  in the cycle after the clearing write completes.
+* ``CTRL.ABORT`` while idle completes at once and sets ``ABORT_DONE``.
+  ``CTRL.RESUME`` while not halted does nothing.
+* ``CNT_CLEAR`` clears every counter. An increment in the same cycle is lost.
+
+Counters
+~~~~~~~~
+
+Counters are 64 bits, count while the block runs whatever ``ENABLE`` says,
+and wrap. The reference model predicts the first seven exactly for every
+layer from the descriptor and its folding. Stall counters depend on timing
+and are only reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Counter
+     - Counting point
+   * - 0
+     - ``CYCLES``
+     - one per cycle with ``STATUS.BUSY`` set
+   * - 1
+     - ``DRAM_RD``
+     - 32 per R handshake, descriptors included
+   * - 2
+     - ``DRAM_WR``
+     - 32 per W handshake, records and zero-strobe beats included
+   * - 3
+     - ``GLB``
+     - 32 per buffer bank access, reads and writes
+   * - 4
+     - ``ARRAY``
+     - per PE in use: 8 per filter beat accepted, 16 per ifmap half accepted, 16 per chain word accepted from above or from psum-in; plus 16 per chain word leaving a column
+   * - 5
+     - ``RF``
+     - per PE in use and MAC cycle: ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 depthwise) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept, and 16 twice (write and read) per chain word staged
+   * - 6
+     - ``MACS``
+     - per PE and MAC cycle: 4, or 8 with 4-bit weights
+   * - 7
+     - ``STALL_AXI``
+     - cycles with ``ARVALID`` and not ``ARREADY``, ``AWVALID`` and not ``AWREADY``, or ``WVALID`` and not ``WREADY``
+   * - 8
+     - ``STALL_GLB``
+     - requester-cycles with a request not granted
+   * - 9
+     - ``STALL_PE``
+     - PE-cycles in a pass waiting for ifmap entries or chain space
+
+The cost model of the reference paper (section "Energy-Efficient Dataflow",
+normalized access energy) weighs DRAM, GLB, array and RF bytes at 200, 6, 2
+and 1 times a MAC. The reference model uses the same weights to choose the
+folding of a layer and to compare against these counters.
+
+Command processing
+------------------
+
+The ring holds ``2^RING_SIZE`` slots of 128 bytes at ``RING_BASE``. Slot ``i``
+is at ``RING_BASE + 128 i``. Software writes descriptors into slots from the
+tail, then writes the new tail. While ``CTRL.ENABLE`` is set, the engine
+fetches the descriptors from head to tail (wrapping), up to two ahead of the
+one it runs, and executes and completes them in ring order.
+
+When a descriptor completes, the engine writes its record to ``REC_BASE + 32
+i``, waits for the record's write response, then advances ``RING_HEAD`` past
+it and, if the descriptor's ``IRQ`` flag is set, sets ``IRQ_STATUS.DONE``.
+Records and head advances follow ring order strictly.
+
+* A layer completes when its output is in memory with every write
+  acknowledged.
+* A layer with ``BARRIER`` starts its first read only after every earlier
+  descriptor has completed. A layer without it can start loading as soon as the
+  previous layer has read its last output word out of the buffer, while that
+  layer's stores are still on AXI. Its first write, however, waits until every
+  write of earlier layers has been acknowledged.
+* A ``FENCE`` descriptor completes once every earlier descriptor has
+  completed, and no later descriptor starts before it completes. It writes a
+  record like any other.
+* Clearing ``ENABLE`` stops fetching. Descriptors already fetched run to
+  completion.
+
+``STATUS.BUSY`` is set while any fetched descriptor is not complete or an
+abort is in progress.
+
+Errors
+~~~~~~
+
+An illegal descriptor is not run. Once every earlier descriptor has completed,
+its record is written with status ``ILLEGAL`` and the reason, head advances
+past it, ``IRQ_STATUS.ERROR`` and ``STATUS.HALTED`` are set and the error
+registers are loaded. Descriptors fetched after it are dropped and fetched
+again after ``RESUME``.
+
+An error response (SLVERR or DECERR) on a tensor read or write of layer N
+stops layer N and every later layer, and no earlier one. The block stops
+issuing reads, discards read data still arriving, completes write bursts
+already started with ``WSTRB`` zero, and flushes the datapath. Earlier layers
+finish their stores and write their records first. Layer N's record then
+carries ``READ_ERROR`` or ``WRITE_ERROR`` with the response and the failing
+burst's address, head advances past N, ``ERROR`` and ``HALTED`` are set and
+the error registers are loaded. Later layers write no record. Their partial
+output may be in memory, but none of their writes happened before every write
+of layer N was acknowledged. ``RESUME`` continues with the descriptor after N,
+which then runs exactly as on a freshly reset block.
+
+An error response on a descriptor fetch or a record write halts the engine
+without a record and without advancing head, with ``ERROR`` and ``HALTED`` set
+and the error registers loaded (status ``READ_ERROR`` or ``WRITE_ERROR``).
+``RESUME`` fetches that descriptor again.
+
+Abort
+~~~~~
+
+Writing ``CTRL.ABORT`` stops fetching, starting passes and issuing new bursts.
+An AXI address already presented stays valid until it is accepted. Reads in
+flight are drained and discarded, write bursts already started complete with
+``WSTRB`` zero, except that a record write already started completes with its
+data. Every queue, buffer pointer and PE is flushed. When nothing is
+outstanding, ``ABORT_DONE`` and ``HALTED`` are set. No record is written for
+aborted descriptors and head stays at the oldest descriptor not completed.
+Software then reprograms the ring and writes ``RESUME``.
+
+Descriptor
+----------
+
+A descriptor is 128 bytes, 32 little-endian words. Reserved fields must be
+zero. Dimensions are unsigned. ``C4 = ceil(C / 4)`` and ``M4 = ceil(M / 4)``
+count four-channel groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [7:0]
+     - ``opcode``
+     - 0x01 ``CONV``, 0x02 ``DWCONV``, 0x03 ``FC``, 0x0F ``FENCE``
+   * - 0
+     - [16], [17], [18], [19], [20], [21]
+     - flags
+     - ``IRQ``, ``BARRIER``, ``W4``, ``RESIDUAL``, ``POOL``, ``WSTREAM``
+   * - 1
+     - [15:0], [31:16]
+     - ``C``, ``M``
+     - input and output channels, 1 to 4096
+   * - 2
+     - [15:0], [31:16]
+     - ``H``, ``W``
+     - input height and width, 1 to 2048
+   * - 3
+     - [15:0], [31:16]
+     - ``E``, ``F``
+     - convolution output height and width
+   * - 4
+     - [15:0], [19:16], [23:20], [26:24]
+     - ``N``, ``R``, ``S``, ``U``
+     - batch, kernel height and width (1 to 11), stride (1 to 4)
+   * - 5
+     - [3:0], [7:4], [11:8], [15:12]
+     - ``pad_top``, ``pad_bottom``, ``pad_left``, ``pad_right``
+     - zero padding, 0 to 7 and less than the kernel size
+   * - 5
+     - [19:16], [21:20], [22], [23]
+     - ``pool_window``, ``pool_stride``, ``pool_pad``, ``pool_avg``
+     - 2 or 3, 1 or 2, 0 or 1, average instead of max
+   * - 6
+     - [2:0], [7:4], [12:8], [20:16]
+     - ``p4``, ``ce``, ``rows``, ``cols``
+     - folding: ``p = 4 p4`` output channels per PE, entries per position, pairs per vertical pass, jobs per horizontal pass
+   * - 7
+     - [15:0], [31:16]
+     - ``tile_h``, ``tile_w``
+     - output rows per tile, positions per width tile
+   * - 8
+     - [7:0], [15:8]
+     - ``clamp_lo``, ``clamp_hi``
+     - signed INT8 bounds
+   * - 9 to 13
+     - 
+     - address [31:0] of ifmap, weights, parameters, residual, output
+     - DRAM byte addresses
+   * - 14
+     - [7:0], [15:8], [23:16], [31:24]
+     - address [39:32] of ifmap, weights, parameters, residual
+     - 
+   * - 15
+     - [7:0]
+     - output address [39:32]
+     - 
+   * - 16, 17, 18
+     - 
+     - ifmap row, group and batch strides
+     - bytes
+   * - 19, 20, 21
+     - 
+     - output row, group and batch strides
+     - bytes, also used for the residual
+   * - 22 to 28
+     - [15:0], [31:16]
+     - GLB regions ifmap, weights, psum 0, psum 1, parameters, residual, output
+     - base and size in 32-byte words
+
+A ``FENCE`` descriptor uses only word 0 (``IRQ`` may be set) and must have
+every other field zero.
+
+Layer shapes
+~~~~~~~~~~~~
+
+``CONV`` computes, for output channel ``m``, row ``e`` and column ``x``, the
+sum over input channel ``c``, filter row ``r`` and tap ``s`` of
+``I[c][e U + r - pad_top][x U + s - pad_left] W[m][c][r][s]``, where input
+pixels outside the image are zero. ``E = (H + pad_top + pad_bottom - R) / U +
+1`` and ``F = (W + pad_left + pad_right - S) / U + 1``, rounded down, with
+``N = 1``. Pointwise convolution is ``CONV`` with ``R = S = 1``.
+
+``DWCONV`` is ``CONV`` where output channel ``m`` uses input channel ``m``
+only. ``M = C``, ``p4 = 1``.
+
+``FC`` computes ``O[n][m] = sum over c of I[n][c] W[m][c]`` for ``n`` below
+``N``. ``H = W = E = F = R = S = U = 1``, pads zero. Batched matrix multiply
+is ``FC`` with ``N`` rows.
+
+Legality rules
+~~~~~~~~~~~~~~
+
+The engine checks these rules in this order and reports the first that fails
+as the record's detail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detail
+     - Rule
+   * - 1 ``OPCODE``
+     - opcode is one of the four above
+   * - 2 ``RESERVED``
+     - reserved bits and words are zero, and a ``FENCE`` has no other field set
+   * - 3 ``DIM``
+     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` for ``DWCONV``, unit shape for ``FC``, ``POOL`` and ``WSTREAM`` clear (not built)
+   * - 4 ``SHAPE``
+     - ``E`` and ``F`` as above
+   * - 5 ``FOLD``
+     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1 to 8 dividing ``C4``, ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E``, ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``, and ``cols`` at most one more than the output rows of the last tile (``E - tile_h (ceil(E / tile_h) - 1)``), so a horizontal pass spans at most two output-channel blocks
+   * - 6 ``SPAD``
+     - weight block at most 512 bytes, ``ce (S - 1) + 4 <= 16`` and ``S ce <= 16``
+   * - 7 ``REGION``
+     - every region the layer uses lies inside ``GLB_BANKS x 256`` words and is at least as large as given below
+   * - 8 ``OVERLAP``
+     - no two regions that the layer uses share a word
+
+Completion record
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - ring slot of the descriptor
+   * - 0
+     - [23:16]
+     - status: 0 ``OK``, 1 ``ILLEGAL``, 2 ``READ_ERROR``, 3 ``WRITE_ERROR``
+   * - 0
+     - [25:24]
+     - AXI response of the error
+   * - 1
+     - [7:0], [15:8]
+     - opcode, detail (legality rule number for ``ILLEGAL``)
+   * - 2, 3
+     - [31:0], [7:0]
+     - failing address [39:0]
+   * - 4, 5
+     - 
+     - cycles from the descriptor's fetch request to the record write
+   * - 6, 7
+     - 
+     - zero
+
+Tensor layouts
+--------------
+
+DRAM
+~~~~
+
+Activations are INT8 with zero point 0 in the channel-blocked layout
+``[N][C4][H][W][4]``. Four channels of one pixel form a 32-bit entry with the
+lowest channel in the lowest byte. The address of entry ``(n, g, y, x)`` is
+``base + n batch_stride + g group_stride + y row_stride + 4 x``. Channels at
+or above ``C`` in the last group are zero. Outputs use the same layout with
+``M4`` groups and the output strides, and the block writes zero into the
+channels at or above ``M``. For ``FC`` the layout is ``[N][C]`` row-major,
+which is the same with ``H = W = 1``.
+
+Weights are INT8, or 4-bit two's complement with two weights per byte (the
+lower input channel in the low nibble). They are stored in blocks, one block
+for each output-channel block ``b`` (``p`` channels), channel group pair ``g``
+(``ce`` groups) and filter row ``r``. Block ``(b, g, r)`` is at ``weights +
+32 Bw ((b G + g) R + r)``, where ``G = C4 / ce`` and ``Bw`` is the block size
+in 32-byte words, ``ceil(p S ce 4 / 32)`` for INT8 and ``ceil(p S ce 2 / 32)``
+for 4-bit weights. Inside a block, the weight of output channel ``4 q + l``,
+tap ``s``, entry group ``k`` and channel ``c`` of the entry is byte ``((((q S
++ s) ce + k) 4 + c) 4 + l)`` for INT8. For 4-bit weights, channels ``2 h`` and
+``2 h + 1`` of the entry share byte ``((((q S + s) ce + k) 2 + h) 4 + l)``.
+Bytes past the end of the block, and weights of channels at or above ``M`` or
+``C``, are zero. A depthwise block ``(b, r)`` holds channel group ``b`` at
+``weights + 32 Bw (b R + r)``, with the weight of channel ``4 b + l`` and tap
+``s`` at byte ``4 s + l`` and ``Bw = ceil(4 S / 32)``.
+
+Parameters are one 8-byte record per output channel, four records in each
+32-byte word: ``bias`` (int32, bytes 0 to 3), ``mult`` (uint16, bytes 4 to 5),
+``shift`` (uint8, 0 to 47, byte 6) and a zero byte. The record of channel
+``m`` is at ``parameters + 8 m``. The array holds ``4 M4`` records.
+
+The residual tensor has the layout and strides of the output.
+
+Global buffer
+~~~~~~~~~~~~~
+
+The GLB is ``GLB_BANKS`` banks of 256 words of 32 bytes. Word address ``a``
+is in bank ``a / 256``. The descriptor places the layer's regions. Every row
+starts on a word boundary and is padded with zeros to whole words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Layout
+     - Minimum size in words
+   * - ifmap
+     - ``[C4][rows][ipitch]`` per tile buffer, each row preceded by ``pad_left`` zero entries, ``ipitch = ceil((pad_left + W) / 8)``, ``rows = min(H, (tile_h - 1) U + R)``
+     - one tile buffer, two for double buffering
+   * - weights
+     - the DRAM blocks, unchanged
+     - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``
+   * - psum 0, psum 1
+     - pairs of chain words, word ``k cols + j`` for column ``j``
+     - ``cols ceil(tile_w p4 / 2)``, used when there are several vertical passes
+   * - parameters
+     - the DRAM records
+     - ``M4``
+   * - output
+     - ``[M4][rows][opitch]`` per tile buffer, ``opitch = ceil(F / 8)``, ``rows`` the tile's output rows
+     - ``M4 tile_h opitch``, twice for double buffering
+   * - residual
+     - as output
+     - as output, with ``RESIDUAL``
+
+Mapping and passes
+------------------
+
+Software chooses the folding and the block follows it. For a convolution the
+work splits into pairs and jobs.
+
+* Pair ``k`` (``0 <= k < P``, ``P = G R``) is channel group pair ``g = k / R``
+  and filter row ``r = k mod R`` (r-minor). A vertical pass takes ``rows``
+  consecutive pairs, the last one fewer. Array row ``i`` of vertical pass ``v``
+  holds pair ``v rows + i``.
+* The output rows are cut into tiles of ``tile_h`` rows, the last one fewer.
+  Job ``q`` of a tile with ``Et`` rows starting at ``e0`` is output row ``e0 +
+  q mod Et`` and output-channel block ``b = q / Et`` (e-minor). A horizontal
+  pass takes ``cols`` consecutive jobs, the last one fewer, and can therefore
+  hold two channel blocks.
+* The loop nest is: for each tile, for each horizontal pass, for each width
+  tile, for each vertical pass.
+
+PE ``(i, j)`` of a pass computes, for each output pixel ``x`` of the row and
+each of its ``p`` output channels, the 1-D convolution of filter row ``r_i``
+of channel group pair ``g_i`` with padded ifmap row ``e_j U + r_i``. The sums
+down column ``j`` add the PEs of all rows, and the vertical passes add up
+through the psum buffers: pass ``v`` reads psum buffer ``(v - 1) mod 2`` and
+writes buffer ``v mod 2``. The last vertical pass sends its sums to the PPU.
+
+For ``FC`` the positions are batch elements. A width tile takes ``tile_w``
+consecutive elements, and pair ``g`` holds entries ``g ce`` to ``g ce + ce -
+1`` of each element. For ``DWCONV`` a job is an output row and a channel group
+(``b = g``), and the rows hold filter rows ``r`` of ``ce = 1``.
+
+Streamed regions and pooled tiles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules are part of the specification, but ``WSTREAM`` and ``POOL`` are
+not built in this release and the legality check refuses them.
+
+* A streamed region (weights with ``WSTREAM``, and ifmap or output regions
+  too large to hold a tile) is a ring of bank-sized slots, each with a full
+  flag. The writer fills a slot only when it is empty and the reader takes it
+  only when it is full. Data is stored in the order one pass consumes it, so a
+  slot is freed as soon as the pass has read it. The layer check requires
+  enough slots for everything one pass reads or writes in the region, plus one
+  slot for the other side. A ring of three slots that holds less than one pass
+  would otherwise stop both sides for good.
+* With ``POOL``, ``tile_h`` counts pooled output rows. Tile ``k`` of ``q``
+  pooled rows covers convolution rows from ``k q pool_stride - pool_pad`` to
+  ``(k q + q - 1) pool_stride - pool_pad + pool_window - 1``, clipped to the
+  image. Rows shared by two tiles are computed twice, and no pooling window
+  crosses a tile seam.
+
+Arithmetic
+----------
+
+Products and sums are exact, and accumulators are 32-bit two's complement
+that wrap, as ONNX ``ConvInteger`` and ``MatMulInteger`` with int32 outputs.
+With 4-bit weights each weight is sign-extended from its nibble.
+
+The PPU turns each sum ``acc`` of output channel ``m`` into an INT8 output.
+
+1. ``t = acc + bias[m]``, wrapping to 32 bits.
+2. ``u = t * mult[m]``, exact in 48 bits.
+3. ``v = u / 2^shift[m]`` rounded to the nearest integer, ties to even. With
+   ``shift`` zero, ``v = u``.
+4. ``y = clip(v, -128, 127)``.
+5. With ``RESIDUAL``: ``y = clip(y + res, -128, 127)``, where ``res`` is the
+   INT8 residual element at the same position.
+6. ``y = min(max(y, clamp_lo), clamp_hi)``. ReLU is ``clamp_lo = 0``, ReLU6
+   in a scale where 6.0 is 96 is ``clamp_hi = 96``, and no clamp is ``-128``
+   and ``127``.
+7. Channels at or above ``M`` are written as zero.
+
+Pooling (``POOL``) takes the INT8 outputs, windows of ``pool_window`` square
+at ``pool_stride`` with ``pool_pad`` rows and columns of padding. Max ignores
+padded elements. Average sums the elements inside the image and divides by
+their count, rounding to the nearest integer with ties to even. Pooling is
+specified but not built in this release.
+
+Concurrent requests
+-------------------
+
+* Buffer banks: each bank serves one access per cycle. Requests of different
+  requesters to one bank are served in round-robin order, every request within
+  eight cycles. A reader and a writer of one word in one cycle cannot happen,
+  because every region has one writer at a time and readers wait for the
+  writer's completion or count.
+* Ring pointers: the engine reads ``RING_TAIL`` every cycle and uses the value
+  present when it decides to fetch. A tail written while a fetch is in flight
+  affects only later fetches.
+* W1C bits: an event and a clearing write in one cycle leave the bit set.
+* Doorbell during abort: the tail is stored, and nothing is fetched until
+  ``RESUME``.
+* Abort in the cycle of an error response: the abort takes effect, the error
+  registers are loaded and ``ERROR`` is set, and no record is written.

@@ -1,0 +1,72 @@
+// Command streams from the sequencer to the feeder, psum paths and PPU.
+package bz_seq_pkg;
+
+  import bz_pkg::*;
+  import bz_noc_pkg::*;
+
+  // FILTER PASS
+  // Weights of one vertical pass for up to two output-channel blocks. The
+  // block of array row i for block b sits at addr[b] + i * words.
+  typedef struct packed {
+    bz_filter_cfg_t          cfg;       // sent as the filter configuration word
+    logic                    two;       // the pass wraps over a second block
+    logic [1:0][MBLK_W-1:0]  mb;        // block tags
+    logic [1:0][GLB_ADDR_W-1:0] addr;   // block of row 0
+    logic [ROW_CNT_W-1:0]    rows;
+    logic [WBLK_WORDS_W-1:0] words;
+  } bz_filter_cmd_t;
+
+  // IFMAP PASS
+  // The feeder sends word k of every needed row before word k + 1 of any
+  // row. A needed row is (g, h) with g in [g_lo, g_hi] and h in one of the
+  // two padded-row intervals. Rows outside [h_data_lo, h_data_hi] and words
+  // past the stored row are zero.
+  typedef struct packed {
+    bz_pass_cfg_t                 pass;
+    bz_rows_cfg_t                 rows_cfg;
+    bz_cols_half_t                cols_hi;
+    bz_cols_half_t                cols_lo;
+    logic                         interleaved; // GLB row already holds ce entries per position
+    glb_addr_t                    base;        // buffer start, first stored row of group g_lo
+    logic [IMG_W-1:0]             pitch;       // GLB words per stored row
+    glb_size_t                    group_pitch; // GLB words per stored group
+    logic [GROUP_W-1:0]           g_lo;
+    logic [GROUP_W-1:0]           g_hi;
+    logic [1:0][IMG_W-1:0]        h_lo;
+    logic [1:0][IMG_W-1:0]        h_hi;        // empty interval when h_hi < h_lo
+    logic [IMG_W-1:0]             h_first;     // padded row of the first stored row
+    logic [IMG_W-1:0]             h_data_lo;
+    logic [IMG_W-1:0]             h_data_hi;
+    logic [IMG_W-1:0]             words;       // bus words per row
+  } bz_ifmap_cmd_t;
+
+  // PSUM PASS
+  // Chain word pairs of column j sit at base + k * cols + j.
+  typedef struct packed {
+    logic                   rd_en;    // psum-in from rd_base
+    glb_addr_t              rd_base;
+    logic                   wr_en;    // psum-out to wr_base
+    glb_addr_t              wr_base;
+    logic                   to_ppu;   // final vertical pass
+    logic [COL_CNT_W-1:0]   cols;
+    logic [IMG_W+P4_W-1:0]  words;    // chain words per column, f * p4
+  } bz_psum_cmd_t;
+
+  // PPU PASS
+  // Final sums of one horizontal pass. Column j writes output group
+  // mb * p4 + q at out_addr[j] + q * group_pitch + x / 8 and reads the
+  // parameters of that group at param_addr[j] + q.
+  typedef struct packed {
+    logic [COL_CNT_W-1:0]                 cols;
+    logic [P4_W-1:0]                      p4;
+    logic [IMG_W-1:0]                     f;
+    logic [MAX_COLS-1:0][GLB_ADDR_W-1:0]  out_addr;
+    logic [MAX_COLS-1:0][GLB_ADDR_W-1:0]  param_addr;
+    logic [MAX_COLS-1:0][GROUP_W-1:0]     group;       // first output group of the column
+    glb_size_t                            group_pitch;
+    logic [DIM_W-1:0]                     m;           // output channels, later ones are zero
+    logic [7:0]                           clamp_lo;
+    logic [7:0]                           clamp_hi;
+  } bz_ppu_cmd_t;
+
+endpackage
