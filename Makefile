@@ -1,0 +1,163 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD ?= build
+TOP ?= bz_top
+FULL_F ?= rtl/bz_full.f
+SMALL_F ?= rtl/bz_small.f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON ?= python3
+
+VL_JOBS ?= 3
+VL_WAIVERS := lint/verilator.vlt
+SLANG_WAIVERS := lint/slang.f
+VL_LINT_FLAGS := -Wall --assert --timescale 1ns/1ps $(VL_WAIVERS)
+
+# Simulation runs start from random state on a fixed seed.
+BZ_SEED ?= 1
+BZ_TIMEOUT ?= 900
+VL_SIM_FLAGS := --binary --timing $(VL_LINT_FLAGS) -Idv/lib -j $(VL_JOBS) \
+	--x-initial unique --x-assign unique
+VL_RUN_ARGS := +verilator+rand+reset+2
+
+SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null)
+
+.PHONY: help lint elab test format format-check mutants mutants-draw clean FORCE
+
+help:
+	@echo "targets: lint elab test test-<name> format format-check mutants mutants-draw clean"
+
+# LINT
+
+LINT_BUILDS := full small
+lint_f_full := $(FULL_F)
+lint_f_small := $(SMALL_F)
+
+lint: $(foreach b,$(LINT_BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint-verilator-%: FORCE
+	$(VERILATOR) --lint-only $(VL_LINT_FLAGS) -f $(lint_f_$*) --top-module $(TOP)
+	@echo "lint-verilator-$*: clean"
+
+lint-slang-%: FORCE
+	$(SLANG) --quiet -Werror -f $(SLANG_WAIVERS) -f $(lint_f_$*) --top $(TOP)
+	@echo "lint-slang-$*: clean"
+
+# ELABORATION
+
+elab: $(foreach b,$(LINT_BUILDS),elab-$(b))
+
+# Latches, loops and multiply driven nets fail in Yosys. read_slang ties undriven
+# bits to x, so any wire tied to x after flattening counts as undriven.
+elab_script = read_slang -D SYNTHESIS -f $(1) --top $(TOP); \
+	hierarchy -check -top $(TOP); \
+	proc; \
+	flatten; \
+	opt_clean; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH_* t:$$_SR_*; \
+	check -assert; \
+	write_rtlil $(2)
+
+elab-%: FORCE
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log \
+		-p '$(call elab_script,$(lint_f_$*),$(BUILD)/elab/$*.il)'
+	@if grep -E "^  connect .*[0-9]+'[01xz]*x" $(BUILD)/elab/$*.il; then \
+		echo "elab-$*: undriven bits above"; \
+		exit 1; \
+	fi
+	@echo "elab-$*: clean"
+
+# TESTS
+#
+# A unit registers a test in dv/<unit>/test.mk with
+#   $(eval $(call BZ_VL_TEST,<name>,<top module>,<file list>,<plusargs>,<verilator flags>))
+# The file list is read with -f, so its paths are relative to the top of the tree.
+# A test may set <name>_CSRCS, <name>_CFLAGS and <name>_LDLIBS to link a DPI model
+# (include paths as $(CURDIR)/..., because the C++ is compiled in the build
+# folder) and <name>_TIMEOUT in seconds of wall clock.
+# A test that is expected to fail is listed, with a reason free of commas, by
+#   $(eval $(call BZ_KNOWN_FAIL,<name>,<reason>))
+
+BZ_TESTS :=
+KNOWN_FAIL :=
+
+define BZ_VL_TEST
+BZ_TESTS += $(1)
+
+# Verilator is called every time and skips the work when nothing changed. A
+# failed build leaves no binary, and the run step reports it.
+$(BUILD)/test/$(1)/sim: FORCE
+	@scripts/build_test.sh $(BUILD)/test/$(1) \
+		$(VERILATOR) $(VL_SIM_FLAGS) -f $(3) --top-module $(2) $(5) \
+		-Mdir $(BUILD)/test/$(1) -o sim \
+		$$(addprefix $(CURDIR)/,$$($(1)_CSRCS)) \
+		$$(if $$($(1)_CFLAGS),-CFLAGS "$$($(1)_CFLAGS)") \
+		$$(if $$($(1)_LDLIBS),-LDFLAGS "$$($(1)_LDLIBS)")
+
+$(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
+	@scripts/run_test.sh $(1) $(BUILD)/test $$(or $$($(1)_TIMEOUT),$(BZ_TIMEOUT)) \
+		$(4) +seed=$(BZ_SEED) +verilator+seed+$(BZ_SEED) $(VL_RUN_ARGS)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/test/$(1).result
+	@cat $$<
+	@grep -q '^PASS' $$<
+endef
+
+define BZ_KNOWN_FAIL
+KNOWN_FAIL += $(1)
+KNOWN_FAIL_REASON_$(1) := $(2)
+endef
+
+include $(sort $(wildcard dv/*/test.mk))
+
+test: $(foreach t,$(BZ_TESTS),$(BUILD)/test/$(t).result)
+	@passed=0; failed=0; \
+	for t in $(sort $(BZ_TESTS)); do \
+		line=$$(cat $(BUILD)/test/$$t.result); \
+		case " $(KNOWN_FAIL) " in \
+		*" $$t "*) known=1 ;; \
+		*) known=0 ;; \
+		esac; \
+		if [[ $$line == PASS* ]]; then \
+			passed=$$((passed + 1)); echo "$$line"; \
+		elif [[ $$known == 0 ]]; then \
+			failed=$$((failed + 1)); echo "$$line"; \
+		fi; \
+	done; \
+	$(foreach t,$(sort $(KNOWN_FAIL)),\
+		if ! grep -q '^PASS' $(BUILD)/test/$(t).result 2>/dev/null; then \
+			echo "known-fail $(t): $(KNOWN_FAIL_REASON_$(t))"; \
+		fi;) \
+	echo "$$passed passed, $$failed failed"; \
+	[[ $$failed == 0 ]]
+
+# MUTATION TESTING
+
+MUTANT_TABLE ?= doc/mutants.rst
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants
+
+# FORMATTING
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)
+
+format-check:
+	$(VERIBLE_FORMAT) --verify --inplace $(SV_SOURCES)
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

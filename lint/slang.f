@@ -1,0 +1,1 @@
+// Each waiver names the warning and the reason.

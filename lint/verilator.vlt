@@ -1,0 +1,7 @@
+`verilator_config
+
+// Packages hold the constants of every unit, and one build need not use them all.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+
+// Names such as abort only collide with C++ inside the generated model, where Verilator renames them.
+lint_off -rule SYMRSVDWORD
