@@ -1,0 +1,15 @@
+# FIFO depths cover one entry, odd, power of two and deep
+$(eval $(call BZ_VL_TEST,lib_fifo_d1,tb_bz_fifo,dv/lib/lib.f,,-GDEPTH=1 -GWIDTH=8))
+$(eval $(call BZ_VL_TEST,lib_fifo_d3,tb_bz_fifo,dv/lib/lib.f,+seed=3,-GDEPTH=3))
+$(eval $(call BZ_VL_TEST,lib_fifo_d4,tb_bz_fifo,dv/lib/lib.f,,-GDEPTH=4 -GWIDTH=33))
+$(eval $(call BZ_VL_TEST,lib_fifo_d13,tb_bz_fifo,dv/lib/lib.f,+seed=7,-GDEPTH=13))
+
+$(eval $(call BZ_VL_TEST,lib_skid,tb_bz_skid,dv/lib/lib.f,,))
+
+# Arbiter widths cover a single requester, odd and power of two
+$(eval $(call BZ_VL_TEST,lib_rr_arb_n1,tb_bz_rr_arb,dv/lib/lib.f,,-GN=1))
+$(eval $(call BZ_VL_TEST,lib_rr_arb_n5,tb_bz_rr_arb,dv/lib/lib.f,,-GN=5))
+$(eval $(call BZ_VL_TEST,lib_rr_arb_n8,tb_bz_rr_arb,dv/lib/lib.f,+seed=11,-GN=8))
+
+$(eval $(call BZ_VL_TEST,lib_ram_sp_256x256,tb_bz_ram_sp_256x256,dv/lib/lib.f,,))
+$(eval $(call BZ_VL_TEST,lib_ram_rf_64x64,tb_bz_ram_rf_64x64,dv/lib/lib.f,,))
