@@ -1,0 +1,993 @@
+#include "bz_model.h"
+
+#include <stdbool.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define ADDR_MASK ((1ull << 40) - 1)
+#define PAGE_BITS 12
+#define PAGE_BYTES (1u << PAGE_BITS)
+#define WORD_BYTES 32
+#define BANK_WORDS 256
+#define MAX_HEIGHT 4200 /* padded rows of the tallest legal image */
+
+/* CONFIGURATION */
+static int array_rows = 16;
+static int array_cols = 16;
+static int glb_banks = 32;
+
+/* SPARSE MEMORY */
+typedef struct {
+  uint64_t key; /* page number plus one, zero when free */
+  uint8_t *data;
+} page_slot_t;
+
+static page_slot_t *pages;
+static size_t page_capacity;
+static size_t page_count;
+
+/* STATE OF THE LAST LAYER */
+static int32_t *acc_buffer;
+static size_t acc_capacity;
+static unsigned acc_n, acc_m, acc_e, acc_f;
+
+static unsigned long long counters[BZ_CNT_COUNT];
+
+static void *checked_alloc(size_t bytes) {
+  void *p = calloc(1, bytes ? bytes : 1);
+  if (!p) {
+    fprintf(stderr, "bz_model: out of memory\n");
+    exit(2);
+  }
+  return p;
+}
+
+static inline unsigned ceil_div(unsigned a, unsigned b) { return (a + b - 1) / b; }
+static inline unsigned min_u(unsigned a, unsigned b) { return a < b ? a : b; }
+static inline unsigned max_u(unsigned a, unsigned b) { return a > b ? a : b; }
+
+/* MEMORY */
+
+static size_t page_hash(uint64_t key, size_t capacity) {
+  return (size_t)((key * 0x9e3779b97f4a7c15ull) >> 20) & (capacity - 1);
+}
+
+static void page_grow(void) {
+  size_t old_capacity = page_capacity;
+  page_slot_t *old_pages = pages;
+  page_capacity = old_capacity ? old_capacity * 2 : 1024;
+  pages = (page_slot_t *)checked_alloc(page_capacity * sizeof(page_slot_t));
+  for (size_t i = 0; i < old_capacity; i++) {
+    if (!old_pages[i].key) continue;
+    size_t slot = page_hash(old_pages[i].key, page_capacity);
+    while (pages[slot].key) slot = (slot + 1) & (page_capacity - 1);
+    pages[slot] = old_pages[i];
+  }
+  free(old_pages);
+}
+
+static uint8_t *page_find(uint64_t addr, bool create) {
+  uint64_t key = ((addr & ADDR_MASK) >> PAGE_BITS) + 1;
+  if (!page_capacity) {
+    if (!create) return NULL;
+    page_grow();
+  }
+  size_t slot = page_hash(key, page_capacity);
+  while (pages[slot].key) {
+    if (pages[slot].key == key) return pages[slot].data;
+    slot = (slot + 1) & (page_capacity - 1);
+  }
+  if (!create) return NULL;
+  if (2 * (page_count + 1) > page_capacity) {
+    page_grow();
+    return page_find(addr, create);
+  }
+  pages[slot].key = key;
+  pages[slot].data = (uint8_t *)checked_alloc(PAGE_BYTES);
+  page_count++;
+  return pages[slot].data;
+}
+
+static uint8_t mem_get(uint64_t addr) {
+  uint8_t *page = page_find(addr, false);
+  return page ? page[addr & (PAGE_BYTES - 1)] : 0;
+}
+
+static void mem_set(uint64_t addr, uint8_t value) {
+  page_find(addr, true)[addr & (PAGE_BYTES - 1)] = value;
+}
+
+static uint32_t mem_get32(uint64_t addr) {
+  uint32_t value = 0;
+  for (int i = 0; i < 4; i++) value |= (uint32_t)mem_get((addr + i) & ADDR_MASK) << (8 * i);
+  return value;
+}
+
+void bz_model_mem_write(long long addr, int value) {
+  mem_set((uint64_t)addr & ADDR_MASK, (uint8_t)value);
+}
+
+int bz_model_mem_read(long long addr) { return mem_get((uint64_t)addr & ADDR_MASK); }
+
+void bz_model_mem_write_block(uint64_t addr, const uint8_t *src, size_t len) {
+  for (size_t i = 0; i < len; i++) mem_set((addr + i) & ADDR_MASK, src[i]);
+}
+
+void bz_model_mem_read_block(uint64_t addr, uint8_t *dst, size_t len) {
+  for (size_t i = 0; i < len; i++) dst[i] = mem_get((addr + i) & ADDR_MASK);
+}
+
+void bz_model_reset(void) {
+  for (size_t i = 0; i < page_capacity; i++) free(pages[i].data);
+  free(pages);
+  pages = NULL;
+  page_capacity = 0;
+  page_count = 0;
+  acc_n = acc_m = acc_e = acc_f = 0;
+  memset(counters, 0, sizeof(counters));
+}
+
+void bz_model_config(int rows, int cols, int banks) {
+  array_rows = rows;
+  array_cols = cols;
+  glb_banks = banks;
+}
+
+/* DESCRIPTOR FIELDS */
+
+static unsigned field(uint32_t word, unsigned lsb, unsigned width) {
+  return (word >> lsb) & ((1u << width) - 1);
+}
+
+static int sign8(unsigned value) { return (int)(int8_t)(uint8_t)value; }
+
+void bz_model_decode(const uint32_t *desc, bz_layer_t *layer) {
+  memset(layer, 0, sizeof(*layer));
+  layer->opcode = field(desc[0], 0, 8);
+  layer->flags = desc[0] & 0xffff0000u;
+  layer->c = field(desc[1], 0, 16);
+  layer->m = field(desc[1], 16, 16);
+  layer->h = field(desc[2], 0, 16);
+  layer->w = field(desc[2], 16, 16);
+  layer->e = field(desc[3], 0, 16);
+  layer->f = field(desc[3], 16, 16);
+  layer->n = field(desc[4], 0, 16);
+  layer->r = field(desc[4], 16, 4);
+  layer->s = field(desc[4], 20, 4);
+  layer->u = field(desc[4], 24, 3);
+  layer->pad_top = field(desc[5], 0, 4);
+  layer->pad_bottom = field(desc[5], 4, 4);
+  layer->pad_left = field(desc[5], 8, 4);
+  layer->pad_right = field(desc[5], 12, 4);
+  layer->pool_window = field(desc[5], 16, 4);
+  layer->pool_stride = field(desc[5], 20, 2);
+  layer->pool_pad = field(desc[5], 22, 1);
+  layer->pool_avg = field(desc[5], 23, 1);
+  layer->p4 = field(desc[6], 0, 3);
+  layer->ce = field(desc[6], 4, 4);
+  layer->rows = field(desc[6], 8, 5);
+  layer->cols = field(desc[6], 16, 5);
+  layer->tile_h = field(desc[7], 0, 16);
+  layer->tile_w = field(desc[7], 16, 16);
+  layer->clamp_lo = sign8(field(desc[8], 0, 8));
+  layer->clamp_hi = sign8(field(desc[8], 8, 8));
+  layer->ifmap_addr = desc[9] | (uint64_t)field(desc[14], 0, 8) << 32;
+  layer->weight_addr = desc[10] | (uint64_t)field(desc[14], 8, 8) << 32;
+  layer->param_addr = desc[11] | (uint64_t)field(desc[14], 16, 8) << 32;
+  layer->resid_addr = desc[12] | (uint64_t)field(desc[14], 24, 8) << 32;
+  layer->out_addr = desc[13] | (uint64_t)field(desc[15], 0, 8) << 32;
+  layer->if_row_stride = desc[16];
+  layer->if_group_stride = desc[17];
+  layer->if_batch_stride = desc[18];
+  layer->out_row_stride = desc[19];
+  layer->out_group_stride = desc[20];
+  layer->out_batch_stride = desc[21];
+  for (int i = 0; i < BZ_RG_COUNT; i++) {
+    layer->region_base[i] = field(desc[22 + i], 0, 16);
+    layer->region_size[i] = field(desc[22 + i], 16, 16);
+  }
+}
+
+void bz_model_encode(const bz_layer_t *layer, uint32_t *desc) {
+  memset(desc, 0, BZ_DESC_WORDS * sizeof(uint32_t));
+  desc[0] = (layer->opcode & 0xff) | (layer->flags & 0xffff0000u);
+  desc[1] = (layer->c & 0xffff) | (layer->m & 0xffff) << 16;
+  desc[2] = (layer->h & 0xffff) | (layer->w & 0xffff) << 16;
+  desc[3] = (layer->e & 0xffff) | (layer->f & 0xffff) << 16;
+  desc[4] = (layer->n & 0xffff) | (layer->r & 0xf) << 16 | (layer->s & 0xf) << 20 |
+            (layer->u & 0x7) << 24;
+  desc[5] = (layer->pad_top & 0xf) | (layer->pad_bottom & 0xf) << 4 | (layer->pad_left & 0xf) << 8 |
+            (layer->pad_right & 0xf) << 12 | (layer->pool_window & 0xf) << 16 |
+            (layer->pool_stride & 0x3) << 20 | (layer->pool_pad & 0x1) << 22 |
+            (layer->pool_avg & 0x1) << 23;
+  desc[6] = (layer->p4 & 0x7) | (layer->ce & 0xf) << 4 | (layer->rows & 0x1f) << 8 |
+            (layer->cols & 0x1f) << 16;
+  desc[7] = (layer->tile_h & 0xffff) | (layer->tile_w & 0xffff) << 16;
+  desc[8] = ((unsigned)layer->clamp_lo & 0xff) | ((unsigned)layer->clamp_hi & 0xff) << 8;
+  desc[9] = (uint32_t)layer->ifmap_addr;
+  desc[10] = (uint32_t)layer->weight_addr;
+  desc[11] = (uint32_t)layer->param_addr;
+  desc[12] = (uint32_t)layer->resid_addr;
+  desc[13] = (uint32_t)layer->out_addr;
+  desc[14] = (uint32_t)(layer->ifmap_addr >> 32 & 0xff) |
+             (uint32_t)(layer->weight_addr >> 32 & 0xff) << 8 |
+             (uint32_t)(layer->param_addr >> 32 & 0xff) << 16 |
+             (uint32_t)(layer->resid_addr >> 32 & 0xff) << 24;
+  desc[15] = (uint32_t)(layer->out_addr >> 32 & 0xff);
+  desc[16] = layer->if_row_stride;
+  desc[17] = layer->if_group_stride;
+  desc[18] = layer->if_batch_stride;
+  desc[19] = layer->out_row_stride;
+  desc[20] = layer->out_group_stride;
+  desc[21] = layer->out_batch_stride;
+  for (int i = 0; i < BZ_RG_COUNT; i++)
+    desc[22 + i] = (layer->region_base[i] & 0xffff) | (layer->region_size[i] & 0xffff) << 16;
+}
+
+/* DERIVED QUANTITIES */
+
+typedef struct {
+  unsigned c4, m4, p, groups, block_words, blocks, pairs, vertical_passes;
+  unsigned ipitch, opitch, tile_rows;
+  unsigned min_size[BZ_RG_COUNT];
+  bool used[BZ_RG_COUNT];
+} derived_t;
+
+static bool is_layer(unsigned opcode) {
+  return opcode == BZ_OP_CONV || opcode == BZ_OP_DWCONV || opcode == BZ_OP_FC;
+}
+
+/* Valid only once the FOLD rule holds. */
+static void derive(const bz_layer_t *layer, derived_t *d) {
+  bool w4 = layer->flags & BZ_FLAG_W4;
+  bool dw = layer->opcode == BZ_OP_DWCONV;
+  memset(d, 0, sizeof(*d));
+  d->c4 = ceil_div(layer->c, 4);
+  d->m4 = ceil_div(layer->m, 4);
+  d->p = dw ? 4 : 4 * layer->p4;
+  d->groups = d->c4 / layer->ce;
+  d->block_words = ceil_div(d->p * layer->s * layer->ce * (w4 ? 2 : 4), WORD_BYTES);
+  d->blocks = dw ? d->m4 * layer->r : ceil_div(d->m4, layer->p4) * d->groups * layer->r;
+  d->pairs = dw ? layer->r : d->groups * layer->r;
+  d->vertical_passes = ceil_div(d->pairs, layer->rows);
+  d->ipitch = ceil_div(layer->pad_left + layer->w, 8);
+  d->opitch = ceil_div(layer->f, 8);
+  d->tile_rows = min_u(layer->h, (layer->tile_h - 1) * layer->u + layer->r);
+
+  d->min_size[BZ_RG_IFMAP] = d->c4 * d->tile_rows * d->ipitch;
+  d->min_size[BZ_RG_WEIGHT] = d->blocks * d->block_words;
+  d->min_size[BZ_RG_PSUM0] = layer->cols * ceil_div(layer->tile_w * layer->p4, 2);
+  d->min_size[BZ_RG_PSUM1] = d->min_size[BZ_RG_PSUM0];
+  d->min_size[BZ_RG_PARAM] = d->m4;
+  d->min_size[BZ_RG_OUT] = d->m4 * layer->tile_h * d->opitch;
+  d->min_size[BZ_RG_RESID] = d->min_size[BZ_RG_OUT];
+
+  d->used[BZ_RG_IFMAP] = d->used[BZ_RG_WEIGHT] = true;
+  d->used[BZ_RG_PARAM] = d->used[BZ_RG_OUT] = true;
+  d->used[BZ_RG_PSUM0] = d->used[BZ_RG_PSUM1] = d->vertical_passes > 1;
+  d->used[BZ_RG_RESID] = layer->flags & BZ_FLAG_RESIDUAL;
+}
+
+/* LEGALITY */
+
+static const uint32_t reserved_mask[BZ_DESC_WORDS] = {
+    0xffc0ff00u, 0, 0, 0, 0xf8000000u, 0xff000000u, 0xffe0e008u, 0,
+    0xffff0000u, 0, 0, 0, 0,           0,           0,           0xffffff00u,
+    0,           0, 0, 0, 0,           0,           0,           0,
+    0,           0, 0, 0, 0,           0xffffffffu, 0xffffffffu, 0xffffffffu};
+
+static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
+  if (!is_layer(l->opcode) && l->opcode != BZ_OP_FENCE) return BZ_ILL_OPCODE;
+
+  if (l->opcode == BZ_OP_FENCE) {
+    if (desc[0] & ~(0xffu | BZ_FLAG_IRQ)) return BZ_ILL_RESERVED;
+    for (int i = 1; i < BZ_DESC_WORDS; i++)
+      if (desc[i]) return BZ_ILL_RESERVED;
+    return BZ_ILL_NONE;
+  }
+  for (int i = 0; i < BZ_DESC_WORDS; i++)
+    if (desc[i] & reserved_mask[i]) return BZ_ILL_RESERVED;
+
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  bool fc = l->opcode == BZ_OP_FC;
+  if (l->c < 1 || l->c > 4096 || l->m < 1 || l->m > 4096) return BZ_ILL_DIM;
+  if (l->h < 1 || l->h > 2048 || l->w < 1 || l->w > 2048) return BZ_ILL_DIM;
+  if (l->n < 1 || l->n > 2048) return BZ_ILL_DIM;
+  if (l->r < 1 || l->r > 11 || l->s < 1 || l->s > 11 || l->u < 1 || l->u > 4) return BZ_ILL_DIM;
+  if (l->pad_top > 7 || l->pad_bottom > 7 || l->pad_left > 7 || l->pad_right > 7) return BZ_ILL_DIM;
+  if (l->pad_top >= l->r || l->pad_bottom >= l->r) return BZ_ILL_DIM;
+  if (l->pad_left >= l->s || l->pad_right >= l->s) return BZ_ILL_DIM;
+  if (!fc && l->n != 1) return BZ_ILL_DIM;
+  if (dw && l->m != l->c) return BZ_ILL_DIM;
+  if (fc &&
+      (l->h != 1 || l->w != 1 || l->e != 1 || l->f != 1 || l->r != 1 || l->s != 1 || l->u != 1))
+    return BZ_ILL_DIM;
+  if (l->flags & (BZ_FLAG_POOL | BZ_FLAG_WSTREAM)) return BZ_ILL_DIM;
+
+  if (!fc) {
+    unsigned padded_h = l->h + l->pad_top + l->pad_bottom;
+    unsigned padded_w = l->w + l->pad_left + l->pad_right;
+    if (padded_h < l->r || padded_w < l->s) return BZ_ILL_SHAPE;
+    if (l->e != (padded_h - l->r) / l->u + 1) return BZ_ILL_SHAPE;
+    if (l->f != (padded_w - l->s) / l->u + 1) return BZ_ILL_SHAPE;
+  }
+
+  unsigned c4 = ceil_div(l->c, 4);
+  if (l->p4 < 1 || l->p4 > 4 || (dw && l->p4 != 1)) return BZ_ILL_FOLD;
+  if (l->ce < 1 || l->ce > 8 || c4 % l->ce) return BZ_ILL_FOLD;
+  if (l->rows < 1 || l->rows > (unsigned)array_rows) return BZ_ILL_FOLD;
+  if (l->cols < 1 || l->cols > (unsigned)array_cols) return BZ_ILL_FOLD;
+  if (l->tile_h < 1 || l->tile_h > l->e) return BZ_ILL_FOLD;
+  if (fc ? (l->tile_w < 1 || l->tile_w > l->n) : l->tile_w != l->f) return BZ_ILL_FOLD;
+
+  derived_t d;
+  derive(l, &d);
+  if (d.block_words * WORD_BYTES > 512) return BZ_ILL_SPAD;
+  if (l->ce * (l->s - 1) + 4 > 16 || l->s * l->ce > 16) return BZ_ILL_SPAD;
+
+  unsigned capacity = (unsigned)glb_banks * BANK_WORDS;
+  for (int i = 0; i < BZ_RG_COUNT; i++) {
+    if (!d.used[i]) continue;
+    if (l->region_base[i] + l->region_size[i] > capacity) return BZ_ILL_REGION;
+    if (l->region_size[i] < d.min_size[i]) return BZ_ILL_REGION;
+  }
+
+  for (int i = 0; i < BZ_RG_COUNT; i++)
+    for (int j = i + 1; j < BZ_RG_COUNT; j++) {
+      if (!d.used[i] || !d.used[j]) continue;
+      unsigned a0 = l->region_base[i], a1 = a0 + l->region_size[i];
+      unsigned b0 = l->region_base[j], b1 = b0 + l->region_size[j];
+      if (a0 < b1 && b0 < a1) return BZ_ILL_OVERLAP;
+    }
+  return BZ_ILL_NONE;
+}
+
+int bz_model_check_desc(const uint32_t *desc) {
+  bz_layer_t layer;
+  bz_model_decode(desc, &layer);
+  return check_layer(desc, &layer);
+}
+
+/* ARITHMETIC */
+
+int bz_model_requant(int acc, int bias, int mult, int shift) {
+  int32_t t = (int32_t)((uint32_t)acc + (uint32_t)bias);
+  int64_t u = (int64_t)t * (int64_t)(uint16_t)mult;
+  int64_t v;
+  if (shift == 0) {
+    v = u;
+  } else if (shift >= 62) {
+    v = 0; /* |u| < 2^47, so the quotient rounds to zero */
+  } else {
+    int64_t q = u >> shift;
+    int64_t rem = u - (q << shift);
+    int64_t half = (int64_t)1 << (shift - 1);
+    if (rem > half || (rem == half && (q & 1))) q++;
+    v = q;
+  }
+  if (v > 127) return 127;
+  if (v < -128) return -128;
+  return (int)v;
+}
+
+static int weight_at(const bz_layer_t *l, const derived_t *d, unsigned m, unsigned c, unsigned r,
+                     unsigned s) {
+  bool w4 = l->flags & BZ_FLAG_W4;
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  unsigned b = m / d->p, q = (m % d->p) / 4, lane = m % 4;
+  unsigned group = c / 4, g = group / l->ce, k = group % l->ce, channel = c % 4;
+  uint64_t block = dw ? (uint64_t)b * l->r + r : ((uint64_t)b * d->groups + g) * l->r + r;
+  uint64_t base = l->weight_addr + (uint64_t)WORD_BYTES * d->block_words * block;
+  uint64_t index = ((uint64_t)q * l->s + s) * l->ce + k;
+  if (!w4) return (int8_t)mem_get((base + (index * 4 + channel) * 4 + lane) & ADDR_MASK);
+  uint8_t byte = mem_get((base + (index * 2 + channel / 2) * 4 + lane) & ADDR_MASK);
+  int nibble = (channel & 1) ? byte >> 4 : byte & 0xf;
+  return nibble >= 8 ? nibble - 16 : nibble;
+}
+
+static uint64_t entry_addr(uint64_t base, uint32_t batch_stride, uint32_t group_stride,
+                           uint32_t row_stride, unsigned n, unsigned g, unsigned y, unsigned x) {
+  return (base + (uint64_t)n * batch_stride + (uint64_t)g * group_stride +
+          (uint64_t)y * row_stride + 4ull * x) &
+         ADDR_MASK;
+}
+
+static void compute_layer(const bz_layer_t *l) {
+  derived_t d;
+  derive(l, &d);
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  unsigned channels_in = 4 * d.c4, channels_out = 4 * d.m4;
+
+  /* Stage the input and weights densely */
+  size_t input_size = (size_t)l->n * channels_in * l->h * l->w;
+  int8_t *input = (int8_t *)checked_alloc(input_size);
+  for (unsigned n = 0; n < l->n; n++)
+    for (unsigned c = 0; c < channels_in; c++)
+      for (unsigned y = 0; y < l->h; y++)
+        for (unsigned x = 0; x < l->w; x++) {
+          uint64_t a = entry_addr(l->ifmap_addr, l->if_batch_stride, l->if_group_stride,
+                                  l->if_row_stride, n, c / 4, y, x);
+          input[(((size_t)n * channels_in + c) * l->h + y) * l->w + x] =
+              (int8_t)mem_get((a + c % 4) & ADDR_MASK);
+        }
+
+  unsigned taps = l->r * l->s;
+  unsigned weight_channels = dw ? 1 : channels_in;
+  int8_t *weight = (int8_t *)checked_alloc((size_t)channels_out * weight_channels * taps);
+  for (unsigned m = 0; m < channels_out; m++)
+    for (unsigned c = 0; c < weight_channels; c++)
+      for (unsigned r = 0; r < l->r; r++)
+        for (unsigned s = 0; s < l->s; s++)
+          weight[(((size_t)m * weight_channels + c) * l->r + r) * l->s + s] =
+              (int8_t)weight_at(l, &d, m, dw ? m : c, r, s);
+
+  size_t acc_size = (size_t)l->n * l->m * l->e * l->f;
+  if (acc_size > acc_capacity) {
+    free(acc_buffer);
+    acc_buffer = (int32_t *)checked_alloc(acc_size * sizeof(int32_t));
+    acc_capacity = acc_size;
+  }
+  acc_n = l->n;
+  acc_m = l->m;
+  acc_e = l->e;
+  acc_f = l->f;
+
+  bool residual = l->flags & BZ_FLAG_RESIDUAL;
+  for (unsigned n = 0; n < l->n; n++)
+    for (unsigned m = 0; m < channels_out; m++) {
+      int32_t bias = (int32_t)mem_get32((l->param_addr + 8ull * m) & ADDR_MASK);
+      unsigned mult = mem_get((l->param_addr + 8ull * m + 4) & ADDR_MASK) |
+                      mem_get((l->param_addr + 8ull * m + 5) & ADDR_MASK) << 8;
+      unsigned shift = mem_get((l->param_addr + 8ull * m + 6) & ADDR_MASK);
+      for (unsigned e = 0; e < l->e; e++)
+        for (unsigned x = 0; x < l->f; x++) {
+          uint32_t acc = 0;
+          unsigned c_lo = dw ? m : 0, c_hi = dw ? m + 1 : channels_in;
+          for (unsigned c = c_lo; c < c_hi; c++)
+            for (unsigned r = 0; r < l->r; r++) {
+              int y = (int)(e * l->u + r) - (int)l->pad_top;
+              if (y < 0 || y >= (int)l->h) continue;
+              for (unsigned s = 0; s < l->s; s++) {
+                int xx = (int)(x * l->u + s) - (int)l->pad_left;
+                if (xx < 0 || xx >= (int)l->w) continue;
+                int a = input[(((size_t)n * channels_in + c) * l->h + y) * l->w + xx];
+                int wv =
+                    weight[(((size_t)m * weight_channels + (dw ? 0 : c)) * l->r + r) * l->s + s];
+                acc += (uint32_t)(a * wv);
+              }
+            }
+
+          uint64_t out = entry_addr(l->out_addr, l->out_batch_stride, l->out_group_stride,
+                                    l->out_row_stride, n, m / 4, e, x) +
+                         m % 4;
+          int value = 0;
+          if (m < l->m) {
+            acc_buffer[(((size_t)n * l->m + m) * l->e + e) * l->f + x] = (int32_t)acc;
+            value = bz_model_requant((int32_t)acc, bias, (int)mult, (int)shift);
+            if (residual) {
+              uint64_t ra = entry_addr(l->resid_addr, l->out_batch_stride, l->out_group_stride,
+                                       l->out_row_stride, n, m / 4, e, x) +
+                            m % 4;
+              value += (int8_t)mem_get(ra & ADDR_MASK);
+              value = value > 127 ? 127 : value < -128 ? -128 : value;
+            }
+            if (value < l->clamp_lo) value = l->clamp_lo;
+            if (value > l->clamp_hi) value = l->clamp_hi;
+          }
+          mem_set(out & ADDR_MASK, (uint8_t)value);
+        }
+    }
+  free(input);
+  free(weight);
+}
+
+int bz_model_acc(int n, int m, int e, int x) {
+  if (n < 0 || m < 0 || e < 0 || x < 0 || (unsigned)n >= acc_n || (unsigned)m >= acc_m ||
+      (unsigned)e >= acc_e || (unsigned)x >= acc_f)
+    return 0;
+  return acc_buffer[(((size_t)n * acc_m + m) * acc_e + e) * acc_f + x];
+}
+
+/* DRAM TRANSFERS */
+
+/* Bytes of the AXI beats of one 4-D transfer. Chunks that continue the
+   previous chunk in DRAM merge into one run, and each run costs the aligned
+   32-byte blocks it touches. */
+static uint64_t transfer_bytes(uint64_t addr, uint64_t len0, unsigned cnt1, uint64_t stride1,
+                               unsigned cnt2, uint64_t stride2, unsigned cnt3, uint64_t stride3) {
+  uint64_t blocks = 0, run_start = 0, run_end = 0;
+  bool open = false;
+  if (!len0) return 0;
+  for (unsigned i3 = 0; i3 < cnt3; i3++)
+    for (unsigned i2 = 0; i2 < cnt2; i2++)
+      for (unsigned i1 = 0; i1 < cnt1; i1++) {
+        uint64_t start = addr + i3 * stride3 + i2 * stride2 + i1 * stride1;
+        if (open && start == run_end) {
+          run_end += len0;
+          continue;
+        }
+        if (open) blocks += ((run_end - 1) >> 5) - (run_start >> 5) + 1;
+        run_start = start;
+        run_end = start + len0;
+        open = true;
+      }
+  if (open) blocks += ((run_end - 1) >> 5) - (run_start >> 5) + 1;
+  return blocks * WORD_BYTES;
+}
+
+static uint64_t transfer_if(unsigned enabled, uint64_t addr, uint64_t len0, unsigned cnt1,
+                            uint64_t stride1, unsigned cnt2, uint64_t stride2, unsigned cnt3,
+                            uint64_t stride3) {
+  if (!enabled) return 0;
+  return transfer_bytes(addr, len0, cnt1, stride1, cnt2, stride2, cnt3, stride3);
+}
+
+/* PASS ENUMERATION */
+
+typedef struct {
+  unsigned long long dram_rd, dram_wr, glb, array, rf, macs;
+  unsigned long long cycles; /* compute estimate used by the mapper */
+  unsigned max_blocks_per_pass;
+} layer_count_t;
+
+static unsigned row_stamp[MAX_HEIGHT];
+static unsigned stamp_generation;
+
+static unsigned next_generation(void) {
+  if (++stamp_generation == 0) {
+    memset(row_stamp, 0, sizeof(row_stamp));
+    stamp_generation = 1;
+  }
+  return stamp_generation;
+}
+
+/* Parts of a count: the transfers of every tile, those made once per layer,
+   and everything inside the block. */
+enum { COUNT_TILES = 1, COUNT_ONCE = 2, COUNT_ONCHIP = 4, COUNT_ALL = 7 };
+
+static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
+  derived_t d;
+  derive(l, &d);
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  bool fc = l->opcode == BZ_OP_FC;
+  bool w4 = l->flags & BZ_FLAG_W4;
+  bool residual = l->flags & BZ_FLAG_RESIDUAL;
+  unsigned mb = dw ? d.m4 : ceil_div(d.m4, l->p4);
+  unsigned p4 = dw ? 1 : l->p4;
+  unsigned tile_h = fc ? 1 : l->tile_h;
+  unsigned tiles = fc ? 1 : ceil_div(l->e, tile_h);
+  unsigned width = fc ? l->tile_w : l->f;
+  unsigned width_tiles = fc ? ceil_div(l->n, width) : 1;
+  unsigned mac_lanes = (w4 && !dw) ? 8 : 4;
+  unsigned ifmap_bytes = dw ? 4 : w4 ? 2 : 1;
+  unsigned period_k = w4 ? 2 : 4;
+  unsigned period = dw ? l->s * l->ce : p4 * l->s * l->ce * period_k;
+
+  memset(count, 0, sizeof(*count));
+  layer_count_t interior_count;
+  bool have_interior = false;
+  memset(&interior_count, 0, sizeof(interior_count));
+  unsigned tile_part = (parts & COUNT_TILES) ? 1 : 0;
+  unsigned once_part = (parts & COUNT_ONCE) ? 1 : 0;
+
+  /* Parameters and resident weights */
+  count->dram_rd += transfer_if(once_part, l->param_addr, 32ull * d.m4, 1, 0, 1, 0, 1, 0);
+  count->dram_rd +=
+      transfer_if(once_part, l->weight_addr, 32ull * d.blocks * d.block_words, 1, 0, 1, 0, 1, 0);
+  count->glb += 32ull * (d.m4 + (uint64_t)d.blocks * d.block_words);
+
+  if (fc) {
+    count->dram_rd += transfer_if(tile_part, l->ifmap_addr, 4, d.c4, l->if_group_stride, l->n,
+                                  l->if_batch_stride, 1, 0);
+    count->dram_wr += transfer_if(tile_part, l->out_addr, 4, d.m4, l->out_group_stride, l->n,
+                                  l->out_batch_stride, 1, 0);
+    if (residual)
+      count->dram_rd += transfer_if(tile_part, l->resid_addr, 4, d.m4, l->out_group_stride, l->n,
+                                    l->out_batch_stride, 1, 0);
+    count->glb +=
+        32ull * (ceil_div(l->n * d.c4, 8) + ceil_div(l->n * d.m4, 8) * (residual ? 3 : 2));
+  }
+
+  for (unsigned tile = 0; tile < tiles; tile++) {
+    unsigned e0 = tile * tile_h;
+    unsigned et = min_u(tile_h, l->e - e0);
+
+    if (!fc) {
+      int y_lo = (int)(e0 * l->u) - (int)l->pad_top;
+      int y_hi = (int)((e0 + et - 1) * l->u + l->r - 1) - (int)l->pad_top;
+      y_lo = y_lo < 0 ? 0 : y_lo;
+      y_hi = y_hi >= (int)l->h ? (int)l->h - 1 : y_hi;
+      unsigned stored = (unsigned)(y_hi - y_lo + 1);
+      count->dram_rd +=
+          transfer_if(tile_part, l->ifmap_addr + (uint64_t)y_lo * l->if_row_stride, 4ull * l->w,
+                      stored, l->if_row_stride, d.c4, l->if_group_stride, 1, 0);
+      uint64_t out_offset = (uint64_t)e0 * l->out_row_stride;
+      count->dram_wr += transfer_if(tile_part, l->out_addr + out_offset, 4ull * l->f, et,
+                                    l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
+      uint64_t tile_words = (uint64_t)d.m4 * et * d.opitch;
+      count->glb += 32ull * ((uint64_t)d.c4 * stored * d.ipitch + tile_words);
+      if (residual) {
+        count->dram_rd += transfer_if(tile_part, l->resid_addr + out_offset, 4ull * l->f, et,
+                                      l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
+        count->glb += 32ull * tile_words;
+      }
+    }
+
+    if (!(parts & COUNT_ONCHIP)) continue;
+
+    /* Full tiles whose rows all lie inside the image count alike */
+    bool interior = !fc && et == tile_h && e0 * l->u >= l->pad_top &&
+                    (e0 + et - 1) * l->u + l->r - 1 - l->pad_top < l->h;
+    if (interior && have_interior) {
+      count->glb += interior_count.glb;
+      count->array += interior_count.array;
+      count->rf += interior_count.rf;
+      count->macs += interior_count.macs;
+      count->cycles += interior_count.cycles;
+      continue;
+    }
+    layer_count_t before = *count;
+
+    unsigned jobs = et * mb;
+    unsigned horizontal_passes = ceil_div(jobs, l->cols);
+    for (unsigned hp = 0; hp < horizontal_passes; hp++) {
+      unsigned j0 = hp * l->cols;
+      unsigned cols = min_u(l->cols, jobs - j0);
+      unsigned blocks_in_pass = (j0 + cols - 1) / et - j0 / et + 1;
+      count->max_blocks_per_pass = max_u(count->max_blocks_per_pass, blocks_in_pass);
+
+      for (unsigned wt = 0; wt < width_tiles; wt++) {
+        unsigned pixels = fc ? min_u(width, l->n - wt * width) : width;
+        unsigned npos = fc ? pixels : (pixels - 1) * l->u + l->s;
+        unsigned row_words =
+            fc ? ceil_div(pixels * l->ce, 8) : l->ce * min_u(ceil_div(npos, 8), d.ipitch);
+        unsigned chain_words = pixels * p4;
+
+        for (unsigned vp = 0; vp < d.vertical_passes; vp++) {
+          unsigned k0 = vp * l->rows;
+          unsigned rows = min_u(l->rows, d.pairs - k0);
+          unsigned long long pes = (unsigned long long)rows * cols;
+          unsigned long long mac_cycles = (unsigned long long)pixels * period;
+
+          count->macs += pes * mac_cycles * mac_lanes;
+          count->cycles += mac_cycles + 20;
+          count->array += pes * (32ull * d.block_words + 32ull * ceil_div(npos * l->ce, 8));
+          count->array += 16ull * cols * chain_words * (rows + (vp > 0));
+          count->rf += pes * (mac_cycles * (ifmap_bytes + 4) + 32ull * d.block_words +
+                              4ull * npos * l->ce + 32ull * chain_words);
+
+          /* Distinct rows the pass reads from the ifmap region */
+          unsigned ifmap_rows = 0;
+          if (fc) {
+            ifmap_rows = rows;
+          } else if (dw) {
+            for (unsigned b = (j0 / et); b <= (j0 + cols - 1) / et; b++) {
+              unsigned gen = next_generation();
+              for (unsigned j = 0; j < cols; j++) {
+                if ((j0 + j) / et != b) continue;
+                unsigned e = e0 + (j0 + j) % et;
+                for (unsigned i = 0; i < rows; i++) {
+                  unsigned hrow = e * l->u + k0 + i;
+                  int y = (int)hrow - (int)l->pad_top;
+                  if (y < 0 || y >= (int)l->h || row_stamp[hrow] == gen) continue;
+                  row_stamp[hrow] = gen;
+                  ifmap_rows++;
+                }
+              }
+            }
+          } else {
+            unsigned distinct_e = min_u(cols, et);
+            unsigned gen = 0, g_current = ~0u;
+            for (unsigned i = 0; i < rows; i++) {
+              unsigned g = (k0 + i) / l->r, r = (k0 + i) % l->r;
+              if (g != g_current) {
+                gen = next_generation();
+                g_current = g;
+              }
+              for (unsigned j = 0; j < distinct_e; j++) {
+                unsigned hrow = (e0 + (j0 + j) % et) * l->u + r;
+                int y = (int)hrow - (int)l->pad_top;
+                if (y < 0 || y >= (int)l->h || row_stamp[hrow] == gen) continue;
+                row_stamp[hrow] = gen;
+                ifmap_rows++;
+              }
+            }
+          }
+          count->glb += 32ull * ifmap_rows * row_words;
+          count->glb += 32ull * rows * blocks_in_pass * d.block_words;
+
+          unsigned long long psum_words = (unsigned long long)cols * ceil_div(chain_words, 2);
+          if (vp > 0) count->glb += 32ull * psum_words;
+          if (vp + 1 < d.vertical_passes) count->glb += 32ull * psum_words;
+          if (vp + 1 == d.vertical_passes && !fc) {
+            unsigned long long out_words = (unsigned long long)cols * p4 * d.opitch;
+            count->glb += 32ull * (blocks_in_pass * p4 + out_words * (residual ? 2 : 1));
+          }
+        }
+      }
+    }
+
+    if (interior) {
+      interior_count.glb = count->glb - before.glb;
+      interior_count.array = count->array - before.array;
+      interior_count.rf = count->rf - before.rf;
+      interior_count.macs = count->macs - before.macs;
+      interior_count.cycles = count->cycles - before.cycles;
+      have_interior = true;
+    }
+  }
+}
+
+/* COUNTERS */
+
+unsigned long long bz_model_counter(int index) {
+  if (index < 0 || index >= BZ_CNT_COUNT) return 0;
+  return counters[index];
+}
+
+void bz_model_counter_clear(void) { memset(counters, 0, sizeof(counters)); }
+
+void bz_model_predict(const uint32_t *desc, unsigned long long *counts) {
+  bz_layer_t layer;
+  layer_count_t count;
+  memset(counts, 0, BZ_CNT_COUNT * sizeof(counts[0]));
+  counts[BZ_CNT_DRAM_RD] = 128;
+  counts[BZ_CNT_DRAM_WR] = 32;
+  bz_model_decode(desc, &layer);
+  if (check_layer(desc, &layer) != BZ_ILL_NONE || !is_layer(layer.opcode)) return;
+  count_layer(&layer, &count, COUNT_ALL);
+  counts[BZ_CNT_DRAM_RD] += count.dram_rd;
+  counts[BZ_CNT_DRAM_WR] += count.dram_wr;
+  counts[BZ_CNT_GLB] = count.glb;
+  counts[BZ_CNT_ARRAY] = count.array;
+  counts[BZ_CNT_RF] = count.rf;
+  counts[BZ_CNT_MACS] = count.macs;
+}
+
+/* RUN */
+
+int bz_model_run_desc(const uint32_t *desc, int index, uint32_t *record) {
+  bz_layer_t layer;
+  unsigned long long counts[BZ_CNT_COUNT];
+  bz_model_decode(desc, &layer);
+  int detail = check_layer(desc, &layer);
+  int status = detail ? BZ_ST_ILLEGAL : BZ_ST_OK;
+
+  if (!detail && is_layer(layer.opcode)) compute_layer(&layer);
+  bz_model_predict(desc, counts);
+  for (int i = 0; i < BZ_CNT_COUNT; i++) counters[i] += counts[i];
+
+  memset(record, 0, BZ_RECORD_WORDS * sizeof(uint32_t));
+  record[0] = ((uint32_t)index & 0xffff) | (uint32_t)status << 16;
+  record[1] = (layer.opcode & 0xff) | (uint32_t)detail << 8;
+  return status;
+}
+
+/* MAPPER */
+
+static double cost_of(const layer_count_t *count) {
+  return 200.0 * count->dram_rd + 200.0 * count->dram_wr + 6.0 * count->glb + 2.0 * count->array +
+         1.0 * count->rf;
+}
+
+double bz_model_cost(const uint32_t *desc) {
+  bz_layer_t layer;
+  layer_count_t count;
+  bz_model_decode(desc, &layer);
+  if (check_layer(desc, &layer) != BZ_ILL_NONE || !is_layer(layer.opcode)) return -1.0;
+  count_layer(&layer, &count, COUNT_ALL);
+  return cost_of(&count);
+}
+
+static unsigned total_words(const derived_t *d, unsigned ifmap_copies, unsigned out_copies) {
+  unsigned total = 0;
+  for (int i = 0; i < BZ_RG_COUNT; i++) {
+    if (!d->used[i]) continue;
+    unsigned copies = i == BZ_RG_IFMAP                       ? ifmap_copies
+                      : (i == BZ_RG_OUT || i == BZ_RG_RESID) ? out_copies
+                                                             : 1;
+    total += copies * d->min_size[i];
+  }
+  return total;
+}
+
+/* Places the regions one after the other, on bank boundaries if asked. */
+static bool place_regions(bz_layer_t *l, const derived_t *d, unsigned copies, bool bank_align) {
+  static const int order[BZ_RG_COUNT] = {BZ_RG_WEIGHT, BZ_RG_PARAM, BZ_RG_IFMAP, BZ_RG_OUT,
+                                         BZ_RG_RESID,  BZ_RG_PSUM0, BZ_RG_PSUM1};
+  unsigned capacity = (unsigned)glb_banks * BANK_WORDS;
+  unsigned next = 0;
+  for (int n = 0; n < BZ_RG_COUNT; n++) {
+    int i = order[n];
+    l->region_base[i] = 0;
+    l->region_size[i] = 0;
+    if (!d->used[i]) continue;
+    unsigned size = d->min_size[i];
+    if (i == BZ_RG_IFMAP || i == BZ_RG_OUT || i == BZ_RG_RESID) size *= copies;
+    if (bank_align) next = ceil_div(next, BANK_WORDS) * BANK_WORDS;
+    if (next + size > capacity || size > 0xffff) return false;
+    l->region_base[i] = next;
+    l->region_size[i] = size;
+    next += size;
+  }
+  return true;
+}
+
+/* Every pass of a convolution takes F T cycles plus twenty for the change */
+static unsigned long long compute_cycles(const bz_layer_t *l) {
+  derived_t d;
+  derive(l, &d);
+  unsigned mb = ceil_div(d.m4, l->p4);
+  unsigned period = l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
+  unsigned long long passes = 0;
+  for (unsigned e0 = 0; e0 < l->e; e0 += l->tile_h) {
+    unsigned et = min_u(l->tile_h, l->e - e0);
+    passes += (unsigned long long)ceil_div(et * mb, l->cols) * d.vertical_passes;
+  }
+  return passes * ((unsigned long long)l->f * period + 20);
+}
+
+/* The filter command of a pass carries at most two channel blocks */
+static bool two_blocks(const bz_layer_t *l) {
+  derived_t d;
+  derive(l, &d);
+  unsigned mb = ceil_div(d.m4, l->p4);
+  unsigned last = l->e % l->tile_h ? l->e % l->tile_h : l->tile_h;
+  unsigned heights[2] = {l->tile_h, last};
+  for (int k = 0; k < 2; k++) {
+    unsigned et = heights[k], jobs = et * mb;
+    for (unsigned j0 = 0; j0 < jobs; j0 += l->cols) {
+      unsigned j1 = min_u(jobs, j0 + l->cols) - 1;
+      if (j1 / et - j0 / et + 1 > 2) return false;
+    }
+  }
+  return true;
+}
+
+typedef struct {
+  unsigned p4, ce, rows, cols, tile_h;
+  double cost;
+  unsigned long long cycles;
+} candidate_t;
+
+#define MAX_TILE_CANDIDATES 64
+#define CYCLE_SLACK 1.10
+
+static void consider(candidate_t **list, size_t *count, size_t *capacity, const bz_layer_t *l,
+                     double cost, unsigned long long cycles) {
+  if (*count == *capacity) {
+    *capacity = *capacity ? 2 * *capacity : 256;
+    candidate_t *grown = (candidate_t *)checked_alloc(*capacity * sizeof(candidate_t));
+    if (*count) memcpy(grown, *list, *count * sizeof(candidate_t));
+    free(*list);
+    *list = grown;
+  }
+  candidate_t *c = &(*list)[(*count)++];
+  c->p4 = l->p4;
+  c->ce = l->ce;
+  c->rows = l->rows;
+  c->cols = l->cols;
+  c->tile_h = l->tile_h;
+  c->cost = cost;
+  c->cycles = cycles;
+}
+
+int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
+  bz_layer_t l;
+  layer_count_t count;
+
+  bz_model_decode(desc, &l);
+  l.opcode = BZ_OP_CONV;
+  l.flags = shape->flags & ~(BZ_FLAG_POOL | BZ_FLAG_WSTREAM);
+  l.c = shape->c;
+  l.m = shape->m;
+  l.h = shape->h;
+  l.w = shape->w;
+  l.n = 1;
+  l.r = shape->r;
+  l.s = shape->s;
+  l.u = shape->u;
+  l.pad_top = shape->pad_top;
+  l.pad_bottom = shape->pad_bottom;
+  l.pad_left = shape->pad_left;
+  l.pad_right = shape->pad_right;
+  l.pool_window = l.pool_stride = l.pool_pad = l.pool_avg = 0;
+  if (!l.c || !l.m || !l.h || !l.w || !l.r || !l.s || !l.u) return -1;
+  if (l.h + l.pad_top + l.pad_bottom < l.r || l.w + l.pad_left + l.pad_right < l.s) return -1;
+  l.e = (l.h + l.pad_top + l.pad_bottom - l.r) / l.u + 1;
+  l.f = (l.w + l.pad_left + l.pad_right - l.s) / l.u + 1;
+  l.tile_w = l.f;
+
+  /* Dense strides stand in for missing ones in the DRAM cost */
+  bz_layer_t costed = l;
+  if (!costed.if_row_stride) costed.if_row_stride = 4 * l.w;
+  if (!costed.if_group_stride) costed.if_group_stride = 4 * l.w * l.h;
+  if (!costed.out_row_stride) costed.out_row_stride = 4 * l.f;
+  if (!costed.out_group_stride) costed.out_group_stride = 4 * l.f * l.e;
+
+  /* Tile heights ceil(E / k), and the DRAM bytes of their tiles, which no
+     other choice changes */
+  unsigned heights[MAX_TILE_CANDIDATES];
+  unsigned long long dram[MAX_TILE_CANDIDATES];
+  unsigned height_count = 0;
+  for (unsigned tiles = 1; tiles <= l.e && height_count < MAX_TILE_CANDIDATES; tiles++) {
+    unsigned t = ceil_div(l.e, tiles);
+    if (height_count && heights[height_count - 1] == t) continue;
+    costed.p4 = costed.ce = costed.rows = costed.cols = 1;
+    costed.tile_h = t;
+    count_layer(&costed, &count, COUNT_TILES);
+    heights[height_count] = t;
+    dram[height_count++] = count.dram_rd + count.dram_wr;
+  }
+
+  candidate_t *list = NULL;
+  size_t listed = 0, capacity_listed = 0;
+  unsigned c4 = ceil_div(l.c, 4), m4 = ceil_div(l.m, 4);
+  unsigned capacity = (unsigned)glb_banks * BANK_WORDS;
+  unsigned long long fastest = ~0ull;
+
+  /* The first round finds the fastest folding, the second costs those near it */
+  for (int round = 0; round < 2; round++)
+    for (unsigned p4 = 1; p4 <= 4 && p4 <= m4; p4++)
+      for (unsigned ce = 1; ce <= 8; ce++) {
+        if (c4 % ce) continue;
+        if (4 * p4 * l.s * ce * ((l.flags & BZ_FLAG_W4) ? 2 : 4) > 512) continue;
+        if (ce * (l.s - 1) + 4 > 16 || l.s * ce > 16) continue;
+        unsigned pairs = (c4 / ce) * l.r;
+        for (unsigned rows = 1; rows <= (unsigned)array_rows && rows <= pairs; rows++)
+          for (unsigned cols = 1; cols <= (unsigned)array_cols; cols++) {
+            if (cols > l.e * ceil_div(m4, p4)) break;
+            costed.p4 = p4;
+            costed.ce = ce;
+            costed.rows = rows;
+            costed.cols = cols;
+            for (unsigned i = 0; i < height_count; i++) {
+              costed.tile_h = heights[i];
+              derived_t d;
+              derive(&costed, &d);
+              if (total_words(&d, 1, 1) > capacity || !two_blocks(&costed)) continue;
+              unsigned long long cycles = compute_cycles(&costed);
+              if (round == 0) {
+                if (cycles < fastest) fastest = cycles;
+                continue;
+              }
+              if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
+              count_layer(&costed, &count, COUNT_ONCHIP | COUNT_ONCE);
+              count.dram_rd += dram[i];
+              consider(&list, &listed, &capacity_listed, &costed, cost_of(&count), cycles);
+            }
+          }
+      }
+  if (!listed) return -1;
+
+  /* Least energy among the foldings within ten percent of the fastest */
+  const candidate_t *best = NULL;
+  for (size_t i = 0; i < listed; i++)
+    if (!best || list[i].cost < best->cost ||
+        (list[i].cost == best->cost && list[i].cycles < best->cycles))
+      best = &list[i];
+
+  l.p4 = best->p4;
+  l.ce = best->ce;
+  l.rows = best->rows;
+  l.cols = best->cols;
+  l.tile_h = best->tile_h;
+  free(list);
+  derived_t d;
+  derive(&l, &d);
+  if (!place_regions(&l, &d, 2, true) && !place_regions(&l, &d, 2, false) &&
+      !place_regions(&l, &d, 1, true) && !place_regions(&l, &d, 1, false))
+    return -1;
+  bz_model_encode(&l, desc);
+  return bz_model_check_desc(desc) == BZ_ILL_NONE ? 0 : -1;
+}
+
+int bz_model_map_conv(int c, int m, int h, int w, int r, int s, int u, int pad_top, int pad_bottom,
+                      int pad_left, int pad_right, int flags, uint32_t *desc) {
+  bz_shape_t shape = {(unsigned)c,        (unsigned)m,         (unsigned)h,
+                      (unsigned)w,        (unsigned)r,         (unsigned)s,
+                      (unsigned)u,        (unsigned)pad_top,   (unsigned)pad_bottom,
+                      (unsigned)pad_left, (unsigned)pad_right, (uint32_t)flags};
+  return bz_model_map(&shape, desc);
+}

@@ -1,0 +1,782 @@
+#include "bz_model.h"
+
+#include <stdbool.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define FILL_BYTE 0x5a
+#define WATCHDOG_CASES 100000
+
+static int failures;
+static int checks;
+
+/* Fixed-seed generator, independent of the C library */
+static uint64_t rng_state = 0x2545f4914f6cdd1dull;
+
+static uint32_t rng(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return (uint32_t)(rng_state >> 16);
+}
+
+static int rng_range(int lo, int hi) { return lo + (int)(rng() % (uint32_t)(hi - lo + 1)); }
+
+static void expect(bool ok, const char *what, long long got, long long want) {
+  checks++;
+  if (ok) return;
+  if (failures < 20) printf("  mismatch %s: got %lld, expected %lld\n", what, got, want);
+  failures++;
+}
+
+/* INDEPENDENT ARITHMETIC */
+
+/* Direct form of the PPU steps with a true division instead of shifts. */
+static int naive_requant(int acc, int bias, int mult, int shift) {
+  long long t = (long long)acc + bias;
+  t = (long long)(int)(unsigned)(t & 0xffffffffll);
+  __int128 u = (__int128)t * (unsigned)(mult & 0xffff);
+  __int128 divisor = (__int128)1 << shift;
+  __int128 q = u / divisor;
+  __int128 r = u % divisor;
+  if (r < 0) {
+    q -= 1;
+    r += divisor;
+  }
+  if (2 * r > divisor || (2 * r == divisor && (q % 2 != 0))) q += 1;
+  if (q > 127) return 127;
+  if (q < -128) return -128;
+  return (int)q;
+}
+
+static void test_requant(void) {
+  /* Hand-worked ties: 5/2, 7/2, -5/2, -7/2 */
+  expect(bz_model_requant(5, 0, 1, 1) == 2, "tie 5/2", bz_model_requant(5, 0, 1, 1), 2);
+  expect(bz_model_requant(7, 0, 1, 1) == 4, "tie 7/2", bz_model_requant(7, 0, 1, 1), 4);
+  expect(bz_model_requant(-5, 0, 1, 1) == -2, "tie -5/2", bz_model_requant(-5, 0, 1, 1), -2);
+  expect(bz_model_requant(-7, 0, 1, 1) == -4, "tie -7/2", bz_model_requant(-7, 0, 1, 1), -4);
+  expect(bz_model_requant(3, 0, 1, 2) == 1, "3/4", bz_model_requant(3, 0, 1, 2), 1);
+  expect(bz_model_requant(-3, 0, 1, 2) == -1, "-3/4", bz_model_requant(-3, 0, 1, 2), -1);
+  expect(bz_model_requant(100, 27, 1, 0) == 127, "saturate high", bz_model_requant(100, 27, 1, 0),
+         127);
+  expect(bz_model_requant(-100, -29, 1, 0) == -128, "saturate low",
+         bz_model_requant(-100, -29, 1, 0), -128);
+  /* 0x7fffffff + 1 wraps to -2^31, times 65535 over 2^47 is -1 */
+  expect(bz_model_requant(0x7fffffff, 1, 65535, 47) == -1, "bias wrap",
+         bz_model_requant(0x7fffffff, 1, 65535, 47), -1);
+  expect(bz_model_requant(12345, 0, 0, 3) == 0, "mult zero", bz_model_requant(12345, 0, 0, 3), 0);
+
+  /* Every shift, with values on and near the ties */
+  for (int shift = 0; shift <= 47; shift++)
+    for (int i = 0; i < 400; i++) {
+      int mult = rng_range(0, 3) == 0 ? 65535 : rng_range(0, 65535);
+      int acc = (int)rng();
+      int bias = rng_range(0, 1) ? 0 : (int)rng();
+      if (i % 4 == 0 && shift > 0 && shift < 31) {
+        /* Land exactly on a half with mult 1 */
+        mult = 1;
+        bias = 0;
+        acc = (int)(((long long)rng_range(-300, 300) << shift) + (1ll << (shift - 1)));
+      }
+      int got = bz_model_requant(acc, bias, mult, shift);
+      int want = naive_requant(acc, bias, mult, shift);
+      expect(got == want, "requant", got, want);
+    }
+}
+
+/* LAYER CASES */
+
+typedef struct {
+  int opcode;
+  bool w4, residual;
+  unsigned c, m, h, w, n, r, s, u, pt, pb, pl, pr;
+  unsigned p4, ce, rows, cols, tile_h, tile_w;
+  int clamp_lo, clamp_hi;
+} case_t;
+
+static unsigned cdiv(unsigned a, unsigned b) { return (a + b - 1) / b; }
+
+static void random_case(case_t *k, int kind) {
+  memset(k, 0, sizeof(*k));
+  k->opcode = kind == 2 ? BZ_OP_DWCONV : kind == 3 ? BZ_OP_FC : BZ_OP_CONV;
+  k->n = 1;
+  k->u = 1;
+  k->r = k->s = 1;
+  k->c = (unsigned)rng_range(1, 20);
+  k->m = (unsigned)rng_range(1, 20);
+  k->h = (unsigned)rng_range(1, 10);
+  k->w = (unsigned)rng_range(1, 12);
+  if (k->opcode == BZ_OP_CONV && kind != 1) {
+    k->r = (unsigned)rng_range(1, 5);
+    k->s = (unsigned)rng_range(1, 5);
+    if (rng_range(0, 9) == 0) {
+      k->r = 11;
+      k->s = 11;
+    }
+    k->u = (unsigned)rng_range(1, 4);
+  }
+  if (k->opcode == BZ_OP_DWCONV) {
+    k->m = k->c;
+    k->r = (unsigned)rng_range(1, 5);
+    k->s = (unsigned)rng_range(1, 5);
+    k->u = (unsigned)rng_range(1, 2);
+  }
+  if (k->opcode == BZ_OP_FC) {
+    k->h = k->w = 1;
+    k->n = (unsigned)rng_range(1, 6);
+    k->c = (unsigned)rng_range(1, 70);
+  }
+  if (k->opcode != BZ_OP_FC) {
+    unsigned max_pad_r = k->r - 1 < 3 ? k->r - 1 : 3, max_pad_s = k->s - 1 < 3 ? k->s - 1 : 3;
+    k->pt = (unsigned)rng_range(0, (int)max_pad_r);
+    k->pb = (unsigned)rng_range(0, (int)max_pad_r);
+    k->pl = (unsigned)rng_range(0, (int)max_pad_s);
+    k->pr = (unsigned)rng_range(0, (int)max_pad_s);
+    if (k->h + k->pt + k->pb < k->r) k->h = k->r;
+    if (k->w + k->pl + k->pr < k->s) k->w = k->s;
+  }
+  k->w4 = k->opcode != BZ_OP_DWCONV && rng_range(0, 2) == 0;
+  k->residual = rng_range(0, 2) == 0;
+  k->clamp_lo = rng_range(0, 1) ? -128 : rng_range(-128, 20);
+  k->clamp_hi = rng_range(0, 1) ? 127 : rng_range(0, 127);
+}
+
+static unsigned out_h(const case_t *k) {
+  return k->opcode == BZ_OP_FC ? 1 : (k->h + k->pt + k->pb - k->r) / k->u + 1;
+}
+
+static unsigned out_w(const case_t *k) {
+  return k->opcode == BZ_OP_FC ? 1 : (k->w + k->pl + k->pr - k->s) / k->u + 1;
+}
+
+/* Random folding that satisfies the FOLD and SPAD rules */
+static bool random_fold(case_t *k) {
+  unsigned c4 = cdiv(k->c, 4), m4 = cdiv(k->m, 4);
+  unsigned e = out_h(k);
+  for (int attempt = 0; attempt < 50; attempt++) {
+    k->p4 = k->opcode == BZ_OP_DWCONV ? 1 : (unsigned)rng_range(1, 4);
+    if (k->p4 > m4 && rng_range(0, 3)) k->p4 = 1;
+    k->ce = k->opcode == BZ_OP_DWCONV ? 1 : (unsigned)rng_range(1, 8);
+    if (c4 % k->ce) continue;
+    unsigned p = k->opcode == BZ_OP_DWCONV ? 4 : 4 * k->p4;
+    unsigned block = p * k->s * k->ce * (k->w4 ? 2 : 4);
+    if (block > 512 || k->ce * (k->s - 1) + 4 > 16 || k->s * k->ce > 16) continue;
+    k->rows = (unsigned)rng_range(1, 16);
+    k->cols = (unsigned)rng_range(1, 16);
+    k->tile_h = (unsigned)rng_range(1, (int)e);
+    k->tile_w = k->opcode == BZ_OP_FC ? (unsigned)rng_range(1, (int)k->n) : out_w(k);
+    return true;
+  }
+  return false;
+}
+
+typedef struct {
+  uint64_t ifmap, weight, param, resid, out;
+  uint32_t if_row, if_group, if_batch, out_row, out_group, out_batch;
+} placement_t;
+
+static void random_placement(const case_t *k, placement_t *pl) {
+  unsigned c4 = cdiv(k->c, 4), m4 = cdiv(k->m, 4);
+  unsigned e = out_h(k), f = out_w(k);
+  bool gaps = rng_range(0, 1);
+  pl->if_row = 4 * k->w + (gaps ? 4 * (unsigned)rng_range(0, 5) + (unsigned)rng_range(0, 3) : 0);
+  pl->if_group = pl->if_row * k->h + (gaps ? (unsigned)rng_range(0, 40) : 0);
+  pl->if_batch = pl->if_group * c4 + (gaps ? (unsigned)rng_range(0, 40) : 0);
+  pl->out_row = 4 * f + (gaps ? 4 * (unsigned)rng_range(0, 5) + (unsigned)rng_range(0, 3) : 0);
+  pl->out_group = pl->out_row * e + (gaps ? (unsigned)rng_range(0, 40) : 0);
+  pl->out_batch = pl->out_group * m4 + (gaps ? (unsigned)rng_range(0, 40) : 0);
+  bool aligned = rng_range(0, 2) == 0;
+  uint64_t jitter = aligned ? 0 : (uint64_t)rng_range(0, 31);
+  pl->ifmap = 0x1000000000ull + ((uint64_t)rng_range(0, 4096) << 5) + jitter;
+  pl->weight = 0x2000000000ull + ((uint64_t)rng_range(0, 4096) << 5) + jitter;
+  pl->param = 0x3000000000ull + ((uint64_t)rng_range(0, 4096) << 5);
+  pl->resid = 0x4000000000ull + ((uint64_t)rng_range(0, 4096) << 5) + jitter;
+  pl->out = 0x5000000000ull + ((uint64_t)rng_range(0, 4096) << 5) + jitter;
+}
+
+/* GLB regions packed one after another at their minimum sizes */
+static void place_glb(const case_t *k, bz_layer_t *l) {
+  unsigned c4 = cdiv(k->c, 4), m4 = cdiv(k->m, 4);
+  unsigned f = out_w(k);
+  bool dw = k->opcode == BZ_OP_DWCONV;
+  unsigned p = dw ? 4 : 4 * k->p4;
+  unsigned bw = cdiv(p * k->s * k->ce * (k->w4 ? 2 : 4), 32);
+  unsigned groups = c4 / k->ce;
+  unsigned pairs = dw ? k->r : groups * k->r;
+  unsigned tile_rows = (k->tile_h - 1) * k->u + k->r;
+  if (tile_rows > k->h) tile_rows = k->h;
+  unsigned size[BZ_RG_COUNT] = {0};
+  size[BZ_RG_IFMAP] = c4 * tile_rows * cdiv(k->pl + k->w, 8);
+  size[BZ_RG_WEIGHT] = (dw ? m4 * k->r : cdiv(m4, k->p4) * pairs) * bw;
+  if (cdiv(pairs, k->rows) > 1)
+    size[BZ_RG_PSUM0] = size[BZ_RG_PSUM1] = k->cols * cdiv(k->tile_w * k->p4, 2);
+  size[BZ_RG_PARAM] = m4;
+  size[BZ_RG_OUT] = m4 * k->tile_h * cdiv(f, 8);
+  if (k->residual) size[BZ_RG_RESID] = size[BZ_RG_OUT];
+  unsigned next = (unsigned)rng_range(0, 3);
+  for (int i = 0; i < BZ_RG_COUNT; i++) {
+    l->region_base[i] = size[i] ? next : 0;
+    l->region_size[i] = size[i];
+    next += size[i];
+  }
+}
+
+static bool run_case(const case_t *k, int case_index) {
+  unsigned c4 = cdiv(k->c, 4), m4 = cdiv(k->m, 4);
+  unsigned e = out_h(k), f = out_w(k);
+  bool dw = k->opcode == BZ_OP_DWCONV;
+  unsigned p = dw ? 4 : 4 * k->p4;
+  unsigned bw = cdiv(p * k->s * k->ce * (k->w4 ? 2 : 4), 32);
+  unsigned groups = c4 / k->ce;
+  int start_failures = failures;
+
+  placement_t pl;
+  random_placement(k, &pl);
+
+  /* Logical tensors */
+  size_t in_size = (size_t)k->n * k->c * k->h * k->w;
+  size_t w_size = (size_t)k->m * (dw ? 1 : k->c) * k->r * k->s;
+  size_t out_size = (size_t)k->n * k->m * e * f;
+  int *in = malloc(in_size * sizeof(int));
+  int *wt = malloc(w_size * sizeof(int));
+  int *res = malloc(out_size * sizeof(int));
+  int *bias = malloc(k->m * sizeof(int));
+  int *mult = malloc(k->m * sizeof(int));
+  int *shift = malloc(k->m * sizeof(int));
+  for (size_t i = 0; i < in_size; i++) in[i] = rng_range(-128, 127);
+  for (size_t i = 0; i < w_size; i++) wt[i] = k->w4 ? rng_range(-8, 7) : rng_range(-128, 127);
+  for (size_t i = 0; i < out_size; i++) res[i] = rng_range(-128, 127);
+  for (unsigned m = 0; m < k->m; m++) {
+    bias[m] = rng_range(-5000, 5000);
+    mult[m] = rng_range(0, 65535);
+    shift[m] = rng_range(8, 24);
+    if (rng_range(0, 7) == 0) shift[m] = rng_range(0, 47);
+  }
+
+  bz_model_reset();
+
+  /* Output span filled with a marker so stray writes show */
+  uint64_t out_span = (uint64_t)pl.out_batch * k->n;
+  for (uint64_t i = 0; i < out_span; i++) bz_model_mem_write((long long)(pl.out + i), FILL_BYTE);
+
+  /* Ifmap in the channel-blocked layout */
+  for (unsigned n = 0; n < k->n; n++)
+    for (unsigned c = 0; c < k->c; c++)
+      for (unsigned y = 0; y < k->h; y++)
+        for (unsigned x = 0; x < k->w; x++) {
+          uint64_t a = pl.ifmap + (uint64_t)n * pl.if_batch + (uint64_t)(c / 4) * pl.if_group +
+                       (uint64_t)y * pl.if_row + 4ull * x + c % 4;
+          bz_model_mem_write((long long)a, in[((n * k->c + c) * k->h + y) * k->w + x]);
+        }
+
+  /* Weight blocks */
+  for (unsigned m = 0; m < k->m; m++)
+    for (unsigned c = 0; c < (dw ? 1 : k->c); c++)
+      for (unsigned r = 0; r < k->r; r++)
+        for (unsigned s = 0; s < k->s; s++) {
+          int value = wt[((m * (dw ? 1 : k->c) + c) * k->r + r) * k->s + s];
+          unsigned channel = dw ? m : c;
+          unsigned b = m / p, q = (m % p) / 4, lane = m % 4;
+          unsigned g = (channel / 4) / k->ce, kk = (channel / 4) % k->ce, cc = channel % 4;
+          uint64_t block = dw ? (uint64_t)b * k->r + r : ((uint64_t)b * groups + g) * k->r + r;
+          uint64_t base = pl.weight + 32ull * bw * block;
+          uint64_t index = (uint64_t)(q * k->s + s) * k->ce + kk;
+          if (!k->w4) {
+            bz_model_mem_write((long long)(base + (index * 4 + cc) * 4 + lane), value);
+          } else {
+            uint64_t a = base + (index * 2 + cc / 2) * 4 + lane;
+            int byte = bz_model_mem_read((long long)a);
+            byte = (cc & 1) ? (byte & 0x0f) | (value & 0xf) << 4 : (byte & 0xf0) | (value & 0xf);
+            bz_model_mem_write((long long)a, byte);
+          }
+        }
+
+  /* Parameters */
+  for (unsigned m = 0; m < k->m; m++) {
+    uint64_t a = pl.param + 8ull * m;
+    for (int i = 0; i < 4; i++) bz_model_mem_write((long long)(a + i), (bias[m] >> (8 * i)) & 0xff);
+    bz_model_mem_write((long long)(a + 4), mult[m] & 0xff);
+    bz_model_mem_write((long long)(a + 5), mult[m] >> 8);
+    bz_model_mem_write((long long)(a + 6), shift[m]);
+  }
+
+  /* Residual */
+  if (k->residual)
+    for (unsigned n = 0; n < k->n; n++)
+      for (unsigned m = 0; m < k->m; m++)
+        for (unsigned y = 0; y < e; y++)
+          for (unsigned x = 0; x < f; x++) {
+            uint64_t a = pl.resid + (uint64_t)n * pl.out_batch + (uint64_t)(m / 4) * pl.out_group +
+                         (uint64_t)y * pl.out_row + 4ull * x + m % 4;
+            bz_model_mem_write((long long)a, res[((n * k->m + m) * e + y) * f + x]);
+          }
+
+  /* Descriptor */
+  bz_layer_t l;
+  memset(&l, 0, sizeof(l));
+  l.opcode = (unsigned)k->opcode;
+  l.flags = (k->w4 ? BZ_FLAG_W4 : 0) | (k->residual ? BZ_FLAG_RESIDUAL : 0) | BZ_FLAG_IRQ;
+  l.c = k->c;
+  l.m = k->m;
+  l.h = k->h;
+  l.w = k->w;
+  l.e = e;
+  l.f = f;
+  l.n = k->n;
+  l.r = k->r;
+  l.s = k->s;
+  l.u = k->u;
+  l.pad_top = k->pt;
+  l.pad_bottom = k->pb;
+  l.pad_left = k->pl;
+  l.pad_right = k->pr;
+  l.p4 = k->p4;
+  l.ce = k->ce;
+  l.rows = k->rows;
+  l.cols = k->cols;
+  l.tile_h = k->tile_h;
+  l.tile_w = k->tile_w;
+  l.clamp_lo = k->clamp_lo;
+  l.clamp_hi = k->clamp_hi;
+  l.ifmap_addr = pl.ifmap;
+  l.weight_addr = pl.weight;
+  l.param_addr = pl.param;
+  l.resid_addr = pl.resid;
+  l.out_addr = pl.out;
+  l.if_row_stride = pl.if_row;
+  l.if_group_stride = pl.if_group;
+  l.if_batch_stride = pl.if_batch;
+  l.out_row_stride = pl.out_row;
+  l.out_group_stride = pl.out_group;
+  l.out_batch_stride = pl.out_batch;
+  place_glb(k, &l);
+  uint32_t desc[BZ_DESC_WORDS], record[BZ_RECORD_WORDS];
+  bz_model_encode(&l, desc);
+
+  int detail = bz_model_check_desc(desc);
+  expect(detail == 0, "legal descriptor detail", detail, 0);
+  int status = bz_model_run_desc(desc, case_index & 0xffff, record);
+  expect(status == BZ_ST_OK, "status", status, BZ_ST_OK);
+  expect(record[0] == (uint32_t)(case_index & 0xffff), "record word 0", record[0],
+         case_index & 0xffff);
+  expect(record[1] == (uint32_t)k->opcode, "record word 1", record[1], k->opcode);
+
+  /* Direct nested-loop reference */
+  uint8_t *expected = malloc(out_span ? out_span : 1);
+  memset(expected, FILL_BYTE, out_span);
+  for (unsigned n = 0; n < k->n; n++)
+    for (unsigned m = 0; m < 4 * m4; m++)
+      for (unsigned y = 0; y < e; y++)
+        for (unsigned x = 0; x < f; x++) {
+          uint64_t offset = (uint64_t)n * pl.out_batch + (uint64_t)(m / 4) * pl.out_group +
+                            (uint64_t)y * pl.out_row + 4ull * x + m % 4;
+          if (m >= k->m) {
+            expected[offset] = 0;
+            continue;
+          }
+          long long sum = 0;
+          for (unsigned c = 0; c < k->c; c++) {
+            if (dw && c != m) continue;
+            for (unsigned r = 0; r < k->r; r++)
+              for (unsigned s = 0; s < k->s; s++) {
+                int iy = (int)(y * k->u + r) - (int)k->pt;
+                int ix = (int)(x * k->u + s) - (int)k->pl;
+                if (iy < 0 || ix < 0 || iy >= (int)k->h || ix >= (int)k->w) continue;
+                int a = in[((n * k->c + c) * k->h + (unsigned)iy) * k->w + (unsigned)ix];
+                int b = wt[((m * (dw ? 1 : k->c) + (dw ? 0 : c)) * k->r + r) * k->s + s];
+                sum += (long long)a * b;
+              }
+          }
+          int acc = (int)(unsigned)(sum & 0xffffffffll);
+          int got_acc = bz_model_acc((int)n, (int)m, (int)y, (int)x);
+          expect(got_acc == acc, "raw sum", got_acc, acc);
+          int v = naive_requant(acc, bias[m], mult[m], shift[m]);
+          if (k->residual) {
+            v += res[((n * k->m + m) * e + y) * f + x];
+            v = v > 127 ? 127 : v < -128 ? -128 : v;
+          }
+          v = v < k->clamp_lo ? k->clamp_lo : v;
+          v = v > k->clamp_hi ? k->clamp_hi : v;
+          expected[offset] = (uint8_t)v;
+        }
+  for (uint64_t i = 0; i < out_span; i++) {
+    int got = bz_model_mem_read((long long)(pl.out + i));
+    expect(got == expected[i], "output byte", got, expected[i]);
+  }
+
+  /* MACS in closed form: every padded channel, tap and lane of every job */
+  unsigned long long counts[BZ_CNT_COUNT];
+  bz_model_predict(desc, counts);
+  unsigned long long macs;
+  if (dw)
+    macs = 4ull * m4 * k->r * k->s * e * f;
+  else
+    macs = 16ull * c4 * k->r * k->s * e * f * k->n * cdiv(m4, k->p4) * k->p4;
+  expect(counts[BZ_CNT_MACS] == macs, "MACS", (long long)counts[BZ_CNT_MACS], (long long)macs);
+
+  free(in);
+  free(wt);
+  free(res);
+  free(bias);
+  free(mult);
+  free(shift);
+  free(expected);
+  if (failures != start_failures)
+    printf(
+        "  case %d: op %d C %u M %u H %u W %u N %u R %u S %u U %u pads %u %u %u %u w4 %d "
+        "res %d p4 %u ce %u\n",
+        case_index, k->opcode, k->c, k->m, k->h, k->w, k->n, k->r, k->s, k->u, k->pt, k->pb, k->pl,
+        k->pr, k->w4, k->residual, k->p4, k->ce);
+  return failures == start_failures;
+}
+
+static void test_layers(int count) {
+  int run = 0;
+  for (int i = 0; i < count && i < WATCHDOG_CASES; i++) {
+    case_t k;
+    random_case(&k, i % 4);
+    if (!random_fold(&k)) continue;
+    run_case(&k, i);
+    run++;
+  }
+  printf("  %d random layers\n", run);
+}
+
+/* DRAM BEATS */
+
+static void test_dram(void) {
+  /* 8 to 8 channels, 3x3 pad 1 on 8x8, one tile, dense and aligned:
+     every tensor is one run of whole 32-byte blocks. */
+  bz_model_reset();
+  uint32_t desc[BZ_DESC_WORDS] = {0};
+  bz_layer_t l;
+  desc[9] = 0x1000;
+  desc[10] = 0x20000;
+  desc[11] = 0x30000;
+  desc[13] = 0x40000;
+  desc[16] = 32;
+  desc[17] = 256;
+  desc[19] = 32;
+  desc[20] = 256;
+  int mapped = bz_model_map_conv(8, 8, 8, 8, 3, 3, 1, 1, 1, 1, 1, 0, desc);
+  expect(mapped == 0, "map 8x8", mapped, 0);
+  bz_model_decode(desc, &l);
+  unsigned long long counts[BZ_CNT_COUNT];
+  bz_model_predict(desc, counts);
+  unsigned bw = (unsigned)(4 * l.p4 * 3 * l.ce * 4 + 31) / 32;
+  unsigned blocks = cdiv(2, l.p4) * (2 / l.ce) * 3;
+  unsigned tiles = cdiv(8, l.tile_h);
+  unsigned long long ifmap = 0;
+  for (unsigned t = 0; t < tiles; t++) {
+    unsigned e0 = t * l.tile_h;
+    unsigned et = l.tile_h < 8 - e0 ? l.tile_h : 8 - e0;
+    unsigned lo = e0 ? e0 - 1 : 0, hi = e0 + et > 7 ? 7 : e0 + et;
+    ifmap += 2ull * (hi - lo + 1) * 32;
+  }
+  unsigned long long rd = 128 + 64 + 32ull * bw * blocks + ifmap;
+  expect(counts[BZ_CNT_DRAM_RD] == rd, "DRAM_RD dense", (long long)counts[BZ_CNT_DRAM_RD],
+         (long long)rd);
+  expect(counts[BZ_CNT_DRAM_WR] == 32 + 512, "DRAM_WR dense", (long long)counts[BZ_CNT_DRAM_WR],
+         32 + 512);
+
+  /* Output at byte 1 of a block with a 33-byte row stride: each of the
+     16 output rows starts at offset 1 to 16 of a block and spans two. */
+  desc[13] = 0x40000 + 1;
+  desc[19] = 33;
+  desc[20] = 1000;
+  bz_model_predict(desc, counts);
+  expect(counts[BZ_CNT_DRAM_WR] == 32 + 16 * 64, "DRAM_WR unaligned",
+         (long long)counts[BZ_CNT_DRAM_WR], 32 + 16 * 64);
+}
+
+/* LEGALITY */
+
+static void test_legality(void) {
+  uint32_t base[BZ_DESC_WORDS] = {0}, d[BZ_DESC_WORDS];
+  bz_model_config(16, 16, 32);
+  base[16] = 4 * 10;
+  base[17] = 4 * 100;
+  base[19] = 4 * 10;
+  base[20] = 4 * 100;
+  int mapped = bz_model_map_conv(12, 10, 10, 10, 3, 3, 1, 1, 1, 1, 1, 0, base);
+  expect(mapped == 0, "map for legality", mapped, 0);
+  expect(bz_model_check_desc(base) == 0, "mapped legal", bz_model_check_desc(base), 0);
+
+#define BREAK(word, value, rule)                                    \
+  do {                                                              \
+    memcpy(d, base, sizeof(d));                                     \
+    d[word] = (value);                                              \
+    int got = bz_model_check_desc(d);                               \
+    expect(got == (rule), "rule " #rule " word " #word, got, rule); \
+  } while (0)
+
+  BREAK(0, (base[0] & ~0xffu) | 0x04, BZ_ILL_OPCODE);
+  BREAK(0, base[0] | 0x100, BZ_ILL_RESERVED);
+  BREAK(0, base[0] | (1u << 22), BZ_ILL_RESERVED);
+  BREAK(31, 1, BZ_ILL_RESERVED);
+  BREAK(6, base[6] | 0x8, BZ_ILL_RESERVED);
+  BREAK(8, base[8] | 0x10000, BZ_ILL_RESERVED);
+  BREAK(1, (base[1] & 0xffff0000u) | 0, BZ_ILL_DIM);
+  BREAK(1, (base[1] & 0xffffu) | 4097u << 16, BZ_ILL_DIM);
+  BREAK(2, (base[2] & 0xffffu) | 2049u << 16, BZ_ILL_DIM);
+  BREAK(4, (base[4] & ~0x000f0000u) | 12u << 16, BZ_ILL_DIM);
+  BREAK(4, (base[4] & ~0x07000000u) | 5u << 24, BZ_ILL_DIM);
+  BREAK(4, (base[4] & ~0xffffu) | 2, BZ_ILL_DIM);
+  BREAK(5, (base[5] & ~0xfu) | 3, BZ_ILL_DIM);
+  BREAK(0, base[0] | BZ_FLAG_POOL, BZ_ILL_DIM);
+  BREAK(0, base[0] | BZ_FLAG_WSTREAM, BZ_ILL_DIM);
+  BREAK(3, base[3] + 1, BZ_ILL_SHAPE);
+  BREAK(3, base[3] + (1u << 16), BZ_ILL_SHAPE);
+  BREAK(6, base[6] & ~0x7u, BZ_ILL_FOLD);
+  BREAK(6, (base[6] & ~0xf0u) | 2u << 4, BZ_ILL_FOLD);
+  BREAK(6, (base[6] & ~0x1f00u) | 17u << 8, BZ_ILL_FOLD);
+  BREAK(6, (base[6] & ~0x1f0000u), BZ_ILL_FOLD);
+  BREAK(7, (base[7] & ~0xffffu) | 11, BZ_ILL_FOLD);
+  BREAK(7, (base[7] & 0xffffu) | 9u << 16, BZ_ILL_FOLD);
+  BREAK(22, (base[22] & 0xffffu) | 1u << 16, BZ_ILL_REGION);
+  BREAK(22, (base[22] & 0xffff0000u) | 8190, BZ_ILL_REGION);
+  BREAK(23, base[22], BZ_ILL_OVERLAP);
+
+  /* FIFO rule: S = 9 with ce = 3 needs 3 x 8 + 4 entries */
+  uint32_t spad[BZ_DESC_WORDS] = {0};
+  int mapped_spad = bz_model_map_conv(12, 4, 9, 9, 1, 9, 1, 0, 0, 0, 0, 0, spad);
+  expect(mapped_spad == 0, "map S=9", mapped_spad, 0);
+  memcpy(d, spad, sizeof(d));
+  d[6] = (d[6] & ~0xf0u) | 3u << 4;
+  expect(bz_model_check_desc(d) == BZ_ILL_SPAD, "SPAD fifo", bz_model_check_desc(d), BZ_ILL_SPAD);
+
+  /* Order: an opcode fault hides a reserved fault, and a DIM fault hides FOLD */
+  memcpy(d, base, sizeof(d));
+  d[0] = (d[0] & ~0xffu) | 0x07;
+  d[30] = 5;
+  expect(bz_model_check_desc(d) == BZ_ILL_OPCODE, "order opcode", bz_model_check_desc(d),
+         BZ_ILL_OPCODE);
+  memcpy(d, base, sizeof(d));
+  d[1] = 0;
+  d[6] = 0;
+  expect(bz_model_check_desc(d) == BZ_ILL_DIM, "order dim", bz_model_check_desc(d), BZ_ILL_DIM);
+
+  /* Opcode-specific rules */
+  bz_layer_t l;
+  bz_model_decode(base, &l);
+  l.opcode = BZ_OP_DWCONV;
+  l.m = l.c;
+  l.p4 = 1;
+  l.ce = 1;
+  l.rows = 3;
+  bz_model_encode(&l, d);
+  int dw_detail = bz_model_check_desc(d);
+  expect(dw_detail == 0 || dw_detail == BZ_ILL_REGION, "depthwise base", dw_detail, 0);
+  l.m = l.c + 1;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == BZ_ILL_DIM, "depthwise M != C", bz_model_check_desc(d),
+         BZ_ILL_DIM);
+  l.m = l.c;
+  l.p4 = 2;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == BZ_ILL_FOLD, "depthwise p4", bz_model_check_desc(d),
+         BZ_ILL_FOLD);
+
+  bz_model_decode(base, &l);
+  l.opcode = BZ_OP_FC;
+  l.h = l.w = l.e = l.f = l.r = l.s = l.u = 1;
+  l.pad_top = l.pad_bottom = l.pad_left = l.pad_right = 0;
+  l.n = 4;
+  l.tile_h = 1;
+  l.tile_w = 5;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == BZ_ILL_FOLD, "FC tile_w above N", bz_model_check_desc(d),
+         BZ_ILL_FOLD);
+  l.h = 2;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == BZ_ILL_DIM, "FC not unit", bz_model_check_desc(d), BZ_ILL_DIM);
+
+  /* Several vertical passes need both psum buffers */
+  bz_model_decode(base, &l);
+  if ((l.c + 3) / 4 / l.ce * l.r > l.rows) {
+    l.region_size[BZ_RG_PSUM1] = 0;
+    bz_model_encode(&l, d);
+    expect(bz_model_check_desc(d) == BZ_ILL_REGION, "psum 1 missing", bz_model_check_desc(d),
+           BZ_ILL_REGION);
+  } else {
+    l.rows = 1;
+    l.region_base[BZ_RG_PSUM0] = l.region_base[BZ_RG_PSUM1] = 0;
+    l.region_size[BZ_RG_PSUM0] = l.region_size[BZ_RG_PSUM1] = 0;
+    bz_model_encode(&l, d);
+    expect(bz_model_check_desc(d) == BZ_ILL_REGION, "psum regions missing", bz_model_check_desc(d),
+           BZ_ILL_REGION);
+  }
+
+  /* Fences */
+  uint32_t fence[BZ_DESC_WORDS] = {0}, record[BZ_RECORD_WORDS];
+  fence[0] = BZ_OP_FENCE | BZ_FLAG_IRQ;
+  expect(bz_model_check_desc(fence) == 0, "fence legal", bz_model_check_desc(fence), 0);
+  fence[0] |= BZ_FLAG_BARRIER;
+  expect(bz_model_check_desc(fence) == BZ_ILL_RESERVED, "fence flag", bz_model_check_desc(fence),
+         BZ_ILL_RESERVED);
+  fence[0] = BZ_OP_FENCE;
+  fence[1] = 1;
+  int status = bz_model_run_desc(fence, 0x1234, record);
+  expect(status == BZ_ST_ILLEGAL, "fence status", status, BZ_ST_ILLEGAL);
+  expect(record[0] == (0x1234u | 1u << 16), "illegal record word 0", record[0], 0x1234u | 1u << 16);
+  expect(record[1] == (0x0fu | 2u << 8), "illegal record word 1", record[1], 0x0fu | 2u << 8);
+}
+
+/* MAPPER */
+
+/* Compute cycles of a convolution folding: every pass takes F T cycles plus
+   twenty for the pass change. */
+static unsigned long long conv_cycles(const bz_layer_t *l) {
+  unsigned c4 = cdiv(l->c, 4), m4 = cdiv(l->m, 4);
+  unsigned mb = cdiv(m4, l->p4);
+  unsigned vertical = cdiv(c4 / l->ce * l->r, l->rows);
+  unsigned period = l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
+  unsigned long long passes = 0;
+  for (unsigned e0 = 0; e0 < l->e; e0 += l->tile_h) {
+    unsigned et = l->e - e0 < l->tile_h ? l->e - e0 : l->tile_h;
+    passes += (unsigned long long)cdiv(et * mb, l->cols) * vertical;
+  }
+  return passes * ((unsigned long long)l->f * period + 20);
+}
+
+static void test_mapper(int shapes) {
+  static const int configs[2][3] = {{16, 16, 32}, {4, 4, 4}};
+  int mapped = 0, refused = 0, tried = 0;
+
+  /* The conv target takes the planned mapping: p = 16, ce = 1, 48 pairs in
+     3 vertical passes, 112 jobs in 7 horizontal, 28,224 ideal cycles. */
+  uint32_t target[BZ_DESC_WORDS] = {0};
+  bz_layer_t planned;
+  bz_model_config(16, 16, 32);
+  target[16] = 4 * 28;
+  target[17] = 4 * 28 * 28;
+  target[19] = 4 * 28;
+  target[20] = 4 * 28 * 28;
+  int target_mapped = bz_model_map_conv(64, 64, 28, 28, 3, 3, 1, 1, 1, 1, 1, 0, target);
+  expect(target_mapped == 0, "conv target mapped", target_mapped, 0);
+  bz_model_decode(target, &planned);
+  expect(planned.p4 == 4 && planned.ce == 1, "conv target p4 and ce",
+         (long long)(planned.p4 * 10 + planned.ce), 41);
+  unsigned long long ideal = (unsigned long long)planned.f * planned.p4 * 3 * planned.ce * 4 *
+                             cdiv(48, planned.rows) * cdiv(28 * cdiv(16, planned.p4), planned.cols);
+  expect(ideal == 28224, "conv target ideal cycles", (long long)ideal, 28224);
+  for (int cfg = 0; cfg < 2; cfg++) {
+    bz_model_config(configs[cfg][0], configs[cfg][1], configs[cfg][2]);
+    for (int i = 0; i < shapes; i++) {
+      uint32_t desc[BZ_DESC_WORDS] = {0};
+      int c = rng_range(1, 40), m = rng_range(1, 40);
+      int k = rng_range(1, 5), u = rng_range(1, 2);
+      int h = rng_range(k, 30), w = rng_range(k, 30);
+      int pad = k > 1 ? rng_range(0, 1) : 0;
+      int flags =
+          (rng_range(0, 3) == 0 ? BZ_FLAG_W4 : 0) | (rng_range(0, 3) == 0 ? BZ_FLAG_RESIDUAL : 0);
+      int e = (h + 2 * pad - k) / u + 1, f = (w + 2 * pad - k) / u + 1;
+      desc[16] = 4u * (unsigned)w;
+      desc[17] = 4u * (unsigned)(w * h);
+      desc[19] = 4u * (unsigned)f;
+      desc[20] = 4u * (unsigned)(f * e);
+      if (bz_model_map_conv(c, m, h, w, k, k, u, pad, pad, pad, pad, flags, desc)) {
+        refused++;
+        continue;
+      }
+      mapped++;
+      expect(bz_model_check_desc(desc) == 0, "mapped folding legal", bz_model_check_desc(desc), 0);
+      double best = bz_model_cost(desc);
+
+      /* No folding of the search space that is as fast is cheaper */
+      bz_layer_t l;
+      bz_model_decode(desc, &l);
+      for (int trial = 0; trial < 200; trial++) {
+        /* Neighbours of the choice, one or two fields changed */
+        bz_layer_t alt = l;
+        for (int change = rng_range(1, 2); change > 0; change--) switch (rng_range(0, 4)) {
+            case 0:
+              alt.p4 = (unsigned)rng_range(1, 4);
+              break;
+            case 1:
+              alt.ce = (unsigned)rng_range(1, 8);
+              break;
+            case 2:
+              alt.rows = (unsigned)rng_range(1, configs[cfg][0]);
+              break;
+            case 3:
+              alt.cols = (unsigned)rng_range(1, configs[cfg][1]);
+              break;
+            default:
+              alt.tile_h = cdiv(l.e, (unsigned)rng_range(1, (int)l.e));
+              break;
+          }
+        unsigned alt_last = l.e % alt.tile_h ? l.e % alt.tile_h : alt.tile_h;
+        if (alt.cols > alt_last || alt.p4 > cdiv(l.m, 4)) continue;
+        case_t k;
+        memset(&k, 0, sizeof(k));
+        k.opcode = BZ_OP_CONV;
+        k.w4 = alt.flags & BZ_FLAG_W4;
+        k.residual = alt.flags & BZ_FLAG_RESIDUAL;
+        k.c = alt.c;
+        k.m = alt.m;
+        k.h = alt.h;
+        k.w = alt.w;
+        k.n = 1;
+        k.r = alt.r;
+        k.s = alt.s;
+        k.u = alt.u;
+        k.pl = alt.pad_left;
+        k.p4 = alt.p4;
+        k.ce = alt.ce;
+        k.rows = alt.rows;
+        k.cols = alt.cols;
+        k.tile_h = alt.tile_h;
+        k.tile_w = alt.tile_w;
+        if (cdiv(k.c, 4) % k.ce) continue;
+        place_glb(&k, &alt);
+        uint32_t alt_desc[BZ_DESC_WORDS];
+        bz_model_encode(&alt, alt_desc);
+        double cost = bz_model_cost(alt_desc);
+        if (cost < 0) continue; /* illegal, or its regions do not fit */
+        if (conv_cycles(&alt) > conv_cycles(&l)) continue;
+        tried++;
+        if (best > cost)
+          printf(
+              "  beaten: C %u M %u H %u W %u R %u U %u pad %u w4 %d | p4 %u ce %u rows %u "
+              "cols %u th %u | p4 %u ce %u rows %u cols %u th %u\n",
+              l.c, l.m, l.h, l.w, l.r, l.u, l.pad_top, (l.flags & BZ_FLAG_W4) != 0, l.p4, l.ce,
+              l.rows, l.cols, l.tile_h, alt.p4, alt.ce, alt.rows, alt.cols, alt.tile_h);
+        expect(best <= cost, "mapper not beaten", (long long)best, (long long)cost);
+      }
+    }
+  }
+  bz_model_config(16, 16, 32);
+  printf("  mapper: %d shapes mapped, %d refused, %d alternatives as fast compared\n", mapped,
+         refused, tried);
+  expect(tried > 100, "alternatives compared", tried, 100);
+  expect(mapped > shapes, "mapper coverage", mapped, shapes);
+}
+
+int main(int argc, char **argv) {
+  int layers = 400;
+  int shapes = 40;
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+layers=", 8))
+      layers = atoi(argv[i] + 8);
+    else if (!strncmp(argv[i], "+shapes=", 8))
+      shapes = atoi(argv[i] + 8);
+  bz_model_config(16, 16, 32);
+  printf("requantization\n");
+  test_requant();
+  printf("layers\n");
+  test_layers(layers);
+  printf("DRAM beats\n");
+  test_dram();
+  printf("legality\n");
+  test_legality();
+  printf("mapper\n");
+  test_mapper(shapes);
+  if (failures) {
+    printf("FAIL bz_model self-test: %d of %d checks failed\n", failures, checks);
+    return 1;
+  }
+  printf("PASS bz_model self-test: %d checks\n", checks);
+  return 0;
+}

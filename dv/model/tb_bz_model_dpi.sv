@@ -1,0 +1,219 @@
+// Checks the reference model through its DPI-C imports against a direct convolution.
+`include "bz_tb_util.svh"
+
+module tb_bz_model_dpi;
+
+  `include "bz_model_dpi.svh"
+
+  localparam int LAYERS = 12;
+  localparam longint IFMAP_ADDR = 64'h12_0000_0000;
+  localparam longint WEIGHT_ADDR = 64'h23_0000_0020;
+  localparam longint PARAM_ADDR = 64'h34_0000_0000;
+  localparam longint OUT_ADDR = 64'h45_0000_0004;
+  localparam int CNT_DRAM_RD = 1;
+  localparam int CNT_MACS = 6;
+
+  logic clk;
+  int   errors = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  `BZ_WATCHDOG("tb_bz_model_dpi", 100000)
+
+  // DIRECT REFERENCE
+  function automatic int requant(int acc, int bias, int mult, int shift);
+    longint t;
+    longint u;
+    longint divisor;
+    longint q;
+    longint rem;
+    t = longint'(int'(acc + bias));
+    u = t * longint'(mult);
+    divisor = longint'(1) << shift;
+    q = u / divisor;
+    rem = u % divisor;
+    if (rem < 0) begin
+      q -= 1;
+      rem += divisor;
+    end
+    if (2 * rem > divisor || (2 * rem == divisor && q[0])) q += 1;
+    if (q > 127) return 127;
+    if (q < -128) return -128;
+    return int'(q);
+  endfunction
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // ONE LAYER
+  task automatic run_layer(int index);
+    int c, m, h, w, k, u, pad, e, f, c4, m4, p4, ce, p, groups, block_words;
+    int status;
+    int unsigned desc[32];
+    int unsigned record[8];
+    longint unsigned counts[10];
+    longint unsigned dram_before;
+    longint unsigned macs;
+    byte ifmap[];
+    byte weight[];
+    int bias[], mult[], shift[];
+
+    c   = $urandom_range(1, 13);
+    m   = $urandom_range(1, 13);
+    k   = $urandom_range(1, 4);
+    u   = $urandom_range(1, 2);
+    pad = k > 1 ? $urandom_range(0, 1) : 0;
+    h   = $urandom_range(k, 9);
+    w   = $urandom_range(k, 9);
+    e   = (h + 2 * pad - k) / u + 1;
+    f   = (w + 2 * pad - k) / u + 1;
+    c4  = ceil_div(c, 4);
+    m4  = ceil_div(m, 4);
+
+    // Map
+    foreach (desc[i]) desc[i] = 0;
+    desc[8]  = 32'h7f80;
+    desc[9]  = IFMAP_ADDR[31:0];
+    desc[10] = WEIGHT_ADDR[31:0];
+    desc[11] = PARAM_ADDR[31:0];
+    desc[13] = OUT_ADDR[31:0];
+    desc[14] = {8'h00, PARAM_ADDR[39:32], WEIGHT_ADDR[39:32], IFMAP_ADDR[39:32]};
+    desc[15] = {24'h0, OUT_ADDR[39:32]};
+    desc[16] = 4 * w;
+    desc[17] = 4 * w * h;
+    desc[19] = 4 * f;
+    desc[20] = 4 * f * e;
+    status   = bz_model_map_conv(c, m, h, w, k, k, u, pad, pad, pad, pad, 0, desc);
+    `BZ_CHECK(status == 0, $sformatf("layer %0d: mapper refused", index))
+    `BZ_CHECK(bz_model_check_desc(desc) == 0, $sformatf("layer %0d: mapped folding illegal", index))
+    p4 = int'(desc[6][2:0]);
+    ce = int'(desc[6][7:4]);
+    p = 4 * p4;
+    groups = c4 / ce;
+    block_words = ceil_div(p * k * ce * 4, 32);
+
+    // Tensors
+    ifmap = new[c * h * w];
+    weight = new[m * c * k * k];
+    bias = new[m];
+    mult = new[m];
+    shift = new[m];
+    foreach (ifmap[i]) ifmap[i] = byte'($urandom);
+    foreach (weight[i]) weight[i] = byte'($urandom);
+    foreach (bias[i]) begin
+      bias[i]  = int'($urandom_range(0, 40000)) - 20000;
+      mult[i]  = int'($urandom_range(0, 65535));
+      shift[i] = int'($urandom_range(10, 22));
+    end
+
+    // Memory image
+    bz_model_reset();
+    for (int ci = 0; ci < c; ci++)
+      for (int y = 0; y < h; y++)
+        for (int x = 0; x < w; x++) begin
+          int offset;
+          offset = (ci / 4) * 4 * w * h + y * 4 * w + 4 * x + ci % 4;
+          bz_model_mem_write(IFMAP_ADDR + longint'(offset), int'(ifmap[(ci*h+y)*w+x]));
+        end
+    for (int mo = 0; mo < m; mo++)
+      for (int ci = 0; ci < c; ci++)
+        for (int r = 0; r < k; r++)
+          for (int s = 0; s < k; s++) begin
+            int block;
+            int offset;
+            block = ((mo / p) * groups + (ci / 4) / ce) * k + r;
+            offset = 32 * block_words * block +
+                ((((mo % p) / 4 * k + s) * ce + (ci / 4) % ce) * 4 + ci % 4) * 4 + mo % 4;
+            bz_model_mem_write(WEIGHT_ADDR + longint'(offset), int'(weight[((mo*c+ci)*k+r)*k+s]));
+          end
+    for (int mo = 0; mo < m; mo++) begin
+      longint record_addr;
+      record_addr = PARAM_ADDR + longint'(8 * mo);
+      for (int b = 0; b < 4; b++)
+      bz_model_mem_write(record_addr + longint'(b), (bias[mo] >> (8 * b)) & 255);
+      bz_model_mem_write(record_addr + 4, mult[mo] & 255);
+      bz_model_mem_write(record_addr + 5, mult[mo] >> 8);
+      bz_model_mem_write(record_addr + 6, shift[mo]);
+    end
+
+    // Run and record
+    dram_before = bz_model_counter(CNT_DRAM_RD);
+    bz_model_predict(desc, counts);
+    status = bz_model_run_desc(desc, index, record);
+    `BZ_CHECK(status == 0, $sformatf("layer %0d: status %0d", index, status))
+    `BZ_CHECK(record[0] == 32'(index), $sformatf("layer %0d: record word 0 %h", index, record[0]))
+    `BZ_CHECK(record[1] == 32'h1, $sformatf("layer %0d: record word 1 %h", index, record[1]))
+    `BZ_CHECK(bz_model_counter(CNT_DRAM_RD) == dram_before + counts[CNT_DRAM_RD],
+                  $sformatf("layer %0d: DRAM_RD does not accumulate the prediction", index))
+    macs = 64'(16 * c4 * k * k * e * f * ceil_div(m4, p4) * p4);
+    `BZ_CHECK(counts[CNT_MACS] == macs, $sformatf("layer %0d: MACS %0d, expected %0d", index,
+                                                  counts[CNT_MACS], macs))
+
+    // Outputs
+    for (int mo = 0; mo < 4 * m4; mo++)
+      for (int y = 0; y < e; y++)
+        for (int x = 0; x < f; x++) begin
+          int offset;
+          int acc;
+          int expected;
+          int got;
+          offset = (mo / 4) * 4 * f * e + y * 4 * f + 4 * x + mo % 4;
+          got = bz_model_mem_read(OUT_ADDR + longint'(offset));
+          expected = 0;
+          if (mo < m) begin
+            acc = 0;
+            for (int ci = 0; ci < c; ci++)
+            for (int r = 0; r < k; r++)
+            for (int s = 0; s < k; s++) begin
+              int iy;
+              int ix;
+              iy = y * u + r - pad;
+              ix = x * u + s - pad;
+              if (iy >= 0 && iy < h && ix >= 0 && ix < w)
+                acc += int'(ifmap[(ci*h+iy)*w+ix]) * int'(weight[((mo*c+ci)*k+r)*k+s]);
+            end
+            `BZ_CHECK(bz_model_acc(0, mo, y, x) == acc,
+                          $sformatf("layer %0d: sum of m %0d y %0d x %0d is %0d, expected %0d",
+                                    index, mo, y, x, bz_model_acc(0, mo, y, x), acc))
+            expected = requant(acc, bias[mo], mult[mo], shift[mo]) & 255;
+          end
+          `BZ_CHECK(got == expected, $sformatf(
+                    "layer %0d: output m %0d y %0d x %0d is %0d, expected %0d",
+                    index,
+                    mo,
+                    y,
+                    x,
+                    got,
+                    expected
+                    ))
+        end
+  endtask
+
+  // ILLEGAL DESCRIPTOR
+  task automatic run_illegal();
+    int unsigned desc[32];
+    int unsigned record[8];
+    int status;
+    foreach (desc[i]) desc[i] = 0;
+    desc[0]  = 32'h0001_000f;
+    desc[29] = 32'h1;
+    `BZ_CHECK(bz_model_check_desc(desc) == 2, "fence with a reserved word passes the check")
+    status = bz_model_run_desc(desc, 7, record);
+    `BZ_CHECK(status == 1, "illegal fence did not report ILLEGAL")
+    `BZ_CHECK(record[0] == 32'h0001_0007, $sformatf("illegal record word 0 %h", record[0]))
+    `BZ_CHECK(record[1] == 32'h0000_020f, $sformatf("illegal record word 1 %h", record[1]))
+  endtask
+
+  initial begin
+    `BZ_SEED
+    bz_model_config(16, 16, 32);
+    for (int i = 0; i < LAYERS; i++) run_layer(i);
+    run_illegal();
+    `BZ_FINISH("tb_bz_model_dpi")
+  end
+
+endmodule
