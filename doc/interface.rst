@@ -478,7 +478,7 @@ as the record's detail.
    * - 4 ``SHAPE``
      - ``E`` and ``F`` as above
    * - 5 ``FOLD``
-     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1 to 8 dividing ``C4``, ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E``, ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``, and ``cols`` at most one more than the output rows of the last tile (``E - tile_h (ceil(E / tile_h) - 1)``), so a horizontal pass spans at most two output-channel blocks
+     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1 to 8 dividing ``C4``, ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E``, ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
    * - 6 ``SPAD``
      - weight block at most 512 bytes, ``ce (S - 1) + 4 <= 16`` and ``S ce <= 16``
    * - 7 ``REGION``

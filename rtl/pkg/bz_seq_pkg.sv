@@ -5,13 +5,17 @@ package bz_seq_pkg;
   import bz_noc_pkg::*;
 
   // FILTER PASS
-  // Weights of one vertical pass for up to two output-channel blocks. The
-  // block of array row i for block b sits at addr[b] + i * words.
+  // Weights of one vertical pass. The jobs of a pass use the consecutive
+  // output-channel blocks mb_lo to mb_lo + blocks - 1 (two for a pass that
+  // wraps in a convolution, up to one per column in a fully connected layer).
+  // The block of array row i for block mb_lo + b sits at
+  // addr + b * block_stride + i * words.
   typedef struct packed {
-    bz_filter_cfg_t          cfg;       // sent as the filter configuration word
-    logic                    two;       // the pass wraps over a second block
-    logic [1:0][MBLK_W-1:0]  mb;        // block tags
-    logic [1:0][GLB_ADDR_W-1:0] addr;   // block of row 0
+    bz_filter_cfg_t          cfg;           // sent as the filter configuration word
+    logic [MBLK_W-1:0]       mb_lo;
+    logic [COL_CNT_W-1:0]    blocks;        // 1..16
+    glb_addr_t               addr;          // block of row 0 for mb_lo
+    glb_size_t               block_stride;  // P * words
     logic [ROW_CNT_W-1:0]    rows;
     logic [WBLK_WORDS_W-1:0] words;
   } bz_filter_cmd_t;
