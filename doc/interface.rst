@@ -616,6 +616,42 @@ consecutive elements, and pair ``g`` holds entries ``g ce`` to ``g ce + ce -
 1`` of each element. For ``DWCONV`` a job is an output row and a channel group
 (``b = g``), and the rows hold filter rows ``r`` of ``ce = 1``.
 
+DRAM transfers
+~~~~~~~~~~~~~~
+
+A layer moves these transfers, in this order within a tile. Chunks that
+continue the previous chunk in DRAM are merged into one run, and a run is read
+or written as the aligned 32-byte beats it touches, in bursts of up to 16
+beats that never cross 4 KiB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - When
+     - Chunks
+   * - descriptor
+     - every fetch
+     - 128 bytes at the ring slot
+   * - parameters
+     - once per layer
+     - ``32 M4`` bytes at the parameter address
+   * - weights
+     - once per layer
+     - every block, ``32 Bw`` bytes each, contiguous
+   * - ifmap
+     - every output-row tile
+     - ``4 W`` bytes per stored row of every group, rows clipped to the image
+   * - residual
+     - every tile, with ``RESIDUAL``
+     - ``4 F`` bytes per output row of the tile, every group
+   * - output
+     - every tile
+     - ``4 F`` bytes per output row of the tile, every group
+   * - record
+     - every completed descriptor
+     - 32 bytes at the record slot
+
 Streamed regions and pooled tiles
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
