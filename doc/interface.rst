@@ -474,11 +474,11 @@ as the record's detail.
    * - 2 ``RESERVED``
      - reserved bits and words are zero, and a ``FENCE`` has no other field set
    * - 3 ``DIM``
-     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` for ``DWCONV``, unit shape for ``FC``, ``POOL`` and ``WSTREAM`` clear (not built)
+     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``POOL`` and ``WSTREAM`` clear (not built)
    * - 4 ``SHAPE``
      - ``E`` and ``F`` as above
    * - 5 ``FOLD``
-     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1 to 8 dividing ``C4``, ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E``, ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
+     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1, 2, 4 or 8 dividing ``C4`` (1 for ``DWCONV``), ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E``, ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
    * - 6 ``SPAD``
      - weight block at most 512 bytes, ``ce (S - 1) + 4 <= 16`` and ``S ce <= 16``
    * - 7 ``REGION``

@@ -247,7 +247,8 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->m4 = ceil_div(layer->m, 4);
   d->p = dw ? 4 : 4 * layer->p4;
   d->groups = d->c4 / layer->ce;
-  d->block_words = ceil_div(d->p * layer->s * layer->ce * (w4 ? 2 : 4), WORD_BYTES);
+  d->block_words = dw ? ceil_div(4 * layer->s, WORD_BYTES)
+                      : ceil_div(d->p * layer->s * layer->ce * (w4 ? 2 : 4), WORD_BYTES);
   d->blocks = dw ? d->m4 * layer->r : ceil_div(d->m4, layer->p4) * d->groups * layer->r;
   d->pairs = dw ? layer->r : d->groups * layer->r;
   d->vertical_passes = ceil_div(d->pairs, layer->rows);
@@ -299,7 +300,7 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
   if (l->pad_top >= l->r || l->pad_bottom >= l->r) return BZ_ILL_DIM;
   if (l->pad_left >= l->s || l->pad_right >= l->s) return BZ_ILL_DIM;
   if (!fc && l->n != 1) return BZ_ILL_DIM;
-  if (dw && l->m != l->c) return BZ_ILL_DIM;
+  if (dw && (l->m != l->c || (l->flags & BZ_FLAG_W4))) return BZ_ILL_DIM;
   if (fc &&
       (l->h != 1 || l->w != 1 || l->e != 1 || l->f != 1 || l->r != 1 || l->s != 1 || l->u != 1))
     return BZ_ILL_DIM;
@@ -315,7 +316,8 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
 
   unsigned c4 = ceil_div(l->c, 4);
   if (l->p4 < 1 || l->p4 > 4 || (dw && l->p4 != 1)) return BZ_ILL_FOLD;
-  if (l->ce < 1 || l->ce > 8 || c4 % l->ce) return BZ_ILL_FOLD;
+  if ((l->ce != 1 && l->ce != 2 && l->ce != 4 && l->ce != 8) || c4 % l->ce) return BZ_ILL_FOLD;
+  if (dw && l->ce != 1) return BZ_ILL_FOLD;
   if (l->rows < 1 || l->rows > (unsigned)array_rows) return BZ_ILL_FOLD;
   if (l->cols < 1 || l->cols > (unsigned)array_cols) return BZ_ILL_FOLD;
   if (l->tile_h < 1 || l->tile_h > l->e) return BZ_ILL_FOLD;
@@ -379,6 +381,7 @@ static int weight_at(const bz_layer_t *l, const derived_t *d, unsigned m, unsign
   unsigned group = c / 4, g = group / l->ce, k = group % l->ce, channel = c % 4;
   uint64_t block = dw ? (uint64_t)b * l->r + r : ((uint64_t)b * d->groups + g) * l->r + r;
   uint64_t base = l->weight_addr + (uint64_t)WORD_BYTES * d->block_words * block;
+  if (dw) return (int8_t)mem_get((base + 4ull * s + lane) & ADDR_MASK);
   uint64_t index = ((uint64_t)q * l->s + s) * l->ce + k;
   if (!w4) return (int8_t)mem_get((base + (index * 4 + channel) * 4 + lane) & ADDR_MASK);
   uint8_t byte = mem_get((base + (index * 2 + channel / 2) * 4 + lane) & ADDR_MASK);
@@ -931,7 +934,7 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   for (int round = 0; round < 2; round++)
     for (unsigned p4 = 1; p4 <= 4 && p4 <= m4; p4++)
       for (unsigned ce = 1; ce <= 8; ce++) {
-        if (c4 % ce) continue;
+        if ((ce & (ce - 1)) || c4 % ce) continue;
         if (4 * p4 * l.s * ce * ((l.flags & BZ_FLAG_W4) ? 2 : 4) > 512) continue;
         if (ce * (l.s - 1) + 4 > 16 || l.s * ce > 16) continue;
         unsigned pairs = (c4 / ce) * l.r;

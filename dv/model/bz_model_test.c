@@ -157,7 +157,7 @@ static bool random_fold(case_t *k) {
   for (int attempt = 0; attempt < 50; attempt++) {
     k->p4 = k->opcode == BZ_OP_DWCONV ? 1 : (unsigned)rng_range(1, 4);
     if (k->p4 > m4 && rng_range(0, 3)) k->p4 = 1;
-    k->ce = k->opcode == BZ_OP_DWCONV ? 1 : (unsigned)rng_range(1, 8);
+    k->ce = k->opcode == BZ_OP_DWCONV ? 1 : 1u << rng_range(0, 3);
     if (c4 % k->ce) continue;
     unsigned p = k->opcode == BZ_OP_DWCONV ? 4 : 4 * k->p4;
     unsigned block = p * k->s * k->ce * (k->w4 ? 2 : 4);
@@ -201,7 +201,7 @@ static void place_glb(const case_t *k, bz_layer_t *l) {
   unsigned f = out_w(k);
   bool dw = k->opcode == BZ_OP_DWCONV;
   unsigned p = dw ? 4 : 4 * k->p4;
-  unsigned bw = cdiv(p * k->s * k->ce * (k->w4 ? 2 : 4), 32);
+  unsigned bw = dw ? cdiv(4 * k->s, 32) : cdiv(p * k->s * k->ce * (k->w4 ? 2 : 4), 32);
   unsigned groups = c4 / k->ce;
   unsigned pairs = dw ? k->r : groups * k->r;
   unsigned tile_rows = (k->tile_h - 1) * k->u + k->r;
@@ -227,7 +227,7 @@ static bool run_case(const case_t *k, int case_index) {
   unsigned e = out_h(k), f = out_w(k);
   bool dw = k->opcode == BZ_OP_DWCONV;
   unsigned p = dw ? 4 : 4 * k->p4;
-  unsigned bw = cdiv(p * k->s * k->ce * (k->w4 ? 2 : 4), 32);
+  unsigned bw = dw ? cdiv(4 * k->s, 32) : cdiv(p * k->s * k->ce * (k->w4 ? 2 : 4), 32);
   unsigned groups = c4 / k->ce;
   int start_failures = failures;
 
@@ -282,7 +282,9 @@ static bool run_case(const case_t *k, int case_index) {
           uint64_t block = dw ? (uint64_t)b * k->r + r : ((uint64_t)b * groups + g) * k->r + r;
           uint64_t base = pl.weight + 32ull * bw * block;
           uint64_t index = (uint64_t)(q * k->s + s) * k->ce + kk;
-          if (!k->w4) {
+          if (dw) {
+            bz_model_mem_write((long long)(base + 4ull * s + lane), value);
+          } else if (!k->w4) {
             bz_model_mem_write((long long)(base + (index * 4 + cc) * 4 + lane), value);
           } else {
             uint64_t a = base + (index * 2 + cc / 2) * 4 + lane;
@@ -538,13 +540,19 @@ static void test_legality(void) {
   BREAK(22, (base[22] & 0xffff0000u) | 8190, BZ_ILL_REGION);
   BREAK(23, base[22], BZ_ILL_OVERLAP);
 
-  /* FIFO rule: S = 9 with ce = 3 needs 3 x 8 + 4 entries */
+  /* FIFO rule: S = 9 with ce = 2 needs 2 x 8 + 4 entries */
   uint32_t spad[BZ_DESC_WORDS] = {0};
-  int mapped_spad = bz_model_map_conv(12, 4, 9, 9, 1, 9, 1, 0, 0, 0, 0, 0, spad);
+  int mapped_spad = bz_model_map_conv(16, 4, 9, 9, 1, 9, 1, 0, 0, 0, 0, 0, spad);
   expect(mapped_spad == 0, "map S=9", mapped_spad, 0);
   memcpy(d, spad, sizeof(d));
-  d[6] = (d[6] & ~0xf0u) | 3u << 4;
+  d[6] = (d[6] & ~0xf0u) | 2u << 4;
   expect(bz_model_check_desc(d) == BZ_ILL_SPAD, "SPAD fifo", bz_model_check_desc(d), BZ_ILL_SPAD);
+
+  /* ce must be a power of two, so a position never straddles a 4-entry part */
+  d[6] = (d[6] & ~0xf0u) | 1u << 4;
+  d[1] = (d[1] & ~0xffffu) | 12;
+  d[6] = (d[6] & ~0xf0u) | 3u << 4;
+  expect(bz_model_check_desc(d) == BZ_ILL_FOLD, "FOLD ce 3", bz_model_check_desc(d), BZ_ILL_FOLD);
 
   /* Order: an opcode fault hides a reserved fault, and a DIM fault hides FOLD */
   memcpy(d, base, sizeof(d));
