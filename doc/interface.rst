@@ -568,8 +568,8 @@ starts on a word boundary and is padded with zeros to whole words.
      - Layout
      - Minimum size in words
    * - ifmap
-     - ``[C4][rows][ipitch]`` per tile buffer, each row preceded by ``pad_left`` zero entries, ``ipitch = ceil((pad_left + W) / 8)``, ``rows = min(H, (tile_h - 1) U + R)``
-     - one tile buffer, two for double buffering
+     - ``[C4][rows][ipitch]`` per tile buffer, each row preceded by ``pad_left`` zero entries, ``ipitch = ceil((pad_left + W) / 8)``, ``rows`` the tile's input rows clipped to the image
+     - one tile buffer of ``C4 min(H, (tile_h - 1) U + R) ipitch``, two for double buffering
    * - weights
      - the DRAM blocks, unchanged
      - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``
@@ -691,7 +691,9 @@ The PPU turns each sum ``acc`` of output channel ``m`` into an INT8 output.
 6. ``y = min(max(y, clamp_lo), clamp_hi)``. ReLU is ``clamp_lo = 0``, ReLU6
    in a scale where 6.0 is 96 is ``clamp_hi = 96``, and no clamp is ``-128``
    and ``127``.
-7. Channels at or above ``M`` are written as zero.
+7. Channels at or above ``M`` are written as zero. Output groups at or above
+   ``M4``, which the last channel block can name, are neither read nor
+   written.
 
 Pooling (``POOL``) takes the INT8 outputs, windows of ``pool_window`` square
 at ``pool_stride`` with ``pool_pad`` rows and columns of padding. Max ignores
