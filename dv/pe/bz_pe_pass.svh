@@ -1,0 +1,230 @@
+class bz_pe_pass;
+
+  bit depthwise;
+  bit w4;
+  bit head_zero;
+  bit active;
+  bit through;
+  int p4;
+  int ce;
+  int s;
+  int u;
+  int f;
+  int npos;
+  int words;
+  logic [ROW_CNT_W-1:0] rows;
+  logic [COL_CNT_W-1:0] cols;
+  bit tail;
+
+  logic [31:0] entries[];  // the row as sent, past npos * ce are filler
+  logic [7:0] weights[];  // words * 32 bytes as sent
+  lane_word_t psum_in[];
+  lane_word_t expected[];
+
+  function int k_steps();
+    if (depthwise) return 1;
+    return w4 ? 2 : 4;
+  endfunction
+
+  // Cycles per output pixel.
+  function int pixel_cycles();
+    return p4 * s * ce * k_steps();
+  endfunction
+
+  function int kept_entries();
+    return npos * ce;
+  endfunction
+
+  function int halves();
+    return 2 * ((kept_entries() + 7) / 8);
+  endfunction
+
+  function int beats();
+    return words * 4;
+  endfunction
+
+  function int chain_words();
+    return f * p4;
+  endfunction
+
+  function bit takes_input(bit head_row);
+    return through || (active && !(head_row && head_zero));
+  endfunction
+
+  function bit sends_words();
+    return active || through;
+  endfunction
+
+  function bz_pe_cfg_t cfg();
+    bz_pe_cfg_t c;
+    c = '0;
+    c.pass.mode = depthwise ? PE_MODE_DW : PE_MODE_CONV;
+    c.pass.w4 = w4;
+    c.pass.p4 = P4_W'(p4);
+    c.pass.ce = CE_W'(ce);
+    c.pass.s = KERNEL_W'(s);
+    c.pass.u = STRIDE_W'(u);
+    c.pass.f = IMG_W'(f);
+    c.pass.npos = IMG_W'(npos);
+    c.pass.rows = rows;
+    c.pass.cols = cols;
+    c.pass.head_zero = head_zero;
+    c.active = active;
+    c.through = through;
+    c.tail = tail;
+    return c;
+  endfunction
+
+  function bz_pe_fcfg_t fcfg();
+    bz_pe_fcfg_t c;
+    c.active = active;
+    c.words  = WBLK_WORDS_W'(words);
+    return c;
+  endfunction
+
+  function ifmap_half_t half(int index);
+    ifmap_half_t h;
+    for (int e = 0; e < 4; e++) begin
+      h[e*32+:32] = entries[4*index+e];
+    end
+    return h;
+  endfunction
+
+  function filter_beat_t beat(int index);
+    filter_beat_t b;
+    for (int i = 0; i < 8; i++) begin
+      b[i*8+:8] = weights[8*index+i];
+    end
+    return b;
+  endfunction
+
+  // REFERENCE
+  static function int signed activation(logic [31:0] entry, int channel);
+    return int'($signed(entry[channel*8+:8]));
+  endfunction
+
+  static function int signed nibble(logic [7:0] value, bit high);
+    logic [3:0] n;
+    n = high ? value[7:4] : value[3:0];
+    return int'($signed(n));
+  endfunction
+
+  // Weight bytes are addressed with the block layout of the interface, not
+  // with the loop order of the RTL.
+  function void compute(bit head_row);
+    expected = new[chain_words()];
+    for (int x = 0; x < f; x++) begin
+      for (int q = 0; q < p4; q++) begin
+        lane_word_t word;
+        for (int l = 0; l < 4; l++) begin
+          logic [31:0] sum;
+          sum = 0;
+          if (active) begin
+            for (int tap = 0; tap < s; tap++) begin
+              for (int g = 0; g < ce; g++) begin
+                logic [31:0] entry;
+                entry = entries[(x*u+tap)*ce+g];
+                if (depthwise) begin
+                  sum += activation(entry, l) * int'($signed(weights[(tap*ce+g)*4+l]));
+                end else if (w4) begin
+                  for (int c = 0; c < 4; c++) begin
+                    logic [7:0] b;
+                    b = weights[((((q*s+tap)*ce+g)*2+c/2)*4)+l];
+                    sum += activation(entry, c) * nibble(b, c[0]);
+                  end
+                end else begin
+                  for (int c = 0; c < 4; c++) begin
+                    sum += activation(entry, c) *
+                        int'($signed(weights[((((q*s+tap)*ce+g)*4+c)*4)+l]));
+                  end
+                end
+              end
+            end
+          end
+          if (takes_input(head_row)) begin
+            sum += psum_in[x*p4+q][l*32+:32];
+          end
+          word[l*32+:32] = sum;
+        end
+        expected[x*p4+q] = word;
+      end
+    end
+  endfunction
+
+  // RANDOM PASSES
+  static function int pick_ce();
+    int r;
+    r = $urandom_range(0, 99);
+    if (r < 35) return 1;
+    if (r < 60) return 2;
+    if (r < 75) return 4;
+    if (r < 85) return 8;
+    return $urandom_range(3, 7);
+  endfunction
+
+  // Draws a shape that fits the scratchpads. Channel groups that do not
+  // divide four also keep S * ce at 13 or less, because a half that
+  // straddles a position otherwise cannot enter a FIFO that holds the rest
+  // of the window.
+  function void shape(int max_f);
+    forever begin
+      depthwise = $urandom_range(0, 4) == 0;
+      ce = depthwise ? $urandom_range(1, 2) : pick_ce();
+      s = $urandom_range(1, 11);
+      u = $urandom_range(1, 4);
+      p4 = depthwise ? 1 : $urandom_range(1, 4);
+      w4 = depthwise ? 1'b0 : 1'($urandom_range(0, 1));
+      if (ce * (s - 1) + 4 > 16 || s * ce > 16) continue;
+      if ((ce % 4 != 0 && 4 % ce != 0) && s * ce > 13) continue;
+      if (pixel_cycles() * 4 > 512) continue;
+      break;
+    end
+    f = $urandom_range(1, max_f);
+    npos = (f - 1) * u + s;
+    words = (pixel_cycles() * 4 + 31) / 32;
+  endfunction
+
+  // Picks what the PE does in the pass. Only PEs below the head forward.
+  function void pick_role(bit head_row);
+    int kind;
+    kind = $urandom_range(0, 99);
+    active = kind < 75;
+    through = !head_row && kind >= 75 && kind < 90;
+    head_zero = 1'($urandom_range(0, 1));
+    rows = ROW_CNT_W'($urandom_range(1, 16));
+    cols = COL_CNT_W'($urandom_range(1, 16));
+    tail = 1'($urandom_range(0, 1));
+  endfunction
+
+  function void set_shape(bit depthwise_pass, bit w4_pass, int p4_pass, int ce_pass, int taps,
+                          int stride, int pixels);
+    depthwise = depthwise_pass;
+    w4 = w4_pass;
+    p4 = p4_pass;
+    ce = ce_pass;
+    s = taps;
+    u = stride;
+    f = pixels;
+    npos = (f - 1) * u + s;
+    words = (pixel_cycles() * 4 + 31) / 32;
+    active = 1'b1;
+    through = 1'b0;
+    head_zero = 1'b1;
+    rows = 16;
+    cols = 16;
+    tail = 1'b0;
+  endfunction
+
+  function void fill(bit head_row);
+    int n;
+    n = 4 * halves();
+    entries = new[n];
+    foreach (entries[i]) entries[i] = $urandom;
+    weights = new[words * 32];
+    foreach (weights[i]) weights[i] = 8'($urandom);
+    psum_in = new[takes_input(head_row) ? chain_words() : 0];
+    foreach (psum_in[i]) psum_in[i] = {$urandom, $urandom, $urandom, $urandom};
+    compute(head_row);
+  endfunction
+
+endclass

@@ -1,0 +1,13 @@
+# Random passes at the column head and below it, with gaps, stalls and long holds
+$(eval $(call BZ_VL_TEST,pe_random_head,tb_bz_pe,dv/pe/pe_tb.f,+mode=random +passes=1500 +row=0,))
+$(eval $(call BZ_VL_TEST,pe_random_row,tb_bz_pe,dv/pe/pe_tb.f,+mode=random +passes=1500 +row=5 +seed=2,))
+
+# Flush and reset in mid-traffic, alternating
+$(eval $(call BZ_VL_TEST,pe_interrupt,tb_bz_pe,dv/pe/pe_tb.f,+mode=interrupt +passes=40 +row=3 +seed=4,))
+
+# One MAC cycle per clock with data present and no backpressure, at row 0 and row 7
+$(eval $(call BZ_VL_TEST,pe_rate,tb_bz_pe,dv/pe/pe_tb.f,+mode=rate,))
+
+# Window shapes that the scratchpad legality rule admits but the FIFO cannot hold
+$(eval $(call BZ_VL_TEST,pe_straddle,tb_bz_pe,dv/pe/pe_tb.f,+mode=straddle,))
+$(eval $(call BZ_KNOWN_FAIL,pe_straddle,the SPAD rule admits ce 3 5 or 7 with S ce above 13 and these windows do not fit the 16-entry FIFO))
