@@ -1,0 +1,321 @@
+Sequencer
+=========
+
+``bz_seq`` takes one checked layer at a time from ``bz_cmd`` and turns it into
+the command streams of the datapath: DMA loads and stores, filter and ifmap
+pass commands for ``bz_feed``, psum commands for ``bz_noc`` and PPU commands
+for ``bz_ppu``. It follows the loop nest and the pair and job order of
+"Mapping and passes" in ``interface.rst`` and never looks at tensor data. The
+port list is the ``bz_seq`` table in ``microarchitecture.rst``. This release
+runs ``CONV`` layers with resident weights.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bz_seq``
+     - layer handshake, command queues and their release gates, completion
+       counters, ``o_idle``
+   * - ``bz_seq_layer``
+     - quantities derived once per layer
+   * - ``bz_seq_pass``
+     - loop nest, pass construction, tile end marks
+   * - ``bz_seq_load``
+     - load sequence, tile buffer reuse, stores
+   * - ``bz_seq_tile``
+     - output rows and stored ifmap rows of one tile, four pipeline stages
+   * - ``bz_seq_mul``, ``bz_seq_div``
+     - shift-add multiplier and restoring divider for the derived quantities
+
+A layer goes through three states. On acceptance ``bz_seq_layer`` derives its
+quantities. Then the pass generator and the load unit start together and run
+independently, and the layer ends when its last store command is accepted.
+``o_layer_ready`` rises in the next cycle, so the next layer's derivation and
+loads overlap the store of the previous one.
+
+Derived quantities
+------------------
+
+``bz_seq_layer`` works through a fixed list of steps with one multiplier and
+one divider. The multiplier stops when no multiplier bit is left, so most
+products take two to five cycles, and a layer is ready about 110 cycles after
+it is accepted. There are no multiply or divide operators on signals anywhere
+in the sequencer. Products of a tile are formed the same way when the tile
+starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+     - Formed by
+   * - ``C4``, ``M4``, ``ipitch``, ``opitch``
+     - as in ``interface.rst``
+     - add and shift
+   * - ``G``
+     - ``C4 / ce``
+     - divider, remainder asserted zero
+   * - ``MB``
+     - ``ceil(M4 / p4)``
+     - divider
+   * - ``P``, ``Bw``
+     - ``G R``, ``ceil(p4 S ce / 2)`` (``/ 4`` with 4-bit weights)
+     - multiplier
+   * - block stride, pass stride
+     - ``P Bw``, ``rows Bw`` words
+     - multiplier
+   * - ``npos``, ifmap words
+     - ``(F - 1) U + S``, ``ceil(npos ce / 8)``
+     - multiplier
+   * - ifmap and output buffer
+     - ``C4 min(H, (tile_h - 1) U + R) ipitch``, ``M4 tile_h opitch``
+     - multiplier
+   * - double buffering
+     - region size at least twice the buffer
+     - compare
+   * - tile steps
+     - ``tile_h U`` padded rows, ``tile_h`` times the output row stride
+     - multiplier
+
+Passes
+------
+
+The generator walks tiles, horizontal passes, width tiles and vertical passes
+with wrapping counters. A pair iterator ``(g, r)`` runs r-minor and restarts
+at each horizontal pass. A job iterator ``(e, b)`` runs e-minor. It is saved
+at the start of a horizontal pass and restored for each of its vertical
+passes. ``CONV`` layers have ``tile_w = F`` and therefore one width tile.
+
+A pass is built by a walk over the array index ``i``, one step per cycle. Step
+``i`` takes pair ``i`` into ``rows_cfg`` and job ``i`` into the column
+configuration, the filter column blocks and the PPU column addresses. The
+walk stops on the step after which neither a pair nor a job is left. All
+addresses are kept as running sums:
+
+* the ifmap pair base steps by ``ce`` times the tile's group pitch per
+  channel group pair;
+* the weight block base steps by ``P Bw`` per output-channel block, and the
+  pass offset by ``rows Bw`` per vertical pass;
+* the output address steps by ``opitch`` per output row and by ``p4`` times
+  the tile's output group pitch per block.
+
+A pass takes ``max(rows, cols) + 4`` cycles to build, which is 20 cycles for
+a full array. Every stream has a two-entry command queue, so the next pass
+waits in the queue while the current one computes, and only passes shorter
+than that show the pass change.
+
+All four commands of a pass enter their queues in the same cycle, and the PPU
+command only for the last vertical pass. The queues then drain independently.
+
+Padded rows of a pass
+~~~~~~~~~~~~~~~~~~~~~
+
+The ifmap command names the padded rows to send as at most two intervals. Let
+``r_min`` and ``r_max`` be the smallest and largest filter row of the pass,
+``e_a`` and ``e_b`` the output rows of its first and last job, ``e0`` and
+``Et`` the first row and the row count of the tile.
+
+* If the jobs stay in one block, the interval is ``[e_a U + r_min, e_b U +
+  r_max]``.
+* If they span three or more blocks, or two blocks with ``e_b + 1 >= e_a``,
+  the interval is the whole tile, ``[e0 U + r_min, (e0 + Et - 1) U + r_max]``.
+* Otherwise the low interval is ``[e0 U + r_min, e_b U + r_max]`` and the high
+  interval ``[e_a U + r_min, (e0 + Et - 1) U + r_max]``. They are merged into
+  one when the low interval reaches the row before the high one.
+
+Every row that a PE of the pass reads is sent, no row is sent twice, and the
+interval 0 is the lower one. Rows with filter rows between ``r_min`` and
+``r_max`` that no pair of the pass uses, and rows between jobs when ``U`` is
+larger than ``R``, are sent although no PE takes them. The feeder reads each
+sent row of each pair group from ``g_lo`` to ``g_hi``, so the ``GLB`` counter
+depends on this rule.
+
+Ifmap buffer layout
+~~~~~~~~~~~~~~~~~~~
+
+A tile buffer holds the ``C4`` stored groups one after the other, each with
+the tile's own stored rows, so the group pitch is the tile's stored rows times
+``ipitch``. The first and last tiles, clipped to the image, have fewer rows
+than ``min(H, (tile_h - 1) U + R)``. Stored group ``g ce + c`` of pair group
+``g`` is at ``base + ((g - g_lo) ce + c) group_pitch``, where ``base`` is the
+buffer plus ``g_lo ce`` group pitches.
+
+Command fields
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Field
+     - Value
+   * - filter
+     - ``mb_lo``, ``blocks``
+     - first block of the pass, blocks spanned by its jobs
+   * - filter
+     - ``addr``, ``block_stride``
+     - weight base ``+ Bw (mb_lo P + v rows)``, ``P Bw``
+   * - ifmap
+     - ``pass``
+     - ``f = F``, ``npos``, ``rows`` and ``cols`` of the pass, ``head_zero`` for ``v = 0``
+   * - ifmap
+     - ``h_first``, ``h_data_lo``, ``h_data_hi``
+     - padded rows of the first and last stored row of the tile
+   * - psum
+     - ``rd_en``, ``rd_base``
+     - ``v > 0``, psum buffer ``(v - 1) mod 2``
+   * - psum
+     - ``wr_en``, ``wr_base``, ``to_ppu``
+     - ``v < VP - 1``, psum buffer ``v mod 2``, ``v = VP - 1``
+   * - psum
+     - ``words``
+     - ``F p4``
+   * - PPU
+     - ``out_addr[j]``
+     - output buffer ``+ b p4 Et opitch + (e - e0) opitch``
+   * - PPU
+     - ``param_addr[j]``, ``group[j]``, ``group_pitch``
+     - parameter base ``+ b p4``, ``b p4``, ``Et opitch``
+
+Loads and stores
+----------------
+
+Loads are issued in the order the passes consume them:
+
+#. the parameters, one load;
+#. the weights of the blocks that the first horizontal pass uses (block 0,
+   and block 1 when the pass has more jobs than tile 0 has rows), one load per
+   block;
+#. the ifmap of tile 0, one load per stored group;
+#. the weights of the other blocks, one load per block;
+#. the ifmap of each later tile, one load with ``cnt2 = C4``.
+
+A split is only made where every piece starts on a 32-byte DRAM boundary,
+because then the pieces read exactly the beats of the unsplit transfer of
+"DRAM transfers". The weights are split when their address is aligned, tile 0
+when the ifmap address and the group stride are. Otherwise the weights, or
+tile 0, are one load. Every load row starts with ``4 pad_left`` zero bytes.
+
+``o_load_done`` pulses in order, so the sequencer counts them. Each filter and
+ifmap command carries the count it needs, worked out from the list above and
+the blocks and stored groups it reads, and waits at the head of its queue
+until the count is reached. A PPU command needs the parameters. The first pass
+therefore starts once its own weight blocks and groups have landed, not the
+whole layer. For the 3x3 layer of the conv target with one tile, ``p = 16``
+and 16 rows, that is about 900 beats instead of 2,700.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Reused when
+   * - ifmap tile buffer
+     - every PPU command of the tile that last held it is done (``i_ppu_done``)
+   * - output tile buffer
+     - the store of the tile that last held it has read its last word
+       (``i_store_read_done``)
+
+With two buffers in a region, tiles alternate between them and the next
+tile's load runs during the current tile's passes. With one buffer the load of
+tile ``t + 1`` waits for tile ``t``, and the PPU command of tile ``t + 1``
+waits for the store of tile ``t``.
+
+A tile is stored once every PPU command up to its end mark is done. The store
+moves ``M4`` groups of ``Et`` rows of ``4 F`` bytes from the output buffer to
+the output address plus ``e0`` output rows, and the last one of the layer
+carries ``last``. Before the first load of a layer the sequencer waits until
+every store command it has issued has read its last GLB word.
+
+Flush
+-----
+
+``i_flush`` clears the sequencer like a reset: the layer, the generator and
+load states, the command queues and every counter. ``o_layer_ready`` and all
+command valids are low while it is high. ``o_idle`` is high when no layer is
+active, every queue is empty and every issued store has been read and
+completed.
+
+Verification
+------------
+
+``tb_bz_seq`` draws random legal ``CONV`` layers (kernels 1 to 11, strides 1
+to 4, padding, channel counts that are not a multiple of four, INT8 and 4-bit
+weights, every ``ce`` that passes the scratchpad rule, any ``rows``, ``cols``
+and ``tile_h``, shuffled regions with single and double buffers, aligned and
+unaligned tensors) and runs them back to back. Behavioural responders complete loads,
+store reads and stores after random delays in order, take commands with
+random ready and pulse ``i_ppu_done`` only after every command of the pass has
+been taken. The testbench checks:
+
+* every command against its own enumeration of the passes from "Mapping and
+  passes", in loop-nest order, with every pair and job of a tile covered
+  exactly once;
+* that every GLB word a feeder, PPU or store command reads is where a
+  completed load or PPU command of the same tile put it, by inverting the
+  load's chunk arithmetic, and that no load or PPU command overwrites data
+  still in use;
+* the DMA fields against the tensor layouts, the DRAM beats of the loads
+  against the transfer list of "DRAM transfers", the GLB handover, the store
+  order and the next layer's acceptance within three cycles of the last store.
+
+The concurrent assertions cover the command handshakes, queue bounds, counter
+ranges, the pass count against ``ceil(P / rows)``, psum ping-pong parity,
+completion counts and the store after the PPU.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run
+     - Result
+   * - ``seq_conv``
+     - 80 layers, ready 70%, delays up to 40 cycles
+     - passes
+   * - ``seq_conv_busy``
+     - 40 layers, ready 30%, delays up to 200 cycles
+     - passes
+   * - ``seq_rate``
+     - 6 layers, always ready, no delays, full rows and columns, at most 20
+       cycles per pass on average
+     - passes, 19.1 cycles per pass
+   * - ``seq_target``
+     - the conv target layer twice, 21 passes each
+     - passes
+   * - ``seq_flush``
+     - flush in mid-layer, the next layer offered in the first cycle after
+       it
+     - passes
+   * - ``seq_reset``
+     - reset in mid-layer, the next layer offered in the first cycle after
+       it
+     - passes
+   * - ``seq_small``
+     - 60 layers on a 4x4 array with 4 banks
+     - passes
+
+Beyond these, 40 seeds of each mode on the full-size build and 30 seeds on
+the reduced build were run by hand and passed. To check the testbench, about
+twenty one-line faults were put into the RTL by hand during development, each
+run on four seeds. Every fault that changes a command or its release failed
+at least one of the four runs. The faults that survived only moved the end of
+a walk, the choice of early weight blocks or the merging of two row
+intervals, which changes timing or sends the same rows in another split.
+
+Limits
+------
+
+* ``FC``, ``DWCONV``, ``RESIDUAL``, ``POOL`` and ``WSTREAM`` are not run. The
+  mode, ``interleaved`` and width-tile fields are in place, but the PPU
+  addresses do not yet step with the width tile.
+* 4-bit weights only change ``Bw`` and the ``w4`` bit of the pass, and the
+  testbench draws them in a quarter of its layers.
+* Convolution passes with ``ce`` above 2 are issued, and the testbench draws
+  them, but ``bz_feed`` does not build them in this release.
+* ``bz_ppu`` must neither read parameters nor write output for a group at or
+  above ``M4``. The last block of a layer whose ``M4`` is not a multiple of
+  ``p4`` names such groups, and their words would fall past the output tile
+  buffer.

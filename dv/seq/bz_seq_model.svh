@@ -1,0 +1,377 @@
+`ifndef BZ_SEQ_MODEL_SVH
+`define BZ_SEQ_MODEL_SVH
+
+function automatic int ceil_div(int value, int divisor);
+  return (value + divisor - 1) / divisor;
+endfunction
+
+function automatic int min2(int a, int b);
+  return (a < b) ? a : b;
+endfunction
+
+function automatic int max2(int a, int b);
+  return (a > b) ? a : b;
+endfunction
+
+// Picks a kernel size, small ones more often.
+function automatic int pick_kernel();
+  int choice = $urandom % 10;
+  case (choice)
+    0, 1:    return 1;
+    2, 3, 4: return 3;
+    5:       return 2;
+    6:       return 5;
+    7:       return 7;
+    8:       return 11;
+    default: return 1 + $urandom % 11;
+  endcase
+endfunction
+
+// One CONV layer with a legal folding and the quantities the mapping rules
+// derive from it.
+class SeqLayer;
+  bz_desc_t d;
+  int index;
+  int c4, m4, groups, pairs, blocks, block_words;
+  int ipitch, opitch, npos, if_words, vpasses, window;
+  int ibuf_size, obuf_size;
+  bit idouble, odouble;
+  int tiles;
+  int e0[$], rows_out[$], y_lo[$], y_hi[$], hpasses[$];
+  longint ifmap_addr, weight_addr, param_addr, out_addr;
+
+  // Bookkeeping of the run.
+  int param_load;
+  int block_load[int];  // weight load of each block (b P + k)
+  int group_load[longint];  // ifmap load of each (tile, stored group)
+  int tiles_loaded;
+  int groups_loaded;
+  longint load_beats;
+  int ppu_done[$];
+  int stores;
+  int store_reads;
+  int final_store_cycle;
+  bit abandoned;
+
+  function new(int layer_index);
+    index = layer_index;
+    param_load = -1;
+    tiles_loaded = 0;
+    groups_loaded = 0;
+    load_beats = 0;
+    stores = 0;
+    store_reads = 0;
+    final_store_cycle = -1;
+    abandoned = 0;
+  endfunction
+
+  function void derive();
+    int rows;
+    int e0_value;
+    c4 = ceil_div(d.c, 4);
+    m4 = ceil_div(d.m, 4);
+    groups = c4 / d.ce;
+    pairs = groups * d.r;
+    blocks = ceil_div(m4, d.p4);
+    block_words = d.flags.w4 ? ceil_div(4 * d.p4 * d.s * d.ce * 2, 32) :
+        ceil_div(4 * d.p4 * d.s * d.ce * 4, 32);
+    ipitch = ceil_div(d.pad_left + d.w, 8);
+    opitch = ceil_div(d.f, 8);
+    npos = (d.f - 1) * d.u + d.s;
+    if_words = ceil_div(npos * d.ce, 8);
+    vpasses = ceil_div(pairs, d.rows);
+    window = min2(d.h, (d.tile_h - 1) * d.u + d.r);
+    ibuf_size = c4 * window * ipitch;
+    obuf_size = m4 * d.tile_h * opitch;
+    tiles = ceil_div(d.e, d.tile_h);
+    e0.delete();
+    rows_out.delete();
+    y_lo.delete();
+    y_hi.delete();
+    hpasses.delete();
+    ppu_done.delete();
+    for (int t = 0; t < tiles; t++) begin
+      e0_value = t * d.tile_h;
+      rows = min2(d.tile_h, d.e - e0_value);
+      e0.push_back(e0_value);
+      rows_out.push_back(rows);
+      y_lo.push_back(max2(0, e0_value * d.u - d.pad_top));
+      y_hi.push_back(min2(d.h - 1, (e0_value + rows - 1) * d.u + d.r - 1 - d.pad_top));
+      hpasses.push_back(ceil_div(rows * blocks, d.cols));
+      ppu_done.push_back(0);
+    end
+  endfunction
+
+  // Smallest tile, which bounds the channel blocks a horizontal pass spans.
+  function int min_rows_out();
+    int smallest = d.tile_h;
+    for (int t = 0; t < tiles; t++) smallest = min2(smallest, rows_out[t]);
+    return smallest;
+  endfunction
+
+  // A random legal CONV layer whose regions fit glb_words. Returns 0 when
+  // the draw does not fit and must be repeated.
+  function bit draw(int glb_words, int array_rows, int array_cols, bit big, bit full);
+    int kernel_h, kernel_w, pt, pb, pl, pr, u, h, w, c, m, e, f;
+    int ce_choices[$];
+    int p4_max, cols_max;
+    int sizes  [7];
+    int order  [7];
+    int cursor;
+    int total;
+    int slack;
+
+    kernel_h = pick_kernel();
+    kernel_w = ($urandom % 3 == 0) ? pick_kernel() : kernel_h;
+    u = 1 + $urandom % 4;
+    pt = $urandom % min2(8, kernel_h);
+    pb = $urandom % min2(8, kernel_h);
+    pl = $urandom % min2(8, kernel_w);
+    pr = $urandom % min2(8, kernel_w);
+    h = max2(1, kernel_h - pt - pb) + $urandom % (big ? 40 : 20);
+    w = max2(1, kernel_w - pl - pr) + $urandom % (big ? 40 : 20);
+    c = 1 + $urandom % (big ? 64 : 24);
+    m = 1 + $urandom % (big ? 64 : 24);
+    e = (h + pt + pb - kernel_h) / u + 1;
+    f = (w + pl + pr - kernel_w) / u + 1;
+
+    d = '0;
+    d.opcode = OP_CONV;
+    d.flags.irq = $urandom % 2;
+    d.flags.w4 = ($urandom % 4 == 0);
+    d.c = 16'(c);
+    d.m = 16'(m);
+    d.h = 16'(h);
+    d.w = 16'(w);
+    d.e = 16'(e);
+    d.f = 16'(f);
+    d.n = 16'd1;
+    d.r = 4'(kernel_h);
+    d.s = 4'(kernel_w);
+    d.u = 3'(u);
+    d.pad_top = 4'(pt);
+    d.pad_bottom = 4'(pb);
+    d.pad_left = 4'(pl);
+    d.pad_right = 4'(pr);
+
+    // folding
+    c4 = ceil_div(c, 4);
+    for (int ce = 1; ce <= 8; ce++) begin
+      if (c4 % ce == 0 && ce * (kernel_w - 1) + 4 <= 16 && kernel_w * ce <= 16) begin
+        ce_choices.push_back(ce);
+      end
+    end
+    d.ce = 4'(ce_choices[$urandom%ce_choices.size()]);
+    // A weight block holds at most 512 bytes.
+    p4_max = min2(4, (d.flags.w4 ? 64 : 32) / (kernel_w * d.ce));
+    d.p4 = 3'(1 + $urandom % p4_max);
+    d.rows = 5'(full ? array_rows : 1 + $urandom % array_rows);
+    d.tile_h = 16'(1 + $urandom % e);
+    d.tile_w = 16'(f);
+    derive();
+
+    // Half of the layers keep every pass within two channel blocks.
+    cols_max = ($urandom % 2 == 0) ? min2(array_cols, min_rows_out() + 1) : array_cols;
+    d.cols = 5'(full ? cols_max : 1 + $urandom % cols_max);
+    d.clamp_lo = 8'($urandom);
+    d.clamp_hi = 8'($urandom);
+
+    idouble = ($urandom % 3 != 0);
+    odouble = ($urandom % 3 != 0);
+    derive();
+
+    // regions: ifmap, weights, psum 0, psum 1, parameters, output
+    // A single buffer sometimes gets spare room short of a second one.
+    sizes[0] = idouble ? 2 * ibuf_size : ibuf_size + (($urandom % 2) ? $urandom % ibuf_size : 0);
+    sizes[1] = blocks * pairs * block_words;
+    sizes[2] = (vpasses > 1) ? d.cols * ceil_div(f * d.p4, 2) : 0;
+    sizes[3] = sizes[2];
+    sizes[4] = m4;
+    sizes[5] = odouble ? 2 * obuf_size : obuf_size + (($urandom % 2) ? $urandom % obuf_size : 0);
+    sizes[6] = 0;
+    total = 0;
+    for (int i = 0; i < 7; i++) total += sizes[i];
+    if (total > glb_words) return 0;
+
+    // Shuffle the regions and leave small random gaps between them.
+    for (int i = 0; i < 7; i++) order[i] = i;
+    for (int i = 6; i > 0; i--) begin
+      int j = $urandom % (i + 1);
+      int keep = order[i];
+      order[i] = order[j];
+      order[j] = keep;
+    end
+    slack  = glb_words - total;
+    cursor = $urandom % (slack / 2 + 1);
+    slack -= cursor;
+    for (int i = 0; i < 7; i++) begin
+      int region = order[i];
+      glb_region_t placed;
+      int gap = (slack > 0) ? $urandom % min2(8, slack + 1) : 0;
+      cursor += gap;
+      slack -= gap;
+      placed.base = (sizes[region] == 0) ? '0 : 16'(cursor);
+      placed.size = 16'(sizes[region]);
+      cursor += sizes[region];
+      case (region)
+        0: d.glb_ifmap = placed;
+        1: d.glb_weight = placed;
+        2: d.glb_psum0 = placed;
+        3: d.glb_psum1 = placed;
+        4: d.glb_param = placed;
+        5: d.glb_out = placed;
+        default: d.glb_resid = placed;
+      endcase
+    end
+    idouble = (d.glb_ifmap.size >= 2 * ibuf_size);
+    odouble = (d.glb_out.size >= 2 * obuf_size);
+
+    // DRAM tensors
+    // Aligned tensors let the sequencer split its first loads.
+    ifmap_addr = {8'($urandom % 4), $urandom} & (($urandom % 2) ? ~40'h1f : ~40'h3);
+    weight_addr = {8'($urandom % 4), $urandom} & (($urandom % 2) ? ~40'h1f : ~40'h0);
+    param_addr = {8'($urandom % 4), $urandom};
+    out_addr = {8'($urandom % 4), $urandom} & ~40'h3;
+    d.ifmap_addr_lo = ifmap_addr[31:0];
+    d.ifmap_addr_hi = ifmap_addr[39:32];
+    d.weight_addr_lo = weight_addr[31:0];
+    d.weight_addr_hi = weight_addr[39:32];
+    d.param_addr_lo = param_addr[31:0];
+    d.param_addr_hi = param_addr[39:32];
+    d.out_addr_lo = out_addr[31:0];
+    d.out_addr_hi = out_addr[39:32];
+    d.if_row_stride = 32'(4 * w + 4 * ($urandom % 3));
+    d.if_group_stride = d.if_row_stride * 32'(h) + 32'(32 * ($urandom % 2));
+    if ($urandom % 2) d.if_group_stride = (d.if_group_stride + 32'd31) & ~32'd31;
+    d.if_batch_stride  = d.if_group_stride * 32'(c4);
+    d.out_row_stride   = 32'(4 * f + 4 * ($urandom % 3));
+    d.out_group_stride = d.out_row_stride * 32'(e) + 32'(32 * ($urandom % 2));
+    d.out_batch_stride = d.out_group_stride * 32'(m4);
+    return 1;
+  endfunction
+  // The 3x3 layer of the conv target, 28x28x64 to 64 with padding 1, folded
+  // as in the architecture's mapping table: p = 16, ce = 1, 16 rows, 16
+  // columns and one tile.
+  function void target();
+    int cursor = 0;
+    glb_region_t placed;
+    d = '0;
+    d.opcode = OP_CONV;
+    d.c = 16'd64;
+    d.m = 16'd64;
+    d.h = 16'd28;
+    d.w = 16'd28;
+    d.e = 16'd28;
+    d.f = 16'd28;
+    d.n = 16'd1;
+    d.r = 4'd3;
+    d.s = 4'd3;
+    d.u = 3'd1;
+    d.pad_top = 4'd1;
+    d.pad_bottom = 4'd1;
+    d.pad_left = 4'd1;
+    d.pad_right = 4'd1;
+    d.p4 = 3'd4;
+    d.ce = 4'd1;
+    d.rows = 5'd16;
+    d.cols = 5'd16;
+    d.tile_h = 16'd28;
+    d.tile_w = 16'd28;
+    d.clamp_lo = 8'h80;
+    d.clamp_hi = 8'h7f;
+    derive();
+    placed.base = 16'(cursor);
+    placed.size = 16'(ibuf_size);
+    d.glb_ifmap = placed;
+    cursor += ibuf_size;
+    placed.base  = 16'(cursor);
+    placed.size  = 16'(blocks * pairs * block_words);
+    d.glb_weight = placed;
+    cursor += blocks * pairs * block_words;
+    placed.base = 16'(cursor);
+    placed.size = 16'(d.cols * ceil_div(d.f * d.p4, 2));
+    d.glb_psum0 = placed;
+    cursor += d.cols * ceil_div(d.f * d.p4, 2);
+    placed.base = 16'(cursor);
+    d.glb_psum1 = placed;
+    cursor += d.cols * ceil_div(d.f * d.p4, 2);
+    placed.base = 16'(cursor);
+    placed.size = 16'(m4);
+    d.glb_param = placed;
+    cursor += m4;
+    placed.base = 16'(cursor);
+    placed.size = 16'(obuf_size);
+    d.glb_out = placed;
+    idouble = 0;
+    odouble = 0;
+    ifmap_addr = 40'h10_0000_0000;
+    weight_addr = 40'h10_1000_0000;
+    param_addr = 40'h10_2000_0000;
+    out_addr = 40'h10_3000_0000;
+    d.ifmap_addr_lo = ifmap_addr[31:0];
+    d.ifmap_addr_hi = ifmap_addr[39:32];
+    d.weight_addr_lo = weight_addr[31:0];
+    d.weight_addr_hi = weight_addr[39:32];
+    d.param_addr_lo = param_addr[31:0];
+    d.param_addr_hi = param_addr[39:32];
+    d.out_addr_lo = out_addr[31:0];
+    d.out_addr_hi = out_addr[39:32];
+    d.if_row_stride = 32'd112;
+    d.if_group_stride = 32'd3136;
+    d.if_batch_stride = 32'd50176;
+    d.out_row_stride = 32'd112;
+    d.out_group_stride = 32'd3136;
+    d.out_batch_stride = 32'd50176;
+  endfunction
+endclass
+
+// One pass: its pairs (array rows) and jobs (array columns).
+class SeqPass;
+  SeqLayer layer;
+  int seq;  // order among every pass of the run
+  int tile;
+  int hpass;  // horizontal pass within the layer
+  int vpass;
+  bit last;
+  int pairs;
+  int jobs;
+  int g[MAX_ROWS];
+  int r[MAX_ROWS];
+  int e[MAX_COLS];
+  int b[MAX_COLS];
+endclass
+
+// Passes of a layer in loop-nest order: tile, horizontal pass, width tile
+// (one for CONV), vertical pass. Pairs are r-minor and jobs e-minor.
+function automatic void enumerate_passes(SeqLayer l, ref SeqPass passes[$], ref int seq);
+  int hpass = 0;
+  for (int t = 0; t < l.tiles; t++) begin
+    int jobs_total = l.rows_out[t] * l.blocks;
+    for (int q0 = 0; q0 < jobs_total; q0 += l.d.cols) begin
+      for (int v = 0; v < l.vpasses; v++) begin
+        SeqPass p = new();
+        int k0 = v * l.d.rows;
+        p.layer = l;
+        p.seq   = seq++;
+        p.tile  = t;
+        p.hpass = hpass;
+        p.vpass = v;
+        p.last  = (v == l.vpasses - 1);
+        p.pairs = min2(l.d.rows, l.pairs - k0);
+        p.jobs  = min2(l.d.cols, jobs_total - q0);
+        for (int i = 0; i < p.pairs; i++) begin
+          p.g[i] = (k0 + i) / l.d.r;
+          p.r[i] = (k0 + i) % l.d.r;
+        end
+        for (int j = 0; j < p.jobs; j++) begin
+          p.e[j] = l.e0[t] + (q0 + j) % l.rows_out[t];
+          p.b[j] = (q0 + j) / l.rows_out[t];
+        end
+        passes.push_back(p);
+      end
+      hpass++;
+    end
+  end
+endfunction
+
+`endif

@@ -1,0 +1,13 @@
+-f rtl/pkg/pkg.f
++incdir+rtl/pkg
++incdir+dv/lib
++incdir+dv/seq
+rtl/lib/bz_fifo.sv
+rtl/seq/bz_seq_mul.sv
+rtl/seq/bz_seq_div.sv
+rtl/seq/bz_seq_tile.sv
+rtl/seq/bz_seq_layer.sv
+rtl/seq/bz_seq_pass.sv
+rtl/seq/bz_seq_load.sv
+rtl/seq/bz_seq.sv
+dv/seq/tb_bz_seq.sv

@@ -1,0 +1,1096 @@
+`include "bz_tb_util.svh"
+
+// Testbench arithmetic is done in int and longint on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off DECLFILENAME */
+// Class members read through handles are reported as unused.
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_bz_seq
+  import bz_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_dma_pkg::*;
+  import bz_noc_pkg::*;
+  import bz_seq_pkg::*;
+#(
+    parameter int ARRAY_ROWS = 16,
+    parameter int ARRAY_COLS = 16,
+    parameter int GLB_BANKS  = 32
+);
+
+  `include "bz_seq_model.svh"
+
+  localparam int GLB_WORDS = GLB_BANKS * GLB_BANK_WORDS;
+  localparam int MAX_LAYERS = 400;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int STALL_LIMIT = 20_000;
+
+  typedef enum int {
+    LOAD_PARAM,
+    LOAD_WEIGHT,
+    LOAD_IFMAP
+  } load_kind_e;
+
+  // A load seen at the DMA port.
+  class SeqLoad;
+    SeqLayer layer;
+    load_kind_e kind;
+    int tile;
+    bz_dma_cmd_t cmd;
+    bit done;
+  endclass
+
+  typedef struct {
+    int cycle;
+    int id;
+  } event_t;
+
+  logic           clk;
+  logic           rst_n;
+  logic           layer_valid;
+  logic           layer_ready;
+  bz_layer_t      layer;
+  logic           load_valid;
+  logic           load_ready;
+  bz_dma_cmd_t    load_cmd;
+  logic           load_done;
+  logic           store_valid;
+  logic           store_ready;
+  bz_dma_cmd_t    store_cmd;
+  logic           store_read_done;
+  logic           store_done;
+  logic           filter_valid;
+  logic           filter_ready;
+  bz_filter_cmd_t filter_cmd;
+  logic           ifmap_valid;
+  logic           ifmap_ready;
+  bz_ifmap_cmd_t  ifmap_cmd;
+  logic           psum_valid;
+  logic           psum_ready;
+  bz_psum_cmd_t   psum_cmd;
+  logic           ppu_valid;
+  logic           ppu_ready;
+  bz_ppu_cmd_t    ppu_cmd;
+  logic           ppu_done;
+  logic           flush;
+  logic           idle;
+
+  bz_seq #(
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .ARRAY_COLS(ARRAY_COLS),
+      .GLB_BANKS (GLB_BANKS)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_layer_valid     (layer_valid),
+      .o_layer_ready     (layer_ready),
+      .i_layer           (layer),
+      .o_load_valid      (load_valid),
+      .i_load_ready      (load_ready),
+      .o_load_cmd        (load_cmd),
+      .i_load_done       (load_done),
+      .o_store_valid     (store_valid),
+      .i_store_ready     (store_ready),
+      .o_store_cmd       (store_cmd),
+      .i_store_read_done (store_read_done),
+      .i_store_done      (store_done),
+      .o_filter_cmd_valid(filter_valid),
+      .i_filter_cmd_ready(filter_ready),
+      .o_filter_cmd      (filter_cmd),
+      .o_ifmap_cmd_valid (ifmap_valid),
+      .i_ifmap_cmd_ready (ifmap_ready),
+      .o_ifmap_cmd       (ifmap_cmd),
+      .o_psum_cmd_valid  (psum_valid),
+      .i_psum_cmd_ready  (psum_ready),
+      .o_psum_cmd        (psum_cmd),
+      .o_ppu_cmd_valid   (ppu_valid),
+      .i_ppu_cmd_ready   (ppu_ready),
+      .o_ppu_cmd         (ppu_cmd),
+      .i_ppu_done        (ppu_done),
+      .i_flush           (flush),
+      .o_idle            (idle)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  `BZ_WATCHDOG("tb_bz_seq", WATCHDOG_CYCLES)
+
+  // RUN SETTINGS
+  int errors;
+  int cycle;
+  int num_layers;
+  int ready_percent;
+  int max_delay;
+  bit rate_mode;
+  bit flush_mode;
+  bit reset_mode;
+  bit target_mode;
+  int disturb_cycle;
+
+  // LAYERS AND EXPECTED PASSES
+  SeqLayer layers[$];
+  SeqPass filter_expect[$];
+  SeqPass ifmap_expect[$];
+  SeqPass psum_expect[$];
+  SeqPass ppu_expect[$];
+  SeqLoad loads[$];
+  int pass_seq;
+  int next_layer;
+  int layer_shown_cycle;
+  int load_layer;
+  int store_layer;
+  int filter_accepted;
+  int ifmap_accepted;
+  int psum_accepted;
+  int ppu_accepted;
+  int layers_done;
+  int last_progress;
+
+  // GLB OWNERSHIP
+  // Every GLB word remembers the load that last wrote it and the output
+  // tile the PPU wrote into it that no store has read yet.
+  int glb_owner[GLB_WORDS];
+  longint out_owner[GLB_WORDS];
+  int out_row[longint];
+  bit covered[longint];
+
+  // RESPONDER QUEUES
+  event_t load_events[$];
+  event_t read_events[$];
+  event_t store_events[$];
+  SeqPass ppu_pending[$];
+  int ppu_due[$];
+  bz_dma_cmd_t store_cmds[$];
+  SeqLayer store_layers[$];
+  int store_tiles[$];
+
+  // COVERAGE
+  int split_weight_loads;
+  int split_ifmap_loads;
+  int wide_passes;
+
+  // RATE MEASUREMENT
+  int rate_passes;
+  int rate_cycles;
+  int last_ifmap_cycle;
+  SeqPass last_ifmap_pass;
+
+  function automatic longint tile_key(SeqLayer l, int t);
+    return longint'(l.index) * 65536 + longint'(t);
+  endfunction
+
+  function automatic longint row_key(SeqLayer l, int t, int group, int row);
+    return ((tile_key(l, t) * 4096) + longint'(group)) * 4096 + longint'(row);
+  endfunction
+
+  function automatic bit in_region(glb_region_t region, int word);
+    return word >= int'(region.base) && word < int'(region.base) + int'(region.size);
+  endfunction
+
+  function automatic int row_words(bz_dma_cmd_t cmd);
+    return ceil_div(int'(cmd.glb_offset) + int'(cmd.len0), GLB_WORD_BYTES);
+  endfunction
+
+  function automatic bit tile_finished(SeqLayer l, int t);
+    return l.ppu_done[t] == l.hpasses[t];
+  endfunction
+
+  function automatic bit layer_finished(SeqLayer l);
+    for (int t = 0; t < l.tiles; t++) begin
+      if (!tile_finished(l, t)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // GLB word that holds DRAM byte addr, found by inverting the chunk
+  // arithmetic of a load. A chunk start maps to the first word of its row,
+  // after the left padding. Returns -1 when no chunk holds bytes bytes there
+  // on a word boundary.
+  function automatic int glb_word_of(bz_dma_cmd_t cmd, longint addr, int bytes);
+    longint offset = addr - longint'(cmd.addr);
+    for (int i2 = 0; i2 < int'(cmd.cnt2); i2++) begin
+      longint rest = offset - longint'(i2) * longint'(cmd.stride2);
+      int i1;
+      longint chunk_offset;
+      if (rest < 0) continue;
+      i1 = (cmd.stride1 == 0) ? 0 : int'(rest / longint'(cmd.stride1));
+      if (i1 >= int'(cmd.cnt1)) continue;
+      chunk_offset = rest - longint'(i1) * longint'(cmd.stride1);
+      if (chunk_offset + bytes > longint'(cmd.len0)) continue;
+      if (chunk_offset != 0 && (chunk_offset + longint'(cmd.glb_offset)) % GLB_WORD_BYTES != 0)
+        continue;
+      return int'(cmd.glb_addr) + (i2 * int'(cmd.cnt1) + i1) * row_words(
+          cmd
+      ) + int'((chunk_offset + longint'(cmd.glb_offset)) / GLB_WORD_BYTES);
+    end
+    return -1;
+  endfunction
+
+  // Beats of the runs of a transfer, merging chunks that continue the
+  // previous one in DRAM.
+  function automatic longint run_beats(longint start, longint stop);
+    return (stop - 1) / GLB_WORD_BYTES - start / GLB_WORD_BYTES + 1;
+  endfunction
+
+  function automatic longint cmd_beats(bz_dma_cmd_t cmd);
+    longint beats = 0;
+    longint run_start = -1;
+    longint run_end = -1;
+    for (int i2 = 0; i2 < int'(cmd.cnt2); i2++) begin
+      for (int i1 = 0; i1 < int'(cmd.cnt1); i1++) begin
+        longint start = longint'(cmd.addr) + longint'(i2) * longint'(cmd.stride2)
+                      + longint'(i1) * longint'(cmd.stride1);
+        if (start != run_end) begin
+          if (run_start >= 0) beats += run_beats(run_start, run_end);
+          run_start = start;
+        end
+        run_end = start + longint'(cmd.len0);
+      end
+    end
+    if (run_start >= 0) beats += run_beats(run_start, run_end);
+    return beats;
+  endfunction
+
+  // Load beats of a layer from its transfer list: one run of parameters,
+  // one of weights and the stored rows of every tile.
+  function automatic longint layer_load_beats(SeqLayer l);
+    bz_dma_cmd_t rows;
+    longint weight_bytes = 32 * longint'(l.block_words) * longint'(l.blocks) * longint'(l.pairs);
+    longint beats = run_beats(
+        l.param_addr, l.param_addr + 32 * l.m4
+    ) + run_beats(
+        l.weight_addr, l.weight_addr + weight_bytes
+    );
+    for (int t = 0; t < l.tiles; t++) begin
+      rows = '0;
+      rows.addr = l.ifmap_addr + longint'(l.y_lo[t]) * longint'(l.d.if_row_stride);
+      rows.len0 = DMA_LEN_W'(4 * l.d.w);
+      rows.cnt1 = DMA_CNT_W'(l.y_hi[t] - l.y_lo[t] + 1);
+      rows.stride1 = l.d.if_row_stride;
+      rows.cnt2 = DMA_CNT_W'(l.c4);
+      rows.stride2 = l.d.if_group_stride;
+      beats += cmd_beats(rows);
+    end
+    return beats;
+  endfunction
+
+  function automatic void expect_owner(int word, int load_id, string what);
+    `BZ_CHECK(word >= 0 && word < GLB_WORDS, $sformatf(
+              "%s reads word %0d outside the GLB", what, word))
+    if (word < 0 || word >= GLB_WORDS) return;
+    `BZ_CHECK(glb_owner[word] == load_id && load_id >= 0, $sformatf(
+              "%s reads word %0d written by load %0d, expected load %0d",
+              what,
+              word,
+              glb_owner[word],
+              load_id
+              ))
+    if (load_id >= 0) begin
+      `BZ_CHECK(loads[load_id].done, $sformatf("%s released before load %0d completed", what,
+                                               load_id))
+    end
+  endfunction
+
+  // LOADS
+  task automatic take_load(bz_dma_cmd_t cmd);
+    SeqLoad ld = new();
+    SeqLayer l;
+    int id = loads.size();
+    int words;
+    longint weight_bytes;
+    glb_region_t region;
+
+    while (load_layer < layers.size() && layers[load_layer].abandoned) load_layer++;
+    if (load_layer >= layers.size()) begin
+      `BZ_CHECK(0, "load with no layer running")
+      return;
+    end
+    l = layers[load_layer];
+    ld.layer = l;
+    ld.cmd = cmd;
+    ld.done = 0;
+    loads.push_back(ld);
+    l.load_beats += cmd_beats(cmd);
+    `BZ_CHECK(cmd.tag == layer_tag_t'(l.index), $sformatf("load tag %0d for layer %0d", cmd.tag,
+                                                          l.index))
+    `BZ_CHECK(!cmd.last && !cmd.pack1 && cmd.cnt3 == 1, "load with last, pack1 or cnt3 set")
+
+    // GLB handover
+    if (l.param_load < 0 && l.block_load.num() == 0 && l.group_load.num() == 0 && l.index > 0) begin
+      SeqLayer previous = layers[l.index-1];
+      `BZ_CHECK(previous.abandoned || previous.store_reads == previous.tiles,
+                $sformatf("layer %0d loads before layer %0d's stores read the GLB", l.index,
+                          previous.index))
+    end
+
+    weight_bytes = 32 * longint'(l.block_words) * longint'(l.blocks) * longint'(l.pairs);
+    if (longint'(cmd.addr) == l.param_addr && l.param_load < 0) begin
+      ld.kind = LOAD_PARAM;
+      l.param_load = id;
+      region = l.d.glb_param;
+      `BZ_CHECK(int'(cmd.len0) * int'(cmd.cnt1) * int'(cmd.cnt2) == 32 * l.m4,
+                "parameter load size")
+    end else if (longint'(cmd.addr) >= l.weight_addr
+                 && longint'(cmd.addr) < l.weight_addr + weight_bytes) begin
+      int block_bytes = 32 * l.block_words;
+      ld.kind = LOAD_WEIGHT;
+      region  = l.d.glb_weight;
+      if (int'(cmd.cnt1) * int'(cmd.cnt2) < l.blocks * l.pairs) split_weight_loads++;
+      for (int i2 = 0; i2 < int'(cmd.cnt2); i2++) begin
+        for (int i1 = 0; i1 < int'(cmd.cnt1); i1++) begin
+          longint start = longint'(cmd.addr) - l.weight_addr + longint'(i2) * longint'(cmd.stride2)
+                        + longint'(i1) * longint'(cmd.stride1);
+          `BZ_CHECK(start + longint'(cmd.len0) <= weight_bytes, "weight load past the weights")
+          for (int offset = 0; offset + block_bytes <= int'(cmd.len0); offset += block_bytes) begin
+            if ((start + offset) % block_bytes == 0) begin
+              l.block_load[int'((start+offset)/block_bytes)] = id;
+            end
+          end
+        end
+      end
+    end else begin
+      int t = l.tiles_loaded;
+      int first = l.groups_loaded;
+      ld.kind = LOAD_IFMAP;
+      ld.tile = t;
+      if (int'(cmd.cnt2) < l.c4) split_ifmap_loads++;
+      region = l.d.glb_ifmap;
+      `BZ_CHECK(t < l.tiles, "ifmap load past the last tile")
+      if (t >= l.tiles) return;
+      `BZ_CHECK(
+          longint'(cmd.addr) == l.ifmap_addr + longint'(l.y_lo[t]) * longint'(l.d.if_row_stride)
+                + longint'(first) * longint'(l.d.if_group_stride),
+          $sformatf("tile %0d group %0d ifmap address", t, first))
+      `BZ_CHECK(cmd.len0 == DMA_LEN_W'(4 * l.d.w), "ifmap row length")
+      `BZ_CHECK(int'(cmd.cnt1) == l.y_hi[t] - l.y_lo[t] + 1, $sformatf(
+                "tile %0d rows %0d, expected %0d", t, cmd.cnt1, l.y_hi[t] - l.y_lo[t] + 1))
+      `BZ_CHECK(cmd.stride1 == l.d.if_row_stride, "ifmap row stride")
+      `BZ_CHECK(cmd.cnt2 == 1 || cmd.stride2 == l.d.if_group_stride, "ifmap group stride")
+      `BZ_CHECK(first + int'(cmd.cnt2) <= l.c4, "ifmap groups past C4")
+      `BZ_CHECK(cmd.glb_offset == 5'(4 * l.d.pad_left), "ifmap left padding")
+      `BZ_CHECK(row_words(cmd) == l.ipitch, "ifmap row pitch")
+      // A tile may start loading before the previous one finishes only in
+      // the other half of a double buffer.
+      if (first == 0 && t > 0) begin
+        int older = l.idouble ? t - 2 : t - 1;
+        if (older >= 0) begin
+          `BZ_CHECK(tile_finished(l, older), $sformatf("tile %0d loaded before tile %0d finished",
+                                                       t, older))
+        end
+      end
+      for (int g = first; g < first + int'(cmd.cnt2); g++) begin
+        l.group_load[longint'(t)*65536+longint'(g)] = id;
+      end
+      l.groups_loaded += int'(cmd.cnt2);
+      if (l.groups_loaded >= l.c4) begin
+        l.groups_loaded = 0;
+        l.tiles_loaded++;
+      end
+    end
+
+    // written words
+    words = row_words(cmd);
+    for (int i2 = 0; i2 < int'(cmd.cnt2); i2++) begin
+      for (int i1 = 0; i1 < int'(cmd.cnt1); i1++) begin
+        for (int k = 0; k < words; k++) begin
+          int word = int'(cmd.glb_addr) + (i2 * int'(cmd.cnt1) + i1) * words + k;
+          int prev;
+          `BZ_CHECK(in_region(region, word), $sformatf(
+                    "load %0d writes word %0d outside its region", id, word))
+          if (word < 0 || word >= GLB_WORDS) continue;
+          prev = glb_owner[word];
+          if (prev >= 0) begin
+            SeqLoad old = loads[prev];
+            if (!old.layer.abandoned) begin
+              if (old.kind == LOAD_IFMAP && old.layer == l) begin
+                `BZ_CHECK(tile_finished(l, old.tile),
+                              $sformatf("load %0d overwrites word %0d of tile %0d in use", id,
+                                        word, old.tile))
+              end else if (old.layer != l) begin
+                `BZ_CHECK(layer_finished(old.layer),
+                              $sformatf("load %0d overwrites word %0d of running layer %0d", id,
+                                        word, old.layer.index))
+              end else begin
+                `BZ_CHECK(0, $sformatf("load %0d overwrites word %0d of its own layer", id, word))
+              end
+            end
+          end
+          `BZ_CHECK(out_owner[word] < 0, $sformatf(
+                    "load %0d overwrites word %0d before its store", id, word))
+          glb_owner[word] = id;
+        end
+      end
+    end
+    if (l.param_load >= 0 && l.block_load.num() == l.blocks * l.pairs && l.tiles_loaded == l.tiles)
+    begin
+      load_layer++;
+    end
+  endtask
+
+  // FILTER COMMANDS
+  task automatic check_filter(SeqPass p, bz_filter_cmd_t cmd);
+    SeqLayer l = p.layer;
+    string where = $sformatf("layer %0d pass %0d filter", l.index, p.seq);
+    int blocks_used = p.b[p.jobs-1] - p.b[0] + 1;
+    `BZ_CHECK(int'(cmd.rows) == p.pairs, {where, " rows"})
+    `BZ_CHECK(cmd.cfg.rows == MAX_ROWS'((1 << p.pairs) - 1), {where, " row mask"})
+    `BZ_CHECK(cmd.cfg.cols == MAX_COLS'((1 << p.jobs) - 1), {where, " column mask"})
+    `BZ_CHECK(int'(cmd.words) == l.block_words && int'(cmd.cfg.words) == l.block_words, {
+              where, " block words"})
+    for (int j = 0; j < p.jobs; j++) begin
+      `BZ_CHECK(int'(cmd.cfg.mb[j]) == p.b[j], $sformatf(
+                "%s column %0d block %0d, expected %0d", where, j, cmd.cfg.mb[j], p.b[j]))
+    end
+    `BZ_CHECK(int'(cmd.mb_lo) == p.b[0] && int'(cmd.blocks) == blocks_used,
+              $sformatf("%s blocks %0d+%0d, expected %0d+%0d", where, cmd.mb_lo, cmd.blocks,
+                        p.b[0], blocks_used))
+    if (blocks_used > 2) wide_passes++;
+    for (int bi = 0; bi < blocks_used; bi++) begin
+      int block = p.b[0] + bi;
+      for (int i = 0; i < p.pairs; i++) begin
+        int index = (block * l.groups + p.g[i]) * l.d.r + p.r[i];
+        longint offset = 32 * longint'(l.block_words) * longint'(index);
+        int load_id = l.block_load.exists(index) ? l.block_load[index] : -1;
+        int expected = (load_id < 0) ? -1 : glb_word_of(
+            loads[load_id].cmd, l.weight_addr + offset, 32 * l.block_words
+        );
+        int start = int'(cmd.addr) + bi * int'(cmd.block_stride) + i * int'(cmd.words);
+        `BZ_CHECK(start == expected, $sformatf(
+                  "%s block %0d row %0d at %0d, expected %0d", where, block, i, start, expected))
+        `BZ_CHECK(load_id >= 0, $sformatf(
+                  "%s block %0d row %0d released before its load", where, block, i))
+        for (int k = 0; k < l.block_words; k++) begin
+          expect_owner(start + k, load_id, where);
+        end
+      end
+    end
+  endtask
+
+  // IFMAP COMMANDS
+  task automatic check_ifmap(SeqPass p, bz_ifmap_cmd_t cmd);
+    SeqLayer l = p.layer;
+    string where = $sformatf("layer %0d pass %0d ifmap", l.index, p.seq);
+    int t = p.tile;
+    int h_min = l.e0[t] * l.d.u;
+    int h_max = (l.e0[t] + l.rows_out[t] - 1) * l.d.u + l.d.r - 1;
+    int load_id;
+    bit two;
+    bz_col_cfg_t col;
+
+    `BZ_CHECK(cmd.pass.mode == PE_MODE_CONV && cmd.pass.w4 == l.d.flags.w4, {where, " mode"})
+    `BZ_CHECK(
+        cmd.pass.p4 == l.d.p4 && cmd.pass.ce == l.d.ce && cmd.pass.s == l.d.s && cmd.pass.u == l.d.u,
+        {where, " shape"})
+    `BZ_CHECK(int'(cmd.pass.f) == l.d.f, {where, " f"})
+    `BZ_CHECK(int'(cmd.pass.npos) == l.npos, $sformatf("%s npos %0d, expected %0d", where,
+                                                       cmd.pass.npos, l.npos))
+    `BZ_CHECK(int'(cmd.pass.rows) == p.pairs && int'(cmd.pass.cols) == p.jobs,
+              $sformatf("%s rows %0d cols %0d, expected %0d %0d", where, cmd.pass.rows,
+                        cmd.pass.cols, p.pairs, p.jobs))
+    `BZ_CHECK(cmd.pass.head_zero == (p.vpass == 0), {where, " head_zero"})
+    `BZ_CHECK(!cmd.interleaved, {where, " interleaved"})
+    `BZ_CHECK(int'(cmd.words) == l.if_words, {where, " words"})
+    `BZ_CHECK(int'(cmd.pitch) == l.ipitch, {where, " pitch"})
+    for (int i = 0; i < p.pairs; i++) begin
+      `BZ_CHECK(int'(cmd.rows_cfg[i].g) == p.g[i] && int'(cmd.rows_cfg[i].r) == p.r[i], $sformatf(
+                "%s row %0d pair (%0d, %0d), expected (%0d, %0d)",
+                where,
+                i,
+                cmd.rows_cfg[i].g,
+                cmd.rows_cfg[i].r,
+                p.g[i],
+                p.r[i]
+                ))
+    end
+    for (int j = 0; j < p.jobs; j++) begin
+      if (j < MAX_COLS / 2) col = cmd.cols_lo[j];
+      else col = cmd.cols_hi[j-MAX_COLS/2];
+      `BZ_CHECK(int'(col.e) == p.e[j] && int'(col.mb) == p.b[j] && col.dg == '0, $sformatf(
+                "%s column %0d job (%0d, %0d), expected (%0d, %0d)",
+                where,
+                j,
+                col.e,
+                col.mb,
+                p.e[j],
+                p.b[j]
+                ))
+    end
+
+    // stored rows of the tile
+    `BZ_CHECK(
+        int'(cmd.h_data_lo) == l.y_lo[t] + l.d.pad_top && int'(cmd.h_data_hi) == l.y_hi[t] + l.d.pad_top && cmd.h_first == cmd.h_data_lo,
+        $sformatf("%s stored rows %0d..%0d, expected %0d..%0d", where, cmd.h_data_lo,
+                  cmd.h_data_hi, l.y_lo[t] + l.d.pad_top, l.y_hi[t] + l.d.pad_top))
+
+    // Rows sent: every needed row, each once, inside the tile window.
+    two = cmd.h_lo[1] <= cmd.h_hi[1];
+    `BZ_CHECK(cmd.h_lo[0] <= cmd.h_hi[0], {where, " empty first interval"})
+    if (two) begin
+      `BZ_CHECK(int'(cmd.h_hi[0]) + 1 < int'(cmd.h_lo[1]), {where, " intervals touch or overlap"})
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (k == 1 && !two) continue;
+      `BZ_CHECK(int'(cmd.h_lo[k]) >= h_min && int'(cmd.h_hi[k]) <= h_max, $sformatf(
+                "%s interval %0d..%0d outside the tile window %0d..%0d",
+                where,
+                cmd.h_lo[k],
+                cmd.h_hi[k],
+                h_min,
+                h_max
+                ))
+    end
+    for (int i = 0; i < p.pairs; i++) begin
+      `BZ_CHECK(p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi), $sformatf(
+                "%s group %0d outside %0d..%0d", where, p.g[i], cmd.g_lo, cmd.g_hi))
+      for (int j = 0; j < p.jobs; j++) begin
+        int needed = p.e[j] * l.d.u + p.r[i];
+        bit sent = (needed >= int'(cmd.h_lo[0]) && needed <= int'(cmd.h_hi[0]))
+                || (two && needed >= int'(cmd.h_lo[1]) && needed <= int'(cmd.h_hi[1]));
+        `BZ_CHECK(sent, $sformatf("%s padded row %0d of PE (%0d, %0d) not sent", where, needed, i, j
+                  ))
+      end
+    end
+    `BZ_CHECK(cmd.g_lo == GROUP_W'(p.g[0]) && cmd.g_hi == GROUP_W'(p.g[p.pairs-1]), {
+              where, " group range"})
+
+    // Every stored row the feeder reads is where the tile's load put it.
+    for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
+      for (int c = 0; c < l.d.ce; c++) begin
+        int stored = g * l.d.ce + c;
+        longint group_key = longint'(t) * 65536 + longint'(stored);
+        load_id = l.group_load.exists(group_key) ? l.group_load[group_key] : -1;
+        `BZ_CHECK(load_id >= 0, $sformatf("%s group %0d read before its load", where, stored))
+        if (load_id < 0) continue;
+        for (int k = 0; k < 2; k++) begin
+          if (k == 1 && !two) continue;
+          for (int h = int'(cmd.h_lo[k]); h <= int'(cmd.h_hi[k]); h++) begin
+            int y = h - l.d.pad_top;
+            int address;
+            int expected;
+            if (h < int'(cmd.h_data_lo) || h > int'(cmd.h_data_hi)) continue;
+            address = int'(cmd.base) + ((g - int'(cmd.g_lo)) * l.d.ce + c) * int'(cmd.group_pitch)
+                    + (h - int'(cmd.h_first)) * int'(cmd.pitch);
+            expected = glb_word_of(
+                loads[load_id].cmd,
+                l.ifmap_addr
+                                   + longint'(stored) * longint'(l.d.if_group_stride)
+                                   + longint'(y) * longint'(l.d.if_row_stride),
+                4 * l.d.w
+            );
+            `BZ_CHECK(address == expected, $sformatf(
+                      "%s group %0d row %0d at word %0d, expected %0d",
+                      where,
+                      stored,
+                      y,
+                      address,
+                      expected
+                      ))
+            for (int word = 0; word < l.ipitch; word++) begin
+              expect_owner(address + word, load_id, where);
+            end
+          end
+        end
+      end
+    end
+
+    // pair and job coverage of the tile
+    for (int i = 0; i < p.pairs; i++) begin
+      for (int j = 0; j < p.jobs; j++) begin
+        longint key = (tile_key(
+            l, t
+        ) * 65536 + longint'(p.g[i] * l.d.r + p.r[i])) * 65536 +
+            longint'(p.b[j] * l.rows_out[t] + p.e[j] - l.e0[t]);
+        `BZ_CHECK(!covered.exists(key), {where, " pair and job covered twice"})
+        covered[key] = 1;
+      end
+    end
+  endtask
+
+  // PSUM COMMANDS
+  task automatic check_psum(SeqPass p, bz_psum_cmd_t cmd);
+    SeqLayer l = p.layer;
+    string where = $sformatf("layer %0d pass %0d psum", l.index, p.seq);
+    int pair_words = ceil_div(l.d.f * l.d.p4, 2);
+    `BZ_CHECK(cmd.rd_en == (p.vpass > 0), {where, " rd_en"})
+    `BZ_CHECK(cmd.wr_en == !p.last, {where, " wr_en"})
+    `BZ_CHECK(cmd.to_ppu == p.last, {where, " to_ppu"})
+    `BZ_CHECK(int'(cmd.cols) == p.jobs, {where, " cols"})
+    `BZ_CHECK(int'(cmd.words) == l.d.f * l.d.p4, {where, " words"})
+    if (cmd.rd_en) begin
+      glb_region_t region = (p.vpass % 2 == 1) ? l.d.glb_psum0 : l.d.glb_psum1;
+      `BZ_CHECK(cmd.rd_base == region.base[GLB_ADDR_W-1:0], {where, " read buffer"})
+      `BZ_CHECK(p.jobs * pair_words <= int'(region.size), {where, " read past the buffer"})
+    end
+    if (cmd.wr_en) begin
+      glb_region_t region = (p.vpass % 2 == 0) ? l.d.glb_psum0 : l.d.glb_psum1;
+      `BZ_CHECK(cmd.wr_base == region.base[GLB_ADDR_W-1:0], {where, " write buffer"})
+      `BZ_CHECK(p.jobs * pair_words <= int'(region.size), {where, " write past the buffer"})
+    end
+  endtask
+
+  // PPU COMMANDS
+  task automatic check_ppu(SeqPass p, bz_ppu_cmd_t cmd);
+    SeqLayer l = p.layer;
+    string where = $sformatf("layer %0d pass %0d ppu", l.index, p.seq);
+    int t = p.tile;
+    longint key = tile_key(l, t);
+    `BZ_CHECK(int'(cmd.cols) == p.jobs && cmd.p4 == l.d.p4 && int'(cmd.f) == l.d.f, {
+              where, " shape"})
+    `BZ_CHECK(cmd.m == l.d.m && cmd.clamp_lo == l.d.clamp_lo && cmd.clamp_hi == l.d.clamp_hi, {
+              where, " element parameters"})
+    `BZ_CHECK(l.param_load >= 0, {where, " before the parameter load"})
+    for (int j = 0; j < p.jobs; j++) begin
+      `BZ_CHECK(int'(cmd.group[j]) == p.b[j] * l.d.p4, $sformatf("%s column %0d group", where, j))
+      for (int q = 0; q < l.d.p4; q++) begin
+        int group = p.b[j] * l.d.p4 + q;
+        int out_start = int'(cmd.out_addr[j]) + q * int'(cmd.group_pitch);
+        if (group >= l.m4) continue;
+        if (l.param_load >= 0) begin
+          int expected = glb_word_of(loads[l.param_load].cmd, l.param_addr + 32 * group, 32);
+          `BZ_CHECK(int'(cmd.param_addr[j]) + q == expected,
+                    $sformatf("%s column %0d parameters of group %0d at %0d, expected %0d", where,
+                              j, group, int'(cmd.param_addr[j]) + q, expected))
+          expect_owner(int'(cmd.param_addr[j]) + q, l.param_load, where);
+        end
+        out_row[row_key(l, t, group, p.e[j]-l.e0[t])] = out_start;
+        for (int x8 = 0; x8 < l.opitch; x8++) begin
+          int word = out_start + x8;
+          `BZ_CHECK(in_region(l.d.glb_out, word), $sformatf(
+                    "%s writes word %0d outside the output", where, word))
+          if (word < 0 || word >= GLB_WORDS) continue;
+          `BZ_CHECK(out_owner[word] < 0 || out_owner[word] == key, $sformatf(
+                    "%s overwrites word %0d before its store", where, word))
+          out_owner[word] = key;
+          glb_owner[word] = -1;
+        end
+      end
+    end
+  endtask
+
+  // STORES
+  task automatic take_store(bz_dma_cmd_t cmd);
+    SeqLayer l;
+    int t;
+    string where;
+    longint key;
+    while (store_layer < layers.size() && layers[store_layer].abandoned) store_layer++;
+    if (store_layer >= layers.size()) begin
+      `BZ_CHECK(0, "store with no layer running")
+      return;
+    end
+    l = layers[store_layer];
+    t = l.stores;
+    key = tile_key(l, t);
+    where = $sformatf("layer %0d tile %0d store", l.index, t);
+    `BZ_CHECK(tile_finished(l, t), {where, " before the PPU finished the tile"})
+    `BZ_CHECK(cmd.tag == layer_tag_t'(l.index), {where, " tag"})
+    `BZ_CHECK(cmd.last == (t == l.tiles - 1), {where, " last"})
+    `BZ_CHECK(longint'(cmd.addr) == l.out_addr + longint'(l.e0[t]) * longint'(l.d.out_row_stride),
+              {where, " address"})
+    `BZ_CHECK(
+        cmd.len0 == DMA_LEN_W'(4 * l.d.f) && int'(cmd.cnt1) == l.rows_out[t] && cmd.stride1 == l.d.out_row_stride && int'(cmd.cnt2) == l.m4 && cmd.stride2 == l.d.out_group_stride && cmd.cnt3 == 1,
+        {where, " shape"})
+    `BZ_CHECK(cmd.glb_offset == '0 && !cmd.pack1, {where, " GLB layout"})
+    for (int group = 0; group < l.m4; group++) begin
+      for (int row = 0; row < l.rows_out[t]; row++) begin
+        int start = int'(cmd.glb_addr) + (group * l.rows_out[t] + row) * row_words(cmd);
+        longint rk = row_key(l, t, group, row);
+        `BZ_CHECK(out_row.exists(rk) && out_row[rk] == start, $sformatf(
+                  "%s group %0d row %0d read at %0d but not written there by the PPU",
+                  where,
+                  group,
+                  row,
+                  start
+                  ))
+        out_row.delete(rk);
+        for (int k = 0; k < row_words(cmd); k++) begin
+          if (start + k < 0 || start + k >= GLB_WORDS) continue;
+          `BZ_CHECK(out_owner[start+k] == key, {where, " reads a word of another tile"})
+        end
+      end
+    end
+
+    // every pair and job of the tile exactly once
+    for (int k = 0; k < l.pairs; k++) begin
+      for (int q = 0; q < l.rows_out[t] * l.blocks; q++) begin
+        longint ck = (key * 65536 + longint'(k)) * 65536 + longint'(q);
+        `BZ_CHECK(covered.exists(ck), $sformatf("%s pair %0d job %0d never computed", where, k, q))
+        covered.delete(ck);
+      end
+    end
+
+    l.stores++;
+    if (cmd.last) begin
+      `BZ_CHECK(l.load_beats == layer_load_beats(l),
+                    $sformatf("layer %0d loads %0d DRAM beats, the transfer list gives %0d",
+                              l.index, l.load_beats, layer_load_beats(l)))
+      l.final_store_cycle = cycle;
+      store_layer++;
+    end
+    store_cmds.push_back(cmd);
+    store_layers.push_back(l);
+    store_tiles.push_back(t);
+  endtask
+
+  task automatic finish_store_read();
+    bz_dma_cmd_t cmd = store_cmds.pop_front();
+    SeqLayer l = store_layers.pop_front();
+    int t = store_tiles.pop_front();
+    longint key = tile_key(l, t);
+    for (int i = 0; i < int'(cmd.cnt2) * int'(cmd.cnt1) * row_words(cmd); i++) begin
+      int word = int'(cmd.glb_addr) + i;
+      if (word >= 0 && word < GLB_WORDS && out_owner[word] == key) out_owner[word] = -1;
+    end
+    l.store_reads++;
+  endtask
+
+  // DROP EVERYTHING IN FLIGHT
+  task automatic abandon_all();
+    for (int i = 0; i < next_layer; i++) begin
+      if (layers[i].final_store_cycle < 0) layers[i].abandoned = 1;
+      layers[i].store_reads = layers[i].tiles;
+    end
+    filter_expect.delete();
+    ifmap_expect.delete();
+    psum_expect.delete();
+    ppu_expect.delete();
+    ppu_pending.delete();
+    ppu_due.delete();
+    load_events.delete();
+    read_events.delete();
+    store_events.delete();
+    store_cmds.delete();
+    store_layers.delete();
+    store_tiles.delete();
+    for (int w = 0; w < GLB_WORDS; w++) begin
+      glb_owner[w] = -1;
+      out_owner[w] = -1;
+    end
+    load_layer = next_layer;
+    store_layer = next_layer;
+    filter_accepted = pass_seq;
+    ifmap_accepted = pass_seq;
+    psum_accepted = pass_seq;
+  endtask
+
+  task automatic show_layer();
+    bz_layer_t shown;
+    shown.tag   = layer_tag_t'(next_layer);
+    shown.index = ring_index_t'(next_layer);
+    shown.desc  = layers[next_layer].d;
+    layer <= shown;
+    layer_valid <= 1'b1;
+    layer_shown_cycle = cycle + 1;
+  endtask
+
+  function automatic int delay();
+    return rate_mode ? 0 : $urandom % (max_delay + 1);
+  endfunction
+
+  function automatic bit coin();
+    return rate_mode || ($urandom % 100 < ready_percent);
+  endfunction
+
+  // BENCH
+  initial begin
+    `BZ_SEED
+    errors = 0;
+    if (!$value$plusargs("layers=%d", num_layers)) num_layers = 24;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("delay=%d", max_delay)) max_delay = 40;
+    rate_mode = $test$plusargs("rate");
+    target_mode = $test$plusargs("target");
+    flush_mode = $test$plusargs("flush");
+    reset_mode = $test$plusargs("reset");
+    disturb_cycle = -1;
+
+    for (int w = 0; w < GLB_WORDS; w++) begin
+      glb_owner[w] = -1;
+      out_owner[w] = -1;
+    end
+    for (int i = 0; i < num_layers && i < MAX_LAYERS; i++) begin
+      automatic SeqLayer l = new(i);
+      while (!l.draw(
+          GLB_WORDS, ARRAY_ROWS, ARRAY_COLS, rate_mode || ($urandom % 4 == 0), rate_mode
+      )) begin
+      end
+      if (target_mode) l.target();
+      layers.push_back(l);
+    end
+
+    rst_n = 1'b0;
+    flush = 1'b0;
+    layer_valid = 1'b0;
+    layer = '0;
+    load_ready = 1'b0;
+    load_done = 1'b0;
+    store_ready = 1'b0;
+    store_read_done = 1'b0;
+    store_done = 1'b0;
+    filter_ready = 1'b0;
+    ifmap_ready = 1'b0;
+    psum_ready = 1'b0;
+    ppu_ready = 1'b0;
+    ppu_done = 1'b0;
+    next_layer = 0;
+    load_layer = 0;
+    store_layer = 0;
+    pass_seq = 0;
+    layers_done = 0;
+    filter_accepted = 0;
+    ifmap_accepted = 0;
+    psum_accepted = 0;
+    ppu_accepted = 0;
+    rate_passes = 0;
+    split_weight_loads = 0;
+    split_ifmap_loads = 0;
+    wide_passes = 0;
+    rate_cycles = 0;
+    last_ifmap_cycle = -1;
+    last_ifmap_pass = null;
+    cycle = 0;
+    last_progress = 0;
+    layer_shown_cycle = -1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    forever begin
+      @(posedge clk);
+      cycle++;
+      step();
+      if (next_layer >= layers.size() && layers_done == layers.size() - abandoned_count()
+          && store_cmds.size() == 0 && store_events.size() == 0 && idle && rst_n && !flush) begin
+        break;
+      end
+      if (cycle - last_progress > STALL_LIMIT) begin
+        `BZ_CHECK(0, $sformatf("no progress for %0d cycles", STALL_LIMIT))
+        break;
+      end
+    end
+
+    repeat (4) @(posedge clk);
+    `BZ_CHECK(idle, "not idle at the end")
+    `BZ_CHECK(
+        filter_expect.size() == 0 && ifmap_expect.size() == 0 && psum_expect.size() == 0
+              && ppu_expect.size() == 0,
+        "passes missing at the end")
+    $display("layers %0d, passes %0d, cycles %0d", layers.size(), pass_seq, cycle);
+    $display("split weight loads %0d, split ifmap loads %0d, passes over three or more blocks %0d",
+             split_weight_loads, split_ifmap_loads, wide_passes);
+    // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
+    if (target_mode) begin
+      `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
+                                                          pass_seq))
+    end
+    if (flush_mode || reset_mode) begin
+      `BZ_CHECK(disturb_cycle >= 0, "no flush or reset happened")
+    end
+    if (rate_mode) begin
+      $display("ifmap command every %0.1f cycles within a tile", real'(rate_cycles) / rate_passes);
+      `BZ_CHECK(rate_passes > 0 && rate_cycles <= 20 * rate_passes,
+                "pass commands slower than one per 20 cycles")
+    end
+    `BZ_FINISH("tb_bz_seq")
+  end
+
+  function automatic int abandoned_count();
+    int count = 0;
+    foreach (layers[i]) count += layers[i].abandoned;
+    return count;
+  endfunction
+
+  // One cycle of every responder. Samples are the values before the edge,
+  // and drives take effect after it.
+  task automatic step();
+    bit in_reset = !rst_n || flush;
+
+    // reset or flush in mid-traffic
+    if ((flush_mode || reset_mode) && disturb_cycle < 0 && next_layer >= 2 && pass_seq > 0
+        && $urandom % 200 == 0) begin
+      disturb_cycle = cycle;
+    end
+    if (disturb_cycle >= 0 && cycle == disturb_cycle) begin
+      $display("%s at cycle %0d during layer %0d", reset_mode ? "reset" : "flush", cycle,
+               next_layer - 1);
+      if (reset_mode) rst_n <= 1'b0;
+      else flush <= 1'b1;
+      abandon_all();
+      layer_valid <= 1'b0;
+    end
+    // The next layer is offered in the first cycle after the reset or flush.
+    if (disturb_cycle >= 0 && cycle == disturb_cycle + 3) begin
+      rst_n <= 1'b1;
+      flush <= 1'b0;
+      last_progress = cycle;
+      if (next_layer < layers.size()) show_layer();
+    end
+    if (disturb_cycle >= 0 && cycle == disturb_cycle + 4) begin
+      `BZ_CHECK(idle, "not idle after the flush or reset")
+    end
+    if (in_reset || (disturb_cycle >= 0 && cycle >= disturb_cycle && cycle < disturb_cycle + 3))
+    begin
+      load_done <= 1'b0;
+      store_read_done <= 1'b0;
+      store_done <= 1'b0;
+      ppu_done <= 1'b0;
+      return;
+    end
+
+    // LAYER HANDSHAKE
+    if (layer_valid && layer_ready) begin
+      SeqLayer l = layers[next_layer];
+      if (disturb_cycle >= 0 && layer_shown_cycle == disturb_cycle + 4) begin
+        `BZ_CHECK(cycle == disturb_cycle + 4, "layer not taken in the first cycle after reset")
+      end
+      if (l.index > 0 && !layers[l.index-1].abandoned) begin
+        SeqLayer previous = layers[l.index-1];
+        `BZ_CHECK(previous.final_store_cycle >= 0,
+                  $sformatf("layer %0d accepted before layer %0d issued its last store", l.index,
+                            previous.index))
+        if (layer_shown_cycle <= previous.final_store_cycle) begin
+          `BZ_CHECK(cycle - previous.final_store_cycle <= 3,
+                    $sformatf("layer %0d accepted %0d cycles after the last store", l.index,
+                              cycle - previous.final_store_cycle))
+        end
+      end
+      l.derive();
+      begin
+        SeqPass passes[$];
+        enumerate_passes(l, passes, pass_seq);
+        foreach (passes[i]) begin
+          filter_expect.push_back(passes[i]);
+          ifmap_expect.push_back(passes[i]);
+          psum_expect.push_back(passes[i]);
+          if (passes[i].last) ppu_expect.push_back(passes[i]);
+        end
+      end
+      next_layer++;
+      last_progress = cycle;
+      layer_valid <= 1'b0;
+    end else if (!layer_valid && next_layer < layers.size() && $urandom % 4 == 0) begin
+      show_layer();
+    end
+
+    // LOADS
+    if (load_valid && load_ready) begin
+      // Some loads take far longer, so every release gate gets exercised.
+      int done_at = cycle + 1 + (($urandom % 8 == 0) ? 10 * delay() : delay());
+      if (load_events.size() > 0 && load_events[$].cycle >= done_at)
+        done_at = load_events[$].cycle + 1;
+      take_load(load_cmd);
+      load_events.push_back('{cycle: done_at, id: loads.size() - 1});
+      last_progress = cycle;
+    end
+    load_done <= 1'b0;
+    if (load_events.size() > 0 && load_events[0].cycle <= cycle) begin
+      event_t ev = load_events.pop_front();
+      loads[ev.id].done = 1;
+      load_done <= 1'b1;
+    end
+    load_ready <= coin();
+
+    // FEEDER AND PSUM COMMANDS
+    if (filter_valid && filter_ready) begin
+      if (filter_expect.size() == 0) begin
+        `BZ_CHECK(0, "unexpected filter command")
+      end else begin
+        check_filter(filter_expect.pop_front(), filter_cmd);
+      end
+      filter_accepted++;
+      last_progress = cycle;
+    end
+    if (ifmap_valid && ifmap_ready) begin
+      if (ifmap_expect.size() == 0) begin
+        `BZ_CHECK(0, "unexpected ifmap command")
+      end else begin
+        SeqPass p = ifmap_expect.pop_front();
+        check_ifmap(p, ifmap_cmd);
+        if (rate_mode && last_ifmap_pass != null && last_ifmap_pass.layer == p.layer
+            && last_ifmap_pass.tile == p.tile) begin
+          rate_passes++;
+          rate_cycles += cycle - last_ifmap_cycle;
+        end
+        last_ifmap_pass  = p;
+        last_ifmap_cycle = cycle;
+      end
+      ifmap_accepted++;
+      last_progress = cycle;
+    end
+    if (psum_valid && psum_ready) begin
+      if (psum_expect.size() == 0) begin
+        `BZ_CHECK(0, "unexpected psum command")
+      end else begin
+        check_psum(psum_expect.pop_front(), psum_cmd);
+      end
+      psum_accepted++;
+      last_progress = cycle;
+    end
+    filter_ready <= coin();
+    ifmap_ready  <= coin();
+    psum_ready   <= coin();
+
+    // PPU
+    // A PPU command completes only after every command of its final pass
+    // has been taken, as the array would.
+    if (ppu_valid && ppu_ready) begin
+      if (ppu_expect.size() == 0) begin
+        `BZ_CHECK(0, "unexpected PPU command")
+      end else begin
+        SeqPass p = ppu_expect.pop_front();
+        check_ppu(p, ppu_cmd);
+        ppu_pending.push_back(p);
+        ppu_due.push_back(cycle + 1 + delay());
+      end
+      ppu_accepted++;
+      last_progress = cycle;
+    end
+    ppu_done <= 1'b0;
+    if (ppu_pending.size() > 0 && ppu_due[0] <= cycle && filter_accepted > ppu_pending[0].seq
+        && ifmap_accepted > ppu_pending[0].seq && psum_accepted > ppu_pending[0].seq) begin
+      SeqPass p = ppu_pending.pop_front();
+      void'(ppu_due.pop_front());
+      p.layer.ppu_done[p.tile]++;
+      ppu_done <= 1'b1;
+    end
+    ppu_ready <= coin();
+
+    // STORES
+    if (store_valid && store_ready) begin
+      int read_at = cycle + 1 + 3 * delay();
+      int done_at;
+      if (read_events.size() > 0 && read_events[$].cycle >= read_at)
+        read_at = read_events[$].cycle + 1;
+      done_at = read_at + 1 + delay();
+      if (store_events.size() > 0 && store_events[$].cycle >= done_at)
+        done_at = store_events[$].cycle + 1;
+      take_store(store_cmd);
+      read_events.push_back('{cycle: read_at, id: 0});
+      store_events.push_back('{cycle: done_at, id: 0});
+      last_progress = cycle;
+    end
+    store_read_done <= 1'b0;
+    if (read_events.size() > 0 && read_events[0].cycle <= cycle) begin
+      void'(read_events.pop_front());
+      finish_store_read();
+      store_read_done <= 1'b1;
+    end
+    store_done <= 1'b0;
+    if (store_events.size() > 0 && store_events[0].cycle <= cycle) begin
+      void'(store_events.pop_front());
+      store_done <= 1'b1;
+      if (store_events.size() == 0) begin
+        layers_done = 0;
+        foreach (layers[i]) begin
+          if (!layers[i].abandoned && layers[i].final_store_cycle >= 0) layers_done++;
+        end
+      end
+    end
+    store_ready <= coin();
+  endtask
+
+endmodule

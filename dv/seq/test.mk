@@ -1,0 +1,7 @@
+$(eval $(call BZ_VL_TEST,seq_conv,tb_bz_seq,dv/seq/seq.f,+layers=80,))
+$(eval $(call BZ_VL_TEST,seq_conv_busy,tb_bz_seq,dv/seq/seq.f,+layers=40 +ready=30 +delay=200 +seed=5,))
+$(eval $(call BZ_VL_TEST,seq_rate,tb_bz_seq,dv/seq/seq.f,+layers=6 +rate,))
+$(eval $(call BZ_VL_TEST,seq_flush,tb_bz_seq,dv/seq/seq.f,+layers=16 +flush +seed=3,))
+$(eval $(call BZ_VL_TEST,seq_reset,tb_bz_seq,dv/seq/seq.f,+layers=16 +reset +seed=4,))
+$(eval $(call BZ_VL_TEST,seq_small,tb_bz_seq,dv/seq/seq.f,+layers=60 +seed=7,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))
+$(eval $(call BZ_VL_TEST,seq_target,tb_bz_seq,dv/seq/seq.f,+layers=2 +target,))

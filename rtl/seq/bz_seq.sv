@@ -1,0 +1,594 @@
+// Layer sequencer that turns a checked layer into DMA, feeder, psum and PPU commands.
+module bz_seq
+  import bz_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_dma_pkg::*;
+  import bz_noc_pkg::*;
+  import bz_seq_pkg::*;
+#(
+    parameter int ARRAY_ROWS = 16,
+    parameter int ARRAY_COLS = 16,
+    parameter int GLB_BANKS  = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // LAYERS
+    input  logic      i_layer_valid,
+    output logic      o_layer_ready,
+    input  bz_layer_t i_layer,
+
+    // DMA
+    output logic        o_load_valid,
+    input  logic        i_load_ready,
+    output bz_dma_cmd_t o_load_cmd,
+    input  logic        i_load_done,
+    output logic        o_store_valid,
+    input  logic        i_store_ready,
+    output bz_dma_cmd_t o_store_cmd,
+    input  logic        i_store_read_done,
+    input  logic        i_store_done,
+
+    // FEEDER
+    output logic           o_filter_cmd_valid,
+    input  logic           i_filter_cmd_ready,
+    output bz_filter_cmd_t o_filter_cmd,
+    output logic           o_ifmap_cmd_valid,
+    input  logic           i_ifmap_cmd_ready,
+    output bz_ifmap_cmd_t  o_ifmap_cmd,
+
+    // PSUM PATHS AND PPU
+    output logic         o_psum_cmd_valid,
+    input  logic         i_psum_cmd_ready,
+    output bz_psum_cmd_t o_psum_cmd,
+    output logic         o_ppu_cmd_valid,
+    input  logic         i_ppu_cmd_ready,
+    output bz_ppu_cmd_t  o_ppu_cmd,
+    input  logic         i_ppu_done,
+
+    input  logic i_flush,
+    output logic o_idle
+);
+
+  localparam int COUNT_WIDTH = 12;
+  localparam int PAIR_WIDTH = 14;
+  localparam int ROW_WIDTH = 14;
+  localparam int PASS_WIDTH = 22;
+  localparam int TILE_WIDTH = 16;
+  localparam int LOAD_WIDTH = 24;
+  localparam int PENDING_WIDTH = 8;
+  localparam int CMD_DEPTH = 2;
+  localparam int MARK_DEPTH = 4;
+  localparam int MARK_WIDTH = PASS_WIDTH + ROW_WIDTH + GLB_ADDR_W + 1;
+  localparam logic [LOAD_WIDTH-1:0] LOADS_PARAM = LOAD_WIDTH'(1);
+
+  typedef enum logic [1:0] {
+    S_IDLE,
+    S_DERIVE,
+    S_RUN
+  } state_e;
+
+  typedef struct packed {
+    logic [LOAD_WIDTH-1:0] need;  // load completions before the weights are in place
+    bz_filter_cmd_t        cmd;
+  } filter_entry_t;
+
+  typedef struct packed {
+    logic [LOAD_WIDTH-1:0] need;  // load completions before the rows are in place
+    bz_ifmap_cmd_t         cmd;
+  } ifmap_entry_t;
+
+  typedef struct packed {
+    logic [TILE_WIDTH-1:0] tile;
+    bz_ppu_cmd_t           cmd;
+  } ppu_entry_t;
+
+  typedef struct packed {
+    logic [PASS_WIDTH-1:0] passes;
+    logic [ROW_WIDTH-1:0]  rows;
+    glb_addr_t             obuf;
+    logic                  last;
+  } mark_t;
+
+  logic                                      clear_n;
+  state_e                                    state_r;
+  bz_layer_t                                 layer_r;
+  logic                                      accept;
+  logic                                      run_start;
+  logic                                      layer_end;
+
+  // DERIVED QUANTITIES
+  logic                                      derived;
+  logic           [         COUNT_WIDTH-1:0] c4;
+  logic           [         COUNT_WIDTH-1:0] m4;
+  logic           [         COUNT_WIDTH-1:0] groups;
+  logic           [         COUNT_WIDTH-1:0] blocks;
+  logic           [          PAIR_WIDTH-1:0] pairs;
+  logic           [          PAIR_WIDTH-1:0] vpasses;
+  logic           [        WBLK_WORDS_W-1:0] block_words;
+  glb_size_t                                 block_stride;
+  glb_size_t                                 vpass_stride;
+  logic           [               IMG_W-1:0] ipitch;
+  logic           [               IMG_W-1:0] opitch;
+  logic           [               IMG_W-1:0] npos;
+  logic           [               IMG_W-1:0] if_words;
+  glb_size_t                                 ibuf_size;
+  glb_size_t                                 obuf_size;
+  logic                                      idouble;
+  logic                                      odouble;
+  logic           [          PAIR_WIDTH-1:0] tile_rows_u;
+  logic           [          AXI_ADDR_W-1:0] out_tile_stride;
+  logic           [         COUNT_WIDTH-1:0] early_blocks;
+  logic                                      weight_split;
+  logic                                      ifmap_split;
+
+  // PASS GENERATOR
+  logic                                      push;
+  logic                                      push_ppu;
+  bz_filter_cmd_t                            gen_filter;
+  bz_ifmap_cmd_t                             gen_ifmap;
+  bz_psum_cmd_t                              gen_psum;
+  bz_ppu_cmd_t                               gen_ppu;
+  logic           [          TILE_WIDTH-1:0] gen_tile;
+  logic           [          LOAD_WIDTH-1:0] gen_filter_need;
+  logic           [          LOAD_WIDTH-1:0] gen_ifmap_need;
+  filter_entry_t                             filter_in;
+  filter_entry_t                             filter_head;
+  logic           [          PAIR_WIDTH-1:0] gen_vpass;
+  logic                                      gen_done;
+  mark_t                                     gen_mark;
+  logic                                      gen_mark_valid;
+  logic                                      gen_mark_ready;
+  ifmap_entry_t                              ifmap_in;
+  ppu_entry_t                                ppu_in;
+
+  // COMMAND QUEUES
+  logic                                      filter_space;
+  logic                                      ifmap_space;
+  logic                                      psum_space;
+  logic                                      ppu_space;
+  logic                                      filter_pending;
+  logic                                      ifmap_pending;
+  logic                                      psum_pending;
+  logic                                      ppu_pending;
+  ifmap_entry_t                              ifmap_head;
+  ppu_entry_t                                ppu_head;
+  logic                                      filter_open;
+  logic                                      ifmap_open;
+  logic                                      ppu_open;
+  mark_t                                     mark_head;
+  logic                                      mark_valid;
+  logic                                      mark_ready;
+  logic           [ $clog2(CMD_DEPTH+1)-1:0] filter_count;
+  logic           [ $clog2(CMD_DEPTH+1)-1:0] ifmap_count;
+  logic           [ $clog2(CMD_DEPTH+1)-1:0] psum_count;
+  logic           [ $clog2(CMD_DEPTH+1)-1:0] ppu_count;
+  logic           [$clog2(MARK_DEPTH+1)-1:0] mark_count;
+
+  // COMPLETION COUNTERS
+  logic           [          LOAD_WIDTH-1:0] loads_done_r;
+  logic           [          PASS_WIDTH-1:0] ppu_done_r;
+  logic           [          PASS_WIDTH-1:0] ppu_issued_r;
+  logic           [          TILE_WIDTH-1:0] stores_read_r;
+  logic           [       PENDING_WIDTH-1:0] store_reads_pending_r;
+  logic           [       PENDING_WIDTH-1:0] stores_pending_r;
+  logic           [          TILE_WIDTH-1:0] tiles_done;
+  logic           [          TILE_WIDTH-1:0] out_buffers;
+  logic                                      handover;
+
+  // Flush drops every layer and queued command, so it clears the sequencer
+  // the same way as a reset.
+  assign clear_n       = rst_n && !i_flush;
+
+  // LAYER CONTROL
+  assign o_layer_ready = (state_r == S_IDLE) && !i_flush;
+  assign accept        = i_layer_valid && o_layer_ready;
+  assign run_start     = (state_r == S_DERIVE) && derived;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      state_r <= S_IDLE;
+    end else begin
+      case (state_r)
+        S_IDLE:   if (accept) state_r <= S_DERIVE;
+        S_DERIVE: if (derived) state_r <= S_RUN;
+        S_RUN:    if (layer_end) state_r <= S_IDLE;
+        default:  state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      layer_r <= i_layer;
+    end
+  end
+
+  bz_seq_layer #(
+      .COUNT_WIDTH(COUNT_WIDTH),
+      .PAIR_WIDTH (PAIR_WIDTH)
+  ) u_layer (
+      .clk              (clk),
+      .rst_n            (clear_n),
+      .i_start          (accept),
+      .i_desc           (layer_r.desc),
+      .o_done           (derived),
+      .o_c4             (c4),
+      .o_m4             (m4),
+      .o_groups         (groups),
+      .o_blocks         (blocks),
+      .o_pairs          (pairs),
+      .o_vpasses        (vpasses),
+      .o_block_words    (block_words),
+      .o_block_stride   (block_stride),
+      .o_vpass_stride   (vpass_stride),
+      .o_ipitch         (ipitch),
+      .o_opitch         (opitch),
+      .o_npos           (npos),
+      .o_if_words       (if_words),
+      .o_ibuf_size      (ibuf_size),
+      .o_obuf_size      (obuf_size),
+      .o_idouble        (idouble),
+      .o_odouble        (odouble),
+      .o_tile_rows_u    (tile_rows_u),
+      .o_out_tile_stride(out_tile_stride),
+      .o_early_blocks   (early_blocks),
+      .o_weight_split   (weight_split),
+      .o_ifmap_split    (ifmap_split)
+  );
+
+  // PASSES
+  bz_seq_pass #(
+      .COUNT_WIDTH(COUNT_WIDTH),
+      .PAIR_WIDTH (PAIR_WIDTH),
+      .ROW_WIDTH  (ROW_WIDTH),
+      .PASS_WIDTH (PASS_WIDTH),
+      .TILE_WIDTH (TILE_WIDTH),
+      .LOAD_WIDTH (LOAD_WIDTH)
+  ) u_pass (
+      .clk           (clk),
+      .rst_n         (clear_n),
+      .i_start       (run_start),
+      .i_layer       (layer_r),
+      .i_c4          (c4),
+      .i_groups      (groups),
+      .i_blocks      (blocks),
+      .i_block_words (block_words),
+      .i_block_stride(block_stride),
+      .i_vpass_stride(vpass_stride),
+      .i_ipitch      (ipitch),
+      .i_opitch      (opitch),
+      .i_npos        (npos),
+      .i_if_words    (if_words),
+      .i_ibuf_size   (ibuf_size),
+      .i_obuf_size   (obuf_size),
+      .i_idouble     (idouble),
+      .i_odouble     (odouble),
+      .i_tile_rows_u (tile_rows_u),
+      .i_early_blocks(early_blocks),
+      .i_weight_split(weight_split),
+      .i_ifmap_split (ifmap_split),
+      .o_push        (push),
+      .i_filter_ready(filter_space),
+      .i_ifmap_ready (ifmap_space),
+      .i_psum_ready  (psum_space),
+      .i_ppu_ready   (ppu_space),
+      .o_push_ppu    (push_ppu),
+      .o_filter_cmd  (gen_filter),
+      .o_ifmap_cmd   (gen_ifmap),
+      .o_psum_cmd    (gen_psum),
+      .o_ppu_cmd     (gen_ppu),
+      .o_tile        (gen_tile),
+      .o_filter_need (gen_filter_need),
+      .o_ifmap_need  (gen_ifmap_need),
+      .o_vpass       (gen_vpass),
+      .o_mark_valid  (gen_mark_valid),
+      .i_mark_ready  (gen_mark_ready),
+      .o_mark_passes (gen_mark.passes),
+      .o_mark_rows   (gen_mark.rows),
+      .o_mark_obuf   (gen_mark.obuf),
+      .o_mark_last   (gen_mark.last),
+      .o_done        (gen_done)
+  );
+
+  // COMMAND QUEUES
+  assign filter_in.need = gen_filter_need;
+  assign filter_in.cmd  = gen_filter;
+  assign ifmap_in.need = gen_ifmap_need;
+  assign ifmap_in.cmd  = gen_ifmap;
+  assign ppu_in.tile   = gen_tile;
+  assign ppu_in.cmd    = gen_ppu;
+
+  bz_fifo #(
+      .WIDTH($bits(filter_entry_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_filter_q (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(push),
+      .o_ready(filter_space),
+      .i_data (filter_in),
+      .o_valid(filter_pending),
+      .i_ready(i_filter_cmd_ready && filter_open),
+      .o_data (filter_head),
+      .o_count(filter_count)
+  );
+
+  bz_fifo #(
+      .WIDTH($bits(ifmap_entry_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_ifmap_q (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(push),
+      .o_ready(ifmap_space),
+      .i_data (ifmap_in),
+      .o_valid(ifmap_pending),
+      .i_ready(i_ifmap_cmd_ready && ifmap_open),
+      .o_data (ifmap_head),
+      .o_count(ifmap_count)
+  );
+
+  bz_fifo #(
+      .WIDTH($bits(bz_psum_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_psum_q (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(push),
+      .o_ready(psum_space),
+      .i_data (gen_psum),
+      .o_valid(psum_pending),
+      .i_ready(i_psum_cmd_ready && !i_flush),
+      .o_data (o_psum_cmd),
+      .o_count(psum_count)
+  );
+
+  bz_fifo #(
+      .WIDTH($bits(ppu_entry_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_ppu_q (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(push_ppu),
+      .o_ready(ppu_space),
+      .i_data (ppu_in),
+      .o_valid(ppu_pending),
+      .i_ready(i_ppu_cmd_ready && ppu_open),
+      .o_data (ppu_head),
+      .o_count(ppu_count)
+  );
+
+  bz_fifo #(
+      .WIDTH(MARK_WIDTH),
+      .DEPTH(MARK_DEPTH)
+  ) u_mark_q (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(gen_mark_valid),
+      .o_ready(gen_mark_ready),
+      .i_data (gen_mark),
+      .o_valid(mark_valid),
+      .i_ready(mark_ready),
+      .o_data (mark_head),
+      .o_count(mark_count)
+  );
+
+  // RELEASE GATES
+  // A filter command waits for the loads of its weight blocks and an ifmap
+  // command for the groups of its tile that it reads. A PPU command waits
+  // for the parameters and for the store that empties its output buffer.
+  assign out_buffers = odouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
+  assign filter_open = !i_flush && (loads_done_r >= filter_head.need);
+  assign ifmap_open = !i_flush && (loads_done_r >= ifmap_head.need);
+  assign ppu_open    = !i_flush && (loads_done_r >= LOADS_PARAM)
+                    && (ppu_head.tile < stores_read_r + out_buffers);
+
+  assign o_filter_cmd_valid = filter_pending && filter_open;
+  assign o_filter_cmd = filter_head.cmd;
+  assign o_ifmap_cmd_valid = ifmap_pending && ifmap_open;
+  assign o_ifmap_cmd = ifmap_head.cmd;
+  assign o_psum_cmd_valid = psum_pending && !i_flush;
+  assign o_ppu_cmd_valid = ppu_pending && ppu_open;
+  assign o_ppu_cmd = ppu_head.cmd;
+
+  // LOADS AND STORES
+  bz_seq_load #(
+      .COUNT_WIDTH(COUNT_WIDTH),
+      .PAIR_WIDTH (PAIR_WIDTH),
+      .ROW_WIDTH  (ROW_WIDTH),
+      .PASS_WIDTH (PASS_WIDTH),
+      .TILE_WIDTH (TILE_WIDTH)
+  ) u_load (
+      .clk               (clk),
+      .rst_n             (clear_n),
+      .i_start           (run_start),
+      .i_layer           (layer_r),
+      .i_c4              (c4),
+      .i_m4              (m4),
+      .i_blocks          (blocks),
+      .i_pairs           (pairs),
+      .i_block_words     (block_words),
+      .i_block_stride    (block_stride),
+      .i_ipitch          (ipitch),
+      .i_ibuf_size       (ibuf_size),
+      .i_idouble         (idouble),
+      .i_tile_rows_u     (tile_rows_u),
+      .i_out_tile_stride (out_tile_stride),
+      .i_early_blocks    (early_blocks),
+      .i_weight_split    (weight_split),
+      .i_ifmap_split     (ifmap_split),
+      .i_store_reads_idle(store_reads_pending_r == '0),
+      .o_handover        (handover),
+      .o_load_valid      (o_load_valid),
+      .i_load_ready      (i_load_ready),
+      .o_load_cmd        (o_load_cmd),
+      .i_mark_valid      (mark_valid),
+      .o_mark_ready      (mark_ready),
+      .i_mark_passes     (mark_head.passes),
+      .i_mark_rows       (mark_head.rows),
+      .i_mark_obuf       (mark_head.obuf),
+      .i_mark_last       (mark_head.last),
+      .i_ppu_done_count  (ppu_done_r),
+      .o_store_valid     (o_store_valid),
+      .i_store_ready     (i_store_ready),
+      .o_store_cmd       (o_store_cmd),
+      .o_tiles_done      (tiles_done),
+      .o_layer_end       (layer_end)
+  );
+
+  // COMPLETION COUNTERS
+  // Every completion of the previous layer has arrived before the next one
+  // is accepted, except store reads, which the handover waits for.
+  always_ff @(posedge clk) begin
+    if (!clear_n || accept) begin
+      loads_done_r <= '0;
+      ppu_done_r   <= '0;
+      ppu_issued_r <= '0;
+    end else begin
+      if (i_load_done) begin
+        loads_done_r <= loads_done_r + 1'b1;
+      end
+      if (i_ppu_done) begin
+        ppu_done_r <= ppu_done_r + 1'b1;
+      end
+      if (o_ppu_cmd_valid && i_ppu_cmd_ready) begin
+        ppu_issued_r <= ppu_issued_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || handover) begin
+      stores_read_r <= '0;
+    end else if (i_store_read_done) begin
+      stores_read_r <= stores_read_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      store_reads_pending_r <= '0;
+      stores_pending_r      <= '0;
+    end else begin
+      store_reads_pending_r <= store_reads_pending_r + PENDING_WIDTH'(o_store_valid && i_store_ready)
+                             - PENDING_WIDTH'(i_store_read_done);
+      stores_pending_r      <= stores_pending_r + PENDING_WIDTH'(o_store_valid && i_store_ready)
+                             - PENDING_WIDTH'(i_store_done);
+    end
+  end
+
+  assign o_idle = (state_r == S_IDLE) && !filter_pending && !ifmap_pending && !psum_pending
+               && !ppu_pending && !mark_valid && (store_reads_pending_r == '0)
+               && (stores_pending_r == '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic psum_written_r;
+  glb_addr_t psum_last_base_r;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      psum_written_r <= 1'b0;
+    end else if (push) begin
+      psum_written_r   <= gen_psum.wr_en;
+      psum_last_base_r <= gen_psum.wr_base;
+    end
+  end
+
+  a_psum_ping_pong :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      push |-> gen_psum.rd_en == psum_written_r
+               && (!gen_psum.rd_en || gen_psum.rd_base == psum_last_base_r)
+               && (!gen_psum.rd_en || !gen_psum.wr_en || gen_psum.rd_base != gen_psum.wr_base));
+
+  a_vpass_in_range :
+  assert property (@(posedge clk) disable iff (!clear_n) push |-> gen_vpass < vpasses);
+
+  a_final_pass_to_ppu :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      push |-> gen_psum.to_ppu == (gen_vpass == vpasses - 1'b1) && push_ppu == gen_psum.to_ppu);
+
+  a_ppu_done_issued :
+  assert property (@(posedge clk) disable iff (!clear_n) ppu_done_r <= ppu_issued_r);
+
+  logic [LOAD_WIDTH-1:0] loads_issued_r;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || accept) begin
+      loads_issued_r <= '0;
+    end else if (o_load_valid && i_load_ready) begin
+      loads_issued_r <= loads_issued_r + 1'b1;
+    end
+  end
+
+  a_loads_done_issued :
+  assert property (@(posedge clk) disable iff (!clear_n) loads_done_r <= loads_issued_r);
+
+  a_needs_in_range :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      push |-> gen_filter_need >= LOAD_WIDTH'(2) && gen_ifmap_need >= LOAD_WIDTH'(3));
+
+  a_tiles_stored_after_ppu :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_store_valid |-> state_r == S_RUN && tiles_done != '0);
+
+  a_store_reads_bounded :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      i_store_read_done |-> store_reads_pending_r != '0);
+
+  a_stores_bounded :
+  assert property (@(posedge clk) disable iff (!clear_n) i_store_done |-> stores_pending_r != '0);
+
+  a_layer_stable :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      i_layer_valid && !o_layer_ready && !i_flush |=> i_layer_valid);
+
+  a_filter_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_filter_cmd_valid && !i_filter_cmd_ready |=> o_filter_cmd_valid && $stable(
+      o_filter_cmd
+  ));
+
+  a_ifmap_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_ifmap_cmd_valid && !i_ifmap_cmd_ready |=> o_ifmap_cmd_valid && $stable(
+      o_ifmap_cmd
+  ));
+
+  a_psum_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_psum_cmd_valid && !i_psum_cmd_ready |=> o_psum_cmd_valid && $stable(
+      o_psum_cmd
+  ));
+
+  a_ppu_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_ppu_cmd_valid && !i_ppu_cmd_ready |=> o_ppu_cmd_valid && $stable(
+      o_ppu_cmd
+  ));
+
+  a_queue_counts :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      32'(filter_count) <= CMD_DEPTH && 32'(ifmap_count) <= CMD_DEPTH
+      && 32'(psum_count) <= CMD_DEPTH && 32'(ppu_count) <= CMD_DEPTH
+      && 32'(mark_count) <= MARK_DEPTH);
+
+  a_pass_idle_between_layers :
+  assert property (@(posedge clk) disable iff (!clear_n) state_r == S_IDLE |-> !push);
+
+  a_fold_fits_array :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      state_r != S_IDLE |-> 32'(layer_r.desc.rows) <= ARRAY_ROWS && 32'(layer_r.desc.cols) <= ARRAY_COLS);
+
+  a_regions_fit_glb :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      state_r != S_IDLE |->
+      32'(layer_r.desc.glb_ifmap.base) + 32'(layer_r.desc.glb_ifmap.size) <= 32'(GLB_BANKS * GLB_BANK_WORDS)
+      && 32'(layer_r.desc.glb_out.base) + 32'(layer_r.desc.glb_out.size) <= 32'(GLB_BANKS * GLB_BANK_WORDS));
+
+  a_generator_done_before_end :
+  assert property (@(posedge clk) disable iff (!clear_n) gen_done |-> state_r == S_RUN);
+`endif
+
+endmodule

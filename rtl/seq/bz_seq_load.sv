@@ -1,0 +1,399 @@
+// DMA load and store commands of one layer and the tile buffer handover.
+module bz_seq_load
+  import bz_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_dma_pkg::*;
+#(
+    parameter int COUNT_WIDTH = 12,
+    parameter int PAIR_WIDTH  = 14,
+    parameter int ROW_WIDTH   = 14,
+    parameter int PASS_WIDTH  = 22,
+    parameter int TILE_WIDTH  = 16
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         i_start,
+    // Only some descriptor fields are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bz_layer_t                    i_layer,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [ COUNT_WIDTH-1:0] i_c4,
+    input logic      [ COUNT_WIDTH-1:0] i_m4,
+    input logic      [ COUNT_WIDTH-1:0] i_blocks,
+    input logic      [  PAIR_WIDTH-1:0] i_pairs,
+    input logic      [WBLK_WORDS_W-1:0] i_block_words,
+    input glb_size_t                    i_block_stride,
+    input logic      [       IMG_W-1:0] i_ipitch,
+    input glb_size_t                    i_ibuf_size,
+    input logic                         i_idouble,
+    input logic      [  PAIR_WIDTH-1:0] i_tile_rows_u,
+    input logic      [  AXI_ADDR_W-1:0] i_out_tile_stride,
+    input logic      [ COUNT_WIDTH-1:0] i_early_blocks,
+    input logic                         i_weight_split,
+    input logic                         i_ifmap_split,
+
+    // GLB HANDOVER
+    input  logic i_store_reads_idle,
+    output logic o_handover,
+
+    // LOADS
+    output logic        o_load_valid,
+    input  logic        i_load_ready,
+    output bz_dma_cmd_t o_load_cmd,
+
+    // STORES
+    input  logic                         i_mark_valid,
+    output logic                         o_mark_ready,
+    input  logic        [PASS_WIDTH-1:0] i_mark_passes,
+    input  logic        [ ROW_WIDTH-1:0] i_mark_rows,
+    input  glb_addr_t                    i_mark_obuf,
+    input  logic                         i_mark_last,
+    input  logic        [PASS_WIDTH-1:0] i_ppu_done_count,
+    output logic                         o_store_valid,
+    input  logic                         i_store_ready,
+    output bz_dma_cmd_t                  o_store_cmd,
+    output logic        [TILE_WIDTH-1:0] o_tiles_done,
+    output logic                         o_layer_end
+);
+
+  typedef enum logic [3:0] {
+    LD_IDLE,
+    LD_HANDOVER,
+    LD_PARAM,
+    LD_WEIGHT,
+    LD_TILE,
+    LD_TILE_WAIT,
+    LD_ADDR,
+    LD_ADDR_WAIT,
+    LD_PITCH,
+    LD_PITCH_WAIT,
+    LD_GATE,
+    LD_IFMAP
+  } load_state_e;
+
+  localparam int MUL_A_WIDTH = AXI_ADDR_W;
+  localparam int MUL_B_WIDTH = ROW_WIDTH;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  bz_desc_t                      desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  layer_tag_t                    tag;
+  load_state_e                   load_state_r;
+  logic        [ TILE_WIDTH-1:0] tile_r;
+  logic        [  ROW_WIDTH-1:0] e0_r;
+  logic        [  ROW_WIDTH-1:0] h0_r;
+  logic                          tile_busy;
+  logic        [  ROW_WIDTH-1:0] rows_out;
+  logic        [  ROW_WIDTH-1:0] span;
+  logic        [  ROW_WIDTH-1:0] y_lo;
+  logic        [  ROW_WIDTH-1:0] y_hi;
+  logic        [  ROW_WIDTH-1:0] rows_in;
+  logic                          tile_last;
+  logic                          mul_start;
+  logic        [MUL_A_WIDTH-1:0] mul_a;
+  logic        [MUL_B_WIDTH-1:0] mul_b;
+  logic                          mul_busy;
+  logic        [MUL_A_WIDTH-1:0] product;
+  logic        [ TILE_WIDTH-1:0] tiles_done_r;
+  logic        [ TILE_WIDTH-1:0] buffers;
+  logic                          tile_fits;
+
+  // WEIGHT BLOCKS
+  logic        [COUNT_WIDTH-1:0] wblock_r;
+  logic                          wblock_end;
+  logic        [ AXI_ADDR_W-1:0] wblock_addr_r;
+  glb_addr_t                     wblock_glb_r;
+
+  // IFMAP GROUPS
+  logic        [COUNT_WIDTH-1:0] group_r;
+  logic                          group_end;
+  logic                          group_split;
+  logic        [ AXI_ADDR_W-1:0] group_addr_r;
+  glb_addr_t                     group_glb_r;
+  glb_size_t                     group_pitch_r;
+
+  // STORES
+  logic                          store_valid_r;
+  logic        [ AXI_ADDR_W-1:0] store_addr_r;
+  logic        [ PASS_WIDTH-1:0] store_passes_r;
+  logic                          store_take;
+
+  assign desc = i_layer.desc;
+  assign tag = i_layer.tag;
+
+  // LOAD SEQUENCE
+  // Loads go in the order passes consume them: parameters, the weights of
+  // the first one or two output-channel blocks, the ifmap of tile 0 group by
+  // group, the other weight blocks, then the later tiles whole. A pass waits
+  // only for the groups and blocks it reads, so the first pass starts long
+  // before the layer's data is in. Without a split the weights and tile 0
+  // are one load each.
+  assign wblock_end   = !i_weight_split || (wblock_r + 1'b1 == i_blocks)
+                     || (tile_r == '0 && wblock_r + 1'b1 == i_early_blocks);
+  assign group_split = i_ifmap_split && (tile_r == '0);
+  assign group_end = !group_split || (group_r + 1'b1 == i_c4);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_state_r <= LD_IDLE;
+    end else begin
+      case (load_state_r)
+        LD_IDLE:       if (i_start) load_state_r <= LD_HANDOVER;
+        LD_HANDOVER:   if (i_store_reads_idle) load_state_r <= LD_PARAM;
+        LD_PARAM:      if (i_load_ready) load_state_r <= LD_WEIGHT;
+        LD_WEIGHT: begin
+          if (i_load_ready && wblock_end) begin
+            if (tile_r == '0 || !tile_last) begin
+              load_state_r <= LD_TILE;
+            end else begin
+              load_state_r <= LD_IDLE;
+            end
+          end
+        end
+        LD_TILE:       load_state_r <= LD_TILE_WAIT;
+        LD_TILE_WAIT:  if (!tile_busy) load_state_r <= LD_ADDR;
+        LD_ADDR:       load_state_r <= LD_ADDR_WAIT;
+        LD_ADDR_WAIT:  if (!mul_busy) load_state_r <= LD_PITCH;
+        LD_PITCH:      load_state_r <= LD_PITCH_WAIT;
+        LD_PITCH_WAIT: if (!mul_busy) load_state_r <= LD_GATE;
+        LD_GATE:       if (tile_fits) load_state_r <= LD_IFMAP;
+        LD_IFMAP: begin
+          if (i_load_ready && group_end) begin
+            if (tile_r == '0 && wblock_r != i_blocks) begin
+              load_state_r <= LD_WEIGHT;
+            end else if (tile_last) begin
+              load_state_r <= LD_IDLE;
+            end else begin
+              load_state_r <= LD_TILE;
+            end
+          end
+        end
+        default:       load_state_r <= LD_IDLE;
+      endcase
+    end
+  end
+
+  assign o_handover = (load_state_r == LD_HANDOVER) && i_store_reads_idle;
+
+  // TILE COUNTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      tile_r <= '0;
+      e0_r   <= '0;
+      h0_r   <= '0;
+    end else if (load_state_r == LD_IFMAP && i_load_ready && group_end) begin
+      tile_r <= tile_r + 1'b1;
+      e0_r   <= e0_r + ROW_WIDTH'(desc.tile_h);
+      h0_r   <= h0_r + ROW_WIDTH'(i_tile_rows_u);
+    end
+  end
+
+  // BLOCK AND GROUP COUNTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      wblock_r      <= '0;
+      wblock_addr_r <= {desc.weight_addr_hi, desc.weight_addr_lo};
+      wblock_glb_r  <= desc.glb_weight.base[GLB_ADDR_W-1:0];
+    end else if (load_state_r == LD_WEIGHT && i_load_ready) begin
+      wblock_r      <= i_weight_split ? wblock_r + 1'b1 : i_blocks;
+      wblock_addr_r <= wblock_addr_r + AXI_ADDR_W'({i_block_stride, 5'd0});
+      wblock_glb_r  <= GLB_ADDR_W'(wblock_glb_r + i_block_stride);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_state_r == LD_ADDR_WAIT && !mul_busy) begin
+      group_r <= '0;
+      group_addr_r <= {desc.ifmap_addr_hi, desc.ifmap_addr_lo} + product;
+      group_glb_r  <= (i_idouble && tile_r[0]) ?
+          GLB_ADDR_W'(desc.glb_ifmap.base + DIM_W'(i_ibuf_size)) :
+          desc.glb_ifmap.base[GLB_ADDR_W-1:0];
+    end else if (load_state_r == LD_PITCH_WAIT && !mul_busy) begin
+      group_pitch_r <= GLB_SIZE_W'(product);
+    end else if (load_state_r == LD_IFMAP && i_load_ready) begin
+      group_r      <= group_r + 1'b1;
+      group_addr_r <= group_addr_r + AXI_ADDR_W'(desc.if_group_stride);
+      group_glb_r  <= GLB_ADDR_W'(group_glb_r + group_pitch_r);
+    end
+  end
+
+  bz_seq_tile #(
+      .ROW_WIDTH(ROW_WIDTH)
+  ) u_tile (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_start   (load_state_r == LD_TILE),
+      .i_e0      (e0_r),
+      .i_h0      (h0_r),
+      .i_e       (ROW_WIDTH'(desc.e)),
+      .i_h       (ROW_WIDTH'(desc.h)),
+      .i_tile_h  (ROW_WIDTH'(desc.tile_h)),
+      .i_u       (desc.u),
+      .i_r       (desc.r),
+      .i_pad_top (desc.pad_top),
+      .o_busy    (tile_busy),
+      .o_rows_out(rows_out),
+      .o_span    (span),
+      .o_y_lo    (y_lo),
+      .o_y_hi    (y_hi),
+      .o_rows_in (rows_in),
+      .o_last    (tile_last)
+  );
+
+  // TILE PRODUCTS
+  always_comb begin
+    mul_start = 1'b0;
+    mul_a     = '0;
+    mul_b     = '0;
+    if (load_state_r == LD_ADDR) begin
+      mul_start = 1'b1;
+      mul_a     = MUL_A_WIDTH'(desc.if_row_stride);
+      mul_b     = y_lo;
+    end else if (load_state_r == LD_PITCH) begin
+      mul_start = 1'b1;
+      mul_a     = MUL_A_WIDTH'(i_ipitch);
+      mul_b     = rows_in;
+    end
+  end
+
+  bz_seq_mul #(
+      .A_WIDTH(MUL_A_WIDTH),
+      .B_WIDTH(MUL_B_WIDTH)
+  ) u_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_start  (mul_start),
+      .i_a      (mul_a),
+      .i_b      (mul_b),
+      .o_busy   (mul_busy),
+      .o_product(product)
+  );
+
+  // A tile buffer is reused once the PPU has finished the tile that held it.
+  assign buffers = i_idouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
+  assign tile_fits = (tile_r < tiles_done_r + buffers);
+
+  // LOAD COMMAND
+  assign o_load_valid = (load_state_r == LD_PARAM) || (load_state_r == LD_WEIGHT)
+                     || (load_state_r == LD_IFMAP);
+
+  always_comb begin
+    o_load_cmd      = '0;
+    o_load_cmd.tag  = tag;
+    o_load_cmd.cnt1 = DMA_CNT_W'(1);
+    o_load_cmd.cnt2 = DMA_CNT_W'(1);
+    o_load_cmd.cnt3 = DMA_CNT_W'(1);
+    case (load_state_r)
+      LD_PARAM: begin
+        o_load_cmd.addr     = {desc.param_addr_hi, desc.param_addr_lo};
+        o_load_cmd.len0     = DMA_LEN_W'({i_m4, 5'd0});
+        o_load_cmd.glb_addr = desc.glb_param.base[GLB_ADDR_W-1:0];
+      end
+      LD_WEIGHT: begin
+        o_load_cmd.addr     = wblock_addr_r;
+        o_load_cmd.len0     = DMA_LEN_W'({i_block_words, 5'd0});
+        o_load_cmd.cnt1     = DMA_CNT_W'(i_pairs);
+        o_load_cmd.stride1  = DMA_STRIDE_W'({i_block_words, 5'd0});
+        o_load_cmd.glb_addr = wblock_glb_r;
+        if (!i_weight_split) begin
+          o_load_cmd.cnt2    = DMA_CNT_W'(i_blocks);
+          o_load_cmd.stride2 = DMA_STRIDE_W'({i_block_stride, 5'd0});
+        end
+      end
+      LD_IFMAP: begin
+        o_load_cmd.addr       = group_addr_r;
+        o_load_cmd.len0       = DMA_LEN_W'({desc.w, 2'd0});
+        o_load_cmd.cnt1       = DMA_CNT_W'(rows_in);
+        o_load_cmd.stride1    = desc.if_row_stride;
+        o_load_cmd.glb_addr   = group_glb_r;
+        o_load_cmd.glb_offset = 5'({desc.pad_left, 2'd0});
+        if (!group_split) begin
+          o_load_cmd.cnt2    = DMA_CNT_W'(i_c4);
+          o_load_cmd.stride2 = desc.if_group_stride;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // STORES
+  // A tile is stored once the PPU has finished every horizontal pass up to
+  // its end mark.
+  assign store_take   = i_mark_valid && (i_ppu_done_count >= i_mark_passes)
+                     && (!store_valid_r || i_store_ready);
+  assign o_mark_ready = store_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      store_valid_r <= 1'b0;
+      tiles_done_r  <= '0;
+      store_addr_r  <= {desc.out_addr_hi, desc.out_addr_lo};
+    end else begin
+      if (store_take) begin
+        store_valid_r <= 1'b1;
+        tiles_done_r  <= tiles_done_r + 1'b1;
+        store_addr_r  <= store_addr_r + i_out_tile_stride;
+      end else if (i_store_ready) begin
+        store_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_take) begin
+      o_store_cmd          <= '0;
+      o_store_cmd.tag      <= tag;
+      o_store_cmd.last     <= i_mark_last;
+      o_store_cmd.addr     <= store_addr_r;
+      o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd0});
+      o_store_cmd.cnt1     <= DMA_CNT_W'(i_mark_rows);
+      o_store_cmd.stride1  <= desc.out_row_stride;
+      o_store_cmd.cnt2     <= DMA_CNT_W'(i_m4);
+      o_store_cmd.stride2  <= desc.out_group_stride;
+      o_store_cmd.cnt3     <= DMA_CNT_W'(1);
+      o_store_cmd.glb_addr <= i_mark_obuf;
+      store_passes_r       <= i_mark_passes;
+    end
+  end
+
+  assign o_store_valid = store_valid_r;
+  assign o_tiles_done  = tiles_done_r;
+  assign o_layer_end   = store_valid_r && i_store_ready && o_store_cmd.last;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_load_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_load_valid && !i_load_ready |=> o_load_valid && $stable(
+      o_load_cmd
+  ));
+
+  a_store_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_store_valid && !i_store_ready |=> o_store_valid && $stable(
+      o_store_cmd
+  ));
+
+  a_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_state_r == LD_IFMAP |-> tile_r < tiles_done_r + buffers);
+
+  a_counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load_state_r == LD_WEIGHT |-> wblock_r < i_blocks)
+      and (load_state_r == LD_IFMAP |-> group_r < i_c4));
+
+  a_tiles_done_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tiles_done_r <= tile_r);
+
+  a_tile_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_state_r == LD_GATE |-> rows_in == y_hi - y_lo + 1'b1 && span < i_tile_rows_u + 1'b1
+                                  && rows_out != '0);
+
+  a_store_after_ppu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_store_valid |-> i_ppu_done_count >= store_passes_r);
+`endif
+
+endmodule
