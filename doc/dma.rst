@@ -1,0 +1,201 @@
+DMA
+===
+
+``bz_dma`` moves tensors between DRAM and the GLB over the 256-bit AXI4
+master, fetches descriptors and writes completion records. It has a read
+engine (``bz_dma_rd``) and a write engine (``bz_dma_wr``) that share nothing
+but the error report and the counters, so a store never waits behind a load.
+The command format, the port list and the layer handshakes are in the
+microarchitecture note, and the AXI rules seen at the block's ports are in
+the interface note.
+
+Building blocks
+---------------
+
+Both engines describe a transfer as a stream of chunks. ``bz_dma_agen`` walks
+the ``cnt3 x cnt2 x cnt1`` chunks of a command with three address registers
+and adders, one chunk per cycle, and marks each chunk with its row position
+and with whether the next chunk starts where this one ends. It holds a chunk
+back until the next one is known, so that mark is exact. We instantiate it
+five times rather than store chunks, because a replayed walk costs a few
+hundred flops and a chunk queue that covers the read latency costs thousands.
+
+* ``bz_dma_burst`` merges contiguous chunks into INCR bursts that stay inside
+  one 512-byte block. A burst therefore has at most 16 beats and never crosses
+  4 KiB. The burst address is the first byte of the transfer, which need not
+  be beat aligned.
+* ``bz_dma_piece`` cuts chunks at beat boundaries. A piece is the part of one
+  chunk that lies in one AXI beat, with its first byte and length, and says
+  whether it ends its beat and its row. Contiguous chunks that share a beat
+  give two pieces of that beat.
+
+Read engine
+-----------
+
+A load command enters two walkers at once. The first builds bursts for AR.
+The second replays the same walk in the data path (``bz_dma_rd_data``) to cut
+the returning beats into pieces.
+
+* A tensor burst is loaded into the AR register only when the read buffer has
+  credit for all of its beats and fewer than 32 tensor bursts are in flight.
+  ``RREADY`` is therefore high whenever a read is outstanding, and a GLB bank
+  conflict never stops the R channel.
+* The read buffer (``bz_dma_rbuf``) holds 512 beats (16 KiB) in 32
+  ``bz_ram_rf_64x64`` macros, eight deep and four wide, with a two-entry
+  output queue that hides the macro latency. We use the two-port register
+  file because the buffer is written and read in the same cycle at full rate.
+  Each beat keeps one flag for an error response.
+* The realigner rotates each piece to the byte where the GLB word being
+  assembled is filled up to, and merges it. A row starts with ``glb_offset``
+  zero bytes and its last word is zero-filled. When the last piece of a row
+  also spills into a new word, the second word waits one cycle in a carry
+  register.
+* Finished words go through a four-entry queue to the GLB load port. Words
+  are written at consecutive addresses from ``glb_addr``. ``o_load_done``
+  follows the handshake of the command's last word.
+
+Descriptor requests take priority on AR. A descriptor is one 4-beat burst on
+ID 0. Its beats are collected apart from the tensor path, and the descriptor
+is returned one cycle after its last beat with the worst response of the four
+beats. Two descriptors can be in flight. Beats of IDs 0 and 1 may interleave
+in any order.
+
+Write engine
+------------
+
+A store command enters three walkers: one for AW bursts, and one each for the
+GLB reads and the W beats in the data path (``bz_dma_wr_data``).
+
+* The GLB reader issues reads of consecutive words from ``glb_addr``. Every
+  chunk raises the number of words it may read, and a new command starts only
+  after every word of the one before is read, which is when
+  ``o_store_read_done`` pulses. Reads are issued only while the eight-word
+  queue has room for the data, because GLB data cannot be held back.
+* The W realigner looks at the two oldest words of the queue. Byte ``o`` of a
+  piece that starts at beat byte ``lo`` takes byte ``o - lo + fill`` of that
+  two-word window, and ``WSTRB`` marks exactly the bytes of the piece. A
+  beat is complete after its last piece. At the end of a row the rest of the
+  row's last word is dropped.
+* The AW register takes a record or the next tensor burst. A record is taken
+  only between store commands, so it stays in order with the tensor writes.
+  The first burst of a new layer tag waits until every earlier write,
+  record writes included, is acknowledged.
+* Every loaded burst is queued twice: once for W, with its length and record
+  flag, and once for B, with its layer, command and address. W beats may
+  precede the AW handshake of their burst. ``WLAST`` comes from the burst
+  length, not from the data path.
+
+Write responses return in order on ID 0. A record's response pulses
+``o_rec_done``. The response to the last burst of a store pulses
+``o_store_done`` and, for the command with ``last`` set, ``o_layer_wr_done``
+with its tag. Up to 32 write bursts can be outstanding.
+
+Errors
+------
+
+A SLVERR or DECERR on a tensor beat or write response is reported once per
+command on ``o_err`` with the command's tag, the write flag, the response and
+the address of the failing burst. Later beats of that command are still
+accepted. A failing load writes nothing to the GLB from its first error beat
+on, and still pulses ``o_load_done``. A failing store still pulses
+``o_store_done``. Each engine queues its reports, and the two queues take
+turns on ``o_err``.
+
+Flush and reset
+---------------
+
+While ``i_flush`` is high, and afterwards until the engine is quiet, the DMA
+behaves as follows.
+
+* It accepts no load or store command and drops the ones it holds.
+* An AR or AW address that is already presented stays valid until it is
+  accepted.
+* The remaining read data is accepted and discarded.
+* Every write burst already loaded into the AW register completes with
+  ``WSTRB`` zero, except records, which keep their data.
+* GLB read data still returning is dropped, and no error, load done or store
+  done is reported.
+
+``o_idle`` is high when nothing is queued or outstanding in either engine.
+The descriptor and record ports keep working during a flush.
+
+``rst_n`` resets every control register and drops every outstanding AXI
+transaction. The AXI valid and ready outputs and every command-port ready are
+gated with ``rst_n``, so none of them is high while reset is asserted.
+
+Counters
+--------
+
+``o_count`` is registered and reports the previous cycle: ``dram_rd`` and
+``dram_wr`` are 32 per R and W handshake (descriptors, records and zero-strobe
+beats included) and ``stall_axi`` is set when ``ARVALID``, ``AWVALID`` or
+``WVALID`` is refused.
+
+Limits
+------
+
+* The read realigner and the W realigner handle one piece per cycle. A load
+  of contiguous rows that each start a GLB row costs one extra cycle for every
+  beat that holds a row boundary, and a load row whose last piece spills into a
+  new word costs one more. The R channel still runs at full rate until the
+  read buffer fills.
+* The AR and AW registers are refilled only when empty, which cuts the ready
+  path from the interconnect back to the command ports. Each channel issues at
+  most one burst every two cycles, which is enough for 16-beat bursts.
+* Store commands must use ``glb_offset`` zero, record addresses must be
+  32-byte aligned and descriptor addresses 128-byte aligned. The RTL asserts
+  all three.
+
+Verification
+------------
+
+``tb_bz_dma`` drives random 4-D loads and stores with unaligned DRAM bases,
+gaps and contiguous rows, with and without ``pack1``, against an AXI memory
+model and a GLB model in the testbench. The memory model has programmable read
+and write-response latency, random ready deassertion on AR, AW and W, random R
+gaps, beat interleaving between IDs 0 and 1, and SLVERR on address ranges.
+Descriptor and record traffic runs alongside.
+
+Expected GLB words and DRAM bytes are built byte by byte in the testbench from
+the command. The testbench checks the following.
+
+* Every GLB word a load writes, its order, and that each load writes exactly
+  its words.
+* The whole store and record area of DRAM after each phase, so a stray strobe
+  is found.
+* The number of tensor R beats and of W beats against the beats that the
+  commands touch, so no beat is lost or duplicated.
+* ``WLAST``, the burst fields, 4 KiB, ``LEN`` at most 15, stable valid and
+  data, ``RREADY`` and ``BREADY`` only with a transfer outstanding, and the
+  first write of a layer only after every earlier write is acknowledged.
+* One error report per failing command, with its tag and a failing burst's
+  address, and a descriptor returned with SLVERR.
+* The counters, the done pulses and their order.
+
+The sequence runs random traffic, then 200-cycle latency, then error ranges,
+a flush under traffic, a reset under traffic followed by a load and a
+descriptor request in the first cycle after reset, and last the bandwidth
+runs. Bandwidth is timed from the first tensor R beat to the last with
+200-cycle latency and no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run
+     - Result
+   * - ``dma_random_s1``
+     - seed 1, 600 transfers per phase unit
+     - pass
+   * - ``dma_random_s2``
+     - seed 2, 600 transfers per phase unit
+     - pass
+   * - ``dma_random_s3``
+     - seed 3, 1,500 transfers per phase unit
+     - pass
+   * - R channel, four 32,736-byte rows
+     - 4,096 beats in 4,096 cycles
+     - 100% busy, at least 95% required
+   * - R channel, 800 contiguous 112-byte rows, one GLB row each
+     - 2,804 beats in 3,487 cycles
+     - 80.4% busy, reported only

@@ -1,0 +1,1254 @@
+// Runs random 4-D loads and stores through bz_dma against an AXI memory model and a GLB model.
+`include "bz_tb_util.svh"
+
+// The models mix 64-bit addresses with narrow command fields, and helpers take
+// whole commands to read a few fields of them.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_bz_dma
+  import bz_pkg::*;
+  import bz_dma_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_glb_pkg::*;
+  import bz_csr_pkg::*;
+#(
+    parameter int TRANSFERS = 120
+);
+
+  localparam longint DRAM_BASE = 40'h12_3400_0000;
+  localparam int DRAM_BYTES = 1 << 20;
+  localparam int LOAD_AREA = 0;
+  localparam int STORE_AREA = 256 * 1024;
+  localparam int AREA_BYTES = 256 * 1024;
+  localparam int DESC_AREA = 512 * 1024;
+  localparam int REC_AREA = 576 * 1024;
+  localparam int GLB_WORDS = GLB_MAX_BANKS * GLB_BANK_WORDS;
+  localparam int SLOT_WORDS = 1024;
+  localparam int LOAD_SLOTS = 4;
+  localparam int STORE_SLOT_BASE = 4096;
+  localparam int WATCHDOG = 2_000_000;
+
+  logic clk;
+  logic rst_n;
+  logic rst_request;  // applied on the next falling edge with the other inputs
+  logic flush_request;
+
+  // DUT PORTS
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_LEN_W-1:0] awlen;
+  logic [AXI_SIZE_W-1:0] awsize;
+  logic [AXI_BURST_W-1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic awvalid;
+  logic awready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AXI_ID_W-1:0] bid;
+  axi_resp_e bresp;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [AXI_SIZE_W-1:0] arsize;
+  logic [AXI_BURST_W-1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  axi_resp_e rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  logic desc_req_valid;
+  logic desc_req_ready;
+  logic [AXI_ADDR_W-1:0] desc_req_addr;
+  logic desc_valid;
+  bz_desc_t desc_data;
+  axi_resp_e desc_resp;
+  logic rec_valid;
+  logic rec_ready;
+  logic [AXI_ADDR_W-1:0] rec_addr;
+  bz_record_t rec_data;
+  logic rec_done;
+  axi_resp_e rec_resp;
+  logic load_valid;
+  logic load_ready;
+  bz_dma_cmd_t load_cmd;
+  logic load_done;
+  logic store_valid;
+  logic store_ready;
+  bz_dma_cmd_t store_cmd;
+  logic store_read_done;
+  logic store_done;
+  logic layer_wr_done;
+  layer_tag_t layer_wr_done_tag;
+  logic err_valid;
+  bz_dma_err_t err;
+  logic glb_load_valid;
+  logic glb_load_ready;
+  bz_glb_req_t glb_load_req;
+  logic glb_store_valid;
+  logic glb_store_ready;
+  bz_glb_req_t glb_store_req;
+  logic glb_store_rvalid;
+  glb_word_t glb_store_rdata;
+  logic flush;
+  logic idle;
+  bz_count_inc_t count;
+
+  bz_dma u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .o_axi_awid         (awid),
+      .o_axi_awaddr       (awaddr),
+      .o_axi_awlen        (awlen),
+      .o_axi_awsize       (awsize),
+      .o_axi_awburst      (awburst),
+      .o_axi_awlock       (awlock),
+      .o_axi_awcache      (awcache),
+      .o_axi_awprot       (awprot),
+      .o_axi_awqos        (awqos),
+      .o_axi_awvalid      (awvalid),
+      .i_axi_awready      (awready),
+      .o_axi_wdata        (wdata),
+      .o_axi_wstrb        (wstrb),
+      .o_axi_wlast        (wlast),
+      .o_axi_wvalid       (wvalid),
+      .i_axi_wready       (wready),
+      .i_axi_bid          (bid),
+      .i_axi_bresp        (bresp),
+      .i_axi_bvalid       (bvalid),
+      .o_axi_bready       (bready),
+      .o_axi_arid         (arid),
+      .o_axi_araddr       (araddr),
+      .o_axi_arlen        (arlen),
+      .o_axi_arsize       (arsize),
+      .o_axi_arburst      (arburst),
+      .o_axi_arlock       (arlock),
+      .o_axi_arcache      (arcache),
+      .o_axi_arprot       (arprot),
+      .o_axi_arqos        (arqos),
+      .o_axi_arvalid      (arvalid),
+      .i_axi_arready      (arready),
+      .i_axi_rid          (rid),
+      .i_axi_rdata        (rdata),
+      .i_axi_rresp        (rresp),
+      .i_axi_rlast        (rlast),
+      .i_axi_rvalid       (rvalid),
+      .o_axi_rready       (rready),
+      .i_desc_req_valid   (desc_req_valid),
+      .o_desc_req_ready   (desc_req_ready),
+      .i_desc_req_addr    (desc_req_addr),
+      .o_desc_valid       (desc_valid),
+      .o_desc_data        (desc_data),
+      .o_desc_resp        (desc_resp),
+      .i_rec_valid        (rec_valid),
+      .o_rec_ready        (rec_ready),
+      .i_rec_addr         (rec_addr),
+      .i_rec_data         (rec_data),
+      .o_rec_done         (rec_done),
+      .o_rec_resp         (rec_resp),
+      .i_load_valid       (load_valid),
+      .o_load_ready       (load_ready),
+      .i_load_cmd         (load_cmd),
+      .o_load_done        (load_done),
+      .i_store_valid      (store_valid),
+      .o_store_ready      (store_ready),
+      .i_store_cmd        (store_cmd),
+      .o_store_read_done  (store_read_done),
+      .o_store_done       (store_done),
+      .o_layer_wr_done    (layer_wr_done),
+      .o_layer_wr_done_tag(layer_wr_done_tag),
+      .o_err_valid        (err_valid),
+      .o_err              (err),
+      .o_glb_load_valid   (glb_load_valid),
+      .i_glb_load_ready   (glb_load_ready),
+      .o_glb_load_req     (glb_load_req),
+      .o_glb_store_valid  (glb_store_valid),
+      .i_glb_store_ready  (glb_store_ready),
+      .o_glb_store_req    (glb_store_req),
+      .i_glb_store_rvalid (glb_store_rvalid),
+      .i_glb_store_rdata  (glb_store_rdata),
+      .i_flush            (flush),
+      .o_idle             (idle),
+      .o_count            (count)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  `BZ_WATCHDOG("tb_bz_dma", WATCHDOG)
+
+  int errors;
+  int cycle;
+
+  // MEMORY MODEL STATE
+  typedef struct {
+    longint addr;
+    int     len;
+    int     id;
+  } burst_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } wbeat_t;
+
+  byte dram[DRAM_BYTES];
+  byte dram_init[DRAM_BYTES];  // load and descriptor sources never change
+  byte dram_exp[DRAM_BYTES];  // expected image of the store and record areas
+  burst_t ar_wait[$];
+  int ar_due[$];
+  burst_t r_queue[2][$];  // per ID, bursts whose data may be sent
+  int r_beat[2];
+  burst_t aw_queue[$];
+  wbeat_t w_queue[$];
+  int b_due[$];
+  axi_resp_e b_resp_q[$];
+  int w_beat_index;
+  int reads_out;
+  int writes_out;  // AW accepted, B not yet sent
+  longint rd_err_lo;
+  longint rd_err_hi;
+  longint wr_err_lo;
+  longint wr_err_hi;
+  logic rd_burst_err[$];
+  longint err_burst_addr[$];
+
+  // Knobs
+  int read_latency;
+  int write_latency;
+  int ar_ready_pct;
+  int aw_ready_pct;
+  int w_ready_pct;
+  int r_gap_pct;
+  int glb_ready_pct;
+
+  // Counts
+  int r_beats_tensor;
+  int w_beats_total;
+  int first_r_cycle;
+  logic count_valid;
+  logic prev_r_hs;
+  logic prev_w_hs;
+  logic prev_stall;
+  int last_r_cycle;
+  int r_busy_beats;
+
+  function automatic int offset_of(longint addr);
+    longint offset = addr - DRAM_BASE;
+    if (offset < 0 || offset >= DRAM_BYTES) begin
+      $display("FAIL at %0t: address %h outside the memory model", $time, addr);
+      $fatal(1);
+    end
+    return int'(offset);
+  endfunction
+
+  function automatic logic in_range(longint addr, longint lo, longint hi);
+    return addr >= lo && addr < hi;
+  endfunction
+
+  // GLB MODEL STATE
+  glb_word_t glb     [GLB_WORDS];
+  glb_word_t glb_rq  [        $];
+  int        glb_rdue[        $];
+
+  // TRANSFER BOOKKEEPING
+  typedef struct {
+    bz_dma_cmd_t cmd;
+    int          words;
+    int          beats;
+    logic        fails;
+    int          slot;
+    int          glb_writes;
+    int          next_word;
+  } transfer_t;
+
+  transfer_t load_pending[$];  // not yet accepted
+  transfer_t load_active[$];  // accepted, not done
+  transfer_t store_pending[$];
+  transfer_t store_active[$];
+  glb_word_t load_expect[$][$];
+  logic load_slot_busy[LOAD_SLOTS];
+  logic store_slot_busy[4];
+  int loads_done;
+  int store_reads_done;
+  transfer_t store_history[$];
+  int stores_done;
+  int layers_done;
+  int errors_seen_rd;
+  int errors_seen_wr;
+  int errors_expected_rd;
+  int errors_expected_wr;
+  int expected_r_beats;
+  int expected_w_beats;
+  int store_area_next;
+  int strobed_in_flush;
+  logic flush_window;
+  longint prev_load_end;
+  longint prev_store_end;
+  layer_tag_t next_tag;
+  int stores_in_layer;
+  int layer_expect_q[$];
+  layer_tag_t last_aw_tag;
+  logic forgiven;  // bursts of dropped transfers may still appear
+  logic last_aw_tag_valid;
+
+  longint desc_pending_q[$];
+  longint desc_expect_q[$];
+  int descs_done;
+  int desc_errors;
+  int recs_sent;
+  int recs_done;
+  longint rec_addr_q[$];
+  bz_record_t rec_data_q[$];
+
+  // BEAT COUNTING
+  // Beats of a transfer are the 32-byte beats touched by each run of chunks
+  // that are contiguous in DRAM.
+  function automatic int count_beats(bz_dma_cmd_t c);
+    longint run_start;
+    longint run_end;
+    longint chunk;
+    int     beats = 0;
+    logic   open = 1'b0;
+    for (int i3 = 0; i3 < c.cnt3; i3++) begin
+      for (int i2 = 0; i2 < c.cnt2; i2++) begin
+        for (int i1 = 0; i1 < c.cnt1; i1++) begin
+          chunk = longint'(c.addr) + i3 * longint'(c.stride3) + i2 * longint'(c.stride2) +
+              i1 * longint'(c.stride1);
+          if (open && chunk == run_end) begin
+            run_end = chunk + c.len0;
+          end else begin
+            if (open) beats += int'(((run_end - 1) >> 5) - (run_start >> 5) + 1);
+            run_start = chunk;
+            run_end = chunk + c.len0;
+            open = 1'b1;
+          end
+        end
+      end
+    end
+    beats += int'(((run_end - 1) >> 5) - (run_start >> 5) + 1);
+    return beats;
+  endfunction
+
+  // Expected GLB words of a load, built byte by byte from the source image.
+  function automatic void expect_load(bz_dma_cmd_t c, ref glb_word_t words[$]);
+    byte row[$];
+    longint chunk;
+    words.delete();
+    for (int i3 = 0; i3 < c.cnt3; i3++) begin
+      for (int i2 = 0; i2 < c.cnt2; i2++) begin
+        for (int i1 = 0; i1 < c.cnt1; i1++) begin
+          if (!c.pack1 || i1 == 0) begin
+            row.delete();
+            for (int z = 0; z < c.glb_offset; z++) row.push_back(8'h00);
+          end
+          chunk = longint'(c.addr) + i3 * longint'(c.stride3) + i2 * longint'(c.stride2) +
+              i1 * longint'(c.stride1);
+          for (int j = 0; j < c.len0; j++) row.push_back(dram_init[offset_of(chunk+j)]);
+          if (!c.pack1 || i1 == c.cnt1 - 1) begin
+            while (row.size() % GLB_WORD_BYTES != 0) row.push_back(8'h00);
+            for (int w = 0; w < row.size() / GLB_WORD_BYTES; w++) begin
+              glb_word_t word;
+              for (int b = 0; b < GLB_WORD_BYTES; b++) word[b*8+:8] = row[w*GLB_WORD_BYTES+b];
+              words.push_back(word);
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Applies a store to the expected DRAM image from the GLB source words.
+  function automatic void expect_store(bz_dma_cmd_t c);
+    longint chunk;
+    int     row_byte;
+    int     row_base = int'(c.glb_addr) * GLB_WORD_BYTES;
+    for (int i3 = 0; i3 < c.cnt3; i3++) begin
+      for (int i2 = 0; i2 < c.cnt2; i2++) begin
+        for (int i1 = 0; i1 < c.cnt1; i1++) begin
+          if (!c.pack1 || i1 == 0) row_byte = 0;
+          chunk = longint'(c.addr) + i3 * longint'(c.stride3) + i2 * longint'(c.stride2) +
+              i1 * longint'(c.stride1);
+          for (int j = 0; j < c.len0; j++) begin
+            int g = row_base + row_byte + j;
+            dram_exp[offset_of(chunk+j)] = glb[g/GLB_WORD_BYTES][(g%GLB_WORD_BYTES)*8+:8];
+          end
+          row_byte += c.len0;
+          if (!c.pack1 || i1 == c.cnt1 - 1) begin
+            row_base += ((row_byte + GLB_WORD_BYTES - 1) / GLB_WORD_BYTES) * GLB_WORD_BYTES;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic longint end_of(bz_dma_cmd_t c);
+    return longint'(c.addr) + (c.cnt3 - 1) * longint'(c.stride3) + (c.cnt2 - 1) * longint'(c.stride2) +
+        (c.cnt1 - 1) * longint'(c.stride1) + c.len0;
+  endfunction
+
+  function automatic logic touches(bz_dma_cmd_t c, longint lo, longint hi);
+    longint chunk;
+    for (int i3 = 0; i3 < c.cnt3; i3++) begin
+      for (int i2 = 0; i2 < c.cnt2; i2++) begin
+        for (int i1 = 0; i1 < c.cnt1; i1++) begin
+          chunk = longint'(c.addr) + i3 * longint'(c.stride3) + i2 * longint'(c.stride2) +
+              i1 * longint'(c.stride1);
+          // Beats are whole, so an error beat hits the transfer if it shares a beat with a chunk
+          if (((chunk >> 5) << 5) < hi && chunk + c.len0 > lo) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Random transfer shape that fits one 1024-word GLB slot and one area.
+  function automatic bz_dma_cmd_t random_cmd(input longint area_base, input int area_limit,
+                                             input int glb_base, input logic load);
+    bz_dma_cmd_t c;
+    int rows;
+    int row_bytes;
+    int words;
+    int span;
+    int shape = $urandom_range(0, 9);
+    do begin
+      c = '0;
+      c.pack1 = $urandom_range(0, 1);
+      c.cnt1 = DMA_CNT_W'($urandom_range(1, 4));
+      c.cnt2 = DMA_CNT_W'($urandom_range(1, 3));
+      c.cnt3 = DMA_CNT_W'($urandom_range(1, 2));
+      if (shape < 2) begin
+        c.len0 = DMA_LEN_W'($urandom_range(1, 12));
+      end else if (shape < 8) begin
+        c.len0 = DMA_LEN_W'($urandom_range(1, 300));
+      end else begin
+        c.len0 = DMA_LEN_W'($urandom_range(500, 3000));
+        c.cnt1 = 1;
+        c.cnt3 = 1;
+      end
+      // Contiguous rows are common, gaps and back-to-back groups too
+      c.stride1 = (($urandom_range(0, 2) == 0) ? c.len0 + $urandom_range(1, 100) : c.len0);
+      c.stride2 = c.cnt1 * c.stride1 + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 700));
+      c.stride3 = c.cnt2 * c.stride2 + $urandom_range(0, 300);
+      c.glb_offset = load ? 5'($urandom_range(0, 31)) : 5'd0;
+      rows = c.pack1 ? c.cnt2 * c.cnt3 : c.cnt1 * c.cnt2 * c.cnt3;
+      row_bytes = int'(c.glb_offset) + (c.pack1 ? c.cnt1 * c.len0 : c.len0);
+      words = rows * ((row_bytes + GLB_WORD_BYTES - 1) / GLB_WORD_BYTES);
+      span = c.cnt3 * c.stride3;
+    end while (words > SLOT_WORDS || span > area_limit - 64);
+    c.addr = AXI_ADDR_W'(area_base + $urandom_range(0, area_limit - span - 1));
+    c.glb_addr = glb_addr_t'(glb_base);
+    return c;
+  endfunction
+
+  // AXI PROTOCOL CHECKS
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen}
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen}
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ));
+  a_ar_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> arlen < 16 && arsize == 3'd5 && arburst == 2'b01 && !arlock && arcache == 0 &&
+      arprot == 0 && arqos == 0 && (araddr[11:0] >> 5) + arlen < 128);
+  a_aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> awlen < 16 && awsize == 3'd5 && awburst == 2'b01 && !awlock && awcache == 0 &&
+      awprot == 0 && awqos == 0 && awid == 0 && (awaddr[11:0] >> 5) + awlen < 128);
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready && !glb_load_valid &&
+      !glb_store_valid && !load_ready && !store_ready && !desc_req_ready && !rec_ready);
+
+  // ONE CYCLE OF THE MODELS
+  // Inputs are driven on the falling edge and handshakes are sampled right
+  // after, so they are the handshakes of the next rising edge.
+  task automatic drive_inputs();
+    rst_n   = rst_request;
+    flush   = flush_request;
+
+    // AR, AW, W ready
+    arready = rst_n && ($urandom_range(1, 100) <= ar_ready_pct);
+    awready = rst_n && ($urandom_range(1, 100) <= aw_ready_pct);
+    wready  = rst_n && ($urandom_range(1, 100) <= w_ready_pct);
+
+    // R beat, held until taken
+    if (!rvalid || rready) begin
+      int choice[$];
+      rvalid = 1'b0;
+      for (int id = 0; id < 2; id++) if (r_queue[id].size() > 0) choice.push_back(id);
+      if (rst_n && choice.size() > 0 && $urandom_range(1, 100) > r_gap_pct) begin
+        int id = choice[$urandom_range(0, choice.size()-1)];
+        burst_t b = r_queue[id][0];
+        longint beat_addr = ((b.addr >> 5) << 5) + 32 * r_beat[id];
+        rvalid = 1'b1;
+        rid = AXI_ID_W'(id);
+        rlast = r_beat[id] == b.len;
+        rresp = in_range(beat_addr, rd_err_lo, rd_err_hi) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        for (int i = 0; i < 32; i++) rdata[i*8+:8] = dram[offset_of(beat_addr+i)];
+      end
+    end
+
+    // B response
+    bvalid = rst_n && b_due.size() > 0 && b_due[0] <= cycle;
+    bid = '0;
+    bresp = (b_resp_q.size() > 0) ? b_resp_q[0] : AXI_RESP_OKAY;
+
+    // GLB ports
+    glb_load_ready = rst_n && ($urandom_range(1, 100) <= glb_ready_pct);
+    glb_store_ready = rst_n && ($urandom_range(1, 100) <= glb_ready_pct);
+    glb_store_rvalid = glb_rdue.size() > 0 && glb_rdue[0] == cycle;
+    glb_store_rdata = glb_store_rvalid ? glb_rq[0] : {8{$urandom}};
+  endtask
+
+  task automatic sample_outputs();
+    // Ready only while something is outstanding, counted before this cycle
+    if (rst_n) begin
+      `BZ_CHECK(!rready || reads_out > 0, "RREADY with no read outstanding")
+      `BZ_CHECK(!bready || writes_out > 0, "BREADY with no write outstanding")
+    end
+
+    // Counters report the previous cycle
+    if (rst_n && count_valid) begin
+      `BZ_CHECK(int'(count.dram_rd) == (prev_r_hs ? 32 : 0), "dram_rd count")
+      `BZ_CHECK(int'(count.dram_wr) == (prev_w_hs ? 32 : 0), "dram_wr count")
+      `BZ_CHECK(count.stall_axi == prev_stall, "stall_axi count")
+      `BZ_CHECK(count.glb == 0 && count.macs == 0, "DMA counts outside its fields")
+    end
+    count_valid = rst_n;
+    prev_r_hs   = rvalid && rready;
+    prev_w_hs   = wvalid && wready;
+    prev_stall  = (arvalid && !arready) || (awvalid && !awready) || (wvalid && !wready);
+
+    // AR
+    if (arvalid && arready) begin
+      ar_wait.push_back('{longint'(araddr), int'(arlen), int'(arid)});
+      ar_due.push_back(cycle + read_latency);
+      reads_out++;
+      if (arid == AXI_ID_TENSOR) begin
+        logic bad = 1'b0;
+        for (int i = 0; i <= arlen; i++) begin
+          bad |= in_range(((longint'(araddr) >> 5) << 5) + 32 * i, rd_err_lo, rd_err_hi);
+        end
+        if (bad) err_burst_addr.push_back(longint'(araddr));
+      end
+    end
+    while (ar_due.size() > 0 && ar_due[0] <= cycle) begin
+      burst_t b = ar_wait.pop_front();
+      void'(ar_due.pop_front());
+      r_queue[b.id==0?0 : 1].push_back(b);
+    end
+
+    // R
+    if (rvalid && rready) begin
+      int id = int'(rid);
+      if (id == 1) begin
+        r_beats_tensor++;
+        if (first_r_cycle < 0) first_r_cycle = cycle;
+        last_r_cycle = cycle;
+        r_busy_beats++;
+      end
+      r_beat[id]++;
+      if (rlast) begin
+        void'(r_queue[id].pop_front());
+        r_beat[id] = 0;
+        reads_out--;
+      end
+    end
+
+    // AW
+    if (awvalid && awready) begin
+      longint addr = longint'(awaddr);
+      aw_queue.push_back('{addr, int'(awlen), 0});
+      writes_out++;
+      if (!in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536)) begin
+        layer_tag_t tag = store_tag_of(addr);
+        if (last_aw_tag_valid && tag != last_aw_tag) begin
+          `BZ_CHECK(writes_out == 1,
+                    $sformatf(
+                        "first write of layer %0d issued with %0d writes of earlier layers open",
+                        tag, writes_out - 1))
+        end
+        last_aw_tag = tag;
+        last_aw_tag_valid = 1'b1;
+      end
+    end
+
+    // W
+    if (wvalid && wready) begin
+      w_queue.push_back('{wdata, wstrb, wlast});
+      w_beats_total++;
+      if (flush_window && wstrb != '0) strobed_in_flush++;
+    end
+    while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+      burst_t b = aw_queue[0];
+      wbeat_t w = w_queue.pop_front();
+      longint beat_addr = ((b.addr >> 5) << 5) + 32 * w_beat_index;
+      `BZ_CHECK(w.last == (w_beat_index == b.len), $sformatf(
+                "WLAST %0d on beat %0d of a %0d-beat burst", w.last, w_beat_index, b.len + 1))
+      for (int i = 0; i < 32; i++) begin
+        if (w.strb[i]) begin
+          `BZ_CHECK(i >= int'(b.addr[4:0]) || w_beat_index > 0, "strobe below the burst address")
+          dram[offset_of(beat_addr+i)] = w.data[i*8+:8];
+        end
+      end
+      if (w_beat_index == b.len) begin
+        logic bad = 1'b0;
+        for (int i = 0; i <= b.len; i++) begin
+          bad |= in_range(((b.addr >> 5) << 5) + 32 * i, wr_err_lo, wr_err_hi);
+        end
+        if (bad) err_burst_addr.push_back(b.addr);
+        void'(aw_queue.pop_front());
+        b_due.push_back(cycle + write_latency);
+        b_resp_q.push_back(bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+        w_beat_index = 0;
+      end else begin
+        w_beat_index++;
+      end
+    end
+
+    // B
+    if (bvalid && bready) begin
+      void'(b_due.pop_front());
+      void'(b_resp_q.pop_front());
+      writes_out--;
+    end
+
+    // GLB load port
+    if (glb_load_valid && glb_load_ready) begin
+      `BZ_CHECK(glb_load_req.we, "load port request without write enable")
+      check_glb_write(int'(glb_load_req.addr), glb_load_req.wdata);
+      glb[glb_load_req.addr] = glb_load_req.wdata;
+    end
+
+    // GLB store port, data returns after the fixed latency
+    if (glb_store_rvalid) begin
+      void'(glb_rq.pop_front());
+      void'(glb_rdue.pop_front());
+    end
+    if (glb_store_valid && glb_store_ready) begin
+      `BZ_CHECK(!glb_store_req.we, "store port request with write enable")
+      glb_rq.push_back(glb[glb_store_req.addr]);
+      glb_rdue.push_back(cycle + GLB_RD_LATENCY);
+    end
+  endtask
+
+  function automatic layer_tag_t store_tag_of(longint addr);
+    foreach (store_active[i]) begin
+      bz_dma_cmd_t c = store_active[i].cmd;
+      if (addr >= longint'(c.addr) && addr < longint'(c.addr) + c.cnt3 * longint'(c.stride3) + 32)
+        return c.tag;
+    end
+    if (!forgiven) begin
+      $display("FAIL at %0t: write burst at %h belongs to no store", $time, addr);
+      errors++;
+    end
+    return last_aw_tag;
+  endfunction
+
+  // A load writes only words of its own region, in order, with the right data.
+  function automatic void check_glb_write(int addr, glb_word_t data);
+    int index;
+    `BZ_CHECK(load_active.size() > 0, $sformatf("GLB write to %0d with no load active", addr))
+    if (load_active.size() == 0) return;
+    index = addr - int'(load_active[0].cmd.glb_addr);
+    `BZ_CHECK(index >= 0 && index < load_expect[0].size(), $sformatf(
+              "GLB write to %0d outside the load region at %0d", addr, load_active[0].cmd.glb_addr))
+    if (index >= 0 && index < load_expect[0].size()) begin
+      `BZ_CHECK(data == load_expect[0][index],
+                $sformatf(
+                    "GLB word %0d (row word %0d of load at %h) differs:\n  got  %h\n  want %h",
+                    addr, index, load_active[0].cmd.addr, data, load_expect[0][index]))
+      if (load_active[0].fails) begin
+        `BZ_CHECK(index >= load_active[0].next_word,
+                  $sformatf("GLB word %0d of a failing load written out of order", index))
+      end else begin
+        `BZ_CHECK(index == load_active[0].next_word, $sformatf(
+                  "GLB word %0d written, expected word %0d next", index, load_active[0].next_word))
+      end
+      load_active[0].next_word = index + 1;
+    end
+    load_active[0].glb_writes++;
+  endfunction
+
+  function automatic logic spans(bz_dma_cmd_t c, longint addr);
+    return addr >= longint'(c.addr) && addr < longint'(c.addr) + c.cnt3 * longint'(c.stride3) + 32;
+  endfunction
+
+  // Load sources may overlap, so any active command at that address with the tag will do.
+  function automatic logic err_tag_matches(bz_dma_err_t e);
+    if (e.write) begin
+      foreach (store_active[i]) begin
+        if (spans(store_active[i].cmd, e.addr) && e.tag == store_active[i].cmd.tag) return 1'b1;
+      end
+      foreach (store_history[i]) begin
+        if (spans(store_history[i].cmd, e.addr) && e.tag == store_history[i].cmd.tag) return 1'b1;
+      end
+    end else begin
+      foreach (load_active[i]) begin
+        if (spans(load_active[i].cmd, e.addr) && e.tag == load_active[i].cmd.tag) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic touches_desc(longint addr);
+    for (int b = 0; b < DESC_BEATS; b++)
+    if (in_range(addr + 32 * b, rd_err_lo, rd_err_hi)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // COMMAND AND PORT TRAFFIC
+  task automatic drive_ports();
+    load_valid  = rst_n && load_pending.size() > 0;
+    load_cmd    = load_valid ? load_pending[0].cmd : '0;
+    store_valid = rst_n && store_pending.size() > 0;
+    store_cmd   = store_valid ? store_pending[0].cmd : '0;
+    desc_req_valid = rst_n && desc_pending_q.size() > 0;
+    desc_req_addr  = desc_req_valid ? AXI_ADDR_W'(desc_pending_q[0]) : '0;
+    rec_valid = rst_n && rec_addr_q.size() > 0;
+    rec_addr  = rec_valid ? AXI_ADDR_W'(rec_addr_q[0]) : '0;
+    rec_data  = rec_valid ? rec_data_q[0] : '0;
+  endtask
+
+  // Done pulses are registered, so they belong before this cycle's GLB writes.
+  task automatic sample_done();
+    if (load_done) begin
+      transfer_t t;
+      `BZ_CHECK(load_active.size() > 0, "load done with no load active")
+      if (load_active.size() > 0) begin
+        t = load_active.pop_front();
+        void'(load_expect.pop_front());
+        if (!t.fails) begin
+          `BZ_CHECK(t.glb_writes == t.words, $sformatf("load wrote %0d of %0d words", t.glb_writes,
+                                                       t.words))
+        end else begin
+          `BZ_CHECK(t.glb_writes < t.words, "a failing load wrote every word")
+        end
+        load_slot_busy[t.slot] = 1'b0;
+        loads_done++;
+      end
+    end
+
+  endtask
+
+  task automatic sample_ports();
+    if (load_valid && load_ready) begin
+      transfer_t t = load_pending.pop_front();
+      glb_word_t words[$];
+      expect_load(t.cmd, words);
+      load_active.push_back(t);
+      load_expect.push_back(words);
+    end
+    if (store_valid && store_ready) begin
+      store_active.push_back(store_pending.pop_front());
+    end
+    if (desc_req_valid && desc_req_ready) begin
+      desc_expect_q.push_back(desc_pending_q.pop_front());
+    end
+    if (rec_valid && rec_ready) begin
+      longint a = rec_addr_q.pop_front();
+      bz_record_t r = rec_data_q.pop_front();
+      for (int i = 0; i < RECORD_BYTES; i++) dram_exp[offset_of(a+i)] = r[i*8+:8];
+      recs_sent++;
+    end
+
+    if (store_read_done) begin
+      store_reads_done++;
+      `BZ_CHECK(store_reads_done <= stores_done + store_active.size(), "store read done too often")
+    end
+
+    if (store_done) begin
+      transfer_t t;
+      `BZ_CHECK(store_active.size() > 0, "store done with no store active")
+      `BZ_CHECK(store_reads_done > stores_done, "store done before its GLB reads")
+      if (store_active.size() > 0) begin
+        t = store_active.pop_front();
+        store_history.push_back(t);
+        if (store_history.size() > 8) void'(store_history.pop_front());
+        if (t.cmd.last) layer_expect_q.push_back(int'(t.cmd.tag));
+        store_slot_busy[t.slot] = 1'b0;
+        stores_done++;
+      end
+    end
+
+    if (layer_wr_done) begin
+      `BZ_CHECK(layer_expect_q.size() > 0, "layer write done without a last store")
+      if (layer_expect_q.size() > 0) begin
+        int tag = layer_expect_q.pop_front();
+        `BZ_CHECK(int'(layer_wr_done_tag) == tag, $sformatf("layer done tag %0d, expected %0d",
+                                                            layer_wr_done_tag, tag))
+        layers_done++;
+      end
+    end
+
+    if (desc_valid) begin
+      `BZ_CHECK(desc_expect_q.size() > 0, "descriptor returned without a request")
+      if (desc_expect_q.size() > 0) begin
+        longint a = desc_expect_q.pop_front();
+        logic [DESC_W-1:0] want;
+        for (int i = 0; i < DESC_BYTES; i++) want[i*8+:8] = dram_init[offset_of(a+i)];
+        `BZ_CHECK(DESC_W'(desc_data) == want, $sformatf("descriptor at %h differs", a))
+        `BZ_CHECK(desc_resp == (touches_desc(a) ? AXI_RESP_SLVERR : AXI_RESP_OKAY),
+                      $sformatf("descriptor at %h returned response %0d", a, desc_resp))
+        if (desc_resp != AXI_RESP_OKAY) desc_errors++;
+        descs_done++;
+      end
+    end
+
+    if (rec_done) begin
+      `BZ_CHECK(rec_resp == AXI_RESP_OKAY, "record response not OKAY")
+      recs_done++;
+    end
+
+    if (err_valid) begin
+      logic known = 1'b0;
+      foreach (err_burst_addr[i]) begin
+        if (err_burst_addr[i] == longint'(err.addr)) begin
+          known = 1'b1;
+          err_burst_addr.delete(i);
+          break;
+        end
+      end
+      `BZ_CHECK(known, $sformatf("error reported at %h, not a failing burst", err.addr))
+      `BZ_CHECK(err.resp == AXI_RESP_SLVERR, "error response is not SLVERR")
+      `BZ_CHECK(err_tag_matches(err), $sformatf("error at %h carries tag %0d", err.addr, err.tag))
+      if (err.write) errors_seen_wr++;
+      else errors_seen_rd++;
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    drive_inputs();
+    drive_ports();
+    #0.1;
+    sample_done();
+    sample_outputs();
+    sample_ports();
+    cycle++;
+  endtask
+
+  // TRAFFIC GENERATION
+  task automatic queue_load(output logic queued);
+    transfer_t t;
+    int slot = -1;
+    queued = 1'b0;
+    for (int s = 0; s < LOAD_SLOTS; s++) if (!load_slot_busy[s] && slot < 0) slot = s;
+    if (slot < 0) return;
+    queued = 1'b1;
+    t.cmd  = random_cmd(DRAM_BASE + LOAD_AREA, AREA_BYTES, slot * SLOT_WORDS, 1'b1);
+    // Some loads start on the byte after the previous one
+    if ($urandom_range(
+            0, 3
+        ) == 0 && prev_load_end + t.cmd.cnt3 * longint'(t.cmd.stride3) <
+            DRAM_BASE + LOAD_AREA + AREA_BYTES - 64) begin
+      t.cmd.addr = AXI_ADDR_W'(prev_load_end);
+    end
+    prev_load_end = end_of(t.cmd);
+    t.cmd.tag = next_tag;
+    t.slot = slot;
+    t.words = 0;
+    begin
+      glb_word_t words[$];
+      expect_load(t.cmd, words);
+      t.words = words.size();
+    end
+    t.beats = count_beats(t.cmd);
+    t.fails = touches(t.cmd, rd_err_lo, rd_err_hi);
+    t.glb_writes = 0;
+    t.next_word = 0;
+    if (t.fails) errors_expected_rd++;
+    expected_r_beats += t.beats;
+    load_slot_busy[slot] = 1'b1;
+    load_pending.push_back(t);
+  endtask
+
+  task automatic queue_store(output logic queued);
+    transfer_t t;
+    int slot = -1;
+    int span;
+    queued = 1'b0;
+    for (int s = 0; s < 4; s++) if (!store_slot_busy[s] && slot < 0) slot = s;
+    if (slot < 0) return;
+    queued = 1'b1;
+    // Fresh source words, expected DRAM bytes follow from them
+    for (int w = 0; w < SLOT_WORDS; w++) begin
+      for (int i = 0; i < GLB_WORD_W / 32; i++)
+      glb[STORE_SLOT_BASE+slot*SLOT_WORDS+w][i*32+:32] = $urandom;
+    end
+    t.cmd = random_cmd(DRAM_BASE + STORE_AREA, AREA_BYTES / 4, STORE_SLOT_BASE + slot * SLOT_WORDS,
+                       1'b0);
+    // Each store gets fresh bytes of the store area so earlier results stay checkable
+    span = t.cmd.cnt3 * t.cmd.stride3 + 64;
+    if (store_area_next + span > AREA_BYTES) store_area_next = 0;
+    t.cmd.addr = AXI_ADDR_W'(DRAM_BASE + STORE_AREA + store_area_next + $urandom_range(0, 31));
+    // Some stores start on the byte after the previous one
+    if ($urandom_range(
+            0, 3
+        ) == 0 && prev_store_end > DRAM_BASE + STORE_AREA &&
+            prev_store_end + span < DRAM_BASE + STORE_AREA + AREA_BYTES) begin
+      t.cmd.addr = AXI_ADDR_W'(prev_store_end);
+      store_area_next = int'(prev_store_end - DRAM_BASE - STORE_AREA);
+    end
+    store_area_next += span + 64;
+    prev_store_end = end_of(t.cmd);
+    t.cmd.tag = next_tag;
+    stores_in_layer++;
+    if (stores_in_layer >= $urandom_range(1, 4)) begin
+      t.cmd.last = 1'b1;
+      next_tag++;
+      stores_in_layer = 0;
+    end
+    t.slot = slot;
+    t.beats = count_beats(t.cmd);
+    t.fails = touches(t.cmd, wr_err_lo, wr_err_hi);
+    t.words = 0;
+    t.glb_writes = 0;
+    t.next_word = 0;
+    if (t.fails) errors_expected_wr++;
+    expected_w_beats += t.beats;
+    expect_store(t.cmd);
+    store_slot_busy[slot] = 1'b1;
+    store_pending.push_back(t);
+  endtask
+
+  task automatic queue_side_traffic();
+    if ($urandom_range(0, 199) == 0 && desc_pending_q.size() < 2) begin
+      desc_pending_q.push_back(DRAM_BASE + DESC_AREA + 128 * $urandom_range(0, 511));
+    end
+    if ($urandom_range(0, 299) == 0 && rec_addr_q.size() < 2) begin
+      bz_record_t r;
+      for (int i = 0; i < RECORD_W / 32; i++) r[i*32+:32] = $urandom;
+      rec_addr_q.push_back(DRAM_BASE + REC_AREA + 32 * $urandom_range(0, 2047));
+      rec_data_q.push_back(r);
+    end
+  endtask
+
+  function automatic logic traffic_done();
+    return load_pending.size() == 0 && load_active.size() == 0 && store_pending.size() == 0 &&
+        store_active.size() == 0 && desc_pending_q.size() == 0 && desc_expect_q.size() == 0 &&
+        rec_addr_q.size() == 0 && recs_done == recs_sent && layer_expect_q.size() == 0;
+  endfunction
+
+  task automatic run_random(input int transfers, input int max_cycles);
+    int queued = 0;
+    int start = cycle;
+    forgiven = 1'b0;
+    while ((queued < transfers || !traffic_done()) && cycle - start < max_cycles) begin
+      if (queued < transfers && $urandom_range(0, 15) == 0) begin
+        logic taken;
+        if ($urandom_range(0, 1) == 0) queue_load(taken);
+        else queue_store(taken);
+        if (taken) queued++;
+      end
+      if (queued < transfers) queue_side_traffic();
+      step();
+    end
+    `BZ_CHECK(traffic_done(), $sformatf("traffic did not finish in %0d cycles", max_cycles))
+    repeat (20) step();
+    `BZ_CHECK(idle, "DMA not idle after its traffic")
+  endtask
+
+  task automatic reset_models();
+    ar_wait.delete();
+    ar_due.delete();
+    r_queue[0].delete();
+    r_queue[1].delete();
+    r_beat[0] = 0;
+    r_beat[1] = 0;
+    aw_queue.delete();
+    w_queue.delete();
+    b_due.delete();
+    b_resp_q.delete();
+    w_beat_index = 0;
+    reads_out = 0;
+    writes_out = 0;
+    glb_rq.delete();
+    glb_rdue.delete();
+    rvalid = 1'b0;
+    err_burst_addr.delete();
+  endtask
+
+  // Drops the transfers in flight and accepts whatever they left in memory.
+  task automatic forget_transfers();
+    load_pending.delete();
+    load_active.delete();
+    load_expect.delete();
+    store_pending.delete();
+    store_active.delete();
+    desc_pending_q.delete();
+    desc_expect_q.delete();
+    rec_addr_q.delete();
+    rec_data_q.delete();
+    layer_expect_q.delete();
+    recs_done = recs_sent;
+    store_reads_done = stores_done;
+    store_history.delete();
+    foreach (load_slot_busy[s]) load_slot_busy[s] = 1'b0;
+    foreach (store_slot_busy[s]) store_slot_busy[s] = 1'b0;
+    for (int i = STORE_AREA; i < DRAM_BYTES; i++) dram_exp[i] = dram[i];
+    last_aw_tag_valid = 1'b0;
+    forgiven = 1'b1;
+    errors_expected_rd = errors_seen_rd;
+    errors_expected_wr = errors_seen_wr;
+  endtask
+
+  task automatic set_knobs(input int latency, input int ready_pct, input int gap_pct);
+    read_latency  = latency;
+    write_latency = latency;
+    ar_ready_pct  = ready_pct;
+    aw_ready_pct  = ready_pct;
+    w_ready_pct   = ready_pct;
+    glb_ready_pct = ready_pct;
+    r_gap_pct     = gap_pct;
+  endtask
+
+  task automatic check_store_area();
+    int bad = 0;
+    for (int i = STORE_AREA; i < DRAM_BYTES; i++) begin
+      if (dram[i] != dram_exp[i]) begin
+        if (bad < 5)
+          $display(
+              "FAIL at %0t: DRAM byte %h is %h, expected %h",
+              $time,
+              DRAM_BASE + i,
+              dram[i],
+              dram_exp[i]
+          );
+        bad++;
+      end
+    end
+    `BZ_CHECK(bad == 0, $sformatf("%0d DRAM bytes differ", bad))
+  endtask
+
+  // Four loads of cnt1 contiguous rows, one per GLB slot, timed from the
+  // first tensor R beat to the last.
+  task automatic measure_reads(input int row_bytes, input int rows, output int beats,
+                               output int cycles);
+    int start;
+    first_r_cycle = -1;
+    r_busy_beats  = 0;
+    for (int s = 0; s < LOAD_SLOTS; s++) begin
+      transfer_t t;
+      glb_word_t words[$];
+      t.cmd = '0;
+      t.cmd.addr = AXI_ADDR_W'(DRAM_BASE + LOAD_AREA + s * 32768 + 7);
+      t.cmd.len0 = DMA_LEN_W'(row_bytes);
+      t.cmd.cnt1 = DMA_CNT_W'(rows);
+      t.cmd.stride1 = row_bytes;
+      t.cmd.cnt2 = 1;
+      t.cmd.cnt3 = 1;
+      t.cmd.glb_addr = glb_addr_t'(s * SLOT_WORDS);
+      t.cmd.tag = next_tag;
+      expect_load(t.cmd, words);
+      t.words = words.size();
+      t.beats = count_beats(t.cmd);
+      t.slot = s;
+      t.fails = 1'b0;
+      t.glb_writes = 0;
+      t.next_word = 0;
+      load_slot_busy[s] = 1'b1;
+      load_pending.push_back(t);
+    end
+    start = cycle;
+    while (!traffic_done() && cycle - start < 50000) step();
+    `BZ_CHECK(traffic_done(), "bandwidth loads did not finish")
+    beats  = r_busy_beats;
+    cycles = last_r_cycle - first_r_cycle + 1;
+    $display("read bandwidth, %0d rows of %0d bytes: %0d beats in %0d cycles, %0d.%0d%% busy",
+             4 * rows, row_bytes, beats, cycles, 100 * beats / cycles,
+             (1000 * beats / cycles) % 10);
+  endtask
+
+  // TEST SEQUENCE
+  initial begin
+    int   measured_beats;
+    int   measured_cycles;
+    int   phase_start;
+    int   w_beats_start;
+    logic dropped;
+
+    `BZ_SEED
+    errors = 0;
+    cycle = 0;
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+    loads_done = 0;
+    store_reads_done = 0;
+    count_valid = 1'b0;
+    stores_done = 0;
+    layers_done = 0;
+    descs_done = 0;
+    desc_errors = 0;
+    recs_sent = 0;
+    recs_done = 0;
+    errors_seen_rd = 0;
+    errors_seen_wr = 0;
+    errors_expected_rd = 0;
+    errors_expected_wr = 0;
+    expected_r_beats = 0;
+    expected_w_beats = 0;
+    r_beats_tensor = 0;
+    w_beats_total = 0;
+    store_area_next = 0;
+    flush_window = 1'b0;
+    prev_load_end = DRAM_BASE + LOAD_AREA;
+    prev_store_end = 0;
+    next_tag = '0;
+    stores_in_layer = 0;
+    last_aw_tag_valid = 1'b0;
+    forgiven = 1'b0;
+    first_r_cycle = -1;
+    foreach (load_slot_busy[s]) load_slot_busy[s] = 1'b0;
+    foreach (store_slot_busy[s]) store_slot_busy[s] = 1'b0;
+    for (int i = 0; i < DRAM_BYTES; i++) begin
+      dram[i] = byte'($urandom);
+      dram_init[i] = dram[i];
+      dram_exp[i] = dram[i];
+    end
+    for (int w = 0; w < GLB_WORDS; w++) glb[w] = '0;
+    reset_models();
+    flush_request = 1'b0;
+    rst_request = 1'b0;
+    flush = 1'b0;
+    rst_n = 1'b0;
+    set_knobs(30, 100, 0);
+    repeat (5) step();
+    rst_request = 1'b1;
+
+    // Random traffic with backpressure, gaps and out-of-order IDs
+    $display("phase: random transfers");
+    set_knobs(40, 80, 20);
+    run_random(TRANSFERS, 400000);
+    `BZ_CHECK(r_beats_tensor == expected_r_beats, $sformatf(
+              "%0d tensor R beats, expected %0d", r_beats_tensor, expected_r_beats))
+    `BZ_CHECK(w_beats_total == expected_w_beats + recs_sent, $sformatf(
+              "%0d W beats, expected %0d", w_beats_total, expected_w_beats + recs_sent))
+    check_store_area();
+
+    // Long latency and rare backpressure
+    $display("phase: 200-cycle latency");
+    set_knobs(200, 90, 5);
+    run_random(TRANSFERS / 2, 400000);
+    check_store_area();
+
+    // Error responses on a read range and a write range
+    $display("phase: error responses");
+    set_knobs(30, 85, 10);
+    rd_err_lo = DRAM_BASE + LOAD_AREA + 60000;
+    rd_err_hi = rd_err_lo + 40000;
+    if (store_area_next > AREA_BYTES / 2) store_area_next = 0;
+    wr_err_lo = DRAM_BASE + STORE_AREA + ((store_area_next + 4096) & ~31);
+    wr_err_hi = wr_err_lo + 32768;
+    // One descriptor inside the read error range
+    desc_pending_q.push_back(((rd_err_hi - 64) >> 7) << 7);
+    run_random(TRANSFERS / 2, 400000);
+    `BZ_CHECK(desc_errors == 1, $sformatf("%0d descriptor errors, expected 1", desc_errors))
+    `BZ_CHECK(errors_seen_rd == errors_expected_rd, $sformatf(
+              "%0d read errors reported, expected %0d", errors_seen_rd, errors_expected_rd))
+    `BZ_CHECK(errors_seen_wr == errors_expected_wr, $sformatf(
+              "%0d write errors reported, expected %0d", errors_seen_wr, errors_expected_wr))
+    $display("read errors %0d, write errors %0d", errors_seen_rd, errors_seen_wr);
+    `BZ_CHECK(errors_expected_rd > 0 && errors_expected_wr > 0, "error phase hit no error range")
+    check_store_area();
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+
+    // Flush under traffic, then clean traffic
+    $display("phase: flush");
+    set_knobs(60, 80, 10);
+    for (int n = 0; n < 12; n++) begin
+      if (n % 2 == 0) queue_load(dropped);
+      else queue_store(dropped);
+    end
+    repeat (300) step();
+    strobed_in_flush = 0;
+    flush_window = 1'b1;
+    flush_request = 1'b1;
+    repeat (3) step();
+    forget_transfers();
+    flush_request = 1'b0;
+    phase_start   = cycle;
+    while (!idle && cycle - phase_start < 20000) step();
+    flush_window = 1'b0;
+    `BZ_CHECK(idle, "DMA not idle after a flush")
+    // Only the beat already in the W register may carry data once the flush starts
+    `BZ_CHECK(strobed_in_flush <= 1, $sformatf(
+              "%0d W beats with data during the flush", strobed_in_flush))
+    `BZ_CHECK(reads_out == 0 && writes_out == 0 && aw_queue.size() == 0 && w_queue.size() == 0,
+              "AXI transfers left open by the flush")
+    forget_transfers();
+    run_random(TRANSFERS / 4, 200000);
+    check_store_area();
+
+    // Reset under traffic, then an access in the first cycle after reset
+    $display("phase: reset under traffic");
+    for (int n = 0; n < 8; n++) begin
+      if (n % 2 == 0) queue_load(dropped);
+      else queue_store(dropped);
+    end
+    repeat (250) step();
+    rst_request = 1'b0;
+    step();
+    reset_models();
+    forget_transfers();
+    repeat (3) step();
+    queue_load(dropped);
+    desc_pending_q.push_back(DRAM_BASE + DESC_AREA);
+    rst_request = 1'b1;
+    step();
+    `BZ_CHECK(load_active.size() == 1, "load not accepted in the first cycle after reset")
+    run_random(TRANSFERS / 4, 200000);
+    check_store_area();
+
+    // R channel use on long contiguous reads
+    $display("phase: read bandwidth");
+    set_knobs(200, 100, 0);
+    measure_reads(SLOT_WORDS * GLB_WORD_BYTES - 32, 1, measured_beats, measured_cycles);
+    `BZ_CHECK(100 * measured_beats >= 95 * measured_cycles, "R channel busy below 95%")
+
+    // Contiguous 112-byte rows, each starting a GLB row, are reported only
+    measure_reads(112, 200, measured_beats, measured_cycles);
+
+    $display(
+        "%0d cycles, loads %0d, stores %0d, layers %0d, descriptors %0d, records %0d, W beats %0d",
+        cycle, loads_done, stores_done, layers_done, descs_done, recs_done, w_beats_total);
+    `BZ_CHECK(loads_done + stores_done > TRANSFERS, "too few transfers")
+    `BZ_CHECK(descs_done > 0 && recs_done > 0 && layers_done > 0, "side traffic missing")
+    `BZ_FINISH("tb_bz_dma")
+  end
+
+endmodule

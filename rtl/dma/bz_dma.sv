@@ -1,0 +1,305 @@
+// AXI4 DMA with independent read and write engines between DRAM and the GLB.
+module bz_dma
+  import bz_pkg::*;
+  import bz_dma_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_glb_pkg::*;
+  import bz_csr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI MASTER
+    output logic      [   AXI_ID_W-1:0] o_axi_awid,
+    output logic      [ AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic      [  AXI_LEN_W-1:0] o_axi_awlen,
+    output logic      [ AXI_SIZE_W-1:0] o_axi_awsize,
+    output logic      [AXI_BURST_W-1:0] o_axi_awburst,
+    output logic                        o_axi_awlock,
+    output logic      [            3:0] o_axi_awcache,
+    output logic      [            2:0] o_axi_awprot,
+    output logic      [            3:0] o_axi_awqos,
+    output logic                        o_axi_awvalid,
+    input  logic                        i_axi_awready,
+    output logic      [ AXI_DATA_W-1:0] o_axi_wdata,
+    output logic      [ AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                        o_axi_wlast,
+    output logic                        o_axi_wvalid,
+    input  logic                        i_axi_wready,
+    input  logic      [   AXI_ID_W-1:0] i_axi_bid,
+    input  axi_resp_e                   i_axi_bresp,
+    input  logic                        i_axi_bvalid,
+    output logic                        o_axi_bready,
+    output logic      [   AXI_ID_W-1:0] o_axi_arid,
+    output logic      [ AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic      [  AXI_LEN_W-1:0] o_axi_arlen,
+    output logic      [ AXI_SIZE_W-1:0] o_axi_arsize,
+    output logic      [AXI_BURST_W-1:0] o_axi_arburst,
+    output logic                        o_axi_arlock,
+    output logic      [            3:0] o_axi_arcache,
+    output logic      [            2:0] o_axi_arprot,
+    output logic      [            3:0] o_axi_arqos,
+    output logic                        o_axi_arvalid,
+    input  logic                        i_axi_arready,
+    input  logic      [   AXI_ID_W-1:0] i_axi_rid,
+    input  logic      [ AXI_DATA_W-1:0] i_axi_rdata,
+    input  axi_resp_e                   i_axi_rresp,
+    input  logic                        i_axi_rlast,
+    input  logic                        i_axi_rvalid,
+    output logic                        o_axi_rready,
+
+    // DESCRIPTOR PORT
+    input  logic                       i_desc_req_valid,
+    output logic                       o_desc_req_ready,
+    input  logic      [AXI_ADDR_W-1:0] i_desc_req_addr,
+    output logic                       o_desc_valid,
+    output bz_desc_t                   o_desc_data,
+    output axi_resp_e                  o_desc_resp,
+
+    // RECORD PORT
+    input  logic                        i_rec_valid,
+    output logic                        o_rec_ready,
+    input  logic       [AXI_ADDR_W-1:0] i_rec_addr,
+    input  bz_record_t                  i_rec_data,
+    output logic                        o_rec_done,
+    output axi_resp_e                   o_rec_resp,
+
+    // TRANSFER COMMANDS
+    input  logic        i_load_valid,
+    output logic        o_load_ready,
+    input  bz_dma_cmd_t i_load_cmd,
+    output logic        o_load_done,
+    input  logic        i_store_valid,
+    output logic        o_store_ready,
+    input  bz_dma_cmd_t i_store_cmd,
+    output logic        o_store_read_done,
+    output logic        o_store_done,
+    output logic        o_layer_wr_done,
+    output layer_tag_t  o_layer_wr_done_tag,
+    output logic        o_err_valid,
+    output bz_dma_err_t o_err,
+
+    // GLB PORTS
+    output logic        o_glb_load_valid,
+    input  logic        i_glb_load_ready,
+    output bz_glb_req_t o_glb_load_req,
+    output logic        o_glb_store_valid,
+    input  logic        i_glb_store_ready,
+    output bz_glb_req_t o_glb_store_req,
+    input  logic        i_glb_store_rvalid,
+    input  glb_word_t   i_glb_store_rdata,
+
+    input  logic          i_flush,
+    output logic          o_idle,
+    output bz_count_inc_t o_count
+);
+
+  localparam int ERRQ_DEPTH = 4;
+
+  logic                                   rd_idle;
+  logic                                   rd_beat;
+  logic                                   rd_stall;
+  logic                                   rd_err_valid;
+  bz_dma_err_t                            rd_err;
+  logic                                   wr_idle;
+  logic                                   wr_beat;
+  logic                                   wr_stall;
+  logic                                   wr_err_valid;
+  bz_dma_err_t                            wr_err;
+
+  // UNUSED OUTPUTS
+  logic        [$clog2(ERRQ_DEPTH+1)-1:0] unused_rd_errq_count;
+  logic        [$clog2(ERRQ_DEPTH+1)-1:0] unused_wr_errq_count;
+
+  // FIXED AXI FIELDS
+  assign o_axi_awid    = AXI_ID_WRITE;
+  assign o_axi_awsize  = AXI_SIZE_32B;
+  assign o_axi_awburst = AXI_BURST_INCR;
+  assign o_axi_awlock  = 1'b0;
+  assign o_axi_awcache = '0;
+  assign o_axi_awprot  = '0;
+  assign o_axi_awqos   = '0;
+  assign o_axi_arsize  = AXI_SIZE_32B;
+  assign o_axi_arburst = AXI_BURST_INCR;
+  assign o_axi_arlock  = 1'b0;
+  assign o_axi_arcache = '0;
+  assign o_axi_arprot  = '0;
+  assign o_axi_arqos   = '0;
+
+  // READ ENGINE
+  bz_dma_rd u_rd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_flush         (i_flush),
+      .o_axi_arid      (o_axi_arid),
+      .o_axi_araddr    (o_axi_araddr),
+      .o_axi_arlen     (o_axi_arlen),
+      .o_axi_arvalid   (o_axi_arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .i_axi_rid       (i_axi_rid),
+      .i_axi_rdata     (i_axi_rdata),
+      .i_axi_rresp     (i_axi_rresp),
+      .i_axi_rlast     (i_axi_rlast),
+      .i_axi_rvalid    (i_axi_rvalid),
+      .o_axi_rready    (o_axi_rready),
+      .i_desc_req_valid(i_desc_req_valid),
+      .o_desc_req_ready(o_desc_req_ready),
+      .i_desc_req_addr (i_desc_req_addr),
+      .o_desc_valid    (o_desc_valid),
+      .o_desc_data     (o_desc_data),
+      .o_desc_resp     (o_desc_resp),
+      .i_load_valid    (i_load_valid),
+      .o_load_ready    (o_load_ready),
+      .i_load_cmd      (i_load_cmd),
+      .o_load_done     (o_load_done),
+      .o_glb_load_valid(o_glb_load_valid),
+      .i_glb_load_ready(i_glb_load_ready),
+      .o_glb_load_req  (o_glb_load_req),
+      .o_err_valid     (rd_err_valid),
+      .o_err           (rd_err),
+      .o_idle          (rd_idle),
+      .o_beat          (rd_beat),
+      .o_ar_stall      (rd_stall)
+  );
+
+  // WRITE ENGINE
+  bz_dma_wr u_wr (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (i_flush),
+      .o_axi_awaddr       (o_axi_awaddr),
+      .o_axi_awlen        (o_axi_awlen),
+      .o_axi_awvalid      (o_axi_awvalid),
+      .i_axi_awready      (i_axi_awready),
+      .o_axi_wdata        (o_axi_wdata),
+      .o_axi_wstrb        (o_axi_wstrb),
+      .o_axi_wlast        (o_axi_wlast),
+      .o_axi_wvalid       (o_axi_wvalid),
+      .i_axi_wready       (i_axi_wready),
+      .i_axi_bid          (i_axi_bid),
+      .i_axi_bresp        (i_axi_bresp),
+      .i_axi_bvalid       (i_axi_bvalid),
+      .o_axi_bready       (o_axi_bready),
+      .i_rec_valid        (i_rec_valid),
+      .o_rec_ready        (o_rec_ready),
+      .i_rec_addr         (i_rec_addr),
+      .i_rec_data         (i_rec_data),
+      .o_rec_done         (o_rec_done),
+      .o_rec_resp         (o_rec_resp),
+      .i_store_valid      (i_store_valid),
+      .o_store_ready      (o_store_ready),
+      .i_store_cmd        (i_store_cmd),
+      .o_store_read_done  (o_store_read_done),
+      .o_store_done       (o_store_done),
+      .o_layer_wr_done    (o_layer_wr_done),
+      .o_layer_wr_done_tag(o_layer_wr_done_tag),
+      .o_glb_store_valid  (o_glb_store_valid),
+      .i_glb_store_ready  (i_glb_store_ready),
+      .o_glb_store_req    (o_glb_store_req),
+      .i_glb_store_rvalid (i_glb_store_rvalid),
+      .i_glb_store_rdata  (i_glb_store_rdata),
+      .o_err_valid        (wr_err_valid),
+      .o_err              (wr_err),
+      .o_idle             (wr_idle),
+      .o_beat             (wr_beat),
+      .o_stall            (wr_stall)
+  );
+
+  // ERROR REPORTS
+  // Each engine reports at most one error per command. Both queues drain in
+  // turn, one report per cycle.
+  logic        rq_ready;
+  logic        rq_valid;
+  bz_dma_err_t rq_head;
+  logic        wq_ready;
+  logic        wq_valid;
+  bz_dma_err_t wq_head;
+  logic        take_write;
+  logic        err_valid_r;
+  bz_dma_err_t err_r;
+  logic        prefer_write_r;
+
+  bz_fifo #(
+      .WIDTH($bits(bz_dma_err_t)),
+      .DEPTH(ERRQ_DEPTH)
+  ) u_rd_errq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(rd_err_valid),
+      .o_ready(rq_ready),
+      .i_data (rd_err),
+      .o_valid(rq_valid),
+      .i_ready(rq_valid && !take_write),
+      .o_data (rq_head),
+      .o_count(unused_rd_errq_count)
+  );
+
+  bz_fifo #(
+      .WIDTH($bits(bz_dma_err_t)),
+      .DEPTH(ERRQ_DEPTH)
+  ) u_wr_errq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(wr_err_valid),
+      .o_ready(wq_ready),
+      .i_data (wr_err),
+      .o_valid(wq_valid),
+      .i_ready(take_write),
+      .o_data (wq_head),
+      .o_count(unused_wr_errq_count)
+  );
+
+  assign take_write = wq_valid && (prefer_write_r || !rq_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_r    <= 1'b0;
+      prefer_write_r <= 1'b0;
+    end else begin
+      err_valid_r <= rq_valid || wq_valid;
+      if (rq_valid && wq_valid) begin
+        prefer_write_r <= !take_write;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_r <= take_write ? wq_head : rq_head;
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // COUNTERS AND STATUS
+  bz_count_inc_t count_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r           <= '0;
+      count_r.dram_rd   <= rd_beat ? 7'(AXI_STRB_W) : '0;
+      count_r.dram_wr   <= wr_beat ? 7'(AXI_STRB_W) : '0;
+      count_r.stall_axi <= rd_stall || wr_stall;
+    end
+  end
+
+  assign o_count = count_r;
+  assign o_idle  = rd_idle && wr_idle && !rq_valid && !wq_valid && !err_valid_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_rd_errq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_err_valid |-> rq_ready);
+
+  a_wr_errq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_err_valid |-> wq_ready);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid && !o_axi_rready &&
+      !o_axi_bready);
+
+`endif
+
+endmodule

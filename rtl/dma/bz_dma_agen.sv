@@ -1,0 +1,202 @@
+// Walks the chunks of a 4-D DMA command, one chunk per cycle.
+module bz_dma_agen
+  import bz_pkg::*;
+  import bz_dma_pkg::*;
+#(
+    parameter int USER_W = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic i_flush,
+    input logic i_cmd_valid,
+    output logic o_cmd_ready,
+    input bz_dma_cmd_t i_cmd,
+    input logic [USER_W-1:0] i_user,
+    output logic o_chunk_valid,
+    input logic i_chunk_ready,
+    output logic [AXI_ADDR_W-1:0] o_chunk_addr,
+    output logic [DMA_LEN_W-1:0] o_chunk_len,
+    output logic o_chunk_row_first,
+    output logic o_chunk_row_last,
+    output logic o_chunk_cmd_first,
+    output logic o_chunk_cmd_last,
+    output logic o_chunk_next_contig,  // next chunk starts where this one ends
+    output logic [USER_W-1:0] o_chunk_user,
+    output logic o_idle
+);
+
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [DMA_CNT_W-1:0] count_t;
+
+  // WALKER STATE
+  logic                      walk_valid_r;
+  logic                      walk_first_r;
+  addr_t                     addr1_r;
+  addr_t                     addr2_r;
+  addr_t                     addr3_r;
+  count_t                    index1_r;
+  count_t                    index2_r;
+  count_t                    index3_r;
+  count_t                    last1_r;
+  count_t                    last2_r;
+  count_t                    last3_r;
+  logic   [DMA_STRIDE_W-1:0] stride1_r;
+  logic   [DMA_STRIDE_W-1:0] stride2_r;
+  logic   [DMA_STRIDE_W-1:0] stride3_r;
+  logic   [   DMA_LEN_W-1:0] len_r;
+  logic                      pack1_r;
+  logic   [      USER_W-1:0] user_r;
+
+  // OUTPUT STAGE
+  logic                      out_valid_r;
+  addr_t                     out_addr_r;
+  addr_t                     out_end_r;
+  logic   [   DMA_LEN_W-1:0] out_len_r;
+  logic                      out_row_first_r;
+  logic                      out_row_last_r;
+  logic                      out_cmd_first_r;
+  logic                      out_cmd_last_r;
+  logic   [      USER_W-1:0] out_user_r;
+
+  logic                      walk_last1;
+  logic                      walk_last2;
+  logic                      walk_last3;
+  logic                      walk_cmd_last;
+  logic                      out_load;
+  logic                      out_take;
+  logic                      cmd_take;
+  addr_t                     step1;
+  addr_t                     step2;
+  addr_t                     step3;
+
+  assign walk_last1    = index1_r == last1_r;
+  assign walk_last2    = index2_r == last2_r;
+  assign walk_last3    = index3_r == last3_r;
+  assign walk_cmd_last = walk_last1 && walk_last2 && walk_last3;
+
+  assign step1         = addr1_r + addr_t'(stride1_r);
+  assign step2         = addr2_r + addr_t'(stride2_r);
+  assign step3         = addr3_r + addr_t'(stride3_r);
+
+  // Consumers carry these fields in their own user bits
+  logic unused_cmd_fields;
+  assign unused_cmd_fields   = ^{i_cmd.tag, i_cmd.last, i_cmd.glb_addr, i_cmd.glb_offset};
+
+  // The chunk leaves only once the next one is known, so that next_contig is exact.
+  assign o_chunk_valid       = out_valid_r && (out_cmd_last_r || walk_valid_r);
+  assign out_take            = o_chunk_valid && i_chunk_ready;
+  assign out_load            = walk_valid_r && (!out_valid_r || out_take);
+  assign o_cmd_ready         = rst_n && !i_flush && (!walk_valid_r || (out_load && walk_cmd_last));
+  assign cmd_take            = i_cmd_valid && o_cmd_ready;
+
+  assign o_chunk_addr        = out_addr_r;
+  assign o_chunk_len         = out_len_r;
+  assign o_chunk_row_first   = out_row_first_r;
+  assign o_chunk_row_last    = out_row_last_r;
+  assign o_chunk_cmd_first   = out_cmd_first_r;
+  assign o_chunk_cmd_last    = out_cmd_last_r;
+  assign o_chunk_next_contig = !out_cmd_last_r && (addr1_r == out_end_r);
+  assign o_chunk_user        = out_user_r;
+  assign o_idle              = !walk_valid_r && !out_valid_r;
+
+  // WALKER
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      walk_valid_r <= 1'b0;
+      walk_first_r <= 1'b0;
+      index1_r     <= '0;
+      index2_r     <= '0;
+      index3_r     <= '0;
+    end else if (cmd_take) begin
+      walk_valid_r <= 1'b1;
+      walk_first_r <= 1'b1;
+      index1_r     <= '0;
+      index2_r     <= '0;
+      index3_r     <= '0;
+    end else if (out_load) begin
+      walk_first_r <= 1'b0;
+      if (!walk_last1) begin
+        index1_r <= index1_r + 1'b1;
+      end else if (!walk_last2) begin
+        index1_r <= '0;
+        index2_r <= index2_r + 1'b1;
+      end else if (!walk_last3) begin
+        index1_r <= '0;
+        index2_r <= '0;
+        index3_r <= index3_r + 1'b1;
+      end else begin
+        walk_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      addr1_r   <= i_cmd.addr;
+      addr2_r   <= i_cmd.addr;
+      addr3_r   <= i_cmd.addr;
+      last1_r   <= i_cmd.cnt1 - 1'b1;
+      last2_r   <= i_cmd.cnt2 - 1'b1;
+      last3_r   <= i_cmd.cnt3 - 1'b1;
+      stride1_r <= i_cmd.stride1;
+      stride2_r <= i_cmd.stride2;
+      stride3_r <= i_cmd.stride3;
+      len_r     <= i_cmd.len0;
+      pack1_r   <= i_cmd.pack1;
+      user_r    <= i_user;
+    end else if (out_load) begin
+      if (!walk_last1) begin
+        addr1_r <= step1;
+      end else if (!walk_last2) begin
+        addr1_r <= step2;
+        addr2_r <= step2;
+      end else if (!walk_last3) begin
+        addr1_r <= step3;
+        addr2_r <= step3;
+        addr3_r <= step3;
+      end
+    end
+  end
+
+  // OUTPUT STAGE
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      out_valid_r <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= 1'b1;
+    end else if (out_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_addr_r      <= addr1_r;
+      out_end_r       <= addr1_r + addr_t'(len_r);
+      out_len_r       <= len_r;
+      out_row_first_r <= !pack1_r || (index1_r == '0);
+      out_row_last_r  <= !pack1_r || walk_last1;
+      out_cmd_first_r <= walk_first_r;
+      out_cmd_last_r  <= walk_cmd_last;
+      out_user_r      <= user_r;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_command_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_cmd_valid |-> i_cmd.len0 != '0 && i_cmd.cnt1 != '0 && i_cmd.cnt2 != '0 && i_cmd.cnt3 != '0);
+
+  a_chunk_held :
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush)
+      o_chunk_valid && !i_chunk_ready |=> o_chunk_valid && $stable(
+      o_chunk_addr
+  ));
+
+  a_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_r |-> index1_r <= last1_r && index2_r <= last2_r && index3_r <= last3_r);
+`endif
+
+endmodule

@@ -1,0 +1,268 @@
+// Load data path: cuts read beats into pieces and assembles them into GLB words.
+module bz_dma_rd_data
+  import bz_pkg::*;
+  import bz_dma_pkg::*;
+  import bz_glb_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_cmd_valid,
+    output logic                         o_cmd_ready,
+    input  bz_dma_cmd_t                  i_cmd,
+    input  logic                         i_beat_valid,
+    output logic                         o_beat_ready,      // also drains every beat while flushing
+    input  logic        [AXI_DATA_W-1:0] i_beat_data,
+    input  logic                         i_beat_err,
+    output logic                         o_glb_load_valid,
+    input  logic                         i_glb_load_ready,
+    output bz_glb_req_t                  o_glb_load_req,
+    output logic                         o_load_done,
+    output logic                         o_idle
+);
+
+  localparam int BEAT_W = $clog2(AXI_STRB_W);
+  localparam int COUNT_W = BEAT_W + 1;
+  localparam int OUTQ_DEPTH = 4;
+
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+
+  typedef struct packed {
+    glb_addr_t  glb_addr;
+    logic [4:0] glb_offset;
+  } row_user_t;
+
+  typedef struct packed {
+    logic      write;  // clear for words of a failed command
+    logic      done;   // last entry of the command
+    glb_addr_t addr;
+    glb_word_t data;
+  } out_entry_t;
+
+  // UNUSED OUTPUTS
+  logic      [$clog2(OUTQ_DEPTH+1)-1:0] unused_outq_count;
+
+  // R SIDE CHUNKS AND PIECES
+  logic                                 row_chunk_valid;
+  logic                                 row_chunk_ready;
+  addr_t                                row_chunk_addr;
+  logic                                 unused_row_chunk_addr_high;
+  logic      [           DMA_LEN_W-1:0] row_chunk_len;
+  logic                                 row_chunk_row_first;
+  logic                                 row_chunk_row_last;
+  logic                                 row_chunk_cmd_first;
+  logic                                 row_chunk_cmd_last;
+  logic                                 row_chunk_next_contig;
+  row_user_t                            row_chunk_user;
+  logic                                 agen_row_idle;
+  logic                                 piece_valid;
+  logic                                 piece_ready;
+  logic      [              BEAT_W-1:0] piece_lo;
+  logic      [             COUNT_W-1:0] piece_count;
+  logic                                 piece_beat_end;
+  logic                                 piece_row_first;
+  logic                                 piece_row_last;
+  logic                                 piece_cmd_first;
+  logic                                 piece_cmd_last;
+  row_user_t                            piece_user;
+
+  bz_dma_agen #(
+      .USER_W($bits(row_user_t))
+  ) u_agen_row (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (i_flush),
+      .i_cmd_valid        (i_cmd_valid),
+      .o_cmd_ready        (o_cmd_ready),
+      .i_cmd              (i_cmd),
+      .i_user             ({i_cmd.glb_addr, i_cmd.glb_offset}),
+      .o_chunk_valid      (row_chunk_valid),
+      .i_chunk_ready      (row_chunk_ready),
+      .o_chunk_addr       (row_chunk_addr),
+      .o_chunk_len        (row_chunk_len),
+      .o_chunk_row_first  (row_chunk_row_first),
+      .o_chunk_row_last   (row_chunk_row_last),
+      .o_chunk_cmd_first  (row_chunk_cmd_first),
+      .o_chunk_cmd_last   (row_chunk_cmd_last),
+      .o_chunk_next_contig(row_chunk_next_contig),
+      .o_chunk_user       (row_chunk_user),
+      .o_idle             (agen_row_idle)
+  );
+
+  bz_dma_piece #(
+      .USER_W($bits(row_user_t))
+  ) u_piece (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (i_flush),
+      .i_chunk_valid      (row_chunk_valid),
+      .o_chunk_ready      (row_chunk_ready),
+      .i_chunk_offset     (row_chunk_addr[BEAT_W-1:0]),
+      .i_chunk_len        (row_chunk_len),
+      .i_chunk_row_first  (row_chunk_row_first),
+      .i_chunk_row_last   (row_chunk_row_last),
+      .i_chunk_cmd_first  (row_chunk_cmd_first),
+      .i_chunk_cmd_last   (row_chunk_cmd_last),
+      .i_chunk_next_contig(row_chunk_next_contig),
+      .i_chunk_user       (row_chunk_user),
+      .o_piece_valid      (piece_valid),
+      .i_piece_ready      (piece_ready),
+      .o_piece_lo         (piece_lo),
+      .o_piece_count      (piece_count),
+      .o_piece_beat_end   (piece_beat_end),
+      .o_piece_row_first  (piece_row_first),
+      .o_piece_row_last   (piece_row_last),
+      .o_piece_cmd_first  (piece_cmd_first),
+      .o_piece_cmd_last   (piece_cmd_last),
+      .o_piece_user       (piece_user)
+  );
+
+  assign unused_row_chunk_addr_high = ^row_chunk_addr[AXI_ADDR_W-1:BEAT_W];
+
+  // REALIGNMENT
+  // A piece lands at byte fill of the word being assembled. Bytes that pass
+  // the word boundary wrap to the low end of the rotated beat and start the
+  // next word. A row that ends with such an overflow needs a second push,
+  // which waits one cycle in the carry register.
+  logic       [BEAT_W-1:0] fill_r;
+  glb_word_t               acc_r;
+  glb_addr_t               glb_ptr_r;
+  logic                    failed_r;
+  logic                    carry_valid_r;
+  out_entry_t              carry_r;
+
+  logic                    outq_ready;
+  logic                    outq_valid;
+  out_entry_t              outq_head;
+  logic                    outq_push;
+  out_entry_t              outq_entry;
+  logic                    take_piece;
+  logic       [BEAT_W-1:0] start;
+  glb_word_t               acc_in;
+  glb_addr_t               word_addr;
+  logic                    failed;
+  logic       [BEAT_W-1:0] rotate;
+  logic       [  BEAT_W:0] fill_end;
+  logic       [  BEAT_W:0] piece_end;
+  glb_word_t               masked;
+  glb_word_t               rotated;
+  glb_word_t               current_part;
+  glb_word_t               next_part;
+  glb_word_t               word;
+  logic                    overflow;
+  logic                    emit;
+
+  assign take_piece   = !i_flush && piece_valid && i_beat_valid && !carry_valid_r && outq_ready;
+  assign piece_ready  = take_piece;
+  assign o_beat_ready = i_beat_valid && (i_flush || (take_piece && piece_beat_end));
+
+  assign start        = piece_row_first ? piece_user.glb_offset : fill_r;
+  assign acc_in       = piece_row_first ? '0 : acc_r;
+  assign word_addr    = piece_cmd_first ? piece_user.glb_addr : glb_ptr_r;
+  assign failed       = (failed_r && !piece_cmd_first) || i_beat_err;
+  assign rotate       = start - piece_lo;
+  assign piece_end    = (BEAT_W + 1)'(piece_lo) + piece_count;
+  assign fill_end     = (BEAT_W + 1)'(start) + piece_count;
+  assign overflow     = fill_end > (BEAT_W + 1)'(AXI_STRB_W);
+  assign emit         = fill_end >= (BEAT_W + 1)'(AXI_STRB_W) || piece_row_last;
+
+  always_comb begin
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      masked[b*8+:8] = ((b >= int'(piece_lo)) && (b < int'(piece_end))) ? i_beat_data[b*8+:8] : 8'h00;
+    end
+    rotated = (masked << {rotate, 3'b000}) | (masked >> (GLB_WORD_W - 32'({rotate, 3'b000})));
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      current_part[b*8+:8] = (b >= int'(start)) ? rotated[b*8+:8] : 8'h00;
+      next_part[b*8+:8]    = (b < int'(start)) ? rotated[b*8+:8] : 8'h00;
+    end
+    word = acc_in | current_part;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      carry_valid_r <= 1'b0;
+      failed_r      <= 1'b0;
+    end else if (take_piece) begin
+      carry_valid_r <= piece_row_last && overflow;
+      failed_r      <= failed;
+    end else if (outq_ready) begin
+      carry_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_piece) begin
+      fill_r    <= fill_end[BEAT_W-1:0];
+      glb_ptr_r <= word_addr + glb_addr_t'(emit) + glb_addr_t'(piece_row_last && overflow);
+      if (overflow) begin
+        acc_r <= next_part;
+      end else if (emit) begin
+        acc_r <= '0;
+      end else begin
+        acc_r <= word;
+      end
+      carry_r.write <= !failed;
+      carry_r.done  <= piece_cmd_last;
+      carry_r.addr  <= word_addr + 1'b1;
+      carry_r.data  <= next_part;
+    end
+  end
+
+  always_comb begin
+    if (carry_valid_r) begin
+      outq_push  = outq_ready;
+      outq_entry = carry_r;
+    end else begin
+      outq_push        = take_piece && emit;
+      outq_entry.write = !failed;
+      outq_entry.done  = piece_cmd_last && !(piece_row_last && overflow);
+      outq_entry.addr  = word_addr;
+      outq_entry.data  = word;
+    end
+  end
+
+  // GLB WRITES
+  logic outq_pop;
+  logic load_done_r;
+
+  bz_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUTQ_DEPTH)
+  ) u_outq (
+      .clk    (clk),
+      .rst_n  (rst_n && !i_flush),
+      .i_valid(outq_push),
+      .o_ready(outq_ready),
+      .i_data (outq_entry),
+      .o_valid(outq_valid),
+      .i_ready(outq_pop),
+      .o_data (outq_head),
+      .o_count(unused_outq_count)
+  );
+
+  assign o_glb_load_valid     = rst_n && !i_flush && outq_valid && outq_head.write;
+  assign o_glb_load_req.we    = 1'b1;
+  assign o_glb_load_req.addr  = outq_head.addr;
+  assign o_glb_load_req.wdata = outq_head.data;
+  assign outq_pop             = outq_valid && (!outq_head.write || i_glb_load_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_done_r <= 1'b0;
+    end else begin
+      load_done_r <= !i_flush && outq_pop && outq_head.done;
+    end
+  end
+
+  assign o_load_done = load_done_r;
+
+  // IDLE
+  assign o_idle = agen_row_idle && !piece_valid && !carry_valid_r && !outq_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_piece_has_data :
+  assert property (@(posedge clk) disable iff (!rst_n) take_piece |-> i_beat_valid && piece_valid);
+`endif
+
+endmodule

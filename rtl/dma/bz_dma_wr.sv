@@ -1,0 +1,503 @@
+// DMA write engine: AW and W issue, records and B tracking around the store data path.
+module bz_dma_wr
+  import bz_pkg::*;
+  import bz_dma_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_glb_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         i_flush,
+    output logic        [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic        [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic                         o_axi_awvalid,
+    input  logic                         i_axi_awready,
+    output logic        [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic        [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                         o_axi_wlast,
+    output logic                         o_axi_wvalid,
+    input  logic                         i_axi_wready,
+    input  logic        [  AXI_ID_W-1:0] i_axi_bid,
+    input  axi_resp_e                    i_axi_bresp,
+    input  logic                         i_axi_bvalid,
+    output logic                         o_axi_bready,
+    input  logic                         i_rec_valid,
+    output logic                         o_rec_ready,
+    input  logic        [AXI_ADDR_W-1:0] i_rec_addr,
+    input  bz_record_t                   i_rec_data,
+    output logic                         o_rec_done,
+    output axi_resp_e                    o_rec_resp,
+    input  logic                         i_store_valid,
+    output logic                         o_store_ready,
+    input  bz_dma_cmd_t                  i_store_cmd,
+    output logic                         o_store_read_done,
+    output logic                         o_store_done,
+    output logic                         o_layer_wr_done,
+    output layer_tag_t                   o_layer_wr_done_tag,
+    output logic                         o_glb_store_valid,
+    input  logic                         i_glb_store_ready,
+    output bz_glb_req_t                  o_glb_store_req,
+    input  logic                         i_glb_store_rvalid,
+    input  glb_word_t                    i_glb_store_rdata,
+    output logic                         o_err_valid,
+    output bz_dma_err_t                  o_err,
+    output logic                         o_idle,
+    output logic                         o_beat,               // W handshake
+    output logic                         o_stall               // AW or W refused
+);
+
+  localparam int BEAT_W = $clog2(AXI_STRB_W);
+  localparam int CMD_ID_W = 6;
+  localparam int WRITES = 32;  // write bursts in flight
+
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [CMD_ID_W-1:0] cmd_id_t;
+
+  typedef struct packed {
+    layer_tag_t tag;
+    logic       last;  // last command of the layer
+    cmd_id_t    id;
+  } aw_user_t;
+
+  typedef struct packed {
+    logic       record;
+    layer_tag_t tag;
+    logic       layer_last;
+    cmd_id_t    id;
+    logic       cmd_last;
+    addr_t      addr;
+  } b_entry_t;
+
+  typedef struct packed {
+    logic                 record;
+    logic [AXI_LEN_W-1:0] len;
+  } w_entry_t;
+
+
+  // UNUSED OUTPUTS
+  logic unused_agen_aw_chunk_cmd_first;
+  logic unused_agen_aw_chunk_row_first;
+  logic unused_agen_aw_chunk_row_last;
+  logic [$clog2(WRITES+1)-1:0] unused_bq_count;
+  logic [1:0] unused_recq_count;
+  logic [$clog2(WRITES+1)-1:0] unused_wo_fifo_count;
+
+  // FLUSH
+  // A flush lasts until every started burst is acknowledged and every GLB
+  // read has returned.
+  logic flush_hold_r;
+  logic flushing;
+  logic write_quiet;
+
+  assign flushing = i_flush || flush_hold_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_hold_r <= 1'b0;
+    end else begin
+      flush_hold_r <= flushing && !write_quiet;
+    end
+  end
+
+  // COMMAND INTAKE
+  logic    agen_aw_ready;
+  logic    data_cmd_ready;
+  logic    store_take;
+  cmd_id_t cmd_id_r;
+
+  assign o_store_ready = rst_n && !flushing && agen_aw_ready && data_cmd_ready;
+  assign store_take    = i_store_valid && o_store_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_id_r <= '0;
+    end else if (store_take) begin
+      cmd_id_r <= cmd_id_r + 1'b1;
+    end
+  end
+
+  // AW SIDE CHUNKS AND BURSTS
+  logic                     aw_chunk_valid;
+  logic                     aw_chunk_ready;
+  addr_t                    aw_chunk_addr;
+  logic     [DMA_LEN_W-1:0] aw_chunk_len;
+  logic                     aw_chunk_cmd_last;
+  logic                     aw_chunk_next_contig;
+  aw_user_t                 aw_chunk_user;
+  logic                     agen_aw_idle;
+  logic                     tb_valid;
+  logic                     tb_ready;
+  addr_t                    tb_addr;
+  logic     [AXI_LEN_W-1:0] tb_len;
+  logic                     tb_cmd_last;
+  aw_user_t                 tb_user;
+  logic                     burst_idle;
+
+  bz_dma_agen #(
+      .USER_W($bits(aw_user_t))
+  ) u_agen_aw (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (flushing),
+      .i_cmd_valid        (i_store_valid && data_cmd_ready && !flushing),
+      .o_cmd_ready        (agen_aw_ready),
+      .i_cmd              (i_store_cmd),
+      .i_user             ({i_store_cmd.tag, i_store_cmd.last, cmd_id_r}),
+      .o_chunk_valid      (aw_chunk_valid),
+      .i_chunk_ready      (aw_chunk_ready),
+      .o_chunk_addr       (aw_chunk_addr),
+      .o_chunk_len        (aw_chunk_len),
+      .o_chunk_row_first  (unused_agen_aw_chunk_row_first),
+      .o_chunk_row_last   (unused_agen_aw_chunk_row_last),
+      .o_chunk_cmd_first  (unused_agen_aw_chunk_cmd_first),
+      .o_chunk_cmd_last   (aw_chunk_cmd_last),
+      .o_chunk_next_contig(aw_chunk_next_contig),
+      .o_chunk_user       (aw_chunk_user),
+      .o_idle             (agen_aw_idle)
+  );
+
+  bz_dma_burst #(
+      .USER_W($bits(aw_user_t))
+  ) u_burst_aw (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (flushing),
+      .i_chunk_valid      (aw_chunk_valid),
+      .o_chunk_ready      (aw_chunk_ready),
+      .i_chunk_addr       (aw_chunk_addr),
+      .i_chunk_len        (aw_chunk_len),
+      .i_chunk_cmd_last   (aw_chunk_cmd_last),
+      .i_chunk_next_contig(aw_chunk_next_contig),
+      .i_chunk_user       (aw_chunk_user),
+      .o_burst_valid      (tb_valid),
+      .i_burst_ready      (tb_ready),
+      .o_burst_addr       (tb_addr),
+      .o_burst_len        (tb_len),
+      .o_burst_cmd_last   (tb_cmd_last),
+      .o_burst_user       (tb_user),
+      .o_idle             (burst_idle)
+  );
+
+  // AW CHANNEL
+  // Records join the burst stream only between store commands, so they stay
+  // in order with the tensor writes around them.
+  logic                              aw_valid_r;
+  addr_t                             aw_addr_r;
+  logic       [       AXI_LEN_W-1:0] aw_len_r;
+  logic                              mid_cmd_r;
+  logic                              last_tag_valid_r;
+  layer_tag_t                        last_tag_r;
+  logic       [$clog2(WRITES+1)-1:0] accepted_r;  // AW accepted, B not yet seen
+  logic                              aw_hs;
+  logic                              bq_ready;
+  logic                              bq_valid;
+  b_entry_t                          bq_head;
+  b_entry_t                          bq_entry;
+  logic                              wo_ready;
+  logic                              recq_ready;
+  logic                              load_record;
+  logic                              load_tensor;
+  logic                              layer_gate;
+  logic                              b_hs;
+
+  assign layer_gate = !last_tag_valid_r || (tb_user.tag == last_tag_r) || !bq_valid;
+  assign load_record = !aw_valid_r && i_rec_valid && !mid_cmd_r && recq_ready && bq_ready &&
+      wo_ready;
+  assign load_tensor = !aw_valid_r && !load_record && tb_valid && !flushing && layer_gate &&
+      bq_ready && wo_ready;
+  assign tb_ready = load_tensor;
+  assign o_rec_ready = rst_n && load_record;
+  assign aw_hs = o_axi_awvalid && i_axi_awready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_r       <= 1'b0;
+      mid_cmd_r        <= 1'b0;
+      last_tag_valid_r <= 1'b0;
+      accepted_r       <= '0;
+    end else begin
+      if (load_record || load_tensor) begin
+        aw_valid_r <= 1'b1;
+      end else if (aw_hs) begin
+        aw_valid_r <= 1'b0;
+      end
+      if (flushing) begin
+        mid_cmd_r <= 1'b0;
+      end else if (load_tensor) begin
+        mid_cmd_r <= !tb_cmd_last;
+      end
+      if (load_tensor) begin
+        last_tag_valid_r <= 1'b1;
+      end
+      accepted_r <= accepted_r + ($bits(accepted_r))'(aw_hs) - ($bits(accepted_r))'(b_hs);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_record) begin
+      aw_addr_r <= i_rec_addr;
+      aw_len_r  <= '0;
+    end else if (load_tensor) begin
+      aw_addr_r  <= tb_addr;
+      aw_len_r   <= tb_len;
+      last_tag_r <= tb_user.tag;
+    end
+  end
+
+  assign o_axi_awvalid = rst_n && aw_valid_r;
+  assign o_axi_awaddr  = aw_addr_r;
+  assign o_axi_awlen   = aw_len_r;
+
+  always_comb begin
+    bq_entry.record     = load_record;
+    bq_entry.tag        = tb_user.tag;
+    bq_entry.layer_last = tb_user.last;
+    bq_entry.id         = tb_user.id;
+    bq_entry.cmd_last   = tb_cmd_last;
+    bq_entry.addr       = load_record ? i_rec_addr : tb_addr;
+  end
+
+  bz_fifo #(
+      .WIDTH($bits(b_entry_t)),
+      .DEPTH(WRITES)
+  ) u_bq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(load_record || load_tensor),
+      .o_ready(bq_ready),
+      .i_data (bq_entry),
+      .o_valid(bq_valid),
+      .i_ready(b_hs),
+      .o_data (bq_head),
+      .o_count(unused_bq_count)
+  );
+
+  // W ORDER
+  logic     wo_valid;
+  w_entry_t wo_head;
+  logic     wo_pop;
+
+  bz_fifo #(
+      .WIDTH($bits(w_entry_t)),
+      .DEPTH(WRITES)
+  ) u_wo_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(load_record || load_tensor),
+      .o_ready(wo_ready),
+      .i_data ({load_record, load_record ? AXI_LEN_W'(0) : tb_len}),
+      .o_valid(wo_valid),
+      .i_ready(wo_pop),
+      .o_data (wo_head),
+      .o_count(unused_wo_fifo_count)
+  );
+
+  // Record data waits here for its W beat
+  logic       recq_valid;
+  bz_record_t recq_data;
+  logic       recq_pop;
+
+  bz_fifo #(
+      .WIDTH($bits(bz_record_t)),
+      .DEPTH(2)
+  ) u_recq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(load_record),
+      .o_ready(recq_ready),
+      .i_data (i_rec_data),
+      .o_valid(recq_valid),
+      .i_ready(recq_pop),
+      .o_data (recq_data),
+      .o_count(unused_recq_count)
+  );
+
+  // STORE DATA
+  logic                  beat_valid;
+  logic                  beat_pop;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic [AXI_STRB_W-1:0] beat_strb;
+  logic                  data_glb_quiet;
+  logic                  data_idle;
+
+  bz_dma_wr_data u_data (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_flush           (flushing),
+      .i_cmd_valid       (store_take),
+      .o_cmd_ready       (data_cmd_ready),
+      .i_cmd             (i_store_cmd),
+      .o_glb_store_valid (o_glb_store_valid),
+      .i_glb_store_ready (i_glb_store_ready),
+      .o_glb_store_req   (o_glb_store_req),
+      .i_glb_store_rvalid(i_glb_store_rvalid),
+      .i_glb_store_rdata (i_glb_store_rdata),
+      .o_read_done       (o_store_read_done),
+      .o_beat_valid      (beat_valid),
+      .i_beat_ready      (beat_pop),
+      .o_beat_data       (beat_data),
+      .o_beat_strb       (beat_strb),
+      .o_glb_quiet       (data_glb_quiet),
+      .o_idle            (data_idle)
+  );
+
+  // W CHANNEL
+  // Once flushing, the rest of every started tensor burst goes out with a zero strobe.
+  logic                  w_valid_r;
+  logic [AXI_DATA_W-1:0] w_data_r;
+  logic [AXI_STRB_W-1:0] w_strb_r;
+  logic                  w_last_r;
+  logic [ AXI_LEN_W-1:0] w_count_r;
+  logic                  w_free;
+  logic                  w_source;
+  logic                  w_load;
+  logic                  w_last;
+
+  assign w_free   = !w_valid_r || i_axi_wready;
+  assign w_source = wo_head.record ? recq_valid : (flushing || beat_valid);
+  assign w_load   = w_free && wo_valid && w_source;
+  assign w_last   = w_count_r == wo_head.len;
+  assign wo_pop   = w_load && w_last;
+  assign recq_pop = w_load && wo_head.record;
+  assign beat_pop = w_load && !wo_head.record && !flushing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_r <= 1'b0;
+      w_count_r <= '0;
+    end else begin
+      if (w_load) begin
+        w_valid_r <= 1'b1;
+        w_count_r <= w_last ? '0 : w_count_r + 1'b1;
+      end else if (i_axi_wready) begin
+        w_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      w_last_r <= w_last;
+      if (wo_head.record) begin
+        w_data_r <= recq_data;
+        w_strb_r <= '1;
+      end else if (flushing) begin
+        w_data_r <= '0;
+        w_strb_r <= '0;
+      end else begin
+        w_data_r <= beat_data;
+        w_strb_r <= beat_strb;
+      end
+    end
+  end
+
+  assign o_axi_wvalid = rst_n && w_valid_r;
+  assign o_axi_wdata  = w_data_r;
+  assign o_axi_wstrb  = w_strb_r;
+  assign o_axi_wlast  = w_last_r;
+  assign o_beat       = o_axi_wvalid && i_axi_wready;
+  assign o_stall      = (o_axi_awvalid && !i_axi_awready) || (o_axi_wvalid && !i_axi_wready);
+
+  // B CHANNEL
+  logic        rec_done_r;
+  axi_resp_e   rec_resp_r;
+  logic        store_done_r;
+  logic        layer_done_r;
+  layer_tag_t  layer_tag_r;
+  logic        err_valid_r;
+  bz_dma_err_t err_r;
+  logic        err_seen_r;
+  cmd_id_t     err_cmd_r;
+  logic        new_failure;
+  logic        b_tensor;
+
+  assign o_axi_bready = rst_n && (accepted_r != '0);
+  assign b_hs = i_axi_bvalid && o_axi_bready;
+  assign b_tensor = b_hs && !bq_head.record;
+  assign new_failure  = b_tensor && i_axi_bresp[1] && !flushing &&
+      !(err_seen_r && err_cmd_r == bq_head.id);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_done_r   <= 1'b0;
+      store_done_r <= 1'b0;
+      layer_done_r <= 1'b0;
+      err_valid_r  <= 1'b0;
+      err_seen_r   <= 1'b0;
+    end else begin
+      rec_done_r   <= b_hs && bq_head.record;
+      store_done_r <= b_tensor && bq_head.cmd_last && !flushing;
+      layer_done_r <= b_tensor && bq_head.cmd_last && bq_head.layer_last && !flushing;
+      err_valid_r  <= new_failure;
+      if (new_failure) begin
+        err_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_hs) begin
+      rec_resp_r  <= i_axi_bresp;
+      layer_tag_r <= bq_head.tag;
+    end
+    if (new_failure) begin
+      err_cmd_r   <= bq_head.id;
+      err_r.tag   <= bq_head.tag;
+      err_r.write <= 1'b1;
+      err_r.resp  <= i_axi_bresp;
+      err_r.addr  <= bq_head.addr;
+    end
+  end
+
+  assign o_rec_done = rec_done_r;
+  assign o_rec_resp = rec_resp_r;
+  assign o_store_done = store_done_r;
+  assign o_layer_wr_done = layer_done_r;
+  assign o_layer_wr_done_tag = layer_tag_r;
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+
+  // IDLE
+  assign write_quiet = !bq_valid && !w_valid_r && data_glb_quiet;
+  assign o_idle = write_quiet && !flush_hold_r && !aw_valid_r && agen_aw_idle && burst_idle &&
+      data_idle && !beat_valid && !wo_valid && !recq_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_b_only_when_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) o_axi_bready |-> bq_valid);
+
+  a_bid_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) b_hs |-> i_axi_bid == AXI_ID_WRITE);
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      o_axi_awaddr
+  ) && $stable(
+      o_axi_awlen
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      o_axi_wdata
+  ) && $stable(
+      o_axi_wstrb
+  ) && $stable(
+      o_axi_wlast
+  ));
+
+  a_store_offset_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_store_valid |-> i_store_cmd.glb_offset == '0);
+
+  a_record_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_rec_valid |-> i_rec_addr[BEAT_W-1:0] == '0);
+
+  a_wo_not_ahead_of_b :
+  assert property (@(posedge clk) disable iff (!rst_n) wo_valid |-> bq_valid);
+`endif
+
+endmodule

@@ -1,0 +1,404 @@
+// Store data path: GLB reads and realignment of GLB rows into AXI write beats.
+module bz_dma_wr_data
+  import bz_pkg::*;
+  import bz_dma_pkg::*;
+  import bz_glb_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_cmd_valid,
+    output logic                         o_cmd_ready,
+    input  bz_dma_cmd_t                  i_cmd,
+    output logic                         o_glb_store_valid,
+    input  logic                         i_glb_store_ready,
+    output bz_glb_req_t                  o_glb_store_req,
+    input  logic                         i_glb_store_rvalid,
+    input  glb_word_t                    i_glb_store_rdata,
+    output logic                         o_read_done,
+    output logic                         o_beat_valid,
+    input  logic                         i_beat_ready,
+    output logic        [AXI_DATA_W-1:0] o_beat_data,
+    output logic        [AXI_STRB_W-1:0] o_beat_strb,
+    output logic                         o_glb_quiet,         // no GLB read in flight
+    output logic                         o_idle
+);
+
+  localparam int BEAT_W = $clog2(AXI_STRB_W);
+  localparam int COUNT_W = BEAT_W + 1;
+  localparam int CMD_DEPTH = 4;
+  localparam int WORDQ_DEPTH = 8;
+  localparam int WORDQ_PTR_W = $clog2(WORDQ_DEPTH);
+  localparam int WORDQ_COUNT_W = WORDQ_PTR_W + 1;
+  localparam int ROW_POS_W = 20;
+
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+
+  // UNUSED OUTPUTS
+  logic        [         AXI_ADDR_W-1:0] unused_agen_glb_chunk_addr;
+  logic                                  unused_agen_glb_chunk_next_contig;
+  logic                                  unused_agen_w_chunk_cmd_first;
+  logic                                  unused_agen_w_chunk_cmd_last;
+  logic                                  unused_agen_w_chunk_user;
+  logic                                  unused_piece_piece_cmd_first;
+  logic                                  unused_piece_piece_cmd_last;
+  logic                                  unused_piece_piece_user;
+  logic        [                    1:0] unused_wbeat_fifo_count;
+  logic        [$clog2(CMD_DEPTH+1)-1:0] unused_wcmd_fifo_count;
+  logic        [$clog2(CMD_DEPTH+1)-1:0] unused_gcmd_fifo_count;
+
+  // COMMAND INTAKE
+  // Each command is copied to the GLB reader and to the W walker.
+  logic                                  wcmd_ready;
+  logic                                  wcmd_valid;
+  logic                                  wcmd_take;
+  bz_dma_cmd_t                           wcmd;
+  logic                                  gcmd_ready;
+  logic                                  gcmd_valid;
+  logic                                  gcmd_take;
+  bz_dma_cmd_t                           gcmd;
+  logic                                  cmd_take;
+
+  assign o_cmd_ready = wcmd_ready && gcmd_ready;
+  assign cmd_take    = i_cmd_valid && o_cmd_ready;
+
+  bz_fifo #(
+      .WIDTH($bits(bz_dma_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_wcmd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n && !i_flush),
+      .i_valid(cmd_take),
+      .o_ready(wcmd_ready),
+      .i_data (i_cmd),
+      .o_valid(wcmd_valid),
+      .i_ready(wcmd_take),
+      .o_data (wcmd),
+      .o_count(unused_wcmd_fifo_count)
+  );
+
+  bz_fifo #(
+      .WIDTH($bits(bz_dma_cmd_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_gcmd_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n && !i_flush),
+      .i_valid(cmd_take),
+      .o_ready(gcmd_ready),
+      .i_data (i_cmd),
+      .o_valid(gcmd_valid),
+      .i_ready(gcmd_take),
+      .o_data (gcmd),
+      .o_count(unused_gcmd_fifo_count)
+  );
+
+  // GLB READS
+  logic                      g_chunk_valid;
+  logic                      g_chunk_ready;
+  logic      [DMA_LEN_W-1:0] g_chunk_len;
+  logic                      g_chunk_row_first;
+  logic                      g_chunk_row_last;
+  logic                      g_chunk_cmd_first;
+  logic                      g_chunk_cmd_last;
+  glb_addr_t                 g_chunk_user;
+  logic                      agen_g_idle;
+
+  bz_dma_agen #(
+      .USER_W($bits(glb_addr_t))
+  ) u_agen_glb (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (i_flush),
+      .i_cmd_valid        (gcmd_valid),
+      .o_cmd_ready        (gcmd_take),
+      .i_cmd              (gcmd),
+      .i_user             (gcmd.glb_addr),
+      .o_chunk_valid      (g_chunk_valid),
+      .i_chunk_ready      (g_chunk_ready),
+      .o_chunk_addr       (unused_agen_glb_chunk_addr),
+      .o_chunk_len        (g_chunk_len),
+      .o_chunk_row_first  (g_chunk_row_first),
+      .o_chunk_row_last   (g_chunk_row_last),
+      .o_chunk_cmd_first  (g_chunk_cmd_first),
+      .o_chunk_cmd_last   (g_chunk_cmd_last),
+      .o_chunk_next_contig(unused_agen_glb_chunk_next_contig),
+      .o_chunk_user       (g_chunk_user),
+      .o_idle             (agen_g_idle)
+  );
+
+  // Each chunk raises the limit of words to read. The last chunk of a command
+  // fixes it, and the next command starts once every word is read.
+  glb_size_t                     rd_addr_r;
+  glb_size_t                     limit_r;
+  glb_size_t                     row_base_r;
+  logic      [    ROW_POS_W-1:0] row_pos_r;
+  logic                          cmd_end_r;
+  logic      [              1:0] inflight_r;
+  logic                          read_done_r;
+  logic      [WORDQ_COUNT_W-1:0] wordq_count_r;
+  glb_size_t                     base;
+  logic      [    ROW_POS_W-1:0] row_pos;
+  glb_size_t                     limit;
+  logic                          glb_hs;
+  logic                          read_done;
+
+  assign g_chunk_ready = !i_flush && !cmd_end_r;
+  assign base = g_chunk_cmd_first ? glb_size_t'(g_chunk_user) : row_base_r;
+  assign row_pos = (g_chunk_row_first ? '0 : row_pos_r) + ROW_POS_W'(g_chunk_len);
+  assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES - 1)) >> BEAT_W);
+  assign read_done = cmd_end_r && (rd_addr_r == limit_r);
+
+  assign o_glb_store_valid = rst_n && !i_flush && (rd_addr_r != limit_r) &&
+      (32'(wordq_count_r) + 32'(inflight_r) < WORDQ_DEPTH);
+  assign o_glb_store_req.we = 1'b0;
+  assign o_glb_store_req.addr = glb_addr_t'(rd_addr_r);
+  assign o_glb_store_req.wdata = '0;
+  assign glb_hs = o_glb_store_valid && i_glb_store_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      rd_addr_r  <= '0;
+      limit_r    <= '0;
+      row_base_r <= '0;
+      row_pos_r  <= '0;
+      cmd_end_r  <= 1'b0;
+    end else begin
+      if (g_chunk_valid && g_chunk_ready) begin
+        limit_r   <= limit;
+        row_pos_r <= row_pos;
+        cmd_end_r <= g_chunk_cmd_last;
+        if (g_chunk_row_last) begin
+          row_base_r <= limit;
+        end else begin
+          row_base_r <= base;
+        end
+      end else if (read_done) begin
+        cmd_end_r <= 1'b0;
+      end
+
+      // A command starts only when the reads of the one before are all issued
+      if (g_chunk_valid && g_chunk_ready && g_chunk_cmd_first) begin
+        rd_addr_r <= glb_size_t'(g_chunk_user);
+      end else if (glb_hs) begin
+        rd_addr_r <= rd_addr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_r  <= '0;
+      read_done_r <= 1'b0;
+    end else begin
+      inflight_r  <= inflight_r + 2'(glb_hs) - 2'(i_glb_store_rvalid);
+      read_done_r <= read_done && !i_flush;
+    end
+  end
+
+  assign o_read_done = read_done_r;
+
+  // WORD QUEUE
+  // The realigner looks at the two oldest words and can retire both at once.
+  glb_word_t                   wordq_r      [WORDQ_DEPTH];
+  logic      [WORDQ_PTR_W-1:0] wordq_head_r;
+  logic      [            1:0] wordq_pop;
+  glb_word_t                   word_cur;
+  glb_word_t                   word_nxt;
+
+  assign word_cur = wordq_r[wordq_head_r];
+  assign word_nxt = wordq_r[wordq_head_r+1'b1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      wordq_head_r  <= '0;
+      wordq_count_r <= '0;
+    end else begin
+      wordq_head_r <= wordq_head_r + WORDQ_PTR_W'(wordq_pop);
+      wordq_count_r <= wordq_count_r + WORDQ_COUNT_W'(i_glb_store_rvalid) -
+          WORDQ_COUNT_W'(wordq_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i_glb_store_rvalid) begin
+      wordq_r[wordq_head_r+WORDQ_PTR_W'(wordq_count_r)] <= i_glb_store_rdata;
+    end
+  end
+
+  // W SIDE CHUNKS AND PIECES
+  logic                  w_chunk_valid;
+  logic                  w_chunk_ready;
+  addr_t                 w_chunk_addr;
+  logic                  unused_w_chunk_addr_high;
+  logic  [DMA_LEN_W-1:0] w_chunk_len;
+  logic                  w_chunk_row_first;
+  logic                  w_chunk_row_last;
+  logic                  w_chunk_next_contig;
+  logic                  agen_w_idle;
+  logic                  piece_valid;
+  logic                  piece_ready;
+  logic  [   BEAT_W-1:0] piece_lo;
+  logic  [  COUNT_W-1:0] piece_count;
+  logic                  piece_beat_end;
+  logic                  piece_row_first;
+  logic                  piece_row_last;
+
+  bz_dma_agen #(
+      .USER_W(1)
+  ) u_agen_w (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (i_flush),
+      .i_cmd_valid        (wcmd_valid),
+      .o_cmd_ready        (wcmd_take),
+      .i_cmd              (wcmd),
+      .i_user             (1'b0),
+      .o_chunk_valid      (w_chunk_valid),
+      .i_chunk_ready      (w_chunk_ready),
+      .o_chunk_addr       (w_chunk_addr),
+      .o_chunk_len        (w_chunk_len),
+      .o_chunk_row_first  (w_chunk_row_first),
+      .o_chunk_row_last   (w_chunk_row_last),
+      .o_chunk_cmd_first  (unused_agen_w_chunk_cmd_first),
+      .o_chunk_cmd_last   (unused_agen_w_chunk_cmd_last),
+      .o_chunk_next_contig(w_chunk_next_contig),
+      .o_chunk_user       (unused_agen_w_chunk_user),
+      .o_idle             (agen_w_idle)
+  );
+
+  bz_dma_piece #(
+      .USER_W(1)
+  ) u_piece (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (i_flush),
+      .i_chunk_valid      (w_chunk_valid),
+      .o_chunk_ready      (w_chunk_ready),
+      .i_chunk_offset     (w_chunk_addr[BEAT_W-1:0]),
+      .i_chunk_len        (w_chunk_len),
+      .i_chunk_row_first  (w_chunk_row_first),
+      .i_chunk_row_last   (w_chunk_row_last),
+      .i_chunk_cmd_first  (1'b0),
+      .i_chunk_cmd_last   (1'b0),
+      .i_chunk_next_contig(w_chunk_next_contig),
+      .i_chunk_user       (1'b0),
+      .o_piece_valid      (piece_valid),
+      .i_piece_ready      (piece_ready),
+      .o_piece_lo         (piece_lo),
+      .o_piece_count      (piece_count),
+      .o_piece_beat_end   (piece_beat_end),
+      .o_piece_row_first  (piece_row_first),
+      .o_piece_row_last   (piece_row_last),
+      .o_piece_cmd_first  (unused_piece_piece_cmd_first),
+      .o_piece_cmd_last   (unused_piece_piece_cmd_last),
+      .o_piece_user       (unused_piece_piece_user)
+  );
+
+  assign unused_w_chunk_addr_high = ^w_chunk_addr[AXI_ADDR_W-1:BEAT_W];
+
+  // REALIGNMENT
+  // Byte o of the beat takes GLB byte (o - lo + fill) of the two-word window.
+  logic      [    BEAT_W-1:0] fill_r;
+  logic                       beat_open_r;
+  logic      [AXI_DATA_W-1:0] beat_data_r;
+  logic      [AXI_STRB_W-1:0] beat_strb_r;
+  logic                       wbeat_ready;
+  logic      [    BEAT_W-1:0] start;
+  logic      [      BEAT_W:0] fill_end;
+  logic      [      BEAT_W:0] piece_end;
+  logic                       needs_two;
+  logic                       take_from_next;
+  logic      [    BEAT_W-1:0] rotate;
+  glb_word_t                  cur_rotated;
+  glb_word_t                  nxt_rotated;
+  logic      [AXI_DATA_W-1:0] beat_data;
+  logic      [AXI_STRB_W-1:0] beat_strb;
+  logic                       take_piece;
+
+  assign start = piece_row_first ? '0 : fill_r;
+  assign fill_end = (BEAT_W + 1)'(start) + piece_count;
+  assign piece_end = (BEAT_W + 1)'(piece_lo) + piece_count;
+  assign needs_two = fill_end > (BEAT_W + 1)'(AXI_STRB_W);
+  assign take_from_next = start >= piece_lo;
+  assign rotate = start - piece_lo;
+
+  assign take_piece = !i_flush && piece_valid &&
+      (32'(wordq_count_r) >= (needs_two ? 32'd2 : 32'd1)) && (!piece_beat_end || wbeat_ready);
+  assign piece_ready = take_piece;
+
+  always_comb begin
+    cur_rotated = (word_cur >> {rotate, 3'b000}) | (word_cur << (GLB_WORD_W - 32'({rotate, 3'b000})));
+    nxt_rotated = (word_nxt >> {rotate, 3'b000}) | (word_nxt << (GLB_WORD_W - 32'({rotate, 3'b000})));
+    beat_data = beat_open_r ? beat_data_r : '0;
+    beat_strb = beat_open_r ? beat_strb_r : '0;
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      if (b >= int'(piece_lo) && b < int'(piece_end)) begin
+        beat_strb[b] = 1'b1;
+        if (take_from_next && rotate != '0 && b >= AXI_STRB_W - int'(rotate)) begin
+          beat_data[b*8+:8] = nxt_rotated[b*8+:8];
+        end else begin
+          beat_data[b*8+:8] = cur_rotated[b*8+:8];
+        end
+      end
+    end
+
+    if (!take_piece) begin
+      wordq_pop = 2'd0;
+    end else if (piece_row_last) begin
+      wordq_pop = needs_two ? 2'd2 : 2'd1;
+    end else begin
+      wordq_pop = (fill_end >= (BEAT_W + 1)'(AXI_STRB_W)) ? 2'd1 : 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      beat_open_r <= 1'b0;
+    end else if (take_piece) begin
+      beat_open_r <= !piece_beat_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_piece) begin
+      fill_r      <= fill_end[BEAT_W-1:0];
+      beat_data_r <= beat_data;
+      beat_strb_r <= beat_strb;
+    end
+  end
+
+  bz_fifo #(
+      .WIDTH(AXI_DATA_W + AXI_STRB_W),
+      .DEPTH(2)
+  ) u_wbeat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n && !i_flush),
+      .i_valid(take_piece && piece_beat_end),
+      .o_ready(wbeat_ready),
+      .i_data ({beat_data, beat_strb}),
+      .o_valid(o_beat_valid),
+      .i_ready(i_beat_ready),
+      .o_data ({o_beat_data, o_beat_strb}),
+      .o_count(unused_wbeat_fifo_count)
+  );
+
+  // STATUS
+  assign o_glb_quiet = inflight_r == '0;
+  assign o_idle = !wcmd_valid && !gcmd_valid && agen_g_idle && agen_w_idle && !piece_valid &&
+      !cmd_end_r && (rd_addr_r == limit_r) && wordq_count_r == '0 && !o_beat_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_wordq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(wordq_count_r) + 32'(inflight_r) <= WORDQ_DEPTH);
+
+  a_glb_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) i_glb_store_rvalid |-> inflight_r != '0);
+
+  a_next_command_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      g_chunk_valid && g_chunk_ready && g_chunk_cmd_first |-> rd_addr_r == limit_r);
+`endif
+
+endmodule
