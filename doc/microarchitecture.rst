@@ -21,7 +21,8 @@ cycle and only when every target's ready is high.
 Every unit that holds layer state has ``i_flush`` and ``o_idle``. While
 ``i_flush`` is high the unit drops its queued work and in-flight data, accepts
 no new commands and keeps any AXI transfer already started legal. ``o_idle``
-is high when the unit holds no work of any layer.
+is high when the unit holds no work of any layer. A GLB request that is
+still waiting for its grant may be withdrawn while ``i_flush`` is high.
 
 Unit connections
 ----------------
@@ -494,7 +495,7 @@ packed, index 0 lowest.
      - 
      - 
 
-.. list-table:: ``bz_ppu`` (parameter ``PPU_LANES``)
+.. list-table:: ``bz_ppu`` (parameters ``PPU_LANES``, ``ARRAY_COLS``)
    :header-rows: 1
 
    * - Port

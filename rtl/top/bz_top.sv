@@ -463,7 +463,8 @@ module bz_top
 
   // POST-PROCESSING
   bz_ppu #(
-    .PPU_LANES(PPU_LANES)
+    .PPU_LANES (PPU_LANES),
+    .ARRAY_COLS(ARRAY_COLS)
   ) u_ppu (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -1,0 +1,192 @@
+Feeder
+======
+
+``bz_feed`` turns the sequencer's filter and ifmap pass commands into the two
+NoC streams. Each stream has its own generator, its own GLB read port and its
+own return path, and the two never wait on each other. The port list is the
+``bz_feed`` table in ``microarchitecture.rst``.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``bz_feed``
+     - wiring of the two streams, ``o_idle``
+   * - ``bz_feed_filter``
+     - command queue and word sequence of the filter stream
+   * - ``bz_feed_ifmap``
+     - command queue, interval offsets and word sequence of the ifmap stream
+   * - ``bz_feed_pipe``
+     - read-latency delay line, output queue and credits, shared by both streams
+
+A generator issues one item per cycle. An item is a configuration word, a
+marker, a zero word or a GLB read. Every item enters a delay line of exactly
+``GLB_RD_LATENCY`` stages, whether it reads or not, so immediate words stay in
+order with the reads around them and no reorder buffer is needed. At the end of
+the delay line the read data or the immediate word is pushed into an 8-entry
+output queue that drives the NoC port.
+
+The GLB returns data with no backpressure, so we reserve a queue entry when an
+item is issued. The credit counter holds the number of pushing items between
+issue and pop, and an item is issued only while it is below the queue depth.
+An item holds its credit for five cycles with an always-ready NoC, so eight
+entries sustain one word per cycle and leave room for short NoC stalls.
+
+Each generator reads its command directly from a two-entry register slice
+(``bz_skid``), whose head sits in a fixed register, so no read multiplexer lies
+between the command and the sequence logic. The head is popped by the last
+item of the pass, so the next command's first configuration word issues in the
+following cycle and passes run back to back.
+
+Filter stream
+-------------
+
+For each command we send the ``NOC_CFG`` word with ``bz_filter_cfg_t`` in its
+low bits, a ``NOC_MARK`` word, then the weight words. The loops are word ``k``
+outermost, then block ``b`` from 0 to ``blocks - 1``, then array row ``i``, so
+consecutive words go to different rows. Word ``(k, b, i)`` is read at ``addr +
+b * block_stride + i * words + k`` and tagged ``row_tag = i``, ``col_tag =
+mb_lo + b``. We keep the base of the current block and the read address in
+registers. The address steps by ``words`` per row, a new block adds
+``block_stride`` to the block base, and a new word restarts from ``addr + k``.
+
+Ifmap stream
+------------
+
+For each command we send ``CFG_PASS``, ``CFG_ROWS``, ``CFG_COLS_LO`` and
+``CFG_COLS_HI`` as ``NOC_CFG`` words, a ``NOC_MARK`` word, then the rows in
+position-block order:
+
+* word ``k`` from 0 to ``words - 1``, outermost;
+* pair ``g`` from ``g_lo`` to ``g_hi``;
+* interval 0, then interval 1, skipping an interval with ``h_hi < h_lo``;
+* padded row ``h`` through the interval.
+
+A row ``h`` outside ``[h_data_lo, h_data_hi]``, or a word past the stored
+row, is sent as a zero word without a GLB read. Data words carry ``row_tag =
+g`` and ``col_row = h``. ``col_grp`` is ``g`` in depthwise mode, because the
+row stage matches the depthwise job's channel group there, and zero otherwise.
+Configuration words and markers carry zero tags.
+
+The read address is ``base + ((g - g_lo) ce + c) group_pitch + (h - h_first)
+pitch + kw`` for woven group ``c`` (``ce`` taken as 1 when nothing is woven).
+It is kept as four registers that are only stepped by adders:
+
+* the pair base, stepped by ``ce`` times ``group_pitch`` per pair when groups
+  are woven (else by ``group_pitch``) and reloaded from ``base`` per word;
+* the row offset, stepped by ``pitch`` per row and reloaded from the start
+  offset of the interval;
+* the group offset ``c * group_pitch``, stepped per read of a woven word;
+* the stored word ``kw``, which is ``k`` divided by the woven group count.
+
+The two interval start offsets ``(h_lo[n] - h_first) * pitch`` are the only
+products. They are formed once per pass by shifted adds over four cycles, one
+4-bit digit per cycle, while the four configuration words go out, and the
+marker waits until they are ready. They are taken modulo the buffer size like
+every other address. The next address is computed from the next counter values
+and registered, so the request address leaves a flop.
+
+Woven channel groups
+~~~~~~~~~~~~~~~~~~~~
+
+In convolution mode (``interleaved = 0``) with ``ce`` of 2, 4 or 8 the ``ce``
+stored groups ``g ce`` to ``g ce + ce - 1`` of pair ``g`` are woven by
+position, so entry ``e`` of bus word ``k`` is position ``(8 k + e) / ce`` of
+group ``(8 k + e) mod ce``. Bus word ``k`` holds ``8 / ce`` consecutive
+positions, and they lie in stored word ``k / ce`` of every group, starting at
+entry ``(k mod ce) 8 / ce``. We read that stored word of each group back to
+back, and each read fills its ``8 / ce`` entries of a gather register in the
+return path. The last read of the word pushes the finished word. A row in the
+data range therefore costs ``ce`` issue slots per bus word.
+
+We do not cache the rest of each stored word. Word ``k + 1`` of a row is sent
+only after word ``k`` of every row of the pass, so keeping the other entries
+would need a buffer word per row of the pass. A woven pass reads each stored
+word ``ce`` times and runs at one bus word per ``ce`` cycles. Its GLB read
+count is ``ce`` reads per bus word of a data row.
+
+With ``interleaved = 1`` (fully connected) the stored row is already in bus
+order and is read one word per word. Because ``ce`` is a power of two, the
+positions of a bus word never straddle two stored words of a group. An
+assertion flags any other ``ce`` in a convolution pass.
+
+Flush and reset
+---------------
+
+``i_flush`` acts as a synchronous clear of both streams. It empties the command
+queues, the delay lines, the output queues and the credits in one cycle, and
+both command ports show ready low while it is high and while ``rst_n`` is low.
+The slices raise ready one cycle after reset or flush ends, so a command
+offered in the first cycle after reset is taken in the second.
+GLB data of reads issued before the flush still arrives and is ignored. A GLB
+request that was waiting for a grant is withdrawn by the flush, so ``bz_glb``
+must tolerate a request that drops without a handshake in that case. ``o_idle``
+is high when both command queues are empty and no item is in the delay lines
+or output queues.
+
+Size and timing
+---------------
+
+We mapped ``bz_feed`` with Yosys and ABC to the ASAP7 RVT slow-corner
+libraries (about 47,600 cells, most of them the command slices, delay lines
+and output queues of 256-bit words) and ran OpenROAD global placement,
+``repair_design`` and ``repair_timing`` with a 1,876 ps ideal clock. Setup
+timing was met with 1.6 ps of slack on the worst path, which runs from the
+ifmap command register through the end-of-pass logic to the load enables of
+the command slice. The margin is small, and a layout run should check it
+again after clock tree synthesis. The unit is above the 40,000-cell budget of
+a unit-by-unit layout.
+
+Verification
+------------
+
+``tb_bz_feed`` drives random filter and ifmap commands into the unit, with a
+behavioural GLB that holds random data, returns reads after exactly three
+cycles and refuses a port on random cycles, never more than eight in a row.
+The testbench builds the expected word sequence of every command on its own
+from the command fields, including tags, zero words and the woven entries,
+and compares every word taken by a randomly stalling sink.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Contents
+   * - ``feed_random``
+     - 1
+     - 400 random pass pairs, flush in traffic, reset in traffic with a
+       command in the first cycle after reset, rate check
+   * - ``feed_random_s7``
+     - 7
+     - the same sequence on another seed
+
+The rate check queues 40 pass pairs with an always-ready GLB and sink. It
+requires the filter stream to deliver one word per cycle from its first word
+to its last, and the ifmap stream one word per issue slot, where a woven word
+in the data range takes ``ce`` slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Filter rate
+     - Ifmap rate
+   * - ``feed_random``
+     - pass
+     - 9,538 words in 9,538 cycles
+     - 3,263 words in 3,640 cycles, 3,640 issue slots
+   * - ``feed_random_s7``
+     - pass
+     - 8,638 words in 8,638 cycles
+     - 2,642 words in 4,319 cycles, 4,319 issue slots
+
+Each test also fails if one of its corner cases is never reached: several
+blocks in a filter pass, woven words, fully connected and depthwise rows,
+padding rows, words past the stored row and empty intervals. Run a test with
+``make test-<name>``.

@@ -1,0 +1,9 @@
++incdir+dv/lib
+-f rtl/pkg/pkg.f
+rtl/lib/bz_fifo.sv
+rtl/lib/bz_skid.sv
+rtl/feed/bz_feed_pipe.sv
+rtl/feed/bz_feed_filter.sv
+rtl/feed/bz_feed_ifmap.sv
+rtl/feed/bz_feed.sv
+dv/feed/tb_bz_feed.sv

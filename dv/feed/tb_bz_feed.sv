@@ -1,0 +1,557 @@
+// Unit testbench of bz_feed against a word-sequence model of both streams.
+`include "bz_tb_util.svh"
+
+module tb_bz_feed;
+
+  import bz_pkg::*;
+  import bz_glb_pkg::*;
+  import bz_noc_pkg::*;
+  import bz_seq_pkg::*;
+
+  localparam int GLB_WORDS = 1 << GLB_ADDR_W;
+  localparam int RANDOM_COMMANDS = 400;
+  localparam int FLUSH_COMMANDS = 60;
+  localparam int RATE_COMMANDS = 40;
+  localparam int MAX_READY_LOW = 8;
+
+  logic            clk;
+  logic            rst_n;
+
+  // DUT
+  logic            filter_cmd_valid;
+  logic            filter_cmd_ready;
+  bz_filter_cmd_t  filter_cmd;
+  logic            ifmap_cmd_valid;
+  logic            ifmap_cmd_ready;
+  bz_ifmap_cmd_t   ifmap_cmd;
+  logic            glb_if_valid;
+  logic            glb_if_ready;
+  bz_glb_req_t     glb_if_req;
+  logic            glb_if_rvalid;
+  glb_word_t       glb_if_rdata;
+  logic            glb_flt_valid;
+  logic            glb_flt_ready;
+  bz_glb_req_t     glb_flt_req;
+  logic            glb_flt_rvalid;
+  glb_word_t       glb_flt_rdata;
+  logic            filter_valid;
+  logic            filter_ready;
+  bz_filter_word_t filter_word;
+  logic            ifmap_valid;
+  logic            ifmap_ready;
+  bz_ifmap_word_t  ifmap_word;
+  logic            flush;
+  logic            idle;
+
+  bz_feed u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_filter_cmd_valid(filter_cmd_valid),
+      .o_filter_cmd_ready(filter_cmd_ready),
+      .i_filter_cmd      (filter_cmd),
+      .i_ifmap_cmd_valid (ifmap_cmd_valid),
+      .o_ifmap_cmd_ready (ifmap_cmd_ready),
+      .i_ifmap_cmd       (ifmap_cmd),
+      .o_glb_if_valid    (glb_if_valid),
+      .i_glb_if_ready    (glb_if_ready),
+      .o_glb_if_req      (glb_if_req),
+      .i_glb_if_rvalid   (glb_if_rvalid),
+      .i_glb_if_rdata    (glb_if_rdata),
+      .o_glb_flt_valid   (glb_flt_valid),
+      .i_glb_flt_ready   (glb_flt_ready),
+      .o_glb_flt_req     (glb_flt_req),
+      .i_glb_flt_rvalid  (glb_flt_rvalid),
+      .i_glb_flt_rdata   (glb_flt_rdata),
+      .o_filter_valid    (filter_valid),
+      .i_filter_ready    (filter_ready),
+      .o_filter          (filter_word),
+      .o_ifmap_valid     (ifmap_valid),
+      .i_ifmap_ready     (ifmap_ready),
+      .o_ifmap           (ifmap_word),
+      .i_flush           (flush),
+      .o_idle            (idle)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  `BZ_WATCHDOG("tb_bz_feed", 400000)
+
+  // BEHAVIOURAL GLB
+  glb_word_t mem            [     GLB_WORDS];
+  int        ready_percent;
+  int        if_low_run;
+  int        flt_low_run;
+  logic      if_ready_draw;
+  logic      flt_ready_draw;
+  logic      if_pipe_valid  [GLB_RD_LATENCY];
+  glb_addr_t if_pipe_addr   [GLB_RD_LATENCY];
+  logic      flt_pipe_valid [GLB_RD_LATENCY];
+  glb_addr_t flt_pipe_addr  [GLB_RD_LATENCY];
+
+  function automatic glb_word_t random_word();
+    glb_word_t word;
+    for (int i = 0; i < GLB_WORD_W / 32; i++) begin
+      word[i*32+:32] = $urandom;
+    end
+    return word;
+  endfunction
+
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        for (int s = 0; s < GLB_RD_LATENCY; s++) begin
+          if_pipe_valid[s]  <= 1'b0;
+          flt_pipe_valid[s] <= 1'b0;
+        end
+        glb_if_ready  <= 1'b0;
+        glb_flt_ready <= 1'b0;
+        if_low_run  = 0;
+        flt_low_run = 0;
+      end else begin
+        `BZ_CHECK(!glb_if_valid || (!glb_if_req.we && glb_if_req.wdata == '0),
+                  "write on the ifmap read port")
+        `BZ_CHECK(!glb_flt_valid || (!glb_flt_req.we && glb_flt_req.wdata == '0),
+                  "write on the filter read port")
+        if_pipe_valid[0]  <= glb_if_valid && glb_if_ready;
+        if_pipe_addr[0]   <= glb_if_req.addr;
+        flt_pipe_valid[0] <= glb_flt_valid && glb_flt_ready;
+        flt_pipe_addr[0]  <= glb_flt_req.addr;
+        for (int s = 1; s < GLB_RD_LATENCY; s++) begin
+          if_pipe_valid[s]  <= if_pipe_valid[s-1];
+          if_pipe_addr[s]   <= if_pipe_addr[s-1];
+          flt_pipe_valid[s] <= flt_pipe_valid[s-1];
+          flt_pipe_addr[s]  <= flt_pipe_addr[s-1];
+        end
+        // a port is never refused for more than eight cycles
+        if_ready_draw  = ($urandom_range(99) < ready_percent) || if_low_run >= MAX_READY_LOW;
+        flt_ready_draw = ($urandom_range(99) < ready_percent) || flt_low_run >= MAX_READY_LOW;
+        if_low_run     = if_ready_draw ? 0 : if_low_run + 1;
+        flt_low_run    = flt_ready_draw ? 0 : flt_low_run + 1;
+        glb_if_ready  <= if_ready_draw;
+        glb_flt_ready <= flt_ready_draw;
+      end
+    end
+  end
+
+  assign glb_if_rvalid  = if_pipe_valid[GLB_RD_LATENCY-1];
+  assign glb_if_rdata   = mem[if_pipe_addr[GLB_RD_LATENCY-1]];
+  assign glb_flt_rvalid = flt_pipe_valid[GLB_RD_LATENCY-1];
+  assign glb_flt_rdata  = mem[flt_pipe_addr[GLB_RD_LATENCY-1]];
+
+  // COMMAND GENERATION
+  function automatic bz_filter_cmd_t random_filter_cmd();
+    bz_filter_cmd_t cmd;
+    cmd = '0;
+    for (int j = 0; j < MAX_COLS; j++) begin
+      cmd.cfg.mb[j] = MBLK_W'($urandom);
+    end
+    cmd.cfg.cols = MAX_COLS'($urandom);
+    cmd.cfg.rows = MAX_ROWS'($urandom);
+    cmd.rows = ROW_CNT_W'($urandom_range(MAX_ROWS, 1));
+    cmd.words = WBLK_WORDS_W'($urandom_range(16, 1));
+    cmd.cfg.words = cmd.words;
+    cmd.blocks =
+        COL_CNT_W'(($urandom_range(3) == 0) ? $urandom_range(MAX_COLS, 1) : $urandom_range(2, 1));
+    cmd.mb_lo = MBLK_W'($urandom);
+    cmd.addr = GLB_ADDR_W'($urandom);
+    cmd.block_stride = glb_size_t'($urandom_range(600, 1));
+    return cmd;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bz_ifmap_cmd_t random_ifmap_cmd();
+    bz_ifmap_cmd_t cmd;
+    glb_word_t random_bits;
+    int kind;
+    int stored_rows;
+    cmd = '0;
+    random_bits = random_word();
+    cmd.pass = random_bits[$bits(bz_pass_cfg_t)-1:0];
+    random_bits = random_word();
+    cmd.rows_cfg = random_bits[$bits(bz_rows_cfg_t)-1:0];
+    cmd.cols_lo = random_word();
+    cmd.cols_hi = random_word();
+
+    // convolution with one or woven groups, depthwise, or fully connected
+    kind = $urandom_range(3);
+    cmd.interleaved = kind == 3;
+    cmd.pass.mode = (kind == 2) ? PE_MODE_DW : PE_MODE_CONV;
+    cmd.pass.ce = CE_W
+        '((kind == 1) ? 1 << $urandom_range(3, 1) : (kind == 3) ? $urandom_range(MAX_CE, 1) : 1);
+
+    cmd.base = GLB_ADDR_W'($urandom);
+    cmd.pitch = IMG_W'($urandom_range(4, 1));
+    cmd.h_first = IMG_W'($urandom_range(3));
+    cmd.h_data_lo = cmd.h_first + IMG_W'($urandom_range(2));
+    stored_rows = $urandom_range(12, 1);
+    cmd.h_data_hi = cmd.h_data_lo + IMG_W'(stored_rows - 1);
+    cmd.group_pitch = glb_size_t'((stored_rows + $urandom_range(3)) * cmd.pitch);
+    cmd.g_lo = GROUP_W'($urandom_range(5));
+    cmd.g_hi = cmd.g_lo + GROUP_W'($urandom_range(3));
+    for (int n = 0; n < 2; n++) begin
+      cmd.h_lo[n] = IMG_W'($urandom_range(16, 1));
+      cmd.h_hi[n] = ($urandom_range(7) == 0) ? cmd.h_lo[n] - 1'b1 :
+          cmd.h_lo[n] + IMG_W'($urandom_range(5));
+    end
+    cmd.words = IMG_W'($urandom_range(((kind == 1) ? int'(cmd.pass.ce) : 2) * cmd.pitch + 1, 1));
+    return cmd;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // CORNER COUNTS
+  typedef enum int {
+    HIT_SEVERAL_BLOCKS,
+    HIT_WOVEN_WORD,
+    HIT_FC_ROW,
+    HIT_DEPTHWISE_ROW,
+    HIT_PADDING_ROW,
+    HIT_PAST_ROW_END,
+    HIT_EMPTY_INTERVAL,
+    HIT_COUNT
+  } hit_e;
+
+  int              hits         [HIT_COUNT];
+
+  // REFERENCE SEQUENCES
+  bz_filter_word_t filter_expect[        $];
+  bz_ifmap_word_t  ifmap_expect [        $];
+  int              filter_cost;
+  int              ifmap_cost;
+
+  function automatic void expect_filter(bz_filter_cmd_t cmd);
+    bz_filter_word_t word;
+    word = '0;
+    word.kind = NOC_CFG;
+    word.data = GLB_WORD_W'(cmd.cfg);
+    filter_expect.push_back(word);
+    word = '0;
+    word.kind = NOC_MARK;
+    filter_expect.push_back(word);
+    filter_cost += 2;
+    if (cmd.blocks > 1) hits[HIT_SEVERAL_BLOCKS]++;
+    for (int k = 0; k < int'(cmd.words); k++) begin
+      for (int b = 0; b < int'(cmd.blocks); b++) begin
+        for (int i = 0; i < int'(cmd.rows); i++) begin
+          word = '0;
+          word.kind = NOC_DATA;
+          word.row_tag = ROW_IDX_W'(i);
+          word.col_tag = cmd.mb_lo + MBLK_W'(b);
+          word.data = mem[GLB_ADDR_W'(int'(cmd.addr)+b*int'(cmd.block_stride)+i*int'(cmd.words)+k)];
+          filter_expect.push_back(word);
+          filter_cost++;
+        end
+      end
+    end
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [ENTRY_W-1:0] stored_entry(bz_ifmap_cmd_t cmd, int group, int h,
+                                                      int position);
+    int word_index;
+    glb_addr_t addr;
+    word_index = position / ENTRIES_PER_WORD;
+    if (h < int'(cmd.h_data_lo) || h > int'(cmd.h_data_hi) || word_index >= int'(cmd.pitch)) begin
+      return '0;
+    end
+    addr = GLB_ADDR_W'(int'(cmd.base) + group * int'(cmd.group_pitch) +
+                       (h - int'(cmd.h_first)) * int'(cmd.pitch) + word_index);
+    return mem[addr][(position%ENTRIES_PER_WORD)*ENTRY_W+:ENTRY_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic void expect_ifmap(bz_ifmap_cmd_t cmd);
+    bz_ifmap_word_t word;
+    logic woven;
+    int ce;
+    int position;
+    woven = !cmd.interleaved && cmd.pass.mode == PE_MODE_CONV;
+    ce = woven ? int'(cmd.pass.ce) : 1;
+
+    for (int i = 0; i < 4; i++) begin
+      word = '0;
+      word.kind = NOC_CFG;
+      word.cfg = noc_cfg_e'(i);
+      word.data = (i == 0) ? GLB_WORD_W'(cmd.pass) : (i == 1) ? GLB_WORD_W'(cmd.rows_cfg) :
+          (i == 2) ? cmd.cols_lo : cmd.cols_hi;
+      ifmap_expect.push_back(word);
+    end
+    word = '0;
+    word.kind = NOC_MARK;
+    ifmap_expect.push_back(word);
+    ifmap_cost += 5;
+    if (cmd.h_hi[0] < cmd.h_lo[0] || cmd.h_hi[1] < cmd.h_lo[1]) hits[HIT_EMPTY_INTERVAL]++;
+
+    for (int k = 0; k < int'(cmd.words); k++) begin
+      for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
+        for (int n = 0; n < 2; n++) begin
+          for (int h = int'(cmd.h_lo[n]); h <= int'(cmd.h_hi[n]); h++) begin
+            word         = '0;
+            word.kind    = NOC_DATA;
+            word.row_tag = GROUP_W'(g);
+            word.col_grp = (cmd.pass.mode == PE_MODE_DW) ? GROUP_W'(g) : '0;
+            word.col_row = IMG_W'(h);
+            for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+              position = (k * ENTRIES_PER_WORD + e) / ce;
+              word.data[e*ENTRY_W+:ENTRY_W] = stored_entry(
+                  cmd, (g - int'(cmd.g_lo)) * ce + (k * ENTRIES_PER_WORD + e) % ce, h, position);
+            end
+            ifmap_expect.push_back(word);
+            if (h < int'(cmd.h_data_lo) || h > int'(cmd.h_data_hi)) begin
+              hits[HIT_PADDING_ROW]++;
+            end else if (k / ce >= int'(cmd.pitch)) begin
+              hits[HIT_PAST_ROW_END]++;
+            end else if (ce > 1) begin
+              hits[HIT_WOVEN_WORD]++;
+            end else if (cmd.interleaved) begin
+              hits[HIT_FC_ROW]++;
+            end else if (cmd.pass.mode == PE_MODE_DW) begin
+              hits[HIT_DEPTHWISE_ROW]++;
+            end
+            ifmap_cost += (h >= int'(cmd.h_data_lo) && h <= int'(cmd.h_data_hi) &&
+                           k / ce < int'(cmd.pitch)) ? ce : 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // COMMAND DRIVERS
+  bz_filter_cmd_t filter_queue                                               [$];
+  bz_ifmap_cmd_t  ifmap_queue                                                [$];
+  int             command_gap_percent;
+  logic           prime;  // present a command in the first cycle after reset
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      filter_cmd_valid <= 1'b0;
+      ifmap_cmd_valid  <= 1'b0;
+      if (!rst_n && prime) begin
+        filter_cmd_valid <= 1'b1;
+        filter_cmd       <= filter_queue.pop_front();
+        ifmap_cmd_valid  <= 1'b1;
+        ifmap_cmd        <= ifmap_queue.pop_front();
+      end
+    end else begin
+      if (filter_cmd_valid && filter_cmd_ready) begin
+        expect_filter(filter_cmd);
+      end
+      if (ifmap_cmd_valid && ifmap_cmd_ready) begin
+        expect_ifmap(ifmap_cmd);
+      end
+
+      if (!filter_cmd_valid || filter_cmd_ready) begin
+        filter_cmd_valid <= 1'b0;
+        if (filter_queue.size() != 0 && $urandom_range(99) >= command_gap_percent) begin
+          filter_cmd_valid <= 1'b1;
+          filter_cmd       <= filter_queue.pop_front();
+        end
+      end
+      if (!ifmap_cmd_valid || ifmap_cmd_ready) begin
+        ifmap_cmd_valid <= 1'b0;
+        if (ifmap_queue.size() != 0 && $urandom_range(99) >= command_gap_percent) begin
+          ifmap_cmd_valid <= 1'b1;
+          ifmap_cmd       <= ifmap_queue.pop_front();
+        end
+      end
+    end
+  end
+
+  // SINK AND CHECK
+  int   errors;
+  int   sink_percent;
+  int   filter_words;
+  int   ifmap_words;
+  int   filter_first;
+  int   filter_last;
+  int   ifmap_first;
+  int   ifmap_last;
+  int   cycle;
+  logic checking;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (!rst_n) begin
+        filter_ready <= 1'b0;
+        ifmap_ready  <= 1'b0;
+      end else begin
+        if (checking && filter_valid && filter_ready) begin
+          if (filter_expect.size() == 0) begin
+            `BZ_CHECK(0, "filter word without a command")
+          end else begin
+            `BZ_CHECK(filter_word == filter_expect[0], $sformatf(
+                      "filter word %0d: got kind %0d row %0d col %0d data %h, want kind %0d row %0d col %0d data %h",
+                      filter_words,
+                      filter_word.kind,
+                      filter_word.row_tag,
+                      filter_word.col_tag,
+                      filter_word.data,
+                      filter_expect[0].kind,
+                      filter_expect[0].row_tag,
+                      filter_expect[0].col_tag,
+                      filter_expect[0].data
+                      ))
+            void'(filter_expect.pop_front());
+          end
+          if (filter_words == 0) filter_first = cycle;
+          filter_last = cycle;
+          filter_words++;
+        end
+        if (checking && ifmap_valid && ifmap_ready) begin
+          if (ifmap_expect.size() == 0) begin
+            `BZ_CHECK(0, "ifmap word without a command")
+          end else begin
+            `BZ_CHECK(ifmap_word == ifmap_expect[0], $sformatf(
+                      "ifmap word %0d: got kind %0d cfg %0d g %0d grp %0d h %0d data %h, want kind %0d cfg %0d g %0d grp %0d h %0d data %h",
+                      ifmap_words,
+                      ifmap_word.kind,
+                      ifmap_word.cfg,
+                      ifmap_word.row_tag,
+                      ifmap_word.col_grp,
+                      ifmap_word.col_row,
+                      ifmap_word.data,
+                      ifmap_expect[0].kind,
+                      ifmap_expect[0].cfg,
+                      ifmap_expect[0].row_tag,
+                      ifmap_expect[0].col_grp,
+                      ifmap_expect[0].col_row,
+                      ifmap_expect[0].data
+                      ))
+            void'(ifmap_expect.pop_front());
+          end
+          if (ifmap_words == 0) ifmap_first = cycle;
+          ifmap_last = cycle;
+          ifmap_words++;
+        end
+        filter_ready <= $urandom_range(99) < sink_percent;
+        ifmap_ready  <= $urandom_range(99) < sink_percent;
+      end
+    end
+  end
+
+  // SEQUENCES
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    filter_expect.delete();
+    ifmap_expect.delete();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic queue_commands(int count);
+    for (int c = 0; c < count; c++) begin
+      filter_queue.push_back(random_filter_cmd());
+      ifmap_queue.push_back(random_ifmap_cmd());
+    end
+  endtask
+
+  task automatic drain(string phase);
+    int wait_cycles;
+    wait_cycles = 0;
+    while ((filter_queue.size() != 0 || ifmap_queue.size() != 0 || filter_cmd_valid ||
+            ifmap_cmd_valid || filter_expect.size() != 0 || ifmap_expect.size() != 0 ||
+            !idle) && wait_cycles < 200000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    `BZ_CHECK(wait_cycles < 200000, {phase, ": streams did not drain"})
+    `BZ_CHECK(idle, {phase, ": o_idle low after the last word"})
+  endtask
+
+  initial begin
+    `BZ_SEED
+    errors = 0;
+    cycle = 0;
+    checking = 1'b1;
+    for (int h = 0; h < HIT_COUNT; h++) hits[h] = 0;
+    for (int a = 0; a < GLB_WORDS; a++) begin
+      mem[a] = random_word();
+    end
+    flush = 1'b0;
+    prime = 1'b0;
+    ready_percent = 70;
+    sink_percent = 70;
+    command_gap_percent = 30;
+    apply_reset();
+
+    // random traffic with GLB and sink backpressure
+    queue_commands(RANDOM_COMMANDS);
+    drain("random");
+    $display("random traffic: %0d filter and %0d ifmap words", filter_words, ifmap_words);
+
+    // flush in mid-traffic, then clean traffic
+    queue_commands(FLUSH_COMMANDS);
+    repeat (300) @(negedge clk);
+    checking = 1'b0;
+    flush = 1'b1;
+    #0.1;
+    `BZ_CHECK(!filter_cmd_ready && !ifmap_cmd_ready, "command ready during flush")
+    @(negedge clk);
+    flush = 1'b0;
+    filter_queue.delete();
+    ifmap_queue.delete();
+    filter_expect.delete();
+    ifmap_expect.delete();
+    `BZ_CHECK(idle && !filter_valid && !ifmap_valid, "stream still busy after flush")
+    checking = 1'b1;
+    queue_commands(FLUSH_COMMANDS);
+    drain("after flush");
+
+    // reset in mid-traffic, a command in the first cycle after reset
+    queue_commands(FLUSH_COMMANDS);
+    repeat (200) @(negedge clk);
+    checking = 1'b0;
+    rst_n = 1'b0;
+    #0.1;
+    `BZ_CHECK(!filter_cmd_ready && !ifmap_cmd_ready, "command ready during reset")
+    repeat (2) @(negedge clk);
+    filter_queue.delete();
+    ifmap_queue.delete();
+    filter_expect.delete();
+    ifmap_expect.delete();
+    checking = 1'b1;
+    command_gap_percent = 0;
+    queue_commands(FLUSH_COMMANDS);
+    prime = 1'b1;
+    @(negedge clk);
+    prime = 1'b0;
+    rst_n = 1'b1;
+    #0.1;
+    `BZ_CHECK(filter_cmd_valid && ifmap_cmd_valid, "no command in the first cycle after reset")
+    drain("after reset");
+
+    // rate with an always-ready GLB and sink and queued commands
+    ready_percent = 100;
+    sink_percent  = 100;
+    repeat (4) @(negedge clk);
+    filter_words = 0;
+    ifmap_words  = 0;
+    filter_cost  = 0;
+    ifmap_cost   = 0;
+    queue_commands(RATE_COMMANDS);
+    drain("rate");
+    $display(
+        "rate: filter %0d words in %0d cycles (%0d issue slots), ifmap %0d words in %0d cycles (%0d issue slots)",
+        filter_words, filter_last - filter_first + 1, filter_cost, ifmap_words,
+        ifmap_last - ifmap_first + 1, ifmap_cost);
+    `BZ_CHECK(filter_last - filter_first + 1 <= filter_cost,
+              "filter stream below one word per cycle")
+    `BZ_CHECK(ifmap_last - ifmap_first + 1 <= ifmap_cost, "ifmap stream below its issue rate")
+
+    for (int h = 0; h < HIT_COUNT; h++) begin
+      $display("corner %s: %0d", hit_e'(h), hits[h]);
+      `BZ_CHECK(hits[h] != 0, $sformatf("corner %s never reached", hit_e'(h)))
+    end
+
+    `BZ_FINISH("tb_bz_feed")
+  end
+
+endmodule

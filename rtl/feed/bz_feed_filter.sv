@@ -1,0 +1,235 @@
+// Filter stream generator of the feeder.
+module bz_feed_filter
+  import bz_pkg::*;
+  import bz_glb_pkg::*;
+  import bz_noc_pkg::*;
+  import bz_seq_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = 8
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            i_flush,
+    input  logic            i_cmd_valid,
+    output logic            o_cmd_ready,
+    input  bz_filter_cmd_t  i_cmd,
+    output logic            o_glb_valid,
+    input  logic            i_glb_ready,
+    output bz_glb_req_t     o_glb_req,
+    input  logic            i_glb_rvalid,
+    input  glb_word_t       i_glb_rdata,
+    output logic            o_word_valid,
+    input  logic            i_word_ready,
+    output bz_filter_word_t o_word,
+    output logic            o_idle
+);
+
+  localparam int WORD_W = $bits(bz_filter_word_t);
+  localparam int META_W = WORD_W - GLB_WORD_W;
+  localparam int CFG_W = $bits(bz_filter_cfg_t);
+
+  typedef enum logic [1:0] {
+    FLT_CFG,
+    FLT_MARK,
+    FLT_DATA
+  } flt_state_e;
+
+  // COMMAND QUEUE
+  logic           clear_n;
+  logic           cmd_push_ready;
+  logic           cmd_valid;
+  logic           cmd_pop;
+  bz_filter_cmd_t cmd;
+
+  assign clear_n     = rst_n && !i_flush;
+  assign o_cmd_ready = cmd_push_ready && clear_n;
+
+  // The queue keeps the head in a fixed register, so the command fields
+  // feed the sequence logic without a read multiplexer.
+  bz_skid #(
+      .WIDTH($bits(bz_filter_cmd_t))
+  ) u_cmd_queue (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(i_cmd_valid),
+      .o_ready(cmd_push_ready),
+      .i_data (i_cmd),
+      .o_valid(cmd_valid),
+      .i_ready(cmd_pop),
+      .o_data (cmd)
+  );
+
+  // SEQUENCE STATE
+  flt_state_e                         state_r;
+  flt_state_e                         state_nxt;
+  logic            [   ROW_CNT_W-1:0] row_r;
+  logic            [   ROW_CNT_W-1:0] row_nxt;
+  logic            [   COL_CNT_W-1:0] block_r;
+  logic            [   COL_CNT_W-1:0] block_nxt;
+  logic            [WBLK_WORDS_W-1:0] word_r;
+  logic            [WBLK_WORDS_W-1:0] word_nxt;
+  glb_addr_t                          block_base_r;  // row 0 of the current block
+  glb_addr_t                          block_base_nxt;
+  glb_addr_t                          addr_r;
+  glb_addr_t                          addr_nxt;
+  glb_addr_t                          next_block_base;
+  logic                               credit;
+  logic                               item_valid;
+  logic                               issue;
+  logic                               last_row;
+  logic                               last_block;
+  logic                               last_word;
+  bz_filter_word_t                    item;
+
+  assign item_valid = cmd_valid && credit;
+  assign issue = (state_r == FLT_DATA) ? item_valid && i_glb_ready : item_valid;
+
+  assign last_row = row_r == cmd.rows - 1'b1;
+  assign last_block = block_r == cmd.blocks - 1'b1;
+  assign last_word = word_r == cmd.words - 1'b1;
+  assign next_block_base = block_base_r + GLB_ADDR_W'(cmd.block_stride);
+  assign cmd_pop = issue && state_r == FLT_DATA && last_row && last_block && last_word;
+
+  always_comb begin
+    state_nxt      = state_r;
+    row_nxt        = row_r;
+    block_nxt      = block_r;
+    word_nxt       = word_r;
+    block_base_nxt = block_base_r;
+    addr_nxt       = addr_r;
+
+    if (issue) begin
+      unique case (state_r)
+        FLT_CFG: state_nxt = FLT_MARK;
+
+        FLT_MARK: begin
+          state_nxt      = FLT_DATA;
+          row_nxt        = '0;
+          block_nxt      = '0;
+          word_nxt       = '0;
+          block_base_nxt = cmd.addr;
+          addr_nxt       = cmd.addr;
+        end
+
+        default: begin
+          if (!last_row) begin
+            row_nxt  = row_r + 1'b1;
+            addr_nxt = addr_r + GLB_ADDR_W'(cmd.words);
+          end else if (!last_block) begin
+            row_nxt        = '0;
+            block_nxt      = block_r + 1'b1;
+            block_base_nxt = next_block_base;
+            addr_nxt       = next_block_base + GLB_ADDR_W'(word_r);
+          end else if (!last_word) begin
+            row_nxt        = '0;
+            block_nxt      = '0;
+            word_nxt       = word_r + 1'b1;
+            block_base_nxt = cmd.addr;
+            addr_nxt       = cmd.addr + GLB_ADDR_W'(word_r) + 1'b1;
+          end else begin
+            state_nxt = FLT_CFG;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      state_r      <= FLT_CFG;
+      row_r        <= '0;
+      block_r      <= '0;
+      word_r       <= '0;
+      block_base_r <= '0;
+      addr_r       <= '0;
+    end else begin
+      state_r      <= state_nxt;
+      row_r        <= row_nxt;
+      block_r      <= block_nxt;
+      word_r       <= word_nxt;
+      block_base_r <= block_base_nxt;
+      addr_r       <= addr_nxt;
+    end
+  end
+
+  // ITEM
+  always_comb begin
+    item = '0;
+    unique case (state_r)
+      FLT_CFG: begin
+        item.kind = NOC_CFG;
+        item.data = GLB_WORD_W'(cmd.cfg);
+      end
+      FLT_MARK: item.kind = NOC_MARK;
+      default: begin
+        item.kind    = NOC_DATA;
+        item.row_tag = row_r[ROW_IDX_W-1:0];
+        item.col_tag = cmd.mb_lo + MBLK_W'(block_r);
+      end
+    endcase
+  end
+
+  assign o_glb_valid     = item_valid && state_r == FLT_DATA;
+  assign o_glb_req.we    = 1'b0;
+  assign o_glb_req.addr  = addr_r;
+  assign o_glb_req.wdata = '0;
+
+  // RETURN PATH
+  logic [WORD_W-1:0] out_word;
+  logic              pipe_empty;
+
+  bz_feed_pipe #(
+      .META_W(META_W),
+      .DEPTH (QUEUE_DEPTH)
+  ) u_pipe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_flush    (i_flush),
+      .o_credit   (credit),
+      .i_issue    (issue),
+      .i_read     (state_r == FLT_DATA),
+      .i_hold     (1'b0),
+      .i_weave    (1'b0),
+      .i_weave_log('0),
+      .i_group    ('0),
+      .i_offset   ('0),
+      .i_meta     (item[WORD_W-1:GLB_WORD_W]),
+      .i_imm      (item.data),
+      .i_rvalid   (i_glb_rvalid),
+      .i_rdata    (i_glb_rdata),
+      .o_valid    (o_word_valid),
+      .i_ready    (i_word_ready),
+      .o_word     (out_word),
+      .o_empty    (pipe_empty)
+  );
+
+  assign o_word = bz_filter_word_t'(out_word);
+  assign o_idle = !cmd_valid && pipe_empty;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_cfg_fits :
+  assert property (@(posedge clk) CFG_W <= GLB_WORD_W);
+
+  a_command_shape :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      cmd_valid |-> cmd.rows != '0 && cmd.rows <= ROW_CNT_W'(MAX_ROWS) && cmd.words != '0 &&
+      cmd.blocks != '0 && cmd.blocks <= COL_CNT_W'(MAX_COLS));
+
+  a_glb_valid_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(
+      o_glb_req
+  ));
+
+  a_word_valid_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_word_valid && !i_word_ready |=> o_word_valid && $stable(
+      o_word
+  ));
+
+  a_read_only :
+  assert property (@(posedge clk) disable iff (!clear_n) o_glb_valid |-> !o_glb_req.we);
+`endif
+
+endmodule

@@ -1,0 +1,381 @@
+// Ifmap stream generator of the feeder.
+module bz_feed_ifmap
+  import bz_pkg::*;
+  import bz_glb_pkg::*;
+  import bz_noc_pkg::*;
+  import bz_seq_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = 8
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           i_flush,
+    input  logic           i_cmd_valid,
+    output logic           o_cmd_ready,
+    input  bz_ifmap_cmd_t  i_cmd,
+    output logic           o_glb_valid,
+    input  logic           i_glb_ready,
+    output bz_glb_req_t    o_glb_req,
+    input  logic           i_glb_rvalid,
+    input  glb_word_t      i_glb_rdata,
+    output logic           o_word_valid,
+    input  logic           i_word_ready,
+    output bz_ifmap_word_t o_word,
+    output logic           o_idle
+);
+
+  localparam int WORD_W = $bits(bz_ifmap_word_t);
+  localparam int META_W = WORD_W - GLB_WORD_W;
+  localparam int HEADER_WORDS = 5;
+  localparam int HEADER_W = $clog2(HEADER_WORDS);
+  localparam logic [HEADER_W-1:0] MARK_SLOT = HEADER_W'(HEADER_WORDS - 1);
+  localparam int DIGIT_W = 4;
+  localparam int SETUP_STEPS = (GLB_ADDR_W + DIGIT_W - 1) / DIGIT_W;
+  localparam int SETUP_W = $clog2(SETUP_STEPS + 1);
+  localparam int SPAN_W = SETUP_STEPS * DIGIT_W;
+  localparam logic [SETUP_W-1:0] SETUP_DONE = SETUP_W'(SETUP_STEPS);
+
+  typedef enum logic {
+    IF_HEAD,
+    IF_DATA
+  } if_state_e;
+
+  // COMMAND QUEUE
+  logic          clear_n;
+  logic          cmd_push_ready;
+  logic          cmd_valid;
+  logic          cmd_pop;
+  bz_ifmap_cmd_t cmd;
+
+  assign clear_n     = rst_n && !i_flush;
+  assign o_cmd_ready = cmd_push_ready && clear_n;
+
+  // The queue keeps the head in a fixed register, so the command fields
+  // feed the sequence logic without a read multiplexer.
+  bz_skid #(
+      .WIDTH($bits(bz_ifmap_cmd_t))
+  ) u_cmd_queue (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(i_cmd_valid),
+      .o_ready(cmd_push_ready),
+      .i_data (i_cmd),
+      .o_valid(cmd_valid),
+      .i_ready(cmd_pop),
+      .o_data (cmd)
+  );
+
+  // PASS SHAPE
+  logic      [1:0] weave_log;  // log2 of the channel groups woven by position
+  logic      [2:0] weave_mask;
+  logic            depthwise;
+  logic      [1:0] empty;
+  logic            first_interval;
+  logic            no_data;
+  glb_addr_t       pitch;
+  glb_addr_t       group_step;
+  glb_addr_t       pair_step;
+
+  always_comb begin
+    weave_log = 2'd0;
+    if (!cmd.interleaved && cmd.pass.mode == PE_MODE_CONV) begin
+      unique case (cmd.pass.ce)
+        CE_W'(2): weave_log = 2'd1;
+        CE_W'(4): weave_log = 2'd2;
+        CE_W'(8): weave_log = 2'd3;
+        default:  weave_log = 2'd0;
+      endcase
+    end
+  end
+
+  assign weave_mask = 3'((1 << weave_log) - 1);
+  assign depthwise = cmd.pass.mode == PE_MODE_DW;
+  assign empty[0] = cmd.h_hi[0] < cmd.h_lo[0];
+  assign empty[1] = cmd.h_hi[1] < cmd.h_lo[1];
+  assign first_interval = empty[0];
+  assign no_data = (&empty) || cmd.words == '0 || cmd.g_hi < cmd.g_lo;
+  assign pitch = GLB_ADDR_W'(cmd.pitch);
+  assign group_step = GLB_ADDR_W'(cmd.group_pitch);
+  assign pair_step = group_step << weave_log;
+
+  // INTERVAL OFFSETS
+  // (h_lo - h_first) * pitch is needed once per pass, so it is built from
+  // shifted adds, one digit per cycle, while the header words go out. The
+  // products are taken modulo the buffer size like every address.
+  logic      [SETUP_W-1:0]              setup_r;
+  glb_addr_t                            start_off_r[2];
+  logic      [        1:0][ SPAN_W-1:0] span;
+  logic      [        1:0][ SPAN_W-1:0] span_left;
+  logic      [        1:0][DIGIT_W-1:0] digit;
+  glb_addr_t                            digit_sum  [2];
+  logic                                 setup_step;
+
+  assign setup_step = cmd_valid && setup_r != SETUP_DONE;
+
+  always_comb begin
+    for (int n = 0; n < 2; n++) begin
+      span[n]      = SPAN_W'(GLB_ADDR_W'(cmd.h_lo[n]) - GLB_ADDR_W'(cmd.h_first));
+      span_left[n] = span[n] << (DIGIT_W * int'(setup_r));
+      digit[n]     = span_left[n][SPAN_W-1-:DIGIT_W];
+      digit_sum[n] = start_off_r[n] << DIGIT_W;
+      for (int b = 0; b < DIGIT_W; b++) begin
+        if (digit[n][b]) begin
+          digit_sum[n] += pitch << b;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || cmd_pop) begin
+      setup_r        <= '0;
+      start_off_r[0] <= '0;
+      start_off_r[1] <= '0;
+    end else if (setup_step) begin
+      setup_r        <= setup_r + 1'b1;
+      start_off_r[0] <= digit_sum[0];
+      start_off_r[1] <= digit_sum[1];
+    end
+  end
+
+  // SEQUENCE STATE
+  if_state_e                state_r;
+  logic      [HEADER_W-1:0] header_r;
+  logic      [   IMG_W-1:0] word_r;  // bus word k
+  logic      [   IMG_W-1:0] stored_r;  // stored word of k
+  logic      [ GROUP_W-1:0] pair_r;
+  glb_addr_t                pair_base_r;
+  logic                     interval_r;
+  logic      [   IMG_W-1:0] row_r;  // padded row h
+  glb_addr_t                row_off_r;
+  logic      [         2:0] sub_r;  // woven group of the current read
+  glb_addr_t                sub_off_r;
+  glb_addr_t                addr_r;
+
+  // Position after the current data item, whether or not it issues.
+  logic                     last_item;
+  logic      [   IMG_W-1:0] word_adv;
+  logic      [   IMG_W-1:0] stored_adv;
+  logic      [ GROUP_W-1:0] pair_adv;
+  glb_addr_t                pair_base_adv;
+  logic                     interval_adv;
+  logic      [   IMG_W-1:0] row_adv;
+  glb_addr_t                row_off_adv;
+  logic      [         2:0] sub_adv;
+  glb_addr_t                sub_off_adv;
+  glb_addr_t                addr_adv;
+  glb_addr_t                addr_start;
+
+  logic                     credit;
+  logic                     item_valid;
+  logic                     issue;
+  logic                     in_data;
+  logic                     is_read;
+  logic                     woven_read;
+  logic                     more_groups;
+  logic                     last_row;
+  logic                     last_pair;
+  logic                     last_word;
+  logic                     header_ok;
+  logic                     mark_issue;
+  logic                     data_issue;
+
+  assign in_data = row_r >= cmd.h_data_lo && row_r <= cmd.h_data_hi;
+  assign is_read = in_data && stored_r < cmd.pitch;
+  assign woven_read = weave_log != '0 && is_read;
+  assign more_groups = woven_read && sub_r != weave_mask;
+  assign last_row = row_r == cmd.h_hi[interval_r];
+  assign last_pair = pair_r == cmd.g_hi;
+  assign last_word = word_r == cmd.words - 1'b1;
+  assign header_ok = header_r != MARK_SLOT || setup_r == SETUP_DONE;
+
+  assign item_valid = cmd_valid && credit && (state_r == IF_DATA || header_ok);
+  assign issue = (state_r == IF_DATA && is_read) ? item_valid && i_glb_ready : item_valid;
+  assign mark_issue = issue && state_r == IF_HEAD && header_r == MARK_SLOT;
+  assign data_issue = issue && state_r == IF_DATA;
+
+  always_comb begin
+    word_adv      = word_r;
+    stored_adv    = stored_r;
+    pair_adv      = pair_r;
+    pair_base_adv = pair_base_r;
+    interval_adv  = interval_r;
+    row_adv       = row_r;
+    row_off_adv   = row_off_r;
+    sub_adv       = '0;
+    sub_off_adv   = '0;
+    last_item     = 1'b0;
+
+    if (more_groups) begin
+      sub_adv     = sub_r + 1'b1;
+      sub_off_adv = sub_off_r + group_step;
+    end else if (!last_row) begin
+      row_adv     = row_r + 1'b1;
+      row_off_adv = row_off_r + pitch;
+    end else if (!interval_r && !empty[1]) begin
+      interval_adv = 1'b1;
+      row_adv      = cmd.h_lo[1];
+      row_off_adv  = start_off_r[1];
+    end else begin
+      interval_adv = first_interval;
+      row_adv      = cmd.h_lo[first_interval];
+      row_off_adv  = start_off_r[first_interval];
+      if (!last_pair) begin
+        pair_adv      = pair_r + 1'b1;
+        pair_base_adv = pair_base_r + pair_step;
+      end else begin
+        pair_adv      = cmd.g_lo;
+        pair_base_adv = cmd.base;
+        word_adv      = word_r + 1'b1;
+        stored_adv    = stored_r + IMG_W'((3'(word_r) & weave_mask) == weave_mask);
+        last_item     = last_word;
+      end
+    end
+  end
+
+  assign addr_adv = pair_base_adv + sub_off_adv + row_off_adv + GLB_ADDR_W'(stored_adv);
+  assign addr_start = cmd.base + start_off_r[first_interval];
+  assign cmd_pop = (mark_issue && no_data) || (data_issue && last_item);
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      state_r     <= IF_HEAD;
+      header_r    <= '0;
+      word_r      <= '0;
+      stored_r    <= '0;
+      pair_r      <= '0;
+      pair_base_r <= '0;
+      interval_r  <= 1'b0;
+      row_r       <= '0;
+      row_off_r   <= '0;
+      sub_r       <= '0;
+      sub_off_r   <= '0;
+      addr_r      <= '0;
+    end else if (mark_issue) begin
+      state_r     <= no_data ? IF_HEAD : IF_DATA;
+      header_r    <= '0;
+      word_r      <= '0;
+      stored_r    <= '0;
+      pair_r      <= cmd.g_lo;
+      pair_base_r <= cmd.base;
+      interval_r  <= first_interval;
+      row_r       <= cmd.h_lo[first_interval];
+      row_off_r   <= start_off_r[first_interval];
+      sub_r       <= '0;
+      sub_off_r   <= '0;
+      addr_r      <= addr_start;
+    end else if (issue && state_r == IF_HEAD) begin
+      header_r <= header_r + 1'b1;
+    end else if (data_issue) begin
+      state_r     <= last_item ? IF_HEAD : IF_DATA;
+      word_r      <= word_adv;
+      stored_r    <= stored_adv;
+      pair_r      <= pair_adv;
+      pair_base_r <= pair_base_adv;
+      interval_r  <= interval_adv;
+      row_r       <= row_adv;
+      row_off_r   <= row_off_adv;
+      sub_r       <= sub_adv;
+      sub_off_r   <= sub_off_adv;
+      addr_r      <= addr_adv;
+    end
+  end
+
+  // ITEM
+  bz_ifmap_word_t item;
+
+  always_comb begin
+    item = '0;
+    if (state_r == IF_HEAD) begin
+      item.kind = NOC_CFG;
+      item.cfg  = noc_cfg_e'(header_r[1:0]);
+      unique case (header_r)
+        3'd0: item.data = GLB_WORD_W'(cmd.pass);
+        3'd1: item.data = GLB_WORD_W'(cmd.rows_cfg);
+        3'd2: item.data = cmd.cols_lo;
+        3'd3: item.data = cmd.cols_hi;
+        default: begin
+          item.kind = NOC_MARK;
+          item.cfg  = CFG_PASS;
+        end
+      endcase
+    end else begin
+      item.kind    = NOC_DATA;
+      item.row_tag = pair_r;
+      item.col_grp = depthwise ? pair_r : '0;
+      item.col_row = row_r;
+    end
+  end
+
+  assign o_glb_valid     = item_valid && state_r == IF_DATA && is_read;
+  assign o_glb_req.we    = 1'b0;
+  assign o_glb_req.addr  = addr_r;
+  assign o_glb_req.wdata = '0;
+
+  // RETURN PATH
+  logic [WORD_W-1:0] out_word;
+  logic              pipe_empty;
+  logic              data_read;
+
+  assign data_read = state_r == IF_DATA && is_read;
+
+  bz_feed_pipe #(
+      .META_W(META_W),
+      .DEPTH (QUEUE_DEPTH)
+  ) u_pipe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_flush    (i_flush),
+      .o_credit   (credit),
+      .i_issue    (issue),
+      .i_read     (data_read),
+      .i_hold     (data_read && more_groups),
+      .i_weave    (data_read && woven_read && !more_groups),
+      .i_weave_log(weave_log),
+      .i_group    (sub_r),
+      .i_offset   (3'((3'(word_r) & weave_mask) << (2'd3 - weave_log))),
+      .i_meta     (item[WORD_W-1:GLB_WORD_W]),
+      .i_imm      (item.data),
+      .i_rvalid   (i_glb_rvalid),
+      .i_rdata    (i_glb_rdata),
+      .o_valid    (o_word_valid),
+      .i_ready    (i_word_ready),
+      .o_word     (out_word),
+      .o_empty    (pipe_empty)
+  );
+
+  assign o_word = bz_ifmap_word_t'(out_word);
+  assign o_idle = !cmd_valid && pipe_empty;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Convolution passes weave a power of two of groups, fully connected rows arrive woven.
+  a_supported_ce :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      cmd_valid && !cmd.interleaved && !depthwise |-> cmd.pass.ce inside {1, 2, 4, 8});
+
+  a_depthwise_single_group :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      cmd_valid && depthwise |-> cmd.pass.ce == CE_W'(1));
+
+  a_glb_valid_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(
+      o_glb_req
+  ));
+
+  a_word_valid_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_word_valid && !i_word_ready |=> o_word_valid && $stable(
+      o_word
+  ));
+
+  a_woven_reads_follow :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      sub_r != '0 |-> state_r == IF_DATA && woven_read);
+
+  a_read_only :
+  assert property (@(posedge clk) disable iff (!clear_n) o_glb_valid |-> !o_glb_req.we);
+`endif
+
+endmodule

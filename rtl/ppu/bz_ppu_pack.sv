@@ -1,0 +1,181 @@
+// Output word assembly and write queue of the PPU.
+module bz_ppu_pack
+  import bz_pkg::*;
+  import bz_glb_pkg::*;
+#(
+    parameter int ARRAY_COLS = MAX_COLS,
+    parameter int QUEUE_DEPTH = 8,
+    localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1,
+    localparam int Q_W = $clog2(MAX_P4),
+    localparam int POS_W = $clog2(ENTRIES_PER_WORD),
+    localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic i_flush,
+    input logic [1:0] i_valid,  // chain word 0, chain word 1
+    input logic [COL_W-1:0] i_col,
+    input logic [1:0][Q_W-1:0] i_group,
+    input logic [1:0][POS_W-1:0] i_pos,  // pixel within the output word
+    input logic [1:0] i_complete,  // last pixel of the word or the row
+    input logic [1:0][GLB_ADDR_W-1:0] i_addr,
+    input logic i_last,  // last chain word of the command
+    input logic [1:0][ENTRY_W-1:0] i_entry,
+    output logic o_glb_valid,
+    input logic i_glb_ready,
+    output bz_glb_req_t o_glb_req,
+    output logic o_pop,
+    output logic o_done,
+    output logic [COUNT_W-1:0] o_count
+);
+
+  localparam int PTR_W = $clog2(QUEUE_DEPTH);
+
+  typedef struct packed {
+    logic      last;
+    glb_addr_t addr;
+    glb_word_t data;
+  } write_t;
+
+  logic clear_n;
+
+  assign clear_n = rst_n && !i_flush;
+
+  // STAGING
+  // The macros have no write mask, so each (column, group) collects its
+  // eight pixels here and leaves as one whole word.
+  logic [ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] staging_r[ARRAY_COLS] [MAX_P4];
+  logic [ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] current  [         2];
+  logic [ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] finished [         2];
+  logic                                     chained;
+
+  // The second chain word can close a word whose earlier pixel came with the
+  // first chain word in the same cycle.
+  assign chained = i_valid[0] && !i_complete[0] && i_group[1] == i_group[0];
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      current[c] = staging_r[i_col][i_group[c]];
+    end
+    if (chained) begin
+      current[1][i_pos[0]] = i_entry[0];
+    end
+
+    for (int c = 0; c < 2; c++) begin
+      for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+        if (POS_W'(e) < i_pos[c]) begin
+          finished[c][e] = current[c][e];
+        end else if (POS_W'(e) == i_pos[c]) begin
+          finished[c][e] = i_entry[c];
+        end else begin
+          finished[c][e] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (i_valid[c]) begin
+        staging_r[i_col][i_group[c]][i_pos[c]] <= i_entry[c];
+      end
+    end
+  end
+
+  // WRITE QUEUE
+  // Two words can finish in one cycle and one leaves, so the queue takes two
+  // pushes. The caller reserves room before it accepts the sums. The depth
+  // is a power of two so that the pointers wrap on their own.
+  write_t               queue_r     [QUEUE_DEPTH];
+  logic   [  PTR_W-1:0] write_ptr_r;
+  logic   [  PTR_W-1:0] read_ptr_r;
+  logic   [COUNT_W-1:0] count_r;
+  logic   [        1:0] push;
+  write_t               pushed      [          2];
+  logic   [  PTR_W-1:0] second_ptr;
+  logic                 queue_valid;
+  logic                 queue_pop;
+  logic                 slice_ready;
+  write_t               out_write;
+
+  assign push[0]   = i_valid[0] && i_complete[0];
+  assign push[1]   = i_valid[1] && i_complete[1];
+  assign queue_pop = queue_valid && slice_ready;
+  assign o_pop     = queue_pop;
+
+  always_comb begin
+    pushed[0]  = '{last: i_last && !i_valid[1], addr: i_addr[0], data: finished[0]};
+    pushed[1]  = '{last: i_last, addr: i_addr[1], data: finished[1]};
+    second_ptr = write_ptr_r + PTR_W'(push[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      write_ptr_r <= '0;
+      read_ptr_r  <= '0;
+      count_r     <= '0;
+    end else begin
+      write_ptr_r <= write_ptr_r + PTR_W'(push[0]) + PTR_W'(push[1]);
+      read_ptr_r  <= read_ptr_r + PTR_W'(queue_pop);
+      count_r     <= count_r + COUNT_W'(push[0]) + COUNT_W'(push[1]) - COUNT_W'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push[0]) begin
+      queue_r[write_ptr_r] <= pushed[0];
+    end
+    if (push[1]) begin
+      queue_r[second_ptr] <= pushed[1];
+    end
+  end
+
+  assign queue_valid = count_r != '0;
+
+  // OUTPUT SLICE
+  // The write port is driven from flops, because the queue read multiplexer
+  // and its pointer fanout leave no time for the GLB arbitration after it.
+  bz_skid #(
+      .WIDTH($bits(write_t))
+  ) u_slice (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(queue_valid),
+      .o_ready(slice_ready),
+      .i_data (queue_r[read_ptr_r]),
+      .o_valid(o_glb_valid),
+      .i_ready(i_glb_ready),
+      .o_data (out_write)
+  );
+
+  assign o_glb_req.we    = 1'b1;
+  assign o_glb_req.addr  = out_write.addr;
+  assign o_glb_req.wdata = out_write.data;
+  assign o_done          = o_glb_valid && i_glb_ready && out_write.last;
+  assign o_count         = count_r;
+
+  // ASSERTIONS
+  if ((1 << PTR_W) != QUEUE_DEPTH) begin : gen_depth_check
+    $error("bz_ppu_pack: QUEUE_DEPTH must be a power of two");
+  end
+
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      count_r + COUNT_W'(push[0]) + COUNT_W'(push[1]) <= COUNT_W'(QUEUE_DEPTH) + COUNT_W'(queue_pop));
+
+  a_second_needs_first :
+  assert property (@(posedge clk) disable iff (!clear_n) i_valid[1] |-> i_valid[0]);
+
+  a_last_completes :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      i_last |-> (i_valid[1] ? push[1] : push[0]));
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(
+      o_glb_req
+  ));
+`endif
+
+endmodule
