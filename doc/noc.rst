@@ -1,0 +1,201 @@
+Network on chip
+===============
+
+The NoC carries filter and ifmap words from ``bz_feed`` to the PEs and psum
+chain words between the GLB and the array columns. ``bz_noc`` holds the two
+global stages and the two psum engines. ``bz_noc_row`` is the row stage, and
+``bz_arr`` places one per array row next to the PEs of that row.
+
+Every hop is a valid and ready handshake with a registered ready. A receiver
+sets its ready from its occupancy after the current cycle, so a high ready
+means room for one transfer. A multicast stage computes the AND of its
+targets' ready flags and raises the valids of all targets together, so the
+only combinational path between stages is a ready register through that AND
+into the receiver's write enable.
+
+Global stages
+-------------
+
+Each global stage is a two-entry queue. The target set of a word is computed
+when the word enters the queue and is stored with it, which keeps the compare
+logic off the output path.
+
+* Filter data goes to the row stage named by ``row_tag``. A tag past the last
+  row matches nothing and the word is dropped.
+* Ifmap data goes to every row stage in use whose channel group equals
+  ``row_tag``, or to every row stage in use in depthwise mode.
+* Configuration words and markers go to every row stage.
+
+We send data only to rows below ``rows``, because the other rows have no PE
+that can take it. The row groups are a shadow copy. The stage keeps pending
+copies of ``mode``, ``rows`` and every row's ``g`` from the ``CFG_PASS`` and
+``CFG_ROWS`` words it accepts, and commits them when it accepts the marker.
+The copy therefore follows the stream order, and a data word is matched
+against the groups that the row stages will hold when it reaches them, however
+far apart the stages are in time.
+
+Row stage
+---------
+
+The row stage has a two-entry queue per bus and works on the head word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head word
+     - Action
+   * - ``NOC_CFG``
+     - updates the pending configuration and is popped at once
+   * - ``NOC_MARK``
+     - waits until every PE of the row has configuration room, then hands all
+       of them their configuration in one cycle and commits the pending values
+   * - ``NOC_DATA``
+     - delivered to the matching PEs in halves (ifmap) or beats (filter),
+       each only when every matching PE is ready, or dropped when no PE
+       matches
+
+A PE receives its configuration before any data word of the pass, because the
+marker precedes the data in the queue. Every PE of the row gets a
+configuration on every marker, including PEs that are not in use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Ifmap configuration of PE ``(i, j)``
+   * - ``active``
+     - ``i < rows`` and ``j < cols``
+   * - ``through``
+     - ``i >= rows`` and ``j < cols``
+   * - ``tail``
+     - ``i == rows - 1`` and ``j < cols``
+
+The filter configuration has ``active`` set when bit ``i`` of ``rows`` and bit
+``j`` of ``cols`` are set in ``bz_filter_cfg_t``, and ``words`` from the same
+word. A filter data word goes to the active PEs of its row whose ``mb`` equals
+``col_tag``, as four 64-bit beats, low beat first.
+
+An ifmap data word goes, as two 128-bit halves with the low half first, to
+every active PE whose column ID equals ``{col_grp, col_row}``. The column ID
+is ``{dg_j, e_j U + r_i}`` in depthwise mode and ``{0, e_j U + r_i}``
+otherwise, and the row must also match ``g_i`` outside depthwise mode. The
+products ``e_j U`` are formed with shifts and adds of the pending values when
+the marker is taken, so the data path only compares registers.
+
+A row stage drains one filter word in four cycles and one ifmap word in two,
+which is why the feeder rotates filter words over at least four rows and
+spreads ifmap words over rows.
+
+Psum-in engine
+--------------
+
+The engine takes the commands of ``bz_psum_cmd_t`` in order and, for a command
+with ``rd_en``, reads ``ceil(words / 2)`` GLB words per column in use. Word
+``k`` of column ``j`` is at ``rd_base + k cols + j``. Each column keeps its
+own address register, which starts at ``rd_base + j`` and steps by ``cols``,
+so no multiply is needed.
+
+A round-robin arbiter picks one column per cycle among those that are
+eligible:
+
+* the column has words left in the command,
+* a slot of its two-pair head buffer is free and not yet reserved,
+* the interlock allows the read.
+
+The slot is reserved at issue, because the GLB returns the data
+``GLB_RD_LATENCY`` cycles after the handshake with no backpressure. A tag line
+of the same length carries the column and the pair flag to the returning data.
+The head buffer then hands the column its low chain word and, for a full pair,
+its high word. The last pair of an odd word count holds only the low word.
+
+The interlock keeps a signed count of commands this engine has started minus
+commands the psum-out engine has finished. At one or less the out engine is
+past the previous pass, and reads are free. At two the out engine is still
+writing the previous pass, and word ``k`` of column ``j`` is read only when
+the out engine has written more than ``k`` words of that column. Above two the
+engine waits. Because the psum buffers alternate between passes, pass ``v +
+1`` reads exactly what pass ``v`` wrote.
+
+Psum-out engine
+---------------
+
+Each column tail feeds a four-word buffer. A column offers a pair to the
+round-robin arbiter when it holds two words, or one word that is the last of
+an odd count. The winner goes through a register slice to the GLB write port
+at ``wr_base + k cols + j``, or to ``bz_ppu`` as ``bz_psum_word_t`` with its
+column and pair flag. When ``to_ppu`` is set the pairs go to the PPU even if
+``wr_en`` is also set. A command with neither drops its pairs.
+
+The engine works on one command at a time. A column's ready is low once it
+has taken its ``words`` chain words, and the command ends when every column in
+use has had all its pairs accepted downstream. The chain words of the next
+pass wait in the PEs for that short gap.
+
+Both engines take a command only when both command queues have room, so they
+see the same sequence of passes.
+
+Flush and idle
+--------------
+
+``i_flush`` clears every queue, configuration and counter of the NoC at the
+next clock edge and holds the external readies low. GLB reads already issued
+still return, and the tag line marks them to be discarded. ``o_idle`` of
+``bz_noc`` is high when both global queues, both command queues, the psum
+buffers and the slices are empty and no read is outstanding.
+
+``bz_noc_row`` has no ``o_idle`` port in the port table, so ``bz_arr`` reports
+only the PEs. A word held in a row stage is therefore not seen by ``o_idle``.
+
+Array
+-----
+
+``bz_arr`` connects the psum chains from the column heads (row 0) to the
+column tails (row ``ARRAY_ROWS - 1``) and sums the PE events in four pipelined
+adder trees (``bz_arr_count``) that add four values per node and register
+every level. Chain words leaving the array add 16 bytes each to the array
+count.
+
+Verification
+------------
+
+The NoC has two testbenches in ``dv/noc``. Both check every delivery against
+expectations that the testbench computes from the configuration, and both run
+with the RTL assertions on.
+
+* ``tb_bz_noc_mcast`` drives ``bz_noc`` and the row stages with random passes
+  (rows, columns, ``g_i``, ``r_i``, ``e_j``, ``dg_j``, ``U``, depthwise on and
+  off, filter masks and blocks) and words that match no PE. Every PE is a
+  stand-in with a registered ready and a random drain rate. The scoreboard
+  keeps a queue per PE and port, so a word that reaches a wrong PE, a word
+  that is lost or duplicated, and a word that arrives before its pass
+  configuration all fail. It also measures the bus rates below.
+* ``tb_bz_noc_psum`` runs groups of vertical passes through the psum engines
+  with a GLB model of fixed latency and random readies, and a model of each
+  column that adds a random contribution per pass. The final sums at the PPU,
+  every GLB write and every psum-in word are checked, so a read that overtakes
+  its write returns stale data and fails.
+* ``tb_bz_arr_count`` compares the adder tree with a plain sum of random
+  events for 256, 16 and 5 inputs.
+
+Both NoC testbenches also flush and reset the NoC in mid-traffic and then
+check that it is idle and that the next pass is delivered exactly. They run at
+16 x 16 and at 4 x 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Requirement
+     - Result (seed 1, 16 x 16)
+   * - Filter bus, words rotating over four rows
+     - 1 word per cycle
+     - 256 words in 256 cycles
+   * - Ifmap bus, words alternating over two rows
+     - 1 word per cycle
+     - 256 words in 256 cycles
+   * - Psum-in
+     - 2 column words per cycle
+     - 1.99 words per cycle
+   * - Psum-out
+     - 2 column words per cycle
+     - 1.99 words per cycle

@@ -1,0 +1,81 @@
+// Random test of the pipelined event adder tree against a plain sum.
+`include "bz_tb_util.svh"
+
+module tb_bz_arr_count #(
+    parameter int COUNT = 256,
+    parameter int IN_W  = 6
+);
+
+  localparam int OUT_W = IN_W + $clog2(COUNT + 1);
+  localparam int CYCLES = 5000;
+  localparam int MAX_LATENCY = 8;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic [COUNT-1:0][IN_W-1:0] value;
+  logic [OUT_W-1:0]           sum;
+  int                         errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  `BZ_WATCHDOG("tb_bz_arr_count", CYCLES + 100)
+
+  bz_arr_count #(
+      .COUNT(COUNT),
+      .IN_W (IN_W),
+      .OUT_W(OUT_W)
+  ) u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_value(value),
+      .o_sum  (sum)
+  );
+
+  // The latency is found from the first nonzero input and then held fixed.
+  longint expected[$];
+  int     latency;
+  int     matched;
+
+  initial begin
+    `BZ_SEED
+    errors  = 0;
+    latency = -1;
+    matched = 0;
+    rst_n   = 1'b0;
+    value   = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      longint total;
+      total = 0;
+      for (int index = 0; index < COUNT; index++) begin
+        value[index] <= IN_W'($urandom());
+      end
+      @(posedge clk);
+      for (int index = 0; index < COUNT; index++) total += longint'(value[index]);
+      expected.push_front(total);
+      if (expected.size() > MAX_LATENCY + 1) void'(expected.pop_back());
+
+      if (latency < 0) begin
+        for (int lag = 0; lag < expected.size(); lag++) begin
+          if (latency < 0 && expected[lag] != 0 && longint'(sum) == expected[lag]) latency = lag;
+        end
+      end else begin
+        `BZ_CHECK(longint'(sum) == expected[latency], $sformatf(
+                  "sum %0d, expected %0d", sum, expected[latency]))
+        matched++;
+      end
+    end
+
+    $display("adder tree of %0d inputs: latency %0d cycles, %0d sums checked", COUNT, latency,
+             matched);
+    `BZ_CHECK(latency >= 1 && matched > CYCLES / 2, "the tree never produced the input sum")
+    `BZ_FINISH("tb_bz_arr_count")
+  end
+
+endmodule
