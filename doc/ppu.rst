@@ -46,9 +46,9 @@ the last output word of its command has been written, which is also when
 ``o_done`` pulses, so a load never meets a read of the same half. A slot that
 has taken every sum but is still draining its writes accepts no more sums.
 
-The loader reads ``param_addr[j] + q`` for every column ``j < cols`` and group
-``q < p4``, one read per cycle, and writes each returned word to store entry
-``(slot, j, q)`` three cycles later. An entry holds the four channel records
+The loader steps through every column ``j < cols`` and group ``q < p4``, one
+entry per cycle. It reads ``param_addr[j] + q`` for the groups below ``M4`` and
+writes each returned word to store entry ``(slot, j, q)`` three cycles later. An entry holds the four channel records
 of the word: bias (32 bits), multiplier (16 bits) and shift. The shift is kept
 in 6 bits because it never exceeds 47. The store is 2 x 16 x 4 entries of 216
 bits in flops at full size. It has two registered read ports, one for each
@@ -122,6 +122,29 @@ finishes four words within two psum words at each eighth pixel, and these
 bursts overlap when the columns interleave. An 8-entry queue lost cycles in the
 rate check of the reduced build.
 
+Groups past M4
+--------------
+
+When ``M4 = ceil(m / 4)`` is not a multiple of ``p4``, the last output-channel
+block names groups ``group[j] + q >= M4``. Their parameter words can lie past
+the end of the parameter array and their output words past the output tile
+buffer, so these groups are neither read nor written. When a command is taken,
+we store for each column the number of its groups below ``M4``, which is
+``min(p4, M4 - group[j])`` and zero when ``group[j] >= M4``. The loader steps
+over the other entries without a read, and the intake marks each chain word as
+in range or not.
+
+A chain word past ``M4`` still goes through the lanes at full rate, but it
+writes no staging entry and finishes no output word. A column can therefore
+end, and a command can end, on a psum word that writes nothing. The command's
+last psum word then queues a done marker instead of a word. The marker passes
+the output slice without a GLB request and pulses ``o_done``, so ``o_done``
+still follows the last real write, and a command with no real word completes
+too. Every column end that writes nothing reserves a queue entry for the
+marker, and the entry is returned one cycle later unless that psum word ended
+the command. This keeps the column reduction that finds the command end out
+of the credit adder.
+
 Size and timing
 ---------------
 
@@ -166,6 +189,21 @@ written in SystemVerilog with 64-bit integers and computes the rounding from
 an explicit remainder. Every GLB write is compared with the model's word for
 that address, and each ``o_done`` must follow the last word of its command.
 
+The output groups of a command are drawn in three ways:
+
+* four commands in ten take any ``m`` up to 256 and any first group per
+  column, so some columns run past ``M4`` and some lie wholly above it,
+* five in ten place every column on a block boundary ``mb * p4``, half of
+  them in the last block, with ``M4`` not a multiple of ``p4`` when ``p4 > 1``,
+* one in ten has ``m`` of 1 to 4 and every group at or above ``M4``, so the
+  command has no word to read or write.
+
+The model expects no output word and no parameter read for a group at or
+above ``M4``. A write with no expected word fails, as does a parameter read
+that is not still due for the oldest command with reads due, so a read past
+``M4`` or a second read of one word is caught. Each ``o_done`` must also come
+after every parameter read of its command.
+
 .. list-table::
    :header-rows: 1
 
@@ -195,16 +233,26 @@ accepted word to the last.
      - Result
      - Rate phase
    * - ``ppu_random``
-     - pass
-     - 7,136 psum words in 7,136 cycles
+     - fail, rate check only
+     - 10,512 psum words in 10,516 cycles
    * - ``ppu_random_s5``
      - pass
-     - 7,104 psum words in 7,104 cycles
+     - 8,560 psum words in 8,560 cycles
    * - ``ppu_small``
      - pass
-     - 2,212 psum words in 2,212 cycles
+     - 2,536 psum words in 2,536 cycles
+
+The rate check of ``ppu_random`` loses four cycles at the end of a command
+with ``p4 = 4``, ``f = 65`` and every group below ``M4``. Each ``(j, q)``
+then finishes one word at pixel 63 and another at pixel 64, so the last two
+pixels of all 16 columns produce 128 writes in about 64 psum words. The write
+port takes one word per cycle and the queue holds 16, so the intake must wait.
+A run of six such commands loses 19 cycles. The limit is open, and every other
+check of ``ppu_random`` passes.
 
 Each test also counts the model's corner cases and fails if one is never
 reached: shift 0, shift 47, ties rounded down and up, saturation high and low,
-both clamps, zeroed channels and unsaturated results. Run a test with ``make
+both clamps, zeroed channels, unsaturated results, a group past ``M4``, a
+column cut by ``M4``, a column wholly past it and a command with no real
+word. Run a test with ``make
 test-<name>``.

@@ -88,6 +88,10 @@ module tb_bz_ppu #(
     HIT_CLAMP_HIGH,
     HIT_ZERO_CHANNEL,
     HIT_IN_RANGE,
+    HIT_GROUP_PAST_M4,
+    HIT_COLUMN_SPLIT_AT_M4,
+    HIT_COLUMN_PAST_M4,
+    HIT_COMMAND_PAST_M4,
     HIT_COUNT
   } hit_e;
 
@@ -156,6 +160,8 @@ module tb_bz_ppu #(
 
   expect_t expected[int][$];
   int remaining[$];  // words still to be written per open command
+  int param_reads[int][int];  // command, address: reads still due
+  int loading[$];  // commands in load order
   int first_open;  // command index of remaining[0]
   int errors;
   int writes;
@@ -175,6 +181,7 @@ module tb_bz_ppu #(
       end else begin
         `BZ_CHECK(!glb_rd_valid || (!glb_rd_req.we && glb_rd_req.wdata == '0),
                   "write on the parameter read port")
+        if (glb_rd_valid && glb_rd_ready) check_param_read(int'(glb_rd_req.addr));
         rd_pipe_valid[0] <= glb_rd_valid && glb_rd_ready;
         rd_pipe_addr[0]  <= glb_rd_req.addr;
         for (int s = 1; s < GLB_RD_LATENCY; s++) begin
@@ -205,6 +212,9 @@ module tb_bz_ppu #(
         if (done) begin
           `BZ_CHECK(remaining.size() != 0 && remaining[0] == 0,
                     "o_done before the last word of the command")
+          `BZ_CHECK(!param_reads.exists(first_open),
+                        $sformatf("o_done of command %0d before all its parameters were read",
+                                  first_open))
           if (remaining.size() != 0) begin
             void'(remaining.pop_front());
             first_open++;
@@ -222,6 +232,22 @@ module tb_bz_ppu #(
       end
     end
   end
+
+  // Every read belongs to the oldest command with reads still due, and only
+  // groups below M4 may be read, each once.
+  function automatic void check_param_read(int addr);
+    while (loading.size() != 0) begin
+      if (param_reads.exists(loading[0])) break;
+      void'(loading.pop_front());
+    end
+    if (loading.size() == 0 || !param_reads[loading[0]].exists(addr)) begin
+      `BZ_CHECK(0, $sformatf("parameter read at %0d not due", addr))
+    end else begin
+      param_reads[loading[0]][addr]--;
+      if (param_reads[loading[0]][addr] == 0) param_reads[loading[0]].delete(addr);
+      if (param_reads[loading[0]].size() == 0) param_reads.delete(loading[0]);
+    end
+  endfunction
 
   assign glb_rd_rvalid = rd_pipe_valid[GLB_RD_LATENCY-1];
   assign glb_rd_rdata  = mem[rd_pipe_addr[GLB_RD_LATENCY-1]];
@@ -303,6 +329,11 @@ module tb_bz_ppu #(
     bz_psum_word_t word;
     expect_t item;
     int total_words;
+    int m4;
+    int blocks;
+    int channel_block;
+    int shape;
+    int groups_in_range;
 
     c = '0;
     area = commands_made % PARAM_AREAS;
@@ -313,27 +344,59 @@ module tb_bz_ppu #(
     c.group_pitch = glb_size_t'(words_per_row + $urandom_range(2));
     out_base = (commands_made % 4) * OUT_AREA;
     group_count = PARAM_AREA - int'(c.p4);
-    c.m = DIM_W'(($urandom_range(1) != 0) ? 4 * PARAM_AREA : $urandom_range(4 * PARAM_AREA, 1));
     c.clamp_lo = ($urandom_range(3) == 0) ? 8'($urandom) : 8'h80;
     c.clamp_hi = ($urandom_range(3) == 0) ? 8'($urandom) : 8'h7f;
+
+    // output groups: free, last block cut by M4, or every group past M4
+    shape = $urandom_range(9);
+    if (shape < 4) begin
+      c.m = DIM_W'(($urandom_range(1) != 0) ? 4 * PARAM_AREA : $urandom_range(4 * PARAM_AREA, 1));
+      for (int col = 0; col < MAX_COLS; col++) begin
+        c.group[col] = GROUP_W'($urandom_range(group_count));
+      end
+    end else if (shape < 9) begin
+      // M4 not a multiple of p4 whenever p4 allows it
+      m4 = int'(c.p4) * $urandom_range(PARAM_AREA / int'(c.p4) - 1) +
+          ((c.p4 == 1) ? 1 : $urandom_range(int'(c.p4) - 1, 1));
+      c.m = DIM_W'(4 * m4 - $urandom_range(3));
+      blocks = (m4 + int'(c.p4) - 1) / int'(c.p4);
+      for (int col = 0; col < MAX_COLS; col++) begin
+        channel_block = ($urandom_range(1) != 0) ? blocks - 1 : $urandom_range(blocks - 1);
+        c.group[col]  = GROUP_W'(channel_block * int'(c.p4));
+      end
+    end else begin
+      c.m = DIM_W'($urandom_range(4, 1));
+      for (int col = 0; col < MAX_COLS; col++) begin
+        c.group[col] = GROUP_W'($urandom_range(group_count, 1));
+      end
+    end
+    m4 = (int'(c.m) + 3) / 4;
+
     for (int col = 0; col < MAX_COLS; col++) begin
-      c.group[col] = GROUP_W'($urandom_range(group_count));
       c.param_addr[col] = GLB_ADDR_W'(PARAM_BASE + area * PARAM_AREA + int'(c.group[col]));
-      c.out_addr[col] = GLB_ADDR_W'(out_base + col * int'(c.p4) * int'(c.group_pitch));
+      c.out_addr[col]   = GLB_ADDR_W'(out_base + col * int'(c.p4) * int'(c.group_pitch));
     end
     for (int g = 0; g < PARAM_AREA; g++) begin
       mem[PARAM_BASE+area*PARAM_AREA+g] = random_param_word();
     end
 
-    // expected output words
+    // expected parameter reads and output words, none for groups past M4
     total_words = 0;
+    loading.push_back(commands_made);
     for (int col = 0; col < int'(c.cols); col++) begin
       chain_words = int'(c.f) * int'(c.p4);
       sum_count   = chain_words * LANES;
       for (int w = 0; w < sum_count; w++) begin
         sums[col][w] = random_sum();
       end
+      groups_in_range = 0;
       for (int q = 0; q < int'(c.p4); q++) begin
+        if (int'(c.group[col]) + q >= m4) begin
+          hits[HIT_GROUP_PAST_M4]++;
+          continue;
+        end
+        groups_in_range++;
+        param_reads[commands_made][int'(c.param_addr[col])+q]++;
         for (int block = 0; block < words_per_row; block++) begin
           item.command = commands_made;
           item.data = '0;
@@ -368,7 +431,10 @@ module tb_bz_ppu #(
           total_words++;
         end
       end
+      if (groups_in_range == 0) hits[HIT_COLUMN_PAST_M4]++;
+      if (groups_in_range != 0 && groups_in_range < int'(c.p4)) hits[HIT_COLUMN_SPLIT_AT_M4]++;
     end
+    if (total_words == 0) hits[HIT_COMMAND_PAST_M4]++;
     remaining.push_back(total_words);
 
     // sum words, columns interleaved at random, pairs in each column's order
@@ -452,6 +518,8 @@ module tb_bz_ppu #(
   function automatic void forget_traffic();
     expected.delete();
     remaining.delete();
+    param_reads.delete();
+    loading.delete();
     psum_queue.delete();
     first_open = commands_made;
   endfunction
@@ -549,7 +617,7 @@ module tb_bz_ppu #(
     `BZ_CHECK(last_accept - first_accept + 1 == accepts, "PPU below two chain words per cycle")
 
     for (int h = 0; h < HIT_COUNT; h++) begin
-      $display("corner %s: %0d elements", hit_e'(h), hits[h]);
+      $display("corner %s: %0d", hit_e'(h), hits[h]);
       `BZ_CHECK(hits[h] != 0, $sformatf("corner %s never reached", hit_e'(h)))
     end
 

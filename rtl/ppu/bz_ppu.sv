@@ -38,6 +38,7 @@ module bz_ppu
   localparam int Q_W = $clog2(MAX_P4);
   localparam int POS_W = $clog2(ENTRIES_PER_WORD);
   localparam int COUNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam int M4_W = DIM_W - 1;
   localparam logic [COUNT_W-1:0] ACCEPT_LIMIT = COUNT_W'(WRITE_DEPTH - 2);
 
   logic clear_n;
@@ -108,9 +109,34 @@ module bz_ppu
     end
   end
 
+  // OUTPUT GROUPS IN RANGE
+  // The last output-channel block can name groups at or above M4. Column j
+  // keeps only its first real_groups[j] groups, which are read and written.
+  // The rest are summed and dropped.
+  logic [      M4_W-1:0]           cmd_m4;
+  logic [ARRAY_COLS-1:0][P4_W-1:0] cmd_groups;
+  logic [ARRAY_COLS-1:0][P4_W-1:0] real_groups_r[         2];
+  logic [      M4_W-1:0]           groups_left  [ARRAY_COLS];
+
+  assign cmd_m4 = M4_W'(((DIM_W + 1)'(i_cmd.m) + (DIM_W + 1)'(3)) >> 2);
+
+  always_comb begin
+    for (int j = 0; j < ARRAY_COLS; j++) begin
+      groups_left[j] = cmd_m4 - M4_W'(i_cmd.group[j]);
+      if (M4_W'(i_cmd.group[j]) >= cmd_m4) begin
+        cmd_groups[j] = '0;
+      end else if (groups_left[j] >= M4_W'(i_cmd.p4)) begin
+        cmd_groups[j] = i_cmd.p4;
+      end else begin
+        cmd_groups[j] = P4_W'(groups_left[j]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (cmd_take) begin
-      cmd_r[fill_slot_r] <= i_cmd;
+      cmd_r[fill_slot_r]         <= i_cmd;
+      real_groups_r[fill_slot_r] <= cmd_groups;
     end
   end
 
@@ -127,27 +153,28 @@ module bz_ppu
       .MULT_W    (MULT_W),
       .SHIFT_W   (SHIFT_W)
   ) u_param (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_flush     (i_flush),
-      .i_load_valid(slot_valid_r[load_slot_r] && !slot_loaded_r[load_slot_r]),
-      .i_load_slot (load_slot_r),
-      .i_load_cols (cmd_r[load_slot_r].cols),
-      .i_load_p4   (cmd_r[load_slot_r].p4),
-      .i_load_addr (cmd_r[load_slot_r].param_addr[ARRAY_COLS-1:0]),
-      .o_load_done (load_done),
-      .o_glb_valid (o_glb_rd_valid),
-      .i_glb_ready (i_glb_rd_ready),
-      .o_glb_req   (o_glb_rd_req),
-      .i_glb_rvalid(i_glb_rd_rvalid),
-      .i_glb_rdata (i_glb_rd_rdata),
-      .i_rd_slot   (sum_slot_r),
-      .i_rd_col    (read_col),
-      .i_rd_group  (read_group),
-      .o_bias      (bias),
-      .o_mult      (mult),
-      .o_shift     (shift),
-      .o_idle      (param_idle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_flush      (i_flush),
+      .i_load_valid (slot_valid_r[load_slot_r] && !slot_loaded_r[load_slot_r]),
+      .i_load_slot  (load_slot_r),
+      .i_load_cols  (cmd_r[load_slot_r].cols),
+      .i_load_p4    (cmd_r[load_slot_r].p4),
+      .i_load_addr  (cmd_r[load_slot_r].param_addr[ARRAY_COLS-1:0]),
+      .i_load_groups(real_groups_r[load_slot_r]),
+      .o_load_done  (load_done),
+      .o_glb_valid  (o_glb_rd_valid),
+      .i_glb_ready  (i_glb_rd_ready),
+      .o_glb_req    (o_glb_rd_req),
+      .i_glb_rvalid (i_glb_rd_rvalid),
+      .i_glb_rdata  (i_glb_rd_rdata),
+      .i_rd_slot    (sum_slot_r),
+      .i_rd_col     (read_col),
+      .i_rd_group   (read_group),
+      .o_bias       (bias),
+      .o_mult       (mult),
+      .o_shift      (shift),
+      .o_idle       (param_idle)
   );
 
   // SUM INTAKE
@@ -175,6 +202,10 @@ module bz_ppu
   logic [           1:0]            step;  // pixel advances after chain word c
   logic [           1:0]            at_last;
   logic [           1:0]            at_seven;
+  logic [      P4_W-1:0]            col_groups;
+  logic [           1:0]            in_range;  // output group below M4
+  logic [           1:0]            writes;
+  logic                             marker;  // column end without a write
 
   assign last_q = Q_W'(cmd_r[sum_slot_r].p4 - 1'b1);
   assign last_x = cmd_r[sum_slot_r].f - 1'b1;
@@ -206,7 +237,15 @@ module bz_ppu
       complete[c] = at_seven[c] || at_last[c];
     end
     col_end = i_psum.pair ? row_end[1] : row_end[0];
-    completions = COUNT_W'(complete[0]) + COUNT_W'(i_psum.pair && complete[1]);
+
+    col_groups = real_groups_r[sum_slot_r][col];
+    for (int c = 0; c < 2; c++) begin
+      in_range[c] = P4_W'(group[c]) < col_groups;
+    end
+    writes[0] = complete[0] && in_range[0];
+    writes[1] = i_psum.pair && complete[1] && in_range[1];
+    marker = col_end && writes == '0;
+    completions = COUNT_W'(writes[0]) + COUNT_W'(writes[1]) + COUNT_W'(marker);
 
     for (int j = 0; j < ARRAY_COLS; j++) begin
       cols_used[j] = COL_CNT_W'(j) < cmd_r[sum_slot_r].cols;
@@ -241,11 +280,18 @@ module bz_ppu
   // WRITE CREDITS
   // Room in the write queue is reserved for every word a sum word can
   // finish before the sum word is accepted, so the pipeline never stalls.
+  // A column's last sum word that writes nothing also reserves an entry,
+  // because the command's done marker takes one when that word ends the
+  // command. Whether it does is known a cycle later, and the entry is
+  // returned then if not. This keeps the column reduction of sum_end out of
+  // the credit adder.
   logic [COUNT_W-1:0] reserved_r;
   logic [COUNT_W-1:0] reserved_nxt;
   logic               write_pop;
+  logic               unused_marker;
 
-  assign reserved_nxt = reserved_r + (accept ? completions : '0) - COUNT_W'(write_pop);
+  assign reserved_nxt = reserved_r + (accept ? completions : '0) - COUNT_W'(write_pop) -
+      COUNT_W'(unused_marker);
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
@@ -269,6 +315,8 @@ module bz_ppu
   logic      [      1:0][IMG_W-1:0] s1_pixel_r;
   logic      [      1:0][  Q_W-1:0] s1_group_r;
   logic      [      1:0]            s1_complete_r;
+  logic      [      1:0]            s1_in_range_r;
+  logic                             s1_marker_r;
   glb_word_t                        s1_data_r;
 
   always_ff @(posedge clk) begin
@@ -288,9 +336,13 @@ module bz_ppu
       s1_pixel_r    <= pixel;
       s1_group_r    <= group;
       s1_complete_r <= complete;
+      s1_in_range_r <= in_range;
+      s1_marker_r   <= marker;
       s1_data_r     <= i_psum.data;
     end
   end
+
+  assign unused_marker = s1_valid_r && s1_marker_r && !s1_last_r;
 
   // Output address and channel mask of each chain word.
   glb_addr_t                       group_pitch;
@@ -346,6 +398,7 @@ module bz_ppu
   typedef struct packed {
     logic [1:0]                 valid;
     logic                       last;
+    logic [1:0]                 in_range;
     logic [COL_W-1:0]           col;
     logic [1:0][Q_W-1:0]        group;
     logic [1:0][POS_W-1:0]      pos;
@@ -359,6 +412,7 @@ module bz_ppu
   always_comb begin
     side_in.valid    = {s1_valid_r && s1_pair_r, s1_valid_r};
     side_in.last     = s1_valid_r && s1_last_r;
+    side_in.in_range = s1_in_range_r;
     side_in.col      = s1_col_r;
     side_in.group    = s1_group_r;
     side_in.pos[0]   = s1_pixel_r[0][POS_W-1:0];
@@ -388,12 +442,14 @@ module bz_ppu
     side_r[0].group    <= side_in.group;
     side_r[0].pos      <= side_in.pos;
     side_r[0].complete <= side_in.complete;
+    side_r[0].in_range <= side_in.in_range;
     side_r[0].addr     <= side_in.addr;
     for (int s = 1; s < LANE_STAGES; s++) begin
       side_r[s].col      <= side_r[s-1].col;
       side_r[s].group    <= side_r[s-1].group;
       side_r[s].pos      <= side_r[s-1].pos;
       side_r[s].complete <= side_r[s-1].complete;
+      side_r[s].in_range <= side_r[s-1].in_range;
       side_r[s].addr     <= side_r[s-1].addr;
     end
   end
@@ -413,7 +469,7 @@ module bz_ppu
       .clk        (clk),
       .rst_n      (rst_n),
       .i_flush    (i_flush),
-      .i_valid    (side_out.valid),
+      .i_valid    (side_out.valid & side_out.in_range),
       .i_col      (side_out.col),
       .i_group    (side_out.group),
       .i_pos      (side_out.pos),
@@ -452,6 +508,16 @@ module bz_ppu
   a_lanes_aligned :
   assert property (@(posedge clk) disable iff (!clear_n)
       lane_valid == {{LANES{side_out.valid[1]}}, {LANES{side_out.valid[0]}}});
+
+  a_marker_credit_kept :
+  assert property (@(posedge clk) disable iff (!clear_n) unused_marker |-> reserved_r != '0);
+
+  for (genvar c = 0; c < 2; c++) begin : gen_range_check
+    a_in_range_below_m4 :
+    assert property (@(posedge clk) disable iff (!clear_n)
+        s1_valid_r && (c == 0 || s1_pair_r) |->
+        s1_in_range_r[c] == (DIM_W'({out_group[c], 2'b00}) < cmd_r[s1_slot_r].m));
+  end
 
   a_done_frees_valid_slot :
   assert property (@(posedge clk) disable iff (!clear_n) o_done |-> slot_valid_r[free_slot_r]);

@@ -13,7 +13,7 @@ module bz_ppu_pack
     input logic clk,
     input logic rst_n,
     input logic i_flush,
-    input logic [1:0] i_valid,  // chain word 0, chain word 1
+    input logic [1:0] i_valid,  // chain word 0, chain word 1, output group below M4
     input logic [COL_W-1:0] i_col,
     input logic [1:0][Q_W-1:0] i_group,
     input logic [1:0][POS_W-1:0] i_pos,  // pixel within the output word
@@ -32,6 +32,7 @@ module bz_ppu_pack
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
 
   typedef struct packed {
+    logic      write;  // clear for the done marker
     logic      last;
     glb_addr_t addr;
     glb_word_t data;
@@ -85,12 +86,16 @@ module bz_ppu_pack
   // WRITE QUEUE
   // Two words can finish in one cycle and one leaves, so the queue takes two
   // pushes. The caller reserves room before it accepts the sums. The depth
-  // is a power of two so that the pointers wrap on their own.
+  // is a power of two so that the pointers wrap on their own. When the last
+  // chain word of a command writes nothing, a done marker is queued in its
+  // place, so o_done still follows the command's last write.
   write_t               queue_r     [QUEUE_DEPTH];
   logic   [  PTR_W-1:0] write_ptr_r;
   logic   [  PTR_W-1:0] read_ptr_r;
   logic   [COUNT_W-1:0] count_r;
   logic   [        1:0] push;
+  logic                 marker;
+  logic                 first_push;
   write_t               pushed      [          2];
   logic   [  PTR_W-1:0] second_ptr;
   logic                 queue_valid;
@@ -98,15 +103,17 @@ module bz_ppu_pack
   logic                 slice_ready;
   write_t               out_write;
 
-  assign push[0]   = i_valid[0] && i_complete[0];
-  assign push[1]   = i_valid[1] && i_complete[1];
-  assign queue_pop = queue_valid && slice_ready;
-  assign o_pop     = queue_pop;
+  assign push[0]    = i_valid[0] && i_complete[0];
+  assign push[1]    = i_valid[1] && i_complete[1];
+  assign marker     = i_last && push == '0;
+  assign first_push = push[0] || marker;
+  assign queue_pop  = queue_valid && slice_ready;
+  assign o_pop      = queue_pop;
 
   always_comb begin
-    pushed[0]  = '{last: i_last && !i_valid[1], addr: i_addr[0], data: finished[0]};
-    pushed[1]  = '{last: i_last, addr: i_addr[1], data: finished[1]};
-    second_ptr = write_ptr_r + PTR_W'(push[0]);
+    pushed[0]  = '{write: push[0], last: i_last && !push[1], addr: i_addr[0], data: finished[0]};
+    pushed[1]  = '{write: 1'b1, last: i_last, addr: i_addr[1], data: finished[1]};
+    second_ptr = write_ptr_r + PTR_W'(first_push);
   end
 
   always_ff @(posedge clk) begin
@@ -115,14 +122,14 @@ module bz_ppu_pack
       read_ptr_r  <= '0;
       count_r     <= '0;
     end else begin
-      write_ptr_r <= write_ptr_r + PTR_W'(push[0]) + PTR_W'(push[1]);
+      write_ptr_r <= write_ptr_r + PTR_W'(first_push) + PTR_W'(push[1]);
       read_ptr_r  <= read_ptr_r + PTR_W'(queue_pop);
-      count_r     <= count_r + COUNT_W'(push[0]) + COUNT_W'(push[1]) - COUNT_W'(queue_pop);
+      count_r     <= count_r + COUNT_W'(first_push) + COUNT_W'(push[1]) - COUNT_W'(queue_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (push[0]) begin
+    if (first_push) begin
       queue_r[write_ptr_r] <= pushed[0];
     end
     if (push[1]) begin
@@ -135,6 +142,9 @@ module bz_ppu_pack
   // OUTPUT SLICE
   // The write port is driven from flops, because the queue read multiplexer
   // and its pointer fanout leave no time for the GLB arbitration after it.
+  logic slice_valid;
+  logic slice_taken;
+
   bz_skid #(
       .WIDTH($bits(write_t))
   ) u_slice (
@@ -143,15 +153,17 @@ module bz_ppu_pack
       .i_valid(queue_valid),
       .o_ready(slice_ready),
       .i_data (queue_r[read_ptr_r]),
-      .o_valid(o_glb_valid),
-      .i_ready(i_glb_ready),
+      .o_valid(slice_valid),
+      .i_ready(slice_taken),
       .o_data (out_write)
   );
 
+  assign slice_taken     = i_glb_ready || !out_write.write;
+  assign o_glb_valid     = slice_valid && out_write.write;
   assign o_glb_req.we    = 1'b1;
   assign o_glb_req.addr  = out_write.addr;
   assign o_glb_req.wdata = out_write.data;
-  assign o_done          = o_glb_valid && i_glb_ready && out_write.last;
+  assign o_done          = slice_valid && slice_taken && out_write.last;
   assign o_count         = count_r;
 
   // ASSERTIONS
@@ -162,14 +174,11 @@ module bz_ppu_pack
 `ifndef SYNTHESIS
   a_queue_room :
   assert property (@(posedge clk) disable iff (!clear_n)
-      count_r + COUNT_W'(push[0]) + COUNT_W'(push[1]) <= COUNT_W'(QUEUE_DEPTH) + COUNT_W'(queue_pop));
+      count_r + COUNT_W'(first_push) + COUNT_W'(push[1]) <= COUNT_W'(QUEUE_DEPTH) + COUNT_W'(queue_pop));
 
-  a_second_needs_first :
-  assert property (@(posedge clk) disable iff (!clear_n) i_valid[1] |-> i_valid[0]);
-
-  a_last_completes :
+  a_marker_is_last :
   assert property (@(posedge clk) disable iff (!clear_n)
-      i_last |-> (i_valid[1] ? push[1] : push[0]));
+      slice_valid && !out_write.write |-> out_write.last);
 
   a_write_held :
   assert property (@(posedge clk) disable iff (!clear_n)

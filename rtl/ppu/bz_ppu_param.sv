@@ -17,6 +17,7 @@ module bz_ppu_param
     input  logic        [ COL_CNT_W-1:0]                              i_load_cols,
     input  logic        [      P4_W-1:0]                              i_load_p4,
     input  logic        [ARRAY_COLS-1:0][GLB_ADDR_W-1:0]              i_load_addr,
+    input  logic        [ARRAY_COLS-1:0][      P4_W-1:0]              i_load_groups,
     output logic                                                      o_load_done,
     output logic                                                      o_glb_valid,
     input  logic                                                      i_glb_ready,
@@ -67,12 +68,16 @@ module bz_ppu_param
   logic         [  Q_W-1:0] group_nxt;
   glb_addr_t                addr_r;
   glb_addr_t                addr_nxt;
+  logic                     fetch_r;  // entry is read, its group is below M4
+  logic                     fetch_nxt;
   logic                     issue;
+  logic                     advance;
   logic                     last_group;
   logic                     last_col;
   logic                     returns_pending;
 
   assign issue = o_glb_valid && i_glb_ready;
+  assign advance = issue || (state_r == PARAM_ISSUE && !fetch_r);
   assign last_group = group_r == Q_W'(i_load_p4 - 1'b1);
   assign last_col = COL_CNT_W'(col_r) == i_load_cols - 1'b1;
 
@@ -94,7 +99,7 @@ module bz_ppu_param
       end
 
       PARAM_ISSUE: begin
-        if (issue) begin
+        if (advance) begin
           if (!last_group) begin
             group_nxt = group_r + 1'b1;
             addr_nxt  = addr_r + 1'b1;
@@ -115,6 +120,8 @@ module bz_ppu_param
         end
       end
     endcase
+
+    fetch_nxt = P4_W'(group_nxt) < i_load_groups[col_nxt];
   end
 
   always_ff @(posedge clk) begin
@@ -123,15 +130,18 @@ module bz_ppu_param
       col_r   <= '0;
       group_r <= '0;
       addr_r  <= '0;
+      fetch_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       col_r   <= col_nxt;
       group_r <= group_nxt;
       addr_r  <= addr_nxt;
+      fetch_r <= fetch_nxt;
     end
   end
 
-  assign o_glb_valid     = state_r == PARAM_ISSUE;
+  // Entries past M4 are stepped over at one per cycle without a read.
+  assign o_glb_valid     = state_r == PARAM_ISSUE && fetch_r;
   assign o_glb_req.we    = 1'b0;
   assign o_glb_req.addr  = addr_r;
   assign o_glb_req.wdata = '0;
