@@ -572,7 +572,7 @@ starts on a word boundary and is padded with zeros to whole words.
      - one tile buffer of ``C4 min(H, (tile_h - 1) U + R) ipitch``, two for double buffering
    * - weights
      - the DRAM blocks, unchanged
-     - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``
+     - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``, or ``P = R`` for ``DWCONV``
    * - psum 0, psum 1
      - pairs of chain words, word ``k cols + j`` for column ``j``
      - ``cols ceil(tile_w p4 / 2)``, used when there are several vertical passes

@@ -1,0 +1,1296 @@
+// Random ring test of bz_cmd with behavioural memory, sequencer and software.
+`include "bz_tb_util.svh"
+
+// The reference arithmetic mixes field widths with 64-bit integers on purpose.
+/* verilator lint_off WIDTHEXPAND */
+
+module tb_bz_cmd #(
+    parameter int ARRAY_ROWS = 16,
+    parameter int ARRAY_COLS = 16,
+    parameter int GLB_BANKS  = 32
+);
+
+  import bz_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_csr_pkg::*;
+  import bz_dma_pkg::*;
+
+  localparam int EPISODES = 90;
+  localparam int WINDOW = 4;  // fetched descriptors beyond the head
+  localparam int GLB_WORDS = GLB_BANKS * GLB_BANK_WORDS;
+
+  typedef logic [31:0] words_t[32];
+
+  logic                            clk;
+  logic                            rst_n;
+  bz_ctrl_t                        ctrl;
+  bz_ctrl_t                        ctrl_dut;
+  logic                            error_abort;  // abort in the cycle of an AXI error report
+  bz_cmd_status_t                  status;
+  logic                            desc_req_valid;
+  logic                            desc_req_ready;
+  logic           [AXI_ADDR_W-1:0] desc_req_addr;
+  logic                            desc_valid;
+  bz_desc_t                        desc_data;
+  axi_resp_e                       desc_resp;
+  logic                            rec_valid;
+  logic                            rec_ready;
+  logic           [AXI_ADDR_W-1:0] rec_addr;
+  bz_record_t                      rec_data;
+  logic                            rec_done;
+  axi_resp_e                       rec_resp;
+  logic                            layer_valid;
+  logic                            layer_ready;
+  bz_layer_t                       layer;
+  logic                            wr_done;
+  layer_tag_t                      wr_done_tag;
+  logic                            dma_err_valid;
+  bz_dma_err_t                     dma_err;
+  logic                            flush;
+  logic           [           5:0] idle_units;
+
+  bz_cmd #(
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .ARRAY_COLS(ARRAY_COLS),
+      .GLB_BANKS (GLB_BANKS)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_ctrl             (ctrl_dut),
+      .o_status           (status),
+      .o_desc_req_valid   (desc_req_valid),
+      .i_desc_req_ready   (desc_req_ready),
+      .o_desc_req_addr    (desc_req_addr),
+      .i_desc_valid       (desc_valid),
+      .i_desc_data        (desc_data),
+      .i_desc_resp        (desc_resp),
+      .o_rec_valid        (rec_valid),
+      .i_rec_ready        (rec_ready),
+      .o_rec_addr         (rec_addr),
+      .o_rec_data         (rec_data),
+      .i_rec_done         (rec_done),
+      .i_rec_resp         (rec_resp),
+      .o_layer_valid      (layer_valid),
+      .i_layer_ready      (layer_ready),
+      .o_layer            (layer),
+      .i_layer_wr_done    (wr_done),
+      .i_layer_wr_done_tag(wr_done_tag),
+      .i_dma_err_valid    (dma_err_valid),
+      .i_dma_err          (dma_err),
+      .o_flush            (flush),
+      .i_idle             (idle_units)
+  );
+
+  always_comb begin
+    ctrl_dut = ctrl;
+    ctrl_dut.abort = ctrl.abort || error_abort;
+  end
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  `BZ_WATCHDOG("tb_bz_cmd", 3000000)
+
+  int errors = 0;
+  int cycle = 0;
+  bit trace = 1'b0;
+
+  // DESCRIPTOR FIELDS
+  // Fields are placed by word and bit as in the interface descriptor table,
+  // independently of the package structure.
+  function automatic bz_desc_t pack(words_t w);
+    bz_desc_t d;
+    for (int k = 0; k < 32; k++) d[32*k+:32] = w[k];
+    return d;
+  endfunction
+
+  function automatic longint ceil_div(longint a, longint b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // Rule number of the first failing legality rule, zero for a legal descriptor.
+  function automatic int expected_detail(words_t w);
+    int op, c, m, h, wd, e, f, n, r, s, u, pt, pb, pl, pr, p4, ce, rows, cols, tile_h, tile_w;
+    bit w4, residual, pool, wstream;
+    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, kbytes;
+    longint base[7], size[7], minimum[7];
+    bit used[7];
+    bit ok;
+
+    op = int'(w[0][7:0]);
+    w4 = w[0][18];
+    residual = w[0][19];
+    pool = w[0][20];
+    wstream = w[0][21];
+    c = int'(w[1][15:0]);
+    m = int'(w[1][31:16]);
+    h = int'(w[2][15:0]);
+    wd = int'(w[2][31:16]);
+    e = int'(w[3][15:0]);
+    f = int'(w[3][31:16]);
+    n = int'(w[4][15:0]);
+    r = int'(w[4][19:16]);
+    s = int'(w[4][23:20]);
+    u = int'(w[4][26:24]);
+    pt = int'(w[5][3:0]);
+    pb = int'(w[5][7:4]);
+    pl = int'(w[5][11:8]);
+    pr = int'(w[5][15:12]);
+    p4 = int'(w[6][2:0]);
+    ce = int'(w[6][7:4]);
+    rows = int'(w[6][12:8]);
+    cols = int'(w[6][20:16]);
+    tile_h = int'(w[7][15:0]);
+    tile_w = int'(w[7][31:16]);
+
+    // 1 opcode
+    if (!(op inside {1, 2, 3, 15})) return 1;
+
+    // 2 reserved
+    if ((w[0] & ~32'h003f_00ff) != 0 || (w[4] & 32'hf800_0000) != 0
+        || (w[5] & 32'hff00_0000) != 0 || (w[6] & ~32'h001f_1ff7) != 0
+        || (w[8] & 32'hffff_0000) != 0 || (w[15] & 32'hffff_ff00) != 0
+        || w[29] != 0 || w[30] != 0 || w[31] != 0)
+      return 2;
+    if (op == 15) begin
+      if ((w[0] & ~32'h0001_00ff) != 0) return 2;
+      for (int k = 1; k < 32; k++) if (w[k] != 0) return 2;
+      return 0;
+    end
+
+    // 3 dimensions
+    ok = c >= 1 && c <= 4096 && m >= 1 && m <= 4096 && h >= 1 && h <= 2048 && wd >= 1
+        && wd <= 2048 && n >= 1 && n <= 2048 && r >= 1 && r <= 11 && s >= 1 && s <= 11
+        && u >= 1 && u <= 4 && pt <= 7 && pb <= 7 && pl <= 7 && pr <= 7 && pt < r && pb < r
+        && pl < s && pr < s && !pool && !wstream;
+    if ((op == 1 || op == 2) && n != 1) ok = 0;
+    if (op == 2 && (m != c || w4)) ok = 0;
+    if (op == 3 && !(h == 1 && wd == 1 && e == 1 && f == 1 && r == 1 && s == 1 && u == 1
+        && pt == 0 && pb == 0 && pl == 0 && pr == 0))
+      ok = 0;
+    if (!ok) return 3;
+
+    // 4 output shape
+    if (h + pt + pb - r < 0 || wd + pl + pr - s < 0) return 4;
+    if (e != (h + pt + pb - r) / u + 1 || f != (wd + pl + pr - s) / u + 1) return 4;
+
+    // 5 folding
+    c4 = ceil_div(c, 4);
+    m4 = ceil_div(m, 4);
+    ok = p4 >= 1 && p4 <= 4 && ce inside {1, 2, 4, 8} && rows >= 1 && rows <= ARRAY_ROWS
+        && cols >= 1 && cols <= ARRAY_COLS && tile_h >= 1 && tile_h <= e;
+    if (ok && (c4 % ce) != 0) ok = 0;
+    if (op == 2 && (p4 != 1 || ce != 1)) ok = 0;
+    if (op == 3) begin
+      if (tile_w < 1 || tile_w > n) ok = 0;
+    end else if (tile_w != f) ok = 0;
+    if (!ok) return 5;
+
+    // 6 scratchpads
+    kbytes = w4 ? 2 : 4;
+    if (4 * p4 * s * ce * kbytes > 512 || ce * (s - 1) + 4 > 16 || s * ce > 16) return 6;
+
+    // 7 regions
+    g = c4 / ce;
+    p = (op == 2) ? r : g * r;
+    mb = ceil_div(m4, p4);
+    bw = (op == 2) ? ceil_div(4 * s, 32) : ceil_div(4 * p4 * s * ce * kbytes, 32);
+    ipitch = ceil_div(pl + wd, 8);
+    rows_in = (tile_h - 1) * u + r;
+    if (rows_in > h) rows_in = h;
+    opitch = ceil_div(f, 8);
+    for (int k = 0; k < 7; k++) begin
+      base[k] = w[22+k][15:0];
+      size[k] = w[22+k][31:16];
+    end
+    minimum[0] = c4 * rows_in * ipitch;
+    minimum[1] = mb * p * bw;
+    minimum[2] = cols * ceil_div(tile_w * p4, 2);
+    minimum[3] = minimum[2];
+    minimum[4] = m4;
+    minimum[6] = m4 * tile_h * opitch;
+    minimum[5] = minimum[6];
+    used = '{1, 1, p > rows, p > rows, 1, residual, 1};
+    for (int k = 0; k < 7; k++) begin
+      if (used[k] && (base[k] + size[k] > GLB_WORDS || size[k] < minimum[k])) return 7;
+    end
+
+    // 8 overlap
+    for (int i = 0; i < 7; i++) begin
+      for (int j = i + 1; j < 7; j++) begin
+        if (used[i] && used[j] && base[i] < base[j] + size[j] && base[j] < base[i] + size[i])
+          return 8;
+      end
+    end
+    return 0;
+  endfunction
+
+  // DESCRIPTOR GENERATION
+  function automatic void put_regions(ref words_t w, input longint minimum[7], input bit used[7]);
+    longint next;
+    int order[7];
+    next  = $urandom_range(0, 40);
+    order = '{0, 1, 2, 3, 4, 5, 6};
+    order.shuffle();
+    foreach (order[k]) begin
+      int region;
+      longint size;
+      region = order[k];
+      if (used[region]) begin
+        size = minimum[region] + $urandom_range(0, 3);
+        w[22+region] = {16'(size), 16'(next)};
+        next += size + $urandom_range(0, 8);
+      end else begin
+        // unused regions may hold anything
+        w[22+region] = $urandom;
+      end
+    end
+  endfunction
+
+  function automatic words_t random_layer(int op);
+    words_t w;
+    int c, m, h, wd, e, f, n, r, s, u, pt, pb, pl, pr, p4, ce, rows, cols, tile_h, tile_w;
+    bit w4, residual;
+    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, kbytes;
+    longint minimum[7];
+    bit used[7];
+    int tries;
+    int choices[$];
+
+    for (tries = 0; tries < 200; tries++) begin
+      foreach (w[k]) w[k] = '0;
+      w4 = (op == 2) ? 1'b0 : 1'($urandom);
+      residual = 1'($urandom);
+      if (op == 3) begin
+        c  = $urandom_range(1, 128);
+        m  = $urandom_range(1, 96);
+        h  = 1;
+        wd = 1;
+        r  = 1;
+        s  = 1;
+        u  = 1;
+        pt = 0;
+        pb = 0;
+        pl = 0;
+        pr = 0;
+        n  = $urandom_range(1, 64);
+      end else begin
+        c  = $urandom_range(1, 48);
+        m  = (op == 2) ? c : $urandom_range(1, 48);
+        r  = $urandom_range(1, 5);
+        s  = $urandom_range(1, 5);
+        u  = $urandom_range(1, 3);
+        pt = $urandom_range(0, r - 1);
+        pb = $urandom_range(0, r - 1);
+        pl = $urandom_range(0, s - 1);
+        pr = $urandom_range(0, s - 1);
+        h  = $urandom_range(r, 20);
+        wd = $urandom_range(s, 40);
+        n  = 1;
+      end
+      e = (h + pt + pb - r) / u + 1;
+      f = (wd + pl + pr - s) / u + 1;
+      c4 = ceil_div(c, 4);
+      m4 = ceil_div(m, 4);
+      kbytes = w4 ? 2 : 4;
+
+      // entries per position: divisors of C4 that fit the scratchpads
+      choices.delete();
+      for (int k = 1; k <= 8; k++) begin
+        if (c4 % k == 0 && k inside {1, 2, 4, 8} && (op != 2 || k == 1) && k * (s - 1) + 4 <= 16
+            && s * k <= 16 && 4 * s * k * kbytes <= 512)
+          choices.push_back(k);
+      end
+      if (choices.size() == 0) continue;
+      ce = choices[$urandom_range(0, choices.size()-1)];
+      choices.delete();
+      for (int k = 1; k <= ((op == 2) ? 1 : 4); k++) begin
+        if (4 * k * s * ce * kbytes <= 512) choices.push_back(k);
+      end
+      p4 = choices[$urandom_range(0, choices.size()-1)];
+      rows = $urandom_range(1, ARRAY_ROWS);
+      cols = $urandom_range(1, ARRAY_COLS);
+      tile_h = $urandom_range(1, e);
+      tile_w = (op == 3) ? $urandom_range(1, n) : f;
+
+      g = c4 / ce;
+      p = (op == 2) ? r : g * r;
+      mb = ceil_div(m4, p4);
+      bw = (op == 2) ? ceil_div(4 * s, 32) : ceil_div(4 * p4 * s * ce * kbytes, 32);
+      ipitch = ceil_div(pl + wd, 8);
+      rows_in = (tile_h - 1) * u + r;
+      if (rows_in > h) rows_in = h;
+      opitch = ceil_div(f, 8);
+      minimum[0] = c4 * rows_in * ipitch;
+      minimum[1] = mb * p * bw;
+      minimum[2] = cols * ceil_div(tile_w * p4, 2);
+      minimum[3] = minimum[2];
+      minimum[4] = m4;
+      minimum[6] = m4 * tile_h * opitch;
+      minimum[5] = minimum[6];
+      used = '{1, 1, p > rows, p > rows, 1, residual, 1};
+      begin
+        longint total;
+        total = 0;
+        foreach (used[k]) if (used[k]) total += minimum[k] + 12;
+        if (total + 40 > GLB_WORDS) continue;
+      end
+
+      w[0] = {
+        10'd0, 1'b0, 1'b0, residual, w4, 1'($urandom_range(0, 3) == 0), 1'($urandom), 8'd0, 8'(op)
+      };
+      w[1] = {16'(m), 16'(c)};
+      w[2] = {16'(wd), 16'(h)};
+      w[3] = {16'(f), 16'(e)};
+      w[4] = {5'd0, 3'(u), 4'(s), 4'(r), 16'(n)};
+      w[5] = {
+        8'd0, 1'($urandom), 1'($urandom), 2'($urandom), 4'($urandom), 4'(pr), 4'(pl), 4'(pb), 4'(pt)
+      };
+      w[6] = {11'd0, 5'(cols), 3'd0, 5'(rows), 4'(ce), 1'b0, 3'(p4)};
+      w[7] = {16'(tile_w), 16'(tile_h)};
+      w[8] = {16'd0, 8'($urandom), 8'($urandom)};
+      for (int k = 9; k <= 13; k++) w[k] = $urandom;
+      w[14] = $urandom;
+      w[15] = {24'd0, 8'($urandom)};
+      for (int k = 16; k <= 21; k++) w[k] = $urandom;
+      put_regions(w, minimum, used);
+      if (expected_detail(w) == 0) return w;
+    end
+    $display("FAIL no legal layer generated for opcode %0d", op);
+    $fatal(1);
+  endfunction
+
+  function automatic words_t fence_words();
+    words_t w;
+    foreach (w[k]) w[k] = '0;
+    w[0] = {15'd0, 1'($urandom), 8'd0, 8'h0f};
+    return w;
+  endfunction
+
+  // Breaks one rule of a legal descriptor. The expected detail is still
+  // computed in full, since a change can also break an earlier rule.
+  function automatic words_t illegal_words(int rule);
+    words_t w;
+    int which;
+    w = random_layer((rule == 4 || rule == 6) ? $urandom_range(1, 2) : $urandom_range(1, 3));
+    which = $urandom_range(0, 7);
+    unique case (rule)
+      1: w[0][7:0] = 8'($urandom_range(4, 14)) | (($urandom_range(0, 1) == 1) ? 8'h10 : 8'h00);
+      2: begin
+        unique case (which % 4)
+          0: w[29+$urandom_range(0, 2)][$urandom_range(0, 31)] = 1'b1;
+          1: w[0][$urandom_range(22, 31)] = 1'b1;
+          2: w[6][3] = 1'b1;
+          default: begin
+            w = fence_words();
+            w[$urandom_range(1, 28)][$urandom_range(0, 15)] = 1'b1;
+          end
+        endcase
+      end
+      3: begin
+        unique case (which)
+          0: w[1][15:0] = 0;
+          1: w[4][19:16] = 4'($urandom_range(12, 15));
+          2: w[4][26:24] = ($urandom_range(0, 1) == 1) ? 3'd0 : 3'd5;
+          3: w[0][20] = 1'b1;
+          4: w[0][21] = 1'b1;
+          5: w[2][31:16] = 16'd2049;
+          6: w[4][15:0] = 0;
+          default: w[5][3:0] = w[4][19:16];
+        endcase
+      end
+      4: w[3][15:0] = w[3][15:0] + (($urandom_range(0, 1) == 1) ? 16'd1 : 16'hffff);
+      5: begin
+        unique case (which)
+          0: begin
+            // depthwise layers take p4 = 1 only
+            if (w[0][7:0] == 8'h02) w[6][2:0] = 3'($urandom_range(2, 4));
+            else w[6][2:0] = ($urandom_range(0, 1) == 1) ? 3'd0 : 3'd5;
+          end
+          1: w[6][7:4] = 4'd0;
+          2: w[6][12:8] = 5'(ARRAY_ROWS + 1);
+          3: w[6][20:16] = 5'd0;
+          4: w[7][15:0] = 0;
+          5: w[7][15:0] = w[3][15:0] + 1;
+          6: w[7][31:16] = 0;
+          default: w[6][7:4] = 4'd9;
+        endcase
+      end
+      6: begin
+        // eleven taps with two entries per position overflow the ifmap window
+        w[0][7:0] = 8'h01;
+        w[1] = {16'd8, 16'd8};
+        w[4][23:20] = 4'd11;
+        w[5][15:8] = 8'h00;
+        w[2][31:16] = 16'd12;
+        w[3][31:16] = 16'((12 - 11) / w[4][26:24] + 1);
+        w[7][31:16] = w[3][31:16];
+        w[6][7:4] = 4'd2;
+        w[6][2:0] = 3'd1;
+      end
+      7: begin
+        int region;
+        region = ($urandom_range(0, 1) == 1) ? 1 : 4;
+        if (which < 4) w[22+region][31:16] = 16'd0;
+        else w[22+region][15:0] = 16'(GLB_WORDS - int'(w[22+region][31:16]) + 1);
+      end
+      default: begin
+        // the smaller of ifmap and parameters moves onto the other's base
+        if (w[22][31:16] <= w[26][31:16]) w[22][15:0] = w[26][15:0];
+        else w[26][15:0] = w[22][15:0];
+      end
+    endcase
+    return w;
+  endfunction
+
+  // RING AND PLANS
+  typedef struct {
+    words_t      w;
+    int          detail;
+    bit          fetch_err;   // the fetch of this slot gets an error response
+    axi_resp_e   fetch_resp;
+    bit          rec_err;     // the record write of this slot gets an error response
+    axi_resp_e   rec_resp;
+    bit          dma_err;     // the layer reports an AXI error while it runs
+    bit          dma_write;
+    axi_resp_e   dma_resp;
+    logic [39:0] dma_addr;
+    int          dma_delay;   // cycles from dispatch to the error, random when zero
+  } slot_t;
+
+  slot_t            ring             [int];
+  logic      [39:0] ring_base;
+  logic      [39:0] rec_base;
+  int               ring_log2;
+  int               ring_mask;
+  int               tail_seq;
+  int               head_seq;
+  int               fetch_seq;
+  int               dispatch_seq;
+  bit               aborting;
+  bit               expect_halt;
+  bit               error_reported;
+  bit               halt_seen;
+  bit               halted_before;
+  logic      [ 7:0] halt_status;
+  logic      [ 7:0] halt_detail;
+  axi_resp_e        halt_resp;
+  int               halt_index;
+  logic      [39:0] halt_addr;
+  int               req_rise         [int];
+  bit               wr_done_seen     [int];
+  bit               expect_ev_done;
+  int               last_tag;
+  bit               tag_known;
+
+  // statistics
+  int               records_ok;
+  int               records_bad;
+  int               detail_seen      [9];
+  int               halts            [4];
+  int               aborts_done;
+  int               barriers_checked;
+  int               wraps;
+  int               resets_mid;
+  int               dma_errors_sent;
+  int               error_aborts;
+  bit               abort_on_error;
+  bit               abort_fired;
+  bit               abort_error_seen;
+  bit               abort_done_flag;
+
+  // Descriptors are counted in ring order from the last ring reset, and the
+  // slot of count q is q modulo the ring size.
+
+  function automatic int slot_of(int seq);
+    return seq & ring_mask;
+  endfunction
+
+  function automatic bit is_layer(int slot);
+    int op;
+    op = ring[slot].w[0][7:0];
+    return ring[slot].detail == 0 && op inside {1, 2, 3};
+  endfunction
+
+  function automatic bz_record_t expected_record(int slot);
+    bz_record_t value;
+    value = '0;
+    value.index = 16'(slot);
+    value.opcode = ring[slot].w[0][7:0];
+    if (ring[slot].detail != 0) begin
+      value.status = ST_ILLEGAL;
+      value.detail = 8'(ring[slot].detail);
+    end else if (is_layer(slot) && ring[slot].dma_err) begin
+      value.status = ring[slot].dma_write ? ST_WRITE_ERROR : ST_READ_ERROR;
+      value.resp = ring[slot].dma_resp;
+      value.err_addr_lo = ring[slot].dma_addr[31:0];
+      value.err_addr_hi = ring[slot].dma_addr[39:32];
+    end
+    return value;
+  endfunction
+
+  // DESCRIPTOR MEMORY
+  typedef struct {
+    int slot;
+    int ready_cycle;
+  } pending_fetch_t;
+  pending_fetch_t fetches                 [$];
+  int             desc_ready_percent = 70;
+
+  // RECORD PORT
+  typedef struct {
+    int        slot;
+    int        ready_cycle;
+    axi_resp_e resp;
+  } pending_record_t;
+  pending_record_t records                [$];
+  int              rec_ready_percent = 70;
+
+  // SEQUENCER
+  typedef struct {
+    layer_tag_t tag;
+    int         slot;
+    int         done_cycle;
+    bit         error_planned;
+    bit         error_sent;
+    int         error_cycle;
+    bit         done_after_error;
+  } running_layer_t;
+  running_layer_t running                  [$];
+  int             layer_ready_percent = 60;
+  int             layer_time_max = 60;
+  int             flush_cycles;
+
+  // CYCLE MONITOR AND RESPONDERS
+  // Runs just before each clock edge on the values of the ending cycle, then
+  // schedules the responder outputs for the next cycle.
+  logic           prev_desc_valid;
+  logic           prev_desc_fire;
+  logic           prev_rec_valid;
+  logic           prev_rec_fire;
+  bit             ev_done_due;
+
+  task automatic monitor_cycle();
+    int slot;
+    bz_record_t expected;
+
+    // descriptor requests
+    if (desc_req_valid && (!prev_desc_valid || prev_desc_fire)) begin
+      slot = int'((desc_req_addr - ring_base) >> 7);
+      req_rise[slot] = cycle;
+    end
+    if (desc_req_valid && desc_req_ready) begin
+      slot = int'((desc_req_addr - ring_base) >> 7);
+      `BZ_CHECK(
+          desc_req_addr[6:0] == 0 && desc_req_addr == ring_base + 40'(slot) * 128 && slot <= ring_mask,
+          $sformatf("descriptor address %h", desc_req_addr))
+      `BZ_CHECK(slot == slot_of(fetch_seq), $sformatf("fetched slot %0d, expected %0d", slot,
+                                                      slot_of(fetch_seq)))
+      `BZ_CHECK(fetch_seq < tail_seq, $sformatf("fetch of slot %0d past the tail", slot))
+      `BZ_CHECK(fetch_seq - head_seq < WINDOW,
+                $sformatf("fetch of slot %0d runs %0d ahead of head", slot, fetch_seq - head_seq))
+      `BZ_CHECK(!status.halted, "fetch while halted")
+      if (trace) $display("%0d fetch slot %0d", cycle, slot);
+      fetches.push_back('{slot: slot, ready_cycle: cycle + $urandom_range(2, 30)});
+      fetch_seq++;
+    end
+    prev_desc_fire  = desc_req_valid && desc_req_ready;
+    prev_desc_valid = desc_req_valid;
+
+    // layers handed to the sequencer
+    if (layer_valid && layer_ready && !flush) begin
+      int expect_slot;
+      int expect_seq;
+      expect_seq = (dispatch_seq > head_seq) ? dispatch_seq : head_seq;
+      while (expect_seq < tail_seq && !is_layer(slot_of(expect_seq))) expect_seq++;
+      expect_slot = slot_of(expect_seq);
+      `BZ_CHECK(int'(layer.index) == expect_slot,
+                $sformatf("layer of slot %0d dispatched, expected slot %0d", layer.index,
+                          expect_slot))
+      `BZ_CHECK(layer.desc == pack(ring[expect_slot].w), "dispatched descriptor differs")
+      if (tag_known) begin
+        `BZ_CHECK(layer.tag == layer_tag_t'(last_tag + 1), $sformatf("tag %0d after %0d",
+                                                                     layer.tag, last_tag))
+      end
+      last_tag  = layer.tag;
+      tag_known = 1'b1;
+
+      // barrier and fence order
+      for (int q = head_seq; q < expect_seq; q++) begin
+        int s;
+        s = slot_of(q);
+        if (ring[expect_slot].w[0][17] && is_layer(s)) begin
+          `BZ_CHECK(wr_done_seen[s], $sformatf(
+                                         "barrier layer %0d started before layer %0d completed",
+                                         expect_slot, s))
+          barriers_checked++;
+        end
+        if (ring[s].w[0][7:0] == 8'h0f) begin
+          for (int qt = head_seq; qt < q; qt++) begin
+            int t;
+            t = slot_of(qt);
+            `BZ_CHECK(
+                !is_layer(t) || wr_done_seen[t], $sformatf(
+                "layer %0d started past fence %0d before layer %0d completed", expect_slot, s, t))
+          end
+        end
+      end
+
+      if (trace) $display("%0d dispatch slot %0d tag %0d", cycle, layer.index, layer.tag);
+      wr_done_seen[expect_slot] = 1'b0;
+      running.push_back('{tag: layer.tag, slot: expect_slot,
+                        done_cycle: cycle + $urandom_range(1, layer_time_max),
+                        error_planned: ring[expect_slot].dma_err, error_sent: 1'b0,
+                        error_cycle:
+                        cycle
+                        + (
+                        (
+                        ring[expect_slot].dma_delay > 0
+                        ) ?
+                        ring[expect_slot].dma_delay
+                        : $urandom_range(
+                            1, layer_time_max
+                        )
+                        ),
+                        done_after_error: 1'($urandom)});
+      dispatch_seq = expect_seq + 1;
+    end
+
+    // records
+    if (rec_valid && (!prev_rec_valid || prev_rec_fire)) begin
+      slot = int'(rec_data.index);
+      expected = expected_record(slot_of(head_seq));
+      expected.cycles = 64'(cycle - req_rise[slot_of(head_seq)]);
+      `BZ_CHECK(slot == slot_of(head_seq), $sformatf("record of slot %0d, head is %0d", slot,
+                                                     slot_of(head_seq)))
+      `BZ_CHECK(rec_data == expected, $sformatf("record of slot %0d is %h, expected %h", slot,
+                                                rec_data, expected))
+      `BZ_CHECK(rec_addr == rec_base + 40'(slot) * 32, $sformatf("record address %h", rec_addr))
+      `BZ_CHECK(!is_layer(slot) || ring[slot].dma_err || wr_done_seen[slot],
+                    $sformatf("record of slot %0d before its layer completed", slot))
+    end
+    if (rec_valid && rec_ready) begin
+      slot = int'(rec_data.index);
+      if (trace) $display("%0d record slot %0d status %0d", cycle, slot, rec_data.status);
+      records.push_back('{slot: slot, ready_cycle: cycle + $urandom_range(1, 25),
+                        resp: ring[slot].rec_err ? ring[slot].rec_resp : AXI_RESP_OKAY});
+      detail_seen[rec_data.detail<9?rec_data.detail : 0]++;
+    end
+    prev_rec_fire  = rec_valid && rec_ready;
+    prev_rec_valid = rec_valid;
+
+    // record responses move the head
+    if (rec_done) begin
+      slot = records[0].slot;
+      if (trace) $display("%0d record done slot %0d resp %0d", cycle, slot, rec_resp);
+      void'(records.pop_front());
+      if (rec_resp == AXI_RESP_OKAY) begin
+        // Only the status, detail, response and address fields matter here.
+        /* verilator lint_off UNUSEDSIGNAL */
+        bz_record_t done_record;
+        /* verilator lint_on UNUSEDSIGNAL */
+        done_record = expected_record(slot);
+        ev_done_due = done_record.status == ST_OK && ring[slot].w[0][16];
+        if (done_record.status == ST_OK) records_ok++;
+        else records_bad++;
+        if (done_record.status != ST_OK) begin
+          expect_halt = 1'b1;
+          halt_status = done_record.status;
+          halt_detail = done_record.detail;
+          halt_resp = axi_resp_e'(done_record.resp);
+          halt_index = slot;
+          halt_addr = {done_record.err_addr_hi, done_record.err_addr_lo};
+          ring[slot].dma_err = 1'b0;
+        end
+        `BZ_CHECK(slot == slot_of(head_seq), "record response out of order")
+        if (slot == ring_mask) wraps++;
+        head_seq++;
+      end else begin
+        ev_done_due = 1'b0;
+        expect_halt = 1'b1;
+        halt_status = ST_WRITE_ERROR;
+        halt_detail = 8'd0;
+        halt_resp   = rec_resp;
+        halt_index  = slot;
+        halt_addr   = rec_base + 40'(slot) * 32;
+      end
+    end else begin
+      ev_done_due = 1'b0;
+    end
+
+    // a fetch error halts once every earlier descriptor has its record
+    if (!expect_halt && !aborting && head_seq < tail_seq && ring[slot_of(head_seq)].fetch_err) begin
+      expect_halt = 1'b1;
+      halt_status = ST_READ_ERROR;
+      halt_detail = 8'd0;
+      halt_resp   = ring[slot_of(head_seq)].fetch_resp;
+      halt_index  = slot_of(head_seq);
+      halt_addr   = ring_base + 40'(slot_of(head_seq)) * 128;
+    end
+
+    // layer completions seen by the engine
+    if (wr_done) begin
+      if (trace) $display("%0d layer done tag %0d", cycle, wr_done_tag);
+      `BZ_CHECK(running.size() > 0 && running[0].tag == wr_done_tag, "completion without a layer")
+      if (running.size() > 0) begin
+        wr_done_seen[running[0].slot] = 1'b1;
+        void'(running.pop_front());
+      end
+    end
+  endtask
+
+  task automatic check_status();
+    if (status.halted && !halted_before && !aborting) begin
+      `BZ_CHECK(expect_halt, $sformatf("unexpected halt at head %0d", head_seq))
+    end
+    `BZ_CHECK(status.ring_head == 16'(slot_of(head_seq)),
+                  $sformatf("RING_HEAD %0d, expected %0d", status.ring_head, slot_of(head_seq)))
+    `BZ_CHECK(status.ev_done == expect_ev_done, $sformatf("DONE event %0b, expected %0b",
+                                                          status.ev_done, expect_ev_done))
+    if (status.err_valid) begin
+      `BZ_CHECK(status.ev_error, "error registers loaded without an ERROR event")
+    end
+    if (status.ev_error) begin
+      `BZ_CHECK(status.err_valid && status.halted, "ERROR without error registers and halt")
+    end
+    if (status.halted) begin
+      `BZ_CHECK(!status.busy && !flush && !desc_req_valid && !rec_valid,
+                "halted engine still active")
+    end
+    if (status.err_valid && !aborting) begin
+      error_reported = 1'b1;
+      `BZ_CHECK(expect_halt, $sformatf("unexpected error report: status %0d slot %0d",
+                                       status.err_status, status.err_index))
+      `BZ_CHECK(
+          status.err_status == halt_status && status.err_detail == halt_detail && status.err_resp == halt_resp && int'(status.err_index) == halt_index && status.err_addr == halt_addr,
+          $sformatf(
+              "error registers %0d/%0d/%0d slot %0d addr %h, expected %0d/%0d/%0d slot %0d addr %h",
+              status.err_status, status.err_detail, status.err_resp, status.err_index,
+              status.err_addr, halt_status, halt_detail, halt_resp, halt_index, halt_addr))
+    end
+    if (status.halted && !halted_before && !aborting) begin
+      `BZ_CHECK(error_reported, "halt without an error report")
+      halt_seen = 1'b1;
+      // the failed fetch or record write succeeds when tried again
+      if (ring.exists(halt_index)) begin
+        ring[halt_index].fetch_err = 1'b0;
+        ring[halt_index].rec_err   = 1'b0;
+      end
+      if (trace) $display("%0d halt, head %0d", cycle, head_seq);
+      halts[halt_status[1:0]]++;
+      expect_halt = 1'b0;
+      error_reported = 1'b0;
+    end
+    halted_before = status.halted;
+    if (trace && status.err_valid) begin
+      $display("%0d error report status %0d slot %0d, aborting %0b", cycle, status.err_status,
+               status.err_index, aborting);
+    end
+    if (trace && status.ev_abort_done) $display("%0d abort done", cycle);
+    if (status.ev_abort_done) abort_done_flag = 1'b1;
+    if (status.err_valid && aborting) begin
+      int slot;
+      bit planned;
+      abort_error_seen = 1'b1;
+      slot = int'(status.err_index);
+      planned = ring.exists(slot) && (ring[slot].detail != 0 || ring[slot].fetch_err ||
+                                      ring[slot].rec_err || ring[slot].dma_err);
+      // an error record already written is still reported when the abort ends
+      planned |= expect_halt && status.err_status == halt_status
+          && int'(status.err_index) == halt_index;
+      `BZ_CHECK(planned,
+                $sformatf("error report during abort for slot %0d without a planned failure", slot))
+    end
+  endtask
+
+  // RESPONDER OUTPUTS
+  task automatic drive_cycle();
+    bit error_now;
+    // descriptor data
+    desc_valid <= 1'b0;
+    desc_resp  <= AXI_RESP_OKAY;
+    desc_data  <= bz_desc_t'({32{$urandom}});
+    if (fetches.size() > 0 && cycle >= fetches[0].ready_cycle) begin
+      int slot;
+      slot = fetches[0].slot;
+      void'(fetches.pop_front());
+      desc_valid <= 1'b1;
+      desc_data  <= pack(ring[slot].w);
+      desc_resp  <= ring[slot].fetch_err ? ring[slot].fetch_resp : AXI_RESP_OKAY;
+    end
+    desc_req_ready <= $urandom_range(1, 100) <= desc_ready_percent;
+
+    // record responses
+    rec_done <= 1'b0;
+    rec_resp <= AXI_RESP_OKAY;
+    if (records.size() > 0 && cycle >= records[0].ready_cycle) begin
+      rec_done <= 1'b1;
+      rec_resp <= records[0].resp;
+      records[0].ready_cycle = 32'h7fff_ffff;  // answered, retired by the monitor
+    end
+    rec_ready <= $urandom_range(1, 100) <= rec_ready_percent;
+
+    // sequencer
+    wr_done <= 1'b0;
+    wr_done_tag <= layer_tag_t'($urandom);
+    error_abort <= 1'b0;
+    dma_err_valid <= 1'b0;
+    dma_err <= '0;
+    error_now = 1'b0;
+    if (flush) begin
+      running.delete();
+      if (flush_cycles > 0) flush_cycles--;
+    end else begin
+      flush_cycles = $urandom_range(0, 12);
+    end
+    if (running.size() > 0) begin
+      if (running[0].error_planned && !running[0].error_sent) begin
+        if (cycle >= running[0].error_cycle) begin
+          int slot;
+          slot = running[0].slot;
+          dma_err_valid <= 1'b1;
+          dma_err <= '{
+              tag: running[0].tag,
+              write: ring[slot].dma_write,
+              resp: ring[slot].dma_resp,
+              addr: ring[slot].dma_addr
+          };
+          running[0].error_sent = 1'b1;
+          running[0].done_cycle = cycle + $urandom_range(1, 20);
+          dma_errors_sent++;
+          error_now = 1'b1;
+          if (trace) $display("%0d layer error sent for slot %0d", cycle, slot);
+          if (abort_on_error) begin
+            error_abort <= 1'b1;
+            abort_on_error = 1'b0;
+            abort_fired = 1'b1;
+            aborting = 1'b1;
+            abort_done_flag = 1'b0;
+            abort_error_seen = 1'b0;
+          end
+        end
+      end else if (cycle >= running[0].done_cycle
+                   && (!running[0].error_planned || running[0].done_after_error)) begin
+        wr_done <= 1'b1;
+        wr_done_tag <= running[0].tag;
+      end
+    end
+    // a later layer may report its error before an earlier one
+    for (int k = 1; k < running.size(); k++) begin
+      if (running[k].error_planned && !running[k].error_sent && cycle >= running[k].error_cycle
+          && !error_now) begin
+        int slot;
+        slot = running[k].slot;
+        dma_err_valid <= 1'b1;
+        dma_err <= '{
+            tag: running[k].tag,
+            write: ring[slot].dma_write,
+            resp: ring[slot].dma_resp,
+            addr: ring[slot].dma_addr
+        };
+        running[k].error_sent = 1'b1;
+        dma_errors_sent++;
+        break;
+      end
+    end
+    layer_ready <= !flush && $urandom_range(1, 100) <= layer_ready_percent;
+    idle_units <= (running.size() == 0 && (!flush || flush_cycles == 0)) ? 6'h3f
+        : 6'($urandom) & 6'h3e;
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        fetches.delete();
+        records.delete();
+        running.delete();
+        prev_desc_valid = 1'b0;
+        prev_desc_fire = 1'b0;
+        prev_rec_valid = 1'b0;
+        prev_rec_fire = 1'b0;
+        expect_ev_done = 1'b0;
+        ev_done_due = 1'b0;
+        halted_before = 1'b0;
+      end else begin
+        check_status();
+        monitor_cycle();
+        expect_ev_done = ev_done_due;
+      end
+      cycle++;
+      @(negedge clk);
+      if (rst_n) drive_cycle();
+      else begin
+        desc_valid <= 1'b0;
+        rec_done <= 1'b0;
+        wr_done <= 1'b0;
+        dma_err_valid <= 1'b0;
+        idle_units <= 6'h3f;
+      end
+    end
+  end
+
+  // SOFTWARE
+  task automatic pulse(input string which);
+    @(negedge clk);
+    if (which == "abort") ctrl.abort <= 1'b1;
+    if (which == "resume") ctrl.resume <= 1'b1;
+    if (which == "ring_reset") ctrl.ring_reset <= 1'b1;
+    @(negedge clk);
+    ctrl.abort <= 1'b0;
+    ctrl.resume <= 1'b0;
+    ctrl.ring_reset <= 1'b0;
+  endtask
+
+  task automatic program_ring(input int log2);
+    logic [39:0] new_ring_base;
+    logic [39:0] new_rec_base;
+    new_ring_base = {8'($urandom), 32'($urandom)} & ~40'h7f;
+    new_rec_base  = {8'($urandom), 32'($urandom)} & ~40'h1f;
+
+    // a ring write sets base, size, tail and the head reset in one cycle
+    @(negedge clk);
+    ctrl.ring_base  <= new_ring_base;
+    ctrl.rec_base   <= new_rec_base;
+    ctrl.ring_log2  <= 5'(log2);
+    ctrl.ring_tail  <= '0;
+    ctrl.ring_reset <= 1'b1;
+    ring_base = new_ring_base;
+    rec_base  = new_rec_base;
+    @(negedge clk);
+    ctrl.ring_reset <= 1'b0;
+    ring_log2 = log2;
+    ring_mask = (1 << log2) - 1;
+    ring.delete();
+    wr_done_seen.delete();
+    tail_seq = 0;
+    head_seq = 0;
+    fetch_seq = 0;
+    dispatch_seq = 0;
+    tag_known = 1'b0;
+  endtask
+
+  task automatic set_enable(input bit value);
+    @(negedge clk);
+    ctrl.enable <= value;
+  endtask
+
+  task automatic doorbell();
+    @(negedge clk);
+    ctrl.ring_tail <= 16'(slot_of(tail_seq)) | (16'($urandom) << ring_log2);
+  endtask
+
+  // Fills free slots from the tail with the next descriptors of the plan.
+  slot_t plan[$];
+
+  task automatic fill_ring();
+    bit wrote;
+    wrote = 1'b0;
+    while (plan.size() > 0 && tail_seq - head_seq < ring_mask) begin
+      ring[slot_of(tail_seq)] = plan.pop_front();
+      wr_done_seen[slot_of(tail_seq)] = 1'b0;
+      tail_seq++;
+      wrote = 1'b1;
+    end
+    if (wrote) doorbell();
+  endtask
+
+  function automatic slot_t plain_slot(words_t w);
+    slot_t value;
+    value.w = w;
+    value.detail = expected_detail(w);
+    value.fetch_err = 1'b0;
+    value.fetch_resp = AXI_RESP_OKAY;
+    value.rec_err = 1'b0;
+    value.rec_resp = AXI_RESP_OKAY;
+    value.dma_err = 1'b0;
+    value.dma_write = 1'b0;
+    value.dma_resp = AXI_RESP_OKAY;
+    value.dma_addr = '0;
+    value.dma_delay = 0;
+    return value;
+  endfunction
+
+  function automatic axi_resp_e error_resp();
+    return ($urandom_range(0, 1) == 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+  endfunction
+
+  function automatic void make_plan(int count, int failure);
+    int fail_at;
+    plan.delete();
+    fail_at = $urandom_range(0, count - 1);
+    if (failure >= 5 && count > 1) fail_at = $urandom_range(0, count - 2);
+    for (int k = 0; k < count; k++) begin
+      slot_t value;
+      int pick;
+      pick = $urandom_range(0, 9);
+      if (pick < 2) value = plain_slot(fence_words());
+      else value = plain_slot(random_layer($urandom_range(1, 3)));
+      if (k == fail_at) begin
+        unique case (failure)
+          1: value = plain_slot(illegal_words($urandom_range(1, 8)));
+          2: begin
+            value.fetch_err  = 1'b1;
+            value.fetch_resp = error_resp();
+          end
+          3: begin
+            if (value.w[0][7:0] == 8'h0f) value = plain_slot(random_layer(1));
+            value.dma_err   = 1'b1;
+            value.dma_write = 1'($urandom);
+            value.dma_resp  = error_resp();
+            value.dma_addr  = {8'($urandom), 32'($urandom)};
+          end
+          4: begin
+            value.rec_err  = 1'b1;
+            value.rec_resp = error_resp();
+          end
+          5: begin
+            // two failing layers in a row, the later one reports first
+            value = plain_slot(random_layer(1));
+            value.dma_err = 1'b1;
+            value.dma_resp = error_resp();
+            value.dma_addr = {8'($urandom), 32'($urandom)};
+            value.dma_delay = $urandom_range(150, 300);
+          end
+          6: value = plain_slot(illegal_words($urandom_range(1, 8)));
+          default: ;
+        endcase
+      end else if (failure == 5 && k == fail_at + 1) begin
+        value = plain_slot(random_layer(2));
+        value.w[0][17] = 1'b0;
+        value.dma_err = 1'b1;
+        value.dma_write = 1'b1;
+        value.dma_resp = error_resp();
+        value.dma_addr = {8'($urandom), 32'($urandom)};
+        value.dma_delay = $urandom_range(1, 20);
+      end else if (failure == 6 && k == fail_at + 1) begin
+        // a fetch error reported while the older illegal descriptor is checked
+        value.fetch_err  = 1'b1;
+        value.fetch_resp = error_resp();
+      end
+      plan.push_back(value);
+    end
+  endfunction
+
+  // Runs the ring until the plan is done. Halts are checked and resumed.
+  // Checks the end of an abort and starts again at the head.
+  task automatic finish_abort();
+    `BZ_CHECK(status.halted && !status.busy && !status.aborting, "abort did not end halted")
+    aborts_done++;
+    aborting = 1'b0;
+    expect_halt = 1'b0;
+    error_reported = 1'b0;
+    abort_on_error = 1'b0;
+    // failed fetches and record writes succeed when tried again
+    foreach (ring[s]) begin
+      ring[s].fetch_err = 1'b0;
+      ring[s].rec_err   = 1'b0;
+    end
+    fetch_seq = head_seq;
+    dispatch_seq = head_seq;
+    tag_known = 1'b0;
+    repeat ($urandom_range(0, 20)) @(negedge clk);
+    pulse("resume");
+  endtask
+
+  // With abort_mode 2 the abort meets the first AXI error report of the plan.
+  task automatic run_plan(input int abort_mode, input int budget);
+    int start;
+    int abort_at;
+    bit with_abort;
+    start = cycle;
+    abort_at = cycle + $urandom_range(5, 900);
+    with_abort = abort_mode == 1;
+    abort_on_error = abort_mode == 2;
+    abort_fired = 1'b0;
+    while (plan.size() > 0 || tail_seq != head_seq || status.busy || halt_seen || expect_halt) begin
+      fill_ring();
+      @(negedge clk);
+
+      if (abort_fired) begin
+        abort_fired = 1'b0;
+        while (!abort_done_flag) @(negedge clk);
+        @(negedge clk);
+        `BZ_CHECK(abort_error_seen, "abort in the cycle of an AXI error did not report it")
+        error_aborts++;
+        finish_abort();
+      end
+
+      // enable toggles now and then
+      if ($urandom_range(0, 2999) == 0) begin
+        set_enable(1'b0);
+        repeat ($urandom_range(
+            1, 60
+        )) begin
+          @(negedge clk);
+          if (prev_desc_valid == 1'b0) begin
+            `BZ_CHECK(!desc_req_valid, "fetch request with ENABLE clear")
+          end
+        end
+        set_enable(1'b1);
+      end
+
+      if (with_abort && cycle >= abort_at) begin
+        with_abort = 1'b0;
+        aborting = 1'b1;
+        abort_done_flag = 1'b0;
+        pulse("abort");
+        while (!abort_done_flag) @(negedge clk);
+        @(negedge clk);
+        finish_abort();
+      end
+
+      if (halt_seen) begin
+        halt_seen = 1'b0;
+        fetch_seq = head_seq;
+        dispatch_seq = head_seq;
+        tag_known = 1'b0;
+        // a doorbell while halted waits for RESUME
+        fill_ring();
+        repeat ($urandom_range(1, 30)) @(negedge clk);
+        pulse("resume");
+        repeat (2) @(negedge clk);
+      end
+
+      if (cycle - start > budget) begin
+        $display("FAIL plan did not finish: head %0d tail %0d busy %0b halted %0b plan %0d",
+                 head_seq, tail_seq, status.busy, status.halted, plan.size(),
+                 " expected halt %0b status %0d slot %0d", expect_halt, halt_status, halt_index);
+        $fatal(1);
+      end
+    end
+    `BZ_CHECK(!expect_halt, "expected halt did not happen")
+    abort_on_error = 1'b0;
+  endtask
+
+  task automatic reset_block();
+    rst_n <= 1'b0;
+    ctrl <= '0;
+    ctrl.ring_log2 <= 5'd1;
+    repeat ($urandom_range(1, 5)) @(negedge clk);
+    rst_n <= 1'b1;
+    ring_mask = 1;
+    head_seq = 0;
+    tail_seq = 0;
+    fetch_seq = 0;
+    dispatch_seq = 0;
+    tag_known = 1'b0;
+    expect_halt = 1'b0;
+    error_reported = 1'b0;
+    halt_seen = 1'b0;
+    aborting = 1'b0;
+    abort_on_error = 1'b0;
+    abort_fired = 1'b0;
+    plan.delete();
+  endtask
+
+  initial begin
+    `BZ_SEED
+    trace = $test$plusargs("trace");
+    rst_n = 1'b0;
+    ctrl = '0;
+    ctrl.ring_log2 = 5'd1;
+    desc_req_ready = 1'b0;
+    desc_valid = 1'b0;
+    desc_data = '0;
+    desc_resp = AXI_RESP_OKAY;
+    rec_ready = 1'b0;
+    rec_done = 1'b0;
+    rec_resp = AXI_RESP_OKAY;
+    layer_ready = 1'b0;
+    wr_done = 1'b0;
+    wr_done_tag = '0;
+    dma_err_valid = 1'b0;
+    dma_err = '0;
+    error_abort = 1'b0;
+    idle_units = 6'h3f;
+    ring_mask = 1;
+    aborting = 1'b0;
+    expect_halt = 1'b0;
+    foreach (detail_seen[k]) detail_seen[k] = 0;
+    foreach (halts[k]) halts[k] = 0;
+    repeat (4) @(negedge clk);
+    reset_block();
+
+    // a single clean layer right after reset
+    program_ring(2);
+    set_enable(1'b1);
+    plan.push_back(plain_slot(random_layer(1)));
+    run_plan(0, 20000);
+
+    // abort while idle completes at once
+    aborting = 1'b1;
+    pulse("abort");
+    repeat (4) @(negedge clk);
+    `BZ_CHECK(status.halted, "idle abort did not halt")
+    aborting = 1'b0;
+    aborts_done++;
+    pulse("resume");
+    repeat (2) @(negedge clk);
+    `BZ_CHECK(!status.halted, "RESUME did not leave the halted state")
+
+    // every illegal rule once in a row of short runs
+    for (int rule = 1; rule <= 8; rule++) begin
+      plan.delete();
+      plan.push_back(plain_slot(illegal_words(rule)));
+      plan.push_back(plain_slot(random_layer(1)));
+      run_plan(0, 20000);
+    end
+
+    // random episodes
+    for (int episode = 0; episode < EPISODES; episode++) begin
+      int failure;
+      int abort_mode;
+      int pick;
+      pick = $urandom_range(0, 99);
+      failure = (pick < 40) ? 0 : (pick < 52) ? 1 : (pick < 62) ? 2 : (pick < 74) ? 3
+          : (pick < 84) ? 4 : (pick < 92) ? 5 : 6;
+      abort_mode = ($urandom_range(0, 5) == 0) ? 1 : 0;
+      if ((failure == 3 || failure == 5) && $urandom_range(0, 2) == 0) abort_mode = 2;
+      desc_ready_percent = $urandom_range(30, 100);
+      rec_ready_percent = $urandom_range(30, 100);
+      layer_ready_percent = $urandom_range(20, 100);
+      layer_time_max = ($urandom_range(0, 2) == 0) ? 4 : $urandom_range(10, 300);
+      if (status.halted) pulse("resume");
+      if (!status.busy && $urandom_range(0, 2) == 0) program_ring($urandom_range(1, 4));
+      set_enable(1'b1);
+      make_plan($urandom_range(1, 14), failure);
+      run_plan(abort_mode, 200000);
+
+      // reset in mid-traffic, then one clean layer
+      if ($urandom_range(0, 9) == 0) begin
+        program_ring($urandom_range(1, 3));
+        make_plan(6, 0);
+        fill_ring();
+        repeat ($urandom_range(20, 600)) @(negedge clk);
+        reset_block();
+        resets_mid++;
+        program_ring(2);
+        set_enable(1'b1);
+        plan.push_back(plain_slot(random_layer(1)));
+        run_plan(0, 20000);
+      end
+    end
+
+    $display("records ok %0d failed %0d, halts read %0d write %0d illegal %0d, aborts %0d",
+             records_ok, records_bad, halts[2], halts[3], halts[1], aborts_done);
+    $display("barrier checks %0d, ring wraps %0d, mid-traffic resets %0d, DMA errors sent %0d",
+             barriers_checked, wraps, resets_mid, dma_errors_sent, ", aborts at an error %0d",
+             error_aborts);
+    $display("illegal details 1..8: %0d %0d %0d %0d %0d %0d %0d %0d", detail_seen[1],
+             detail_seen[2], detail_seen[3], detail_seen[4], detail_seen[5], detail_seen[6],
+             detail_seen[7], detail_seen[8]);
+    for (int k = 1; k <= 8; k++) begin
+      `BZ_CHECK(detail_seen[k] > 0, $sformatf("no ILLEGAL record with detail %0d", k))
+    end
+    `BZ_CHECK(halts[2] > 0 && halts[3] > 0, "error halts not covered")
+    `BZ_CHECK(error_aborts > 0, "no abort met an AXI error report")
+    `BZ_CHECK(aborts_done > 0 && wraps > 0 && resets_mid > 0 && barriers_checked > 0,
+              "abort, wrap, reset or barrier not covered")
+    `BZ_FINISH("tb_bz_cmd")
+  end
+
+endmodule

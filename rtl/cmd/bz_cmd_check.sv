@@ -1,0 +1,594 @@
+// Multi-cycle legality check of one descriptor in rule order.
+module bz_cmd_check
+  import bz_pkg::*;
+  import bz_desc_pkg::*;
+#(
+    parameter int ARRAY_ROWS = 16,
+    parameter int ARRAY_COLS = 16,
+    parameter int GLB_BANKS  = 32
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     i_start,
+    input  logic     i_cancel,
+    input  bz_desc_t i_desc,    // held stable from i_start to o_done
+    output logic     o_busy,
+    output logic     o_done,
+    output logic     o_legal,
+    output illegal_e o_detail
+);
+
+  localparam int SIZE_W = 17;  // region sizes, ends and minimums
+  localparam logic [SIZE_W-1:0] SIZE_SAT = '1;
+  localparam logic [SIZE_W-1:0] GLB_LIMIT = SIZE_W'(GLB_BANKS * GLB_BANK_WORDS);
+  localparam int GROUPS_W = 11;  // C4, M4, G and MB, up to 1024
+  localparam int A_W = SIZE_W + 1;
+  localparam int B_W = 12;
+  localparam int DIV_W = 12;
+  localparam int PRODUCT_W = A_W + B_W;
+  localparam int NUM_REGIONS = 7;
+
+  typedef enum logic [4:0] {
+    CHK_IDLE,
+    CHK_DEC_A,
+    CHK_DEC_B,
+    CHK_DEC_C,
+    CHK_RULES,
+    CHK_DIV_G,
+    CHK_DIV_MB,
+    CHK_MUL_P,
+    CHK_MUL_IF_ROWS,
+    CHK_MUL_IF,
+    CHK_MUL_W_P,
+    CHK_MUL_W,
+    CHK_MUL_PSUM,
+    CHK_MUL_OUT_ROWS,
+    CHK_MUL_OUT,
+    CHK_ENDS,
+    CHK_REGION,
+    CHK_OVERLAP
+  } check_state_e;
+
+  typedef enum logic [2:0] {
+    REGION_IFMAP  = 3'd0,
+    REGION_WEIGHT = 3'd1,
+    REGION_PSUM0  = 3'd2,
+    REGION_PSUM1  = 3'd3,
+    REGION_PARAM  = 3'd4,
+    REGION_RESID  = 3'd5,
+    REGION_OUT    = 3'd6
+  } region_e;
+
+  function automatic logic [SIZE_W-1:0] saturate(input logic [PRODUCT_W-1:0] value);
+    return (value > PRODUCT_W'(SIZE_SAT)) ? SIZE_SAT : value[SIZE_W-1:0];
+  endfunction
+
+  // Products by a factor of at most four bits (strides, p4, ce and S).
+  function automatic logic [20:0] shift_add(input logic [16:0] value, input logic [3:0] factor);
+    logic [20:0] wide;
+    wide = 21'(value);
+    return (factor[0] ? wide : '0) + (factor[1] ? wide << 1 : '0)
+        + (factor[2] ? wide << 2 : '0) + (factor[3] ? wide << 3 : '0);
+  endfunction
+
+  check_state_e state_r;
+  check_state_e state_nxt;
+  logic         done_r;
+  logic         legal_r;
+  illegal_e     detail_r;
+  logic         launched_r;
+
+  bz_desc_t     d;
+  assign d = i_desc;
+
+  // STAGE A
+  logic                       a_opcode_ok;
+  logic                       a_is_fence;
+  logic                       a_reserved_ok;
+  logic                       a_dim_ok;
+  logic                       a_fold_ok;
+  logic signed [        17:0] a_num_e;
+  logic signed [        17:0] a_num_f;
+  logic signed [        16:0] a_e_m1;
+  logic signed [        16:0] a_f_m1;
+  logic        [GROUPS_W-1:0] a_c4;
+  logic        [GROUPS_W-1:0] a_m4;
+  logic        [        16:0] a_tile_h_m1;
+  logic        [         6:0] a_p4_s;
+  logic        [         7:0] a_ce_s;
+  logic        [         8:0] a_ipitch;
+  logic        [         8:0] a_opitch;
+
+  logic                       opcode_known;
+  logic                       fence_clean;
+  logic                       reserved_zero;
+  logic                       dim_ok;
+  logic                       fold_ok;
+
+  assign opcode_known = d.opcode inside {OP_CONV, OP_DWCONV, OP_FC, OP_FENCE};
+  assign reserved_zero = (d.reserved_w29 == '0) && (d.reserved_w15 == '0)
+      && (d.reserved_w8 == '0) && (d.reserved_w6b == '0) && (d.reserved_w6a == '0)
+      && (d.reserved_w6p == 1'b0) && (d.reserved_w5 == '0) && (d.reserved_w4 == '0)
+      && (d.flags.reserved == '0) && (d.reserved_w0 == '0);
+  assign fence_clean = (d[DESC_W-1:32] == '0) && (d[31:17] == '0) && (d[15:8] == '0);
+
+
+  always_comb begin
+    dim_ok = (d.c >= 16'd1) && (d.c <= 16'(MAX_CHANNELS))
+        && (d.m >= 16'd1) && (d.m <= 16'(MAX_CHANNELS))
+        && (d.h >= 16'd1) && (d.h <= 16'(MAX_IMAGE))
+        && (d.w >= 16'd1) && (d.w <= 16'(MAX_IMAGE))
+        && (d.n >= 16'd1) && (d.n <= 16'(MAX_IMAGE))
+        && (d.r >= 4'd1) && (d.r <= 4'(MAX_KERNEL))
+        && (d.s >= 4'd1) && (d.s <= 4'(MAX_KERNEL))
+        && (d.u >= 3'd1) && (d.u <= 3'(MAX_STRIDE))
+        && (d.pad_top <= 4'd7) && (d.pad_bottom <= 4'd7)
+        && (d.pad_left <= 4'd7) && (d.pad_right <= 4'd7)
+        && (d.pad_top < d.r) && (d.pad_bottom < d.r)
+        && (d.pad_left < d.s) && (d.pad_right < d.s)
+        && !d.flags.pool && !d.flags.wstream;
+
+    if (d.opcode inside {OP_CONV, OP_DWCONV}) begin
+      dim_ok = dim_ok && (d.n == 16'd1);
+    end
+    if (d.opcode == OP_DWCONV) begin
+      dim_ok = dim_ok && (d.m == d.c) && !d.flags.w4;
+    end
+    if (d.opcode == OP_FC) begin
+      dim_ok = dim_ok && (d.h == 16'd1) && (d.w == 16'd1) && (d.e == 16'd1) && (d.f == 16'd1)
+          && (d.r == 4'd1) && (d.s == 4'd1) && (d.u == 3'd1)
+          && ({d.pad_top, d.pad_bottom, d.pad_left, d.pad_right} == '0);
+    end
+  end
+
+  always_comb begin
+    fold_ok = (d.p4 >= 3'd1) && (d.p4 <= 3'(MAX_P4))
+        && (d.ce inside {4'd1, 4'd2, 4'd4, 4'd8})
+        && (d.rows >= 5'd1) && (32'(d.rows) <= ARRAY_ROWS)
+        && (d.cols >= 5'd1) && (32'(d.cols) <= ARRAY_COLS)
+        && (d.tile_h >= 16'd1) && (d.tile_h <= d.e);
+    if (d.opcode == OP_DWCONV) begin
+      fold_ok = fold_ok && (d.p4 == 3'd1) && (d.ce == 4'd1);
+    end
+    if (d.opcode == OP_FC) begin
+      fold_ok = fold_ok && (d.tile_w >= 16'd1) && (d.tile_w <= d.n);
+    end else begin
+      fold_ok = fold_ok && (d.tile_w == d.f);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_opcode_ok   <= 1'b0;
+      a_is_fence    <= 1'b0;
+      a_reserved_ok <= 1'b0;
+      a_dim_ok      <= 1'b0;
+      a_fold_ok     <= 1'b0;
+      a_num_e       <= '0;
+      a_num_f       <= '0;
+      a_e_m1        <= '0;
+      a_f_m1        <= '0;
+      a_c4          <= '0;
+      a_m4          <= '0;
+      a_tile_h_m1   <= '0;
+      a_p4_s        <= '0;
+      a_ce_s        <= '0;
+      a_ipitch      <= '0;
+      a_opitch      <= '0;
+    end else if (state_r == CHK_DEC_A) begin
+      a_opcode_ok   <= opcode_known;
+      a_is_fence    <= d.opcode == OP_FENCE;
+      a_reserved_ok <= reserved_zero && ((d.opcode != OP_FENCE) || fence_clean);
+      a_dim_ok      <= dim_ok;
+      a_fold_ok     <= fold_ok;
+      a_num_e       <= 18'(d.h) + 18'(d.pad_top) + 18'(d.pad_bottom) - 18'(d.r);
+      a_num_f       <= 18'(d.w) + 18'(d.pad_left) + 18'(d.pad_right) - 18'(d.s);
+      a_e_m1        <= 17'(d.e) - 17'sd1;
+      a_f_m1        <= 17'(d.f) - 17'sd1;
+      a_c4          <= GROUPS_W'((17'(d.c) + 17'd3) >> 2);
+      a_m4          <= GROUPS_W'((17'(d.m) + 17'd3) >> 2);
+      a_tile_h_m1   <= 17'(d.tile_h) - 17'd1;
+      a_p4_s        <= 7'(shift_add(17'(d.s), 4'(d.p4)));
+      a_ce_s        <= 8'(shift_add(17'(d.s), d.ce));
+      a_ipitch      <= 9'((17'(d.pad_left) + 17'(d.w) + 17'd7) >> 3);
+      a_opitch      <= 9'((17'(d.f) + 17'd7) >> 3);
+    end
+  end
+
+  // STAGE B
+  logic [17:0] b_prod_e;
+  logic [17:0] b_prod_f;
+  logic [19:0] b_rows_raw;
+  logic [10:0] b_p4_s_ce;
+  logic [ 7:0] b_ce_s_m1;
+  logic [19:0] b_tile_w_p4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_prod_e    <= '0;
+      b_prod_f    <= '0;
+      b_rows_raw  <= '0;
+      b_p4_s_ce   <= '0;
+      b_ce_s_m1   <= '0;
+      b_tile_w_p4 <= '0;
+    end else if (state_r == CHK_DEC_B) begin
+      b_prod_e    <= 18'(shift_add(a_e_m1[16:0], 4'(d.u)));
+      b_prod_f    <= 18'(shift_add(a_f_m1[16:0], 4'(d.u)));
+      b_rows_raw  <= 20'(shift_add(a_tile_h_m1, 4'(d.u))) + 20'(d.r);
+      b_p4_s_ce   <= 11'(shift_add(17'(a_p4_s), d.ce));
+      b_ce_s_m1   <= a_ce_s - 8'(d.ce);
+      b_tile_w_p4 <= 20'(shift_add(17'(d.tile_w), 4'(d.p4)));
+    end
+  end
+
+  // STAGE C
+  logic               c_shape_ok;
+  logic               c_spad_ok;
+  logic        [11:0] c_rows_in;
+  logic        [ 4:0] c_bw;
+  logic        [12:0] c_psum_per_col;
+
+  logic signed [18:0] rest_e;
+  logic signed [18:0] rest_f;
+  logic               shape_ok;
+  logic        [11:0] rows_in;
+
+  // E - 1 is the floor of num_e / U exactly when num_e - (E - 1) U lies in [0, U).
+  assign rest_e = 19'(a_num_e) - $signed({1'b0, b_prod_e});
+  assign rest_f = 19'(a_num_f) - $signed({1'b0, b_prod_f});
+  assign shape_ok = !a_num_e[17] && !a_num_f[17] && !a_e_m1[16] && !a_f_m1[16]
+      && !rest_e[18] && !rest_f[18] && (rest_e[17:0] < 18'(d.u)) && (rest_f[17:0] < 18'(d.u));
+  assign rows_in = (b_rows_raw < 20'(d.h)) ? 12'(b_rows_raw) : 12'(d.h);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c_shape_ok     <= 1'b0;
+      c_spad_ok      <= 1'b0;
+      c_rows_in      <= '0;
+      c_bw           <= '0;
+      c_psum_per_col <= '0;
+    end else if (state_r == CHK_DEC_C) begin
+      c_shape_ok <= shape_ok;
+      c_spad_ok <= (b_p4_s_ce <= (d.flags.w4 ? 11'd64 : 11'd32)) && (b_ce_s_m1 <= 8'd12)
+          && (a_ce_s <= 8'd16);
+      c_rows_in <= rows_in;
+      // A depthwise block holds four bytes per tap.
+      if (d.opcode == OP_DWCONV) begin
+        c_bw <= 5'((b_p4_s_ce + 11'd7) >> 3);
+      end else if (d.flags.w4) begin
+        c_bw <= 5'((b_p4_s_ce + 11'd3) >> 2);
+      end else begin
+        c_bw <= 5'((b_p4_s_ce + 11'd1) >> 1);
+      end
+      c_psum_per_col <= 13'((b_tile_w_p4 + 20'd1) >> 1);
+    end
+  end
+
+  // ITERATIVE ARITHMETIC
+  logic                 unit_start;
+  logic                 unit_divide;
+  logic [      A_W-1:0] unit_a;
+  logic [      B_W-1:0] unit_b;
+  logic                 unit_busy;
+  logic                 unit_done;
+  logic [PRODUCT_W-1:0] unit_result;
+  logic [      B_W-1:0] unit_remainder;
+  logic                 arith_state;
+  logic                 unit_finished;
+
+  logic [ GROUPS_W-1:0] groups_r;  // G = C4 / ce
+  logic [ GROUPS_W-1:0] blocks_r;  // MB = ceil(M4 / p4)
+  logic [   SIZE_W-1:0] pairs_r;  // P = G R
+  logic [   SIZE_W-1:0] partial_r;
+  logic [   SIZE_W-1:0] min_ifmap_r;
+  logic [   SIZE_W-1:0] min_weight_r;
+  logic [   SIZE_W-1:0] min_psum_r;
+  logic [   SIZE_W-1:0] min_out_r;
+
+  assign arith_state = state_r inside {CHK_DIV_G, CHK_DIV_MB, CHK_MUL_P, CHK_MUL_IF_ROWS,
+      CHK_MUL_IF, CHK_MUL_W_P, CHK_MUL_W, CHK_MUL_PSUM, CHK_MUL_OUT_ROWS, CHK_MUL_OUT};
+  // A cancelled operation may still be running, so a new one waits for the
+  // unit and ignores a completion it did not launch.
+  assign unit_start = arith_state && !launched_r && !unit_busy;
+  assign unit_finished = unit_done && launched_r;
+
+  always_comb begin
+    unit_divide = 1'b0;
+    unit_a = '0;
+    unit_b = '0;
+    unique case (state_r)
+      CHK_DIV_G: begin
+        unit_divide = 1'b1;
+        unit_a = A_W'(a_c4);
+        unit_b = B_W'(d.ce);
+      end
+      CHK_DIV_MB: begin
+        unit_divide = 1'b1;
+        unit_a = A_W'(a_m4) + A_W'(d.p4) - A_W'(1);
+        unit_b = B_W'(d.p4);
+      end
+      // Depthwise pairs are filter rows only.
+      CHK_MUL_P: begin
+        unit_a = (d.opcode == OP_DWCONV) ? A_W'(1) : A_W'(groups_r);
+        unit_b = B_W'(d.r);
+      end
+      CHK_MUL_IF_ROWS: begin
+        unit_a = A_W'(c_rows_in);
+        unit_b = B_W'(a_c4);
+      end
+      CHK_MUL_IF: begin
+        unit_a = A_W'(partial_r);
+        unit_b = B_W'(a_ipitch);
+      end
+      CHK_MUL_W_P: begin
+        unit_a = A_W'(pairs_r);
+        unit_b = B_W'(blocks_r);
+      end
+      CHK_MUL_W: begin
+        unit_a = A_W'(partial_r);
+        unit_b = B_W'(c_bw);
+      end
+      CHK_MUL_PSUM: begin
+        unit_a = A_W'(c_psum_per_col);
+        unit_b = B_W'(d.cols);
+      end
+      CHK_MUL_OUT_ROWS: begin
+        unit_a = A_W'(d.tile_h);
+        unit_b = B_W'(a_m4);
+      end
+      CHK_MUL_OUT: begin
+        unit_a = A_W'(partial_r);
+        unit_b = B_W'(a_opitch);
+      end
+      default: ;
+    endcase
+  end
+
+  bz_cmd_muldiv #(
+      .A_W  (A_W),
+      .B_W  (B_W),
+      .DIV_W(DIV_W)
+  ) u_muldiv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_start    (unit_start),
+      .i_divide   (unit_divide),
+      .i_a        (unit_a),
+      .i_b        (unit_b),
+      .o_busy     (unit_busy),
+      .o_done     (unit_done),
+      .o_result   (unit_result),
+      .o_remainder(unit_remainder)
+  );
+
+  logic [SIZE_W-1:0] unit_sat;
+  assign unit_sat = saturate(unit_result);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launched_r   <= 1'b0;
+      groups_r     <= '0;
+      blocks_r     <= '0;
+      pairs_r      <= '0;
+      partial_r    <= '0;
+      min_ifmap_r  <= '0;
+      min_weight_r <= '0;
+      min_psum_r   <= '0;
+      min_out_r    <= '0;
+    end else begin
+      if (i_cancel || unit_finished) begin
+        launched_r <= 1'b0;
+      end else if (unit_start) begin
+        launched_r <= 1'b1;
+      end
+
+      if (unit_finished) begin
+        unique case (state_r)
+          CHK_DIV_G:        groups_r <= GROUPS_W'(unit_result);
+          CHK_DIV_MB:       blocks_r <= GROUPS_W'(unit_result);
+          CHK_MUL_P:        pairs_r <= unit_sat;
+          CHK_MUL_IF_ROWS:  partial_r <= unit_sat;
+          CHK_MUL_IF:       min_ifmap_r <= unit_sat;
+          CHK_MUL_W_P:      partial_r <= unit_sat;
+          CHK_MUL_W:        min_weight_r <= unit_sat;
+          CHK_MUL_PSUM:     min_psum_r <= unit_sat;
+          CHK_MUL_OUT_ROWS: partial_r <= unit_sat;
+          CHK_MUL_OUT:      min_out_r <= unit_sat;
+          default:          ;
+        endcase
+      end
+    end
+  end
+
+  // REGIONS
+  glb_region_t [NUM_REGIONS-1:0]             region;
+  logic        [NUM_REGIONS-1:0]             region_used;
+  logic        [NUM_REGIONS-1:0][SIZE_W-1:0] region_min;
+  logic        [NUM_REGIONS-1:0][SIZE_W-1:0] region_end_r;
+  logic                                      several_passes;
+
+  assign region[REGION_IFMAP] = d.glb_ifmap;
+  assign region[REGION_WEIGHT] = d.glb_weight;
+  assign region[REGION_PSUM0] = d.glb_psum0;
+  assign region[REGION_PSUM1] = d.glb_psum1;
+  assign region[REGION_PARAM] = d.glb_param;
+  assign region[REGION_RESID] = d.glb_resid;
+  assign region[REGION_OUT] = d.glb_out;
+
+  assign several_passes = pairs_r > SIZE_W'(d.rows);
+
+  always_comb begin
+    region_used = '1;
+    region_used[REGION_PSUM0] = several_passes;
+    region_used[REGION_PSUM1] = several_passes;
+    region_used[REGION_RESID] = d.flags.residual;
+
+    region_min[REGION_IFMAP] = min_ifmap_r;
+    region_min[REGION_WEIGHT] = min_weight_r;
+    region_min[REGION_PSUM0] = min_psum_r;
+    region_min[REGION_PSUM1] = min_psum_r;
+    region_min[REGION_PARAM] = SIZE_W'(a_m4);
+    region_min[REGION_RESID] = min_out_r;
+    region_min[REGION_OUT] = min_out_r;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      region_end_r <= '0;
+    end else if (state_r == CHK_ENDS) begin
+      for (int i = 0; i < NUM_REGIONS; i++) begin
+        region_end_r[i] <= SIZE_W'(region[i].base) + SIZE_W'(region[i].size);
+      end
+    end
+  end
+
+  logic region_ok;
+  logic overlap_free;
+
+  always_comb begin
+    region_ok = 1'b1;
+    for (int i = 0; i < NUM_REGIONS; i++) begin
+      if (region_used[i] && ((region_end_r[i] > GLB_LIMIT)
+          || (SIZE_W'(region[i].size) < region_min[i]))) begin
+        region_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    overlap_free = 1'b1;
+    for (int i = 0; i < NUM_REGIONS; i++) begin
+      for (int j = i + 1; j < NUM_REGIONS; j++) begin
+        if (region_used[i] && region_used[j]
+            && (SIZE_W'(region[i].base) < region_end_r[j])
+            && (SIZE_W'(region[j].base) < region_end_r[i])) begin
+          overlap_free = 1'b0;
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
+  logic     finish;
+  illegal_e finish_detail;
+
+  always_comb begin
+    state_nxt = state_r;
+    finish = 1'b0;
+    finish_detail = ILL_NONE;
+
+    unique case (state_r)
+      CHK_IDLE:         if (i_start) state_nxt = CHK_DEC_A;
+      CHK_DEC_A:        state_nxt = CHK_DEC_B;
+      CHK_DEC_B:        state_nxt = CHK_DEC_C;
+      CHK_DEC_C:        state_nxt = CHK_RULES;
+      CHK_RULES: begin
+        if (!a_opcode_ok) begin
+          finish = 1'b1;
+          finish_detail = ILL_OPCODE;
+        end else if (!a_reserved_ok) begin
+          finish = 1'b1;
+          finish_detail = ILL_RESERVED;
+        end else if (a_is_fence) begin
+          finish = 1'b1;
+        end else if (!a_dim_ok) begin
+          finish = 1'b1;
+          finish_detail = ILL_DIM;
+        end else if (!c_shape_ok) begin
+          finish = 1'b1;
+          finish_detail = ILL_SHAPE;
+        end else if (!a_fold_ok) begin
+          finish = 1'b1;
+          finish_detail = ILL_FOLD;
+        end else begin
+          state_nxt = CHK_DIV_G;
+        end
+      end
+      CHK_DIV_G: begin
+        if (unit_finished) begin
+          if (unit_remainder != '0) begin
+            finish = 1'b1;
+            finish_detail = ILL_FOLD;
+          end else if (!c_spad_ok) begin
+            finish = 1'b1;
+            finish_detail = ILL_SPAD;
+          end else begin
+            state_nxt = CHK_DIV_MB;
+          end
+        end
+      end
+      CHK_DIV_MB:       if (unit_finished) state_nxt = CHK_MUL_P;
+      CHK_MUL_P:        if (unit_finished) state_nxt = CHK_MUL_IF_ROWS;
+      CHK_MUL_IF_ROWS:  if (unit_finished) state_nxt = CHK_MUL_IF;
+      CHK_MUL_IF:       if (unit_finished) state_nxt = CHK_MUL_W_P;
+      CHK_MUL_W_P:      if (unit_finished) state_nxt = CHK_MUL_W;
+      CHK_MUL_W:        if (unit_finished) state_nxt = CHK_MUL_PSUM;
+      CHK_MUL_PSUM:     if (unit_finished) state_nxt = CHK_MUL_OUT_ROWS;
+      CHK_MUL_OUT_ROWS: if (unit_finished) state_nxt = CHK_MUL_OUT;
+      CHK_MUL_OUT:      if (unit_finished) state_nxt = CHK_ENDS;
+      CHK_ENDS:         state_nxt = CHK_REGION;
+      CHK_REGION: begin
+        if (!region_ok) begin
+          finish = 1'b1;
+          finish_detail = ILL_REGION;
+        end else begin
+          state_nxt = CHK_OVERLAP;
+        end
+      end
+      CHK_OVERLAP: begin
+        finish = 1'b1;
+        finish_detail = overlap_free ? ILL_NONE : ILL_OVERLAP;
+      end
+      default:          state_nxt = CHK_IDLE;
+    endcase
+
+    if (finish) begin
+      state_nxt = CHK_IDLE;
+    end
+    if (i_cancel) begin
+      state_nxt = CHK_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r  <= CHK_IDLE;
+      done_r   <= 1'b0;
+      legal_r  <= 1'b0;
+      detail_r <= ILL_NONE;
+    end else begin
+      state_r <= state_nxt;
+      done_r  <= finish && !i_cancel;
+      if (finish) begin
+        legal_r  <= finish_detail == ILL_NONE;
+        detail_r <= finish_detail;
+      end
+    end
+  end
+
+  assign o_busy   = state_r != CHK_IDLE;
+  assign o_done   = done_r;
+  assign o_legal  = legal_r;
+  assign o_detail = detail_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) i_start |-> state_r == CHK_IDLE);
+
+  a_unit_idle_on_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_start |-> !unit_busy);
+
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) o_busy && !i_cancel && $past(
+      o_busy
+  ) |-> $stable(
+      i_desc
+  ));
+
+  a_bw_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r == CHK_MUL_W |-> c_bw >= 5'd1 && c_bw <= 5'd16);
+`endif
+
+endmodule
