@@ -12,9 +12,23 @@ import sys
 
 UNITS = ["csr", "cmd", "dma", "glb", "feed", "noc", "pe", "arr", "seq", "ppu"]
 
-# Test expected to catch a fault in each unit. A unit left out uses the first
-# test registered in dv/<unit>/test.mk.
-UNIT_TESTS = {}
+# Test expected to catch a fault in each unit, or in one file named by its
+# stem. A unit left out uses the first test registered in dv/<unit>/test.mk.
+UNIT_TESTS = {
+    "csr": "csr_full",
+    "cmd": "cmd_full",
+    "dma": "dma_random_s1",
+    "glb": "glb_banks32",
+    "feed": "feed_random",
+    "noc": "noc_mcast_4x4",
+    "bz_noc_psum_in": "noc_psum_4x4",
+    "bz_noc_psum_out": "noc_psum_4x4",
+    "pe": "pe_random_head",
+    "arr": "arr_count_16",
+    "bz_arr_count": "arr_count_16",
+    "seq": "seq_conv",
+    "ppu": "ppu_random_s5",
+}
 
 DRAW_COUNT = 30
 SEED = "bozcaada-mutants"
@@ -293,7 +307,8 @@ def draw(arguments):
         faults = line_faults(text)
         choice = int(hashlib.sha256(f"{path}:{number}".encode()).hexdigest(), 16) % len(faults)
         unit = path.split("/")[1] if path.startswith("rtl/") else path
-        key = unit if unit in UNITS else os.path.splitext(os.path.basename(path))[0]
+        stem = os.path.splitext(os.path.basename(path))[0]
+        key = stem if stem in UNIT_TESTS or stem in overrides else unit
         rows.append({
             "Id": f"M{next_id:02d}",
             "File": path,

@@ -1,0 +1,228 @@
+Mutation testing
+================
+
+These are deliberate test bugs planted in copies of the tree. Each row changes
+one line of unit RTL, and the named test is run against that copy. A mutant is
+killed when the test fails on its own checks, assertions or watchdog. A build
+error or a wall-clock time-out is not a kill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - File
+     - Line
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - M01
+     - ``rtl/ppu/bz_ppu.sv``
+     - 269
+     - ``if (accept) begin``
+     - ``if (!(accept)) begin``
+     - ppu_random_s5
+     - not yet run
+   * - M02
+     - ``rtl/ppu/bz_ppu.sv``
+     - 299
+     - ``ready_r    <= 1'b0;``
+     - ``ready_r    <= 1'b1;``
+     - ppu_random_s5
+     - not yet run
+   * - M03
+     - ``rtl/pe/bz_pe_chain.sv``
+     - 188
+     - ``if (send) begin``
+     - ``if (!(send)) begin``
+     - pe_random_head
+     - not yet run
+   * - M04
+     - ``rtl/seq/bz_seq_load.sv``
+     - 162
+     - ``if (tile_r == '0 && wblock_r != i_blocks) begin``
+     - ``if (tile_r == '0 && wblock_r == i_blocks) begin``
+     - seq_conv
+     - not yet run
+   * - M05
+     - ``rtl/dma/bz_dma_wr.sv``
+     - 425
+     - ``err_valid_r  <= 1'b0;``
+     - ``err_valid_r  <= 1'b1;``
+     - dma_random_s1
+     - not yet run
+   * - M06
+     - ``rtl/feed/bz_feed_ifmap.sv``
+     - 130
+     - ``if (!clear_n || cmd_pop) begin``
+     - ``if (!(!clear_n || cmd_pop)) begin``
+     - feed_random
+     - not yet run
+   * - M07
+     - ``rtl/dma/bz_dma_rd_data.sv``
+     - 194
+     - ``if (take_piece) begin``
+     - ``if (!(take_piece)) begin``
+     - dma_random_s1
+     - not yet run
+   * - M08
+     - ``rtl/dma/bz_dma_wr.sv``
+     - 222
+     - ``aw_valid_r <= 1'b0;``
+     - ``aw_valid_r <= 1'b1;``
+     - dma_random_s1
+     - not yet run
+   * - M09
+     - ``rtl/ppu/bz_ppu.sv``
+     - 126
+     - ``if (M4_W'(i_cmd.group[j]) >= cmd_m4) begin``
+     - ``if (M4_W'(i_cmd.group[j]) > cmd_m4) begin``
+     - ppu_random_s5
+     - not yet run
+   * - M10
+     - ``rtl/seq/bz_seq_div.sv``
+     - 33
+     - ``end else if (i_start) begin``
+     - ``end else if (!(i_start)) begin``
+     - seq_conv
+     - not yet run
+   * - M11
+     - ``rtl/cmd/bz_cmd.sv``
+     - 548
+     - ``ent_state_r[resp_ptr_r] <= resp_error ? ENT_FETCH_ERR : ENT_QUEUED;``
+     - ``ent_state_r[resp_ptr_r] <= !(resp_error) ? ENT_FETCH_ERR : ENT_QUEUED;``
+     - cmd_full
+     - not yet run
+   * - M12
+     - ``rtl/seq/bz_seq_pass.sv``
+     - 316
+     - ``if (i_mark_ready) begin``
+     - ``if (!(i_mark_ready)) begin``
+     - seq_conv
+     - not yet run
+   * - M13
+     - ``rtl/dma/bz_dma_wr.sv``
+     - 226
+     - ``end else if (load_tensor) begin``
+     - ``end else if (!(load_tensor)) begin``
+     - dma_random_s1
+     - not yet run
+   * - M14
+     - ``rtl/cmd/bz_cmd.sv``
+     - 593
+     - ``count_r <= count_r + COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
+     - ``count_r <= count_r - COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
+     - cmd_full
+     - not yet run
+   * - M15
+     - ``rtl/seq/bz_seq_layer.sv``
+     - 214
+     - ``end else if (waiting_r && !unit_busy) begin``
+     - ``end else if (waiting_r && unit_busy) begin``
+     - seq_conv
+     - not yet run
+   * - M16
+     - ``rtl/seq/bz_seq_pass.sv``
+     - 340
+     - ``passes_r <= passes_r + 1'b1;``
+     - ``passes_r <= passes_r + 1'b0;``
+     - seq_conv
+     - not yet run
+   * - M17
+     - ``rtl/cmd/bz_cmd_check.sv``
+     - 163
+     - ``a_is_fence    <= 1'b0;``
+     - ``a_is_fence    <= 1'b1;``
+     - cmd_full
+     - not yet run
+   * - M18
+     - ``rtl/ppu/bz_ppu_pack.sv``
+     - 110
+     - ``assign queue_pop  = queue_valid && slice_ready;``
+     - ``assign queue_pop  = queue_valid || slice_ready;``
+     - ppu_random_s5
+     - not yet run
+   * - M19
+     - ``rtl/cmd/bz_cmd_check.sv``
+     - 465
+     - ``overlap_free = 1'b0;``
+     - ``overlap_free = 1'b1;``
+     - cmd_full
+     - not yet run
+   * - M20
+     - ``rtl/seq/bz_seq_load.sv``
+     - 348
+     - ``o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd0});``
+     - ``o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd1});``
+     - seq_conv
+     - not yet run
+   * - M21
+     - ``rtl/noc/bz_noc_row.sv``
+     - 137
+     - ``o_pe_cfg[col].tail    = pend_col_used[col] && pend_row_tail;``
+     - ``o_pe_cfg[col].tail    = pend_col_used[col] || pend_row_tail;``
+     - noc_mcast_4x4
+     - not yet run
+   * - M22
+     - ``rtl/noc/bz_noc_psum_out.sv``
+     - 159
+     - ``assign pair_full[col] = count_r >= COUNT_W'(2);``
+     - ``assign pair_full[col] = count_r > COUNT_W'(2);``
+     - noc_psum_4x4
+     - not yet run
+   * - M23
+     - ``rtl/feed/bz_feed_ifmap.sv``
+     - 80
+     - ``weave_log = 2'd0;``
+     - ``weave_log = 2'd1;``
+     - feed_random
+     - not yet run
+   * - M24
+     - ``rtl/pe/bz_pe_weight.sv``
+     - 155
+     - ``busy_r       <= 1'b0;``
+     - ``busy_r       <= 1'b1;``
+     - pe_random_head
+     - not yet run
+   * - M25
+     - ``rtl/seq/bz_seq_pass.sv``
+     - 551
+     - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
+     - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
+     - seq_conv
+     - not yet run
+   * - M26
+     - ``rtl/dma/bz_dma_wr.sv``
+     - 423
+     - ``store_done_r <= 1'b0;``
+     - ``store_done_r <= 1'b1;``
+     - dma_random_s1
+     - not yet run
+   * - M27
+     - ``rtl/dma/bz_dma_wr.sv``
+     - 415
+     - ``assign b_hs = i_axi_bvalid && o_axi_bready;``
+     - ``assign b_hs = i_axi_bvalid || o_axi_bready;``
+     - dma_random_s1
+     - not yet run
+   * - M28
+     - ``rtl/ppu/bz_ppu.sv``
+     - 80
+     - ``slot_summed_nxt[sum_slot_r] = 1'b1;``
+     - ``slot_summed_nxt[sum_slot_r] = 1'b0;``
+     - ppu_random_s5
+     - not yet run
+   * - M29
+     - ``rtl/ppu/bz_ppu_lane.sv``
+     - 64
+     - ``sum_r      <= i_acc + i_bias;``
+     - ``sum_r      <= i_acc - i_bias;``
+     - ppu_random_s5
+     - not yet run
+   * - M30
+     - ``rtl/seq/bz_seq_load.sv``
+     - 214
+     - ``group_r      <= group_r + 1'b1;``
+     - ``group_r      <= group_r + 1'b0;``
+     - seq_conv
+     - not yet run
