@@ -8,6 +8,8 @@ $(eval $(call BZ_VL_TEST,pe_interrupt,tb_bz_pe,dv/pe/pe_tb.f,+mode=interrupt +pa
 # One MAC cycle per clock with data present and no backpressure, at row 0 and row 7
 $(eval $(call BZ_VL_TEST,pe_rate,tb_bz_pe,dv/pe/pe_tb.f,+mode=rate,))
 
-# Window shapes that the scratchpad legality rule admits but the FIFO cannot hold
+# Windows with ce of 3, 5 or 7, where a position straddles a 4-entry part and
+# the 16-entry FIFO cannot hold the window. The legality check now refuses
+# these shapes (ce must be 1, 2, 4 or 8), and the test stays to show the hang.
 $(eval $(call BZ_VL_TEST,pe_straddle,tb_bz_pe,dv/pe/pe_tb.f,+mode=straddle,))
-$(eval $(call BZ_KNOWN_FAIL,pe_straddle,the SPAD rule admits ce 3 5 or 7 with S ce above 13 and these windows do not fit the 16-entry FIFO))
+$(eval $(call BZ_KNOWN_FAIL,pe_straddle,ce of 3 5 or 7 hangs the ifmap FIFO and the legality check refuses it))
