@@ -146,8 +146,12 @@ MUTANT_TABLE ?= doc/mutants.rst
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
 
+MUTANT_JOBS ?= 4
+
+# Verdicts of an earlier make test in the same build folder serve as baselines.
 mutants:
-	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
+		--results $(BUILD)/test --jobs $(MUTANT_JOBS)
 
 # FORMATTING
 

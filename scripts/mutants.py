@@ -379,10 +379,18 @@ def run(arguments):
                 if not row["Result"].startswith(MANUAL_PREFIXES)
                 and (not arguments.ids or row["Id"] in arguments.ids)]
 
+    # A verdict that make test already wrote in this tree serves as the baseline.
     baseline = {}
     for test in sorted({row["Test"] for row in selected}):
-        verdict = "FAIL" if test == "none" else make_test(
-            ".", os.path.join(arguments.build, "baseline"), test, arguments.timeout)
+        earlier = os.path.join(arguments.results, f"{test}.result")
+        if test == "none":
+            verdict = "FAIL"
+        elif arguments.results and os.path.exists(earlier):
+            with open(earlier) as result:
+                verdict = "PASS" if result.read().startswith("PASS") else "FAIL"
+        else:
+            verdict = make_test(".", os.path.join(arguments.build, "baseline"), test,
+                                arguments.timeout)
         baseline[test] = verdict
         print(f"baseline {test}: {verdict}")
 
@@ -423,6 +431,7 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=3)
+    run_parser.add_argument("--results", default="", help="folder of make test verdicts")
     run_parser.add_argument("--timeout", type=int, default=1800, help="seconds per build and run")
 
     arguments = parser.parse_args()
