@@ -381,7 +381,7 @@ module bz_ppu
         .clk       (clk),
         .rst_n     (rst_n),
         .i_flush   (i_flush),
-        .i_valid   (s1_valid_r && (C == 0 || s1_pair_r)),
+        .i_valid   (s1_valid_r && (C == 0 || s1_pair_r) && s1_in_range_r[C]),
         .i_acc     (s1_data_r[e*PSUM_W+:PSUM_W]),
         .i_bias    (bias[C][L]),
         .i_mult    (mult[C][L]),
@@ -507,7 +507,8 @@ module bz_ppu
 
   a_lanes_aligned :
   assert property (@(posedge clk) disable iff (!clear_n)
-      lane_valid == {{LANES{side_out.valid[1]}}, {LANES{side_out.valid[0]}}});
+      lane_valid == {{LANES{side_out.valid[1] && side_out.in_range[1]}},
+                     {LANES{side_out.valid[0] && side_out.in_range[0]}}});
 
   a_marker_credit_kept :
   assert property (@(posedge clk) disable iff (!clear_n) unused_marker |-> reserved_r != '0);
