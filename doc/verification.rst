@@ -1,0 +1,232 @@
+Verification
+============
+
+We verify ``bz_top`` from its ports. Every top-level test drives the block
+through its APB registers and a descriptor ring in a testbench AXI memory, and
+every expected value comes from the C reference model described in
+``model.rst``. Nothing in the testbench looks inside the design.
+
+The unit testbenches under ``dv/<unit>`` are described with their units. This
+note covers the top level.
+
+Testbench
+---------
+
+``tb_bz_top`` instantiates ``bz_top`` with the same parameters as the build
+under test, and around it:
+
+* ``bz_tb_axi_mem``, a sparse byte-addressed AXI4 slave memory;
+* ``bz_tb_axi_check``, protocol assertions on all five AXI channels;
+* ``bz_tb_apb_master``, an APB4 master that runs one access at a time;
+* ``bz_tb_apb_check``, protocol assertions on the APB port.
+
+A test is selected with ``+test=<name>``. All tests share one Verilator build
+per configuration, run with assertions on, start from random register state
+(``--x-initial unique``) on a fixed seed, and end on a cycle watchdog
+(``+watchdog=<cycles>``). A test prints ``PASS <name>`` or ``FAIL`` lines and
+exits non-zero on failure.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model keeps its own byte image of DRAM. The testbench writes every input
+byte (ifmap, weights, parameters) to both the AXI memory and the model image.
+The output tensor and 64 bytes on either side of it are filled with the same
+random bytes in both. When a descriptor is written into the ring, the model
+runs it on its image and returns the expected completion record, so layers
+are modelled in ring order and a layer that reads an earlier layer's output
+sees the model's own result.
+
+After the block completes a descriptor we compare:
+
+* the record in memory with the model's record, word by word, except the
+  cycles field (words 4 and 5), which must only be non-zero;
+* every byte from 64 bytes below the output tensor to 64 bytes above it,
+  gaps between rows and groups included, between the AXI memory and the model
+  image. A mismatch is reported with its group, row, column and channel, or as
+  outside the tensor.
+
+The folding comes from the model's mapper (``bz_model_map_conv``). To reach
+cases the mapper does not choose on its own, a test can bend the folding: at
+least two vertical passes, at least two horizontal passes, a horizontal pass
+that wraps over two output-channel blocks, or at least two output-row tiles.
+The testbench then places the GLB regions at the minimum sizes of
+``interface.rst`` and keeps the bent folding only if ``bz_model_check_desc``
+finds it legal.
+
+Strides are dense or carry random gaps of 4 to 36 bytes per row and 32 bytes
+per group, and tensor bases are random multiples of four bytes. All addresses
+use bits above 32.
+
+AXI memory model
+~~~~~~~~~~~~~~~~
+
+The memory keeps 32-byte lines in an associative array, and unwritten bytes
+read as zero. It resets with the block and drops every outstanding
+transaction, but keeps its contents. Its knobs are set by the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Meaning
+   * - ``read_latency``
+     - cycles from the AR handshake to the first R beat of the burst
+   * - ``write_latency``
+     - cycles from the last W beat to the B response
+   * - ``ar_stall_pct``, ``aw_stall_pct``, ``w_stall_pct``
+     - percentage of cycles with ``ARREADY``, ``AWREADY`` or ``WREADY`` low
+   * - ``r_gap_pct``
+     - percentage of cycles in which no new R beat is offered
+   * - ``r_interleave``
+     - R beats of ready bursts with different IDs interleave beat by beat, in
+       random order; bursts of one ID stay in order
+   * - ``add_error``
+     - an address range that answers SLVERR or DECERR on reads or on writes;
+       a burst that touches it gets the response on every beat and writes
+       nothing
+
+Up to 64 read bursts are accepted. Write data may arrive before its address.
+
+Protocol checks
+~~~~~~~~~~~~~~~
+
+``bz_tb_axi_check`` asserts, on every cycle out of reset:
+
+* valid held and payload stable until ready on AR, AW, W, R and B;
+* ``LEN`` at most 15, ``SIZE`` 5, ``BURST`` INCR, ``LOCK``, ``CACHE``,
+  ``PROT`` and ``QOS`` zero, read IDs 0 or 1 and write ID 0;
+* no burst crosses a 4 KiB boundary;
+* ``WLAST`` exactly on the last beat of its burst, with data allowed ahead of
+  its address;
+* no R or B handshake without an outstanding burst of that kind, and
+  ``RREADY`` or ``BREADY`` only while one is outstanding (an address
+  handshake in the same cycle counts);
+* from the second cycle of reset on, every valid and ready of both sides is
+  low.
+
+``bz_tb_apb_check`` asserts that the setup phase is followed by the access
+phase, that the request is stable while ``PREADY`` is low, that ``PREADY`` is
+low in the first access cycle and high in the second, and that ``PREADY`` is
+low in reset.
+
+Tests
+-----
+
+The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Stimulus
+     - Checks
+   * - ``top_regs``
+     - full
+     - every register, an APB read in the first cycle after each of two resets
+     - reset values, ``CONFIG``, unused bits, ``RING_SIZE`` limits, head and
+       tail cleared by ring writes, ``PSLVERR`` on partial strobes, read-only
+       and unlisted addresses with nothing changed, idle abort setting
+       ``ABORT_DONE`` and ``HALTED``, W1C, the interrupt mask and ``o_irq``,
+       ``RESUME``, self-clearing ``CTRL`` bits
+   * - ``top_conv_one``
+     - full
+     - one 8-to-8 channel 3x3 convolution on 8x8 with pad 1
+     - output, record, ``DONE`` interrupt, ``PSLVERR`` on ring writes while
+       busy, ``DRAM_RD``, ``DRAM_WR`` and ``MACS`` against the model,
+       ``CYCLES`` non-zero
+   * - ``top_conv_shapes``
+     - full
+     - the twenty shapes of ``dv/tests/cases/conv_shapes.json`` in batches of
+       one to four, every fifth with the mapper's folding and the others
+       bent, random latency, backpressure, R gaps and interleaving per batch
+     - outputs, records and interrupts. Several vertical passes, several
+       horizontal passes, a wrapping pass, several tiles and channel counts
+       that are not a multiple of four must each be hit at least once
+   * - ``top_conv_b2b``
+     - full
+     - seven descriptors on a four-slot ring: a layer, a layer without barrier
+       whose GLB regions overlap the first layer's output region, a layer with
+       barrier that reads the first layer's output, a fence and three more
+       layers that wrap the ring
+     - every output (the first layer's in particular), every record before
+       its slot is reused, the interrupt
+   * - ``top_reset``
+     - full
+     - two layers, reset while reads and writes are outstanding, an APB read
+       in the first cycle after reset, then a clean layer
+     - registers back at reset values, no AXI traffic before ``ENABLE``, the
+       clean layer's output and record
+   * - ``top_illegal``
+     - full
+     - a legal layer, one illegal descriptor for each of the eight legality
+       rules, then a legal layer, with ``RESUME`` after each halt
+     - the ``ILLEGAL`` record with the rule as detail, ``ERROR`` interrupt,
+       ``HALTED``, ``ERR_INFO``, ``ERR_INDEX``, head past the descriptor, and
+       both legal layers
+   * - ``top_axi_error``
+     - full
+     - three layers, the middle one answered with SLVERR on every weight
+       read, then ``RESUME``
+     - the first layer's output and record, the failing layer's
+       ``READ_ERROR`` record with the response and an address inside the
+       error range, ``ERROR`` interrupt, ``HALTED``, the error registers, head
+       past the failing layer, and the third layer run after ``RESUME``
+   * - ``top_conv_perf``
+     - full
+     - the 3x3 stride-1 28x28x64 to 64 convolution with pad 1, 200-cycle read
+       latency, B 200 cycles after the last beat, 10% of cycles with
+       ``ARREADY``, ``AWREADY`` and ``WREADY`` low
+     - output and record; prints the cycles from the first descriptor
+       ``ARVALID`` to ``o_irq`` and the MACs per cycle as a fraction of 1,024
+   * - ``top_smoke``
+     - reduced
+     - one 6-to-8 channel 3x3 convolution on the 4x4 array with 4 banks
+     - output, record, interrupt
+
+The performance target (85%) is reported, not checked, so a miss is a known
+issue and the test passes on correct output.
+
+Results
+-------
+
+We ran every test with ``make test-<name>`` on seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``top_regs``
+     - passes
+   * - ``top_conv_one``
+     - passes, with ``DRAM_RD``, ``DRAM_WR`` and ``MACS`` equal to the model
+   * - ``top_conv_shapes``
+     - fails: a ``bz_ppu_lane`` assertion on the shift range fires during
+       the batch of shapes 11 to 14, although every shift in memory is at
+       most 26
+   * - ``top_conv_b2b``
+     - passes, six layers and a fence compared
+   * - ``top_reset``
+     - passes, reset with 1 read and 7 writes outstanding
+   * - ``top_illegal``
+     - passes
+   * - ``top_axi_error``
+     - passes
+   * - ``top_conv_perf``
+     - passes on output. 35,166 cycles from the descriptor fetch to the
+       interrupt, 80.3% of 1,024 MACs per cycle, so the 85% target is missed
+   * - ``top_smoke``
+     - passes
+
+Not covered yet
+---------------
+
+* AXI error responses on tensor writes, descriptor fetches and record
+  writes, and DECERR. The memory model can return them, but no test uses them.
+* Abort under traffic.
+* ``DWCONV``, ``FC``, 4-bit weights, residual add and strides above one at the
+  top level.
+* The access counters other than ``DRAM_RD``, ``DRAM_WR``, ``MACS`` and
+  ``CYCLES``.

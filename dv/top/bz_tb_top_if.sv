@@ -1,0 +1,52 @@
+// Clock, reset and monitor signals that the top-level test classes see.
+// The monitor results are read only through virtual interface handles.
+/* verilator lint_off UNUSEDSIGNAL */
+
+interface bz_tb_top_if
+  import bz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic irq,
+    input logic psel,
+    input logic penable,
+    input logic arvalid,
+    input logic [AXI_ID_W-1:0] arid,
+    input logic awvalid
+);
+
+  logic rst_n_nxt;  // reset value for the next cycle, driven by the tests
+  longint unsigned cycle;
+  longint unsigned address_cycles;  // cycles with ARVALID or AWVALID
+  bit measure;
+  longint unsigned desc_fetch_cycle;
+  longint unsigned irq_cycle;
+  bit first_setup_seen;
+  logic rst_n_r;
+
+  initial begin
+    rst_n_nxt = 1'b0;
+    cycle = 0;
+    address_cycles = 0;
+    measure = 1'b0;
+    desc_fetch_cycle = 0;
+    irq_cycle = 0;
+    first_setup_seen = 1'b0;
+    rst_n_r = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    cycle   <= cycle + 1;
+    rst_n_r <= rst_n;
+    if (arvalid || awvalid) address_cycles <= address_cycles + 1;
+
+    // An APB setup phase in the first cycle after reset
+    if (rst_n && !rst_n_r) first_setup_seen <= psel && !penable;
+
+    // First descriptor fetch and first interrupt while measuring
+    if (measure && desc_fetch_cycle == 0 && arvalid && arid == AXI_ID_DESC)
+      desc_fetch_cycle <= cycle;
+    if (measure && irq_cycle == 0 && irq) irq_cycle <= cycle;
+  end
+
+endinterface

@@ -1,0 +1,398 @@
+// Descriptor helpers, memory and APB handles and the test classes of the top-level testbench.
+`include "bz_tb_util.svh"
+// The package holds several classes, and testbench addresses are 64-bit
+// integers mixed with 32-bit offsets.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+
+package bz_tb_top_pkg;
+
+  import bz_pkg::*;
+  import bz_csr_pkg::*;
+
+  `include "bz_model_dpi.svh"
+
+  localparam int DESC_WORDS = 32;
+  localparam int RECORD_WORDS = 8;
+  localparam int BANK_WORDS = 256;
+
+  // DESCRIPTOR WORDS
+  localparam int W_OPCODE = 0;
+  localparam int W_CHANNELS = 1;
+  localparam int W_IMAGE = 2;
+  localparam int W_OUTPUT = 3;
+  localparam int W_KERNEL = 4;
+  localparam int W_PADS = 5;
+  localparam int W_FOLD = 6;
+  localparam int W_TILE = 7;
+  localparam int W_CLAMP = 8;
+  localparam int W_IFMAP_ADDR = 9;
+  localparam int W_WEIGHT_ADDR = 10;
+  localparam int W_PARAM_ADDR = 11;
+  localparam int W_OUT_ADDR = 13;
+  localparam int W_ADDR_HI = 14;
+  localparam int W_OUT_ADDR_HI = 15;
+  localparam int W_IF_ROW_STRIDE = 16;
+  localparam int W_IF_GROUP_STRIDE = 17;
+  localparam int W_OUT_ROW_STRIDE = 19;
+  localparam int W_OUT_GROUP_STRIDE = 20;
+  localparam int W_REGION = 22;
+
+  // Region slots from word 22 on
+  localparam int RG_IFMAP = 0;
+  localparam int RG_WEIGHT = 1;
+  localparam int RG_PSUM0 = 2;
+  localparam int RG_PSUM1 = 3;
+  localparam int RG_PARAM = 4;
+  localparam int RG_RESID = 5;
+  localparam int RG_OUT = 6;
+  localparam int REGIONS = 7;
+
+  localparam int unsigned FLAG_IRQ = 32'h1 << 16;
+  localparam int unsigned FLAG_BARRIER = 32'h1 << 17;
+  localparam int unsigned FLAG_POOL = 32'h1 << 20;
+
+  typedef int unsigned desc_t[DESC_WORDS];
+  typedef int unsigned record_t[RECORD_WORDS];
+
+  typedef struct {
+    int c;
+    int m;
+    int h;
+    int w;
+    int r;
+    int s;
+    int u;
+    int pad_top;
+    int pad_bottom;
+    int pad_left;
+    int pad_right;
+  } shape_t;
+
+  // Shape of the passes of one folding
+  typedef struct {
+    int vertical;    // vertical passes
+    int horizontal;  // horizontal passes of the first tile
+    bit wrap;        // a horizontal pass holds two output-channel blocks
+    int tiles;
+  } passes_t;
+
+
+  // AXI MEMORY CONTENTS AND KNOBS
+  // Shared between the memory model and the test classes.
+  class bz_tb_axi_store;
+    localparam int LINE_BYTES = AXI_DATA_W / 8;
+    localparam int LINE_SHIFT = $clog2(LINE_BYTES);
+
+    typedef struct {
+      longint unsigned low;
+      longint unsigned high;  // exclusive
+      logic [AXI_RESP_W-1:0] resp;
+      bit on_write;
+    } error_range_t;
+
+    logic [AXI_DATA_W-1:0] lines[longint unsigned];
+    error_range_t error_ranges[$];
+
+    int read_latency = 4;  // AR handshake to first R beat
+    int write_latency = 4;  // last W beat to B
+    int ar_stall_pct = 0;
+    int aw_stall_pct = 0;
+    int w_stall_pct = 0;
+    int r_gap_pct = 0;
+    bit r_interleave = 1'b0;  // switch between ready bursts of different IDs on any beat
+
+    int reads_outstanding = 0;
+    int writes_outstanding = 0;
+    longint unsigned r_beats = 0;
+    longint unsigned w_beats = 0;
+    int errors_returned = 0;
+
+    function void write_byte(longint unsigned addr, byte unsigned value);
+      longint unsigned key;
+      logic [AXI_DATA_W-1:0] line;
+      key = addr >> LINE_SHIFT;
+      line = lines.exists(key) ? lines[key] : '0;
+      line[8*int'(addr%LINE_BYTES)+:8] = value;
+      lines[key] = line;
+    endfunction
+
+    function byte unsigned read_byte(longint unsigned addr);
+      longint unsigned key;
+      key = addr >> LINE_SHIFT;
+      if (!lines.exists(key)) return 8'h00;
+      return lines[key][8*int'(addr%LINE_BYTES)+:8];
+    endfunction
+
+    function void write_word(longint unsigned addr, int unsigned value);
+      for (int i = 0; i < 4; i++) write_byte(addr + longint'(i), value[8*i+:8]);
+    endfunction
+
+    function int unsigned read_word(longint unsigned addr);
+      int unsigned value;
+      for (int i = 0; i < 4; i++) value[8*i+:8] = read_byte(addr + longint'(i));
+      return value;
+    endfunction
+
+    function logic [AXI_DATA_W-1:0] read_line(longint unsigned key);
+      return lines.exists(key) ? lines[key] : '0;
+    endfunction
+
+    function void write_line(longint unsigned key, logic [AXI_DATA_W-1:0] data,
+                             logic [AXI_STRB_W-1:0] strb);
+      logic [AXI_DATA_W-1:0] line;
+      line = read_line(key);
+      for (int b = 0; b < AXI_STRB_W; b++) if (strb[b]) line[8*b+:8] = data[8*b+:8];
+      lines[key] = line;
+    endfunction
+
+    function void add_error(longint unsigned low, longint unsigned high,
+                            logic [AXI_RESP_W-1:0] resp, bit on_write);
+      error_range_t range;
+      range.low = low;
+      range.high = high;
+      range.resp = resp;
+      range.on_write = on_write;
+      error_ranges.push_back(range);
+    endfunction
+
+    function void clear_errors();
+      error_ranges.delete();
+    endfunction
+
+    function void set_traffic(int read_lat, int write_lat, int stall_pct, int gap_pct,
+                              bit interleave);
+      read_latency = read_lat;
+      write_latency = write_lat;
+      ar_stall_pct = stall_pct;
+      aw_stall_pct = stall_pct;
+      w_stall_pct = stall_pct;
+      r_gap_pct = gap_pct;
+      r_interleave = interleave;
+    endfunction
+
+    // Response of a burst that touches an error range
+    function logic [AXI_RESP_W-1:0] response_of(longint unsigned addr, int len, bit on_write);
+      longint unsigned last;
+      last = ((addr >> LINE_SHIFT) + longint'(len) + 1) << LINE_SHIFT;
+      foreach (error_ranges[i])
+      if (error_ranges[i].on_write == on_write && addr < error_ranges[i].high &&
+            error_ranges[i].low < last)
+        return error_ranges[i].resp;
+      return AXI_RESP_W'(0);
+    endfunction
+  endclass
+
+  // APB REQUESTS
+  // The APB master module takes requests from here in order and posts results.
+  class bz_tb_apb_port;
+    typedef struct {
+      bit                    write;
+      logic [APB_ADDR_W-1:0] addr;
+      logic [APB_DATA_W-1:0] wdata;
+      logic [APB_STRB_W-1:0] strb;
+    } request_t;
+
+    typedef struct {
+      logic [APB_DATA_W-1:0] rdata;
+      bit                    slverr;
+      bit                    aborted;
+    } result_t;
+
+    request_t            requests     [$];
+    result_t             results[int];
+    int                  submitted         = 0;
+    int                  completed         = 0;
+    int                  hangs             = 0;
+    virtual bz_tb_top_if vif;
+
+    task access (input bit write, input logic [APB_ADDR_W-1:0] addr,
+                 input logic [APB_DATA_W-1:0] wdata, input logic [APB_STRB_W-1:0] strb,
+                 output logic [APB_DATA_W-1:0] rdata, output bit slverr, output bit aborted);
+      request_t request;
+      int ticket;
+      request.write = write;
+      request.addr = addr;
+      request.wdata = wdata;
+      request.strb = strb;
+      ticket = submitted++;
+      requests.push_back(request);
+      while (completed <= ticket) @(posedge vif.clk);
+      rdata   = results[ticket].rdata;
+      slverr  = results[ticket].slverr;
+      aborted = results[ticket].aborted;
+      results.delete(ticket);
+    endtask
+
+    function void post(logic [APB_DATA_W-1:0] rdata, bit slverr, bit aborted);
+      void'(requests.pop_front());
+      results[completed] = '{rdata: rdata, slverr: slverr, aborted: aborted};
+      completed++;
+    endfunction
+  endclass
+
+  class bz_tb_layer;
+    string           name;
+    desc_t           desc;
+    record_t         record;  // expected
+    int              slot;
+    int              order;  // descriptors put before it since the ring was programmed
+    int              status;  // expected record status
+    longint unsigned out_addr;
+    longint unsigned span_low;  // bytes compared after completion
+    longint unsigned span_high;
+    int              out_row_stride;
+    int              out_group_stride;
+    int              m4;
+    int              e;
+    int              f;
+    bit              has_output;
+    longint unsigned weight_addr;
+    longint unsigned weight_bytes;
+    longint unsigned error_low;  // record address expected in this range, when not zero
+    longint unsigned error_high;
+  endclass
+
+  // FIELDS
+  function automatic int unsigned field(int unsigned word, int lsb, int width);
+    return (word >> lsb) & ((32'h1 << width) - 1);
+  endfunction
+
+  function automatic int unsigned with_field(int unsigned word, int lsb, int width,
+                                             int unsigned value);
+    int unsigned mask;
+    mask = ((32'h1 << width) - 1) << lsb;
+    return (word & ~mask) | ((value << lsb) & mask);
+  endfunction
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int min_int(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic int region_base(input desc_t desc, int region);
+    return int'(field(desc[W_REGION+region], 0, 16));
+  endfunction
+
+  function automatic int region_size(input desc_t desc, int region);
+    return int'(field(desc[W_REGION+region], 16, 16));
+  endfunction
+
+  // PASSES
+  function automatic passes_t passes_of(input desc_t desc);
+    /* verilator no_inline_task */
+    passes_t result;
+    int c4, m4, r, e, p4, ce, rows, cols, tile_h, blocks, last;
+    c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
+    m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
+    r = int'(field(desc[W_KERNEL], 16, 4));
+    e = int'(field(desc[W_OUTPUT], 0, 16));
+    p4 = int'(field(desc[W_FOLD], 0, 3));
+    ce = int'(field(desc[W_FOLD], 4, 4));
+    rows = int'(field(desc[W_FOLD], 8, 5));
+    cols = int'(field(desc[W_FOLD], 16, 5));
+    tile_h = int'(field(desc[W_TILE], 0, 16));
+    blocks = ceil_div(m4, p4);
+    result.vertical = ceil_div((c4 / ce) * r, rows);
+    result.horizontal = ceil_div(min_int(tile_h, e) * blocks, cols);
+    result.tiles = ceil_div(e, tile_h);
+    result.wrap = 1'b0;
+    last = e - tile_h * (result.tiles - 1);
+    for (int k = 0; k < 2; k++) begin
+      int height;
+      height = k == 0 ? tile_h : last;
+      for (int j0 = 0; j0 < height * blocks; j0 += cols) begin
+        int j1;
+        j1 = min_int(height * blocks, j0 + cols) - 1;
+        if (j1 / height != j0 / height) result.wrap = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // GLB REGIONS
+  // Minimum sizes of the region table, placed weights first and psum last,
+  // starting at a given word. Double ifmap and output buffers on bank
+  // boundaries are tried first.
+  function automatic bit place_regions(inout desc_t desc, input int banks, input int start);
+    /* verilator no_inline_task */
+    int c4, m4, h, w, f, r, s, u, pad_left, p4, ce, rows, cols, tile_h, tile_w;
+    int blocks, block_words, vertical;
+    int size[REGIONS];
+    int placement[REGIONS];
+    c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
+    m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
+    h = int'(field(desc[W_IMAGE], 0, 16));
+    w = int'(field(desc[W_IMAGE], 16, 16));
+    f = int'(field(desc[W_OUTPUT], 16, 16));
+    r = int'(field(desc[W_KERNEL], 16, 4));
+    s = int'(field(desc[W_KERNEL], 20, 4));
+    u = int'(field(desc[W_KERNEL], 24, 3));
+    pad_left = int'(field(desc[W_PADS], 8, 4));
+    p4 = int'(field(desc[W_FOLD], 0, 3));
+    ce = int'(field(desc[W_FOLD], 4, 4));
+    rows = int'(field(desc[W_FOLD], 8, 5));
+    cols = int'(field(desc[W_FOLD], 16, 5));
+    tile_h = int'(field(desc[W_TILE], 0, 16));
+    tile_w = int'(field(desc[W_TILE], 16, 16));
+    blocks = ceil_div(m4, p4);
+    block_words = ceil_div(4 * p4 * s * ce * 4, 32);
+    vertical = ceil_div((c4 / ce) * r, rows);
+
+    size[RG_IFMAP] = c4 * min_int(h, (tile_h - 1) * u + r) * ceil_div(pad_left + w, 8);
+    size[RG_WEIGHT] = blocks * (c4 / ce) * r * block_words;
+    size[RG_PSUM0] = vertical > 1 ? cols * ceil_div(tile_w * p4, 2) : 0;
+    size[RG_PSUM1] = size[RG_PSUM0];
+    size[RG_PARAM] = m4;
+    size[RG_RESID] = 0;
+    size[RG_OUT] = m4 * tile_h * ceil_div(f, 8);
+    placement = '{RG_WEIGHT, RG_PARAM, RG_IFMAP, RG_OUT, RG_RESID, RG_PSUM0, RG_PSUM1};
+
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      int copies;
+      bit aligned;
+      int next;
+      bit fits;
+      copies = attempt < 2 ? 2 : 1;
+      aligned = attempt % 2 == 0;
+      next = start;
+      fits = 1'b1;
+      for (int n = 0; n < REGIONS; n++) begin
+        int region;
+        int words;
+        region = placement[n];
+        words  = size[region];
+        if (region == RG_IFMAP || region == RG_OUT) words *= copies;
+        if (words == 0) begin
+          desc[W_REGION+region] = 0;
+          continue;
+        end
+        if (aligned) next = ceil_div(next, BANK_WORDS) * BANK_WORDS;
+        if (next + words > banks * BANK_WORDS) fits = 1'b0;
+        desc[W_REGION+region] = {16'(words), 16'(next)};
+        next += words;
+      end
+      if (fits) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit regions_overlap(input desc_t desc, int base, int size);
+    /* verilator no_inline_task */
+    for (int region = 0; region < REGIONS; region++) begin
+      int low;
+      int words;
+      low   = region_base(desc, region);
+      words = region_size(desc, region);
+      if (words > 0 && low < base + size && base < low + words) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  `include "bz_tb_top_env.svh"
+
+endpackage

@@ -1,0 +1,48 @@
+# TOP-LEVEL TESTS
+# The tests share one Verilator build per configuration, because the full
+# design takes minutes to compile, and twelve output groups let its C++
+# compile in parallel. A test's sim is a link to its build.
+TOP_SMALL_FLAGS := -GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4 -GPPU_LANES=8
+
+define BZ_TOP_BUILD
+$(BUILD)/test/$(1)/sim: FORCE
+	@scripts/build_test.sh $(BUILD)/test/$(1) \
+		$(VERILATOR) $(VL_SIM_FLAGS) --output-groups 12 -f dv/top/top.f --top-module tb_bz_top $(2) \
+		-Mdir $(BUILD)/test/$(1) -o sim $(CURDIR)/dv/model/bz_model.c \
+		-CFLAGS "-O2 -I$(CURDIR)/dv/model"
+endef
+
+define BZ_TOP_TEST
+BZ_TESTS += $(1)
+
+$(BUILD)/test/$(1)/sim: $(BUILD)/test/$(2)/sim FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@ $$(@D)/build.log
+	@if [[ -x $$< ]]; then \
+		ln -s $$(abspath $$<) $$@; \
+	else \
+		cp $(BUILD)/test/$(2)/build.log $$(@D)/build.log 2> /dev/null || true; \
+	fi
+
+$(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
+	@scripts/run_test.sh $(1) $(BUILD)/test $(BZ_TIMEOUT) \
+		+test=$(1) $(3) +seed=$(BZ_SEED) +verilator+seed+$(BZ_SEED) $(VL_RUN_ARGS)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/test/$(1).result
+	@cat $$<
+	@grep -q '^PASS' $$<
+endef
+
+$(eval $(call BZ_TOP_BUILD,top_build_full,))
+$(eval $(call BZ_TOP_BUILD,top_build_small,$(TOP_SMALL_FLAGS)))
+
+$(eval $(call BZ_TOP_TEST,top_regs,top_build_full,+watchdog=200000))
+$(eval $(call BZ_TOP_TEST,top_conv_one,top_build_full,+watchdog=400000))
+$(eval $(call BZ_TOP_TEST,top_conv_shapes,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_conv_b2b,top_build_full,+watchdog=2000000))
+$(eval $(call BZ_TOP_TEST,top_reset,top_build_full,+watchdog=2000000))
+$(eval $(call BZ_TOP_TEST,top_illegal,top_build_full,+watchdog=1000000))
+$(eval $(call BZ_TOP_TEST,top_axi_error,top_build_full,+watchdog=1000000))
+$(eval $(call BZ_TOP_TEST,top_conv_perf,top_build_full,+watchdog=400000))
+$(eval $(call BZ_TOP_TEST,top_smoke,top_build_small,+watchdog=400000))
