@@ -603,6 +603,7 @@ module tb_bz_ppu #(
     rst_n = 1'b1;
     #0.1;
     `BZ_CHECK(cmd_valid && cmd_ready, "command not taken in the first cycle after reset")
+    `BZ_CHECK(!psum_ready, "sums taken before the parameters of their command are loaded")
     drain("after reset");
 
     // two chain words per cycle with long rows and no backpressure
