@@ -47,7 +47,7 @@ as a known issue.
      - SLVERR on layer N+1's first weight read while layer N drains destroys N's output or its record.
      - high
      - An error stops only the failing layer and later ones. Bursts carry their layer, earlier layers finish first.
-     - not yet
+     - ``top_axi_error`` (SLVERR on a middle layer's weight read, earlier layer's record first, ``RESUME`` runs the next layer)
    * - R7
      - A reset with reads outstanding leaves stale R beats that are taken as the next descriptor.
      - high
@@ -72,7 +72,7 @@ as a known issue.
      - With 11-tap kernels the ifmap FIFO cannot hold a lookahead block.
      - medium
      - A PE keeps at most ``ce (S - 1)`` entries, and ``ce (S - 1) + 4 <= 16`` is a legality rule.
-     - ``pe_random`` with ``S`` up to 11; top-level 11x11 stride-4 not yet
+     - ``pe_random_head`` with ``S`` up to 11; top-level 11x11 stride-4 not yet
    * - R12
      - Layout of the reduced build with a 32-lane PPU is far past the router's capacity.
      - high
@@ -82,7 +82,7 @@ as a known issue.
      - Each 112-byte ifmap row issued as its own burst caps the read channel at 0.62 beats per cycle.
      - medium
      - Rows contiguous in DRAM are merged into 16-beat bursts.
-     - ``dma_random`` burst check
+     - ``dma_random_s1`` burst checks
    * - D1
      - A three-slot ring holding less than one pass's rows hangs, because position-block order advances every row together and no slot ever fills.
      - high
@@ -97,9 +97,9 @@ as a known issue.
      - An 8-tap kernel with ``ce = 2`` fills the 16-entry FIFO and never frees room for a 4-entry part, so the array hangs.
      - high
      - Channel groups are interleaved by position and ``ce (S - 1) + 4 <= 16`` is a legality rule.
-     - ``cmd_ring`` illegal-descriptor cases; ``pe_random`` with ``ce = 2``
+     - ``cmd_full`` and ``top_illegal`` illegal-descriptor cases; ``pe_random_head`` with ``ce = 2``; ``pe_straddle`` shows the hang for ``ce`` of 3
    * - D4
      - A late SLVERR on layer N's write arrives after layer N+1 has stored its output. Resume reruns N+1 on its own modified data.
      - high
      - A layer's first write waits until every write of earlier layers is acknowledged, so N+1 has written nothing when N fails and reruns cleanly.
-     - ``dma_random`` write-order check; top-level case not yet
+     - ``dma_random_s1`` layer write gate; top-level case not yet
