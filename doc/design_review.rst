@@ -96,7 +96,7 @@ as a known issue.
    * - D3
      - An 8-tap kernel with ``ce = 2`` fills the 16-entry FIFO and never frees room for a 4-entry part, so the array hangs.
      - high
-     - Channel groups are interleaved by position and ``ce (S - 1) + 4 <= 16`` is a legality rule.
+     - Channel groups are interleaved by position, ``ce (S - 1) + 4 <= 16`` is a legality rule, and ``ce`` must be 1, 2, 4 or 8 so that no position straddles a 4-entry part.
      - ``cmd_full`` and ``top_illegal`` illegal-descriptor cases; ``pe_random_head`` with ``ce = 2``; ``pe_straddle`` shows the hang for ``ce`` of 3
    * - D4
      - A late SLVERR on layer N's write arrives after layer N+1 has stored its output. Resume reruns N+1 on its own modified data.
