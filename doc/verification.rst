@@ -230,3 +230,38 @@ Not covered yet
   top level.
 * The access counters other than ``DRAM_RD``, ``DRAM_WR``, ``MACS`` and
   ``CYCLES``.
+
+Planned tests
+-------------
+
+These cases come from the design review (``design_review.rst``). They wait
+for features that are not built yet, or for a test that does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Planned test
+   * - R1
+     - fully connected 1024 to 1024 at batch 256, which needs width tiles
+   * - R2
+     - depthwise 3x3 on 7x7x64 and 14x14x64, where jobs wrap over channel
+       groups
+   * - R4, D2
+     - a tiled convolution followed by 3x3 stride-2 pad-1 max pooling and by
+       2x2 stride-1 average pooling, with tile heights that put windows on
+       the seams
+   * - R8
+     - abort while an AR is presented and not accepted, and abort during a
+       record write, with the AXI checks on
+   * - R11
+     - an 11x11 stride-4 convolution on a width that is not a multiple of
+       four
+   * - D1
+     - a streamed weight region of three slots whose pass needs more than
+       three slots, which the legality check must refuse, and one that fits
+   * - D4
+     - layer N's last write answered with SLVERR 2,000 cycles late while
+       layer N+1 (no barrier, residual and output in one buffer) is ready to
+       store; N+1 must write nothing before the error and rerun cleanly after
+       ``RESUME``
