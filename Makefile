@@ -118,6 +118,10 @@ endef
 
 include $(sort $(wildcard dv/*/test.mk))
 
+# IMPLEMENTATION
+# make synth and make pnr run outside CI.
+include syn/syn.mk
+
 test: $(foreach t,$(BZ_TESTS),$(BUILD)/test/$(t).result)
 	@passed=0; failed=0; \
 	for t in $(sort $(BZ_TESTS)); do \

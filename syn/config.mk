@@ -1,0 +1,54 @@
+export PLATFORM = asap7
+
+BZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BZ_DESIGN ?= bz_top
+BZ_SIZE ?= full
+
+# SIZES
+BZ_PARAMS_full = ARRAY_ROWS 16 ARRAY_COLS 16 GLB_BANKS 32 PPU_LANES 32
+BZ_PARAMS_small = ARRAY_ROWS 4 ARRAY_COLS 4 GLB_BANKS 4 PPU_LANES 8
+
+# DESIGN
+export DESIGN_NAME = $(BZ_DESIGN)
+export DESIGN_NICKNAME = $(BZ_DESIGN)
+export FLOW_VARIANT = $(BZ_SIZE)
+
+# Every top gets all four parameters. slang ignores the ones a unit does not
+# declare, so one list serves the units and bz_top alike.
+export VERILOG_TOP_PARAMS = $(BZ_PARAMS_$(BZ_SIZE))
+
+# The macro models under rtl/ram/model are left out, because synthesis takes
+# the macros as black boxes from their Liberty views.
+BZ_PACKAGES := $(addprefix $(BZ_ROOT)/,$(shell cat $(BZ_ROOT)/rtl/pkg/pkg.f))
+export VERILOG_FILES = $(BZ_PACKAGES) \
+  $(filter-out $(BZ_ROOT)/rtl/pkg/%,$(sort $(wildcard $(BZ_ROOT)/rtl/*/*.sv)))
+export VERILOG_INCLUDE_DIRS = $(BZ_ROOT)/rtl/pkg
+export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+export NUM_CORES ?= $(shell nproc)
+
+# ABC can hang when TMPDIR is a long path, so its scratch files go to /tmp.
+export TMPDIR = /tmp

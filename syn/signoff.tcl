@@ -1,0 +1,67 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set failures 0
+
+# ROUTING
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] ne "SIGNAL" || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts "unrouted signal nets: $unrouted"
+if { $unrouted > 0 } {
+  incr failures
+}
+
+# The router's report and its metrics must both exist. A missing file is a
+# failure, not a clean result.
+proc read_text { path } {
+  if { ![file exists $path] } {
+    puts "missing $path"
+    return ""
+  }
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+set drc_count [regexp -all -line {^\s*violation type} \
+  [read_text $::env(REPORTS_DIR)/5_route_drc.rpt]]
+if { ![regexp {"detailedroute__route__drc_errors": *([0-9]+)} \
+  [read_text $::env(LOG_DIR)/5_2_route.json] -> metric_count] } {
+  set metric_count -1
+}
+if { $metric_count < 0 || ![file exists $::env(REPORTS_DIR)/5_route_drc.rpt] } {
+  incr failures
+} elseif { $metric_count > $drc_count } {
+  set drc_count $metric_count
+}
+puts "router DRC violations: $drc_count"
+if { $drc_count > 0 } {
+  incr failures
+}
+
+# SLACK PER CORNER
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -corner $corner -max]
+  set hold [sta::worst_slack -corner $corner -min]
+  puts [format "corner %s: setup %.1f ps, hold %.1f ps" $corner $setup $hold]
+  if { $setup < 0 || $hold < 0 } {
+    incr failures
+    report_checks -scenes $corner -path_delay min_max -format summary -group_path_count 10
+  }
+}
+
+if { $failures > 0 } {
+  puts "pnr $::env(DESIGN_NAME): FAIL"
+  exit 1
+}
+puts "pnr $::env(DESIGN_NAME): PASS"
