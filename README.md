@@ -122,5 +122,15 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
   of 10,516. It is listed as a known failure of `make test`.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check now refuses. It is listed as a known failure of `make test`.
-- The reduced-build PPU and feeder are over the 40,000-cell budget of the
-  unit-by-unit layout, so `make pnr` does not yet cover them.
+- `make synth` at full size fails the flow's memory check: the command
+  slots and parameter store of `bz_ppu` are arrays over 4,096 bits that are
+  not macros. A run with the limit raised did not finish.
+- `make pnr` has laid out `bz_csr` only (WC setup +581.7 ps, hold +19.4 ps,
+  BC setup +670.9 ps, hold +47.6 ps, no DRC violation). In the reduced build
+  `bz_dma`, `bz_feed`, `bz_ppu` and `bz_seq` are over the 40,000-cell limit
+  and must shrink or split before their layout.
+- Before placement `bz_ppu` has the least slack, +82 ps (`make synth
+  BZ_DESIGN=bz_ppu BZ_SIZE=small`), on the column counters updated from
+  `i_psum` in its arrival cycle. Several units have combinational paths from
+  inputs to outputs that add up at the top level, for example a filter valid
+  of `bz_noc` that depends on the row ready.
