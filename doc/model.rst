@@ -124,7 +124,7 @@ divides ``C4`` and passes the scratchpad rule, every ``rows`` up to the pair
 count and every ``cols`` up to the job count, and the tile heights
 ``ceil(E / k)``. A folding is kept only if its regions fit the buffer at
 their minimum sizes and no horizontal pass spans more than two output-channel
-blocks, because the filter command holds two.
+blocks, which keeps the filter traffic of a pass low.
 
 Each folding gets a compute time (``F T + 20`` cycles per pass) and the cost
 of the paper "Eyeriss: A Spatial Architecture for Energy-Efficient Dataflow for
