@@ -191,7 +191,7 @@ issue and the test passes on correct output.
 Results
 -------
 
-We ran every test with ``make test-<name>`` on seed 1.
+Every test ran through ``make test`` on seed 1 in a clean checkout.
 
 .. list-table::
    :header-rows: 1
@@ -203,9 +203,10 @@ We ran every test with ``make test-<name>`` on seed 1.
    * - ``top_conv_one``
      - passes, with ``DRAM_RD``, ``DRAM_WR`` and ``MACS`` equal to the model
    * - ``top_conv_shapes``
-     - fails: a ``bz_ppu_lane`` assertion on the shift range fires during
-       the batch of shapes 11 to 14, although every shift in memory is at
-       most 26
+     - passes, all twenty shapes with every output byte equal to the model.
+       Cover: 5 layers with several vertical passes, 11 with several
+       horizontal passes, 11 with a wrapping pass, 4 with several tiles, 20
+       with channel counts that are not a multiple of four
    * - ``top_conv_b2b``
      - passes, six layers and a fence compared
    * - ``top_reset``
