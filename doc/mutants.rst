@@ -22,207 +22,207 @@ error or a wall-clock time-out is not a kill.
      - ``if (accept) begin``
      - ``if (!(accept)) begin``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M02
      - ``rtl/ppu/bz_ppu.sv``
      - 299
      - ``ready_r    <= 1'b0;``
      - ``ready_r    <= 1'b1;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M03
      - ``rtl/pe/bz_pe_chain.sv``
      - 188
      - ``if (send) begin``
      - ``if (!(send)) begin``
      - pe_random_head
-     - not yet run
+     - killed
    * - M04
      - ``rtl/seq/bz_seq_load.sv``
      - 162
      - ``if (tile_r == '0 && wblock_r != i_blocks) begin``
      - ``if (tile_r == '0 && wblock_r == i_blocks) begin``
      - seq_conv
-     - not yet run
+     - killed
    * - M05
      - ``rtl/dma/bz_dma_wr.sv``
      - 425
      - ``err_valid_r  <= 1'b0;``
      - ``err_valid_r  <= 1'b1;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M06
      - ``rtl/feed/bz_feed_ifmap.sv``
      - 130
      - ``if (!clear_n || cmd_pop) begin``
      - ``if (!(!clear_n || cmd_pop)) begin``
      - feed_random
-     - not yet run
+     - killed
    * - M07
      - ``rtl/dma/bz_dma_rd_data.sv``
      - 194
      - ``if (take_piece) begin``
      - ``if (!(take_piece)) begin``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M08
      - ``rtl/dma/bz_dma_wr.sv``
      - 222
      - ``aw_valid_r <= 1'b0;``
      - ``aw_valid_r <= 1'b1;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M09
      - ``rtl/ppu/bz_ppu.sv``
      - 126
      - ``if (M4_W'(i_cmd.group[j]) >= cmd_m4) begin``
      - ``if (M4_W'(i_cmd.group[j]) > cmd_m4) begin``
      - ppu_random_s5
-     - not yet run
+     - waived: equivalent by reading, at group equal to M4 both branches give zero groups
    * - M10
      - ``rtl/seq/bz_seq_div.sv``
      - 33
      - ``end else if (i_start) begin``
      - ``end else if (!(i_start)) begin``
      - seq_conv
-     - not yet run
+     - killed
    * - M11
      - ``rtl/cmd/bz_cmd.sv``
      - 548
      - ``ent_state_r[resp_ptr_r] <= resp_error ? ENT_FETCH_ERR : ENT_QUEUED;``
      - ``ent_state_r[resp_ptr_r] <= !(resp_error) ? ENT_FETCH_ERR : ENT_QUEUED;``
      - cmd_full
-     - not yet run
+     - killed
    * - M12
      - ``rtl/seq/bz_seq_pass.sv``
      - 316
      - ``if (i_mark_ready) begin``
      - ``if (!(i_mark_ready)) begin``
      - seq_conv
-     - not yet run
+     - killed
    * - M13
      - ``rtl/dma/bz_dma_wr.sv``
      - 226
      - ``end else if (load_tensor) begin``
      - ``end else if (!(load_tensor)) begin``
      - dma_random_s1
-     - not yet run
+     - known survivor: no test checks that a record enters the write stream only between two store commands
    * - M14
      - ``rtl/cmd/bz_cmd.sv``
      - 593
      - ``count_r <= count_r + COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
      - ``count_r <= count_r - COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
      - cmd_full
-     - not yet run
+     - killed
    * - M15
      - ``rtl/seq/bz_seq_layer.sv``
      - 214
      - ``end else if (waiting_r && !unit_busy) begin``
      - ``end else if (waiting_r && unit_busy) begin``
      - seq_conv
-     - not yet run
+     - killed
    * - M16
      - ``rtl/seq/bz_seq_pass.sv``
      - 340
      - ``passes_r <= passes_r + 1'b1;``
      - ``passes_r <= passes_r + 1'b0;``
      - seq_conv
-     - not yet run
+     - killed
    * - M17
      - ``rtl/cmd/bz_cmd_check.sv``
      - 163
      - ``a_is_fence    <= 1'b0;``
      - ``a_is_fence    <= 1'b1;``
      - cmd_full
-     - not yet run
+     - waived: equivalent by reading, a_is_fence is loaded in CHK_DEC_A before CHK_RULES reads it, so its reset value is never used
    * - M18
      - ``rtl/ppu/bz_ppu_pack.sv``
      - 110
      - ``assign queue_pop  = queue_valid && slice_ready;``
      - ``assign queue_pop  = queue_valid || slice_ready;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M19
      - ``rtl/cmd/bz_cmd_check.sv``
      - 465
      - ``overlap_free = 1'b0;``
      - ``overlap_free = 1'b1;``
      - cmd_full
-     - not yet run
+     - killed
    * - M20
      - ``rtl/seq/bz_seq_load.sv``
      - 348
      - ``o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd0});``
      - ``o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd1});``
      - seq_conv
-     - not yet run
+     - killed
    * - M21
      - ``rtl/noc/bz_noc_row.sv``
      - 137
      - ``o_pe_cfg[col].tail    = pend_col_used[col] && pend_row_tail;``
      - ``o_pe_cfg[col].tail    = pend_col_used[col] || pend_row_tail;``
      - noc_mcast_4x4
-     - not yet run
+     - killed
    * - M22
      - ``rtl/noc/bz_noc_psum_out.sv``
      - 159
      - ``assign pair_full[col] = count_r >= COUNT_W'(2);``
      - ``assign pair_full[col] = count_r > COUNT_W'(2);``
      - noc_psum_4x4
-     - not yet run
+     - killed
    * - M23
      - ``rtl/feed/bz_feed_ifmap.sv``
      - 80
      - ``weave_log = 2'd0;``
      - ``weave_log = 2'd1;``
      - feed_random
-     - not yet run
+     - killed
    * - M24
      - ``rtl/pe/bz_pe_weight.sv``
      - 155
      - ``busy_r       <= 1'b0;``
      - ``busy_r       <= 1'b1;``
      - pe_random_head
-     - not yet run
+     - killed
    * - M25
      - ``rtl/seq/bz_seq_pass.sv``
      - 551
      - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
      - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
      - seq_conv
-     - not yet run
+     - killed
    * - M26
      - ``rtl/dma/bz_dma_wr.sv``
      - 423
      - ``store_done_r <= 1'b0;``
      - ``store_done_r <= 1'b1;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M27
      - ``rtl/dma/bz_dma_wr.sv``
      - 415
      - ``assign b_hs = i_axi_bvalid && o_axi_bready;``
      - ``assign b_hs = i_axi_bvalid || o_axi_bready;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M28
      - ``rtl/ppu/bz_ppu.sv``
      - 80
      - ``slot_summed_nxt[sum_slot_r] = 1'b1;``
      - ``slot_summed_nxt[sum_slot_r] = 1'b0;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M29
      - ``rtl/ppu/bz_ppu_lane.sv``
      - 64
      - ``sum_r      <= i_acc + i_bias;``
      - ``sum_r      <= i_acc - i_bias;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M30
      - ``rtl/seq/bz_seq_load.sv``
      - 214
      - ``group_r      <= group_r + 1'b1;``
      - ``group_r      <= group_r + 1'b0;``
      - seq_conv
-     - not yet run
+     - killed

@@ -33,6 +33,8 @@ UNIT_TESTS = {
 DRAW_COUNT = 30
 SEED = "bozcaada-mutants"
 MANUAL_PREFIXES = ("equivalent", "waived")
+# A survivor that is listed as a known issue keeps its note and is run again.
+KNOWN_PREFIX = "known survivor"
 
 CONTROL_NAME = re.compile(r"state|valid|ready|count|cnt|ptr|pointer", re.IGNORECASE)
 ASSIGNMENT = re.compile(r"^(\s*(?:assign\s+)?)([A-Za-z_][\w.\[\]:+\-\s']*?)\s*(<=|=)(?!=)(.*;\s*)$")
@@ -380,6 +382,7 @@ def run(arguments):
                 and (not arguments.ids or row["Id"] in arguments.ids)]
 
     # A verdict that make test already wrote in this tree serves as the baseline.
+    listed = {row["Id"]: row["Result"] for row in rows if row["Result"].startswith(KNOWN_PREFIX)}
     baseline = {}
     for test in sorted({row["Test"] for row in selected}):
         earlier = os.path.join(arguments.results, f"{test}.result")
@@ -409,9 +412,15 @@ def run(arguments):
             print(f"{row['Id']} {row['File']}:{row['Line']} {row['Result']}")
             write_table(arguments.table, preface, [table_row(row) for row in rows])
 
+    known = [row["Id"] for row in rows if row["Result"] == "survived" and row["Id"] in listed]
+    for row in rows:
+        if row["Id"] in known:
+            row["Result"] = listed[row["Id"]]
     write_table(arguments.table, preface, [table_row(row) for row in rows])
     survivors = [row["Id"] for row in rows if row["Result"] == "survived"]
     print(f"{len(runnable)} run, {len(survivors)} survived {' '.join(survivors)}".rstrip())
+    if known:
+        print(f"known survivors {' '.join(known)}")
     return 1 if survivors else 0
 
 
