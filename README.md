@@ -94,6 +94,7 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 | Filter and ifmap global stages | 1 word per cycle | 1 | `make test-noc_mcast` |
 | Psum-in and psum-out | 1.99 column words per cycle | 2 | `make test-noc_psum` |
 | Sequencer pass change | 19.1 cycles per pass on average | 20 | `make test-seq_rate` |
+| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 27 of 30 killed, 2 equivalent by reading and waived, 1 known survivor | every one killed or proved equivalent | `make mutants` |
 
 ## Known issues
 
@@ -117,6 +118,13 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 - `GLB`, `ARRAY` and `RF` counters are not yet compared with the model.
   `DRAM_RD`, `DRAM_WR` and `MACS` are compared in `top_conv_one`.
 - Coverage and formal targets do not exist yet.
+- Mutant M13 survives: no test checks that a completion record enters the
+  AXI write stream only between two store commands, as `doc/dma.rst` says.
+  A first check in the DMA testbench also fired on the unmutated RTL in the
+  flush and reset phases and was not kept. The two waived mutants (M09, M17)
+  are equivalent by reading and have no `eqy` proof yet.
+- `bz_cmd_check` and `bz_seq_layer` each derive the layer quantities with
+  their own multi-cycle multiply and divide units.
 - `ppu_random` fails its strict rate check: when every column ends an output
   row in the same cycles, the single PPU write port loses 19 cycles in a run
   of 10,516. It is listed as a known failure of `make test`.
