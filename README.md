@@ -121,8 +121,8 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 - Mutant M13 survives: no test checks that a completion record enters the
   AXI write stream only between two store commands, as `doc/dma.rst` says.
   A first check in the DMA testbench also fired on the unmutated RTL in two
-  of three seeds, after the error-response phase had started. Its cause (the
-  check or the RTL) was not found, so the check was not kept. The two waived mutants (M09, M17)
+  of three seeds. Whether the check or the RTL is at fault was not found, so
+  the check was not kept. The two waived mutants (M09, M17)
   are equivalent by reading and have no `eqy` proof yet.
 - `bz_cmd_check` and `bz_seq_layer` each derive the layer quantities with
   their own multi-cycle multiply and divide units.
