@@ -381,8 +381,9 @@ def run(arguments):
                 if not row["Result"].startswith(MANUAL_PREFIXES)
                 and (not arguments.ids or row["Id"] in arguments.ids)]
 
-    # A verdict that make test already wrote in this tree serves as the baseline.
     listed = {row["Id"]: row["Result"] for row in rows if row["Result"].startswith(KNOWN_PREFIX)}
+
+    # A verdict that make test already wrote in this tree serves as the baseline.
     baseline = {}
     for test in sorted({row["Test"] for row in selected}):
         earlier = os.path.join(arguments.results, f"{test}.result")
