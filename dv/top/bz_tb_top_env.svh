@@ -1103,7 +1103,12 @@ class bz_tb_top_env;
     $display("%s on a %0dx%0d array with %0d banks", test_name, array_rows, array_cols, glb_banks);
 
     reset_block(4);
-    case (test_name)
+    run_test(test_name);
+  endtask
+
+  // Tests of derived environments are dispatched by overriding this task.
+  virtual task run_test(string name);
+    case (name)
       "top_regs": test_regs();
       "top_conv_one": test_conv_one();
       "top_conv_shapes": test_conv_shapes();
@@ -1113,7 +1118,7 @@ class bz_tb_top_env;
       "top_conv_perf": test_conv_perf();
       "top_smoke": test_smoke();
       "top_axi_error": test_axi_error();
-      default: `BZ_CHECK(0, $sformatf("unknown test %s", test_name))
+      default: `BZ_CHECK(0, $sformatf("unknown test %s", name))
     endcase
   endtask
 

@@ -394,5 +394,6 @@ package bz_tb_top_pkg;
   endfunction
 
   `include "bz_tb_top_env.svh"
+  `include "bz_tb_top_err.svh"
 
 endpackage

@@ -46,3 +46,5 @@ $(eval $(call BZ_TOP_TEST,top_illegal,top_build_full,+watchdog=1000000))
 $(eval $(call BZ_TOP_TEST,top_axi_error,top_build_full,+watchdog=1000000))
 $(eval $(call BZ_TOP_TEST,top_conv_perf,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_smoke,top_build_small,+watchdog=400000))
+
+include dv/top/err.mk
