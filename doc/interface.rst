@@ -580,11 +580,11 @@ starts on a word boundary and is padded with zeros to whole words.
      - the DRAM records
      - ``M4``
    * - output
-     - ``[M4][rows][opitch]`` per tile buffer, ``opitch = ceil(F / 8)``, ``rows`` the tile's output rows
-     - ``M4 tile_h opitch``, twice for double buffering
+     - ``[M4][rows][opitch]`` per tile buffer, ``opitch = ceil(F / 8)``, ``rows`` the tile's output rows. With ``POOL`` a tile buffer holds the convolution tile ``[M4][crows][opitch]`` followed by the pooled tile ``[M4][tile_h][ppitch]``, ``crows = (tile_h - 1) pool_stride + pool_window``, ``ppitch = ceil(Fp / 8)``, and row ``i`` of the convolution tile is convolution row ``max(0, k tile_h pool_stride - pool_pad) + i`` of tile ``k``
+     - ``M4 tile_h opitch``, or ``M4 (crows opitch + tile_h ppitch)`` with ``POOL``, twice for double buffering
    * - residual
-     - as output
-     - as output, with ``RESIDUAL``
+     - ``[M4][rows][opitch]`` per tile buffer, the residual rows of the tile's output rows, at the same offset in the buffer as the output word they are added to
+     - ``M4 tile_h opitch`` with ``RESIDUAL``, twice for double buffering
 
 Mapping and passes
 ------------------
@@ -655,8 +655,8 @@ beats that never cross 4 KiB.
 Streamed regions and pooled tiles
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules are part of the specification, but ``WSTREAM`` and ``POOL`` are
-not built in this release and the legality check refuses them.
+These rules are part of the specification, but ``WSTREAM`` is not built in
+this release and the legality check refuses it.
 
 * A streamed region (weights with ``WSTREAM``, and ifmap or output regions
   too large to hold a tile) is a ring of bank-sized slots, each with a full
@@ -670,7 +670,17 @@ not built in this release and the legality check refuses them.
   pooled rows covers convolution rows from ``k q pool_stride - pool_pad`` to
   ``(k q + q - 1) pool_stride - pool_pad + pool_window - 1``, clipped to the
   image. Rows shared by two tiles are computed twice, and no pooling window
-  crosses a tile seam.
+  crosses a tile seam. Every tile has ``q = tile_h`` pooled rows except the
+  last, which has ``Ep - k tile_h``.
+* The convolution tile is written into its tile buffer as usual. Once every
+  horizontal pass of the tile has been written, the PPU pools the tile into
+  the pooled part of the same buffer, and the store engine writes only the
+  pooled part to DRAM. The pooled output in DRAM has ``Ep`` rows of ``Fp``
+  entries per group (see "Arithmetic") in the layout ``[N][M4][Ep][Fp][4]``
+  at the output address with the output strides, so the output transfer of a
+  tile is ``4 Fp`` bytes per pooled row of the tile, every group.
+* ``RESIDUAL`` and ``POOL`` are not combined. The residual tensor has the
+  shape of the layer's output.
 
 Arithmetic
 ----------
@@ -687,7 +697,9 @@ The PPU turns each sum ``acc`` of output channel ``m`` into an INT8 output.
    ``shift`` zero, ``v = u``.
 4. ``y = clip(v, -128, 127)``.
 5. With ``RESIDUAL``: ``y = clip(y + res, -128, 127)``, where ``res`` is the
-   INT8 residual element at the same position.
+   INT8 residual element of the same channel, row and column, read from the
+   residual tile in the GLB. The sum is exact before the clip, so
+   ``127 + 127`` gives 127 and ``-128 + -128`` gives -128.
 6. ``y = min(max(y, clamp_lo), clamp_hi)``. ReLU is ``clamp_lo = 0``, ReLU6
    in a scale where 6.0 is 96 is ``clamp_hi = 96``, and no clamp is ``-128``
    and ``127``.
@@ -695,11 +707,23 @@ The PPU turns each sum ``acc`` of output channel ``m`` into an INT8 output.
    ``M4``, which the last channel block can name, are neither read nor
    written.
 
-Pooling (``POOL``) takes the INT8 outputs, windows of ``pool_window`` square
-at ``pool_stride`` with ``pool_pad`` rows and columns of padding. Max ignores
-padded elements. Average sums the elements inside the image and divides by
-their count, rounding to the nearest integer with ties to even. Pooling is
-specified but not built in this release.
+Pooling (``POOL``) works on the INT8 outputs ``y`` of step 7, channel by
+channel. The pooled output has ``Ep = (E + 2 pool_pad - pool_window) /
+pool_stride + 1`` rows and ``Fp = (F + 2 pool_pad - pool_window) /
+pool_stride + 1`` columns, rounded down, and the layer must have ``E`` and
+``F`` of at least ``pool_window - 2 pool_pad``. Pooled element ``(i, x)``
+has the window of output rows ``i pool_stride - pool_pad`` to ``i
+pool_stride - pool_pad + pool_window - 1`` and the same range of columns
+with ``x``. Only the elements of the window inside the ``E`` by ``F`` output
+count, and every window holds at least one.
+
+* Max takes the largest of them.
+* Average takes their sum ``s`` and their count ``n`` (1, 2, 3, 4, 6 or 9) and
+  gives ``s / n`` rounded to the nearest integer, ties to even, as ONNX
+  ``AveragePool`` with ``count_include_pad = 0``. For example ``-5 / 2``
+  gives -2 and ``7 / 2`` gives 4.
+
+Channels at or above ``M`` are zero before pooling and stay zero.
 
 Concurrent requests
 -------------------
