@@ -580,7 +580,7 @@ starts on a word boundary and is padded with zeros to whole words.
      - the DRAM records
      - ``M4``
    * - output
-     - ``[M4][rows][opitch]`` per tile buffer, ``opitch = ceil(F / 8)``, ``rows`` the tile's output rows. With ``POOL`` a tile buffer holds the convolution tile ``[M4][crows][opitch]`` followed by the pooled tile ``[M4][tile_h][ppitch]``, ``crows = (tile_h - 1) pool_stride + pool_window``, ``ppitch = ceil(Fp / 8)``, and row ``i`` of the convolution tile is convolution row ``max(0, k tile_h pool_stride - pool_pad) + i`` of tile ``k``
+     - ``[M4][rows][opitch]`` per tile buffer, ``opitch = ceil(F / 8)``, ``rows`` the tile's output rows. With ``POOL`` a tile buffer holds the convolution tile ``[M4][crows][opitch]`` followed by the pooled tile ``[M4][q][ppitch]``, ``crows = (tile_h - 1) pool_stride + pool_window``, ``ppitch = ceil(Fp / 8)``, ``q`` the tile's pooled rows, and row ``i`` of the convolution tile is convolution row ``max(0, k tile_h pool_stride - pool_pad) + i`` of tile ``k``
      - ``M4 tile_h opitch``, or ``M4 (crows opitch + tile_h ppitch)`` with ``POOL``, twice for double buffering
    * - residual
      - ``[M4][rows][opitch]`` per tile buffer, the residual rows of the tile's output rows, at the same offset in the buffer as the output word they are added to

@@ -62,4 +62,20 @@ package bz_ppu_pkg;
     bz_ppu_pool_t pool;
   } bz_ppu_cmd_t;
 
+  // OUTPUT WORD
+  // One finished output word between the staging registers and the write
+  // port, before the residual add and the clamp. A done marker has write
+  // clear and last set.
+  typedef struct packed {
+    logic                     write;
+    logic                     last;      // last word of its command
+    logic                     slot;      // command slot, for the clamp bounds
+    logic                     residual;
+    logic [LANES-1:0]         zero;      // channels at or above M
+    logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;  // last entry written, later ones are zero
+    glb_addr_t                addr;
+    glb_addr_t                res_addr;
+    glb_word_t                data;
+  } bz_ppu_word_t;
+
 endpackage

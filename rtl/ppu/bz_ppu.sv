@@ -1,9 +1,9 @@
-// Post-processing unit that requantizes the final sums and writes INT8 output rows.
+// Post-processing unit that requantizes the final sums, writes INT8 output rows and pools tiles.
 module bz_ppu
   import bz_pkg::*;
   import bz_glb_pkg::*;
   import bz_noc_pkg::*;
-  import bz_seq_pkg::*;
+  import bz_ppu_pkg::*;
 #(
     parameter int PPU_LANES = MAX_PPU_LANES,
     parameter int ARRAY_COLS = MAX_COLS,
@@ -15,6 +15,7 @@ module bz_ppu
     output logic          o_cmd_ready,
     input  bz_ppu_cmd_t   i_cmd,
     output logic          o_done,
+    output logic          o_pool_done,
     input  logic          i_psum_valid,
     output logic          o_psum_ready,
     input  bz_psum_word_t i_psum,
@@ -33,12 +34,11 @@ module bz_ppu
   localparam int ELEMENT_LANES = 2 * LANES;  // two chain words per cycle
   localparam int MULT_W = 16;
   localparam int SHIFT_W = 6;
-  localparam int LANE_STAGES = 6;
+  localparam int LANE_STAGES = 5;
   localparam int WRITE_DEPTH = 16;
   localparam int Q_W = $clog2(MAX_P4);
   localparam int POS_W = $clog2(ENTRIES_PER_WORD);
   localparam int COUNT_W = $clog2(WRITE_DEPTH + 1);
-  localparam int M4_W = DIM_W - 1;
   localparam logic [COUNT_W-1:0] ACCEPT_LIMIT = COUNT_W'(WRITE_DEPTH - 2);
 
   logic clear_n;
@@ -46,9 +46,10 @@ module bz_ppu
   assign clear_n = rst_n && !i_flush;
 
   // COMMAND SLOTS
-  // Two slots alternate, so the parameters of one command load while the
-  // sums of the other are processed. A slot is released by its o_done.
-  bz_ppu_cmd_t       cmd_r                                                   [2];
+  // Two slots alternate, so the parameters of one pass load while the sums
+  // of the other are processed. A slot is released by its o_done. Pooling
+  // commands go to the pooling engine in command order.
+  bz_ppu_pass_t      cmd_r                                                   [2];
   logic        [1:0] slot_valid_r;
   logic        [1:0] slot_valid_nxt;
   logic        [1:0] slot_loaded_r;
@@ -61,11 +62,14 @@ module bz_ppu
   logic              sum_slot_nxt;
   logic              free_slot_r;
   logic              cmd_take;
+  logic              pool_take;
+  logic              pool_ready;
   logic              load_done;
   logic              sum_end;
 
-  assign o_cmd_ready = !slot_valid_r[fill_slot_r] && clear_n;
-  assign cmd_take = i_cmd_valid && o_cmd_ready;
+  assign o_cmd_ready = clear_n && (i_cmd.kind == PPU_POOL ? pool_ready : !slot_valid_r[fill_slot_r]);
+  assign cmd_take = i_cmd_valid && o_cmd_ready && i_cmd.kind == PPU_PASS;
+  assign pool_take = i_cmd_valid && i_cmd.kind == PPU_POOL;
 
   always_comb begin
     slot_valid_nxt  = slot_valid_r;
@@ -109,39 +113,42 @@ module bz_ppu
     end
   end
 
-  // OUTPUT GROUPS IN RANGE
-  // The last output-channel block can name groups at or above M4. Column j
-  // keeps only its first real_groups[j] groups, which are read and written.
-  // The rest are summed and dropped.
-  logic [      M4_W-1:0]           cmd_m4;
-  logic [ARRAY_COLS-1:0][P4_W-1:0] cmd_groups;
-  logic [ARRAY_COLS-1:0][P4_W-1:0] real_groups_r[         2];
-  logic [      M4_W-1:0]           groups_left  [ARRAY_COLS];
-
-  assign cmd_m4 = M4_W'(((DIM_W + 1)'(i_cmd.m) + (DIM_W + 1)'(3)) >> 2);
-
-  always_comb begin
-    for (int j = 0; j < ARRAY_COLS; j++) begin
-      groups_left[j] = cmd_m4 - M4_W'(i_cmd.group[j]);
-      if (M4_W'(i_cmd.group[j]) >= cmd_m4) begin
-        cmd_groups[j] = '0;
-      end else if (groups_left[j] >= M4_W'(i_cmd.p4)) begin
-        cmd_groups[j] = i_cmd.p4;
-      end else begin
-        cmd_groups[j] = P4_W'(groups_left[j]);
-      end
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      cmd_r[fill_slot_r] <= i_cmd.pass;
     end
   end
 
+  // COLUMN TABLE
+  // The loader walks the columns of a pass and stores each column's output
+  // and residual word, first group and number of groups below M4. Groups at
+  // or above M4 are summed and dropped.
+  glb_addr_t                       col_addr_r     [2][ARRAY_COLS];
+  glb_addr_t                       col_res_addr_r [2][ARRAY_COLS];
+  logic      [GROUP_W-1:0]         col_group_r    [2][ARRAY_COLS];
+  logic      [   P4_W-1:0]         real_groups_r  [2][ARRAY_COLS];
+  logic                            col_write;
+  logic                            col_write_slot;
+  logic      [  COL_W-1:0]         col_write_index;
+  glb_addr_t                       col_write_addr;
+  glb_addr_t                       col_write_res_addr;
+  logic      [GROUP_W-1:0]         col_write_group;
+  logic      [   P4_W-1:0]         col_write_groups;
+
   always_ff @(posedge clk) begin
-    if (cmd_take) begin
-      cmd_r[fill_slot_r]         <= i_cmd;
-      real_groups_r[fill_slot_r] <= cmd_groups;
+    if (col_write) begin
+      col_addr_r[col_write_slot][col_write_index]     <= col_write_addr;
+      col_res_addr_r[col_write_slot][col_write_index] <= col_write_res_addr;
+      col_group_r[col_write_slot][col_write_index]    <= col_write_group;
+      real_groups_r[col_write_slot][col_write_index]  <= col_write_groups;
     end
   end
 
   // PARAMETERS
   logic                                     param_idle;
+  logic                                     param_rd_valid;
+  logic                                     param_rd_ready;
+  glb_addr_t                                param_rd_addr;
   logic [COL_W-1:0]                         read_col;
   logic [      1:0][  Q_W-1:0]              read_group;
   logic [      1:0][LANES-1:0][ PSUM_W-1:0] bias;
@@ -153,28 +160,31 @@ module bz_ppu
       .MULT_W    (MULT_W),
       .SHIFT_W   (SHIFT_W)
   ) u_param (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_flush      (i_flush),
-      .i_load_valid (slot_valid_r[load_slot_r] && !slot_loaded_r[load_slot_r]),
-      .i_load_slot  (load_slot_r),
-      .i_load_cols  (cmd_r[load_slot_r].cols),
-      .i_load_p4    (cmd_r[load_slot_r].p4),
-      .i_load_addr  (cmd_r[load_slot_r].param_addr[ARRAY_COLS-1:0]),
-      .i_load_groups(real_groups_r[load_slot_r]),
-      .o_load_done  (load_done),
-      .o_glb_valid  (o_glb_rd_valid),
-      .i_glb_ready  (i_glb_rd_ready),
-      .o_glb_req    (o_glb_rd_req),
-      .i_glb_rvalid (i_glb_rd_rvalid),
-      .i_glb_rdata  (i_glb_rd_rdata),
-      .i_rd_slot    (sum_slot_r),
-      .i_rd_col     (read_col),
-      .i_rd_group   (read_group),
-      .o_bias       (bias),
-      .o_mult       (mult),
-      .o_shift      (shift),
-      .o_idle       (param_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_flush       (i_flush),
+      .i_load_valid  (slot_valid_r[load_slot_r] && !slot_loaded_r[load_slot_r]),
+      .i_load_slot   (load_slot_r),
+      .i_load        (cmd_r[load_slot_r]),
+      .o_load_done   (load_done),
+      .o_col_valid   (col_write),
+      .o_col_slot    (col_write_slot),
+      .o_col_index   (col_write_index),
+      .o_col_addr    (col_write_addr),
+      .o_col_res_addr(col_write_res_addr),
+      .o_col_group   (col_write_group),
+      .o_col_groups  (col_write_groups),
+      .o_glb_valid   (param_rd_valid),
+      .i_glb_ready   (param_rd_ready),
+      .o_glb_addr    (param_rd_addr),
+      .i_glb_rdata   (i_glb_rd_rdata),
+      .i_rd_slot     (sum_slot_r),
+      .i_rd_col      (read_col),
+      .i_rd_group    (read_group),
+      .o_bias        (bias),
+      .o_mult        (mult),
+      .o_shift       (shift),
+      .o_idle        (param_idle)
   );
 
   // SUM INTAKE
@@ -344,22 +354,23 @@ module bz_ppu
 
   assign unused_marker = s1_valid_r && s1_marker_r && !s1_last_r;
 
-  // Output address and channel mask of each chain word.
+  // Output and residual address and channel mask of each chain word.
   glb_addr_t                       group_pitch;
   logic      [1:0][GLB_ADDR_W-1:0] s1_addr;
+  logic      [1:0][GLB_ADDR_W-1:0] s1_res_addr;
   logic      [1:0][     LANES-1:0] s1_zero;
   logic      [1:0][   GROUP_W-1:0] out_group;
-  glb_addr_t                       group_offset[2];
+  glb_addr_t                       word_offset [2];
 
   assign group_pitch = GLB_ADDR_W'(cmd_r[s1_slot_r].group_pitch);
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      group_offset[c] = (s1_group_r[c][1] ? group_pitch << 1 : '0) +
-          (s1_group_r[c][0] ? group_pitch : '0);
-      s1_addr[c] = cmd_r[s1_slot_r].out_addr[s1_col_r] + group_offset[c] +
-          GLB_ADDR_W'(s1_pixel_r[c][IMG_W-1:POS_W]);
-      out_group[c] = cmd_r[s1_slot_r].group[s1_col_r] + GROUP_W'(s1_group_r[c]);
+      word_offset[c] = (s1_group_r[c][1] ? group_pitch << 1 : '0) +
+          (s1_group_r[c][0] ? group_pitch : '0) + GLB_ADDR_W'(s1_pixel_r[c][IMG_W-1:POS_W]);
+      s1_addr[c] = col_addr_r[s1_slot_r][s1_col_r] + word_offset[c];
+      s1_res_addr[c] = col_res_addr_r[s1_slot_r][s1_col_r] + word_offset[c];
+      out_group[c] = col_group_r[s1_slot_r][s1_col_r] + GROUP_W'(s1_group_r[c]);
       for (int l = 0; l < LANES; l++) begin
         s1_zero[c][l] = DIM_W'({out_group[c], 2'(l)}) >= cmd_r[s1_slot_r].m;
       end
@@ -386,9 +397,6 @@ module bz_ppu
         .i_bias    (bias[C][L]),
         .i_mult    (mult[C][L]),
         .i_shift   (shift[C][L]),
-        .i_zero    (s1_zero[C][L]),
-        .i_clamp_lo(cmd_r[s1_slot_r].clamp_lo),
-        .i_clamp_hi(cmd_r[s1_slot_r].clamp_hi),
         .o_valid   (lane_valid[e]),
         .o_y       (lane_y[e])
     );
@@ -404,6 +412,10 @@ module bz_ppu
     logic [1:0][POS_W-1:0]      pos;
     logic [1:0]                 complete;
     logic [1:0][GLB_ADDR_W-1:0] addr;
+    logic [1:0][GLB_ADDR_W-1:0] res_addr;
+    logic [1:0][LANES-1:0]      zero;
+    logic                       slot;
+    logic                       residual;
   } side_t;
 
   side_t side_in;
@@ -419,6 +431,10 @@ module bz_ppu
     side_in.pos[1]   = s1_pixel_r[1][POS_W-1:0];
     side_in.complete = s1_complete_r;
     side_in.addr     = s1_addr;
+    side_in.res_addr = s1_res_addr;
+    side_in.zero     = s1_zero;
+    side_in.slot     = s1_slot_r;
+    side_in.residual = cmd_r[s1_slot_r].residual;
   end
 
   always_ff @(posedge clk) begin
@@ -444,6 +460,10 @@ module bz_ppu
     side_r[0].complete <= side_in.complete;
     side_r[0].in_range <= side_in.in_range;
     side_r[0].addr     <= side_in.addr;
+    side_r[0].res_addr <= side_in.res_addr;
+    side_r[0].zero     <= side_in.zero;
+    side_r[0].slot     <= side_in.slot;
+    side_r[0].residual <= side_in.residual;
     for (int s = 1; s < LANE_STAGES; s++) begin
       side_r[s].col      <= side_r[s-1].col;
       side_r[s].group    <= side_r[s-1].group;
@@ -451,13 +471,20 @@ module bz_ppu
       side_r[s].complete <= side_r[s-1].complete;
       side_r[s].in_range <= side_r[s-1].in_range;
       side_r[s].addr     <= side_r[s-1].addr;
+      side_r[s].res_addr <= side_r[s-1].res_addr;
+      side_r[s].zero     <= side_r[s-1].zero;
+      side_r[s].slot     <= side_r[s-1].slot;
+      side_r[s].residual <= side_r[s-1].residual;
     end
   end
 
   // OUTPUT WORDS
-  side_t                            side_out;
-  logic  [        1:0][ENTRY_W-1:0] entry;
-  logic  [COUNT_W-1:0]              queue_count;
+  side_t                              side_out;
+  logic         [        1:0][ENTRY_W-1:0] entry;
+  logic         [COUNT_W-1:0]              queue_count;
+  logic                                    word_valid;
+  logic                                    word_ready;
+  bz_ppu_word_t                            word;
 
   assign side_out = side_r[LANE_STAGES-1];
   assign entry = lane_y;
@@ -466,26 +493,148 @@ module bz_ppu
       .ARRAY_COLS (ARRAY_COLS),
       .QUEUE_DEPTH(WRITE_DEPTH)
   ) u_pack (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_flush    (i_flush),
-      .i_valid    (side_out.valid & side_out.in_range),
-      .i_col      (side_out.col),
-      .i_group    (side_out.group),
-      .i_pos      (side_out.pos),
-      .i_complete (side_out.complete),
-      .i_addr     (side_out.addr),
-      .i_last     (side_out.last),
-      .i_entry    (entry),
-      .o_glb_valid(o_glb_wr_valid),
-      .i_glb_ready(i_glb_wr_ready),
-      .o_glb_req  (o_glb_wr_req),
-      .o_pop      (write_pop),
-      .o_done     (o_done),
-      .o_count    (queue_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_flush   (i_flush),
+      .i_valid   (side_out.valid & side_out.in_range),
+      .i_col     (side_out.col),
+      .i_group   (side_out.group),
+      .i_pos     (side_out.pos),
+      .i_complete(side_out.complete),
+      .i_addr    (side_out.addr),
+      .i_res_addr(side_out.res_addr),
+      .i_zero    (side_out.zero),
+      .i_slot    (side_out.slot),
+      .i_residual(side_out.residual),
+      .i_last    (side_out.last),
+      .i_entry   (entry),
+      .o_valid   (word_valid),
+      .i_ready   (word_ready),
+      .o_word    (word),
+      .o_pop     (write_pop),
+      .o_count   (queue_count)
   );
 
-  assign o_idle = slot_valid_r == '0 && param_idle;
+  // RESIDUAL AND CLAMP
+  logic                  res_rd_valid;
+  logic                  res_rd_ready;
+  glb_addr_t             res_rd_addr;
+  logic                  elem_wr_valid;
+  logic                  elem_wr_ready;
+  glb_addr_t             elem_wr_addr;
+  glb_word_t             elem_wr_data;
+  logic                  finish_idle;
+  logic [1:0][7:0]       clamp_lo;
+  logic [1:0][7:0]       clamp_hi;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      clamp_lo[k] = cmd_r[k].clamp_lo;
+      clamp_hi[k] = cmd_r[k].clamp_hi;
+    end
+  end
+
+  bz_ppu_finish u_finish (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_flush   (i_flush),
+      .i_valid   (word_valid),
+      .o_ready   (word_ready),
+      .i_word    (word),
+      .i_clamp_lo(clamp_lo),
+      .i_clamp_hi(clamp_hi),
+      .o_rd_valid(res_rd_valid),
+      .i_rd_ready(res_rd_ready),
+      .o_rd_addr (res_rd_addr),
+      .i_rd_rdata(i_glb_rd_rdata),
+      .o_wr_valid(elem_wr_valid),
+      .i_wr_ready(elem_wr_ready),
+      .o_wr_addr (elem_wr_addr),
+      .o_wr_data (elem_wr_data),
+      .o_done    (o_done),
+      .o_idle    (finish_idle)
+  );
+
+  // POOLING
+  logic      pool_rd_valid;
+  logic      pool_rd_ready;
+  glb_addr_t pool_rd_addr;
+  logic      pool_wr_valid;
+  logic      pool_wr_ready;
+  glb_addr_t pool_wr_addr;
+  glb_word_t pool_wr_data;
+  logic      pool_idle;
+
+  bz_ppu_pool u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_flush      (i_flush),
+      .i_cmd_valid  (pool_take),
+      .o_cmd_ready  (pool_ready),
+      .i_cmd        (i_cmd.pool),
+      .i_passes_open(2'(slot_valid_r[0]) + 2'(slot_valid_r[1])),
+      .i_pass_done  (o_done),
+      .o_rd_valid   (pool_rd_valid),
+      .i_rd_ready   (pool_rd_ready),
+      .o_rd_addr    (pool_rd_addr),
+      .i_rd_rdata   (i_glb_rd_rdata),
+      .o_wr_valid   (pool_wr_valid),
+      .i_wr_ready   (pool_wr_ready),
+      .o_wr_addr    (pool_wr_addr),
+      .o_wr_data    (pool_wr_data),
+      .o_done       (o_pool_done),
+      .o_idle       (pool_idle)
+  );
+
+  // READ PORT
+  // Parameter, residual and pooling reads share the port in round-robin
+  // order. Each reader tracks its own returns through the fixed latency.
+  localparam int READERS = 3;
+
+  logic [READERS-1:0] rd_request;
+  logic [READERS-1:0] rd_grant;
+  logic [        1:0] rd_grant_idx;
+  glb_addr_t          rd_addr;
+
+  assign rd_request = {pool_rd_valid, res_rd_valid, param_rd_valid};
+
+  bz_rr_arb #(
+      .N(READERS)
+  ) u_rd_arb (
+      .clk        (clk),
+      .rst_n      (clear_n),
+      .i_req      (rd_request),
+      .i_accept   (o_glb_rd_valid && i_glb_rd_ready),
+      .o_grant    (rd_grant),
+      .o_grant_idx(rd_grant_idx)
+  );
+
+  always_comb begin
+    unique case (rd_grant_idx)
+      2'd1:    rd_addr = res_rd_addr;
+      2'd2:    rd_addr = pool_rd_addr;
+      default: rd_addr = param_rd_addr;
+    endcase
+  end
+
+  assign o_glb_rd_valid      = rd_request != '0;
+  assign o_glb_rd_req.we     = 1'b0;
+  assign o_glb_rd_req.addr   = rd_addr;
+  assign o_glb_rd_req.wdata  = '0;
+  assign param_rd_ready      = i_glb_rd_ready && rd_grant[0];
+  assign res_rd_ready        = i_glb_rd_ready && rd_grant[1];
+  assign pool_rd_ready       = i_glb_rd_ready && rd_grant[2];
+
+  // WRITE PORT
+  // Output words go first so that the column tails never wait for pooling.
+  assign o_glb_wr_valid      = elem_wr_valid || pool_wr_valid;
+  assign o_glb_wr_req.we     = 1'b1;
+  assign o_glb_wr_req.addr   = elem_wr_valid ? elem_wr_addr : pool_wr_addr;
+  assign o_glb_wr_req.wdata  = elem_wr_valid ? elem_wr_data : pool_wr_data;
+  assign elem_wr_ready       = i_glb_wr_ready;
+  assign pool_wr_ready       = i_glb_wr_ready && !elem_wr_valid;
+
+  assign o_idle = slot_valid_r == '0 && param_idle && finish_idle && pool_idle;
 
   // ASSERTIONS
   if (PPU_LANES < ELEMENT_LANES) begin : gen_lanes_check
@@ -525,8 +674,29 @@ module bz_ppu
 
   a_command_shape :
   assert property (@(posedge clk) disable iff (!clear_n)
-      cmd_take |-> i_cmd.cols != '0 && i_cmd.cols <= COL_CNT_W'(ARRAY_COLS) &&
-      i_cmd.p4 != '0 && i_cmd.p4 <= P4_W'(MAX_P4) && i_cmd.f != '0);
+      cmd_take |-> i_cmd.pass.cols != '0 && i_cmd.pass.cols <= COL_CNT_W'(ARRAY_COLS) &&
+      i_cmd.pass.p4 != '0 && i_cmd.pass.p4 <= P4_W'(MAX_P4) && i_cmd.pass.f != '0 &&
+      i_cmd.pass.rows != '0);
+
+  logic [GLB_RD_LATENCY-1:0] reads_in_flight_r;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      reads_in_flight_r <= '0;
+    end else begin
+      reads_in_flight_r <= {reads_in_flight_r[GLB_RD_LATENCY-2:0], o_glb_rd_valid && i_glb_rd_ready};
+    end
+  end
+
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      reads_in_flight_r[GLB_RD_LATENCY-1] |-> i_glb_rd_rvalid);
+
+  a_read_grant_one :
+  assert property (@(posedge clk) disable iff (!clear_n) $onehot0(rd_grant));
+
+  a_write_port_known :
+  assert property (@(posedge clk) disable iff (!clear_n) !$isunknown(o_glb_wr_valid));
 
 `endif
 

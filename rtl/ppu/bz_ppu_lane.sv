@@ -13,14 +13,11 @@ module bz_ppu_lane
     input  logic [ PSUM_W-1:0] i_bias,
     input  logic [ MULT_W-1:0] i_mult,
     input  logic [SHIFT_W-1:0] i_shift,
-    input  logic               i_zero,      // channel at or above M
-    input  logic [        7:0] i_clamp_lo,
-    input  logic [        7:0] i_clamp_hi,
     output logic               o_valid,
     output logic [        7:0] o_y
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 5;
   localparam int HALF_W = PSUM_W / 2;
   localparam int PRODUCT_W = PSUM_W + MULT_W;  // exact t * mult
   localparam int HIGH_W = HALF_W + MULT_W + 1;
@@ -28,28 +25,14 @@ module bz_ppu_lane
   localparam logic signed [7:0] INT8_MAX = 8'sd127;
   localparam logic signed [7:0] INT8_MIN = -8'sd128;
 
-  typedef struct packed {
-    logic       zero;
-    logic [7:0] clamp_lo;
-    logic [7:0] clamp_hi;
-  } side_t;
+  logic [STAGES-1:0] valid_r;
 
-  logic  [STAGES-1:0] valid_r;
-  side_t              side_r  [STAGES-1];
-
-  // VALID AND SIDEBAND
+  // VALID
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
       valid_r <= '0;
     end else begin
       valid_r <= {valid_r[STAGES-2:0], i_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    side_r[0] <= '{zero: i_zero, clamp_lo: i_clamp_lo, clamp_hi: i_clamp_hi};
-    for (int s = 1; s < STAGES - 1; s++) begin
-      side_r[s] <= side_r[s-1];
     end
   end
 
@@ -114,7 +97,6 @@ module bz_ppu_lane
   // STAGE 5 SATURATION
   logic              fits;
   logic signed [7:0] clipped;
-  logic signed [7:0] clipped_r;
 
   assign fits = (quotient_r[PRODUCT_W-1:7] == '0) || (quotient_r[PRODUCT_W-1:7] == '1);
 
@@ -129,20 +111,7 @@ module bz_ppu_lane
   end
 
   always_ff @(posedge clk) begin
-    clipped_r <= clipped;
-  end
-
-  // STAGE 6 CLAMP
-  logic signed [7:0] low_clamped;
-  logic signed [7:0] clamped;
-  side_t             side;
-
-  assign side = side_r[STAGES-2];
-  assign low_clamped = (clipped_r < $signed(side.clamp_lo)) ? $signed(side.clamp_lo) : clipped_r;
-  assign clamped = (low_clamped > $signed(side.clamp_hi)) ? $signed(side.clamp_hi) : low_clamped;
-
-  always_ff @(posedge clk) begin
-    o_y <= side.zero ? 8'd0 : clamped;
+    o_y <= clipped;
   end
 
   // ASSERTIONS

@@ -1,7 +1,7 @@
-// Output word assembly and write queue of the PPU.
+// Output word assembly and write queue of the PPU element path.
 module bz_ppu_pack
   import bz_pkg::*;
-  import bz_glb_pkg::*;
+  import bz_ppu_pkg::*;
 #(
     parameter int ARRAY_COLS = MAX_COLS,
     parameter int QUEUE_DEPTH = 8,
@@ -19,24 +19,20 @@ module bz_ppu_pack
     input logic [1:0][POS_W-1:0] i_pos,  // pixel within the output word
     input logic [1:0] i_complete,  // last pixel of the word or the row
     input logic [1:0][GLB_ADDR_W-1:0] i_addr,
+    input logic [1:0][GLB_ADDR_W-1:0] i_res_addr,
+    input logic [1:0][LANES-1:0] i_zero,
+    input logic i_slot,
+    input logic i_residual,
     input logic i_last,  // last chain word of the command
     input logic [1:0][ENTRY_W-1:0] i_entry,
-    output logic o_glb_valid,
-    input logic i_glb_ready,
-    output bz_glb_req_t o_glb_req,
+    output logic o_valid,
+    input logic i_ready,
+    output bz_ppu_word_t o_word,
     output logic o_pop,
-    output logic o_done,
     output logic [COUNT_W-1:0] o_count
 );
 
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
-
-  typedef struct packed {
-    logic      write;  // clear for the done marker
-    logic      last;
-    glb_addr_t addr;
-    glb_word_t data;
-  } write_t;
 
   logic clear_n;
 
@@ -89,19 +85,18 @@ module bz_ppu_pack
   // is a power of two so that the pointers wrap on their own. When the last
   // chain word of a command writes nothing, a done marker is queued in its
   // place, so o_done still follows the command's last write.
-  write_t               queue_r     [QUEUE_DEPTH];
+  bz_ppu_word_t               queue_r     [QUEUE_DEPTH];
   logic   [  PTR_W-1:0] write_ptr_r;
   logic   [  PTR_W-1:0] read_ptr_r;
   logic   [COUNT_W-1:0] count_r;
   logic   [        1:0] push;
   logic                 marker;
   logic                 first_push;
-  write_t               pushed      [          2];
+  bz_ppu_word_t               pushed      [          2];
   logic   [  PTR_W-1:0] second_ptr;
   logic                 queue_valid;
   logic                 queue_pop;
   logic                 slice_ready;
-  write_t               out_write;
 
   assign push[0]    = i_valid[0] && i_complete[0];
   assign push[1]    = i_valid[1] && i_complete[1];
@@ -111,8 +106,19 @@ module bz_ppu_pack
   assign o_pop      = queue_pop;
 
   always_comb begin
-    pushed[0]  = '{write: push[0], last: i_last && !push[1], addr: i_addr[0], data: finished[0]};
-    pushed[1]  = '{write: 1'b1, last: i_last, addr: i_addr[1], data: finished[1]};
+    for (int c = 0; c < 2; c++) begin
+      pushed[c].write    = 1'b1;
+      pushed[c].last     = i_last;
+      pushed[c].slot     = i_slot;
+      pushed[c].residual = i_residual;
+      pushed[c].zero     = i_zero[c];
+      pushed[c].fill     = i_pos[c];
+      pushed[c].addr     = i_addr[c];
+      pushed[c].res_addr = i_res_addr[c];
+      pushed[c].data     = finished[c];
+    end
+    pushed[0].write = push[0];
+    pushed[0].last  = i_last && !push[1];
     second_ptr = write_ptr_r + PTR_W'(first_push);
   end
 
@@ -140,31 +146,23 @@ module bz_ppu_pack
   assign queue_valid = count_r != '0;
 
   // OUTPUT SLICE
-  // The write port is driven from flops, because the queue read multiplexer
-  // and its pointer fanout leave no time for the GLB arbitration after it.
-  logic slice_valid;
-  logic slice_taken;
-
+  // The finishing stage is driven from flops, because the queue read
+  // multiplexer and its pointer fanout leave no time for the read port
+  // arbitration after it.
   bz_skid #(
-      .WIDTH($bits(write_t))
+      .WIDTH($bits(bz_ppu_word_t))
   ) u_slice (
       .clk    (clk),
       .rst_n  (clear_n),
       .i_valid(queue_valid),
       .o_ready(slice_ready),
       .i_data (queue_r[read_ptr_r]),
-      .o_valid(slice_valid),
-      .i_ready(slice_taken),
-      .o_data (out_write)
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (o_word)
   );
 
-  assign slice_taken     = i_glb_ready || !out_write.write;
-  assign o_glb_valid     = slice_valid && out_write.write;
-  assign o_glb_req.we    = 1'b1;
-  assign o_glb_req.addr  = out_write.addr;
-  assign o_glb_req.wdata = out_write.data;
-  assign o_done          = slice_valid && slice_taken && out_write.last;
-  assign o_count         = count_r;
+  assign o_count = count_r;
 
   // ASSERTIONS
   if ((1 << PTR_W) != QUEUE_DEPTH) begin : gen_depth_check
@@ -177,14 +175,7 @@ module bz_ppu_pack
       count_r + COUNT_W'(first_push) + COUNT_W'(push[1]) <= COUNT_W'(QUEUE_DEPTH) + COUNT_W'(queue_pop));
 
   a_marker_is_last :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      slice_valid && !out_write.write |-> out_write.last);
-
-  a_write_held :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(
-      o_glb_req
-  ));
+  assert property (@(posedge clk) disable iff (!clear_n) o_valid && !o_word.write |-> o_word.last);
 `endif
 
 endmodule

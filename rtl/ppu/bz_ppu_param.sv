@@ -2,6 +2,7 @@
 module bz_ppu_param
   import bz_pkg::*;
   import bz_glb_pkg::*;
+  import bz_ppu_pkg::*;
 #(
     parameter int ARRAY_COLS = MAX_COLS,
     parameter int MULT_W = 16,
@@ -9,33 +10,37 @@ module bz_ppu_param
     localparam int Q_W = $clog2(MAX_P4),
     localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  logic                                                      i_flush,
-    input  logic                                                      i_load_valid,
-    input  logic                                                      i_load_slot,
-    input  logic        [ COL_CNT_W-1:0]                              i_load_cols,
-    input  logic        [      P4_W-1:0]                              i_load_p4,
-    input  logic        [ARRAY_COLS-1:0][GLB_ADDR_W-1:0]              i_load_addr,
-    input  logic        [ARRAY_COLS-1:0][      P4_W-1:0]              i_load_groups,
-    output logic                                                      o_load_done,
-    output logic                                                      o_glb_valid,
-    input  logic                                                      i_glb_ready,
-    output bz_glb_req_t                                               o_glb_req,
-    input  logic                                                      i_glb_rvalid,
-    input  glb_word_t                                                 i_glb_rdata,
-    input  logic                                                      i_rd_slot,
-    input  logic        [     COL_W-1:0]                              i_rd_col,
-    input  logic        [           1:0][       Q_W-1:0]              i_rd_group,
-    output logic        [           1:0][     LANES-1:0][ PSUM_W-1:0] o_bias,
-    output logic        [           1:0][     LANES-1:0][ MULT_W-1:0] o_mult,
-    output logic        [           1:0][     LANES-1:0][SHIFT_W-1:0] o_shift,
-    output logic                                                      o_idle
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             i_flush,
+    input  logic                                             i_load_valid,
+    input  logic                                             i_load_slot,
+    input  bz_ppu_pass_t                                     i_load,
+    output logic                                             o_load_done,
+    output logic                                             o_col_valid,
+    output logic                                             o_col_slot,
+    output logic         [     COL_W-1:0]                    o_col_index,
+    output glb_addr_t                                        o_col_addr,
+    output glb_addr_t                                        o_col_res_addr,
+    output logic         [   GROUP_W-1:0]                    o_col_group,
+    output logic         [      P4_W-1:0]                    o_col_groups,
+    output logic                                             o_glb_valid,
+    input  logic                                             i_glb_ready,
+    output glb_addr_t                                        o_glb_addr,
+    input  glb_word_t                                        i_glb_rdata,
+    input  logic                                             i_rd_slot,
+    input  logic         [     COL_W-1:0]                    i_rd_col,
+    input  logic         [           1:0][     Q_W-1:0]      i_rd_group,
+    output logic         [           1:0][   LANES-1:0][PSUM_W-1:0] o_bias,
+    output logic         [           1:0][   LANES-1:0][MULT_W-1:0] o_mult,
+    output logic         [           1:0][   LANES-1:0][SHIFT_W-1:0] o_shift,
+    output logic                                             o_idle
 );
 
   localparam int RECORD_W = 64;
   localparam int MULT_LSB = 32;
   localparam int SHIFT_LSB = 48;
+  localparam int M4_W = DIM_W - 1;
 
   typedef struct packed {
     logic [LANES-1:0][PSUM_W-1:0]  bias;
@@ -59,92 +64,136 @@ module bz_ppu_param
 
   assign clear_n = rst_n && !i_flush;
 
-  // READ SEQUENCE
-  param_state_e             state_r;
-  param_state_e             state_nxt;
-  logic         [COL_W-1:0] col_r;
-  logic         [COL_W-1:0] col_nxt;
-  logic         [  Q_W-1:0] group_r;
-  logic         [  Q_W-1:0] group_nxt;
-  glb_addr_t                addr_r;
-  glb_addr_t                addr_nxt;
-  logic                     fetch_r;  // entry is read, its group is below M4
-  logic                     fetch_nxt;
-  logic                     issue;
-  logic                     advance;
-  logic                     last_group;
-  logic                     last_col;
-  logic                     returns_pending;
-
-  assign issue = o_glb_valid && i_glb_ready;
-  assign advance = issue || (state_r == PARAM_ISSUE && !fetch_r);
-  assign last_group = group_r == Q_W'(i_load_p4 - 1'b1);
-  assign last_col = COL_CNT_W'(col_r) == i_load_cols - 1'b1;
+  // COLUMN WALK
+  // Columns take consecutive jobs, e-minor. A column after the last row of
+  // the tile starts row 0 of the next block, p4 groups further on.
+  param_state_e                   state_r;
+  logic         [    COL_W-1:0]   col_r;
+  logic         [      Q_W-1:0]   q_r;
+  logic         [    IMG_W-1:0]   row_r;
+  logic         [  GROUP_W-1:0]   group_r;
+  glb_addr_t                      addr_r;
+  glb_addr_t                      block_r;
+  glb_addr_t                      block_pitch_r;
+  glb_addr_t                      param_col_r;  // parameter word of the column's first group
+  glb_addr_t                      param_addr_r;
+  logic         [     M4_W-1:0]   m4_r;
+  logic         [     M4_W-1:0]   groups_left;
+  logic         [     P4_W-1:0]   groups;  // column groups below M4
+  logic                           fetch;
+  logic                           issue;
+  logic                           advance;
+  logic                           column_end;
+  logic                           last_col;
+  logic                           wrap;
+  logic                           returns_pending;
+  glb_addr_t                      block_pitch;
 
   always_comb begin
-    state_nxt   = state_r;
-    col_nxt     = col_r;
-    group_nxt   = group_r;
-    addr_nxt    = addr_r;
-    o_load_done = 1'b0;
-
-    unique case (state_r)
-      PARAM_IDLE: begin
-        if (i_load_valid) begin
-          state_nxt = PARAM_ISSUE;
-          col_nxt   = '0;
-          group_nxt = '0;
-          addr_nxt  = i_load_addr[0];
-        end
+    block_pitch = '0;
+    for (int b = 0; b < P4_W; b++) begin
+      if (i_load.p4[b]) begin
+        block_pitch = block_pitch + (GLB_ADDR_W'(i_load.group_pitch) << b);
       end
-
-      PARAM_ISSUE: begin
-        if (advance) begin
-          if (!last_group) begin
-            group_nxt = group_r + 1'b1;
-            addr_nxt  = addr_r + 1'b1;
-          end else if (!last_col) begin
-            group_nxt = '0;
-            col_nxt   = col_r + 1'b1;
-            addr_nxt  = i_load_addr[col_r+1'b1];
-          end else begin
-            state_nxt = PARAM_WAIT;
-          end
-        end
-      end
-
-      default: begin
-        if (!returns_pending) begin
-          state_nxt   = PARAM_IDLE;
-          o_load_done = 1'b1;
-        end
-      end
-    endcase
-
-    fetch_nxt = P4_W'(group_nxt) < i_load_groups[col_nxt];
+    end
   end
+
+  assign groups_left = m4_r - M4_W'(group_r);
+
+  always_comb begin
+    if (M4_W'(group_r) >= m4_r) begin
+      groups = '0;
+    end else if (groups_left >= M4_W'(i_load.p4)) begin
+      groups = i_load.p4;
+    end else begin
+      groups = P4_W'(groups_left);
+    end
+  end
+
+  assign fetch = P4_W'(q_r) < groups;
+  assign issue = o_glb_valid && i_glb_ready;
+  assign advance = state_r == PARAM_ISSUE && (issue || !fetch);
+  assign column_end = !fetch || P4_W'(q_r) + 1'b1 == groups;
+  assign last_col = COL_CNT_W'(col_r) == i_load.cols - 1'b1;
+  assign wrap = row_r + 1'b1 == i_load.rows;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
       state_r <= PARAM_IDLE;
       col_r   <= '0;
-      group_r <= '0;
-      addr_r  <= '0;
-      fetch_r <= 1'b0;
+      q_r     <= '0;
     end else begin
-      state_r <= state_nxt;
-      col_r   <= col_nxt;
-      group_r <= group_nxt;
-      addr_r  <= addr_nxt;
-      fetch_r <= fetch_nxt;
+      unique case (state_r)
+        PARAM_IDLE: begin
+          if (i_load_valid) begin
+            state_r <= PARAM_ISSUE;
+            col_r   <= '0;
+            q_r     <= '0;
+          end
+        end
+        PARAM_ISSUE: begin
+          if (advance) begin
+            if (!column_end) begin
+              q_r <= q_r + 1'b1;
+            end else if (!last_col) begin
+              q_r   <= '0;
+              col_r <= col_r + 1'b1;
+            end else begin
+              state_r <= PARAM_WAIT;
+            end
+          end
+        end
+        default: begin
+          if (!returns_pending) begin
+            state_r <= PARAM_IDLE;
+          end
+        end
+      endcase
     end
   end
 
-  // Entries past M4 are stepped over at one per cycle without a read.
-  assign o_glb_valid     = state_r == PARAM_ISSUE && fetch_r;
-  assign o_glb_req.we    = 1'b0;
-  assign o_glb_req.addr  = addr_r;
-  assign o_glb_req.wdata = '0;
+  always_ff @(posedge clk) begin
+    if (state_r == PARAM_IDLE) begin
+      row_r         <= i_load.e_first;
+      group_r       <= i_load.group_first;
+      addr_r        <= i_load.out_addr;
+      block_r       <= i_load.out_block;
+      block_pitch_r <= block_pitch;
+      param_col_r   <= i_load.param_base + GLB_ADDR_W'(i_load.group_first);
+      param_addr_r  <= i_load.param_base + GLB_ADDR_W'(i_load.group_first);
+      m4_r          <= M4_W'(((DIM_W + 1)'(i_load.m) + (DIM_W + 1)'(3)) >> 2);
+    end else if (advance) begin
+      if (!column_end) begin
+        param_addr_r <= param_addr_r + 1'b1;
+      end else if (wrap) begin
+        row_r        <= '0;
+        group_r      <= group_r + GROUP_W'(i_load.p4);
+        block_r      <= block_r + block_pitch_r;
+        addr_r       <= block_r + block_pitch_r;
+        param_col_r  <= param_col_r + GLB_ADDR_W'(i_load.p4);
+        param_addr_r <= param_col_r + GLB_ADDR_W'(i_load.p4);
+      end else begin
+        row_r        <= row_r + 1'b1;
+        addr_r       <= addr_r + GLB_ADDR_W'(i_load.row_pitch);
+        param_addr_r <= param_col_r;
+      end
+    end
+  end
+
+  assign o_load_done = state_r == PARAM_WAIT && !returns_pending;
+
+  // The column table entry is written in the column's first cycle.
+  assign o_col_valid    = state_r == PARAM_ISSUE && q_r == '0;
+  assign o_col_slot     = i_load_slot;
+  assign o_col_index    = col_r;
+  assign o_col_addr     = addr_r;
+  assign o_col_res_addr = addr_r + i_load.res_offset;
+  assign o_col_group    = group_r;
+  assign o_col_groups   = groups;
+
+  // Groups past M4 are stepped over without a read.
+  assign o_glb_valid = state_r == PARAM_ISSUE && fetch;
+  assign o_glb_addr  = param_addr_r;
 
   // RETURN TAGS
   logic [GLB_RD_LATENCY-1:0] tag_valid_r;
@@ -159,7 +208,7 @@ module bz_ppu_param
   end
 
   always_ff @(posedge clk) begin
-    tag_r[0] <= '{slot: i_load_slot, col: col_r, group: group_r};
+    tag_r[0] <= '{slot: i_load_slot, col: col_r, group: q_r};
     for (int s = 1; s < GLB_RD_LATENCY; s++) begin
       tag_r[s] <= tag_r[s-1];
     end
@@ -212,23 +261,18 @@ module bz_ppu_param
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_return_expected :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      tag_valid_r[GLB_RD_LATENCY-1] |-> i_glb_rvalid);
-
   a_load_shape :
   assert property (@(posedge clk) disable iff (!clear_n)
-      i_load_valid |-> i_load_cols != '0 && i_load_cols <= COL_CNT_W'(ARRAY_COLS) &&
-      i_load_p4 != '0 && i_load_p4 <= P4_W'(MAX_P4));
+      i_load_valid |-> i_load.cols != '0 && i_load.cols <= COL_CNT_W'(ARRAY_COLS) &&
+      i_load.p4 != '0 && i_load.p4 <= P4_W'(MAX_P4) && i_load.rows != '0);
+
+  a_load_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      state_r != PARAM_IDLE |-> i_load_valid && $stable(i_load) && $stable(i_load_slot));
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(
-      o_glb_req
-  ));
-
-  a_read_only :
-  assert property (@(posedge clk) disable iff (!clear_n) o_glb_valid |-> !o_glb_req.we);
+      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(o_glb_addr));
 `endif
 
 endmodule

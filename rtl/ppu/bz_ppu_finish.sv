@@ -1,0 +1,206 @@
+// Residual add, clamp and channel mask of finished output words.
+module bz_ppu_finish
+  import bz_pkg::*;
+  import bz_ppu_pkg::*;
+(
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               i_flush,
+    input  logic               i_valid,
+    output logic               o_ready,
+    input  bz_ppu_word_t       i_word,
+    input  logic [1:0][7:0]    i_clamp_lo,   // per command slot
+    input  logic [1:0][7:0]    i_clamp_hi,
+    output logic               o_rd_valid,
+    input  logic               i_rd_ready,
+    output glb_addr_t          o_rd_addr,
+    input  glb_word_t          i_rd_rdata,
+    output logic               o_wr_valid,
+    input  logic               i_wr_ready,
+    output glb_addr_t          o_wr_addr,
+    output glb_word_t          o_wr_data,
+    output logic               o_done,
+    output logic               o_idle
+);
+
+  localparam int HOLD_DEPTH = GLB_RD_LATENCY + 1;
+  localparam int PTR_W = $clog2(HOLD_DEPTH);
+  localparam int COUNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int POS_W = $clog2(ENTRIES_PER_WORD);
+  localparam logic signed [8:0] INT8_MAX = 9'sd127;
+  localparam logic signed [8:0] INT8_MIN = -9'sd128;
+
+  logic clear_n;
+
+  assign clear_n = rst_n && !i_flush;
+
+  // HOLD QUEUE
+  // A word waits here for its residual word. Each read carries the entry of
+  // its word through the fixed GLB latency.
+  bz_ppu_word_t                  hold_r       [HOLD_DEPTH];
+  glb_word_t                     res_r        [HOLD_DEPTH];
+  logic         [HOLD_DEPTH-1:0] res_valid_r;
+  logic         [     PTR_W-1:0] write_ptr_r;
+  logic         [     PTR_W-1:0] read_ptr_r;
+  logic         [     PTR_W-1:0] tag_r        [GLB_RD_LATENCY];
+  logic         [   COUNT_W-1:0] count_r;
+  logic         [GLB_RD_LATENCY-1:0] pending_r;  // residual reads in flight
+  logic                          needs_read;
+  logic                          room;
+  logic                          take;
+  logic                          returned;
+  logic                          head_valid;
+  logic                          head_ready;
+  logic                          pop;
+  // The residual address of the head has been used when the word came in.
+  /* verilator lint_off UNUSEDSIGNAL */
+  bz_ppu_word_t                  head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  glb_word_t                     head_res;
+
+  assign needs_read = i_word.write && i_word.residual;
+  assign room       = count_r < COUNT_W'(HOLD_DEPTH);
+  assign o_rd_valid = i_valid && needs_read && room;
+  assign o_rd_addr  = i_word.res_addr;
+  assign take       = i_valid && room && (!needs_read || i_rd_ready);
+  assign o_ready    = room && (!needs_read || i_rd_ready);
+  assign returned   = pending_r[GLB_RD_LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      write_ptr_r  <= '0;
+      read_ptr_r   <= '0;
+      count_r      <= '0;
+      pending_r    <= '0;
+      res_valid_r  <= '0;
+    end else begin
+      write_ptr_r <= write_ptr_r + PTR_W'(take);
+      read_ptr_r  <= read_ptr_r + PTR_W'(pop);
+      count_r     <= count_r + COUNT_W'(take) - COUNT_W'(pop);
+      pending_r   <= {pending_r[GLB_RD_LATENCY-2:0], o_rd_valid && i_rd_ready};
+      for (int h = 0; h < HOLD_DEPTH; h++) begin
+        if (take && write_ptr_r == PTR_W'(h)) begin
+          res_valid_r[h] <= !needs_read;
+        end else if (returned && tag_r[GLB_RD_LATENCY-1] == PTR_W'(h)) begin
+          res_valid_r[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_r[0] <= write_ptr_r;
+    for (int s = 1; s < GLB_RD_LATENCY; s++) begin
+      tag_r[s] <= tag_r[s-1];
+    end
+    if (take) begin
+      hold_r[write_ptr_r] <= i_word;
+    end
+    if (returned) begin
+      res_r[tag_r[GLB_RD_LATENCY-1]] <= i_rd_rdata;
+    end
+  end
+
+  // The head can take its residual word in the cycle it returns.
+  assign head       = hold_r[read_ptr_r];
+  assign head_valid = count_r != '0;
+  assign head_ready = res_valid_r[read_ptr_r] || (returned && tag_r[GLB_RD_LATENCY-1] == read_ptr_r);
+  assign head_res   = res_valid_r[read_ptr_r] ? res_r[read_ptr_r] : i_rd_rdata;
+
+  // OUTPUT STAGE
+  logic                  out_valid_r;
+  logic                  out_write_r;
+  logic                  out_last_r;
+  glb_addr_t             out_addr_r;
+  glb_word_t             out_data_r;
+  logic                  out_taken;
+  logic                  load;
+  glb_word_t             finished;
+  logic signed [8:0]     total;
+  logic signed [7:0]     bounded;
+  logic signed [7:0]     low;
+  logic signed [7:0]     high;
+
+  assign out_taken = !out_write_r || i_wr_ready;
+  assign pop       = head_valid && head_ready && (!out_valid_r || out_taken);
+  assign load      = pop;
+
+  always_comb begin
+    low  = $signed(i_clamp_lo[head.slot]);
+    high = $signed(i_clamp_hi[head.slot]);
+    for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+      for (int l = 0; l < LANES; l++) begin
+        total = 9'($signed(head.data[(e*LANES+l)*8+:8]));
+        if (head.residual) begin
+          total = total + 9'($signed(head_res[(e*LANES+l)*8+:8]));
+        end
+        if (total > INT8_MAX) begin
+          bounded = 8'(INT8_MAX);
+        end else if (total < INT8_MIN) begin
+          bounded = 8'(INT8_MIN);
+        end else begin
+          bounded = total[7:0];
+        end
+        if (bounded < low) begin
+          bounded = low;
+        end
+        if (bounded > high) begin
+          bounded = high;
+        end
+        if (head.zero[l] || POS_W'(e) > head.fill) begin
+          bounded = '0;
+        end
+        finished[(e*LANES+l)*8+:8] = bounded;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      out_valid_r <= 1'b0;
+    end else if (load) begin
+      out_valid_r <= 1'b1;
+    end else if (out_taken) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      out_write_r <= head.write;
+      out_last_r  <= head.last;
+      out_addr_r  <= head.addr;
+      out_data_r  <= finished;
+    end
+  end
+
+  assign o_wr_valid = out_valid_r && out_write_r;
+  assign o_wr_addr  = out_addr_r;
+  assign o_wr_data  = out_data_r;
+  assign o_done     = out_valid_r && out_taken && out_last_r;
+  assign o_idle     = !out_valid_r && count_r == '0 && pending_r == '0;
+
+  // ASSERTIONS
+  if ((1 << PTR_W) != HOLD_DEPTH) begin : gen_depth_check
+    $error("bz_ppu_finish: HOLD_DEPTH must be a power of two");
+  end
+
+`ifndef SYNTHESIS
+  a_return_has_word :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      returned |-> count_r != '0 && !res_valid_r[tag_r[GLB_RD_LATENCY-1]]);
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(o_rd_addr));
+
+  a_write_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(o_wr_addr) && $stable(o_wr_data));
+
+  a_marker_is_last :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      out_valid_r && !out_write_r |-> out_last_r);
+`endif
+
+endmodule
