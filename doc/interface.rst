@@ -616,6 +616,31 @@ consecutive elements, and pair ``g`` holds entries ``g ce`` to ``g ce + ce -
 1`` of each element. For ``DWCONV`` a job is an output row and a channel group
 (``b = g``), and the rows hold filter rows ``r`` of ``ce = 1``.
 
+Ifmap rows of a pass
+~~~~~~~~~~~~~~~~~~~~
+
+A pass sends one set of padded rows ``h`` for every stored group it reads,
+and the feeder reads from the buffer every sent row that lies inside the
+image. The set is built from the smallest and largest filter row of the
+pass (``r_min``, ``r_max``), the output rows and blocks of its first and last
+job (``e_a``, ``b_a`` and ``e_b``, ``b_b``) and the first row and row count of
+the tile (``e0``, ``Et``).
+
+* With ``b_a = b_b`` the set is ``[e_a U + r_min, e_b U + r_max]``.
+* With ``b_b >= b_a + 2``, or ``b_b = b_a + 1`` and ``e_b + 1 >= e_a``, the
+  set is the whole tile, ``[e0 U + r_min, (e0 + Et - 1) U + r_max]``.
+* Otherwise it is the union of ``[e0 U + r_min, e_b U + r_max]`` and ``[e_a U
+  + r_min, (e0 + Et - 1) U + r_max]``.
+
+The set can hold rows that no PE of the pass takes, for filter rows between
+``r_min`` and ``r_max`` that a group does not use and for rows between jobs
+when ``U`` is larger than ``R``. No row is sent twice for one group.
+
+The stored groups of a ``CONV`` pass are ``g_a ce`` to ``g_b ce + ce - 1``,
+where ``g_a`` and ``g_b`` are the channel group pairs of its first and last
+pair. Those of a ``DWCONV`` pass are ``b_a`` to ``b_b``, the channel groups of
+its first and last job, and every one of them gets the whole set.
+
 DRAM transfers
 ~~~~~~~~~~~~~~
 

@@ -7,7 +7,7 @@ pass commands for ``bz_feed``, psum commands for ``bz_noc`` and PPU commands
 for ``bz_ppu``. It follows the loop nest and the pair and job order of
 "Mapping and passes" in ``interface.rst`` and never looks at tensor data. The
 port list is the ``bz_seq`` table in ``microarchitecture.rst``. This release
-runs ``CONV`` layers with resident weights.
+runs ``CONV`` and ``DWCONV`` layers with resident weights.
 
 Structure
 ---------
@@ -110,6 +110,18 @@ than that show the pass change.
 
 All four commands of a pass enter their queues in the same cycle, and the PPU
 command only for the last vertical pass. The queues then drain independently.
+
+Depthwise passes
+~~~~~~~~~~~~~~~~
+
+A ``DWCONV`` layer runs through the same walk with ``G = 1``, so the pairs are
+the ``R`` filter rows and every row configuration has ``g = 0``. The blocks
+are the ``C4`` channel groups. The job iterator also keeps the group's offset
+in the tile buffer, stepping by one group pitch per block, and the walk takes
+``dg``, ``g_lo``, ``g_hi`` and the ifmap base from the jobs instead of the
+pairs. A weight block is ``ceil(S / 8)`` words. Everything else, including
+the loads, the release counts and the row intervals, is shared with
+``CONV``.
 
 Padded rows of a pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -242,7 +254,7 @@ completed.
 Verification
 ------------
 
-``tb_bz_seq`` draws random legal ``CONV`` layers (kernels 1 to 11, strides 1
+``tb_bz_seq`` draws random legal ``CONV`` and ``DWCONV`` layers (kernels 1 to 11, strides 1
 to 4, padding, channel counts that are not a multiple of four, INT8 and 4-bit
 weights, every ``ce`` that passes the scratchpad rule, any ``rows``, ``cols``
 and ``tile_h``, shuffled regions with single and double buffers, aligned and
@@ -296,6 +308,12 @@ completion counts and the store after the PPU.
    * - ``seq_small``
      - 60 layers on a 4x4 array with 4 banks
      - passes
+   * - ``seq_dw``
+     - 60 layers, 60% of them ``DWCONV``, the rest ``CONV``
+     - passes
+   * - ``seq_dw_small``
+     - 40 layers, 60% ``DWCONV``, on a 4x4 array with 4 banks
+     - passes
 
 Beyond these, 40 seeds of each mode on the full-size build and 30 seeds on
 the reduced build were run by hand and passed. To check the testbench, about
@@ -308,7 +326,7 @@ intervals, which changes timing or sends the same rows in another split.
 Limits
 ------
 
-* ``FC``, ``DWCONV``, ``RESIDUAL``, ``POOL`` and ``WSTREAM`` are not run. The
+* ``FC``, ``RESIDUAL``, ``POOL`` and ``WSTREAM`` are not run. The
   mode, ``interleaved`` and width-tile fields are in place, but the PPU
   addresses do not yet step with the width tile.
 * 4-bit weights only change ``Bw`` and the ``w4`` bit of the pass, and the

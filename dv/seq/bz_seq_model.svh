@@ -53,6 +53,10 @@ class SeqLayer;
   int final_store_cycle;
   bit abandoned;
 
+  function bit depthwise();
+    return d.opcode == OP_DWCONV;
+  endfunction
+
   function new(int layer_index);
     index = layer_index;
     param_load = -1;
@@ -70,11 +74,13 @@ class SeqLayer;
     int e0_value;
     c4 = ceil_div(d.c, 4);
     m4 = ceil_div(d.m, 4);
-    groups = c4 / d.ce;
+    // Depthwise pairs are filter rows only, and a block holds 4 bytes per tap.
+    groups = depthwise() ? 1 : c4 / d.ce;
     pairs = groups * d.r;
     blocks = ceil_div(m4, d.p4);
-    block_words = d.flags.w4 ? ceil_div(4 * d.p4 * d.s * d.ce * 2, 32) :
-        ceil_div(4 * d.p4 * d.s * d.ce * 4, 32);
+    if (depthwise()) block_words = ceil_div(4 * d.s, 32);
+    else if (d.flags.w4) block_words = ceil_div(4 * d.p4 * d.s * d.ce * 2, 32);
+    else block_words = ceil_div(4 * d.p4 * d.s * d.ce * 4, 32);
     ipitch = ceil_div(d.pad_left + d.w, 8);
     opitch = ceil_div(d.f, 8);
     npos = (d.f - 1) * d.u + d.s;
@@ -111,7 +117,7 @@ class SeqLayer;
 
   // A random legal CONV layer whose regions fit glb_words. Returns 0 when
   // the draw does not fit and must be repeated.
-  function bit draw(int glb_words, int array_rows, int array_cols, bit big, bit full);
+  function bit draw(int glb_words, int array_rows, int array_cols, bit big, bit full, bit dw);
     int kernel_h, kernel_w, pt, pb, pl, pr, u, h, w, c, m, e, f;
     int ce_choices[$];
     int p4_max, cols_max;
@@ -131,14 +137,14 @@ class SeqLayer;
     h = max2(1, kernel_h - pt - pb) + $urandom % (big ? 40 : 20);
     w = max2(1, kernel_w - pl - pr) + $urandom % (big ? 40 : 20);
     c = 1 + $urandom % (big ? 64 : 24);
-    m = 1 + $urandom % (big ? 64 : 24);
+    m = dw ? c : 1 + $urandom % (big ? 64 : 24);
     e = (h + pt + pb - kernel_h) / u + 1;
     f = (w + pl + pr - kernel_w) / u + 1;
 
     d = '0;
-    d.opcode = OP_CONV;
+    d.opcode = dw ? OP_DWCONV : OP_CONV;
     d.flags.irq = $urandom % 2;
-    d.flags.w4 = ($urandom % 4 == 0);
+    d.flags.w4 = !dw && ($urandom % 4 == 0);
     d.c = 16'(c);
     d.m = 16'(m);
     d.h = 16'(h);
@@ -161,10 +167,10 @@ class SeqLayer;
         ce_choices.push_back(ce);
       end
     end
-    d.ce = 4'(ce_choices[$urandom%ce_choices.size()]);
+    d.ce = dw ? 4'd1 : 4'(ce_choices[$urandom%ce_choices.size()]);
     // A weight block holds at most 512 bytes.
     p4_max = min2(4, (d.flags.w4 ? 64 : 32) / (kernel_w * d.ce));
-    d.p4 = 3'(1 + $urandom % p4_max);
+    d.p4 = dw ? 3'd1 : 3'(1 + $urandom % p4_max);
     d.rows = 5'(full ? array_rows : 1 + $urandom % array_rows);
     d.tile_h = 16'(1 + $urandom % e);
     d.tile_w = 16'(f);

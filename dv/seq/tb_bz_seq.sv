@@ -130,6 +130,7 @@ module tb_bz_seq
   bit flush_mode;
   bit reset_mode;
   bit target_mode;
+  int dw_percent;  // share of DWCONV layers
   int disturb_cycle;
 
   // LAYERS AND EXPECTED PASSES
@@ -482,7 +483,9 @@ module tb_bz_seq
     bit two;
     bz_col_cfg_t col;
 
-    `BZ_CHECK(cmd.pass.mode == PE_MODE_CONV && cmd.pass.w4 == l.d.flags.w4, {where, " mode"})
+    `BZ_CHECK(
+        cmd.pass.mode == (l.depthwise() ? PE_MODE_DW : PE_MODE_CONV) && cmd.pass.w4 == l.d.flags.w4,
+        {where, " mode"})
     `BZ_CHECK(
         cmd.pass.p4 == l.d.p4 && cmd.pass.ce == l.d.ce && cmd.pass.s == l.d.s && cmd.pass.u == l.d.u,
         {where, " shape"})
@@ -510,15 +513,18 @@ module tb_bz_seq
     for (int j = 0; j < p.jobs; j++) begin
       if (j < MAX_COLS / 2) col = cmd.cols_lo[j];
       else col = cmd.cols_hi[j-MAX_COLS/2];
-      `BZ_CHECK(int'(col.e) == p.e[j] && int'(col.mb) == p.b[j] && col.dg == '0, $sformatf(
-                "%s column %0d job (%0d, %0d), expected (%0d, %0d)",
-                where,
-                j,
-                col.e,
-                col.mb,
-                p.e[j],
-                p.b[j]
-                ))
+      `BZ_CHECK(
+          int'(col.e) == p.e[j] && int'(col.mb) == p.b[j]
+                && int'(col.dg) == (l.depthwise() ? p.b[j] : 0),
+          $sformatf(
+          "%s column %0d job (%0d, %0d), expected (%0d, %0d)",
+          where,
+          j,
+          col.e,
+          col.mb,
+          p.e[j],
+          p.b[j]
+          ))
     end
 
     // stored rows of the tile
@@ -545,7 +551,7 @@ module tb_bz_seq
                 ))
     end
     for (int i = 0; i < p.pairs; i++) begin
-      `BZ_CHECK(p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi), $sformatf(
+      `BZ_CHECK(l.depthwise() || (p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi)), $sformatf(
                 "%s group %0d outside %0d..%0d", where, p.g[i], cmd.g_lo, cmd.g_hi))
       for (int j = 0; j < p.jobs; j++) begin
         int needed = p.e[j] * l.d.u + p.r[i];
@@ -555,8 +561,14 @@ module tb_bz_seq
                   ))
       end
     end
-    `BZ_CHECK(cmd.g_lo == GROUP_W'(p.g[0]) && cmd.g_hi == GROUP_W'(p.g[p.pairs-1]), {
-              where, " group range"})
+    // A depthwise pass reads the channel groups of its jobs.
+    if (l.depthwise()) begin
+      `BZ_CHECK(cmd.g_lo == GROUP_W'(p.b[0]) && cmd.g_hi == GROUP_W'(p.b[p.jobs-1]), {
+                where, " group range"})
+    end else begin
+      `BZ_CHECK(cmd.g_lo == GROUP_W'(p.g[0]) && cmd.g_hi == GROUP_W'(p.g[p.pairs-1]), {
+                where, " group range"})
+    end
 
     // Every stored row the feeder reads is where the tile's load put it.
     for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
@@ -808,6 +820,7 @@ module tb_bz_seq
     flush_mode = $test$plusargs("flush");
     reset_mode = $test$plusargs("reset");
     disturb_cycle = -1;
+    if (!$value$plusargs("dw=%d", dw_percent)) dw_percent = 0;
 
     for (int w = 0; w < GLB_WORDS; w++) begin
       glb_owner[w] = -1;
@@ -816,7 +829,12 @@ module tb_bz_seq
     for (int i = 0; i < num_layers && i < MAX_LAYERS; i++) begin
       automatic SeqLayer l = new(i);
       while (!l.draw(
-          GLB_WORDS, ARRAY_ROWS, ARRAY_COLS, rate_mode || ($urandom % 4 == 0), rate_mode
+          GLB_WORDS,
+          ARRAY_ROWS,
+          ARRAY_COLS,
+          rate_mode || ($urandom % 4 == 0),
+          rate_mode,
+          $urandom % 100 < dw_percent
       )) begin
       end
       if (target_mode) l.target();
@@ -882,6 +900,7 @@ module tb_bz_seq
     $display("layers %0d, passes %0d, cycles %0d", layers.size(), pass_seq, cycle);
     $display("split weight loads %0d, split ifmap loads %0d, passes over three or more blocks %0d",
              split_weight_loads, split_ifmap_loads, wide_passes);
+    $display("depthwise layers %0d", dw_layers());
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
@@ -897,6 +916,12 @@ module tb_bz_seq
     end
     `BZ_FINISH("tb_bz_seq")
   end
+
+  function automatic int dw_layers();
+    int count = 0;
+    foreach (layers[i]) count += layers[i].depthwise();
+    return count;
+  endfunction
 
   function automatic int abandoned_count();
     int count = 0;

@@ -16,7 +16,7 @@ module bz_seq_layer
     output logic                         o_done,
     output logic      [ COUNT_WIDTH-1:0] o_c4,
     output logic      [ COUNT_WIDTH-1:0] o_m4,
-    output logic      [ COUNT_WIDTH-1:0] o_groups,           // G = C4 / ce
+    output logic      [ COUNT_WIDTH-1:0] o_groups,           // G = C4 / ce, 1 for DWCONV
     output logic      [ COUNT_WIDTH-1:0] o_blocks,           // MB = ceil(M4 / p4)
     output logic      [  PAIR_WIDTH-1:0] o_pairs,            // P = G R
     output logic      [  PAIR_WIDTH-1:0] o_vpasses,          // ceil(P / rows)
@@ -92,6 +92,7 @@ module bz_seq_layer
   logic      [WBLK_WORDS_W-1:0] block_words;
   glb_size_t                    block_stride_r;
   glb_size_t                    vpass_stride_r;
+  logic                         depthwise;
   logic      [       IMG_W-1:0] ipitch;
   logic      [       IMG_W-1:0] opitch;
   logic      [       IMG_W-1:0] npos_r;
@@ -112,8 +113,17 @@ module bz_seq_layer
   assign m4 = COUNT_WIDTH'((i_desc.m + 16'd3) >> 2);
   assign ipitch = IMG_W'((i_desc.w + DIM_W'(i_desc.pad_left) + 16'd7) >> 3);
   assign opitch = IMG_W'((i_desc.f + 16'd7) >> 3);
-  assign block_words = i_desc.flags.w4 ? WBLK_WORDS_W'((block_size_r + 11'd3) >> 2) :
-                                         WBLK_WORDS_W'((block_size_r + 11'd1) >> 1);
+  // A depthwise block holds four bytes per tap.
+  assign depthwise = (i_desc.opcode == OP_DWCONV);
+  always_comb begin
+    if (depthwise) begin
+      block_words = WBLK_WORDS_W'((block_size_r + 11'd7) >> 3);
+    end else if (i_desc.flags.w4) begin
+      block_words = WBLK_WORDS_W'((block_size_r + 11'd3) >> 2);
+    end else begin
+      block_words = WBLK_WORDS_W'((block_size_r + 11'd1) >> 1);
+    end
+  end
 
   // STEP OPERANDS
   always_comb begin
@@ -261,7 +271,7 @@ module bz_seq_layer
   always_ff @(posedge clk) begin
     if (waiting_r && !unit_busy) begin
       case (step_r)
-        STEP_GROUPS:       groups_r <= COUNT_WIDTH'(quotient);
+        STEP_GROUPS:       groups_r <= depthwise ? COUNT_WIDTH'(1) : COUNT_WIDTH'(quotient);
         STEP_BLOCKS:       blocks_r <= COUNT_WIDTH'(quotient);
         STEP_PAIRS:        pairs_r <= PAIR_WIDTH'(product);
         STEP_VPASSES:      vpasses_r <= PAIR_WIDTH'(quotient);

@@ -91,122 +91,126 @@ module bz_seq_pass
   localparam int COL_HALF = MAX_COLS / 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  bz_desc_t                                       desc;
+  bz_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  state_e                                         state_r;
+  state_e state_r;
 
   // TILE STATE
-  logic         [ TILE_WIDTH-1:0]                 tile_r;
-  logic         [  ROW_WIDTH-1:0]                 e0_r;
-  logic         [  ROW_WIDTH-1:0]                 h0_r;
-  logic                                           tile_busy;
-  logic         [  ROW_WIDTH-1:0]                 rows_out;
-  logic         [  ROW_WIDTH-1:0]                 span;
-  logic         [  ROW_WIDTH-1:0]                 y_lo;
-  logic         [  ROW_WIDTH-1:0]                 y_hi;
-  logic         [  ROW_WIDTH-1:0]                 rows_in;
-  logic                                           tile_last;
-  glb_size_t                                      group_pitch_r;
-  glb_size_t                                      pair_step_r;
-  glb_size_t                                      out_pitch_r;
-  glb_size_t                                      out_block_r;
-  glb_addr_t                                      ibuf_r;
-  glb_addr_t                                      obuf_r;
-  logic         [ PASS_WIDTH-1:0]                 passes_r;
-  logic         [COUNT_WIDTH-1:0]                 early_loads;
-  logic         [COUNT_WIDTH-1:0]                 first_tile_loads;
-  logic         [COUNT_WIDTH-1:0]                 late_loads;
-  logic         [COUNT_WIDTH-1:0]                 last_block;
+  logic [TILE_WIDTH-1:0] tile_r;
+  logic [ROW_WIDTH-1:0] e0_r;
+  logic [ROW_WIDTH-1:0] h0_r;
+  logic tile_busy;
+  logic [ROW_WIDTH-1:0] rows_out;
+  logic [ROW_WIDTH-1:0] span;
+  logic [ROW_WIDTH-1:0] y_lo;
+  logic [ROW_WIDTH-1:0] y_hi;
+  logic [ROW_WIDTH-1:0] rows_in;
+  logic tile_last;
+  glb_size_t group_pitch_r;
+  glb_size_t pair_step_r;
+  glb_size_t out_pitch_r;
+  glb_size_t out_block_r;
+  glb_addr_t ibuf_r;
+  glb_addr_t obuf_r;
+  logic [PASS_WIDTH-1:0] passes_r;
+  logic [COUNT_WIDTH-1:0] early_loads;
+  logic [COUNT_WIDTH-1:0] first_tile_loads;
+  logic [COUNT_WIDTH-1:0] late_loads;
+  logic [COUNT_WIDTH-1:0] last_block;
 
   // TILE PRODUCTS
-  logic                                           mul_start;
-  logic         [MUL_A_WIDTH-1:0]                 mul_a;
-  logic         [MUL_B_WIDTH-1:0]                 mul_b;
-  logic                                           mul_busy;
-  logic         [MUL_A_WIDTH-1:0]                 product;
+  logic mul_start;
+  logic [MUL_A_WIDTH-1:0] mul_a;
+  logic [MUL_B_WIDTH-1:0] mul_b;
+  logic mul_busy;
+  logic [MUL_A_WIDTH-1:0] product;
 
   // LOOP COUNTERS
-  logic         [ PAIR_WIDTH-1:0]                 vpass_r;
-  glb_size_t                                      vpass_offset_r;
-  logic         [      IMG_W-1:0]                 width_pos_r;
+  logic [PAIR_WIDTH-1:0] vpass_r;
+  glb_size_t vpass_offset_r;
+  logic [IMG_W-1:0] width_pos_r;
 
   // PAIR ITERATOR
-  logic         [COUNT_WIDTH-1:0]                 pair_g_r;
-  logic         [COUNT_WIDTH-1:0]                 pair_stored_r;  // first stored group, g ce
-  logic         [   KERNEL_W-1:0]                 pair_r_r;
-  glb_size_t                                      pair_addr_r;
+  logic [COUNT_WIDTH-1:0] pair_g_r;
+  logic [COUNT_WIDTH-1:0] pair_stored_r;  // first stored group, g ce
+  logic [KERNEL_W-1:0] pair_r_r;
+  glb_size_t pair_addr_r;
 
   // JOB ITERATOR AND HORIZONTAL PASS START
-  logic         [  ROW_WIDTH-1:0]                 job_e_r;
-  logic         [  ROW_WIDTH-1:0]                 job_eu_r;
-  logic         [COUNT_WIDTH-1:0]                 job_b_r;
-  glb_size_t                                      job_waddr_r;
-  glb_size_t                                      job_obase_r;
-  glb_size_t                                      job_oaddr_r;
-  logic         [COUNT_WIDTH-1:0]                 job_group_r;
-  logic         [  ROW_WIDTH-1:0]                 start_e_r;
-  logic         [  ROW_WIDTH-1:0]                 start_eu_r;
-  logic         [COUNT_WIDTH-1:0]                 start_b_r;
-  glb_size_t                                      start_waddr_r;
-  glb_size_t                                      start_obase_r;
-  glb_size_t                                      start_oaddr_r;
-  logic         [COUNT_WIDTH-1:0]                 start_group_r;
+  logic [ROW_WIDTH-1:0] job_e_r;
+  logic [ROW_WIDTH-1:0] job_eu_r;
+  logic [COUNT_WIDTH-1:0] job_b_r;
+  glb_size_t job_waddr_r;
+  glb_size_t job_gaddr_r;  // depthwise group in the tile buffer
+  glb_size_t job_obase_r;
+  glb_size_t job_oaddr_r;
+  logic [COUNT_WIDTH-1:0] job_group_r;
+  logic [ROW_WIDTH-1:0] start_e_r;
+  logic [ROW_WIDTH-1:0] start_eu_r;
+  logic [COUNT_WIDTH-1:0] start_b_r;
+  glb_size_t start_waddr_r;
+  glb_size_t start_gaddr_r;
+  glb_size_t start_obase_r;
+  glb_size_t start_oaddr_r;
+  logic [COUNT_WIDTH-1:0] start_group_r;
 
   // PASS UNDER CONSTRUCTION
-  logic         [  ROW_CNT_W-1:0]                 walk_r;
-  logic                                           begin_pass;
-  logic                                           next_pass;
-  logic                                           hpass_end;
-  logic                                           rewind_jobs;
-  logic                                           first_vpass;
-  logic                                           walk_done;
-  logic         [COUNT_WIDTH-1:0]                 pair_next_g;
-  logic         [COUNT_WIDTH-1:0]                 job_next_b;
-  logic                                           row_take;
-  logic                                           col_take;
-  bz_rows_cfg_t                                   rows_cfg_r;
-  bz_col_cfg_t  [   MAX_COLS-1:0]                 cols_cfg_r;
-  logic         [   MAX_COLS-1:0][GLB_ADDR_W-1:0] out_addr_r;
-  logic         [   MAX_COLS-1:0][GLB_ADDR_W-1:0] param_addr_r;
-  logic         [   MAX_COLS-1:0][   GROUP_W-1:0] group_r;
-  logic         [   MAX_COLS-1:0][    MBLK_W-1:0] col_block_r;
-  logic         [   MAX_ROWS-1:0]                 row_mask_r;
-  logic         [   MAX_COLS-1:0]                 col_mask_r;
-  logic         [  ROW_CNT_W-1:0]                 rows_used_r;
-  logic         [  COL_CNT_W-1:0]                 cols_used_r;
-  logic         [    GROUP_W-1:0]                 g_lo_r;
-  logic         [    GROUP_W-1:0]                 g_hi_r;
-  logic         [COUNT_WIDTH-1:0]                 stored_hi_r;
-  glb_size_t                                      g_base_r;
-  logic         [   KERNEL_W-1:0]                 r_min_r;
-  logic         [   KERNEL_W-1:0]                 r_max_r;
-  logic         [  ROW_WIDTH-1:0]                 e_first_r;
-  logic         [  ROW_WIDTH-1:0]                 e_last_r;
-  logic         [  ROW_WIDTH-1:0]                 eu_first_r;
-  logic         [  ROW_WIDTH-1:0]                 eu_last_r;
-  logic         [COUNT_WIDTH-1:0]                 b_first_r;
-  glb_size_t                                      w_first_r;
-  logic         [COUNT_WIDTH-1:0]                 b_last_r;
-  logic                                           wrapped;
-  logic                                           last_vpass_r;
+  logic [ROW_CNT_W-1:0] walk_r;
+  logic begin_pass;
+  logic next_pass;
+  logic hpass_end;
+  logic rewind_jobs;
+  logic first_vpass;
+  logic walk_done;
+  logic [COUNT_WIDTH-1:0] pair_next_g;
+  logic [COUNT_WIDTH-1:0] job_next_b;
+  logic row_take;
+  logic col_take;
+  bz_rows_cfg_t rows_cfg_r;
+  bz_col_cfg_t [MAX_COLS-1:0] cols_cfg_r;
+  logic [MAX_COLS-1:0][GLB_ADDR_W-1:0] out_addr_r;
+  logic [MAX_COLS-1:0][GLB_ADDR_W-1:0] param_addr_r;
+  logic [MAX_COLS-1:0][GROUP_W-1:0] group_r;
+  logic [MAX_COLS-1:0][MBLK_W-1:0] col_block_r;
+  logic [MAX_ROWS-1:0] row_mask_r;
+  logic [MAX_COLS-1:0] col_mask_r;
+  logic [ROW_CNT_W-1:0] rows_used_r;
+  logic [COL_CNT_W-1:0] cols_used_r;
+  logic [GROUP_W-1:0] g_lo_r;
+  logic [GROUP_W-1:0] g_hi_r;
+  logic [COUNT_WIDTH-1:0] stored_hi_r;
+  glb_size_t g_base_r;
+  logic [KERNEL_W-1:0] r_min_r;
+  logic [KERNEL_W-1:0] r_max_r;
+  logic [ROW_WIDTH-1:0] e_first_r;
+  logic [ROW_WIDTH-1:0] e_last_r;
+  logic [ROW_WIDTH-1:0] eu_first_r;
+  logic [ROW_WIDTH-1:0] eu_last_r;
+  logic [COUNT_WIDTH-1:0] b_first_r;
+  glb_size_t w_first_r;
+  logic [COUNT_WIDTH-1:0] b_last_r;
+  logic wrapped;
+  logic last_vpass_r;
+  logic depthwise;
 
   // ROW INTERVALS
-  logic                                           whole_tile;
-  logic         [      IMG_W-1:0]                 low_lo_r;
-  logic         [      IMG_W-1:0]                 low_hi_r;
-  logic         [      IMG_W-1:0]                 high_lo_r;
-  logic         [      IMG_W-1:0]                 high_hi_r;
-  logic                                           high_used_r;
-  logic         [            1:0][     IMG_W-1:0] h_lo_r;
-  logic         [            1:0][     IMG_W-1:0] h_hi_r;
+  logic whole_tile;
+  logic [IMG_W-1:0] low_lo_r;
+  logic [IMG_W-1:0] low_hi_r;
+  logic [IMG_W-1:0] high_lo_r;
+  logic [IMG_W-1:0] high_hi_r;
+  logic high_used_r;
+  logic [1:0][IMG_W-1:0] h_lo_r;
+  logic [1:0][IMG_W-1:0] h_hi_r;
 
-  logic                                           push_ready;
-  logic         [      IMG_W-1:0]                 width_len;
-  glb_addr_t                                      weight_addr;
-  glb_addr_t                                      psum0;
-  glb_addr_t                                      psum1;
+  logic push_ready;
+  logic [IMG_W-1:0] width_len;
+  glb_addr_t weight_addr;
+  glb_addr_t psum0;
+  glb_addr_t psum1;
 
   assign desc = i_layer.desc;
+  assign depthwise = (desc.opcode == OP_DWCONV);
 
   // Multiplies by p4 or U, both 1 to 4.
   function automatic glb_size_t times_small(glb_size_t value, logic [2:0] factor);
@@ -402,6 +406,7 @@ module bz_seq_pass
       start_eu_r    <= '0;
       start_b_r     <= '0;
       start_waddr_r <= '0;
+      start_gaddr_r <= '0;
       start_obase_r <= '0;
       start_oaddr_r <= '0;
       start_group_r <= '0;
@@ -410,6 +415,7 @@ module bz_seq_pass
       start_eu_r    <= job_eu_r;
       start_b_r     <= job_b_r;
       start_waddr_r <= job_waddr_r;
+      start_gaddr_r <= job_gaddr_r;
       start_obase_r <= job_obase_r;
       start_oaddr_r <= job_oaddr_r;
       start_group_r <= job_group_r;
@@ -448,6 +454,7 @@ module bz_seq_pass
         job_eu_r    <= start_eu_r;
         job_b_r     <= start_b_r;
         job_waddr_r <= start_waddr_r;
+        job_gaddr_r <= start_gaddr_r;
         job_obase_r <= start_obase_r;
         job_oaddr_r <= start_oaddr_r;
         job_group_r <= start_group_r;
@@ -467,13 +474,17 @@ module bz_seq_pass
         rows_cfg_r[walk_r[ROW_IDX_W-1:0]].r <= pair_r_r;
         row_mask_r[walk_r[ROW_IDX_W-1:0]]   <= 1'b1;
         rows_used_r                         <= walk_r + 1'b1;
-        g_hi_r                              <= GROUP_W'(pair_g_r);
-        stored_hi_r                         <= pair_stored_r + COUNT_WIDTH'(desc.ce) - 1'b1;
+        if (!depthwise) begin
+          g_hi_r      <= GROUP_W'(pair_g_r);
+          stored_hi_r <= pair_stored_r + COUNT_WIDTH'(desc.ce) - 1'b1;
+        end
         if (walk_r == '0) begin
-          g_lo_r   <= GROUP_W'(pair_g_r);
-          g_base_r <= pair_addr_r;
-          r_min_r  <= pair_r_r;
-          r_max_r  <= pair_r_r;
+          if (!depthwise) begin
+            g_lo_r   <= GROUP_W'(pair_g_r);
+            g_base_r <= pair_addr_r;
+          end
+          r_min_r <= pair_r_r;
+          r_max_r <= pair_r_r;
         end else begin
           if (pair_r_r < r_min_r) r_min_r <= pair_r_r;
           if (pair_r_r > r_max_r) r_max_r <= pair_r_r;
@@ -491,6 +502,7 @@ module bz_seq_pass
       // jobs, e-minor
       if (col_take) begin
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].mb <= MBLK_W'(job_b_r);
+        cols_cfg_r[walk_r[COL_IDX_W-1:0]].dg <= depthwise ? GROUP_W'(job_b_r) : '0;
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].e <= IMG_W'(e0_r + job_e_r);
         col_block_r[walk_r[COL_IDX_W-1:0]] <= MBLK_W'(job_b_r);
         out_addr_r[walk_r[COL_IDX_W-1:0]] <= GLB_ADDR_W'(obuf_r + job_oaddr_r);
@@ -508,11 +520,20 @@ module bz_seq_pass
           w_first_r  <= job_waddr_r;
         end
         b_last_r <= job_b_r;
+        if (depthwise) begin
+          g_hi_r      <= GROUP_W'(job_b_r);
+          stored_hi_r <= job_b_r;
+          if (walk_r == '0) begin
+            g_lo_r   <= GROUP_W'(job_b_r);
+            g_base_r <= job_gaddr_r;
+          end
+        end
         if (job_e_r == rows_out - 1'b1) begin
           job_e_r     <= '0;
           job_eu_r    <= '0;
           job_b_r     <= job_b_r + 1'b1;
           job_waddr_r <= job_waddr_r + i_block_stride;
+          job_gaddr_r <= job_gaddr_r + pair_step_r;
           job_obase_r <= job_obase_r + out_block_r;
           job_oaddr_r <= job_obase_r + out_block_r;
           job_group_r <= job_group_r + COUNT_WIDTH'(desc.p4);
@@ -575,7 +596,7 @@ module bz_seq_pass
 
   always_comb begin
     o_ifmap_cmd                = '0;
-    o_ifmap_cmd.pass.mode      = (desc.opcode == OP_DWCONV) ? PE_MODE_DW : PE_MODE_CONV;
+    o_ifmap_cmd.pass.mode      = depthwise ? PE_MODE_DW : PE_MODE_CONV;
     o_ifmap_cmd.pass.w4        = desc.flags.w4;
     o_ifmap_cmd.pass.p4        = desc.p4;
     o_ifmap_cmd.pass.ce        = desc.ce;
