@@ -648,28 +648,48 @@ module tb_bz_seq
   // PPU COMMANDS
   task automatic check_ppu(SeqPass p, bz_ppu_cmd_t cmd);
     SeqLayer l = p.layer;
+    bz_ppu_pass_t pc = cmd.pass;
     string where = $sformatf("layer %0d pass %0d ppu", l.index, p.seq);
     int t = p.tile;
     longint key = tile_key(l, t);
-    `BZ_CHECK(int'(cmd.cols) == p.jobs && cmd.p4 == l.d.p4 && int'(cmd.f) == l.d.f, {
-              where, " shape"})
-    `BZ_CHECK(cmd.m == l.d.m && cmd.clamp_lo == l.d.clamp_lo && cmd.clamp_hi == l.d.clamp_hi, {
-              where, " element parameters"})
+    int row, group, col_addr, block_addr;
+    `BZ_CHECK(cmd.kind == PPU_PASS && cmd.pool == '0, {where, " kind"})
+    `BZ_CHECK(int'(pc.cols) == p.jobs && pc.p4 == l.d.p4 && int'(pc.f) == l.d.f, {where, " shape"})
+    `BZ_CHECK(
+        pc.m == l.d.m && pc.clamp_lo == l.d.clamp_lo && pc.clamp_hi == l.d.clamp_hi && pc.residual == l.d.flags.residual,
+        {where, " element parameters"})
+    `BZ_CHECK(int'(pc.rows) == l.rows_out[t] && int'(pc.row_pitch) == l.opitch, {
+              where, " tile rows"})
     `BZ_CHECK(l.param_load >= 0, {where, " before the parameter load"})
+
+    // Columns are expanded as the PPU walks them: the next tile row, or row 0
+    // of the next block.
+    row = int'(pc.e_first);
+    group = int'(pc.group_first);
+    col_addr = int'(pc.out_addr);
+    block_addr = int'(pc.out_block);
     for (int j = 0; j < p.jobs; j++) begin
-      `BZ_CHECK(int'(cmd.group[j]) == p.b[j] * l.d.p4, $sformatf("%s column %0d group", where, j))
+      `BZ_CHECK(row == p.e[j] - l.e0[t] && group == p.b[j] * l.d.p4, $sformatf(
+                "%s column %0d job (%0d, %0d), expected (%0d, %0d)",
+                where,
+                j,
+                row,
+                group,
+                p.e[j] - l.e0[t],
+                p.b[j] * l.d.p4
+                ))
       for (int q = 0; q < l.d.p4; q++) begin
-        int group = p.b[j] * l.d.p4 + q;
-        int out_start = int'(cmd.out_addr[j]) + q * int'(cmd.group_pitch);
-        if (group >= l.m4) continue;
+        int out_start = (col_addr + q * int'(pc.group_pitch)) % GLB_WORDS;
+        int param_word = (int'(pc.param_base) + group + q) % (1 << GLB_ADDR_W);
+        if (group + q >= l.m4) continue;
         if (l.param_load >= 0) begin
-          int expected = glb_word_of(loads[l.param_load].cmd, l.param_addr + 32 * group, 32);
-          `BZ_CHECK(int'(cmd.param_addr[j]) + q == expected,
+          int expected = glb_word_of(loads[l.param_load].cmd, l.param_addr + 32 * (group + q), 32);
+          `BZ_CHECK(param_word == expected,
                     $sformatf("%s column %0d parameters of group %0d at %0d, expected %0d", where,
-                              j, group, int'(cmd.param_addr[j]) + q, expected))
-          expect_owner(int'(cmd.param_addr[j]) + q, l.param_load, where);
+                              j, group + q, param_word, expected))
+          expect_owner(param_word, l.param_load, where);
         end
-        out_row[row_key(l, t, group, p.e[j]-l.e0[t])] = out_start;
+        out_row[row_key(l, t, group+q, p.e[j]-l.e0[t])] = out_start;
         for (int x8 = 0; x8 < l.opitch; x8++) begin
           int word = out_start + x8;
           `BZ_CHECK(in_region(l.d.glb_out, word), $sformatf(
@@ -680,6 +700,15 @@ module tb_bz_seq
           out_owner[word] = key;
           glb_owner[word] = -1;
         end
+      end
+      if (row == int'(pc.rows) - 1) begin
+        row = 0;
+        group += l.d.p4;
+        block_addr = (block_addr + l.d.p4 * int'(pc.group_pitch)) % (1 << GLB_ADDR_W);
+        col_addr   = block_addr;
+      end else begin
+        row++;
+        col_addr = (col_addr + int'(pc.row_pitch)) % (1 << GLB_ADDR_W);
       end
     end
   endtask

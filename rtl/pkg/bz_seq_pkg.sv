@@ -3,6 +3,15 @@ package bz_seq_pkg;
 
   import bz_pkg::*;
   import bz_noc_pkg::*;
+  import bz_ppu_pkg::*;
+
+  // The PPU command travels with the other command streams.
+  export bz_ppu_pkg::bz_ppu_kind_e;
+  export bz_ppu_pkg::PPU_PASS;
+  export bz_ppu_pkg::PPU_POOL;
+  export bz_ppu_pkg::bz_ppu_pass_t;
+  export bz_ppu_pkg::bz_ppu_pool_t;
+  export bz_ppu_pkg::bz_ppu_cmd_t;
 
   // FILTER PASS
   // Weights of one vertical pass. The jobs of a pass use the consecutive
@@ -55,22 +64,5 @@ package bz_seq_pkg;
     logic [COL_CNT_W-1:0]   cols;
     logic [IMG_W+P4_W-1:0]  words;    // chain words per column, f * p4
   } bz_psum_cmd_t;
-
-  // PPU PASS
-  // Final sums of one horizontal pass. Column j writes output group
-  // mb * p4 + q at out_addr[j] + q * group_pitch + x / 8 and reads the
-  // parameters of that group at param_addr[j] + q.
-  typedef struct packed {
-    logic [COL_CNT_W-1:0]                 cols;
-    logic [P4_W-1:0]                      p4;
-    logic [IMG_W-1:0]                     f;
-    logic [MAX_COLS-1:0][GLB_ADDR_W-1:0]  out_addr;
-    logic [MAX_COLS-1:0][GLB_ADDR_W-1:0]  param_addr;
-    logic [MAX_COLS-1:0][GROUP_W-1:0]     group;       // first output group of the column
-    glb_size_t                            group_pitch;
-    logic [DIM_W-1:0]                     m;           // output channels, later ones are zero
-    logic [7:0]                           clamp_lo;
-    logic [7:0]                           clamp_hi;
-  } bz_ppu_cmd_t;
 
 endpackage

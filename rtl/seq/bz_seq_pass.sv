@@ -168,9 +168,9 @@ module bz_seq_pass
   logic col_take;
   bz_rows_cfg_t rows_cfg_r;
   bz_col_cfg_t [MAX_COLS-1:0] cols_cfg_r;
-  logic [MAX_COLS-1:0][GLB_ADDR_W-1:0] out_addr_r;
-  logic [MAX_COLS-1:0][GLB_ADDR_W-1:0] param_addr_r;
-  logic [MAX_COLS-1:0][GROUP_W-1:0] group_r;
+  glb_addr_t out_first_r;  // output word of column 0
+  glb_addr_t block_first_r;  // row 0 of column 0's block
+  logic [GROUP_W-1:0] group_first_r;
   logic [MAX_COLS-1:0][MBLK_W-1:0] col_block_r;
   logic [MAX_ROWS-1:0] row_mask_r;
   logic [MAX_COLS-1:0] col_mask_r;
@@ -440,15 +440,12 @@ module bz_seq_pass
 
   always_ff @(posedge clk) begin
     if (begin_pass) begin
-      walk_r       <= '0;
-      rows_cfg_r   <= '0;
-      cols_cfg_r   <= '0;
-      out_addr_r   <= '0;
-      param_addr_r <= '0;
-      group_r      <= '0;
-      col_block_r  <= '0;
-      row_mask_r   <= '0;
-      col_mask_r   <= '0;
+      walk_r      <= '0;
+      rows_cfg_r  <= '0;
+      cols_cfg_r  <= '0;
+      col_block_r <= '0;
+      row_mask_r  <= '0;
+      col_mask_r  <= '0;
       if (rewind_jobs) begin
         job_e_r     <= start_e_r;
         job_eu_r    <= start_eu_r;
@@ -505,19 +502,18 @@ module bz_seq_pass
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].dg <= depthwise ? GROUP_W'(job_b_r) : '0;
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].e <= IMG_W'(e0_r + job_e_r);
         col_block_r[walk_r[COL_IDX_W-1:0]] <= MBLK_W'(job_b_r);
-        out_addr_r[walk_r[COL_IDX_W-1:0]] <= GLB_ADDR_W'(obuf_r + job_oaddr_r);
-        param_addr_r[walk_r[COL_IDX_W-1:0]]    <=
-            GLB_ADDR_W'(desc.glb_param.base + DIM_W'(job_group_r));
-        group_r[walk_r[COL_IDX_W-1:0]] <= GROUP_W'(job_group_r);
         col_mask_r[walk_r[COL_IDX_W-1:0]] <= 1'b1;
         cols_used_r <= walk_r + 1'b1;
         e_last_r <= job_e_r;
         eu_last_r <= job_eu_r;
         if (walk_r == '0) begin
-          e_first_r  <= job_e_r;
+          e_first_r <= job_e_r;
           eu_first_r <= job_eu_r;
-          b_first_r  <= job_b_r;
-          w_first_r  <= job_waddr_r;
+          b_first_r <= job_b_r;
+          w_first_r <= job_waddr_r;
+          out_first_r <= GLB_ADDR_W'(obuf_r + job_oaddr_r);
+          block_first_r <= GLB_ADDR_W'(obuf_r + job_obase_r);
+          group_first_r <= GROUP_W'(job_group_r);
         end
         b_last_r <= job_b_r;
         if (depthwise) begin
@@ -651,18 +647,26 @@ module bz_seq_pass
     o_psum_cmd.words   = (IMG_W + P4_W)'(times_small(GLB_SIZE_W'(width_len), desc.p4));
   end
 
+  // The PPU expands the column addresses from column 0 and the block base.
   always_comb begin
-    o_ppu_cmd             = '0;
-    o_ppu_cmd.cols        = cols_used_r;
-    o_ppu_cmd.p4          = desc.p4;
-    o_ppu_cmd.f           = width_len;
-    o_ppu_cmd.out_addr    = out_addr_r;
-    o_ppu_cmd.param_addr  = param_addr_r;
-    o_ppu_cmd.group       = group_r;
-    o_ppu_cmd.group_pitch = out_pitch_r;
-    o_ppu_cmd.m           = desc.m;
-    o_ppu_cmd.clamp_lo    = desc.clamp_lo;
-    o_ppu_cmd.clamp_hi    = desc.clamp_hi;
+    o_ppu_cmd                  = '0;
+    o_ppu_cmd.kind             = PPU_PASS;
+    o_ppu_cmd.pass.cols        = cols_used_r;
+    o_ppu_cmd.pass.p4          = desc.p4;
+    o_ppu_cmd.pass.f           = width_len;
+    o_ppu_cmd.pass.e_first     = IMG_W'(e_first_r);
+    o_ppu_cmd.pass.rows        = IMG_W'(rows_out);
+    o_ppu_cmd.pass.group_first = group_first_r;
+    o_ppu_cmd.pass.out_addr    = out_first_r;
+    o_ppu_cmd.pass.out_block   = block_first_r;
+    o_ppu_cmd.pass.row_pitch   = i_opitch;
+    o_ppu_cmd.pass.group_pitch = out_pitch_r;
+    o_ppu_cmd.pass.param_base  = desc.glb_param.base[GLB_ADDR_W-1:0];
+    o_ppu_cmd.pass.residual    = desc.flags.residual;
+    o_ppu_cmd.pass.res_offset  = '0;
+    o_ppu_cmd.pass.m           = desc.m;
+    o_ppu_cmd.pass.clamp_lo    = desc.clamp_lo;
+    o_ppu_cmd.pass.clamp_hi    = desc.clamp_hi;
   end
 
   // LOAD DEPENDENCIES

@@ -1,0 +1,65 @@
+// Command types of the post-processing unit.
+package bz_ppu_pkg;
+
+  import bz_pkg::*;
+
+  localparam int POOL_GROUPS_W = GROUP_W + 1;  // M4, 1..1024
+  localparam int POOL_WINDOW_W = 2;  // 2 or 3
+  localparam int POOL_STRIDE_W = 2;  // 1 or 2
+
+  typedef enum logic {
+    PPU_PASS,  // final sums of one horizontal pass
+    PPU_POOL   // pooling of one finished output tile
+  } bz_ppu_kind_e;
+
+  // HORIZONTAL PASS
+  // Column j holds job (e_j, group_j). Column 0 starts at e_first and
+  // group_first, and each further column takes the next tile row, or row 0
+  // of the next block (group + p4) after row rows - 1. The PPU expands the
+  // per-column addresses from these bases with one adder per step.
+  typedef struct packed {
+    logic [COL_CNT_W-1:0] cols;
+    logic [P4_W-1:0]      p4;
+    logic [IMG_W-1:0]     f;            // pixels per column
+    logic [IMG_W-1:0]     e_first;      // tile row of column 0
+    logic [IMG_W-1:0]     rows;         // output rows of the tile
+    logic [GROUP_W-1:0]   group_first;  // first output group of column 0
+    glb_addr_t            out_addr;     // word 0 of column 0, group_first
+    glb_addr_t            out_block;    // word 0 of row 0 of group_first
+    logic [IMG_W-1:0]     row_pitch;    // words per output row
+    glb_size_t            group_pitch;  // words per output group
+    glb_addr_t            param_base;   // parameter word of group 0
+    logic                 residual;
+    glb_addr_t            res_offset;   // residual word minus output word
+    logic [DIM_W-1:0]     m;            // output channels, later ones are zero
+    logic [7:0]           clamp_lo;
+    logic [7:0]           clamp_hi;
+  } bz_ppu_pass_t;
+
+  // POOLED TILE
+  // The convolution tile holds src_rows rows of f pixels for every group.
+  // Pooled row i of the tile reads window rows i * stride - top_pad + t.
+  typedef struct packed {
+    glb_addr_t                src_base;         // group 0, row 0, word 0
+    glb_size_t                src_group_pitch;
+    logic [IMG_W-1:0]         src_rows;
+    logic [IMG_W-1:0]         f;                // convolution output width
+    glb_addr_t                dst_base;
+    glb_size_t                dst_group_pitch;
+    logic [IMG_W-1:0]         dst_rows;         // pooled rows of the tile
+    logic [IMG_W-1:0]         dst_f;            // pooled width
+    logic [POOL_GROUPS_W-1:0] groups;           // M4
+    logic                     top_pad;          // window 0 starts one row above the tile
+    logic [POOL_WINDOW_W-1:0] window;
+    logic [POOL_STRIDE_W-1:0] stride;
+    logic                     pad;
+    logic                     avg;
+  } bz_ppu_pool_t;
+
+  typedef struct packed {
+    bz_ppu_kind_e kind;
+    bz_ppu_pass_t pass;
+    bz_ppu_pool_t pool;
+  } bz_ppu_cmd_t;
+
+endpackage
