@@ -130,6 +130,7 @@ module tb_bz_seq
   bit flush_mode;
   bit reset_mode;
   bit target_mode;
+  int dw_percent;  // share of DWCONV layers
   int disturb_cycle;
 
   // LAYERS AND EXPECTED PASSES
@@ -482,7 +483,9 @@ module tb_bz_seq
     bit two;
     bz_col_cfg_t col;
 
-    `BZ_CHECK(cmd.pass.mode == PE_MODE_CONV && cmd.pass.w4 == l.d.flags.w4, {where, " mode"})
+    `BZ_CHECK(
+        cmd.pass.mode == (l.depthwise() ? PE_MODE_DW : PE_MODE_CONV) && cmd.pass.w4 == l.d.flags.w4,
+        {where, " mode"})
     `BZ_CHECK(
         cmd.pass.p4 == l.d.p4 && cmd.pass.ce == l.d.ce && cmd.pass.s == l.d.s && cmd.pass.u == l.d.u,
         {where, " shape"})
@@ -510,15 +513,18 @@ module tb_bz_seq
     for (int j = 0; j < p.jobs; j++) begin
       if (j < MAX_COLS / 2) col = cmd.cols_lo[j];
       else col = cmd.cols_hi[j-MAX_COLS/2];
-      `BZ_CHECK(int'(col.e) == p.e[j] && int'(col.mb) == p.b[j] && col.dg == '0, $sformatf(
-                "%s column %0d job (%0d, %0d), expected (%0d, %0d)",
-                where,
-                j,
-                col.e,
-                col.mb,
-                p.e[j],
-                p.b[j]
-                ))
+      `BZ_CHECK(
+          int'(col.e) == p.e[j] && int'(col.mb) == p.b[j]
+                && int'(col.dg) == (l.depthwise() ? p.b[j] : 0),
+          $sformatf(
+          "%s column %0d job (%0d, %0d), expected (%0d, %0d)",
+          where,
+          j,
+          col.e,
+          col.mb,
+          p.e[j],
+          p.b[j]
+          ))
     end
 
     // stored rows of the tile
@@ -545,7 +551,7 @@ module tb_bz_seq
                 ))
     end
     for (int i = 0; i < p.pairs; i++) begin
-      `BZ_CHECK(p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi), $sformatf(
+      `BZ_CHECK(l.depthwise() || (p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi)), $sformatf(
                 "%s group %0d outside %0d..%0d", where, p.g[i], cmd.g_lo, cmd.g_hi))
       for (int j = 0; j < p.jobs; j++) begin
         int needed = p.e[j] * l.d.u + p.r[i];
@@ -555,8 +561,14 @@ module tb_bz_seq
                   ))
       end
     end
-    `BZ_CHECK(cmd.g_lo == GROUP_W'(p.g[0]) && cmd.g_hi == GROUP_W'(p.g[p.pairs-1]), {
-              where, " group range"})
+    // A depthwise pass reads the channel groups of its jobs.
+    if (l.depthwise()) begin
+      `BZ_CHECK(cmd.g_lo == GROUP_W'(p.b[0]) && cmd.g_hi == GROUP_W'(p.b[p.jobs-1]), {
+                where, " group range"})
+    end else begin
+      `BZ_CHECK(cmd.g_lo == GROUP_W'(p.g[0]) && cmd.g_hi == GROUP_W'(p.g[p.pairs-1]), {
+                where, " group range"})
+    end
 
     // Every stored row the feeder reads is where the tile's load put it.
     for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
@@ -636,28 +648,48 @@ module tb_bz_seq
   // PPU COMMANDS
   task automatic check_ppu(SeqPass p, bz_ppu_cmd_t cmd);
     SeqLayer l = p.layer;
+    bz_ppu_pass_t pc = cmd.pass;
     string where = $sformatf("layer %0d pass %0d ppu", l.index, p.seq);
     int t = p.tile;
     longint key = tile_key(l, t);
-    `BZ_CHECK(int'(cmd.cols) == p.jobs && cmd.p4 == l.d.p4 && int'(cmd.f) == l.d.f, {
-              where, " shape"})
-    `BZ_CHECK(cmd.m == l.d.m && cmd.clamp_lo == l.d.clamp_lo && cmd.clamp_hi == l.d.clamp_hi, {
-              where, " element parameters"})
+    int row, group, col_addr, block_addr;
+    `BZ_CHECK(cmd.kind == PPU_PASS && cmd.pool == '0, {where, " kind"})
+    `BZ_CHECK(int'(pc.cols) == p.jobs && pc.p4 == l.d.p4 && int'(pc.f) == l.d.f, {where, " shape"})
+    `BZ_CHECK(
+        pc.m == l.d.m && pc.clamp_lo == l.d.clamp_lo && pc.clamp_hi == l.d.clamp_hi && pc.residual == l.d.flags.residual,
+        {where, " element parameters"})
+    `BZ_CHECK(int'(pc.rows) == l.rows_out[t] && int'(pc.row_pitch) == l.opitch, {
+              where, " tile rows"})
     `BZ_CHECK(l.param_load >= 0, {where, " before the parameter load"})
+
+    // Columns are expanded as the PPU walks them: the next tile row, or row 0
+    // of the next block.
+    row = int'(pc.e_first);
+    group = int'(pc.group_first);
+    col_addr = int'(pc.out_addr);
+    block_addr = int'(pc.out_block);
     for (int j = 0; j < p.jobs; j++) begin
-      `BZ_CHECK(int'(cmd.group[j]) == p.b[j] * l.d.p4, $sformatf("%s column %0d group", where, j))
+      `BZ_CHECK(row == p.e[j] - l.e0[t] && group == p.b[j] * l.d.p4, $sformatf(
+                "%s column %0d job (%0d, %0d), expected (%0d, %0d)",
+                where,
+                j,
+                row,
+                group,
+                p.e[j] - l.e0[t],
+                p.b[j] * l.d.p4
+                ))
       for (int q = 0; q < l.d.p4; q++) begin
-        int group = p.b[j] * l.d.p4 + q;
-        int out_start = int'(cmd.out_addr[j]) + q * int'(cmd.group_pitch);
-        if (group >= l.m4) continue;
+        int out_start = (col_addr + q * int'(pc.group_pitch)) % GLB_WORDS;
+        int param_word = (int'(pc.param_base) + group + q) % (1 << GLB_ADDR_W);
+        if (group + q >= l.m4) continue;
         if (l.param_load >= 0) begin
-          int expected = glb_word_of(loads[l.param_load].cmd, l.param_addr + 32 * group, 32);
-          `BZ_CHECK(int'(cmd.param_addr[j]) + q == expected,
+          int expected = glb_word_of(loads[l.param_load].cmd, l.param_addr + 32 * (group + q), 32);
+          `BZ_CHECK(param_word == expected,
                     $sformatf("%s column %0d parameters of group %0d at %0d, expected %0d", where,
-                              j, group, int'(cmd.param_addr[j]) + q, expected))
-          expect_owner(int'(cmd.param_addr[j]) + q, l.param_load, where);
+                              j, group + q, param_word, expected))
+          expect_owner(param_word, l.param_load, where);
         end
-        out_row[row_key(l, t, group, p.e[j]-l.e0[t])] = out_start;
+        out_row[row_key(l, t, group+q, p.e[j]-l.e0[t])] = out_start;
         for (int x8 = 0; x8 < l.opitch; x8++) begin
           int word = out_start + x8;
           `BZ_CHECK(in_region(l.d.glb_out, word), $sformatf(
@@ -668,6 +700,15 @@ module tb_bz_seq
           out_owner[word] = key;
           glb_owner[word] = -1;
         end
+      end
+      if (row == int'(pc.rows) - 1) begin
+        row = 0;
+        group += l.d.p4;
+        block_addr = (block_addr + l.d.p4 * int'(pc.group_pitch)) % (1 << GLB_ADDR_W);
+        col_addr   = block_addr;
+      end else begin
+        row++;
+        col_addr = (col_addr + int'(pc.row_pitch)) % (1 << GLB_ADDR_W);
       end
     end
   endtask
@@ -808,6 +849,7 @@ module tb_bz_seq
     flush_mode = $test$plusargs("flush");
     reset_mode = $test$plusargs("reset");
     disturb_cycle = -1;
+    if (!$value$plusargs("dw=%d", dw_percent)) dw_percent = 0;
 
     for (int w = 0; w < GLB_WORDS; w++) begin
       glb_owner[w] = -1;
@@ -816,7 +858,12 @@ module tb_bz_seq
     for (int i = 0; i < num_layers && i < MAX_LAYERS; i++) begin
       automatic SeqLayer l = new(i);
       while (!l.draw(
-          GLB_WORDS, ARRAY_ROWS, ARRAY_COLS, rate_mode || ($urandom % 4 == 0), rate_mode
+          GLB_WORDS,
+          ARRAY_ROWS,
+          ARRAY_COLS,
+          rate_mode || ($urandom % 4 == 0),
+          rate_mode,
+          $urandom % 100 < dw_percent
       )) begin
       end
       if (target_mode) l.target();
@@ -882,6 +929,7 @@ module tb_bz_seq
     $display("layers %0d, passes %0d, cycles %0d", layers.size(), pass_seq, cycle);
     $display("split weight loads %0d, split ifmap loads %0d, passes over three or more blocks %0d",
              split_weight_loads, split_ifmap_loads, wide_passes);
+    $display("depthwise layers %0d", dw_layers());
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
@@ -897,6 +945,12 @@ module tb_bz_seq
     end
     `BZ_FINISH("tb_bz_seq")
   end
+
+  function automatic int dw_layers();
+    int count = 0;
+    foreach (layers[i]) count += layers[i].depthwise();
+    return count;
+  endfunction
 
   function automatic int abandoned_count();
     int count = 0;
