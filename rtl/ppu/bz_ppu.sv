@@ -35,7 +35,7 @@ module bz_ppu
   localparam int MULT_W = 16;
   localparam int SHIFT_W = 6;
   localparam int LANE_STAGES = 5;
-  localparam int WRITE_DEPTH = 16;
+  localparam int WRITE_DEPTH = 128;
   localparam int Q_W = $clog2(MAX_P4);
   localparam int POS_W = $clog2(ENTRIES_PER_WORD);
   localparam int COUNT_W = $clog2(WRITE_DEPTH + 1);
@@ -178,6 +178,7 @@ module bz_ppu
       .i_glb_ready   (param_rd_ready),
       .o_glb_addr    (param_rd_addr),
       .i_glb_rdata   (i_glb_rd_rdata),
+      .i_rd_valid    (accept),
       .i_rd_slot     (sum_slot_r),
       .i_rd_col      (read_col),
       .i_rd_group    (read_group),

@@ -32,12 +32,6 @@ module bz_ppu_pack
     output logic [COUNT_W-1:0] o_count
 );
 
-  localparam int PTR_W = $clog2(QUEUE_DEPTH);
-
-  logic clear_n;
-
-  assign clear_n = rst_n && !i_flush;
-
   // STAGING
   // The macros have no write mask, so each (column, group) collects its
   // eight pixels here and leaves as one whole word.
@@ -81,29 +75,16 @@ module bz_ppu_pack
 
   // WRITE QUEUE
   // Two words can finish in one cycle and one leaves, so the queue takes two
-  // pushes. The caller reserves room before it accepts the sums. The depth
-  // is a power of two so that the pointers wrap on their own. When the last
-  // chain word of a command writes nothing, a done marker is queued in its
-  // place, so o_done still follows the command's last write.
-  bz_ppu_word_t               queue_r     [QUEUE_DEPTH];
-  logic   [  PTR_W-1:0] write_ptr_r;
-  logic   [  PTR_W-1:0] read_ptr_r;
-  logic   [COUNT_W-1:0] count_r;
-  logic   [        1:0] push;
-  logic                 marker;
-  logic                 first_push;
-  bz_ppu_word_t               pushed      [          2];
-  logic   [  PTR_W-1:0] second_ptr;
-  logic                 queue_valid;
-  logic                 queue_pop;
-  logic                 slice_ready;
+  // pushes. The caller reserves room before it accepts the sums. When the
+  // last chain word of a command writes nothing, a done marker is queued in
+  // its place, so o_done still follows the command's last write.
+  logic         [1:0] push;
+  logic               marker;
+  bz_ppu_word_t [1:0] pushed;
 
-  assign push[0]    = i_valid[0] && i_complete[0];
-  assign push[1]    = i_valid[1] && i_complete[1];
-  assign marker     = i_last && push == '0;
-  assign first_push = push[0] || marker;
-  assign queue_pop  = queue_valid && slice_ready;
-  assign o_pop      = queue_pop;
+  assign push[0] = i_valid[0] && i_complete[0];
+  assign push[1] = i_valid[1] && i_complete[1];
+  assign marker  = i_last && push == '0;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -119,63 +100,27 @@ module bz_ppu_pack
     end
     pushed[0].write = push[0];
     pushed[0].last  = i_last && !push[1];
-    second_ptr = write_ptr_r + PTR_W'(first_push);
   end
 
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      write_ptr_r <= '0;
-      read_ptr_r  <= '0;
-      count_r     <= '0;
-    end else begin
-      write_ptr_r <= write_ptr_r + PTR_W'(first_push) + PTR_W'(push[1]);
-      read_ptr_r  <= read_ptr_r + PTR_W'(queue_pop);
-      count_r     <= count_r + COUNT_W'(first_push) + COUNT_W'(push[1]) - COUNT_W'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (first_push) begin
-      queue_r[write_ptr_r] <= pushed[0];
-    end
-    if (push[1]) begin
-      queue_r[second_ptr] <= pushed[1];
-    end
-  end
-
-  assign queue_valid = count_r != '0;
-
-  // OUTPUT SLICE
-  // The finishing stage is driven from flops, because the queue read
-  // multiplexer and its pointer fanout leave no time for the read port
-  // arbitration after it.
-  bz_skid #(
-      .WIDTH($bits(bz_ppu_word_t))
-  ) u_slice (
+  bz_ppu_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
       .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(queue_valid),
-      .o_ready(slice_ready),
-      .i_data (queue_r[read_ptr_r]),
+      .rst_n  (rst_n),
+      .i_flush(i_flush),
+      .i_push ({push[1], push[0] || marker}),
+      .i_word (pushed),
       .o_valid(o_valid),
       .i_ready(i_ready),
-      .o_data (o_word)
+      .o_word (o_word),
+      .o_pop  (o_pop),
+      .o_count(o_count)
   );
 
-  assign o_count = count_r;
-
   // ASSERTIONS
-  if ((1 << PTR_W) != QUEUE_DEPTH) begin : gen_depth_check
-    $error("bz_ppu_pack: QUEUE_DEPTH must be a power of two");
-  end
-
 `ifndef SYNTHESIS
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      count_r + COUNT_W'(first_push) + COUNT_W'(push[1]) <= COUNT_W'(QUEUE_DEPTH) + COUNT_W'(queue_pop));
-
   a_marker_is_last :
-  assert property (@(posedge clk) disable iff (!clear_n) o_valid && !o_word.write |-> o_word.last);
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush) o_valid && !o_word.write |-> o_word.last);
 `endif
 
 endmodule

@@ -28,6 +28,7 @@ module bz_ppu_param
     input  logic                                             i_glb_ready,
     output glb_addr_t                                        o_glb_addr,
     input  glb_word_t                                        i_glb_rdata,
+    input  logic                                             i_rd_valid,
     input  logic                                             i_rd_slot,
     input  logic         [     COL_W-1:0]                    i_rd_col,
     input  logic         [           1:0][     Q_W-1:0]      i_rd_group,
@@ -41,12 +42,6 @@ module bz_ppu_param
   localparam int MULT_LSB = 32;
   localparam int SHIFT_LSB = 48;
   localparam int M4_W = DIM_W - 1;
-
-  typedef struct packed {
-    logic [LANES-1:0][PSUM_W-1:0]  bias;
-    logic [LANES-1:0][MULT_W-1:0]  mult;
-    logic [LANES-1:0][SHIFT_W-1:0] shift;
-  } param_t;
 
   typedef enum logic [1:0] {
     PARAM_IDLE,
@@ -218,42 +213,54 @@ module bz_ppu_param
 
   // STORE
   // Entry (slot, column, group) holds the four channel records of one GLB
-  // word. A slot is refilled only after its command has written its last
-  // word, so loads never meet reads of the same slot.
-  param_t store_r  [2][ARRAY_COLS][MAX_P4];
-  param_t incoming;
-  tag_t   arriving;
+  // word, one record per macro column. Each chain word of a psum word reads
+  // its own copy, and both copies are written together. A slot is refilled
+  // only after its command has written its last word, so loads never meet
+  // reads of the same slot.
+  localparam int ENTRIES = 2 * ARRAY_COLS * MAX_P4;
+  localparam int ADDR_W = $clog2(ENTRIES);
+  localparam int RF_ADDR_W = 6;
+  localparam int RF_WORDS = 1 << RF_ADDR_W;
+  localparam int DEEP = (ENTRIES + RF_WORDS - 1) / RF_WORDS;
+  localparam int SEL_W = (DEEP > 1) ? $clog2(DEEP) : 1;
 
-  assign arriving = tag_r[GLB_RD_LATENCY-1];
+  tag_t                      arriving;
+  logic [    ADDR_W-1:0]     write_addr;
+  logic [1:0][ADDR_W-1:0]    read_addr;
+  logic [1:0][  SEL_W-1:0]   read_sel_r;
+  logic [1:0][DEEP-1:0][LANES-1:0][RECORD_W-1:0] record;
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      incoming.bias[l]  = i_glb_rdata[l*RECORD_W+:PSUM_W];
-      incoming.mult[l]  = i_glb_rdata[l*RECORD_W+MULT_LSB+:MULT_W];
-      incoming.shift[l] = i_glb_rdata[l*RECORD_W+SHIFT_LSB+:SHIFT_W];
+  assign arriving   = tag_r[GLB_RD_LATENCY-1];
+  assign write_addr = ADDR_W'({arriving.slot, arriving.col, arriving.group});
+
+  for (genvar c = 0; c < 2; c++) begin : gen_copy
+    assign read_addr[c] = ADDR_W'({i_rd_slot, i_rd_col, i_rd_group[c]});
+
+    for (genvar d = 0; d < DEEP; d++) begin : gen_depth
+      for (genvar l = 0; l < LANES; l++) begin : gen_lane
+        bz_ram_rf_64x64 u_ram (
+            .clk    (clk),
+            .i_wen  (tag_valid_r[GLB_RD_LATENCY-1] && (DEEP == 1 ||
+                     32'(write_addr >> RF_ADDR_W) == d)),
+            .i_waddr(RF_ADDR_W'(write_addr)),
+            .i_wdata(i_glb_rdata[l*RECORD_W+:RECORD_W]),
+            .i_ren  (i_rd_valid && (DEEP == 1 || 32'(read_addr[c] >> RF_ADDR_W) == d)),
+            .i_raddr(RF_ADDR_W'(read_addr[c])),
+            .o_rdata(record[c][d][l])
+        );
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (tag_valid_r[GLB_RD_LATENCY-1]) begin
-      store_r[arriving.slot][arriving.col][arriving.group] <= incoming;
+    always_ff @(posedge clk) begin
+      if (i_rd_valid) begin
+        read_sel_r[c] <= SEL_W'(read_addr[c] >> RF_ADDR_W);
+      end
     end
-  end
 
-  // READ PORTS
-  param_t selected[2];
-
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      selected[c] = store_r[i_rd_slot][i_rd_col][i_rd_group[c]];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < 2; c++) begin
-      o_bias[c]  <= selected[c].bias;
-      o_mult[c]  <= selected[c].mult;
-      o_shift[c] <= selected[c].shift;
+    for (genvar l = 0; l < LANES; l++) begin : gen_field
+      assign o_bias[c][l]  = record[c][read_sel_r[c]][l][0+:PSUM_W];
+      assign o_mult[c][l]  = record[c][read_sel_r[c]][l][MULT_LSB+:MULT_W];
+      assign o_shift[c][l] = record[c][read_sel_r[c]][l][SHIFT_LSB+:SHIFT_W];
     end
   end
 

@@ -140,6 +140,10 @@ module bz_top
   logic           ppu_cmd_ready;
   bz_ppu_cmd_t    ppu_cmd;
   logic           ppu_done;
+  // Pooled-tile completions reach the sequencer together with its pooled layers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           ppu_pool_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // GLB PORTS
   logic        [GLB_PORTS-1:0] glb_req_valid;
@@ -472,6 +476,7 @@ module bz_top
     .o_cmd_ready    (ppu_cmd_ready),
     .i_cmd          (ppu_cmd),
     .o_done         (ppu_done),
+    .o_pool_done    (ppu_pool_done),
     .i_psum_valid   (ppu_psum_valid),
     .o_psum_ready   (ppu_psum_ready),
     .i_psum         (ppu_psum),

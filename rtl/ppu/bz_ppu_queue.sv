@@ -1,0 +1,157 @@
+// Write queue of finished output words in register-file macros.
+module bz_ppu_queue
+  import bz_pkg::*;
+  import bz_ppu_pkg::*;
+#(
+    parameter int DEPTH = 128,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       i_flush,
+    input  logic         [        1:0] i_push,
+    input  bz_ppu_word_t [        1:0] i_word,
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output bz_ppu_word_t               o_word,
+    output logic                       o_pop,    // an entry left the macros
+    output logic         [COUNT_W-1:0] o_count
+);
+
+  localparam int RF_W = 64;
+  localparam int RF_WORDS = 64;
+  localparam int WORD_W = $bits(bz_ppu_word_t);
+  localparam int SLICES = (WORD_W + RF_W - 1) / RF_W;
+  localparam int BANK_DEPTH = DEPTH / 2;
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int ROW_W = PTR_W - 1;
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
+
+  typedef logic [SLICES*RF_W-1:0] row_t;
+
+  logic clear_n;
+
+  assign clear_n = rst_n && !i_flush;
+
+  // POINTERS
+  // Consecutive entries alternate between two banks, so the two pushes of
+  // one cycle always go to different banks.
+  logic [  PTR_W-1:0] write_ptr_r;
+  logic [  PTR_W-1:0] read_ptr_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [        1:0] bank_write;
+  logic [        1:0][ROW_W-1:0] bank_addr;
+  row_t [        1:0] bank_data;
+  logic [  PTR_W-1:0] second_ptr;
+  logic               first;  // the first push of the cycle is i_word[0]
+  logic               read;
+  logic [        1:0] pushes;
+
+  assign first      = i_push[0];
+  assign second_ptr = write_ptr_r + PTR_W'(first);
+  assign pushes     = 2'(i_push[0]) + 2'(i_push[1]);
+
+  always_comb begin
+    bank_write = '0;
+    bank_addr  = '0;
+    bank_data  = '0;
+    if (i_push[0]) begin
+      bank_write[write_ptr_r[0]] = 1'b1;
+      bank_addr[write_ptr_r[0]]  = write_ptr_r[PTR_W-1:1];
+      bank_data[write_ptr_r[0]]  = row_t'(i_word[0]);
+    end
+    if (i_push[1]) begin
+      bank_write[second_ptr[0]] = 1'b1;
+      bank_addr[second_ptr[0]]  = second_ptr[PTR_W-1:1];
+      bank_data[second_ptr[0]]  = row_t'(i_word[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      write_ptr_r <= '0;
+      read_ptr_r  <= '0;
+      count_r     <= '0;
+    end else begin
+      write_ptr_r <= write_ptr_r + PTR_W'(pushes);
+      read_ptr_r  <= read_ptr_r + PTR_W'(read);
+      count_r     <= count_r + COUNT_W'(pushes) - COUNT_W'(read);
+    end
+  end
+
+  // BANKS
+  row_t [1:0] bank_rdata;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    for (genvar s = 0; s < SLICES; s++) begin : gen_slice
+      bz_ram_rf_64x64 u_ram (
+          .clk    (clk),
+          .i_wen  (bank_write[b]),
+          .i_waddr(6'(bank_addr[b])),
+          .i_wdata(bank_data[b][s*RF_W+:RF_W]),
+          .i_ren  (read && read_ptr_r[0] == 1'(b)),
+          .i_raddr(6'(read_ptr_r[PTR_W-1:1])),
+          .o_rdata(bank_rdata[b][s*RF_W+:RF_W])
+      );
+    end
+  end
+
+  // OUTPUT BUFFER
+  // The macros return a word one cycle after the read, so a read is started
+  // only when the buffer has room for it and for the read before. The room
+  // is counted without this cycle's pop to keep the write port's ready out
+  // of the macro read enable, which costs two entries of the buffer.
+  bz_ppu_word_t [OUT_DEPTH-1:0] out_r;
+  logic         [OUT_PTR_W-1:0] out_write_r;
+  logic         [OUT_PTR_W-1:0] out_read_r;
+  logic         [  OUT_PTR_W:0] out_count_r;
+  logic                         returning_r;
+  logic                         return_bank_r;
+  logic                         out_pop;
+
+  assign read    = count_r != '0 && out_count_r + (OUT_PTR_W + 1)'(returning_r) < (OUT_PTR_W + 1)'(OUT_DEPTH);
+  assign out_pop = o_valid && i_ready;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      returning_r <= 1'b0;
+      out_write_r <= '0;
+      out_read_r  <= '0;
+      out_count_r <= '0;
+    end else begin
+      returning_r <= read;
+      out_write_r <= out_write_r + OUT_PTR_W'(returning_r);
+      out_read_r  <= out_read_r + OUT_PTR_W'(out_pop);
+      out_count_r <= out_count_r + (OUT_PTR_W + 1)'(returning_r) - (OUT_PTR_W + 1)'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_bank_r <= read_ptr_r[0];
+    if (returning_r) begin
+      out_r[out_write_r] <= bz_ppu_word_t'(bank_rdata[return_bank_r][WORD_W-1:0]);
+    end
+  end
+
+  assign o_valid = out_count_r != '0;
+  assign o_word  = out_r[out_read_r];
+  assign o_pop   = read;
+  assign o_count = count_r;
+
+  // ASSERTIONS
+  if (DEPTH % 2 != 0 || BANK_DEPTH > RF_WORDS || (1 << PTR_W) != DEPTH) begin : gen_depth_check
+    $error("bz_ppu_queue: DEPTH must be a power of two of at most 128");
+  end
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      count_r + COUNT_W'(pushes) <= COUNT_W'(DEPTH) + COUNT_W'(read));
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      returning_r |-> out_count_r < (OUT_PTR_W + 1)'(OUT_DEPTH) || out_pop);
+`endif
+
+endmodule
