@@ -411,6 +411,7 @@ module bz_ppu
     logic [COL_W-1:0]           col;
     logic [1:0][Q_W-1:0]        group;
     logic [1:0][POS_W-1:0]      pos;
+    logic [1:0]                 half;
     logic [1:0]                 complete;
     logic [1:0][GLB_ADDR_W-1:0] addr;
     logic [1:0][GLB_ADDR_W-1:0] res_addr;
@@ -430,6 +431,8 @@ module bz_ppu
     side_in.group    = s1_group_r;
     side_in.pos[0]   = s1_pixel_r[0][POS_W-1:0];
     side_in.pos[1]   = s1_pixel_r[1][POS_W-1:0];
+    side_in.half[0]  = s1_pixel_r[0][POS_W];
+    side_in.half[1]  = s1_pixel_r[1][POS_W];
     side_in.complete = s1_complete_r;
     side_in.addr     = s1_addr;
     side_in.res_addr = s1_res_addr;
@@ -458,6 +461,7 @@ module bz_ppu
     side_r[0].col      <= side_in.col;
     side_r[0].group    <= side_in.group;
     side_r[0].pos      <= side_in.pos;
+    side_r[0].half     <= side_in.half;
     side_r[0].complete <= side_in.complete;
     side_r[0].in_range <= side_in.in_range;
     side_r[0].addr     <= side_in.addr;
@@ -469,6 +473,7 @@ module bz_ppu
       side_r[s].col      <= side_r[s-1].col;
       side_r[s].group    <= side_r[s-1].group;
       side_r[s].pos      <= side_r[s-1].pos;
+      side_r[s].half     <= side_r[s-1].half;
       side_r[s].complete <= side_r[s-1].complete;
       side_r[s].in_range <= side_r[s-1].in_range;
       side_r[s].addr     <= side_r[s-1].addr;
@@ -501,6 +506,7 @@ module bz_ppu
       .i_col     (side_out.col),
       .i_group   (side_out.group),
       .i_pos     (side_out.pos),
+      .i_half    (side_out.half),
       .i_complete(side_out.complete),
       .i_addr    (side_out.addr),
       .i_res_addr(side_out.res_addr),

@@ -17,6 +17,7 @@ module bz_ppu_pack
     input logic [COL_W-1:0] i_col,
     input logic [1:0][Q_W-1:0] i_group,
     input logic [1:0][POS_W-1:0] i_pos,  // pixel within the output word
+    input logic [1:0] i_half,  // parity of the output word in the row
     input logic [1:0] i_complete,  // last pixel of the word or the row
     input logic [1:0][GLB_ADDR_W-1:0] i_addr,
     input logic [1:0][GLB_ADDR_W-1:0] i_res_addr,
@@ -33,42 +34,132 @@ module bz_ppu_pack
 );
 
   // STAGING
-  // The macros have no write mask, so each (column, group) collects its
-  // eight pixels here and leaves as one whole word.
-  logic [ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] staging_r[ARRAY_COLS] [MAX_P4];
-  logic [ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] current  [         2];
-  logic [ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] finished [         2];
+  // The GLB macros have no write mask, so each (column, group) collects its
+  // eight entries here and leaves as one whole word. Group parity picks one
+  // of two banks, so the chain words of one psum word, which have
+  // consecutive groups unless p4 is odd, use different banks. The macro of
+  // an entry is rotated by the group, which keeps the groups p4 - 1 and 0 of
+  // p4 = 3 in different macros of their shared bank. Each (column, group)
+  // has two buffers, for even and odd words of its row, so a finished word
+  // is read while the next one starts.
+  localparam int RF_W = 64;
+  localparam int RF_ADDR_W = 6;
+  localparam int MACROS = ENTRIES_PER_WORD / 2;
+  localparam int MACRO_W = $clog2(MACROS);
+
   logic                                     chained;
+  logic [1:0]                               stores;  // entry is kept for a later pixel
+  logic [1:0]                               reads;  // finished word has entries in the macros
+  logic [1:0]                               bank;
+  logic [1:0][RF_ADDR_W-1:0]                stage_addr;
+  logic [1:0][MACRO_W-1:0]                  macro;
+  logic [1:0][MACROS-1:0]                   bank_wen;
+  logic [1:0][MACROS-1:0][RF_ADDR_W-1:0]    bank_waddr;
+  logic [1:0][MACROS-1:0][RF_W-1:0]         bank_wdata;
+  logic [1:0][MACROS-1:0][RF_W-1:0]         bank_wmask;
+  logic [1:0]                               bank_ren;
+  logic [1:0][RF_ADDR_W-1:0]                bank_raddr;
+  logic [1:0][MACROS-1:0][RF_W-1:0]         bank_rdata;
 
   // The second chain word can close a word whose earlier pixel came with the
-  // first chain word in the same cycle.
+  // first chain word in the same cycle. Entries of a word that finishes in
+  // this cycle are not stored but forwarded.
   assign chained = i_valid[0] && !i_complete[0] && i_group[1] == i_group[0];
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      current[c] = staging_r[i_col][i_group[c]];
+      bank[c]       = i_group[c][0];
+      stage_addr[c] = RF_ADDR_W'({i_col, i_group[c][Q_W-1:1], i_half[c]});
+      macro[c]      = MACRO_W'(i_pos[c][POS_W-1:1]) + MACRO_W'(i_group[c]);
+      reads[c]      = i_valid[c] && i_complete[c] && i_pos[c] != '0;
     end
-    if (chained) begin
-      current[1][i_pos[0]] = i_entry[0];
+    stores[0] = i_valid[0] && !i_complete[0] && !(chained && i_complete[1]);
+    stores[1] = i_valid[1] && !i_complete[1];
+
+    bank_wen   = '0;
+    bank_waddr = '0;
+    bank_wdata = '0;
+    bank_wmask = '0;
+    for (int c = 0; c < 2; c++) begin
+      if (stores[c]) begin
+        bank_wen[bank[c]][macro[c]]                        = 1'b1;
+        bank_waddr[bank[c]][macro[c]]                      = stage_addr[c];
+        bank_wdata[bank[c]][macro[c]][i_pos[c][0]*ENTRY_W+:ENTRY_W] = i_entry[c];
+        bank_wmask[bank[c]][macro[c]][i_pos[c][0]*ENTRY_W+:ENTRY_W] = '1;
+      end
     end
 
+    bank_ren   = '0;
+    bank_raddr = '0;
     for (int c = 0; c < 2; c++) begin
-      for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-        if (POS_W'(e) < i_pos[c]) begin
-          finished[c][e] = current[c][e];
-        end else if (POS_W'(e) == i_pos[c]) begin
-          finished[c][e] = i_entry[c];
-        end else begin
-          finished[c][e] = '0;
-        end
+      if (reads[c]) begin
+        bank_ren[bank[c]]   = 1'b1;
+        bank_raddr[bank[c]] = stage_addr[c];
       end
     end
   end
 
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    for (genvar m = 0; m < MACROS; m++) begin : gen_macro
+      bz_ram_rf_64x64_mask u_ram (
+          .clk    (clk),
+          .i_wen  (bank_wen[b][m]),
+          .i_waddr(bank_waddr[b][m]),
+          .i_wdata(bank_wdata[b][m]),
+          .i_wmask(bank_wmask[b][m]),
+          .i_ren  (bank_ren[b]),
+          .i_raddr(bank_raddr[b]),
+          .o_rdata(bank_rdata[b][m])
+      );
+    end
+  end
+
+  // FINISHED WORDS
+  // The macros return the stored entries a cycle later, where they meet the
+  // entries that arrived with the finishing chain word.
+  logic [1:0]                               done_r;
+  logic [1:0]                               read_r;
+  logic [1:0]                               bank_r;
+  logic [1:0][Q_W-1:0]                      rotate_r;
+  logic [1:0][POS_W-1:0]                    pos_r;
+  logic [1:0][ENTRY_W-1:0]                  entry_r;
+  logic                                     chained_r;
+  logic [ENTRY_W-1:0]                       chained_entry_r;
+  logic [1:0][ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] finished;
+
   always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      done_r <= '0;
+    end else begin
+      done_r <= i_valid & i_complete;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_r          <= reads;
+    bank_r          <= bank;
+    chained_r       <= chained;
+    chained_entry_r <= i_entry[0];
     for (int c = 0; c < 2; c++) begin
-      if (i_valid[c]) begin
-        staging_r[i_col][i_group[c]][i_pos[c]] <= i_entry[c];
+      rotate_r[c] <= i_group[c];
+      pos_r[c]    <= i_pos[c];
+      entry_r[c]  <= i_entry[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+        finished[c][e] = '0;
+        if (read_r[c]) begin
+          finished[c][e] = bank_rdata[bank_r[c]][MACRO_W'(e/2)+MACRO_W'(rotate_r[c])][(e%2)*ENTRY_W+:ENTRY_W];
+        end
+        if (POS_W'(e) == pos_r[c]) begin
+          finished[c][e] = entry_r[c];
+        end
+        if (c == 1 && chained_r && POS_W'(e) == pos_r[0]) begin
+          finished[c][e] = chained_entry_r;
+        end
       end
     end
   end
@@ -79,27 +170,41 @@ module bz_ppu_pack
   // last chain word of a command writes nothing, a done marker is queued in
   // its place, so o_done still follows the command's last write.
   logic         [1:0] push;
-  logic               marker;
+  logic               marker_r;
   bz_ppu_word_t [1:0] pushed;
+  bz_ppu_word_t [1:0] pushed_r;  // every field but the data
 
-  assign push[0] = i_valid[0] && i_complete[0];
-  assign push[1] = i_valid[1] && i_complete[1];
-  assign marker  = i_last && push == '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      marker_r <= 1'b0;
+    end else begin
+      marker_r <= i_last && (i_valid & i_complete) == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      pushed_r[c].write    <= 1'b1;
+      pushed_r[c].last     <= i_last;
+      pushed_r[c].slot     <= i_slot;
+      pushed_r[c].residual <= i_residual;
+      pushed_r[c].zero     <= i_zero[c];
+      pushed_r[c].fill     <= i_pos[c];
+      pushed_r[c].addr     <= i_addr[c];
+      pushed_r[c].res_addr <= i_res_addr[c];
+      pushed_r[c].data     <= '0;
+    end
+    pushed_r[0].write <= i_valid[0] && i_complete[0];
+    pushed_r[0].last  <= i_last && !(i_valid[1] && i_complete[1]);
+  end
+
+  assign push = done_r;
 
   always_comb begin
+    pushed = pushed_r;
     for (int c = 0; c < 2; c++) begin
-      pushed[c].write    = 1'b1;
-      pushed[c].last     = i_last;
-      pushed[c].slot     = i_slot;
-      pushed[c].residual = i_residual;
-      pushed[c].zero     = i_zero[c];
-      pushed[c].fill     = i_pos[c];
-      pushed[c].addr     = i_addr[c];
-      pushed[c].res_addr = i_res_addr[c];
-      pushed[c].data     = finished[c];
+      pushed[c].data = finished[c];
     end
-    pushed[0].write = push[0];
-    pushed[0].last  = i_last && !push[1];
   end
 
   bz_ppu_queue #(
@@ -108,7 +213,7 @@ module bz_ppu_pack
       .clk    (clk),
       .rst_n  (rst_n),
       .i_flush(i_flush),
-      .i_push ({push[1], push[0] || marker}),
+      .i_push ({push[1], push[0] || marker_r}),
       .i_word (pushed),
       .o_valid(o_valid),
       .i_ready(i_ready),
@@ -119,6 +224,15 @@ module bz_ppu_pack
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_store_ports_free :
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush)
+      stores == 2'b11 && bank[0] == bank[1] |-> macro[0] != macro[1] ||
+      (stage_addr[0] == stage_addr[1] && i_pos[0][0] != i_pos[1][0]));
+
+  a_read_banks_differ :
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush)
+      reads == 2'b11 |-> bank[0] != bank[1]);
+
   a_marker_is_last :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush) o_valid && !o_word.write |-> o_word.last);
 `endif

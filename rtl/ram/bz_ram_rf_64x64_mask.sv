@@ -1,0 +1,34 @@
+// Two-port 64x64 register file with a bit write mask on the ASAP7 fakeregfile_64x64 macro.
+module bz_ram_rf_64x64_mask (
+    input  logic        clk,
+    input  logic        i_wen,
+    input  logic [ 5:0] i_waddr,
+    input  logic [63:0] i_wdata,
+    input  logic [63:0] i_wmask,
+    input  logic        i_ren,
+    input  logic [ 5:0] i_raddr,
+    output logic [63:0] o_rdata
+);
+
+  fakeregfile_64x64 u_macro (
+      .rclk     (clk),
+      .wclk     (clk),
+      .ren_in   (i_ren),
+      .wen_in   (i_wen),
+      .raddr_in (i_raddr),
+      .waddr_in (i_waddr),
+      .wdata_in (i_wdata),
+      .wmask_in (i_wmask),
+      .rdata_out(o_rdata)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_control_known :
+  assert property (@(posedge clk) !$isunknown({i_ren, i_wen}));
+
+  a_no_read_during_write :
+  assert property (@(posedge clk) !(i_ren && i_wen && i_raddr == i_waddr));
+`endif
+
+endmodule
