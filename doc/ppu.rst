@@ -2,11 +2,12 @@ Post-processing unit
 ====================
 
 ``bz_ppu`` takes the final sums of each horizontal pass from the psum-out
-engine, requantizes every element to INT8 and writes whole output words to the
-GLB. One ``bz_ppu_cmd_t`` describes one pass. The arithmetic is the one in the
-"Arithmetic" section of ``interface.rst``, and the port list is the ``bz_ppu``
-table in ``microarchitecture.rst``. Pooling and the residual add are not built
-in this release.
+engine, requantizes every element to INT8, adds the residual, clamps and
+writes whole output words to the GLB. When a layer pools, it also pools each
+finished output tile into the pooled part of the tile buffer, in a pipeline
+of its own that runs alongside the element path. The arithmetic is the one in
+the "Arithmetic" section of ``interface.rst``, and the GLB layout of the
+output, residual and pooled tiles is in its "Global buffer" table.
 
 Structure
 ---------
@@ -17,46 +18,55 @@ Structure
    * - Module
      - Contents
    * - ``bz_ppu``
-     - command slots, per-column sum counters, write credits, parameter read
-       stage, eight element lanes and their sideband pipeline
+     - command slots, column table, per-column sum counters, write credits,
+       eight element lanes and their sideband, read and write port sharing
    * - ``bz_ppu_param``
-     - parameter loader on the PPU read port and the double-buffered
-       parameter store
+     - column walk, parameter loader and the parameter store in
+       ``fakeregfile_64x64`` macros
    * - ``bz_ppu_lane``
-     - six-stage requantization of one element
+     - five-stage requantization of one element (steps 1 to 4)
    * - ``bz_ppu_pack``
-     - staging registers, output word assembly, write queue and output slice
+     - output word staging in masked ``fakeregfile_64x64`` macros and word
+       assembly
+   * - ``bz_ppu_queue``
+     - write queue of 128 words in ``fakeregfile_64x64`` macros
+   * - ``bz_ppu_finish``
+     - residual read, residual add, clamp and channel mask (steps 5 to 7)
+   * - ``bz_ppu_pool``
+     - pooling engine
 
 The element path is eight lanes wide, which is two chain words, so one psum
-word is taken per cycle. ``PPU_LANES`` must be at least eight. Lanes beyond
-eight are kept for the pooling pipeline and are not instantiated yet.
+word is taken per cycle. ``PPU_LANES`` must be at least eight. The pooling
+engine takes one GLB word (eight entries of four channels) per cycle.
+``ARRAY_COLS`` sizes the per-column state, and the reduced build sets it to 4.
 
-A second parameter, ``ARRAY_COLS`` (16 by default), sizes the per-column state:
-column counters, parameter store and staging registers. The reduced build
-should set it to 4, which cuts the storage to a quarter.
+Commands
+--------
 
-Commands and parameters
------------------------
+``bz_ppu_cmd_t`` carries either a pass (``PPU_PASS``) or a pooled tile
+(``PPU_POOL``). Commands are taken in order. A pass goes into one of two
+slots, and a pooled tile goes to the pooling engine, which holds one waiting
+command besides the one it runs.
 
-Two command slots alternate. A command is taken into the free slot, its
-parameters are loaded into that slot's half of the parameter store, and its
-sums are accepted once the load is complete. The next command's parameters
-therefore load while the current command's sums flow. A slot is released when
-the last output word of its command has been written, which is also when
-``o_done`` pulses, so a load never meets a read of the same half. A slot that
-has taken every sum but is still draining its writes accepts no more sums.
+A pass does not list its columns. Column 0 has the job ``(e_first,
+group_first)`` and the address ``out_addr``, and each further column takes
+the next tile row, or row 0 of the next block after the last row of the tile:
 
-The loader steps through every column ``j < cols`` and group ``q < p4``, one
-entry per cycle. It reads ``param_addr[j] + q`` for the groups below ``M4`` and
-writes each returned word to store entry ``(slot, j, q)`` three cycles later. An entry holds the four channel records
-of the word: bias (32 bits), multiplier (16 bits) and shift. The shift is kept
-in 6 bits because it never exceeds 47. The store is 2 x 16 x 4 entries of 216
-bits in flops at full size. It has two registered read ports, one for each
-chain word of a psum word.
+* next row: address plus ``row_pitch``,
+* next block: ``out_block`` plus ``p4 group_pitch``, group plus ``p4``.
 
-The parameter load is hidden only when the previous command's sums take longer
-than ``cols * p4`` cycles plus a few cycles of handover. A pass with few
-columns and short rows can wait for its parameters.
+The parameter loader walks the columns one per cycle in this way, with one
+adder per step. For every column it writes the output address, the residual
+address (output address plus ``res_offset``), the first group and the number
+of groups below ``M4`` into the column table, and it reads the parameter word
+``param_base + group`` of each of those groups. The next pass's walk and
+parameter load run while the current pass's sums flow, so they are hidden
+when the current pass takes more than ``cols`` plus the number of parameter
+words cycles.
+
+A slot is released when the last output word of its pass has been written,
+which is also when ``o_done`` pulses. A slot that has taken every sum but is
+still draining its writes accepts no more sums.
 
 Sum order and counters
 ----------------------
@@ -65,8 +75,8 @@ The words of column ``j`` arrive in ``(x, q)`` order, pixel outer and group
 inner, and a psum word carries two consecutive chain words of one column. The
 columns interleave in any order, so each column keeps its own pixel and group
 counters. The counters of the first chain word give the second by one step,
-and the command ends when every column below ``cols`` has sent its last chain
-word ``(f - 1, p4 - 1)``. The counters are then cleared for the next command.
+and the pass ends when every column below ``cols`` has sent its last chain
+word ``(f - 1, p4 - 1)``.
 
 Element pipeline
 ----------------
@@ -79,7 +89,7 @@ Element pipeline
    * - S0
      - handshake, column counters, parameter store read
    * - S1
-     - output address, channel mask, lane inputs
+     - output and residual address, channel mask, lane inputs
    * - L1
      - ``t = acc + bias``, wrapping to 32 bits
    * - L2
@@ -90,169 +100,218 @@ Element pipeline
      - arithmetic shift by ``shift`` and the round bit
    * - L5
      - round and saturate to INT8
-   * - L6
-     - clamp to ``[clamp_lo, clamp_hi]``, zero for channels at or above ``m``
    * - pack
-     - staging write, word assembly, write queue push
+     - staging write, read of a finished word
+   * - pack + 1
+     - word assembly, queue push
+   * - finish
+     - residual word, saturating add, clamp, channel and row-end zeros
 
 The rounding takes the floor of ``u / 2^shift`` from the arithmetic shift and
 adds one when the bit below the result is set and either a lower bit or the
-result's own low bit is set. This is round half to even for both signs. A
-shift of zero has no round bit.
+result's own low bit is set. This is round half to even for both signs.
+
+The parameter store keeps the four 8-byte records of a parameter word as they
+are in the GLB, one record per macro, at address ``(slot, column, group)``.
+The two chain words of a psum word read different entries, so the store has
+two copies, each written with every record. At full size an entry address has
+7 bits and each copy is two macros deep, 16 macros in all. The reduced build
+uses 8.
 
 Output words
 ------------
 
 Chain word ``(x, q)`` of column ``j`` is the 4-byte entry ``x mod 8`` of the
-output word at ``out_addr[j] + q * group_pitch + x / 8``. The GLB macros have
-no write mask, so each ``(j, q)`` collects its entries in a staging register,
-``ARRAY_COLS`` x 4 words of 256 bits in all. The word is written when entry 7 arrives or
-when ``x = f - 1``, and in the latter case the entries past the row end are
-written as zero. The finished word is assembled from the staging register and
-the arriving entry in the same cycle, and when both chain words of a psum word
-fall into one output word the first one is forwarded to the second.
+output word at the column's address plus ``q group_pitch + x / 8``. The GLB
+macros have no write mask, so each ``(j, q)`` collects its entries in the
+staging macros and the word is written when entry 7 arrives or at ``x = f -
+1``.
 
-Two words can finish in one cycle, so the write queue takes two pushes and
-hands one word per cycle to a two-entry register slice that drives the write
-port. The slice keeps the queue's read multiplexer out of the GLB arbitration
-path. A psum word is accepted only when the queue has room for every word that
-it can finish, counting the words still in the pipeline. The pipeline itself
-never stalls. The queue has 16 entries because with ``p4 = 4`` every column
-finishes four words within two psum words at each eighth pixel, and these
-bursts overlap when the columns interleave. An 8-entry queue lost cycles in the
-rate check of the reduced build.
+The staging uses eight macros with a bit write mask, in two banks of four.
+Group ``q`` uses bank ``q mod 2`` at address ``(j, q / 2, w mod 2)``, where
+``w`` is the word's index in the row, so each ``(j, q)`` has one buffer for
+even and one for odd words. Entry ``e`` is the half ``e mod 2`` of macro
+``(e / 2 + q) mod 4``. With these rules the two chain words of a psum word
+never need one write port for two addresses:
 
-Groups past M4
---------------
+* groups ``q`` and ``q + 1`` use different banks,
+* with ``p4 = 3``, groups 2 and 0 share bank 0, and the rotation by ``q``
+  puts entries ``e`` and ``e + 1`` in different macros,
+* with ``p4 = 1`` both chain words write one word, with one masked write
+  when they share a macro.
 
-When ``M4 = ceil(m / 4)`` is not a multiple of ``p4``, the last output-channel
-block names groups ``group[j] + q >= M4``. Their parameter words can lie past
-the end of the parameter array and their output words past the output tile
-buffer, so these groups are neither read nor written. When a command is taken,
-we store for each column the number of its groups below ``M4``, which is
-``min(p4, M4 - group[j])`` and zero when ``group[j] >= M4``. The loader steps
-over the other entries without a read, and the intake marks each chain word as
-in range or not.
+An entry whose word finishes in the same cycle is not stored. The finishing
+chain word reads the word's bank, and a cycle later the stored entries meet
+the forwarded ones. Two words that finish in one cycle are in different
+banks, except when one of them holds a single entry, which needs no read.
+The even and odd buffers let the next word of a ``(j, q)`` start while the
+finished one is read.
 
-A chain word past ``M4`` still goes through the lanes at full rate, but it
-writes no staging entry and finishes no output word. A column can therefore
-end, and a command can end, on a psum word that writes nothing. The command's
-last psum word then queues a done marker instead of a word. The marker passes
-the output slice without a GLB request and pulses ``o_done``, so ``o_done``
-still follows the last real write, and a command with no real word completes
-too. Every column end that writes nothing reserves a queue entry for the
-marker, and the entry is returned one cycle later unless that psum word ended
-the command. This keeps the column reduction that finds the command end out
-of the credit adder.
+Two words can finish in one cycle, so the queue takes two pushes, into two
+banks of macros that alternate by entry. It reads one word per cycle into a
+four-entry output buffer, because the macros return data a cycle after the
+read. A psum word is accepted only when the queue has room for every word
+that it can finish, counting the words still in the pipeline, and the
+pipeline itself never stalls.
 
-Size and timing
----------------
+The queue is 128 words deep because of the row ends. With ``p4 = 4`` and all
+16 columns ending a row of 65 pixels together, each ``(j, q)`` finishes a
+word at pixel 63 and another at pixel 64, which is 128 words in about 64 psum
+words. The port takes one word per cycle, so about 64 words wait. A 16-word
+queue stalled the intake in that case. Rows of fewer than eight pixels can
+finish more than one word per psum word on average, and those layers run
+below the psum-out rate.
 
-The unit has about 51,000 flops at full size (generic Yosys synthesis) and
-19,000 in the reduced build with ``ARRAY_COLS = 4`` (ASAP7 mapping). Most of
-them are the parameter store, the staging registers and the write queue. This matters for the unit-by-unit layout, and a single-ported RAM
-behind a wrapper could replace the parameter store in a later release.
+When ``M4`` is not a multiple of ``p4``, the last block names groups at or
+above ``M4``. Their chain words go through the lanes but write nothing. A
+pass can therefore end on a psum word that writes nothing, and its last psum
+word then queues a done marker instead of a word. The marker passes the
+finishing stage without a GLB request and pulses ``o_done``. Every column end
+that writes nothing reserves a queue entry for the marker, and the entry is
+returned a cycle later unless that psum word ended the pass.
 
-We mapped ``bz_ppu_lane`` alone to the ASAP7 RVT slow-corner libraries with
-Yosys and ABC and timed it with OpenSTA before placement, with an ideal clock
-of 1,876 ps. The worst path, through the partial products, arrives at 1,490 ps
-against 1,746 ps required (356 ps of slack).
+Residual and clamp
+------------------
 
-The reduced build of the whole unit (``ARRAY_COLS = 4``, eight lanes) maps to
-about 110,500 cells, of which the eight lanes take about 30,000. After OpenROAD
-global placement, ``repair_design`` and ``repair_timing`` with the same ideal
-clock, setup timing was met with 2.1 ps of slack. The worst path runs from the
-pack stage's sideband through the staging write enables. The margin is small,
-and a layout run should check it again after clock tree synthesis. The unit is
-well above the 40,000-cell budget of a unit-by-unit layout.
+The finishing stage takes the queue's words in order. A word of a pass with
+``residual`` set reads its residual word at its residual address, and the
+word waits in a four-entry hold queue for the data, which returns
+``GLB_RD_LATENCY`` cycles after the read. Every read carries its hold entry
+through that latency. The head can take its data in the cycle it returns, so
+four entries keep one word per cycle going. The stage then adds the residual
+byte with saturation, clamps to ``[clamp_lo, clamp_hi]`` and zeroes the
+channels at or above ``m`` and the entries past the row end, and the result
+waits in a register for the write port.
+
+Pooling
+-------
+
+A pooled-tile command starts once every pass taken before it has pulsed
+``o_done``. The engine then reads the convolution tile and writes the pooled
+tile in group, pooled row and word order.
+
+* Read sequence. For every group, pooled row ``i`` and word ``w`` of a
+  convolution row, the window rows ``i stride - top_pad + t`` are read one
+  per cycle. A row above the tile or at or past ``src_rows`` is padding and
+  takes its cycle without a read.
+* Column stage. The window rows of one word are combined per element, as the
+  maximum or as a 10-bit sum, and the number of rows read is kept. The result
+  goes into a two-entry queue, and reads are started only while it has room.
+* Window stage. Four slots hold the column words ``v stride - 1`` to ``v
+  stride + 2`` of output word ``v``, padding outside the row. The window of
+  output entry ``k`` is slot columns ``k stride - pad + 8`` onwards, and
+  columns past ``f`` are left out. One output word of eight entries is made
+  per cycle once its slots are full.
+* Average. The window sum ``s`` and count ``n`` (rows times columns) give
+  ``|s|`` times a reciprocal ``ceil(2^13 / n)``, shifted right by 13, which
+  is the exact floor quotient for every ``|s|`` up to 1,152. The remainder
+  decides the rounding, half to even, and the sign is restored.
+* Write stage. The pooled word waits in a register for the write port.
+
+The element path has the write port first, so the column tails never wait
+for pooling. Parameter, residual and pooling reads share the read port in
+round-robin order. ``o_pool_done`` pulses when the last pooled word of a tile
+has been written.
+
+GLB accesses
+------------
+
+The reference model predicts the ``GLB`` counter from this list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Accesses
+   * - pass
+     - for every column and group below ``M4``: one parameter read, ``ceil(f
+       / 8)`` output writes, and with ``residual`` as many residual reads
+   * - pooled tile
+     - for every group, pooled row and window row inside ``0`` to
+       ``src_rows - 1``: ``ceil(f / 8)`` reads, and ``groups dst_rows
+       ceil(dst_f / 8)`` writes
 
 Flush and reset
 ---------------
 
-``i_flush`` clears the slots, counters, pipeline valids, loader and write queue
-in one cycle. ``o_cmd_ready`` and ``o_psum_ready`` are low while it is high and
-while ``rst_n`` is low. Staging registers are not cleared, because every
-output word is built only from entries written for it. Parameter reads issued
-before the flush return and are ignored. A pending GLB request is withdrawn.
-``o_idle`` is high when no slot holds a command and the loader has no read in
-flight.
+``i_flush`` clears the slots, counters, pipeline valids, loader, queue,
+finishing stage and pooling engine in one cycle. ``o_cmd_ready`` and
+``o_psum_ready`` are low while it is high and while ``rst_n`` is low.
+The macros are not cleared, because every output word is built only from
+entries written for it. Reads issued before the flush return
+and are ignored. ``o_idle`` is high when no slot holds a pass, the loader
+has no read in flight, the finishing stage is empty and the pooling engine
+holds no command.
+
+Size and timing
+---------------
+
+SIZE_AND_TIMING
 
 Verification
 ------------
 
-``tb_bz_ppu`` generates random commands (1 to 16 columns, ``p4`` 1 to 4, rows
-of 1 to 20 pixels) with random parameters and sums. The parameters include
-shifts of 0, 47 and small shifts with unit multipliers that give exact
-halves, multipliers of 0, 1 and 65535, sums near both int32 limits, random
-clamps and ``m`` values that zero part of the channels. The testbench model is
-written in SystemVerilog with 64-bit integers and computes the rounding from
-an explicit remainder. Every GLB write is compared with the model's word for
-that address, and each ``o_done`` must follow the last word of its command.
+``tb_bz_ppu`` builds random tiles as the sequencer walks them: a tile is the
+set of passes that covers every job of an output tile (random ``cols`` per
+pass, so columns wrap over tile rows and blocks), followed by a pooled-tile
+command when the tile pools. Parameters include shifts of 0, 47 and small
+shifts with unit multipliers that give exact halves, multipliers of 0, 1 and
+65535, sums near both int32 limits, random clamps and ``m`` values that zero
+part of the channels. A third of the tiles that do not pool read a random
+residual tile. One tile in ten has a pass whose groups all lie at or above
+``M4``. Some pooled tiles are written straight into the buffer by the
+testbench, while nothing else is open, and pooled without passes before them.
 
-The output groups of a command are drawn in three ways:
+The testbench model is written from the arithmetic rules with 64-bit
+integers and explicit remainders, and it pools from its own copy of the
+expected tile bytes with a plain division, so no value comes from the
+design. Every GLB write is compared with the model's word for that address.
+Every read must be one the model expects: a parameter read of the oldest
+pass with reads due, or a residual or pooling read, each exactly once, and
+every expected read must have happened when the traffic drains. ``o_done``
+must follow the last word of its pass and ``o_pool_done`` the last pooled
+word of its tile. A tile buffer is not reused while its pooling is open and
+a residual tile not while a pass reads it, as the sequencer guarantees.
 
-* four commands in ten take any ``m`` up to 256 and any first group per
-  column, so some columns run past ``M4`` and some lie wholly above it,
-* five in ten place every column on a block boundary ``mb * p4``, half of
-  them in the last block, with ``M4`` not a multiple of ``p4`` when ``p4 > 1``,
-* one in ten has ``m`` of 1 to 4 and every group at or above ``M4``, so the
-  command has no word to read or write.
+The run has these phases, with the GLB ports refusing a quarter of the cycles
+at random (at most eight in a row) unless stated:
 
-The model expects no output word and no parameter read for a group at or
-above ``M4``. A write with no expected word fails, as does a parameter read
-that is not still due for the oldest command with reads due, so a read past
-``M4`` or a second read of one word is caught. Each ``o_done`` must also come
-after every parameter read of its command.
+* 60 random tiles,
+* a sweep of every window, stride, padding and mode, six tiles each,
+* a flush in mid-traffic and 8 clean tiles,
+* a reset in mid-traffic with a command in the first cycle after reset, and
+  8 clean tiles,
+* a rate check of six passes with every column in use, ``p4 = 4``, rows of 64
+  to 72 pixels, every column ending its row in the same cycles, and no
+  backpressure. It requires one psum word per cycle from the first accepted
+  word to the last.
+
+Each test also fails if a corner case of the model is never reached: shift 0
+and 47, ties rounded down and up, saturation both ways, both clamps, zeroed
+channels, groups past ``M4``, a column cut by ``M4``, a pass with no real
+word, a job wrap within a pass, residual sums saturating both ways and in
+range, a padded first window, a window below the tile, a padded right
+column, average ties both ways, negative averages, a tile pooled after its
+passes, and each of the 16 pooling modes.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Seed
-     - Contents
-   * - ``ppu_random``
-     - 1
-     - 150 random commands with backpressure on all ports, flush in traffic,
-       reset in traffic with a command in the first cycle after reset, rate
-       check
-   * - ``ppu_random_s5``
-     - 5
-     - the same sequence on another seed
-   * - ``ppu_small``
-     - 3
-     - the same sequence with ``ARRAY_COLS = 4``
-
-The rate check runs six commands with every column in use and 64 to 72 pixels
-with no backpressure, and requires one psum word per cycle from the first
-accepted word to the last.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
+     - Build
      - Rate phase
    * - ``ppu_random``
-     - fail, rate check only
-     - 10,512 psum words in 10,516 cycles
+     - 1
+     - 16 columns
+     - RATE_RANDOM
    * - ``ppu_random_s5``
-     - pass
-     - 8,560 psum words in 8,560 cycles
+     - 5
+     - 16 columns
+     - RATE_S5
    * - ``ppu_small``
-     - pass
-     - 2,536 psum words in 2,536 cycles
+     - 3
+     - ``ARRAY_COLS = 4``
+     - RATE_SMALL
 
-The rate check of ``ppu_random`` loses four cycles at the end of a command
-with ``p4 = 4``, ``f = 65`` and every group below ``M4``. Each ``(j, q)``
-then finishes one word at pixel 63 and another at pixel 64, so the last two
-pixels of all 16 columns produce 128 writes in about 64 psum words. The write
-port takes one word per cycle and the queue holds 16, so the intake must wait.
-A run of six such commands loses 19 cycles. The limit is open, and every other
-check of ``ppu_random`` passes.
-
-Each test also counts the model's corner cases and fails if one is never
-reached: shift 0, shift 47, ties rounded down and up, saturation high and low,
-both clamps, zeroed channels, unsaturated results, a group past ``M4``, a
-column cut by ``M4``, a column wholly past it and a command with no real
-word. Run a test with ``make
-test-<name>``.
+Run a test with ``make test-<name>``.

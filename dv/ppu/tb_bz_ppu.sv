@@ -147,9 +147,8 @@ module tb_bz_ppu #(
     return (v > 127) ? 127 : (v < -128) ? -128 : int'(v);
   endfunction
 
-  function automatic logic [7:0] finish_element(int y, bit residual, logic [7:0] res,
-                                                logic [7:0] clamp_lo, logic [7:0] clamp_hi,
-                                                bit zero);
+  function automatic logic [7:0] finish_element(
+      int y, bit residual, logic [7:0] res, logic [7:0] clamp_lo, logic [7:0] clamp_hi, bit zero);
     if (zero) begin
       hits[HIT_ZERO_CHANNEL]++;
       return 8'd0;
@@ -186,8 +185,8 @@ module tb_bz_ppu #(
     quotient  = magnitude / n;
     remainder = magnitude % n;
     if (2 * remainder > n || (2 * remainder == n && quotient % 2 == 1)) quotient++;
-    if (2 * remainder == n) hits[(quotient % 2 == 0 && magnitude / n % 2 == 1) ?
-                                 HIT_POOL_AVG_TIE_UP : HIT_POOL_AVG_TIE_DOWN]++;
+    if (2 * remainder == n)
+      hits[(quotient%2==0&&magnitude/n%2==1)?HIT_POOL_AVG_TIE_UP : HIT_POOL_AVG_TIE_DOWN]++;
     if (s < 0 && quotient != 0) hits[HIT_POOL_AVG_NEGATIVE]++;
     return (s < 0) ? -quotient : quotient;
   endfunction
@@ -400,7 +399,9 @@ module tb_bz_ppu #(
   // Activations with many equal values, so that max ties and exact halves
   // of the average occur.
   function automatic logic [7:0] random_activation();
-    unique case ($urandom_range(3))
+    unique case ($urandom_range(
+        3
+    ))
       0: return 8'($urandom);
       1: return 8'($signed($urandom_range(8)) - 4);
       2: return $urandom_range(1) != 0 ? 8'h7f : 8'h80;
@@ -413,8 +414,8 @@ module tb_bz_ppu #(
   // channel block) of one output tile, as the sequencer walks it, followed
   // by a pooling command when the layer pools. The testbench keeps the
   // expected tile bytes, so the pooled words come from the model alone.
-  bz_ppu_cmd_t   cmd_queue   [$];
-  bz_psum_word_t psum_queue  [$];
+  bz_ppu_cmd_t   cmd_queue                                             [$];
+  bz_psum_word_t psum_queue                                            [$];
   int            tiles_made;
   int            commands_made;  // pass commands
   int            pools_made;
@@ -426,8 +427,8 @@ module tb_bz_ppu #(
   localparam int MAX_TILE_ROWS = 16;
   localparam int MAX_TILE_F = 80;
 
-  logic [31:0] sums [MAX_COLS][MAX_SUMS];
-  logic [ 7:0] tile [MAX_TILE_GROUPS][MAX_TILE_ROWS][MAX_TILE_F][LANES];
+  logic [31:0] sums[MAX_COLS][MAX_SUMS];
+  logic [7:0] tile[MAX_TILE_GROUPS][MAX_TILE_ROWS][MAX_TILE_F][LANES];
 
   typedef struct {
     int p4;
@@ -447,7 +448,8 @@ module tb_bz_ppu #(
   } layer_t;
 
   // One pass: columns take jobs first_job, first_job + 1 and so on.
-  function automatic void make_pass(layer_t layer, int first_job, int cols, int first_group_override);
+  function automatic void make_pass(layer_t layer, int first_job, int cols,
+                                    int first_group_override);
     bz_ppu_cmd_t c;
     int total_words;
     int words_per_row;
@@ -517,12 +519,21 @@ module tb_bz_ppu #(
               for (int l = 0; l < LANES; l++) begin
                 int y;
                 logic [7:0] res;
-                y = requantize(sums[col][(x*layer.p4+q)*LANES+l], params[l*64+:32],
-                               params[l*64+32+:16], int'(params[l*64+48+:8]));
+                y = requantize(
+                    sums[col][(x*layer.p4+q)*LANES+l],
+                    params[l*64+:32],
+                    params[l*64+32+:16],
+                    int'(params[l*64+48+:8])
+                );
                 res = mem[col_addr+q*layer.group_pitch+block+layer.res_offset][(n*LANES+l)*8+:8];
                 item.data[(n*LANES+l)*8+:8] = finish_element(
-                    y, layer.residual, res, layer.clamp_lo, layer.clamp_hi,
-                    4 * (group + q) + l >= layer.m);
+                    y,
+                    layer.residual,
+                    res,
+                    layer.clamp_lo,
+                    layer.clamp_hi,
+                    4 * (group + q) + l >= layer.m
+                );
                 if (group + q < MAX_TILE_GROUPS && e < MAX_TILE_ROWS && x < MAX_TILE_F) begin
                   tile[group+q][e][x][l] = item.data[(n*LANES+l)*8+:8];
                 end
@@ -592,9 +603,10 @@ module tb_bz_ppu #(
     c.pool.avg = avg;
     mode = 4'((window - 2) * 8 + (stride - 1) * 4 + pad * 2 + int'(avg));
     if ($test$plusargs("verbose")) begin
-      $display("pool %0d: window %0d stride %0d pad %0d avg %0d top %0d rows %0d f %0d out %0dx%0d m4 %0d dst %0d pitch %0d after %0d",
-               pools_made, window, stride, pad, avg, top_pad, layer.rows, layer.f, out_rows, out_f,
-               layer.m4, layer.out_base + layer.m4 * layer.group_pitch, layer.group_pitch, after_passes);
+      $display(
+          "pool %0d: window %0d stride %0d pad %0d avg %0d top %0d rows %0d f %0d out %0dx%0d m4 %0d dst %0d pitch %0d after %0d",
+          pools_made, window, stride, pad, avg, top_pad, layer.rows, layer.f, out_rows, out_f,
+          layer.m4, layer.out_base + layer.m4 * layer.group_pitch, layer.group_pitch, after_passes);
     end
     pool_modes[mode]++;
     if (top_pad) hits[HIT_POOL_TOP_PAD]++;
@@ -626,7 +638,7 @@ module tb_bz_ppu #(
                 int best;
                 int total;
                 int count;
-                best = -128;
+                best  = -128;
                 total = 0;
                 count = 0;
                 for (int t = 0; t < window; t++) begin
@@ -644,7 +656,18 @@ module tb_bz_ppu #(
                     end
                   end
                 end
-                `BZ_CHECK(count != 0, $sformatf("testbench drew an empty pooling window w%0d s%0d p%0d t%0d f%0d rows%0d out_rows%0d i%0d x%0d", window, stride, pad, top_pad, layer.f, layer.rows, out_rows, i, x))
+                `BZ_CHECK(count != 0, $sformatf(
+                          "testbench drew an empty pooling window w%0d s%0d p%0d t%0d f%0d rows%0d out_rows%0d i%0d x%0d",
+                          window,
+                          stride,
+                          pad,
+                          top_pad,
+                          layer.f,
+                          layer.rows,
+                          out_rows,
+                          i,
+                          x
+                          ))
                 item.data[(n*LANES+l)*8+:8] = avg ? 8'(pool_average(total, count)) : 8'(best);
               end
             end
@@ -687,7 +710,7 @@ module tb_bz_ppu #(
     while (area_pools[area] != 0) area = (area + 1) % OUT_AREAS;
     layer.res_area = tiles_made % RES_AREAS;
     while (res_area_users[layer.res_area] != 0) layer.res_area = (layer.res_area + 1) % RES_AREAS;
-    layer.out_base = area * OUT_AREA;
+    layer.out_base   = area * OUT_AREA;
     layer.param_base = PARAM_BASE + (tiles_made % PARAM_AREAS) * PARAM_AREA;
     for (int g = 0; g < PARAM_AREA; g++) begin
       mem[layer.param_base+g] = random_param_word();
@@ -748,12 +771,13 @@ module tb_bz_ppu #(
     end
 
     blocks = (layer.m4 + layer.p4 - 1) / layer.p4;
-    jobs = blocks * layer.rows;
+    jobs   = blocks * layer.rows;
     if (shape == 0 && sum_mode == 0) begin
       // a pass whose groups all lie at or above M4
       make_pass(layer, 0, $urandom_range(ARRAY_COLS, 1), $urandom_range(8, layer.m4));
-    end else if (pool && $urandom_range(1) == 0 && remaining.size() == 0 &&
-                 pool_remaining.size() == 0) begin
+    end else if (pool && $urandom_range(
+            1
+        ) == 0 && remaining.size() == 0 && pool_remaining.size() == 0) begin
       // the tile is already in the buffer, written while nothing else is open
       for (int g = 0; g < layer.m4; g++) begin
         for (int e = 0; e < layer.rows; e++) begin
@@ -813,8 +837,9 @@ module tb_bz_ppu #(
       end else begin
         if (!cmd_valid || cmd_ready) begin
           cmd_valid <= 1'b0;
-          if ((tiles_left > 0 || cmd_queue.size() != 0) && $urandom_range(99) >= cmd_gap_percent)
-              begin
+          if ((tiles_left > 0 || cmd_queue.size() != 0) && $urandom_range(
+                  99
+              ) >= cmd_gap_percent) begin
             cmd_valid <= 1'b1;
             cmd       <= next_command();
           end

@@ -67,15 +67,15 @@ package bz_ppu_pkg;
   // port, before the residual add and the clamp. A done marker has write
   // clear and last set.
   typedef struct packed {
-    logic                     write;
-    logic                     last;      // last word of its command
-    logic                     slot;      // command slot, for the clamp bounds
-    logic                     residual;
-    logic [LANES-1:0]         zero;      // channels at or above M
-    logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;  // last entry written, later ones are zero
-    glb_addr_t                addr;
-    glb_addr_t                res_addr;
-    glb_word_t                data;
+    logic                                write;
+    logic                                last;      // last word of its command
+    logic                                slot;      // command slot, for the clamp bounds
+    logic                                residual;
+    logic [LANES-1:0]                    zero;      // channels at or above M
+    logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;      // last entry written, later ones are zero
+    glb_addr_t                           addr;
+    glb_addr_t                           res_addr;
+    glb_word_t                           data;
   } bz_ppu_word_t;
 
 endpackage

@@ -49,23 +49,23 @@ module bz_ppu
   // Two slots alternate, so the parameters of one pass load while the sums
   // of the other are processed. A slot is released by its o_done. Pooling
   // commands go to the pooling engine in command order.
-  bz_ppu_pass_t      cmd_r                                                   [2];
-  logic        [1:0] slot_valid_r;
-  logic        [1:0] slot_valid_nxt;
-  logic        [1:0] slot_loaded_r;
-  logic        [1:0] slot_loaded_nxt;
-  logic        [1:0] slot_summed_r;  // every sum taken, words still draining
-  logic        [1:0] slot_summed_nxt;
-  logic              fill_slot_r;
-  logic              load_slot_r;
-  logic              sum_slot_r;
-  logic              sum_slot_nxt;
-  logic              free_slot_r;
-  logic              cmd_take;
-  logic              pool_take;
-  logic              pool_ready;
-  logic              load_done;
-  logic              sum_end;
+  bz_ppu_pass_t       cmd_r                                                   [2];
+  logic         [1:0] slot_valid_r;
+  logic         [1:0] slot_valid_nxt;
+  logic         [1:0] slot_loaded_r;
+  logic         [1:0] slot_loaded_nxt;
+  logic         [1:0] slot_summed_r;  // every sum taken, words still draining
+  logic         [1:0] slot_summed_nxt;
+  logic               fill_slot_r;
+  logic               load_slot_r;
+  logic               sum_slot_r;
+  logic               sum_slot_nxt;
+  logic               free_slot_r;
+  logic               cmd_take;
+  logic               pool_take;
+  logic               pool_ready;
+  logic               load_done;
+  logic               sum_end;
 
   assign o_cmd_ready = clear_n && (i_cmd.kind == PPU_POOL ? pool_ready : !slot_valid_r[fill_slot_r]);
   assign cmd_take = i_cmd_valid && o_cmd_ready && i_cmd.kind == PPU_PASS;
@@ -123,17 +123,17 @@ module bz_ppu
   // The loader walks the columns of a pass and stores each column's output
   // and residual word, first group and number of groups below M4. Groups at
   // or above M4 are summed and dropped.
-  glb_addr_t                       col_addr_r     [2][ARRAY_COLS];
-  glb_addr_t                       col_res_addr_r [2][ARRAY_COLS];
-  logic      [GROUP_W-1:0]         col_group_r    [2][ARRAY_COLS];
-  logic      [   P4_W-1:0]         real_groups_r  [2][ARRAY_COLS];
-  logic                            col_write;
-  logic                            col_write_slot;
-  logic      [  COL_W-1:0]         col_write_index;
-  glb_addr_t                       col_write_addr;
-  glb_addr_t                       col_write_res_addr;
-  logic      [GROUP_W-1:0]         col_write_group;
-  logic      [   P4_W-1:0]         col_write_groups;
+  glb_addr_t               col_addr_r         [2][ARRAY_COLS];
+  glb_addr_t               col_res_addr_r     [2][ARRAY_COLS];
+  logic      [GROUP_W-1:0] col_group_r        [2][ARRAY_COLS];
+  logic      [   P4_W-1:0] real_groups_r      [2][ARRAY_COLS];
+  logic                    col_write;
+  logic                    col_write_slot;
+  logic      [  COL_W-1:0] col_write_index;
+  glb_addr_t               col_write_addr;
+  glb_addr_t               col_write_res_addr;
+  logic      [GROUP_W-1:0] col_write_group;
+  logic      [   P4_W-1:0] col_write_groups;
 
   always_ff @(posedge clk) begin
     if (col_write) begin
@@ -145,15 +145,15 @@ module bz_ppu
   end
 
   // PARAMETERS
-  logic                                     param_idle;
-  logic                                     param_rd_valid;
-  logic                                     param_rd_ready;
-  glb_addr_t                                param_rd_addr;
-  logic [COL_W-1:0]                         read_col;
-  logic [      1:0][  Q_W-1:0]              read_group;
-  logic [      1:0][LANES-1:0][ PSUM_W-1:0] bias;
-  logic [      1:0][LANES-1:0][ MULT_W-1:0] mult;
-  logic [      1:0][LANES-1:0][SHIFT_W-1:0] shift;
+  logic                                          param_idle;
+  logic                                          param_rd_valid;
+  logic                                          param_rd_ready;
+  glb_addr_t                                     param_rd_addr;
+  logic      [COL_W-1:0]                         read_col;
+  logic      [      1:0][  Q_W-1:0]              read_group;
+  logic      [      1:0][LANES-1:0][ PSUM_W-1:0] bias;
+  logic      [      1:0][LANES-1:0][ MULT_W-1:0] mult;
+  logic      [      1:0][LANES-1:0][SHIFT_W-1:0] shift;
 
   bz_ppu_param #(
       .ARRAY_COLS(ARRAY_COLS),
@@ -390,16 +390,16 @@ module bz_ppu
         .MULT_W (MULT_W),
         .SHIFT_W(SHIFT_W)
     ) u_lane (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .i_flush   (i_flush),
-        .i_valid   (s1_valid_r && (C == 0 || s1_pair_r) && s1_in_range_r[C]),
-        .i_acc     (s1_data_r[e*PSUM_W+:PSUM_W]),
-        .i_bias    (bias[C][L]),
-        .i_mult    (mult[C][L]),
-        .i_shift   (shift[C][L]),
-        .o_valid   (lane_valid[e]),
-        .o_y       (lane_y[e])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .i_flush(i_flush),
+        .i_valid(s1_valid_r && (C == 0 || s1_pair_r) && s1_in_range_r[C]),
+        .i_acc  (s1_data_r[e*PSUM_W+:PSUM_W]),
+        .i_bias (bias[C][L]),
+        .i_mult (mult[C][L]),
+        .i_shift(shift[C][L]),
+        .o_valid(lane_valid[e]),
+        .o_y    (lane_y[e])
     );
   end
 
@@ -485,7 +485,7 @@ module bz_ppu
   end
 
   // OUTPUT WORDS
-  side_t                              side_out;
+  side_t                                   side_out;
   logic         [        1:0][ENTRY_W-1:0] entry;
   logic         [COUNT_W-1:0]              queue_count;
   logic                                    word_valid;
@@ -523,16 +523,16 @@ module bz_ppu
   );
 
   // RESIDUAL AND CLAMP
-  logic                  res_rd_valid;
-  logic                  res_rd_ready;
-  glb_addr_t             res_rd_addr;
-  logic                  elem_wr_valid;
-  logic                  elem_wr_ready;
-  glb_addr_t             elem_wr_addr;
-  glb_word_t             elem_wr_data;
-  logic                  finish_idle;
-  logic [1:0][7:0]       clamp_lo;
-  logic [1:0][7:0]       clamp_hi;
+  logic                 res_rd_valid;
+  logic                 res_rd_ready;
+  glb_addr_t            res_rd_addr;
+  logic                 elem_wr_valid;
+  logic                 elem_wr_ready;
+  glb_addr_t            elem_wr_addr;
+  glb_word_t            elem_wr_data;
+  logic                 finish_idle;
+  logic      [1:0][7:0] clamp_lo;
+  logic      [1:0][7:0] clamp_hi;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -598,10 +598,10 @@ module bz_ppu
   // order. Each reader tracks its own returns through the fixed latency.
   localparam int READERS = 3;
 
-  logic [READERS-1:0] rd_request;
-  logic [READERS-1:0] rd_grant;
-  logic [        1:0] rd_grant_idx;
-  glb_addr_t          rd_addr;
+  logic      [READERS-1:0] rd_request;
+  logic      [READERS-1:0] rd_grant;
+  logic      [        1:0] rd_grant_idx;
+  glb_addr_t               rd_addr;
 
   assign rd_request = {pool_rd_valid, res_rd_valid, param_rd_valid};
 
@@ -624,24 +624,24 @@ module bz_ppu
     endcase
   end
 
-  assign o_glb_rd_valid      = rd_request != '0;
-  assign o_glb_rd_req.we     = 1'b0;
-  assign o_glb_rd_req.addr   = rd_addr;
-  assign o_glb_rd_req.wdata  = '0;
-  assign param_rd_ready      = i_glb_rd_ready && rd_grant[0];
-  assign res_rd_ready        = i_glb_rd_ready && rd_grant[1];
-  assign pool_rd_ready       = i_glb_rd_ready && rd_grant[2];
+  assign o_glb_rd_valid     = rd_request != '0;
+  assign o_glb_rd_req.we    = 1'b0;
+  assign o_glb_rd_req.addr  = rd_addr;
+  assign o_glb_rd_req.wdata = '0;
+  assign param_rd_ready     = i_glb_rd_ready && rd_grant[0];
+  assign res_rd_ready       = i_glb_rd_ready && rd_grant[1];
+  assign pool_rd_ready      = i_glb_rd_ready && rd_grant[2];
 
   // WRITE PORT
   // Output words go first so that the column tails never wait for pooling.
-  assign o_glb_wr_valid      = elem_wr_valid || pool_wr_valid;
-  assign o_glb_wr_req.we     = 1'b1;
-  assign o_glb_wr_req.addr   = elem_wr_valid ? elem_wr_addr : pool_wr_addr;
-  assign o_glb_wr_req.wdata  = elem_wr_valid ? elem_wr_data : pool_wr_data;
-  assign elem_wr_ready       = i_glb_wr_ready;
-  assign pool_wr_ready       = i_glb_wr_ready && !elem_wr_valid;
+  assign o_glb_wr_valid     = elem_wr_valid || pool_wr_valid;
+  assign o_glb_wr_req.we    = 1'b1;
+  assign o_glb_wr_req.addr  = elem_wr_valid ? elem_wr_addr : pool_wr_addr;
+  assign o_glb_wr_req.wdata = elem_wr_valid ? elem_wr_data : pool_wr_data;
+  assign elem_wr_ready      = i_glb_wr_ready;
+  assign pool_wr_ready      = i_glb_wr_ready && !elem_wr_valid;
 
-  assign o_idle = slot_valid_r == '0 && param_idle && finish_idle && pool_idle;
+  assign o_idle             = slot_valid_r == '0 && param_idle && finish_idle && pool_idle;
 
   // ASSERTIONS
   if (PPU_LANES < ELEMENT_LANES) begin : gen_lanes_check
@@ -691,7 +691,9 @@ module bz_ppu
     if (!clear_n) begin
       reads_in_flight_r <= '0;
     end else begin
-      reads_in_flight_r <= {reads_in_flight_r[GLB_RD_LATENCY-2:0], o_glb_rd_valid && i_glb_rd_ready};
+      reads_in_flight_r <= {
+        reads_in_flight_r[GLB_RD_LATENCY-2:0], o_glb_rd_valid && i_glb_rd_ready
+      };
     end
   end
 

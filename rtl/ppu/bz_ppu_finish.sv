@@ -3,24 +3,24 @@ module bz_ppu_finish
   import bz_pkg::*;
   import bz_ppu_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               i_flush,
-    input  logic               i_valid,
-    output logic               o_ready,
-    input  bz_ppu_word_t       i_word,
-    input  logic [1:0][7:0]    i_clamp_lo,   // per command slot
-    input  logic [1:0][7:0]    i_clamp_hi,
-    output logic               o_rd_valid,
-    input  logic               i_rd_ready,
-    output glb_addr_t          o_rd_addr,
-    input  glb_word_t          i_rd_rdata,
-    output logic               o_wr_valid,
-    input  logic               i_wr_ready,
-    output glb_addr_t          o_wr_addr,
-    output glb_word_t          o_wr_data,
-    output logic               o_done,
-    output logic               o_idle
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    i_flush,
+    input  logic                    i_valid,
+    output logic                    o_ready,
+    input  bz_ppu_word_t            i_word,
+    input  logic         [1:0][7:0] i_clamp_lo,  // per command slot
+    input  logic         [1:0][7:0] i_clamp_hi,
+    output logic                    o_rd_valid,
+    input  logic                    i_rd_ready,
+    output glb_addr_t               o_rd_addr,
+    input  glb_word_t               i_rd_rdata,
+    output logic                    o_wr_valid,
+    input  logic                    i_wr_ready,
+    output glb_addr_t               o_wr_addr,
+    output glb_word_t               o_wr_data,
+    output logic                    o_done,
+    output logic                    o_idle
 );
 
   localparam int HOLD_DEPTH = GLB_RD_LATENCY + 1;
@@ -37,26 +37,26 @@ module bz_ppu_finish
   // HOLD QUEUE
   // A word waits here for its residual word. Each read carries the entry of
   // its word through the fixed GLB latency.
-  bz_ppu_word_t                  hold_r       [HOLD_DEPTH];
-  glb_word_t                     res_r        [HOLD_DEPTH];
-  logic         [HOLD_DEPTH-1:0] res_valid_r;
-  logic         [     PTR_W-1:0] write_ptr_r;
-  logic         [     PTR_W-1:0] read_ptr_r;
-  logic         [     PTR_W-1:0] tag_r        [GLB_RD_LATENCY];
-  logic         [   COUNT_W-1:0] count_r;
+  bz_ppu_word_t                      hold_r                                 [    HOLD_DEPTH];
+  glb_word_t                         res_r                                  [    HOLD_DEPTH];
+  logic         [    HOLD_DEPTH-1:0] res_valid_r;
+  logic         [         PTR_W-1:0] write_ptr_r;
+  logic         [         PTR_W-1:0] read_ptr_r;
+  logic         [         PTR_W-1:0] tag_r                                  [GLB_RD_LATENCY];
+  logic         [       COUNT_W-1:0] count_r;
   logic         [GLB_RD_LATENCY-1:0] pending_r;  // residual reads in flight
-  logic                          needs_read;
-  logic                          room;
-  logic                          take;
-  logic                          returned;
-  logic                          head_valid;
-  logic                          head_ready;
-  logic                          pop;
+  logic                              needs_read;
+  logic                              room;
+  logic                              take;
+  logic                              returned;
+  logic                              head_valid;
+  logic                              head_ready;
+  logic                              pop;
   // The residual address of the head has been used when the word came in.
   /* verilator lint_off UNUSEDSIGNAL */
-  bz_ppu_word_t                  head;
+  bz_ppu_word_t                      head;
   /* verilator lint_on UNUSEDSIGNAL */
-  glb_word_t                     head_res;
+  glb_word_t                         head_res;
 
   assign needs_read = i_word.write && i_word.residual;
   assign room       = count_r < COUNT_W'(HOLD_DEPTH);
@@ -68,11 +68,11 @@ module bz_ppu_finish
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
-      write_ptr_r  <= '0;
-      read_ptr_r   <= '0;
-      count_r      <= '0;
-      pending_r    <= '0;
-      res_valid_r  <= '0;
+      write_ptr_r <= '0;
+      read_ptr_r  <= '0;
+      count_r     <= '0;
+      pending_r   <= '0;
+      res_valid_r <= '0;
     end else begin
       write_ptr_r <= write_ptr_r + PTR_W'(take);
       read_ptr_r  <= read_ptr_r + PTR_W'(pop);
@@ -102,24 +102,24 @@ module bz_ppu_finish
   end
 
   // The head can take its residual word in the cycle it returns.
-  assign head       = hold_r[read_ptr_r];
+  assign head = hold_r[read_ptr_r];
   assign head_valid = count_r != '0;
   assign head_ready = res_valid_r[read_ptr_r] || (returned && tag_r[GLB_RD_LATENCY-1] == read_ptr_r);
-  assign head_res   = res_valid_r[read_ptr_r] ? res_r[read_ptr_r] : i_rd_rdata;
+  assign head_res = res_valid_r[read_ptr_r] ? res_r[read_ptr_r] : i_rd_rdata;
 
   // OUTPUT STAGE
-  logic                  out_valid_r;
-  logic                  out_write_r;
-  logic                  out_last_r;
-  glb_addr_t             out_addr_r;
-  glb_word_t             out_data_r;
-  logic                  out_taken;
-  logic                  load;
-  glb_word_t             finished;
-  logic signed [8:0]     total;
-  logic signed [7:0]     bounded;
-  logic signed [7:0]     low;
-  logic signed [7:0]     high;
+  logic              out_valid_r;
+  logic              out_write_r;
+  logic              out_last_r;
+  glb_addr_t         out_addr_r;
+  glb_word_t         out_data_r;
+  logic              out_taken;
+  logic              load;
+  glb_word_t         finished;
+  logic signed [8:0] total;
+  logic signed [7:0] bounded;
+  logic signed [7:0] low;
+  logic signed [7:0] high;
 
   assign out_taken = !out_write_r || i_wr_ready;
   assign pop       = head_valid && head_ready && (!out_valid_r || out_taken);
@@ -192,11 +192,17 @@ module bz_ppu_finish
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(o_rd_addr));
+      o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+      o_rd_addr
+  ));
 
   a_write_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(o_wr_addr) && $stable(o_wr_data));
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
+      o_wr_addr
+  ) && $stable(
+      o_wr_data
+  ));
 
   a_marker_is_last :
   assert property (@(posedge clk) disable iff (!clear_n)

@@ -52,14 +52,14 @@ module bz_ppu_pack
   logic [1:0]                               reads;  // finished word has entries in the macros
   logic [1:0]                               bank;
   logic [1:0][RF_ADDR_W-1:0]                stage_addr;
-  logic [1:0][MACRO_W-1:0]                  macro;
-  logic [1:0][MACROS-1:0]                   bank_wen;
-  logic [1:0][MACROS-1:0][RF_ADDR_W-1:0]    bank_waddr;
-  logic [1:0][MACROS-1:0][RF_W-1:0]         bank_wdata;
-  logic [1:0][MACROS-1:0][RF_W-1:0]         bank_wmask;
+  logic [1:0][  MACRO_W-1:0]                macro;
+  logic [1:0][   MACROS-1:0]                bank_wen;
+  logic [1:0][   MACROS-1:0][RF_ADDR_W-1:0] bank_waddr;
+  logic [1:0][   MACROS-1:0][     RF_W-1:0] bank_wdata;
+  logic [1:0][   MACROS-1:0][     RF_W-1:0] bank_wmask;
   logic [1:0]                               bank_ren;
   logic [1:0][RF_ADDR_W-1:0]                bank_raddr;
-  logic [1:0][MACROS-1:0][RF_W-1:0]         bank_rdata;
+  logic [1:0][   MACROS-1:0][     RF_W-1:0] bank_rdata;
 
   // The second chain word can close a word whose earlier pixel came with the
   // first chain word in the same cycle. Entries of a word that finishes in
@@ -73,8 +73,8 @@ module bz_ppu_pack
       macro[c]      = MACRO_W'(i_pos[c][POS_W-1:1]) + MACRO_W'(i_group[c]);
       reads[c]      = i_valid[c] && i_complete[c] && i_pos[c] != '0;
     end
-    stores[0] = i_valid[0] && !i_complete[0] && !(chained && i_complete[1]);
-    stores[1] = i_valid[1] && !i_complete[1];
+    stores[0]  = i_valid[0] && !i_complete[0] && !(chained && i_complete[1]);
+    stores[1]  = i_valid[1] && !i_complete[1];
 
     bank_wen   = '0;
     bank_waddr = '0;
@@ -82,8 +82,8 @@ module bz_ppu_pack
     bank_wmask = '0;
     for (int c = 0; c < 2; c++) begin
       if (stores[c]) begin
-        bank_wen[bank[c]][macro[c]]                        = 1'b1;
-        bank_waddr[bank[c]][macro[c]]                      = stage_addr[c];
+        bank_wen[bank[c]][macro[c]]                                 = 1'b1;
+        bank_waddr[bank[c]][macro[c]]                               = stage_addr[c];
         bank_wdata[bank[c]][macro[c]][i_pos[c][0]*ENTRY_W+:ENTRY_W] = i_entry[c];
         bank_wmask[bank[c]][macro[c]][i_pos[c][0]*ENTRY_W+:ENTRY_W] = '1;
       end
@@ -117,15 +117,15 @@ module bz_ppu_pack
   // FINISHED WORDS
   // The macros return the stored entries a cycle later, where they meet the
   // entries that arrived with the finishing chain word.
-  logic [1:0]                               done_r;
-  logic [1:0]                               read_r;
-  logic [1:0]                               bank_r;
-  logic [1:0][Q_W-1:0]                      rotate_r;
-  logic [1:0][POS_W-1:0]                    pos_r;
-  logic [1:0][ENTRY_W-1:0]                  entry_r;
-  logic                                     chained_r;
-  logic [ENTRY_W-1:0]                       chained_entry_r;
-  logic [1:0][ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] finished;
+  logic [        1:0]                                    done_r;
+  logic [        1:0]                                    read_r;
+  logic [        1:0]                                    bank_r;
+  logic [        1:0][             Q_W-1:0]              rotate_r;
+  logic [        1:0][           POS_W-1:0]              pos_r;
+  logic [        1:0][         ENTRY_W-1:0]              entry_r;
+  logic                                                  chained_r;
+  logic [ENTRY_W-1:0]                                    chained_entry_r;
+  logic [        1:0][ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] finished;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin

@@ -10,32 +10,32 @@ module bz_ppu_param
     localparam int Q_W = $clog2(MAX_P4),
     localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             i_flush,
-    input  logic                                             i_load_valid,
-    input  logic                                             i_load_slot,
-    input  bz_ppu_pass_t                                     i_load,
-    output logic                                             o_load_done,
-    output logic                                             o_col_valid,
-    output logic                                             o_col_slot,
-    output logic         [     COL_W-1:0]                    o_col_index,
-    output glb_addr_t                                        o_col_addr,
-    output glb_addr_t                                        o_col_res_addr,
-    output logic         [   GROUP_W-1:0]                    o_col_group,
-    output logic         [      P4_W-1:0]                    o_col_groups,
-    output logic                                             o_glb_valid,
-    input  logic                                             i_glb_ready,
-    output glb_addr_t                                        o_glb_addr,
-    input  glb_word_t                                        i_glb_rdata,
-    input  logic                                             i_rd_valid,
-    input  logic                                             i_rd_slot,
-    input  logic         [     COL_W-1:0]                    i_rd_col,
-    input  logic         [           1:0][     Q_W-1:0]      i_rd_group,
-    output logic         [           1:0][   LANES-1:0][PSUM_W-1:0] o_bias,
-    output logic         [           1:0][   LANES-1:0][MULT_W-1:0] o_mult,
-    output logic         [           1:0][   LANES-1:0][SHIFT_W-1:0] o_shift,
-    output logic                                             o_idle
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               i_flush,
+    input  logic                                               i_load_valid,
+    input  logic                                               i_load_slot,
+    input  bz_ppu_pass_t                                       i_load,
+    output logic                                               o_load_done,
+    output logic                                               o_col_valid,
+    output logic                                               o_col_slot,
+    output logic         [  COL_W-1:0]                         o_col_index,
+    output glb_addr_t                                          o_col_addr,
+    output glb_addr_t                                          o_col_res_addr,
+    output logic         [GROUP_W-1:0]                         o_col_group,
+    output logic         [   P4_W-1:0]                         o_col_groups,
+    output logic                                               o_glb_valid,
+    input  logic                                               i_glb_ready,
+    output glb_addr_t                                          o_glb_addr,
+    input  glb_word_t                                          i_glb_rdata,
+    input  logic                                               i_rd_valid,
+    input  logic                                               i_rd_slot,
+    input  logic         [  COL_W-1:0]                         i_rd_col,
+    input  logic         [        1:0][  Q_W-1:0]              i_rd_group,
+    output logic         [        1:0][LANES-1:0][ PSUM_W-1:0] o_bias,
+    output logic         [        1:0][LANES-1:0][ MULT_W-1:0] o_mult,
+    output logic         [        1:0][LANES-1:0][SHIFT_W-1:0] o_shift,
+    output logic                                               o_idle
 );
 
   localparam int RECORD_W = 64;
@@ -62,27 +62,27 @@ module bz_ppu_param
   // COLUMN WALK
   // Columns take consecutive jobs, e-minor. A column after the last row of
   // the tile starts row 0 of the next block, p4 groups further on.
-  param_state_e                   state_r;
-  logic         [    COL_W-1:0]   col_r;
-  logic         [      Q_W-1:0]   q_r;
-  logic         [    IMG_W-1:0]   row_r;
-  logic         [  GROUP_W-1:0]   group_r;
-  glb_addr_t                      addr_r;
-  glb_addr_t                      block_r;
-  glb_addr_t                      block_pitch_r;
-  glb_addr_t                      param_col_r;  // parameter word of the column's first group
-  glb_addr_t                      param_addr_r;
-  logic         [     M4_W-1:0]   m4_r;
-  logic         [     M4_W-1:0]   groups_left;
-  logic         [     P4_W-1:0]   groups;  // column groups below M4
-  logic                           fetch;
-  logic                           issue;
-  logic                           advance;
-  logic                           column_end;
-  logic                           last_col;
-  logic                           wrap;
-  logic                           returns_pending;
-  glb_addr_t                      block_pitch;
+  param_state_e               state_r;
+  logic         [  COL_W-1:0] col_r;
+  logic         [    Q_W-1:0] q_r;
+  logic         [  IMG_W-1:0] row_r;
+  logic         [GROUP_W-1:0] group_r;
+  glb_addr_t                  addr_r;
+  glb_addr_t                  block_r;
+  glb_addr_t                  block_pitch_r;
+  glb_addr_t                  param_col_r;  // parameter word of the column's first group
+  glb_addr_t                  param_addr_r;
+  logic         [   M4_W-1:0] m4_r;
+  logic         [   M4_W-1:0] groups_left;
+  logic         [   P4_W-1:0] groups;  // column groups below M4
+  logic                       fetch;
+  logic                       issue;
+  logic                       advance;
+  logic                       column_end;
+  logic                       last_col;
+  logic                       wrap;
+  logic                       returns_pending;
+  glb_addr_t                  block_pitch;
 
   always_comb begin
     block_pitch = '0;
@@ -175,7 +175,7 @@ module bz_ppu_param
     end
   end
 
-  assign o_load_done = state_r == PARAM_WAIT && !returns_pending;
+  assign o_load_done    = state_r == PARAM_WAIT && !returns_pending;
 
   // The column table entry is written in the column's first cycle.
   assign o_col_valid    = state_r == PARAM_ISSUE && q_r == '0;
@@ -187,8 +187,8 @@ module bz_ppu_param
   assign o_col_groups   = groups;
 
   // Groups past M4 are stepped over without a read.
-  assign o_glb_valid = state_r == PARAM_ISSUE && fetch;
-  assign o_glb_addr  = param_addr_r;
+  assign o_glb_valid    = state_r == PARAM_ISSUE && fetch;
+  assign o_glb_addr     = param_addr_r;
 
   // RETURN TAGS
   logic [GLB_RD_LATENCY-1:0] tag_valid_r;
@@ -224,11 +224,11 @@ module bz_ppu_param
   localparam int DEEP = (ENTRIES + RF_WORDS - 1) / RF_WORDS;
   localparam int SEL_W = (DEEP > 1) ? $clog2(DEEP) : 1;
 
-  tag_t                      arriving;
-  logic [    ADDR_W-1:0]     write_addr;
-  logic [1:0][ADDR_W-1:0]    read_addr;
-  logic [1:0][  SEL_W-1:0]   read_sel_r;
-  logic [1:0][DEEP-1:0][LANES-1:0][RECORD_W-1:0] record;
+  tag_t                                                   arriving;
+  logic [ADDR_W-1:0]                                      write_addr;
+  logic [       1:0][ADDR_W-1:0]                          read_addr;
+  logic [       1:0][ SEL_W-1:0]                          read_sel_r;
+  logic [       1:0][  DEEP-1:0][LANES-1:0][RECORD_W-1:0] record;
 
   assign arriving   = tag_r[GLB_RD_LATENCY-1];
   assign write_addr = ADDR_W'({arriving.slot, arriving.col, arriving.group});
@@ -239,12 +239,12 @@ module bz_ppu_param
     for (genvar d = 0; d < DEEP; d++) begin : gen_depth
       for (genvar l = 0; l < LANES; l++) begin : gen_lane
         bz_ram_rf_64x64 u_ram (
-            .clk    (clk),
+            .clk(clk),
             .i_wen  (tag_valid_r[GLB_RD_LATENCY-1] && (DEEP == 1 ||
                      32'(write_addr >> RF_ADDR_W) == d)),
             .i_waddr(RF_ADDR_W'(write_addr)),
             .i_wdata(i_glb_rdata[l*RECORD_W+:RECORD_W]),
-            .i_ren  (i_rd_valid && (DEEP == 1 || 32'(read_addr[c] >> RF_ADDR_W) == d)),
+            .i_ren(i_rd_valid && (DEEP == 1 || 32'(read_addr[c] >> RF_ADDR_W) == d)),
             .i_raddr(RF_ADDR_W'(read_addr[c])),
             .o_rdata(record[c][d][l])
         );
@@ -275,11 +275,17 @@ module bz_ppu_param
 
   a_load_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      state_r != PARAM_IDLE |-> i_load_valid && $stable(i_load) && $stable(i_load_slot));
+      state_r != PARAM_IDLE |-> i_load_valid && $stable(
+      i_load
+  ) && $stable(
+      i_load_slot
+  ));
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(o_glb_addr));
+      o_glb_valid && !i_glb_ready |=> o_glb_valid && $stable(
+      o_glb_addr
+  ));
 `endif
 
 endmodule

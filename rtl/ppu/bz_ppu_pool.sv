@@ -9,7 +9,7 @@ module bz_ppu_pool
     input  logic               i_cmd_valid,
     output logic               o_cmd_ready,
     input  bz_ppu_pool_t       i_cmd,
-    input  logic [1:0]         i_passes_open,  // pass commands taken and not done
+    input  logic         [1:0] i_passes_open,  // pass commands taken and not done
     input  logic               i_pass_done,
     output logic               o_rd_valid,
     input  logic               i_rd_ready,
@@ -117,39 +117,39 @@ module bz_ppu_pool
     logic last;   // last window row
   } step_t;
 
-  logic                     issuing_r;
-  logic [POOL_GROUPS_W-1:0] group_r;
-  logic [        IMG_W-1:0] out_row_r;
-  logic [      WORDS_W-1:0] word_r;
-  logic [POOL_WINDOW_W-1:0] tap_r;
-  logic signed [ROW_W-1:0]  row_r;  // convolution row of this step
-  logic signed [ROW_W-1:0]  window_row_r;  // convolution row of tap 0
-  glb_addr_t                group_addr_r;
-  glb_addr_t                window_addr_r;  // tap 0, word 0
-  glb_addr_t                word_addr_r;  // tap 0, this word
-  glb_addr_t                read_addr_r;
-  logic [     CREDIT_W-1:0] credits_used_r;  // vwords in flight or queued
-  step_t                    step;
-  logic                     step_go;
-  logic                     last_tap;
-  logic                     last_word;
-  logic                     last_out_row;
-  logic                     last_group;
-  logic                     room;
-  logic                     vpush;
-  logic                     vpop;
+  logic                            issuing_r;
+  logic        [POOL_GROUPS_W-1:0] group_r;
+  logic        [        IMG_W-1:0] out_row_r;
+  logic        [      WORDS_W-1:0] word_r;
+  logic        [POOL_WINDOW_W-1:0] tap_r;
+  logic signed [        ROW_W-1:0] row_r;  // convolution row of this step
+  logic signed [        ROW_W-1:0] window_row_r;  // convolution row of tap 0
+  glb_addr_t                       group_addr_r;
+  glb_addr_t                       window_addr_r;  // tap 0, word 0
+  glb_addr_t                       word_addr_r;  // tap 0, this word
+  glb_addr_t                       read_addr_r;
+  logic        [     CREDIT_W-1:0] credits_used_r;  // vwords in flight or queued
+  step_t                           step;
+  logic                            step_go;
+  logic                            last_tap;
+  logic                            last_word;
+  logic                            last_out_row;
+  logic                            last_group;
+  logic                            room;
+  logic                            vpush;
+  logic                            vpop;
 
-  assign step.read  = row_r >= 0 && row_r < $signed({1'b0, cmd_r.src_rows});
-  assign step.first = tap_r == '0;
-  assign step.last  = tap_r == cmd_r.window - 1'b1;
-  assign last_tap   = step.last;
-  assign last_word  = word_r == src_words - 1'b1;
+  assign step.read    = row_r >= 0 && row_r < $signed({1'b0, cmd_r.src_rows});
+  assign step.first   = tap_r == '0;
+  assign step.last    = tap_r == cmd_r.window - 1'b1;
+  assign last_tap     = step.last;
+  assign last_word    = word_r == src_words - 1'b1;
   assign last_out_row = out_row_r == cmd_r.dst_rows - 1'b1;
-  assign last_group = group_r == cmd_r.groups - 1'b1;
-  assign room       = credits_used_r < CREDIT_W'(VFIFO_DEPTH);
-  assign o_rd_valid = issuing_r && room && step.read;
-  assign o_rd_addr  = read_addr_r;
-  assign step_go    = issuing_r && room && (!step.read || i_rd_ready);
+  assign last_group   = group_r == cmd_r.groups - 1'b1;
+  assign room         = credits_used_r < CREDIT_W'(VFIFO_DEPTH);
+  assign o_rd_valid   = issuing_r && room && step.read;
+  assign o_rd_addr    = read_addr_r;
+  assign step_go      = issuing_r && room && (!step.read || i_rd_ready);
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
@@ -219,7 +219,7 @@ module bz_ppu_pool
   // Steps without a read go through the same latency, so the window rows
   // of a word reach the column stage in order.
   logic  [GLB_RD_LATENCY-1:0] step_valid_r;
-  step_t                      step_r      [GLB_RD_LATENCY];
+  step_t                      step_r       [GLB_RD_LATENCY];
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
@@ -244,13 +244,13 @@ module bz_ppu_pool
     logic [1:0]                       rows;
   } vword_t;
 
-  step_t                              arrived;
-  logic                               arrived_valid;
-  logic [ELEMENTS-1:0][VALUE_W-1:0]   column_r;
-  logic [1:0]                         rows_r;
-  vword_t                             column;
-  logic signed [VALUE_W-1:0]          element;
-  logic signed [VALUE_W-1:0]          previous;
+  step_t                                   arrived;
+  logic                                    arrived_valid;
+  logic        [ELEMENTS-1:0][VALUE_W-1:0] column_r;
+  logic        [         1:0]              rows_r;
+  vword_t                                  column;
+  logic signed [ VALUE_W-1:0]              element;
+  logic signed [ VALUE_W-1:0]              previous;
 
   assign arrived       = step_r[GLB_RD_LATENCY-1];
   assign arrived_valid = step_valid_r[GLB_RD_LATENCY-1];
@@ -283,12 +283,12 @@ module bz_ppu_pool
 
   // Column words wait here for the window stage. Credits taken at issue
   // keep the queue from overflowing.
-  vword_t                      vfifo_r     [VFIFO_DEPTH];
-  logic                        vfifo_wr_r;
-  logic                        vfifo_rd_r;
+  vword_t                             vfifo_r       [VFIFO_DEPTH];
+  logic                               vfifo_wr_r;
+  logic                               vfifo_rd_r;
   logic   [$clog2(VFIFO_DEPTH+1)-1:0] vfifo_count_r;
-  vword_t                      vhead;
-  logic                        vhead_valid;
+  vword_t                             vhead;
+  logic                               vhead_valid;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
@@ -316,25 +316,25 @@ module bz_ppu_pool
   // v finds every window in slots 0 to 2 (stride 1) or 0 to 3 (stride 2).
   // Column words before the row or past its end are filled as padding.
   logic [SLOTS-1:0][ENTRIES_PER_WORD-1:0][LANES-1:0][VALUE_W-1:0] slot_value_r;
-  logic [SLOTS-1:0][ENTRIES_PER_WORD-1:0]                         slot_inside_r;
-  logic [        2:0]                                             filled_r;
-  logic signed [WORDS_W:0]                                        fill_index_r;
-  logic signed [IMG_W+1:0]                                        fill_left_r;  // f - 8 * index
-  logic [        1:0]                                             window_rows_r;
-  logic [    WORDS_W-1:0]                                         out_word_r;
-  logic [      IMG_W-1:0]                                         out_left_r;  // dst_f - 8 * word
-  logic [      IMG_W-1:0]                                         pool_row_r;
-  logic [POOL_GROUPS_W-1:0]                                       pool_group_r;
-  glb_addr_t                                                      out_row_addr_r;
-  glb_addr_t                                                      out_group_addr_r;
-  logic                                                           producing_r;
-  logic [        2:0]                                             needed;
-  logic                                                           fill_pad;
-  logic                                                           fill;
-  logic                                                           produce;
-  logic                                                           flow;
-  logic                                                           row_done;
-  logic [ENTRIES_PER_WORD-1:0]                                    fill_inside;
+  logic [SLOTS-1:0][ENTRIES_PER_WORD-1:0] slot_inside_r;
+  logic [2:0] filled_r;
+  logic signed [WORDS_W:0] fill_index_r;
+  logic signed [IMG_W+1:0] fill_left_r;  // f - 8 * index
+  logic [1:0] window_rows_r;
+  logic [WORDS_W-1:0] out_word_r;
+  logic [IMG_W-1:0] out_left_r;  // dst_f - 8 * word
+  logic [IMG_W-1:0] pool_row_r;
+  logic [POOL_GROUPS_W-1:0] pool_group_r;
+  glb_addr_t out_row_addr_r;
+  glb_addr_t out_group_addr_r;
+  logic producing_r;
+  logic [2:0] needed;
+  logic fill_pad;
+  logic fill;
+  logic produce;
+  logic flow;
+  logic row_done;
+  logic [ENTRIES_PER_WORD-1:0] fill_inside;
 
   assign needed   = two ? 3'd4 : 3'd3;
   assign fill_pad = fill_index_r < 0 || fill_index_r >= $signed({1'b0, src_words});
@@ -368,9 +368,9 @@ module bz_ppu_pool
       out_word_r   <= '0;
       out_left_r   <= cmd_r.dst_f;
     end else if (produce) begin
-      filled_r     <= filled_r - (two ? 3'd2 : 3'd1);
-      out_word_r   <= out_word_r + 1'b1;
-      out_left_r   <= out_left_r - IMG_W'(ENTRIES_PER_WORD);
+      filled_r   <= filled_r - (two ? 3'd2 : 3'd1);
+      out_word_r <= out_word_r + 1'b1;
+      out_left_r <= out_left_r - IMG_W'(ENTRIES_PER_WORD);
       for (int r = 0; r < SLOTS; r++) begin
         if (two) begin
           slot_value_r[r]  <= (r + 2 < SLOTS) ? slot_value_r[(r+2)%SLOTS] : slot_value_r[r];
@@ -381,9 +381,9 @@ module bz_ppu_pool
         end
       end
     end else if (fill) begin
-      filled_r     <= filled_r + 1'b1;
-      fill_index_r <= fill_index_r + 1'b1;
-      fill_left_r  <= fill_left_r - (IMG_W + 2)'(ENTRIES_PER_WORD);
+      filled_r                     <= filled_r + 1'b1;
+      fill_index_r                 <= fill_index_r + 1'b1;
+      fill_left_r                  <= fill_left_r - (IMG_W + 2)'(ENTRIES_PER_WORD);
       slot_inside_r[filled_r[1:0]] <= fill_inside;
       slot_value_r[filled_r[1:0]]  <= vhead.value;
     end
@@ -414,13 +414,13 @@ module bz_ppu_pool
 
   // Window of output entry k: slot columns k * stride - pad + 8 to
   // k * stride - pad + 7 + window.
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][SUM_W-1:0] win_sum;
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][7:0]       win_max;
-  logic        [ENTRIES_PER_WORD-1:0][1:0]                  win_cols;
-  logic        [ENTRIES_PER_WORD-1:0]                       win_valid;
-  logic [SLOT_COLS-1:0][LANES-1:0][VALUE_W-1:0]             flat_value;
-  logic [SLOT_COLS-1:0]                                     flat_inside;
-  int                                                       first_col;
+  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][  SUM_W-1:0] win_sum;
+  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][        7:0] win_max;
+  logic        [ENTRIES_PER_WORD-1:0][      1:0]              win_cols;
+  logic        [ENTRIES_PER_WORD-1:0]                         win_valid;
+  logic        [       SLOT_COLS-1:0][LANES-1:0][VALUE_W-1:0] flat_value;
+  logic        [       SLOT_COLS-1:0]                         flat_inside;
+  int                                                         first_col;
 
   always_comb begin
     for (int r = 0; r < SLOTS; r++) begin
@@ -455,14 +455,14 @@ module bz_ppu_pool
   // Stage 1 holds the window results, stage 2 the reciprocal products,
   // stage 3 the rounded quotients, and the last stage drives the write port.
   // Every stage moves only when the write stage can move.
-  logic                                                      s1_valid_r;
-  logic                                                      s1_last_r;
-  glb_addr_t                                                 s1_addr_r;
-  logic                                                      s1_avg_r;
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][SUM_W-1:0]  s1_sum_r;
-  logic        [ENTRIES_PER_WORD-1:0][LANES-1:0][7:0]        s1_max_r;
-  logic        [ENTRIES_PER_WORD-1:0][3:0]                   s1_count_r;
-  logic        [ENTRIES_PER_WORD-1:0]                        s1_valid_entry_r;
+  logic                                                     s1_valid_r;
+  logic                                                     s1_last_r;
+  glb_addr_t                                                s1_addr_r;
+  logic                                                     s1_avg_r;
+  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][SUM_W-1:0] s1_sum_r;
+  logic        [ENTRIES_PER_WORD-1:0][LANES-1:0][      7:0] s1_max_r;
+  logic        [ENTRIES_PER_WORD-1:0][      3:0]            s1_count_r;
+  logic        [ENTRIES_PER_WORD-1:0]                       s1_valid_entry_r;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
@@ -476,10 +476,10 @@ module bz_ppu_pool
     if (produce) begin
       s1_last_r        <= row_done && pool_row_r == cmd_r.dst_rows - 1'b1 &&
           pool_group_r == cmd_r.groups - 1'b1;
-      s1_addr_r        <= out_row_addr_r + GLB_ADDR_W'(out_word_r);
-      s1_avg_r         <= cmd_r.avg;
-      s1_sum_r         <= win_sum;
-      s1_max_r         <= win_max;
+      s1_addr_r <= out_row_addr_r + GLB_ADDR_W'(out_word_r);
+      s1_avg_r <= cmd_r.avg;
+      s1_sum_r <= win_sum;
+      s1_max_r <= win_max;
       s1_valid_entry_r <= win_valid;
       for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
         s1_count_r[k] <= 4'(win_cols[k]) * 4'(window_rows_r);
@@ -500,17 +500,17 @@ module bz_ppu_pool
     endcase
   endfunction
 
-  logic                                                        s2_valid_r;
-  logic                                                        s2_last_r;
-  glb_addr_t                                                   s2_addr_r;
-  logic                                                        s2_avg_r;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+RECIP_W-1:0]   s2_product_r;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0]           s2_mag_r;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0]                      s2_negative_r;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0][7:0]                 s2_max_r;
-  logic [ENTRIES_PER_WORD-1:0][3:0]                            s2_count_r;
-  logic [ENTRIES_PER_WORD-1:0]                                 s2_valid_entry_r;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0]           magnitude;
+  logic                                                           s2_valid_r;
+  logic                                                           s2_last_r;
+  glb_addr_t                                                      s2_addr_r;
+  logic                                                           s2_avg_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+RECIP_W-1:0] s2_product_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][        MAG_W-1:0] s2_mag_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0]                    s2_negative_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][              7:0] s2_max_r;
+  logic      [ENTRIES_PER_WORD-1:0][      3:0]                    s2_count_r;
+  logic      [ENTRIES_PER_WORD-1:0]                               s2_valid_entry_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][        MAG_W-1:0] magnitude;
 
   always_comb begin
     for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
@@ -538,24 +538,25 @@ module bz_ppu_pool
       s2_valid_entry_r <= s1_valid_entry_r;
       for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
         for (int l = 0; l < LANES; l++) begin
-          s2_mag_r[k][l]      <= magnitude[k][l];
+          s2_mag_r[k][l] <= magnitude[k][l];
           s2_negative_r[k][l] <= s1_sum_r[k][l][SUM_W-1];
-          s2_product_r[k][l]  <= (MAG_W + RECIP_W)'(magnitude[k][l]) *
-              (MAG_W + RECIP_W)'(reciprocal(s1_count_r[k]));
+          s2_product_r[k][l] <= (MAG_W + RECIP_W)'(magnitude[k][l]) * (MAG_W + RECIP_W)'(reciprocal(
+              s1_count_r[k]
+          ));
         end
       end
     end
   end
 
   // Round half to even from the remainder, then restore the sign.
-  logic                                                s3_valid_r;
-  logic                                                s3_last_r;
-  glb_addr_t                                           s3_addr_r;
-  glb_word_t                                           s3_data_r;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0]   quotient;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+3:0]   twice_remainder;
-  logic [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0]   rounded;
-  glb_word_t                                           pooled;
+  logic                                                   s3_valid_r;
+  logic                                                   s3_last_r;
+  glb_addr_t                                              s3_addr_r;
+  glb_word_t                                              s3_data_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] quotient;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+3:0] twice_remainder;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] rounded;
+  glb_word_t                                              pooled;
 
   always_comb begin
     for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
@@ -623,15 +624,23 @@ module bz_ppu_pool
 
   a_row_consumed :
   assert property (@(posedge clk) disable iff (!clear_n)
-      produce && row_done |-> fill_index_r >= $signed({1'b0, src_words}) - 1);
+      produce && row_done |-> fill_index_r >= $signed(
+      {1'b0, src_words}
+  ) - 1);
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(o_rd_addr));
+      o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+      o_rd_addr
+  ));
 
   a_write_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(o_wr_addr) && $stable(o_wr_data));
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
+      o_wr_addr
+  ) && $stable(
+      o_wr_data
+  ));
 
   a_pass_count :
   assert property (@(posedge clk) disable iff (!clear_n)

@@ -3,7 +3,7 @@ module bz_ppu_queue
   import bz_pkg::*;
   import bz_ppu_pkg::*;
 #(
-    parameter int DEPTH = 128,
+    parameter  int DEPTH   = 128,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                       clk,
@@ -37,16 +37,16 @@ module bz_ppu_queue
   // POINTERS
   // Consecutive entries alternate between two banks, so the two pushes of
   // one cycle always go to different banks.
-  logic [  PTR_W-1:0] write_ptr_r;
-  logic [  PTR_W-1:0] read_ptr_r;
-  logic [COUNT_W-1:0] count_r;
-  logic [        1:0] bank_write;
+  logic [  PTR_W-1:0]            write_ptr_r;
+  logic [  PTR_W-1:0]            read_ptr_r;
+  logic [COUNT_W-1:0]            count_r;
+  logic [        1:0]            bank_write;
   logic [        1:0][ROW_W-1:0] bank_addr;
-  row_t [        1:0] bank_data;
-  logic [  PTR_W-1:0] second_ptr;
-  logic               first;  // the first push of the cycle is i_word[0]
-  logic               read;
-  logic [        1:0] pushes;
+  row_t [        1:0]            bank_data;
+  logic [  PTR_W-1:0]            second_ptr;
+  logic                          first;  // the first push of the cycle is i_word[0]
+  logic                          read;
+  logic [        1:0]            pushes;
 
   assign first      = i_push[0];
   assign second_ptr = write_ptr_r + PTR_W'(first);
