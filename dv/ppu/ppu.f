@@ -10,6 +10,7 @@ rtl/ram/model/fakeregfile_64x64.sv
 rtl/ppu/bz_ppu_queue.sv
 rtl/ppu/bz_ppu_pack.sv
 rtl/ppu/bz_ppu_finish.sv
+rtl/ppu/bz_ppu_pool_window.sv
 rtl/ppu/bz_ppu_pool.sv
 rtl/ppu/bz_ppu.sv
 dv/ppu/tb_bz_ppu.sv

@@ -6,6 +6,7 @@ package bz_ppu_pkg;
   localparam int POOL_GROUPS_W = GROUP_W + 1;  // M4, 1..1024
   localparam int POOL_WINDOW_W = 2;  // 2 or 3
   localparam int POOL_STRIDE_W = 2;  // 1 or 2
+  localparam int POOL_VALUE_W = 10;  // sum of up to three INT8 rows
 
   typedef enum logic {
     PPU_PASS,  // final sums of one horizontal pass

@@ -27,15 +27,9 @@ module bz_ppu_pool
   localparam int WORDS_W = IMG_W - POS_W + 1;  // words per row, 1..256
   localparam int ROW_W = IMG_W + 1;  // signed row index
   localparam int ELEMENTS = ENTRIES_PER_WORD * LANES;
-  localparam int VALUE_W = 10;  // sum of up to three INT8 rows
-  localparam int SUM_W = 12;  // sum of up to nine INT8 elements
-  localparam int SLOTS = 4;
-  localparam int SLOT_COLS = SLOTS * ENTRIES_PER_WORD;
+  localparam int VALUE_W = POOL_VALUE_W;
   localparam int VFIFO_DEPTH = 2;
   localparam int CREDIT_W = 3;
-  localparam int RECIP_SHIFT = 13;
-  localparam int RECIP_W = RECIP_SHIFT + 1;
-  localparam int MAG_W = SUM_W - 1;
 
   logic clear_n;
 
@@ -311,300 +305,37 @@ module bz_ppu_pool
   assign vhead       = vfifo_r[vfifo_rd_r];
   assign vhead_valid = vfifo_count_r != '0;
 
-  // WINDOW STAGE
-  // Slot r holds column word v * stride - 1 + r of the row, so output word
-  // v finds every window in slots 0 to 2 (stride 1) or 0 to 3 (stride 2).
-  // Column words before the row or past its end are filled as padding.
-  logic [SLOTS-1:0][ENTRIES_PER_WORD-1:0][LANES-1:0][VALUE_W-1:0] slot_value_r;
-  logic [SLOTS-1:0][ENTRIES_PER_WORD-1:0] slot_inside_r;
-  logic [2:0] filled_r;
-  logic signed [WORDS_W:0] fill_index_r;
-  logic signed [IMG_W+1:0] fill_left_r;  // f - 8 * index
-  logic [1:0] window_rows_r;
-  logic [WORDS_W-1:0] out_word_r;
-  logic [IMG_W-1:0] out_left_r;  // dst_f - 8 * word
-  logic [IMG_W-1:0] pool_row_r;
-  logic [POOL_GROUPS_W-1:0] pool_group_r;
-  glb_addr_t out_row_addr_r;
-  glb_addr_t out_group_addr_r;
-  logic producing_r;
-  logic [2:0] needed;
-  logic fill_pad;
-  logic fill;
-  logic produce;
-  logic flow;
-  logic row_done;
-  logic [ENTRIES_PER_WORD-1:0] fill_inside;
+  // WINDOW AND WRITE STAGES
+  bz_ppu_pool_window u_window (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_flush          (i_flush),
+      .i_init           (init_r),
+      .i_f              (cmd_r.f),
+      .i_dst_f          (cmd_r.dst_f),
+      .i_dst_rows       (cmd_r.dst_rows),
+      .i_groups         (cmd_r.groups),
+      .i_dst_base       (cmd_r.dst_base),
+      .i_dst_group_pitch(GLB_ADDR_W'(cmd_r.dst_group_pitch)),
+      .i_window         (cmd_r.window),
+      .i_two            (two),
+      .i_pad            (cmd_r.pad),
+      .i_avg            (cmd_r.avg),
+      .i_src_words      (src_words),
+      .i_dst_words      (dst_words),
+      .i_vvalid         (vhead_valid),
+      .o_vpop           (vpop),
+      .i_vvalue         (vhead.value),
+      .i_vrows          (vhead.rows),
+      .o_wr_valid       (o_wr_valid),
+      .i_wr_ready       (i_wr_ready),
+      .o_wr_addr        (o_wr_addr),
+      .o_wr_data        (o_wr_data),
+      .o_done           (finish)
+  );
 
-  assign needed   = two ? 3'd4 : 3'd3;
-  assign fill_pad = fill_index_r < 0 || fill_index_r >= $signed({1'b0, src_words});
-  assign fill     = producing_r && filled_r < needed && (fill_pad || vhead_valid);
-  assign vpop     = fill && !fill_pad;
-  assign produce  = producing_r && filled_r == needed && flow;
-  assign row_done = out_word_r == dst_words - 1'b1;
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-      fill_inside[e] = !fill_pad && fill_left_r > (IMG_W + 2)'(e);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      producing_r <= 1'b0;
-    end else if (init_r) begin
-      producing_r <= 1'b1;
-    end else if (produce && row_done && pool_row_r == cmd_r.dst_rows - 1'b1 &&
-                 pool_group_r == cmd_r.groups - 1'b1) begin
-      producing_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (init_r || (produce && row_done)) begin
-      filled_r     <= '0;
-      fill_index_r <= -(WORDS_W + 1)'(1);
-      fill_left_r  <= (IMG_W + 2)'(cmd_r.f) + (IMG_W + 2)'(ENTRIES_PER_WORD);
-      out_word_r   <= '0;
-      out_left_r   <= cmd_r.dst_f;
-    end else if (produce) begin
-      filled_r   <= filled_r - (two ? 3'd2 : 3'd1);
-      out_word_r <= out_word_r + 1'b1;
-      out_left_r <= out_left_r - IMG_W'(ENTRIES_PER_WORD);
-      for (int r = 0; r < SLOTS; r++) begin
-        if (two) begin
-          slot_value_r[r]  <= (r + 2 < SLOTS) ? slot_value_r[(r+2)%SLOTS] : slot_value_r[r];
-          slot_inside_r[r] <= (r + 2 < SLOTS) ? slot_inside_r[(r+2)%SLOTS] : slot_inside_r[r];
-        end else begin
-          slot_value_r[r]  <= (r + 1 < SLOTS) ? slot_value_r[(r+1)%SLOTS] : slot_value_r[r];
-          slot_inside_r[r] <= (r + 1 < SLOTS) ? slot_inside_r[(r+1)%SLOTS] : slot_inside_r[r];
-        end
-      end
-    end else if (fill) begin
-      filled_r                     <= filled_r + 1'b1;
-      fill_index_r                 <= fill_index_r + 1'b1;
-      fill_left_r                  <= fill_left_r - (IMG_W + 2)'(ENTRIES_PER_WORD);
-      slot_inside_r[filled_r[1:0]] <= fill_inside;
-      slot_value_r[filled_r[1:0]]  <= vhead.value;
-    end
-    if (vpop) begin
-      window_rows_r <= vhead.rows;
-    end
-  end
-
-  // Output word addresses in group, row and word order.
-  always_ff @(posedge clk) begin
-    if (init_r) begin
-      pool_row_r       <= '0;
-      pool_group_r     <= '0;
-      out_row_addr_r   <= cmd_r.dst_base;
-      out_group_addr_r <= cmd_r.dst_base;
-    end else if (produce && row_done) begin
-      if (pool_row_r != cmd_r.dst_rows - 1'b1) begin
-        pool_row_r     <= pool_row_r + 1'b1;
-        out_row_addr_r <= out_row_addr_r + GLB_ADDR_W'(dst_words);
-      end else begin
-        pool_row_r       <= '0;
-        pool_group_r     <= pool_group_r + 1'b1;
-        out_row_addr_r   <= out_group_addr_r + GLB_ADDR_W'(cmd_r.dst_group_pitch);
-        out_group_addr_r <= out_group_addr_r + GLB_ADDR_W'(cmd_r.dst_group_pitch);
-      end
-    end
-  end
-
-  // Window of output entry k: slot columns k * stride - pad + 8 to
-  // k * stride - pad + 7 + window.
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][  SUM_W-1:0] win_sum;
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][        7:0] win_max;
-  logic        [ENTRIES_PER_WORD-1:0][      1:0]              win_cols;
-  logic        [ENTRIES_PER_WORD-1:0]                         win_valid;
-  logic        [       SLOT_COLS-1:0][LANES-1:0][VALUE_W-1:0] flat_value;
-  logic        [       SLOT_COLS-1:0]                         flat_inside;
-  int                                                         first_col;
-
-  always_comb begin
-    for (int r = 0; r < SLOTS; r++) begin
-      for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-        flat_value[r*ENTRIES_PER_WORD+e]  = slot_value_r[r][e];
-        flat_inside[r*ENTRIES_PER_WORD+e] = slot_inside_r[r][e];
-      end
-    end
-    for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
-      first_col = k * (two ? 2 : 1) - (cmd_r.pad ? 1 : 0) + ENTRIES_PER_WORD;
-      win_cols[k] = '0;
-      win_valid[k] = out_left_r > IMG_W'(k);
-      for (int l = 0; l < LANES; l++) begin
-        win_sum[k][l] = '0;
-        win_max[k][l] = -8'sd128;
-      end
-      for (int u = 0; u < 3; u++) begin
-        if (u < int'(cmd_r.window) && flat_inside[first_col+u]) begin
-          win_cols[k] = win_cols[k] + 1'b1;
-          for (int l = 0; l < LANES; l++) begin
-            win_sum[k][l] = win_sum[k][l] + SUM_W'($signed(flat_value[first_col+u][l]));
-            if ($signed(flat_value[first_col+u][l][7:0]) > $signed(win_max[k][l])) begin
-              win_max[k][l] = flat_value[first_col+u][l][7:0];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // OUTPUT PIPELINE
-  // Stage 1 holds the window results, stage 2 the reciprocal products,
-  // stage 3 the rounded quotients, and the last stage drives the write port.
-  // Every stage moves only when the write stage can move.
-  logic                                                     s1_valid_r;
-  logic                                                     s1_last_r;
-  glb_addr_t                                                s1_addr_r;
-  logic                                                     s1_avg_r;
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][SUM_W-1:0] s1_sum_r;
-  logic        [ENTRIES_PER_WORD-1:0][LANES-1:0][      7:0] s1_max_r;
-  logic        [ENTRIES_PER_WORD-1:0][      3:0]            s1_count_r;
-  logic        [ENTRIES_PER_WORD-1:0]                       s1_valid_entry_r;
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      s1_valid_r <= 1'b0;
-    end else if (flow) begin
-      s1_valid_r <= produce;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (produce) begin
-      s1_last_r        <= row_done && pool_row_r == cmd_r.dst_rows - 1'b1 &&
-          pool_group_r == cmd_r.groups - 1'b1;
-      s1_addr_r <= out_row_addr_r + GLB_ADDR_W'(out_word_r);
-      s1_avg_r <= cmd_r.avg;
-      s1_sum_r <= win_sum;
-      s1_max_r <= win_max;
-      s1_valid_entry_r <= win_valid;
-      for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
-        s1_count_r[k] <= 4'(win_cols[k]) * 4'(window_rows_r);
-      end
-    end
-  end
-
-  // Average: the magnitude times a reciprocal of the count gives the exact
-  // floor quotient for every magnitude up to 9 * 128.
-  function automatic logic [RECIP_W-1:0] reciprocal(logic [3:0] count);
-    unique case (count)
-      4'd1: return RECIP_W'(8192);
-      4'd2: return RECIP_W'(4096);
-      4'd3: return RECIP_W'(2731);
-      4'd4: return RECIP_W'(2048);
-      4'd6: return RECIP_W'(1366);
-      default: return RECIP_W'(911);
-    endcase
-  endfunction
-
-  logic                                                           s2_valid_r;
-  logic                                                           s2_last_r;
-  glb_addr_t                                                      s2_addr_r;
-  logic                                                           s2_avg_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+RECIP_W-1:0] s2_product_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][        MAG_W-1:0] s2_mag_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0]                    s2_negative_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][              7:0] s2_max_r;
-  logic      [ENTRIES_PER_WORD-1:0][      3:0]                    s2_count_r;
-  logic      [ENTRIES_PER_WORD-1:0]                               s2_valid_entry_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][        MAG_W-1:0] magnitude;
-
-  always_comb begin
-    for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
-      for (int l = 0; l < LANES; l++) begin
-        magnitude[k][l] = s1_sum_r[k][l][SUM_W-1] ? MAG_W'(-s1_sum_r[k][l]) : MAG_W'(s1_sum_r[k][l]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      s2_valid_r <= 1'b0;
-    end else if (flow) begin
-      s2_valid_r <= s1_valid_r;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flow && s1_valid_r) begin
-      s2_last_r        <= s1_last_r;
-      s2_addr_r        <= s1_addr_r;
-      s2_avg_r         <= s1_avg_r;
-      s2_max_r         <= s1_max_r;
-      s2_count_r       <= s1_count_r;
-      s2_valid_entry_r <= s1_valid_entry_r;
-      for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
-        for (int l = 0; l < LANES; l++) begin
-          s2_mag_r[k][l] <= magnitude[k][l];
-          s2_negative_r[k][l] <= s1_sum_r[k][l][SUM_W-1];
-          s2_product_r[k][l] <= (MAG_W + RECIP_W)'(magnitude[k][l]) * (MAG_W + RECIP_W)'(reciprocal(
-              s1_count_r[k]
-          ));
-        end
-      end
-    end
-  end
-
-  // Round half to even from the remainder, then restore the sign.
-  logic                                                   s3_valid_r;
-  logic                                                   s3_last_r;
-  glb_addr_t                                              s3_addr_r;
-  glb_word_t                                              s3_data_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] quotient;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+3:0] twice_remainder;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] rounded;
-  glb_word_t                                              pooled;
-
-  always_comb begin
-    for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
-      for (int l = 0; l < LANES; l++) begin
-        quotient[k][l] = MAG_W'(s2_product_r[k][l] >> RECIP_SHIFT);
-        twice_remainder[k][l] = ((MAG_W + 4)'(s2_mag_r[k][l]) -
-            (MAG_W + 4)'(quotient[k][l]) * (MAG_W + 4)'(s2_count_r[k])) << 1;
-        rounded[k][l] = quotient[k][l];
-        if (twice_remainder[k][l] > (MAG_W + 4)'(s2_count_r[k]) ||
-            (twice_remainder[k][l] == (MAG_W + 4)'(s2_count_r[k]) && quotient[k][l][0])) begin
-          rounded[k][l] = quotient[k][l] + 1'b1;
-        end
-        if (!s2_valid_entry_r[k]) begin
-          pooled[(k*LANES+l)*8+:8] = '0;
-        end else if (!s2_avg_r) begin
-          pooled[(k*LANES+l)*8+:8] = s2_max_r[k][l];
-        end else if (s2_negative_r[k][l]) begin
-          pooled[(k*LANES+l)*8+:8] = 8'(-rounded[k][l]);
-        end else begin
-          pooled[(k*LANES+l)*8+:8] = 8'(rounded[k][l]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      s3_valid_r <= 1'b0;
-    end else if (flow) begin
-      s3_valid_r <= s2_valid_r;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (flow && s2_valid_r) begin
-      s3_last_r <= s2_last_r;
-      s3_addr_r <= s2_addr_r;
-      s3_data_r <= pooled;
-    end
-  end
-
-  assign flow       = !s3_valid_r || i_wr_ready;
-  assign o_wr_valid = s3_valid_r;
-  assign o_wr_addr  = s3_addr_r;
-  assign o_wr_data  = s3_data_r;
-  assign finish     = s3_valid_r && i_wr_ready && s3_last_r;
-  assign o_done     = finish;
-  assign o_idle     = !pending_valid_r && !active_r;
+  assign o_done = finish;
+  assign o_idle = !pending_valid_r && !active_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -622,24 +353,10 @@ module bz_ppu_pool
   assert property (@(posedge clk) disable iff (!clear_n)
       vpush |-> vfifo_count_r < 2'(VFIFO_DEPTH) || vpop);
 
-  a_row_consumed :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      produce && row_done |-> fill_index_r >= $signed(
-      {1'b0, src_words}
-  ) - 1);
-
   a_read_held :
   assert property (@(posedge clk) disable iff (!clear_n)
       o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
       o_rd_addr
-  ));
-
-  a_write_held :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
-      o_wr_addr
-  ) && $stable(
-      o_wr_data
   ));
 
   a_pass_count :
