@@ -66,6 +66,7 @@ module bz_ppu
   logic               pool_ready;
   logic               load_done;
   logic               sum_end;
+  logic               accept;  // psum word taken
 
   assign o_cmd_ready = clear_n && (i_cmd.kind == PPU_POOL ? pool_ready : !slot_valid_r[fill_slot_r]);
   assign cmd_take = i_cmd_valid && o_cmd_ready && i_cmd.kind == PPU_PASS;
@@ -197,7 +198,6 @@ module bz_ppu
   logic [ARRAY_COLS-1:0]            col_done_nxt;
   logic [ARRAY_COLS-1:0]            cols_used;
   logic                             ready_r;
-  logic                             accept;
   logic [     COL_W-1:0]            col;
   logic [           1:0][IMG_W-1:0] pixel;
   logic [           1:0][  Q_W-1:0] group;

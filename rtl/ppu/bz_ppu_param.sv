@@ -218,11 +218,11 @@ module bz_ppu_param
   // only after its command has written its last word, so loads never meet
   // reads of the same slot.
   localparam int ENTRIES = 2 * ARRAY_COLS * MAX_P4;
-  localparam int ADDR_W = $clog2(ENTRIES);
   localparam int RF_ADDR_W = 6;
   localparam int RF_WORDS = 1 << RF_ADDR_W;
   localparam int DEEP = (ENTRIES + RF_WORDS - 1) / RF_WORDS;
   localparam int SEL_W = (DEEP > 1) ? $clog2(DEEP) : 1;
+  localparam int ADDR_W = SEL_W + RF_ADDR_W;  // macro select above the macro address
 
   tag_t                                                   arriving;
   logic [ADDR_W-1:0]                                      write_addr;
@@ -240,12 +240,11 @@ module bz_ppu_param
       for (genvar l = 0; l < LANES; l++) begin : gen_lane
         bz_ram_rf_64x64 u_ram (
             .clk(clk),
-            .i_wen  (tag_valid_r[GLB_RD_LATENCY-1] && (DEEP == 1 ||
-                     32'(write_addr >> RF_ADDR_W) == d)),
-            .i_waddr(RF_ADDR_W'(write_addr)),
+            .i_wen(tag_valid_r[GLB_RD_LATENCY-1] && 32'(write_addr[ADDR_W-1:RF_ADDR_W]) == d),
+            .i_waddr(write_addr[RF_ADDR_W-1:0]),
             .i_wdata(i_glb_rdata[l*RECORD_W+:RECORD_W]),
-            .i_ren(i_rd_valid && (DEEP == 1 || 32'(read_addr[c] >> RF_ADDR_W) == d)),
-            .i_raddr(RF_ADDR_W'(read_addr[c])),
+            .i_ren(i_rd_valid && 32'(read_addr[c][ADDR_W-1:RF_ADDR_W]) == d),
+            .i_raddr(read_addr[c][RF_ADDR_W-1:0]),
             .o_rdata(record[c][d][l])
         );
       end
@@ -253,7 +252,7 @@ module bz_ppu_param
 
     always_ff @(posedge clk) begin
       if (i_rd_valid) begin
-        read_sel_r[c] <= SEL_W'(read_addr[c] >> RF_ADDR_W);
+        read_sel_r[c] <= read_addr[c][ADDR_W-1:RF_ADDR_W];
       end
     end
 
