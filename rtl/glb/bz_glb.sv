@@ -70,11 +70,12 @@ module bz_glb
   assign o_req_ready = granted;
 
   // MACRO INPUT REGISTERS
-  logic       bank_ce_r   [GLB_BANKS];
-  logic       bank_we_r   [GLB_BANKS];
-  bank_addr_t bank_addr_r [GLB_BANKS];
-  glb_word_t  bank_wdata_r[GLB_BANKS];
-  glb_word_t  bank_rdata  [GLB_BANKS];
+  // Packed, so synthesis keeps them as flops rather than inferring memories
+  logic       [GLB_BANKS-1:0] bank_ce_r;
+  logic       [GLB_BANKS-1:0] bank_we_r;
+  bank_addr_t [GLB_BANKS-1:0] bank_addr_r;
+  glb_word_t  [GLB_BANKS-1:0] bank_wdata_r;
+  glb_word_t  [GLB_BANKS-1:0] bank_rdata;
 
   for (genvar b = 0; b < GLB_BANKS; b++) begin : gen_bank
     logic       sel_we;
@@ -120,12 +121,12 @@ module bz_glb
   end
 
   // READ RETURN
-  logic      read_s1_r[GLB_PORTS];
-  logic      read_s2_r[GLB_PORTS];
-  bank_idx_t bank_s1_r[GLB_PORTS];
-  bank_idx_t bank_s2_r[GLB_PORTS];
-  logic      rvalid_r [GLB_PORTS];
-  glb_word_t rdata_r  [GLB_PORTS];
+  logic      [GLB_PORTS-1:0] read_s1_r;
+  logic      [GLB_PORTS-1:0] read_s2_r;
+  bank_idx_t [GLB_PORTS-1:0] bank_s1_r;
+  bank_idx_t [GLB_PORTS-1:0] bank_s2_r;
+  logic      [GLB_PORTS-1:0] rvalid_r;
+  glb_word_t [GLB_PORTS-1:0] rdata_r;
 
   for (genvar p = 0; p < GLB_PORTS; p++) begin : gen_return
     always_ff @(posedge clk) begin
