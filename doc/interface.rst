@@ -265,13 +265,13 @@ and are only reported.
      - 32 per buffer bank access, reads and writes
    * - 4
      - ``ARRAY``
-     - per PE in use: 8 per filter beat accepted, 16 per ifmap half accepted, 16 per chain word accepted from above or from psum-in; plus 16 per chain word leaving a column
+     - per PE in use (array row below the pass's ``rows`` and column below its ``cols``): 8 per filter beat accepted, 16 per ifmap half accepted (both halves of the last bus word of a row count), 16 per chain word taken from the PE above or from psum-in (a row-0 PE with ``head_zero`` takes none); plus 16 per chain word leaving the bottom row of a column. PEs below the pass's rows that only forward the chain count nothing
    * - 5
      - ``RF``
-     - per PE in use and MAC cycle: ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 depthwise) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept, and 16 twice (write and read) per chain word staged
+     - per PE in use and MAC cycle: the ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 ``DWCONV``) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept (the first ``npos ce`` entries of the row), and 32 per chain word staged (16 written and 16 read)
    * - 6
      - ``MACS``
-     - per PE and MAC cycle: 4, or 8 with 4-bit weights
+     - per PE in use and MAC cycle: 4, or 8 with 4-bit weights. A PE in use runs ``f T`` MAC cycles per pass, output groups at or above ``M4`` included
    * - 7
      - ``STALL_AXI``
      - cycles with ``ARVALID`` and not ``ARREADY``, ``AWVALID`` and not ``AWREADY``, or ``WVALID`` and not ``WREADY``
@@ -280,7 +280,12 @@ and are only reported.
      - requester-cycles with a request not granted
    * - 9
      - ``STALL_PE``
-     - PE-cycles in a pass waiting for ifmap entries or chain space
+     - PE-cycles in which a PE in use has both configurations of its pass and its next MAC waits for ifmap entries, a psum word or chain space. Waiting for weights alone is not counted
+
+In these rows a pass has ``f`` output positions (``F``, or the width tile for
+``FC``) and reads ``npos`` ifmap positions per row (``(F - 1) U + S``, or the
+width tile). A PE spends ``T = p4 S ce K`` MAC cycles on one position, with
+``K`` 4 for INT8 and 2 for 4-bit weights, and ``T = S`` for ``DWCONV``.
 
 The cost model of the reference paper (section "Energy-Efficient Dataflow",
 normalized access energy) weighs DRAM, GLB, array and RF bytes at 200, 6, 2
