@@ -287,6 +287,34 @@ In these rows a pass has ``f`` output positions (``F``, or the width tile for
 width tile). A PE spends ``T = p4 S ce K`` MAC cycles on one position, with
 ``K`` 4 for INT8 and 2 for 4-bit weights, and ``T = S`` for ``DWCONV``.
 
+Buffer accesses
+~~~~~~~~~~~~~~~
+
+``GLB`` counts the word accesses below. Here ``Et`` is the tile's output
+rows, ``q`` its pooled rows and ``ppitch`` the pooled row pitch in words. The
+pairs and jobs of a pass are those of "Mapping and passes", and the ifmap rows
+it sends are those of "Ifmap rows of a pass".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Accesses
+   * - DMA load
+     - one write per word of each load image: parameters ``M4``, weights ``MB P Bw``, ifmap per tile ``C4 x stored rows x ipitch`` (the ``pad_left`` zero entries included), and with ``RESIDUAL`` ``M4 Et opitch`` per tile. Unaligned DRAM bases and gaps between rows change nothing
+   * - DMA store
+     - one read per word of the tile's output rows, ``M4 Et opitch``, or ``M4 q ppitch`` with ``POOL``, whatever the alignment of the output base
+   * - filter feed
+     - per pass, ``Bw`` for every pair of the pass and every channel block of its jobs
+   * - ifmap feed
+     - per sent row inside the image and stored group, ``min(ceil(npos / 8), ipitch)``. A ``CONV`` pass with ``ce`` above 1 and ``p4 (S + 7 - 16 / ce) > 16`` reads ``ce min(ceil(npos ce / 8), ce ipitch)`` per pair group instead. Rows outside the image and words past the stored row are sent without a read
+   * - psum
+     - ``cols ceil(F p4 / 2)`` writes by every vertical pass but the last, and as many reads by every vertical pass but the first
+   * - PPU
+     - in the last vertical pass, per column and group below ``M4``: one parameter read, ``opitch`` output writes and, with ``RESIDUAL``, ``opitch`` residual reads
+   * - pooling
+     - per tile and group, ``opitch`` reads per pair of pooled row and window row that lies inside the tile's convolution rows, and ``q ppitch`` writes
+
 The cost model of the reference paper (section "Energy-Efficient Dataflow",
 normalized access energy) weighs DRAM, GLB, array and RF bytes at 200, 6, 2
 and 1 times a MAC. The reference model uses the same weights to choose the
