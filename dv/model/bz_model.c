@@ -238,6 +238,67 @@ static bool is_layer(unsigned opcode) {
   return opcode == BZ_OP_CONV || opcode == BZ_OP_DWCONV || opcode == BZ_OP_FC;
 }
 
+/* OUTPUT SHAPE AND TILES */
+
+static bool pooled(const bz_layer_t *l) { return (l->flags & BZ_FLAG_POOL) && l->opcode != BZ_OP_FC; }
+
+static unsigned pool_extent(const bz_layer_t *l, unsigned size) {
+  unsigned padded = size + 2 * l->pool_pad;
+  if (!l->pool_stride || padded < l->pool_window) return 0;
+  return (padded - l->pool_window) / l->pool_stride + 1;
+}
+
+/* Rows and columns of the output tensor in DRAM */
+static unsigned output_height(const bz_layer_t *l) {
+  if (l->opcode == BZ_OP_FC) return 1;
+  return pooled(l) ? pool_extent(l, l->e) : l->e;
+}
+
+static unsigned output_width(const bz_layer_t *l) {
+  if (l->opcode == BZ_OP_FC) return 1;
+  return pooled(l) ? pool_extent(l, l->f) : l->f;
+}
+
+/* Rows that tile_h counts: pooled rows with POOL, else convolution rows */
+static unsigned output_tile_rows(const bz_layer_t *l) {
+  return l->opcode == BZ_OP_FC ? 1 : output_height(l);
+}
+
+static unsigned tile_count(const bz_layer_t *l) {
+  if (l->opcode == BZ_OP_FC || !l->tile_h) return 1;
+  return ceil_div(output_tile_rows(l), l->tile_h);
+}
+
+/* Output rows [o0, o0 + ot) of a tile, pooled with POOL */
+static void tile_output(const bz_layer_t *l, unsigned tile, unsigned *o0, unsigned *ot) {
+  unsigned total = output_tile_rows(l);
+  *o0 = tile * l->tile_h;
+  *ot = min_u(l->tile_h, total - *o0);
+}
+
+/* Convolution rows [e0, e0 + et) that a tile computes. Pooled tiles overlap
+   by the window minus the stride and are clipped to the image. */
+static void tile_span(const bz_layer_t *l, unsigned tile, unsigned *e0, unsigned *et) {
+  unsigned o0, ot;
+  if (l->opcode == BZ_OP_FC) {
+    *e0 = 0;
+    *et = 1;
+    return;
+  }
+  tile_output(l, tile, &o0, &ot);
+  if (!pooled(l)) {
+    *e0 = o0;
+    *et = ot;
+    return;
+  }
+  int lo = (int)(o0 * l->pool_stride) - (int)l->pool_pad;
+  int hi = (int)((o0 + ot - 1) * l->pool_stride + l->pool_window - 1) - (int)l->pool_pad;
+  if (lo < 0) lo = 0;
+  if (hi > (int)l->e - 1) hi = (int)l->e - 1;
+  *e0 = (unsigned)lo;
+  *et = (unsigned)(hi - lo + 1);
+}
+
 /* Valid only once the FOLD rule holds. */
 static void derive(const bz_layer_t *layer, derived_t *d) {
   bool w4 = layer->flags & BZ_FLAG_W4;
@@ -254,7 +315,10 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->vertical_passes = ceil_div(d->pairs, layer->rows);
   d->ipitch = ceil_div(layer->pad_left + layer->w, 8);
   d->opitch = ceil_div(layer->f, 8);
-  d->tile_rows = min_u(layer->h, (layer->tile_h - 1) * layer->u + layer->r);
+  unsigned conv_rows = layer->tile_h;
+  if (pooled(layer))
+    conv_rows = min_u(layer->e, (layer->tile_h - 1) * layer->pool_stride + layer->pool_window);
+  d->tile_rows = min_u(layer->h, (conv_rows - 1) * layer->u + layer->r);
 
   d->min_size[BZ_RG_IFMAP] = d->c4 * d->tile_rows * d->ipitch;
   d->min_size[BZ_RG_WEIGHT] = d->blocks * d->block_words;
@@ -558,8 +622,9 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
   bool residual = l->flags & BZ_FLAG_RESIDUAL;
   unsigned mb = dw ? d.m4 : ceil_div(d.m4, l->p4);
   unsigned p4 = dw ? 1 : l->p4;
-  unsigned tile_h = fc ? 1 : l->tile_h;
-  unsigned tiles = fc ? 1 : ceil_div(l->e, tile_h);
+  unsigned tiles = tile_count(l);
+  unsigned out_w = output_width(l);
+  unsigned full_et = 0;
   unsigned width = fc ? l->tile_w : l->f;
   unsigned width_tiles = fc ? ceil_div(l->n, width) : 1;
   unsigned mac_lanes = (w4 && !dw) ? 8 : 4;
@@ -593,8 +658,10 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
   }
 
   for (unsigned tile = 0; tile < tiles; tile++) {
-    unsigned e0 = tile * tile_h;
-    unsigned et = min_u(tile_h, l->e - e0);
+    unsigned e0, et, o0, ot;
+    tile_span(l, tile, &e0, &et);
+    tile_output(l, tile, &o0, &ot);
+    if (!tile) full_et = et;
 
     if (!fc) {
       int y_lo = (int)(e0 * l->u) - (int)l->pad_top;
@@ -605,13 +672,13 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
       count->dram_rd +=
           transfer_if(tile_part, l->ifmap_addr + (uint64_t)y_lo * l->if_row_stride, 4ull * l->w,
                       stored, l->if_row_stride, d.c4, l->if_group_stride, 1, 0);
-      uint64_t out_offset = (uint64_t)e0 * l->out_row_stride;
-      count->dram_wr += transfer_if(tile_part, l->out_addr + out_offset, 4ull * l->f, et,
+      uint64_t out_offset = (uint64_t)o0 * l->out_row_stride;
+      count->dram_wr += transfer_if(tile_part, l->out_addr + out_offset, 4ull * out_w, ot,
                                     l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
-      uint64_t tile_words = (uint64_t)d.m4 * et * d.opitch;
+      uint64_t tile_words = (uint64_t)d.m4 * ot * d.opitch;
       count->glb += 32ull * ((uint64_t)d.c4 * stored * d.ipitch + tile_words);
       if (residual) {
-        count->dram_rd += transfer_if(tile_part, l->resid_addr + out_offset, 4ull * l->f, et,
+        count->dram_rd += transfer_if(tile_part, l->resid_addr + out_offset, 4ull * out_w, ot,
                                       l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
         count->glb += 32ull * tile_words;
       }
@@ -620,7 +687,7 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
     if (!(parts & COUNT_ONCHIP)) continue;
 
     /* Full tiles whose rows all lie inside the image count alike */
-    bool interior = !fc && et == tile_h && e0 * l->u >= l->pad_top &&
+    bool interior = !fc && !pooled(l) && et == full_et && e0 * l->u >= l->pad_top &&
                     (e0 + et - 1) * l->u + l->r - 1 - l->pad_top < l->h;
     if (interior && have_interior) {
       count->glb += interior_count.glb;
@@ -817,29 +884,40 @@ static bool place_regions(bz_layer_t *l, const derived_t *d, unsigned copies, bo
   return true;
 }
 
-/* Every pass of a convolution takes F T cycles plus twenty for the change */
+/* Every pass takes F T cycles plus twenty for the change */
 static unsigned long long compute_cycles(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
-  unsigned mb = ceil_div(d.m4, l->p4);
-  unsigned period = l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
-  unsigned long long passes = 0;
-  for (unsigned e0 = 0; e0 < l->e; e0 += l->tile_h) {
-    unsigned et = min_u(l->tile_h, l->e - e0);
-    passes += (unsigned long long)ceil_div(et * mb, l->cols) * d.vertical_passes;
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  bool fc = l->opcode == BZ_OP_FC;
+  unsigned mb = dw ? d.m4 : ceil_div(d.m4, l->p4);
+  unsigned period = dw ? l->s * l->ce : l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
+  unsigned long long cycles = 0;
+  if (fc) {
+    unsigned long long passes = (unsigned long long)ceil_div(mb, l->cols) * d.vertical_passes;
+    for (unsigned n0 = 0; n0 < l->n; n0 += l->tile_w)
+      cycles += passes * ((unsigned long long)min_u(l->tile_w, l->n - n0) * period + 20);
+    return cycles;
   }
-  return passes * ((unsigned long long)l->f * period + 20);
+  for (unsigned tile = 0; tile < tile_count(l); tile++) {
+    unsigned e0, et;
+    tile_span(l, tile, &e0, &et);
+    unsigned long long passes = (unsigned long long)ceil_div(et * mb, l->cols) * d.vertical_passes;
+    cycles += passes * ((unsigned long long)l->f * period + 20);
+  }
+  return cycles;
 }
 
-/* The filter command of a pass carries at most two channel blocks */
+/* Horizontal passes of CONV and FC span at most two output-channel blocks */
 static bool two_blocks(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
+  if (l->opcode == BZ_OP_DWCONV) return true;
   unsigned mb = ceil_div(d.m4, l->p4);
-  unsigned last = l->e % l->tile_h ? l->e % l->tile_h : l->tile_h;
-  unsigned heights[2] = {l->tile_h, last};
-  for (int k = 0; k < 2; k++) {
-    unsigned et = heights[k], jobs = et * mb;
+  for (unsigned tile = 0; tile < tile_count(l); tile++) {
+    unsigned e0, et;
+    tile_span(l, tile, &e0, &et);
+    unsigned jobs = et * mb;
     for (unsigned j0 = 0; j0 < jobs; j0 += l->cols) {
       unsigned j1 = min_u(jobs, j0 + l->cols) - 1;
       if (j1 / et - j0 / et + 1 > 2) return false;
@@ -849,7 +927,7 @@ static bool two_blocks(const bz_layer_t *l) {
 }
 
 typedef struct {
-  unsigned p4, ce, rows, cols, tile_h;
+  unsigned p4, ce, rows, cols, tile_h, tile_w;
   double cost;
   unsigned long long cycles;
 } candidate_t;
@@ -872,8 +950,20 @@ static void consider(candidate_t **list, size_t *count, size_t *capacity, const 
   c->rows = l->rows;
   c->cols = l->cols;
   c->tile_h = l->tile_h;
+  c->tile_w = l->tile_w;
   c->cost = cost;
   c->cycles = cycles;
+}
+
+/* Distinct values ceil(total / k), largest first */
+static unsigned split_sizes(unsigned total, unsigned *sizes) {
+  unsigned count = 0;
+  for (unsigned parts = 1; parts <= total && count < MAX_TILE_CANDIDATES; parts++) {
+    unsigned size = ceil_div(total, parts);
+    if (count && sizes[count - 1] == size) continue;
+    sizes[count++] = size;
+  }
+  return count;
 }
 
 int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
@@ -881,13 +971,13 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   layer_count_t count;
 
   bz_model_decode(desc, &l);
-  l.opcode = BZ_OP_CONV;
-  l.flags = shape->flags & ~(BZ_FLAG_POOL | BZ_FLAG_WSTREAM);
+  l.opcode = shape->opcode ? shape->opcode : BZ_OP_CONV;
+  l.flags = shape->flags & ~BZ_FLAG_WSTREAM;
   l.c = shape->c;
   l.m = shape->m;
   l.h = shape->h;
   l.w = shape->w;
-  l.n = 1;
+  l.n = shape->n ? shape->n : 1;
   l.r = shape->r;
   l.s = shape->s;
   l.u = shape->u;
@@ -895,71 +985,92 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   l.pad_bottom = shape->pad_bottom;
   l.pad_left = shape->pad_left;
   l.pad_right = shape->pad_right;
-  l.pool_window = l.pool_stride = l.pool_pad = l.pool_avg = 0;
+  bool pool = l.flags & BZ_FLAG_POOL;
+  l.pool_window = pool ? shape->pool_window : 0;
+  l.pool_stride = pool ? shape->pool_stride : 0;
+  l.pool_pad = pool ? shape->pool_pad : 0;
+  l.pool_avg = pool ? shape->pool_avg : 0;
+  bool dw = l.opcode == BZ_OP_DWCONV;
+  bool fc = l.opcode == BZ_OP_FC;
+  if (!is_layer(l.opcode) || (dw && l.m != l.c)) return -1;
   if (!l.c || !l.m || !l.h || !l.w || !l.r || !l.s || !l.u) return -1;
   if (l.h + l.pad_top + l.pad_bottom < l.r || l.w + l.pad_left + l.pad_right < l.s) return -1;
   l.e = (l.h + l.pad_top + l.pad_bottom - l.r) / l.u + 1;
   l.f = (l.w + l.pad_left + l.pad_right - l.s) / l.u + 1;
-  l.tile_w = l.f;
+  l.tile_w = fc ? l.n : l.f;
 
   /* Dense strides stand in for missing ones in the DRAM cost */
   bz_layer_t costed = l;
+  unsigned c4 = ceil_div(l.c, 4), m4 = ceil_div(l.m, 4);
   if (!costed.if_row_stride) costed.if_row_stride = 4 * l.w;
   if (!costed.if_group_stride) costed.if_group_stride = 4 * l.w * l.h;
-  if (!costed.out_row_stride) costed.out_row_stride = 4 * l.f;
-  if (!costed.out_group_stride) costed.out_group_stride = 4 * l.f * l.e;
+  if (!costed.if_batch_stride) costed.if_batch_stride = 4 * l.w * l.h * c4;
+  if (!costed.out_row_stride) costed.out_row_stride = 4 * output_width(&l);
+  if (!costed.out_group_stride) costed.out_group_stride = 4 * output_width(&l) * output_height(&l);
+  if (!costed.out_batch_stride) costed.out_batch_stride = costed.out_group_stride * m4;
 
-  /* Tile heights ceil(E / k), and the DRAM bytes of their tiles, which no
-     other choice changes */
+  /* Tile heights (or FC width tiles), and the DRAM bytes of their tiles,
+     which no other choice changes */
   unsigned heights[MAX_TILE_CANDIDATES];
+  unsigned widths[MAX_TILE_CANDIDATES];
   unsigned long long dram[MAX_TILE_CANDIDATES];
-  unsigned height_count = 0;
-  for (unsigned tiles = 1; tiles <= l.e && height_count < MAX_TILE_CANDIDATES; tiles++) {
-    unsigned t = ceil_div(l.e, tiles);
-    if (height_count && heights[height_count - 1] == t) continue;
+  unsigned height_count = split_sizes(fc ? 1 : output_tile_rows(&l), heights);
+  unsigned width_count = split_sizes(fc ? l.n : 1, widths);
+  if (!fc) widths[0] = l.f;
+  for (unsigned i = 0; i < height_count; i++) {
     costed.p4 = costed.ce = costed.rows = costed.cols = 1;
-    costed.tile_h = t;
+    costed.tile_h = heights[i];
+    costed.tile_w = widths[0];
     count_layer(&costed, &count, COUNT_TILES);
-    heights[height_count] = t;
-    dram[height_count++] = count.dram_rd + count.dram_wr;
+    dram[i] = count.dram_rd + count.dram_wr;
   }
 
   candidate_t *list = NULL;
   size_t listed = 0, capacity_listed = 0;
-  unsigned c4 = ceil_div(l.c, 4), m4 = ceil_div(l.m, 4);
   unsigned capacity = (unsigned)glb_banks * BANK_WORDS;
   unsigned long long fastest = ~0ull;
+  unsigned max_p4 = dw ? 1 : 4, max_ce = dw ? 1 : 8;
 
   /* The first round finds the fastest folding, the second costs those near it */
   for (int round = 0; round < 2; round++)
-    for (unsigned p4 = 1; p4 <= 4 && p4 <= m4; p4++)
-      for (unsigned ce = 1; ce <= 8; ce++) {
+    for (unsigned p4 = 1; p4 <= max_p4 && (dw || p4 <= m4); p4++)
+      for (unsigned ce = 1; ce <= max_ce; ce++) {
         if ((ce & (ce - 1)) || c4 % ce) continue;
-        if (4 * p4 * l.s * ce * ((l.flags & BZ_FLAG_W4) ? 2 : 4) > 512) continue;
+        costed.p4 = p4;
+        costed.ce = ce;
+        costed.rows = costed.cols = costed.tile_h = costed.tile_w = 1;
+        derived_t shape_d;
+        derive(&costed, &shape_d);
+        if (shape_d.block_words * WORD_BYTES > 512) continue;
         if (ce * (l.s - 1) + 4 > 16 || l.s * ce > 16) continue;
-        unsigned pairs = (c4 / ce) * l.r;
-        for (unsigned rows = 1; rows <= (unsigned)array_rows && rows <= pairs; rows++)
+        unsigned mb = dw ? m4 : ceil_div(m4, p4);
+        for (unsigned rows = 1; rows <= (unsigned)array_rows && rows <= shape_d.pairs; rows++)
           for (unsigned cols = 1; cols <= (unsigned)array_cols; cols++) {
-            if (cols > l.e * ceil_div(m4, p4)) break;
-            costed.p4 = p4;
-            costed.ce = ce;
+            if (cols > (fc ? 1 : l.e) * mb) break;
             costed.rows = rows;
             costed.cols = cols;
-            for (unsigned i = 0; i < height_count; i++) {
-              costed.tile_h = heights[i];
-              derived_t d;
-              derive(&costed, &d);
-              if (total_words(&d, 1, 1) > capacity || !two_blocks(&costed)) continue;
-              unsigned long long cycles = compute_cycles(&costed);
-              if (round == 0) {
-                if (cycles < fastest) fastest = cycles;
-                continue;
+            for (unsigned i = 0; i < height_count; i++)
+              for (unsigned k = 0; k < width_count; k++) {
+                costed.tile_h = heights[i];
+                costed.tile_w = widths[k];
+                derived_t d;
+                derive(&costed, &d);
+                if (total_words(&d, 1, 1) > capacity || !two_blocks(&costed)) continue;
+                unsigned long long cycles = compute_cycles(&costed);
+                if (round == 0) {
+                  if (cycles < fastest) fastest = cycles;
+                  continue;
+                }
+                if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
+                count_layer(&costed, &count, COUNT_ONCHIP | COUNT_ONCE);
+                count.dram_rd += fc ? 0 : dram[i];
+                if (fc) {
+                  layer_count_t tiles;
+                  count_layer(&costed, &tiles, COUNT_TILES);
+                  count.dram_rd += tiles.dram_rd + tiles.dram_wr;
+                }
+                consider(&list, &listed, &capacity_listed, &costed, cost_of(&count), cycles);
               }
-              if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
-              count_layer(&costed, &count, COUNT_ONCHIP | COUNT_ONCE);
-              count.dram_rd += dram[i];
-              consider(&list, &listed, &capacity_listed, &costed, cost_of(&count), cycles);
-            }
           }
       }
   if (!listed) return -1;
@@ -976,6 +1087,7 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   l.rows = best->rows;
   l.cols = best->cols;
   l.tile_h = best->tile_h;
+  l.tile_w = best->tile_w;
   free(list);
   derived_t d;
   derive(&l, &d);
@@ -986,11 +1098,48 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   return bz_model_check_desc(desc) == BZ_ILL_NONE ? 0 : -1;
 }
 
+int bz_model_map_desc(unsigned int *desc) {
+  bz_layer_t l;
+  bz_shape_t shape;
+  bz_model_decode(desc, &l);
+  memset(&shape, 0, sizeof(shape));
+  shape.opcode = l.opcode;
+  shape.c = l.c;
+  shape.m = l.m;
+  shape.n = l.n;
+  shape.h = l.h;
+  shape.w = l.w;
+  shape.r = l.r;
+  shape.s = l.s;
+  shape.u = l.u;
+  shape.pad_top = l.pad_top;
+  shape.pad_bottom = l.pad_bottom;
+  shape.pad_left = l.pad_left;
+  shape.pad_right = l.pad_right;
+  shape.flags = l.flags;
+  shape.pool_window = l.pool_window;
+  shape.pool_stride = l.pool_stride;
+  shape.pool_pad = l.pool_pad;
+  shape.pool_avg = l.pool_avg;
+  return bz_model_map(&shape, desc);
+}
+
 int bz_model_map_conv(int c, int m, int h, int w, int r, int s, int u, int pad_top, int pad_bottom,
                       int pad_left, int pad_right, int flags, uint32_t *desc) {
-  bz_shape_t shape = {(unsigned)c,        (unsigned)m,         (unsigned)h,
-                      (unsigned)w,        (unsigned)r,         (unsigned)s,
-                      (unsigned)u,        (unsigned)pad_top,   (unsigned)pad_bottom,
-                      (unsigned)pad_left, (unsigned)pad_right, (uint32_t)flags};
+  bz_shape_t shape;
+  memset(&shape, 0, sizeof(shape));
+  shape.opcode = BZ_OP_CONV;
+  shape.c = (unsigned)c;
+  shape.m = (unsigned)m;
+  shape.h = (unsigned)h;
+  shape.w = (unsigned)w;
+  shape.r = (unsigned)r;
+  shape.s = (unsigned)s;
+  shape.u = (unsigned)u;
+  shape.pad_top = (unsigned)pad_top;
+  shape.pad_bottom = (unsigned)pad_bottom;
+  shape.pad_left = (unsigned)pad_left;
+  shape.pad_right = (unsigned)pad_right;
+  shape.flags = (uint32_t)flags & ~BZ_FLAG_POOL;
   return bz_model_map(&shape, desc);
 }

@@ -20,6 +20,7 @@ int bz_model_check_desc(const unsigned int *desc);
 int bz_model_run_desc(const unsigned int *desc, int index, unsigned int *record);
 int bz_model_map_conv(int c, int m, int h, int w, int r, int s, int u, int pad_top, int pad_bottom,
                       int pad_left, int pad_right, int flags, unsigned int *desc);
+int bz_model_map_desc(unsigned int *desc);
 
 /* RESULTS */
 int bz_model_acc(int n, int m, int e, int x);

@@ -32,6 +32,7 @@ import "DPI-C" function int bz_model_map_conv(
   input int flags,
   inout int unsigned desc[32]
 );
+import "DPI-C" function int bz_model_map_desc(inout int unsigned desc[32]);
 
 import "DPI-C" function int bz_model_acc(
   input int n,
