@@ -10,7 +10,6 @@
 #define PAGE_BYTES (1u << PAGE_BITS)
 #define WORD_BYTES 32
 #define BANK_WORDS 256
-#define MAX_HEIGHT 4200 /* padded rows of the tallest legal image */
 
 /* CONFIGURATION */
 static int array_rows = 16;
@@ -229,7 +228,7 @@ void bz_model_encode(const bz_layer_t *layer, uint32_t *desc) {
 
 typedef struct {
   unsigned c4, m4, p, groups, block_words, blocks, pairs, vertical_passes;
-  unsigned ipitch, opitch, tile_rows;
+  unsigned ipitch, opitch, ppitch, tile_rows;
   unsigned min_size[BZ_RG_COUNT];
   bool used[BZ_RG_COUNT];
 } derived_t;
@@ -315,9 +314,9 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->vertical_passes = ceil_div(d->pairs, layer->rows);
   d->ipitch = ceil_div(layer->pad_left + layer->w, 8);
   d->opitch = ceil_div(layer->f, 8);
+  d->ppitch = ceil_div(output_width(layer), 8);
   unsigned conv_rows = layer->tile_h;
-  if (pooled(layer))
-    conv_rows = min_u(layer->e, (layer->tile_h - 1) * layer->pool_stride + layer->pool_window);
+  if (pooled(layer)) conv_rows = (layer->tile_h - 1) * layer->pool_stride + layer->pool_window;
   d->tile_rows = min_u(layer->h, (conv_rows - 1) * layer->u + layer->r);
 
   d->min_size[BZ_RG_IFMAP] = d->c4 * d->tile_rows * d->ipitch;
@@ -327,6 +326,7 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->min_size[BZ_RG_PARAM] = d->m4;
   d->min_size[BZ_RG_OUT] = d->m4 * layer->tile_h * d->opitch;
   d->min_size[BZ_RG_RESID] = d->min_size[BZ_RG_OUT];
+  if (pooled(layer)) d->min_size[BZ_RG_OUT] = d->m4 * (conv_rows * d->opitch + layer->tile_h * d->ppitch);
 
   d->used[BZ_RG_IFMAP] = d->used[BZ_RG_WEIGHT] = true;
   d->used[BZ_RG_PARAM] = d->used[BZ_RG_OUT] = true;
@@ -368,7 +368,12 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
   if (fc &&
       (l->h != 1 || l->w != 1 || l->e != 1 || l->f != 1 || l->r != 1 || l->s != 1 || l->u != 1))
     return BZ_ILL_DIM;
-  if (l->flags & (BZ_FLAG_POOL | BZ_FLAG_WSTREAM)) return BZ_ILL_DIM;
+  if (l->flags & BZ_FLAG_WSTREAM) return BZ_ILL_DIM;
+  bool pool = l->flags & BZ_FLAG_POOL;
+  if (pool && (fc || (l->flags & BZ_FLAG_RESIDUAL))) return BZ_ILL_DIM;
+  if (pool && (l->pool_window < 2 || l->pool_window > 3 || l->pool_stride < 1 ||
+               l->pool_stride > 2 || l->pool_pad > 1))
+    return BZ_ILL_DIM;
 
   if (!fc) {
     unsigned padded_h = l->h + l->pad_top + l->pad_bottom;
@@ -376,6 +381,8 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
     if (padded_h < l->r || padded_w < l->s) return BZ_ILL_SHAPE;
     if (l->e != (padded_h - l->r) / l->u + 1) return BZ_ILL_SHAPE;
     if (l->f != (padded_w - l->s) / l->u + 1) return BZ_ILL_SHAPE;
+    if (pool && (l->e + 2 * l->pool_pad < l->pool_window || l->f + 2 * l->pool_pad < l->pool_window))
+      return BZ_ILL_SHAPE;
   }
 
   unsigned c4 = ceil_div(l->c, 4);
@@ -384,7 +391,7 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
   if (dw && l->ce != 1) return BZ_ILL_FOLD;
   if (l->rows < 1 || l->rows > (unsigned)array_rows) return BZ_ILL_FOLD;
   if (l->cols < 1 || l->cols > (unsigned)array_cols) return BZ_ILL_FOLD;
-  if (l->tile_h < 1 || l->tile_h > l->e) return BZ_ILL_FOLD;
+  if (l->tile_h < 1 || l->tile_h > output_tile_rows(l)) return BZ_ILL_FOLD;
   if (fc ? (l->tile_w < 1 || l->tile_w > l->n) : l->tile_w != l->f) return BZ_ILL_FOLD;
 
   derived_t d;
@@ -460,6 +467,40 @@ static uint64_t entry_addr(uint64_t base, uint32_t batch_stride, uint32_t group_
          ADDR_MASK;
 }
 
+/* Rounds sum / count to the nearest integer, ties to even, for count 1 to 9 */
+static int average(int sum, int count) {
+  int floor_q = sum >= 0 ? sum / count : -((-sum + count - 1) / count);
+  int twice_rem = 2 * (sum - floor_q * count);
+  if (twice_rem > count || (twice_rem == count && (floor_q & 1))) floor_q++;
+  return floor_q;
+}
+
+/* Pools the INT8 outputs of one channel and writes the pooled rows. Padded
+   elements are left out of both the maximum and the average. */
+static void pool_channel(const bz_layer_t *l, unsigned n, unsigned m, const int8_t *plane) {
+  unsigned rows = output_height(l), cols = output_width(l);
+  for (unsigned py = 0; py < rows; py++)
+    for (unsigned px = 0; px < cols; px++) {
+      int best = -128, sum = 0, count = 0;
+      for (unsigned wy = 0; wy < l->pool_window; wy++)
+        for (unsigned wx = 0; wx < l->pool_window; wx++) {
+          int y = (int)(py * l->pool_stride + wy) - (int)l->pool_pad;
+          int x = (int)(px * l->pool_stride + wx) - (int)l->pool_pad;
+          if (y < 0 || x < 0 || y >= (int)l->e || x >= (int)l->f) continue;
+          int value = plane[(size_t)y * l->f + x];
+          if (value > best) best = value;
+          sum += value;
+          count++;
+        }
+      int value = l->pool_avg ? average(sum, count) : best;
+      if (m >= l->m) value = 0;
+      uint64_t out = entry_addr(l->out_addr, l->out_batch_stride, l->out_group_stride,
+                                l->out_row_stride, n, m / 4, py, px) +
+                     m % 4;
+      mem_set(out & ADDR_MASK, (uint8_t)value);
+    }
+}
+
 static void compute_layer(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
@@ -501,6 +542,8 @@ static void compute_layer(const bz_layer_t *l) {
   acc_f = l->f;
 
   bool residual = l->flags & BZ_FLAG_RESIDUAL;
+  bool pool = pooled(l);
+  int8_t *element = pool ? (int8_t *)checked_alloc((size_t)channels_out * l->e * l->f) : NULL;
   for (unsigned n = 0; n < l->n; n++)
     for (unsigned m = 0; m < channels_out; m++) {
       int32_t bias = (int32_t)mem_get32((l->param_addr + 8ull * m) & ADDR_MASK);
@@ -525,9 +568,6 @@ static void compute_layer(const bz_layer_t *l) {
               }
             }
 
-          uint64_t out = entry_addr(l->out_addr, l->out_batch_stride, l->out_group_stride,
-                                    l->out_row_stride, n, m / 4, e, x) +
-                         m % 4;
           int value = 0;
           if (m < l->m) {
             acc_buffer[(((size_t)n * l->m + m) * l->e + e) * l->f + x] = (int32_t)acc;
@@ -542,9 +582,18 @@ static void compute_layer(const bz_layer_t *l) {
             if (value < l->clamp_lo) value = l->clamp_lo;
             if (value > l->clamp_hi) value = l->clamp_hi;
           }
+          if (pool) {
+            element[((size_t)m * l->e + e) * l->f + x] = (int8_t)value;
+            continue;
+          }
+          uint64_t out = entry_addr(l->out_addr, l->out_batch_stride, l->out_group_stride,
+                                    l->out_row_stride, n, m / 4, e, x) +
+                         m % 4;
           mem_set(out & ADDR_MASK, (uint8_t)value);
         }
+      if (pool) pool_channel(l, n, m, element + (size_t)m * l->e * l->f);
     }
+  free(element);
   free(input);
   free(weight);
 }
@@ -598,15 +647,52 @@ typedef struct {
   unsigned max_blocks_per_pass;
 } layer_count_t;
 
-static unsigned row_stamp[MAX_HEIGHT];
-static unsigned stamp_generation;
+/* Stored words that the feeder reads for one sent row of one pair group.
+   Woven groups read each stored word once, except where the PE psum spread
+   would allow a deadlock, where they keep the word-by-word order. */
+static unsigned ifmap_row_words(const bz_layer_t *l, unsigned p4, unsigned npos, unsigned ipitch) {
+  unsigned ce = l->ce;
+  if (ce == 1) return min_u(ceil_div(npos, 8), ipitch);
+  if (p4 * (l->s + 7 - 16 / ce) <= 16) return ce * min_u(ceil_div(npos, 8), ipitch);
+  return ce * min_u(ceil_div(npos * ce, 8), ce * ipitch);
+}
 
-static unsigned next_generation(void) {
-  if (++stamp_generation == 0) {
-    memset(row_stamp, 0, sizeof(row_stamp));
-    stamp_generation = 1;
+/* Padded rows that a pass sends, as at most two intervals, counted where
+   they hold image rows. A pass whose jobs wrap over channel blocks sends the
+   whole tile or its two ends. */
+static unsigned sent_data_rows(const bz_layer_t *l, unsigned e0, unsigned et, unsigned j0,
+                               unsigned cols, unsigned k0, unsigned rows) {
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  unsigned r_min = ~0u, r_max = 0;
+  for (unsigned i = 0; i < rows; i++) {
+    unsigned r = dw ? k0 + i : (k0 + i) % l->r;
+    r_min = min_u(r_min, r);
+    r_max = max_u(r_max, r);
   }
-  return stamp_generation;
+  unsigned e_a = e0 + j0 % et, e_b = e0 + (j0 + cols - 1) % et;
+  unsigned blocks = (j0 + cols - 1) / et - j0 / et + 1;
+  unsigned tile_lo = e0 * l->u + r_min, tile_hi = (e0 + et - 1) * l->u + r_max;
+  unsigned lo[2], hi[2], intervals = 1;
+  if (blocks == 1) {
+    lo[0] = e_a * l->u + r_min;
+    hi[0] = e_b * l->u + r_max;
+  } else if (blocks >= 3 || e_b + 1 >= e_a) {
+    lo[0] = tile_lo;
+    hi[0] = tile_hi;
+  } else {
+    lo[0] = tile_lo;
+    hi[0] = e_b * l->u + r_max;
+    lo[1] = e_a * l->u + r_min;
+    hi[1] = tile_hi;
+    intervals = hi[0] + 1 >= lo[1] ? 1 : 2;
+    if (intervals == 1) hi[0] = tile_hi;
+  }
+  unsigned data_lo = l->pad_top, data_hi = l->pad_top + l->h - 1, total = 0;
+  for (unsigned n = 0; n < intervals; n++) {
+    unsigned a = max_u(lo[n], data_lo), b = min_u(hi[n], data_hi);
+    if (a <= b) total += b - a + 1;
+  }
+  return total;
 }
 
 /* Parts of a count: the transfers of every tile, those made once per layer,
@@ -675,16 +761,27 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
       uint64_t out_offset = (uint64_t)o0 * l->out_row_stride;
       count->dram_wr += transfer_if(tile_part, l->out_addr + out_offset, 4ull * out_w, ot,
                                     l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
-      uint64_t tile_words = (uint64_t)d.m4 * ot * d.opitch;
-      count->glb += 32ull * ((uint64_t)d.c4 * stored * d.ipitch + tile_words);
+      uint64_t store_words = (uint64_t)d.m4 * ot * (pooled(l) ? d.ppitch : d.opitch);
+      count->glb += 32ull * ((uint64_t)d.c4 * stored * d.ipitch + store_words);
       if (residual) {
         count->dram_rd += transfer_if(tile_part, l->resid_addr + out_offset, 4ull * out_w, ot,
                                       l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
-        count->glb += 32ull * tile_words;
+        count->glb += 32ull * d.m4 * ot * d.opitch;
       }
     }
 
     if (!(parts & COUNT_ONCHIP)) continue;
+
+    /* Pooling reads the window rows inside the tile and writes each pooled word once */
+    if (pooled(l)) {
+      unsigned window_rows = 0;
+      for (unsigned i = 0; i < ot; i++)
+        for (unsigned t = 0; t < l->pool_window; t++) {
+          int row = (int)((o0 + i) * l->pool_stride + t) - (int)l->pool_pad;
+          if (row >= (int)e0 && row < (int)(e0 + et)) window_rows++;
+        }
+      count->glb += 32ull * d.m4 * (window_rows * d.opitch + ot * d.ppitch);
+    }
 
     /* Full tiles whose rows all lie inside the image count alike */
     bool interior = !fc && !pooled(l) && et == full_et && e0 * l->u >= l->pad_top &&
@@ -704,14 +801,20 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
     for (unsigned hp = 0; hp < horizontal_passes; hp++) {
       unsigned j0 = hp * l->cols;
       unsigned cols = min_u(l->cols, jobs - j0);
-      unsigned blocks_in_pass = (j0 + cols - 1) / et - j0 / et + 1;
+      unsigned b_first = j0 / et, b_last = (j0 + cols - 1) / et;
+      unsigned blocks_in_pass = b_last - b_first + 1;
       count->max_blocks_per_pass = max_u(count->max_blocks_per_pass, blocks_in_pass);
+
+      /* Groups below M4 of the columns, for the PPU */
+      unsigned live_groups = 0;
+      for (unsigned j = 0; j < cols; j++) {
+        unsigned first_group = ((j0 + j) / et) * p4;
+        live_groups += first_group < d.m4 ? min_u(p4, d.m4 - first_group) : 0;
+      }
 
       for (unsigned wt = 0; wt < width_tiles; wt++) {
         unsigned pixels = fc ? min_u(width, l->n - wt * width) : width;
         unsigned npos = fc ? pixels : (pixels - 1) * l->u + l->s;
-        unsigned row_words =
-            fc ? ceil_div(pixels * l->ce, 8) : l->ce * min_u(ceil_div(npos, 8), d.ipitch);
         unsigned chain_words = pixels * p4;
 
         for (unsigned vp = 0; vp < d.vertical_passes; vp++) {
@@ -727,53 +830,24 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
           count->rf += pes * (mac_cycles * (ifmap_bytes + 4) + 32ull * d.block_words +
                               4ull * npos * l->ce + 32ull * chain_words);
 
-          /* Distinct rows the pass reads from the ifmap region */
-          unsigned ifmap_rows = 0;
+          /* Ifmap rows sent with data, each read by every pair group of the pass */
+          unsigned long long ifmap_words;
           if (fc) {
-            ifmap_rows = rows;
-          } else if (dw) {
-            for (unsigned b = (j0 / et); b <= (j0 + cols - 1) / et; b++) {
-              unsigned gen = next_generation();
-              for (unsigned j = 0; j < cols; j++) {
-                if ((j0 + j) / et != b) continue;
-                unsigned e = e0 + (j0 + j) % et;
-                for (unsigned i = 0; i < rows; i++) {
-                  unsigned hrow = e * l->u + k0 + i;
-                  int y = (int)hrow - (int)l->pad_top;
-                  if (y < 0 || y >= (int)l->h || row_stamp[hrow] == gen) continue;
-                  row_stamp[hrow] = gen;
-                  ifmap_rows++;
-                }
-              }
-            }
+            ifmap_words = (unsigned long long)rows * min_u(ceil_div(pixels * l->ce, 8), d.ipitch);
           } else {
-            unsigned distinct_e = min_u(cols, et);
-            unsigned gen = 0, g_current = ~0u;
-            for (unsigned i = 0; i < rows; i++) {
-              unsigned g = (k0 + i) / l->r, r = (k0 + i) % l->r;
-              if (g != g_current) {
-                gen = next_generation();
-                g_current = g;
-              }
-              for (unsigned j = 0; j < distinct_e; j++) {
-                unsigned hrow = (e0 + (j0 + j) % et) * l->u + r;
-                int y = (int)hrow - (int)l->pad_top;
-                if (y < 0 || y >= (int)l->h || row_stamp[hrow] == gen) continue;
-                row_stamp[hrow] = gen;
-                ifmap_rows++;
-              }
-            }
+            unsigned g_lo = dw ? b_first : k0 / l->r;
+            unsigned g_hi = dw ? b_last : (k0 + rows - 1) / l->r;
+            unsigned data_rows = sent_data_rows(l, e0, et, j0, cols, k0, rows);
+            ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows * ifmap_row_words(l, p4, npos, d.ipitch);
           }
-          count->glb += 32ull * ifmap_rows * row_words;
+          count->glb += 32ull * ifmap_words;
           count->glb += 32ull * rows * blocks_in_pass * d.block_words;
 
           unsigned long long psum_words = (unsigned long long)cols * ceil_div(chain_words, 2);
           if (vp > 0) count->glb += 32ull * psum_words;
           if (vp + 1 < d.vertical_passes) count->glb += 32ull * psum_words;
-          if (vp + 1 == d.vertical_passes && !fc) {
-            unsigned long long out_words = (unsigned long long)cols * p4 * d.opitch;
-            count->glb += 32ull * (blocks_in_pass * p4 + out_words * (residual ? 2 : 1));
-          }
+          if (vp + 1 == d.vertical_passes && !fc)
+            count->glb += 32ull * live_groups * (1 + d.opitch * (residual ? 2 : 1));
         }
       }
     }
@@ -1017,6 +1091,14 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   unsigned height_count = split_sizes(fc ? 1 : output_tile_rows(&l), heights);
   unsigned width_count = split_sizes(fc ? l.n : 1, widths);
   if (!fc) widths[0] = l.f;
+  if (shape->tile_h && !fc) {
+    heights[0] = shape->tile_h;
+    height_count = 1;
+  }
+  if (shape->tile_w && fc) {
+    widths[0] = shape->tile_w;
+    width_count = 1;
+  }
   for (unsigned i = 0; i < height_count; i++) {
     costed.p4 = costed.ce = costed.rows = costed.cols = 1;
     costed.tile_h = heights[i];
@@ -1121,6 +1203,8 @@ int bz_model_map_desc(unsigned int *desc) {
   shape.pool_stride = l.pool_stride;
   shape.pool_pad = l.pool_pad;
   shape.pool_avg = l.pool_avg;
+  shape.tile_h = l.tile_h;
+  shape.tile_w = l.tile_w;
   return bz_model_map(&shape, desc);
 }
 

@@ -81,13 +81,15 @@ typedef struct {
   unsigned region_size[BZ_RG_COUNT];
 } bz_layer_t;
 
-/* Layer shape handed to the mapper. An opcode of zero is CONV. */
+/* Layer shape handed to the mapper. An opcode of zero is CONV, and a tile
+   size of zero is left to the mapper. */
 typedef struct {
   unsigned c, m, h, w, r, s, u;
   unsigned pad_top, pad_bottom, pad_left, pad_right;
   uint32_t flags;
   unsigned opcode, n;
   unsigned pool_window, pool_stride, pool_pad, pool_avg;
+  unsigned tile_h, tile_w;
 } bz_shape_t;
 
 /* C-only entry points; the DPI set is in bz_model_dpi.h */

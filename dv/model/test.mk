@@ -11,7 +11,7 @@ MODEL_CFLAGS := -O2 -std=gnu11 -Wall -Wextra -Werror
 MODEL_SOURCES := dv/model/bz_model.c dv/model/bz_model.h dv/model/bz_model_dpi.h
 MODEL_PYTHON ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(abspath $(BUILD)/venv/bin/python),$(PYTHON))
 
-BZ_TESTS += model_selftest model_onnx
+BZ_TESTS += model_selftest
 
 $(BUILD)/test/model_selftest/sim: $(MODEL_SOURCES) dv/model/bz_model_test.c dv/model/test.mk
 	@mkdir -p $(@D)
@@ -21,37 +21,45 @@ $(BUILD)/test/model_selftest/sim: $(MODEL_SOURCES) dv/model/bz_model_test.c dv/m
 		echo "build of model_selftest failed, see $(@D)/build.log"; \
 	fi
 
-$(BUILD)/test/model_onnx/sim: $(MODEL_SOURCES) dv/onnx/check_conv.py dv/onnx/gen_shapes.py \
-		dv/tests/cases/conv_shapes.json dv/model/test.mk FORCE
-	@mkdir -p $(@D)
-	@rm -f $@
+# ONNXRUNTIME CHECKS
+# $(call BZ_ONNX_TEST,<name>,<script and its arguments>) builds the model as a
+# shared library, regenerates the case files and fails if one differs from
+# dv/tests/cases, then runs the script with --model.
+define BZ_ONNX_TEST
+BZ_TESTS += $(1)
+
+$(BUILD)/test/$(1)/sim: $(MODEL_SOURCES) dv/onnx/gen_shapes.py dv/onnx/run_check.sh \
+		$(wildcard dv/onnx/*.py dv/tests/cases/*.json) dv/model/test.mk FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
 	@if $(MODEL_CC) $(MODEL_CFLAGS) -shared -fPIC dv/model/bz_model.c \
-		-o $(@D)/libbz_model.so > $(@D)/build.log 2>&1; then \
+		-o $$(@D)/libbz_model.so > $$(@D)/build.log 2>&1; then \
 		{ echo '#!/usr/bin/env bash'; \
-		echo 'set -e'; \
 		echo 'cd $(CURDIR)'; \
-		echo '$(MODEL_PYTHON) dv/onnx/gen_shapes.py $(abspath $(@D))/conv_shapes.json'; \
-		echo 'if ! cmp -s $(abspath $(@D))/conv_shapes.json dv/tests/cases/conv_shapes.json; then'; \
-		echo '  echo "FAIL conv_shapes.json differs from the output of its generator"'; \
-		echo '  exit 1'; \
-		echo 'fi'; \
-		echo 'exec $(MODEL_PYTHON) dv/onnx/check_conv.py --model $(abspath $(@D))/libbz_model.so \'; \
-		echo '  --cases dv/tests/cases/conv_shapes.json'; } > $@; \
-		chmod +x $@; \
+		echo 'exec dv/onnx/run_check.sh $(MODEL_PYTHON) $$(abspath $$(@D)) $(2)'; } > $$@; \
+		chmod +x $$@; \
 	else \
-		echo "build of model_onnx failed, see $(@D)/build.log"; \
+		echo "build of $(1) failed, see $$(@D)/build.log"; \
 	fi
+
+$(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
+	@scripts/run_test.sh $(1) $(BUILD)/test $(BZ_TIMEOUT)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/test/$(1).result
+	@cat $$<
+	@grep -q '^PASS' $$<
+endef
+
+$(eval $(call BZ_ONNX_TEST,model_onnx,dv/onnx/check_conv.py --cases dv/tests/cases/conv_shapes.json))
 
 $(BUILD)/test/model_selftest.result: $(BUILD)/test/model_selftest/sim FORCE
 	@scripts/run_test.sh model_selftest $(BUILD)/test $(BZ_TIMEOUT) +layers=2000
 
-$(BUILD)/test/model_onnx.result: $(BUILD)/test/model_onnx/sim FORCE
-	@scripts/run_test.sh model_onnx $(BUILD)/test $(BZ_TIMEOUT)
-
-.PHONY: test-model_selftest test-model_onnx model-cases
-test-model_selftest test-model_onnx: test-%: $(BUILD)/test/%.result
+.PHONY: test-model_selftest model-cases
+test-model_selftest: test-%: $(BUILD)/test/%.result
 	@cat $<
 	@grep -q '^PASS' $<
 
 model-cases:
-	$(PYTHON) dv/onnx/gen_shapes.py dv/tests/cases/conv_shapes.json
+	$(PYTHON) dv/onnx/gen_shapes.py dv/tests/cases

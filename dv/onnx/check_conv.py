@@ -32,15 +32,24 @@ def load_model(path):
     lib.bz_model_mem_write_block.argtypes = [ctypes.c_uint64, ctypes.c_char_p, ctypes.c_size_t]
     lib.bz_model_mem_read_block.argtypes = [ctypes.c_uint64, ctypes.c_char_p, ctypes.c_size_t]
     lib.bz_model_map_conv.argtypes = [ctypes.c_int] * 12 + [u32p]
+    lib.bz_model_map_desc.argtypes = [u32p]
     lib.bz_model_run_desc.argtypes = [u32p, ctypes.c_int, u32p]
     lib.bz_model_acc.argtypes = [ctypes.c_int] * 4
     return lib
 
 
+def conv_attributes(shape):
+    u = shape.get("u", 1)
+    return {
+        "pads": [shape["pad_top"], shape["pad_left"], shape["pad_bottom"], shape["pad_right"]],
+        "strides": [u, u],
+        "group": shape["c"] if shape.get("depthwise") else 1,
+    }
+
+
 def conv_integer(x, w, shape, out_shape):
-    pads = [shape["pad_top"], shape["pad_left"], shape["pad_bottom"], shape["pad_right"]]
     node = helper.make_node("ConvInteger", ["x", "w", "x_zero_point", "w_zero_point"], ["y"],
-                            pads=pads, strides=[1, 1])
+                            **conv_attributes(shape))
     graph = helper.make_graph(
         [node], "conv_integer",
         [helper.make_tensor_value_info("x", TensorProto.UINT8, list(x.shape))],
@@ -57,12 +66,11 @@ def conv_integer(x, w, shape, out_shape):
 
 
 def qlinear_conv(x, w, bias, x_scale, w_scale, y_scale, shape, out_shape):
-    pads = [shape["pad_top"], shape["pad_left"], shape["pad_bottom"], shape["pad_right"]]
     m = w.shape[0]
     node = helper.make_node(
         "QLinearConv",
         ["x", "x_scale", "x_zero_point", "w", "w_scale", "w_zero_point", "y_scale",
-         "y_zero_point", "b"], ["y"], pads=pads, strides=[1, 1])
+         "y_zero_point", "b"], ["y"], **conv_attributes(shape))
     graph = helper.make_graph(
         [node], "qlinear_conv",
         [helper.make_tensor_value_info("x", TensorProto.INT8, list(x.shape))],
@@ -80,8 +88,9 @@ def qlinear_conv(x, w, bias, x_scale, w_scale, y_scale, shape, out_shape):
     return run(graph, {"x": x})
 
 
-def run(graph, feeds):
-    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
+def run(graph, feeds, extra_opsets=()):
+    model = helper.make_model(graph,
+                              opset_imports=[helper.make_opsetid("", 13), *extra_opsets])
     model.ir_version = 8
     onnx.checker.check_model(model)
     options = onnxruntime.SessionOptions()
@@ -131,6 +140,44 @@ def pack_weights(w, p4, ce):
     return image
 
 
+def pack_weights_w4(w, p4, ce):
+    """Weight blocks (b, g, r) of 4-bit weights, two input channels per byte."""
+    m, c, r_size, s_size = w.shape
+    p = 4 * p4
+    c4 = -(-c // 4)
+    m4 = -(-m // 4)
+    groups = c4 // ce
+    blocks = -(-m4 // p4)
+    block_words = -(-(p * s_size * ce * 2) // 32)
+    image = np.zeros(blocks * groups * r_size * block_words * 32, dtype=np.uint8)
+    for mo in range(m):
+        b, q, lane = mo // p, (mo % p) // 4, mo % 4
+        for ci in range(c):
+            g, k, channel = (ci // 4) // ce, (ci // 4) % ce, ci % 4
+            for r in range(r_size):
+                base = 32 * block_words * ((b * groups + g) * r_size + r)
+                for s in range(s_size):
+                    offset = (((q * s_size + s) * ce + k) * 2 + channel // 2) * 4 + lane
+                    nibble = int(w[mo, ci, r, s]) & 0xF
+                    image[base + offset] |= nibble << (4 * (channel & 1))
+    return image
+
+
+def pack_weights_dw(w):
+    """Depthwise blocks (b, r), channel 4 b + l and tap s at byte 4 s + l."""
+    m, _, r_size, s_size = w.shape
+    block_words = -(-(4 * s_size) // 32)
+    m4 = -(-m // 4)
+    image = np.zeros(m4 * r_size * block_words * 32, dtype=np.int8)
+    for mo in range(m):
+        b, lane = mo // 4, mo % 4
+        for r in range(r_size):
+            base = 32 * block_words * (b * r_size + r)
+            for s in range(s_size):
+                image[base + 4 * s + lane] = w[mo, 0, r, s]
+    return image
+
+
 def pack_params(bias, mult, shift):
     m4 = -(-len(bias) // 4)
     image = np.zeros(32 * m4, dtype=np.uint8)
@@ -141,29 +188,24 @@ def pack_params(bias, mult, shift):
     return image
 
 
-def check_shape(lib, index, shape, rng):
+OP_CONV = 0x01
+OP_DWCONV = 0x02
+FLAG_W4 = 1 << 18
+
+
+def layer_descriptor(op, flags, shape, n=1):
+    """Shape words, dense strides and the DRAM addresses; the mapper adds the rest."""
     c, m, h, w = shape["c"], shape["m"], shape["h"], shape["w"]
-    r_size, s_size = shape["r"], shape["s"]
-    e = h + shape["pad_top"] + shape["pad_bottom"] - r_size + 1
-    f = w + shape["pad_left"] + shape["pad_right"] - s_size + 1
-
-    # Tensors and scales
-    x = rng.integers(-128, 128, size=(1, c, h, w), dtype=np.int8)
-    wt = rng.integers(-128, 128, size=(m, c, r_size, s_size), dtype=np.int8)
-    bias = rng.integers(-20000, 20000, size=m, dtype=np.int32)
-    x_scale = np.float32(rng.uniform(0.01, 0.05))
-    w_scale = rng.uniform(0.002, 0.02, size=m).astype(np.float32)
-    acc_spread = 128.0 * 128.0 * np.sqrt(c * r_size * s_size) / 3.0
-    y_scale = np.float32(x_scale * float(np.mean(w_scale)) * acc_spread / 60.0)
-    real = (np.float64(x_scale) * w_scale.astype(np.float64)) / np.float64(y_scale)
-    mult, shift = zip(*(fixed_point(v) for v in real))
-
-    # Reference results
-    acc_onnx = conv_integer(x, wt, shape, [1, m, e, f])
-    y_onnx = qlinear_conv(x, wt, bias, x_scale, w_scale, y_scale, shape, [1, m, e, f])
-
-    # Descriptor from the mapper, dense strides
+    u = shape.get("u", 1)
+    e = (h + shape["pad_top"] + shape["pad_bottom"] - shape["r"]) // u + 1
+    f = (w + shape["pad_left"] + shape["pad_right"] - shape["s"]) // u + 1
     desc = (ctypes.c_uint32 * 32)()
+    desc[0] = op | flags
+    desc[1] = c | m << 16
+    desc[2] = h | w << 16
+    desc[4] = n | shape["r"] << 16 | shape["s"] << 20 | u << 24
+    desc[5] = (shape["pad_top"] | shape["pad_bottom"] << 4 | shape["pad_left"] << 8
+               | shape["pad_right"] << 12)
     desc[8] = 0x7f80  # clamp -128 to 127
     desc[9] = IFMAP_ADDR & 0xffffffff
     desc[10] = WEIGHT_ADDR & 0xffffffff
@@ -175,28 +217,76 @@ def check_shape(lib, index, shape, rng):
     desc[17] = 4 * w * h
     desc[19] = 4 * f
     desc[20] = 4 * f * e
-    if lib.bz_model_map_conv(c, m, h, w, r_size, s_size, 1, shape["pad_top"],
-                             shape["pad_bottom"], shape["pad_left"], shape["pad_right"], 0,
-                             desc) != 0:
-        print(f"shape {index}: mapper found no folding")
-        return False
-    p4, ce = desc[6] & 0x7, (desc[6] >> 4) & 0xf
-    rows, cols, tile_h = (desc[6] >> 8) & 0x1f, (desc[6] >> 16) & 0x1f, desc[7] & 0xffff
+    return desc, e, f
 
-    # Memory image and run
-    lib.bz_model_reset()
-    for addr, image in ((IFMAP_ADDR, pack_ifmap(x[0])), (WEIGHT_ADDR, pack_weights(wt, p4, ce)),
-                        (PARAM_ADDR, pack_params(bias, mult, shift))):
-        data = image.tobytes()
-        lib.bz_model_mem_write_block(addr, data, len(data))
-    record = (ctypes.c_uint32 * 8)()
-    status = lib.bz_model_run_desc(desc, index, record)
 
+def scales(rng, m, terms, weight_max):
+    """Scales that spread the outputs over about +-60, and their fixed-point form."""
+    x_scale = np.float32(rng.uniform(0.01, 0.05))
+    w_scale = rng.uniform(0.002, 0.02, size=m).astype(np.float32)
+    acc_spread = 128.0 * weight_max * np.sqrt(terms) / 3.0
+    y_scale = np.float32(x_scale * float(np.mean(w_scale)) * acc_spread / 60.0)
+    real = (np.float64(x_scale) * w_scale.astype(np.float64)) / np.float64(y_scale)
+    mult, shift = zip(*(fixed_point(v) for v in real))
+    return x_scale, w_scale, y_scale, mult, shift
+
+
+def read_output(lib, m, e, f):
+    """The model's output tensor as [4 M4][E][F]."""
     m4 = -(-m // 4)
     out_bytes = ctypes.create_string_buffer(4 * f * e * m4)
     lib.bz_model_mem_read_block(OUT_ADDR, out_bytes, len(out_bytes))
     blocked = np.frombuffer(out_bytes.raw, dtype=np.int8).reshape(m4, e, f, 4)
-    y_model = blocked.transpose(0, 3, 1, 2).reshape(m4 * 4, e, f)
+    return blocked.transpose(0, 3, 1, 2).reshape(m4 * 4, e, f)
+
+
+def folding_text(desc):
+    return (f"p4 {desc[6] & 0x7} ce {(desc[6] >> 4) & 0xf} rows {(desc[6] >> 8) & 0x1f:2d} "
+            f"cols {(desc[6] >> 16) & 0x1f:2d} tile_h {desc[7] & 0xffff:2d}")
+
+
+def check_shape(lib, label, shape, rng):
+    c, m, h, w = shape["c"], shape["m"], shape["h"], shape["w"]
+    r_size, s_size = shape["r"], shape["s"]
+    depthwise = bool(shape.get("depthwise"))
+    w4 = bool(shape.get("w4"))
+    weight_max = 8 if w4 else 128
+
+    # Tensors and scales
+    x = rng.integers(-128, 128, size=(1, c, h, w), dtype=np.int8)
+    wt = rng.integers(-weight_max, weight_max, size=(m, 1 if depthwise else c, r_size, s_size),
+                      dtype=np.int8)
+    bias = rng.integers(-20000, 20000, size=m, dtype=np.int32)
+    terms = r_size * s_size * (1 if depthwise else c)
+    x_scale, w_scale, y_scale, mult, shift = scales(rng, m, terms, weight_max)
+
+    # Descriptor from the mapper
+    op = OP_DWCONV if depthwise else OP_CONV
+    desc, e, f = layer_descriptor(op, FLAG_W4 if w4 else 0, shape)
+    if lib.bz_model_map_desc(desc) != 0:
+        print(f"{label}: mapper found no folding")
+        return False
+    p4, ce = desc[6] & 0x7, (desc[6] >> 4) & 0xf
+
+    # Reference results
+    acc_onnx = conv_integer(x, wt, shape, [1, m, e, f])
+    y_onnx = qlinear_conv(x, wt, bias, x_scale, w_scale, y_scale, shape, [1, m, e, f])
+
+    # Memory image and run
+    if depthwise:
+        weights = pack_weights_dw(wt)
+    elif w4:
+        weights = pack_weights_w4(wt, p4, ce)
+    else:
+        weights = pack_weights(wt, p4, ce)
+    lib.bz_model_reset()
+    for addr, image in ((IFMAP_ADDR, pack_ifmap(x[0])), (WEIGHT_ADDR, weights),
+                        (PARAM_ADDR, pack_params(bias, mult, shift))):
+        data = image.tobytes()
+        lib.bz_model_mem_write_block(addr, data, len(data))
+    record = (ctypes.c_uint32 * 8)()
+    status = lib.bz_model_run_desc(desc, 0, record)
+    y_model = read_output(lib, m, e, f)
     acc_model = np.array([[[lib.bz_model_acc(0, mo, y, xo) for xo in range(f)] for y in range(e)]
                           for mo in range(m)], dtype=np.int32)
 
@@ -207,9 +297,9 @@ def check_shape(lib, index, shape, rng):
     padding_zero = not np.any(y_model[m:])
     worst = int(diff.max())
     ok = acc_exact and worst <= 1 and padding_zero
-    print(f"shape {index:2d}: {'full' if index % 2 == 0 else 'small'} C {c:2d} M {m:2d} H {h:2d} W {w:2d} R {r_size} S {s_size} "
-          f"pad {shape['pad_top']}{shape['pad_left']} | p4 {p4} ce {ce} rows {rows:2d} "
-          f"cols {cols:2d} tile_h {tile_h:2d} | status {status} acc "
+    print(f"{label}: C {c:2d} M {m:2d} H {h:2d} W {w:2d} R {r_size:2d} S {s_size:2d} "
+          f"U {shape.get('u', 1)} pad {shape['pad_top']}{shape['pad_bottom']}"
+          f"{shape['pad_left']}{shape['pad_right']} | {folding_text(desc)} | status {status} acc "
           f"{'exact' if acc_exact else 'MISMATCH'} requant max diff {worst} "
           f"({int(np.count_nonzero(diff))} of {diff.size} off by one, "
           f"{int(np.count_nonzero(np.abs(y_onnx.astype(np.int32)) >= 127))} saturated)"
@@ -220,27 +310,36 @@ def check_shape(lib, index, shape, rng):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--model", required=True, help="shared library of the reference model")
-    parser.add_argument("--cases", required=True)
+    parser.add_argument("--cases", required=True, nargs="+")
     args = parser.parse_args()
 
     lib = load_model(args.model)
-    with open(args.cases) as handle:
-        shapes = json.load(handle)["shapes"]
     failed = 0
-    for index, shape in enumerate(shapes):
-        rng = np.random.default_rng(DATA_SEED + index)
-        # Odd shapes are mapped for the reduced build
-        lib.bz_model_config(*(BUILDS[index % 2]))
-        try:
-            good = check_shape(lib, index, shape, rng)
-        except Exception as error:  # a crash of one shape counts as a failure
-            print(f"shape {index}: error {error}")
-            good = False
-        failed += not good
-    if failed or not shapes:
-        print(f"FAIL onnxruntime agreement: {failed} of {len(shapes)} shapes")
+    total = 0
+    for path in args.cases:
+        with open(path) as handle:
+            shapes = json.load(handle)["shapes"]
+        name = path.rsplit("/", 1)[-1].removesuffix(".json")
+        if not shapes:
+            print(f"{name}: no shapes")
+            failed += 1
+        for index, shape in enumerate(shapes):
+            rng = np.random.default_rng(DATA_SEED + index)
+            # Odd shapes are mapped for the reduced build
+            build = BUILDS[index % 2]
+            lib.bz_model_config(*build)
+            label = f"{name} {index:2d} {'full ' if index % 2 == 0 else 'small'}"
+            try:
+                good = check_shape(lib, label, shape, rng)
+            except Exception as error:  # a crash of one shape counts as a failure
+                print(f"{label}: error {error}")
+                good = False
+            failed += not good
+            total += 1
+    if failed:
+        print(f"FAIL onnxruntime agreement: {failed} of {total} shapes")
         return 1
-    print(f"PASS onnxruntime agreement: {len(shapes)} shapes")
+    print(f"PASS onnxruntime agreement: {total} shapes")
     return 0
 
 

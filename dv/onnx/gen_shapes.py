@@ -2,13 +2,17 @@
 
 import argparse
 import json
+import os
 import random
 
 SEED = 1
 COUNT = 20
 
+# Keys come in a fixed order and pad_right is last, because the top-level
+# testbench reads these files line by line and ends a shape at pad_right.
 
-def shape(rng):
+
+def conv_shape(rng):
     r = rng.randint(1, 5)
     s = r if rng.random() < 0.7 else rng.randint(1, 5)
     pad_r = rng.randint(0, 1) if r > 1 else 0
@@ -30,19 +34,132 @@ def shape(rng):
     }
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("output")
-    args = parser.parse_args()
-    rng = random.Random(SEED)
+def odd_count(rng, low, high):
+    """A channel count that is not a multiple of four."""
+    value = rng.randint(low, high)
+    while value % 4 == 0:
+        value = rng.randint(low, high)
+    return value
+
+
+def mode_shape(rng, mode):
+    depthwise = mode == "depthwise"
+    if mode == "strided":
+        r, s, u = rng.randint(1, 7), rng.randint(1, 7), rng.randint(2, 4)
+    elif mode == "large":
+        r, s, u = rng.randint(6, 11), rng.randint(6, 11), rng.randint(1, 4)
+    elif mode == "pointwise":
+        r, s, u = 1, 1, rng.choice([1, 1, 2])
+    elif mode == "depthwise":
+        r, s, u = rng.randint(1, 7), rng.randint(1, 7), rng.randint(1, 4)
+    else:
+        r, s, u = rng.randint(1, 5), rng.randint(1, 5), rng.randint(1, 3)
+    pads = [rng.randint(0, min(7, k - 1)) for k in (r, r, s, s)]
+    c = odd_count(rng, 1, 40) if depthwise or rng.random() < 0.6 else rng.choice([4, 8, 16, 32])
+    if mode == "pointwise":
+        c = rng.randint(1, 64)
+    m = c if depthwise else rng.randint(1, 64 if mode == "pointwise" else 24)
+    extra_h = rng.randint(0, 16 if mode != "large" else 12)
+    extra_w = rng.randint(0, 16 if mode != "large" else 24)
+    h = max(1, r - pads[0] - pads[1]) + extra_h
+    w = max(1, s - pads[2] - pads[3]) + extra_w
+    if u > 1 and w % u == 0 and rng.random() < 0.8:
+        w += 1
+    return {
+        "c": c,
+        "m": m,
+        "h": h,
+        "w": w,
+        "r": r,
+        "s": s,
+        "u": u,
+        "depthwise": int(depthwise),
+        "w4": int(mode == "w4"),
+        "pad_top": pads[0],
+        "pad_bottom": pads[1],
+        "pad_left": pads[2],
+        "pad_right": pads[3],
+    }
+
+
+MODES = ("strided", "large", "pointwise", "depthwise", "w4")
+MODE_FILES = {
+    "strided": "conv_strided.json",
+    "large": "conv_large.json",
+    "pointwise": "conv_pointwise.json",
+    "depthwise": "dwconv.json",
+    "w4": "conv_w4.json",
+}
+
+
+def pool_shape(rng, combination):
+    """A convolution followed by pooling; combination picks window, stride, pad and mode."""
+    mode = rng.choice(("strided", "depthwise", "w4", "plain", "plain"))
+    shape = mode_shape(rng, mode)
+    window, stride, pad, avg = combination
+    # The pooled convolution needs E and F of at least window - 2 pad
+    for key, kernel, pads in (("h", "r", ("pad_top", "pad_bottom")),
+                              ("w", "s", ("pad_left", "pad_right"))):
+        while (shape[key] + shape[pads[0]] + shape[pads[1]] - shape[kernel]) // shape["u"] + 1 \
+                < window - 2 * pad:
+            shape[key] += 1
+    pad_right = shape.pop("pad_right")
+    shape.update({
+        "pool_window": window,
+        "pool_stride": stride,
+        "pool_pad": pad,
+        "pool_avg": avg,
+        "pad_right": pad_right,
+    })
+    return shape
+
+
+def pool_shapes(rng):
+    combinations = [(window, stride, pad, avg) for window in (2, 3) for stride in (1, 2)
+                    for pad in (0, 1) for avg in (0, 1)]
+    combinations += [rng.choice(combinations) for _ in range(COUNT - len(combinations))]
+    return [pool_shape(rng, combination) for combination in combinations]
+
+
+def residual_shape(rng):
+    shape = mode_shape(rng, rng.choice(("strided", "pointwise", "depthwise", "w4", "plain")))
+    pad_right = shape.pop("pad_right")
+    shape.update({"residual": 1, "pad_right": pad_right})
+    return shape
+
+
+def write(path, seed, shapes):
     cases = {
         "generated_by": "dv/onnx/gen_shapes.py",
-        "seed": SEED,
-        "shapes": [shape(rng) for _ in range(COUNT)],
+        "seed": seed,
+        "shapes": shapes,
     }
-    with open(args.output, "w") as handle:
+    with open(path, "w") as handle:
         json.dump(cases, handle, indent=1)
         handle.write("\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("directory", help="folder that receives the shape files")
+    args = parser.parse_args()
+
+    rng = random.Random(SEED)
+    write(os.path.join(args.directory, "conv_shapes.json"), SEED,
+          [conv_shape(rng) for _ in range(COUNT)])
+
+    for index, mode in enumerate(MODES):
+        seed = SEED + 1 + index
+        rng = random.Random(seed)
+        write(os.path.join(args.directory, MODE_FILES[mode]), seed,
+              [mode_shape(rng, mode) for _ in range(COUNT)])
+
+    seed = SEED + 1 + len(MODES)
+    write(os.path.join(args.directory, "pool_shapes.json"), seed, pool_shapes(random.Random(seed)))
+    seed += 1
+    rng = random.Random(seed)
+    write(os.path.join(args.directory, "residual_shapes.json"), seed,
+          [residual_shape(rng) for _ in range(COUNT)])
 
 
 if __name__ == "__main__":
