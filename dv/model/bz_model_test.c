@@ -492,6 +492,99 @@ static void test_dram(void) {
          (long long)counts[BZ_CNT_DRAM_WR], 32 + 16 * 64);
 }
 
+/* On-chip counters of hand-folded layers, each term written out from the
+   counting points of the interface */
+static void onchip_layer(bz_layer_t *l, int opcode, unsigned c, unsigned m, unsigned hw,
+                         unsigned k, unsigned p4, unsigned rows, unsigned cols, unsigned tile_h) {
+  memset(l, 0, sizeof(*l));
+  l->opcode = (unsigned)opcode;
+  l->c = c;
+  l->m = m;
+  l->h = l->w = hw;
+  l->n = 1;
+  l->r = l->s = k;
+  l->u = 1;
+  l->e = l->f = hw - k + 1;
+  l->p4 = p4;
+  l->ce = 1;
+  l->rows = rows;
+  l->cols = cols;
+  l->tile_h = tile_h;
+  l->tile_w = l->f;
+  l->clamp_lo = -128;
+  l->clamp_hi = 127;
+  l->if_row_stride = 4 * hw;
+  l->if_group_stride = 4 * hw * hw;
+  l->out_row_stride = 4 * l->f;
+  l->out_group_stride = 4 * l->f * l->e;
+  unsigned next = 0;
+  for (int i = 0; i < BZ_RG_COUNT; i++) {
+    l->region_base[i] = next;
+    l->region_size[i] = 512;
+    next += 512;
+  }
+}
+
+static void test_onchip(void) {
+  bz_layer_t l;
+  uint32_t desc[BZ_DESC_WORDS];
+  unsigned long long counts[BZ_CNT_COUNT];
+  bz_model_config(16, 16, 32);
+
+  /* CONV 4 to 4 channels, 3x3 on 8x8: one tile, one horizontal pass of six
+     jobs, one vertical pass of three pairs, so 18 PEs, npos 8, Bw 2, T 12 */
+  onchip_layer(&l, BZ_OP_CONV, 4, 4, 8, 3, 1, 3, 6, 6);
+  bz_model_encode(&l, desc);
+  expect(bz_model_check_desc(desc) == 0, "one-pass conv legal", bz_model_check_desc(desc), 0);
+  bz_model_predict(desc, counts);
+  unsigned long long pes = 18, mac_cycles = 6 * 12;
+  expect(counts[BZ_CNT_MACS] == pes * mac_cycles * 4, "one-pass MACS",
+         (long long)counts[BZ_CNT_MACS], (long long)(pes * mac_cycles * 4));
+  unsigned long long array = pes * (8 * 4 * 2 + 16 * 2) + 16ull * 6 * 6 * 3;
+  expect(counts[BZ_CNT_ARRAY] == array, "one-pass ARRAY", (long long)counts[BZ_CNT_ARRAY],
+         (long long)array);
+  unsigned long long rf = pes * (mac_cycles * (1 + 4) + 8 * 4 * 2 + 4 * 8 + 2 * 16 * 6);
+  expect(counts[BZ_CNT_RF] == rf, "one-pass RF", (long long)counts[BZ_CNT_RF], (long long)rf);
+  /* Words: parameters 1, weights 3 blocks of 2, ifmap tile 8 rows, store 6
+     rows; feeder 3 rows of 2 filter words and padded rows 0 to 7 of one
+     group; PPU 6 parameter reads and 6 output writes */
+  unsigned long long glb = 32ull * (1 + 6 + 8 + 6 + 6 + 8 + 6 + 6);
+  expect(counts[BZ_CNT_GLB] == glb, "one-pass GLB", (long long)counts[BZ_CNT_GLB],
+         (long long)glb);
+
+  /* The same with two vertical passes of two and one pairs: psum words
+     ceil(6 / 2) per column written by the first pass and read by the second,
+     and the head of the second pass takes psum-in */
+  onchip_layer(&l, BZ_OP_CONV, 4, 4, 8, 3, 1, 2, 6, 6);
+  bz_model_encode(&l, desc);
+  bz_model_predict(desc, counts);
+  array = pes * (8 * 4 * 2 + 16 * 2) + 16ull * 6 * 6 * (2 + 2);
+  expect(counts[BZ_CNT_ARRAY] == array, "two-pass ARRAY", (long long)counts[BZ_CNT_ARRAY],
+         (long long)array);
+  /* Feeder rows: pairs r 0 and 1 send rows 0 to 6, pair r 2 rows 2 to 7 */
+  glb = 32ull * (1 + 6 + 8 + 6 + (2 + 1) * 2 + 7 + 6 + 2 * 6 * 3 + 6 + 6);
+  expect(counts[BZ_CNT_GLB] == glb, "two-pass GLB", (long long)counts[BZ_CNT_GLB],
+         (long long)glb);
+
+  /* DWCONV 8 channels, 3x3 on 8x8, 12 jobs (6 rows of 2 groups) in one
+     pass of 3 rows: each PE takes 4 ifmap bytes a cycle and T is 3 */
+  onchip_layer(&l, BZ_OP_DWCONV, 8, 8, 8, 3, 1, 3, 12, 6);
+  bz_model_encode(&l, desc);
+  expect(bz_model_check_desc(desc) == 0, "dwconv legal", bz_model_check_desc(desc), 0);
+  bz_model_predict(desc, counts);
+  pes = 36;
+  mac_cycles = 6 * 3;
+  expect(counts[BZ_CNT_MACS] == pes * mac_cycles * 4, "dwconv MACS",
+         (long long)counts[BZ_CNT_MACS], (long long)(pes * mac_cycles * 4));
+  rf = pes * (mac_cycles * (4 + 4) + 8 * 4 * 1 + 4 * 8 + 2 * 16 * 6);
+  expect(counts[BZ_CNT_RF] == rf, "dwconv RF", (long long)counts[BZ_CNT_RF], (long long)rf);
+  /* Two blocks that wrap with e_b + 1 >= e_a: the whole tile, rows 0 to 7,
+     for each of the two groups */
+  glb = 32ull * (2 + 6 + 2 * 8 + 2 * 6 + 3 * 2 * 1 + 2 * 8 + 12 + 12);
+  expect(counts[BZ_CNT_GLB] == glb, "dwconv GLB", (long long)counts[BZ_CNT_GLB],
+         (long long)glb);
+}
+
 /* LEGALITY */
 
 static void test_legality(void) {
@@ -777,6 +870,8 @@ int main(int argc, char **argv) {
   test_layers(layers);
   printf("DRAM beats\n");
   test_dram();
+  printf("on-chip counters\n");
+  test_onchip();
   printf("legality\n");
   test_legality();
   printf("mapper\n");
