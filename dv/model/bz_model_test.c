@@ -848,9 +848,49 @@ static void test_mapper(int shapes) {
       }
     }
   }
+  /* Depthwise and pooled layers through the descriptor mapper, and a
+     preset tile height that must be kept */
+  int other_mapped = 0;
+  for (int cfg = 0; cfg < 2; cfg++) {
+    bz_model_config(configs[cfg][0], configs[cfg][1], configs[cfg][2]);
+    for (int i = 0; i < shapes; i++) {
+      uint32_t desc[BZ_DESC_WORDS] = {0};
+      bool dw = i % 2;
+      int c = rng_range(1, 40), k = rng_range(1, 7), u = rng_range(1, 4);
+      int h = rng_range(k, 24), w = rng_range(k, 24);
+      int pad = rng_range(0, k - 1 < 3 ? k - 1 : 3);
+      int window = rng_range(2, 3), stride = rng_range(1, 2), pool_pad = rng_range(0, 1);
+      int e = (h + 2 * pad - k) / u + 1, f = (w + 2 * pad - k) / u + 1;
+      if (e + 2 * pool_pad < window || f + 2 * pool_pad < window) continue;
+      int pooled_h = (e + 2 * pool_pad - window) / stride + 1;
+      desc[0] = (dw ? BZ_OP_DWCONV : BZ_OP_CONV) | BZ_FLAG_POOL;
+      desc[1] = (unsigned)c | (unsigned)(dw ? c : rng_range(1, 40)) << 16;
+      desc[2] = (unsigned)h | (unsigned)w << 16;
+      desc[4] = 1u | (unsigned)k << 16 | (unsigned)k << 20 | (unsigned)u << 24;
+      desc[5] = (unsigned)(pad * 0x1111) | (unsigned)window << 16 | (unsigned)stride << 20 |
+                (unsigned)pool_pad << 22 | (unsigned)rng_range(0, 1) << 23;
+      unsigned preset = (unsigned)rng_range(0, pooled_h);
+      desc[7] = preset;
+      desc[16] = 4u * (unsigned)w;
+      desc[17] = 4u * (unsigned)(w * h);
+      desc[19] = 4u * (unsigned)f;
+      desc[20] = 4u * (unsigned)(f * e);
+      if (bz_model_map_desc(desc)) continue;
+      other_mapped++;
+      expect(bz_model_check_desc(desc) == 0, "pooled mapping legal", bz_model_check_desc(desc), 0);
+      bz_layer_t l;
+      bz_model_decode(desc, &l);
+      expect(!preset || l.tile_h == preset, "preset tile height kept", l.tile_h, preset);
+      expect(l.opcode == (dw ? BZ_OP_DWCONV : BZ_OP_CONV), "opcode kept", l.opcode,
+             dw ? BZ_OP_DWCONV : BZ_OP_CONV);
+    }
+  }
+  expect(other_mapped > shapes, "depthwise and pooled coverage", other_mapped, shapes);
+
   bz_model_config(16, 16, 32);
-  printf("  mapper: %d shapes mapped, %d refused, %d alternatives as fast compared\n", mapped,
-         refused, tried);
+  printf("  mapper: %d shapes mapped, %d refused, %d alternatives as fast compared, "
+         "%d depthwise or pooled mapped\n",
+         mapped, refused, tried, other_mapped);
   expect(tried > 100, "alternatives compared", tried, 100);
   expect(mapped > shapes, "mapper coverage", mapped, shapes);
 }
