@@ -33,14 +33,23 @@ The raw sums of the last layer stay available through ``bz_model_acc`` for
 every channel below ``M``. Rounding is done with an arithmetic shift and an
 explicit remainder test, so shifts 0 to 47 and every tie are exact.
 
-Pooling is not modelled yet, and ``POOL`` is illegal in this release anyway.
-A ``FENCE`` changes no memory.
+With ``POOL`` the INT8 results of a channel are kept as an ``E`` by ``F``
+plane and pooled into ``Ep`` by ``Fp`` elements, which are written to the
+output tensor with the output strides. Elements of a window outside the plane
+are skipped by both max and average. The average divides by the count of the
+remaining elements with an integer quotient and a remainder test for the tie,
+so it rounds half to even exactly. A ``FENCE`` changes no memory.
 
 Legality and records
 --------------------
 
 ``bz_model_check_desc`` applies the eight rules of ``interface.rst`` in their
-order and returns the detail code of the first one that fails, or zero. The
+order and returns the detail code of the first one that fails, or zero.
+``POOL`` is accepted with a window of 2 or 3, a stride of 1 or 2 and a pad of
+0 or 1, never with ``RESIDUAL`` or ``FC`` (``DIM``). ``E`` and ``F`` must be
+at least the window minus twice the pad (``SHAPE``), ``tile_h`` counts pooled
+rows (``FOLD``), and the output region holds the convolution tile and the
+pooled tile (``REGION``). ``WSTREAM`` is refused. The
 reserved bits it checks are every bit outside a named field of words 0 to 28,
 and all of words 29 to 31. ``bz_model_run_desc`` builds the record from the
 same result. Words 4 and 5 (cycles) are returned as zero because the model has
@@ -91,40 +100,84 @@ each run costs 32 bytes for every aligned 32-byte block it touches.
 A descriptor that is fetched twice (dropped after an illegal one and fetched
 again after ``RESUME``) costs its 128 bytes twice, which the testbench adds.
 
-``MACS`` and ``ARRAY`` follow the counting points of ``interface.rst``
-directly from the pass enumeration of "Mapping and passes". ``RF`` and ``GLB``
-need choices that the specification leaves to the design, and we took these:
+With ``POOL`` a tile of ``q`` pooled rows computes the convolution rows its
+windows need, so rows shared by two tiles are counted twice, and its output
+transfer is ``4 Fp`` bytes per pooled row.
 
-* ``RF`` counts, per PE in use and pass, ``F T`` MAC cycles at the ifmap bytes
-  plus 4, ``32 Bw`` weight bytes, ``4 npos ce`` ifmap bytes and 32 bytes per
-  chain word.
-* ``GLB`` counts the load and store words of the transfer list, ``Bw`` words
-  per filter block and pass, ``ce min(ceil(npos / 8), ipitch)`` words per
-  distinct stored ifmap row of a pass, ``cols ceil(F p4 / 2)`` psum words per
-  read and write, and in the final pass ``p4`` parameter words per channel
-  block plus ``p4 opitch`` output words (twice with ``RESIDUAL``) per column.
-* Only rows below ``rows`` count as PEs in use. PEs that forward the chain
-  below the tail are not counted.
+``MACS``, ``ARRAY`` and ``RF`` follow the counting points of ``interface.rst``
+from the pass enumeration of "Mapping and passes". Per PE in use and pass:
 
-Until the hardware counters run, only ``DRAM_RD``, ``DRAM_WR`` and ``MACS`` of
-convolutions should be compared exactly. The ``FC`` transfer list (whole
-``[N][C]`` input once, output once) is also unverified.
+* ``F T`` MAC cycles, output groups at or above ``M4`` included, at 1, 2 or
+  4 ifmap bytes (INT8, 4-bit weights, depthwise) plus 4 weight bytes each;
+* ``4 Bw`` filter beats (``32 Bw`` bytes each in ``ARRAY`` and ``RF``);
+* ``2 ceil(npos ce / 8)`` ifmap halves and ``npos ce`` kept entries, where
+  ``npos = (F - 1) U + S``;
+* ``F p4`` chain words, 16 bytes each from above or from psum-in in
+  ``ARRAY`` and 32 bytes each in ``RF``, plus 16 bytes per word leaving the
+  column.
+
+PEs below the last pair of a pass forward the chain and count nothing.
+
+``GLB`` counts one 32-byte access for each of these words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Words
+   * - DMA load
+     - ``M4`` parameters and ``MB P Bw`` weights once, and per tile ``C4``
+       times the stored rows times ``ipitch`` of ifmap and, with
+       ``RESIDUAL``, ``M4 Et opitch`` of residual
+   * - DMA store
+     - per tile ``M4 Et opitch``, or ``M4 q ppitch`` with ``POOL``
+   * - filter feed
+     - per pass, ``Bw`` for every pair of the pass and channel block of its
+       jobs
+   * - ifmap feed
+     - per pass, for every stored group of the pass and every sent row inside
+       the image, ``min(ceil(npos / 8), ipitch)`` per stored group, or
+       ``min(ceil(npos ce / 8), ce ipitch)`` per pair group when ``ce > 1``
+       and ``p4 (S + 7 - 16 / ce) > 16``
+   * - psum
+     - ``cols ceil(F p4 / 2)`` written by every vertical pass but the last
+       and read by every one but the first
+   * - PPU
+     - in the last vertical pass, for every column and group below ``M4``,
+       one parameter word and ``opitch`` output words, and with ``RESIDUAL``
+       ``opitch`` residual words
+   * - pooling
+     - per tile and group, ``opitch`` for every pooled row and window row
+       that lies in the tile's convolution rows, and ``q ppitch`` writes
+
+The rows sent by a pass are one or two intervals of padded rows set by its
+smallest and largest filter row and its first and last job. A pass inside one
+channel block sends ``[e_a U + r_min, e_b U + r_max]``. A pass over three or
+more blocks, or over two blocks that meet (``e_b + 1 >= e_a``), sends the
+whole tile. Otherwise it sends the tile's two ends, merged when they touch.
+Every stored group of the pass reads the same rows, for depthwise layers
+every channel group of its jobs.
 
 Mapper
 ------
 
-``bz_model_map_conv`` chooses the folding of a ``CONV`` layer for the array
-and buffer sizes given to ``bz_model_config``. It keeps the addresses, strides,
-clamp and flags already in the descriptor and writes the shape, ``E``, ``F``,
-the folding and the GLB regions. Only what this release runs is searched:
-resident weights, ``tile_w = F`` and no pooling.
+``bz_model_map_desc`` chooses the folding of a ``CONV`` or ``DWCONV`` layer,
+with or without 4-bit weights, ``RESIDUAL`` or ``POOL``, for the array and
+buffer sizes given to ``bz_model_config``. It reads the opcode, flags and
+shape from the descriptor, keeps the addresses, strides and clamp, and writes
+``E``, ``F``, the folding and the GLB regions. A non-zero ``tile_h`` in the
+descriptor is kept, so a test can force the tile seams of a pooled layer.
+``bz_model_map_conv`` is the older entry point for ``CONV`` from separate
+arguments.
 
-The search space is every ``p4`` up to ``min(4, M4)``, every ``ce`` that
-divides ``C4`` and passes the scratchpad rule, every ``rows`` up to the pair
-count and every ``cols`` up to the job count, and the tile heights
-``ceil(E / k)``. A folding is kept only if its regions fit the buffer at
-their minimum sizes and no horizontal pass spans more than two output-channel
-blocks, which keeps the filter traffic of a pass low.
+The search space is every ``p4`` up to ``min(4, M4)`` (1 for depthwise),
+every ``ce`` that divides ``C4`` and passes the scratchpad rule (1 for
+depthwise), every ``rows`` up to the pair count and every ``cols`` up to the
+job count, and the tile heights ``ceil(E / k)``, in pooled rows with
+``POOL``. A folding is kept only if its regions fit the buffer at their
+minimum sizes. ``CONV`` passes must also stay within two output-channel
+blocks, which keeps their filter traffic low. Depthwise passes may span many
+channel groups, because each group's filter rows are small.
 
 Each folding gets a compute time (``F T + 20`` cycles per pass) and the cost
 of the paper "Eyeriss: A Spatial Architecture for Energy-Efficient Dataflow for
@@ -168,8 +221,10 @@ prototypes. Descriptors are ``int unsigned [32]`` with word 0 first, records
      - legality detail, 0 when legal
    * - ``int bz_model_run_desc(const unsigned int *desc, int index, unsigned int *record)``
      - runs one descriptor from ring slot ``index``, returns the record status
+   * - ``int bz_model_map_desc(unsigned int *desc)``
+     - fills ``E``, ``F``, the folding and the regions of the layer in ``desc`` (inout), 0 on success
    * - ``int bz_model_map_conv(int c, int m, int h, int w, int r, int s, int u, int pad_top, int pad_bottom, int pad_left, int pad_right, int flags, unsigned int *desc)``
-     - fills the folding of a convolution into ``desc`` (inout), 0 on success
+     - fills the folding of a ``CONV`` layer into ``desc`` (inout), 0 on success
    * - ``int bz_model_acc(int n, int m, int e, int x)``
      - raw sum of the last layer
    * - ``int bz_model_requant(int acc, int bias, int mult, int shift)``
@@ -194,39 +249,47 @@ Tests
      - Checks
      - Result
    * - ``model_selftest``
-     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, ``FC`` with batch, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, and that no neighbouring folding as fast is cheaper
+     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, ``FC`` with batch, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
      - passes
    * - ``model_onnx``
-     - the twenty shapes of ``dv/tests/cases/conv_shapes.json``, even ones mapped for the full build and odd ones for the 4x4 build with 4 banks: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero; it first regenerates the shape file and fails if it differs
+     - the twenty shapes of ``conv_shapes.json``: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero
      - passes
+   * - ``onnx_conv_modes``
+     - the same checks on twenty shapes each of ``conv_strided.json`` (strides 2 to 4), ``conv_large.json`` (R and S 6 to 11), ``conv_pointwise.json``, ``dwconv.json`` (``group = C``) and ``conv_w4.json`` (weights -8 to 7), with padding drawn per side
+     - passes, 100 shapes
+   * - ``onnx_post``
+     - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
+     - passes, 40 shapes
    * - ``model_dpi``
      - the DPI imports under Verilator: twelve mapped layers against a direct convolution written in SystemVerilog, counter accumulation and an illegal ``FENCE``
      - passes
 
-The onnxruntime check derives each channel's multiplier and shift from
+Even shapes are mapped for the full build and odd ones for the 4x4 build with
+4 banks. The shape files in ``dv/tests/cases`` are written by
+``dv/onnx/gen_shapes.py`` on fixed seeds. Every onnxruntime test first
+regenerates them and fails if one differs, and ``make model-cases`` rewrites
+them.
+
+The onnxruntime checks derive each channel's multiplier and shift from
 ``x_scale w_scale / y_scale`` as the largest shift up to 47 whose multiplier,
 rounded to nearest with ties to even, fits 16 bits. ``ConvInteger`` gets the
 input shifted into ``uint8`` with zero point 128, which is exact and pads with
-the zero point. The bias goes to ``QLinearConv`` as ``B``. The check needs
+the zero point. The bias goes to ``QLinearConv`` as ``B``. ``AveragePool``
+runs on the float values of the ``QLinearConv`` output. The checks need
 ``numpy``, ``onnx`` and ``onnxruntime`` in ``MODEL_PYTHON`` (the ``venv``
-under the build folder when present, else ``python3``) and fails without them.
-``make model-cases`` rewrites the shape file from its generator.
+under the build folder when present, else ``python3``) and fail without them.
 
 Open points
 -----------
 
-These are places where ``interface.rst`` does not fix what the model needs.
+These are places where ``interface.rst`` does not yet fix what the model
+needs.
 
-* Depthwise weights. The block index ``(b G + g) R + r`` does not say which
-  ``g`` a depthwise block has. The model takes block ``b R + r`` of ``Bw =
-  ceil(16 S ce / 32)`` words, with the weight of channel ``4 b + l`` and tap
-  ``s`` at byte ``((s ce + k) 4 + l) 4 + l``.
 * ``FC`` regions. The minimum ifmap and output sizes of the region table give
   ``C4`` and ``M4`` words for ``H = W = 1``, which cannot hold ``tile_w``
-  positions.
-* Two blocks per pass. A horizontal pass can span more than two channel blocks
-  when ``cols`` exceeds the rows of a tile plus one, which the filter command
-  cannot express, yet no legality rule refuses it.
-* Transfer list. ``interface.rst`` does not state which transfers a layer
-  makes, which ``DRAM_RD`` and ``DRAM_WR`` depend on. The table above is the
-  model's assumption.
+  positions. The ``FC`` counters and the ``FC`` mapping are therefore not
+  verified.
+* Counting rules. The ``GLB`` accesses and the rows a pass sends are not yet
+  in ``interface.rst``. The model counts what the tables above give.
+* ``POOL`` legality. The rules above are the model's until the legality table
+  of ``interface.rst`` lists them.
