@@ -260,6 +260,9 @@ Tests
    * - ``onnx_post``
      - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
      - passes, 40 shapes
+   * - ``onnx_fc``
+     - ``fc_shapes.json``: ``FC`` layers of ``N`` rows, eight of one product and twelve of two to four products of 1 to 12 rows that share the weights, some with 4-bit weights. Raw sums equal ``MatMulInteger`` with 3-D inputs exactly, outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB
+     - passes, 20 shapes
    * - ``model_dpi``
      - the DPI imports under Verilator: twelve mapped layers against a direct convolution written in SystemVerilog, counter accumulation and an illegal ``FENCE``
      - passes
@@ -274,7 +277,10 @@ The onnxruntime checks derive each channel's multiplier and shift from
 ``x_scale w_scale / y_scale`` as the largest shift up to 47 whose multiplier,
 rounded to nearest with ties to even, fits 16 bits. ``ConvInteger`` gets the
 input shifted into ``uint8`` with zero point 128, which is exact and pads with
-the zero point. The bias goes to ``QLinearConv`` as ``B``. ``AveragePool``
+the zero point. ``MatMulInteger`` keeps an ``int8`` input, because
+onnxruntime's kernel for ``uint8`` inputs with ``int8`` weights saturates pairs
+of products to 16 bits and is not exact. The bias goes to ``QLinearConv`` as
+``B``. ``AveragePool``
 runs on the float values of the ``QLinearConv`` output. The checks need
 ``numpy``, ``onnx`` and ``onnxruntime`` in ``MODEL_PYTHON`` (the ``venv``
 under the build folder when present, else ``python3``) and fail without them.
@@ -288,7 +294,11 @@ needs.
 * ``FC`` regions. The minimum ifmap and output sizes of the region table give
   ``C4`` and ``M4`` words for ``H = W = 1``, which cannot hold ``tile_w``
   positions. The ``FC`` counters and the ``FC`` mapping are therefore not
-  verified.
+  verified, although ``bz_model_map_desc`` returns a folding that the
+  present rules accept.
+* Batched products. Until the descriptor has a product count and strides of
+  its own, the model treats ``B`` products that share one weight matrix as
+  one ``FC`` layer of ``B N`` rows, as "Layer shapes" allows.
 * Counting rules. The ``GLB`` accesses and the rows a pass sends are not yet
   in ``interface.rst``. The model counts what the tables above give.
 * ``POOL`` legality. The rules above are the model's until the legality table

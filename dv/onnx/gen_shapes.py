@@ -121,6 +121,28 @@ def pool_shapes(rng):
     return [pool_shape(rng, combination) for combination in combinations]
 
 
+def fc_shape(rng, index):
+    """A fully connected layer; batch products of n rows each share the weights."""
+    batch = 1 if index < 8 else rng.randint(2, 4)
+    rows = 1 if index % 4 == 0 else rng.randint(1, 12)
+    return {
+        "c": odd_count(rng, 1, 96) if rng.random() < 0.6 else rng.choice([32, 64, 96]),
+        "m": odd_count(rng, 1, 48) if rng.random() < 0.6 else rng.choice([16, 32, 48]),
+        "h": 1,
+        "w": 1,
+        "r": 1,
+        "s": 1,
+        "u": 1,
+        "batch": batch,
+        "n": rows,
+        "w4": int(rng.random() < 0.3),
+        "pad_top": 0,
+        "pad_bottom": 0,
+        "pad_left": 0,
+        "pad_right": 0,
+    }
+
+
 def residual_shape(rng):
     shape = mode_shape(rng, rng.choice(("strided", "pointwise", "depthwise", "w4", "plain")))
     pad_right = shape.pop("pad_right")
@@ -160,6 +182,10 @@ def main():
     rng = random.Random(seed)
     write(os.path.join(args.directory, "residual_shapes.json"), seed,
           [residual_shape(rng) for _ in range(COUNT)])
+    seed += 1
+    rng = random.Random(seed)
+    write(os.path.join(args.directory, "fc_shapes.json"), seed,
+          [fc_shape(rng, index) for index in range(COUNT)])
 
 
 if __name__ == "__main__":
