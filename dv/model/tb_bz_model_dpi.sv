@@ -208,11 +208,42 @@ module tb_bz_model_dpi;
     `BZ_CHECK(record[1] == 32'h0000_020f, $sformatf("illegal record word 1 %h", record[1]))
   endtask
 
+  // DESCRIPTOR MAPPER
+  // The depthwise target layer, and the 7x7 stride-2 stem with 3x3 stride-2
+  // pad-1 max pooling at a preset tile of four pooled rows.
+  task automatic run_map_desc();
+    int unsigned desc[32];
+    foreach (desc[i]) desc[i] = 0;
+    desc[0] = 32'h02;
+    desc[1] = {16'd64, 16'd64};
+    desc[2] = {16'd56, 16'd56};
+    desc[4] = {5'd0, 3'd2, 4'd3, 4'd3, 16'd1};
+    desc[5] = 32'h1111;
+    desc[8] = 32'h7f80;
+    `BZ_CHECK(bz_model_map_desc(desc) == 0, "depthwise layer not mapped")
+    `BZ_CHECK(bz_model_check_desc(desc) == 0, "depthwise mapping illegal")
+    `BZ_CHECK(desc[0][7:0] == 8'h02, "depthwise opcode not kept")
+    `BZ_CHECK(desc[3] == {16'd28, 16'd28}, $sformatf("depthwise E and F %h", desc[3]))
+
+    foreach (desc[i]) desc[i] = 0;
+    desc[0] = 32'h01 | (32'h1 << 20);
+    desc[1] = {16'd16, 16'd3};
+    desc[2] = {16'd64, 16'd64};
+    desc[4] = {5'd0, 3'd2, 4'd7, 4'd7, 16'd1};
+    desc[5] = 32'h3333 | (32'h3 << 16) | (32'h2 << 20) | (32'h1 << 22);
+    desc[7] = 4;
+    desc[8] = 32'h7f80;
+    `BZ_CHECK(bz_model_map_desc(desc) == 0, "pooled stem not mapped")
+    `BZ_CHECK(bz_model_check_desc(desc) == 0, "pooled stem mapping illegal")
+    `BZ_CHECK(desc[7][15:0] == 16'd4, $sformatf("preset tile_h not kept, %0d", desc[7][15:0]))
+  endtask
+
   initial begin
     `BZ_SEED
     bz_model_config(16, 16, 32);
     for (int i = 0; i < LAYERS; i++) run_layer(i);
     run_illegal();
+    run_map_desc();
     `BZ_FINISH("tb_bz_model_dpi")
   end
 
