@@ -709,6 +709,47 @@ static void test_legality(void) {
            BZ_ILL_REGION);
   }
 
+  /* Pooling: 3x3 stride-2 pad-1 on the 10x10 output, so 5 pooled rows */
+  uint32_t pool[BZ_DESC_WORDS];
+  memcpy(pool, base, sizeof(pool));
+  pool[0] |= BZ_FLAG_POOL;
+  pool[5] = (pool[5] & 0xffffu) | 3u << 16 | 2u << 20 | 1u << 22;
+  pool[7] = (pool[7] & ~0xffffu) | 2;
+  int pool_mapped = bz_model_map_desc(pool);
+  expect(pool_mapped == 0, "map pooled", pool_mapped, 0);
+  expect(bz_model_check_desc(pool) == 0, "pooled legal", bz_model_check_desc(pool), 0);
+  memcpy(base, pool, sizeof(base));
+  BREAK(5, (pool[5] & ~0xf0000u) | 4u << 16, BZ_ILL_DIM);
+  BREAK(5, (pool[5] & ~0xf0000u) | 1u << 16, BZ_ILL_DIM);
+  BREAK(5, pool[5] & ~0x300000u, BZ_ILL_DIM);
+  BREAK(5, pool[5] | 0x300000u, BZ_ILL_DIM);
+  BREAK(0, pool[0] | BZ_FLAG_RESIDUAL, BZ_ILL_DIM);
+  BREAK(7, (pool[7] & ~0xffffu) | 6, BZ_ILL_FOLD);
+  BREAK(7, (pool[7] & ~0xffffu) | 5, BZ_ILL_REGION);
+  memcpy(d, pool, sizeof(d));
+  bz_model_decode(d, &l);
+  l.region_size[BZ_RG_OUT] = (l.m + 3) / 4 * (((l.tile_h - 1) * 2 + 3) * ((l.f + 7) / 8) +
+                                               l.tile_h * ((5 + 7) / 8)) - 1;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == BZ_ILL_REGION, "pooled output region", bz_model_check_desc(d),
+         BZ_ILL_REGION);
+  l.region_size[BZ_RG_OUT]++;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == 0, "pooled output region exact", bz_model_check_desc(d), 0);
+
+  /* A 1x1 output cannot hold a 3x3 window without padding */
+  memset(d, 0, sizeof(d));
+  d[0] = BZ_OP_CONV | BZ_FLAG_POOL;
+  d[1] = 4 | 4u << 16;
+  d[2] = 3 | 3u << 16;
+  d[3] = 1 | 1u << 16;
+  d[4] = 1 | 3u << 16 | 3u << 20 | 1u << 24;
+  d[5] = 3u << 16 | 1u << 20;
+  d[6] = 1 | 1u << 4 | 3u << 8 | 1u << 16;
+  d[7] = 1 | 1u << 16;
+  expect(bz_model_check_desc(d) == BZ_ILL_SHAPE, "pooled window above the output",
+         bz_model_check_desc(d), BZ_ILL_SHAPE);
+
   /* Fences */
   uint32_t fence[BZ_DESC_WORDS] = {0}, record[BZ_RECORD_WORDS];
   fence[0] = BZ_OP_FENCE | BZ_FLAG_IRQ;
