@@ -585,6 +585,197 @@ static void test_onchip(void) {
          (long long)glb);
 }
 
+/* On-chip counters of random layers against a second count that visits
+   every pass, PE, sent row and pooling window one by one */
+typedef struct {
+  unsigned long long glb, array, rf, macs;
+} brute_t;
+
+static unsigned umin(unsigned a, unsigned b) { return a < b ? a : b; }
+
+static void brute_count(const bz_layer_t *l, brute_t *out) {
+  bool dw = l->opcode == BZ_OP_DWCONV, w4 = l->flags & BZ_FLAG_W4;
+  bool pool = l->flags & BZ_FLAG_POOL, residual = l->flags & BZ_FLAG_RESIDUAL;
+  unsigned c4 = cdiv(l->c, 4), m4 = cdiv(l->m, 4), p4 = l->p4, ce = l->ce;
+  unsigned bw = dw ? cdiv(4 * l->s, 32) : cdiv(16 * p4 * l->s * ce * (w4 ? 2 : 4) / 4, 32);
+  unsigned mb = dw ? m4 : cdiv(m4, p4);
+  unsigned pairs = dw ? l->r : c4 / ce * l->r;
+  unsigned t = dw ? l->s : p4 * l->s * ce * (w4 ? 2 : 4);
+  unsigned npos = (l->f - 1) * l->u + l->s;
+  unsigned ipitch = cdiv(l->pad_left + l->w, 8), opitch = cdiv(l->f, 8);
+  unsigned ep = pool ? (l->e + 2 * l->pool_pad - l->pool_window) / l->pool_stride + 1 : l->e;
+  unsigned fp = pool ? (l->f + 2 * l->pool_pad - l->pool_window) / l->pool_stride + 1 : l->f;
+  unsigned ppitch = cdiv(fp, 8);
+  /* Stored words read per sent row: once per stored group, or ce times per
+     bus word inside the stored row where the feeder keeps the old order */
+  bool read_once = ce == 1 || p4 * (l->s + 7 - 16 / ce) <= 16;
+  unsigned row_words = read_once ? umin(cdiv(npos, 8), ipitch)
+                                 : ce * umin(cdiv(npos * ce, 8), ce * ipitch);
+  unsigned row_copies = read_once && !dw ? ce : 1;
+  memset(out, 0, sizeof(*out));
+  out->glb = m4 + (unsigned long long)mb * (dw ? 1 : c4 / ce) * l->r * bw;
+
+  for (unsigned o0 = 0; o0 < ep; o0 += l->tile_h) {
+    unsigned q = umin(l->tile_h, ep - o0);
+    int lo = (int)o0, hi = (int)(o0 + q - 1);
+    if (pool) {
+      lo = (int)(o0 * l->pool_stride) - (int)l->pool_pad;
+      hi = (int)((o0 + q - 1) * l->pool_stride + l->pool_window - 1) - (int)l->pool_pad;
+      lo = lo < 0 ? 0 : lo;
+      hi = hi >= (int)l->e ? (int)l->e - 1 : hi;
+    }
+    unsigned e0 = (unsigned)lo, et = (unsigned)(hi - lo + 1);
+
+    /* DMA loads and store */
+    int y0 = (int)(e0 * l->u) - (int)l->pad_top, y1 = (int)((e0 + et - 1) * l->u + l->r - 1) - (int)l->pad_top;
+    y0 = y0 < 0 ? 0 : y0;
+    y1 = y1 >= (int)l->h ? (int)l->h - 1 : y1;
+    out->glb += (unsigned long long)c4 * (unsigned)(y1 - y0 + 1) * ipitch;
+    out->glb += (unsigned long long)m4 * q * (pool ? ppitch : opitch);
+    if (residual) out->glb += (unsigned long long)m4 * et * opitch;
+
+    /* Pooling windows */
+    if (pool)
+      for (unsigned g = 0; g < m4; g++)
+        for (unsigned i = 0; i < q; i++) {
+          for (unsigned w = 0; w < l->pool_window; w++) {
+            int row = (int)((o0 + i) * l->pool_stride + w) - (int)l->pool_pad;
+            if (row >= lo && row <= hi) out->glb += opitch;
+          }
+          out->glb += ppitch;
+        }
+
+    unsigned jobs = et * mb;
+    for (unsigned j0 = 0; j0 < jobs; j0 += l->cols) {
+      unsigned cols = umin(l->cols, jobs - j0);
+      for (unsigned k0 = 0; k0 < pairs; k0 += l->rows) {
+        unsigned rows = umin(l->rows, pairs - k0);
+        bool first = k0 == 0, last = k0 + l->rows >= pairs;
+
+        /* PEs, chains and filter blocks */
+        for (unsigned i = 0; i < rows; i++)
+          for (unsigned j = 0; j < cols; j++) {
+            unsigned long long cycles = (unsigned long long)l->f * t;
+            out->macs += cycles * (w4 ? 8 : 4);
+            out->array += 8ull * 4 * bw + 16ull * 2 * cdiv(npos * ce, 8);
+            out->rf += cycles * ((dw ? 4 : w4 ? 2 : 1) + 4) + 8ull * 4 * bw + 4ull * npos * ce +
+                       32ull * l->f * p4;
+            if (i > 0) out->array += 16ull * l->f * p4;
+            if (i == 0 && !first) out->array += 16ull * l->f * p4;
+            if (i == rows - 1) out->array += 16ull * l->f * p4;
+          }
+        unsigned b_lo = j0 / et, b_hi = (j0 + cols - 1) / et;
+        out->glb += (unsigned long long)rows * (b_hi - b_lo + 1) * bw;
+
+        /* Sent rows, marked one by one */
+        static bool sent[4096];
+        unsigned r_lo = 99, r_hi = 0;
+        for (unsigned i = 0; i < rows; i++) {
+          unsigned r = dw ? k0 + i : (k0 + i) % l->r;
+          r_lo = r < r_lo ? r : r_lo;
+          r_hi = r > r_hi ? r : r_hi;
+        }
+        unsigned ea = e0 + j0 % et, eb = e0 + (j0 + cols - 1) % et;
+        memset(sent, 0, sizeof(sent));
+        for (unsigned e = e0; e < e0 + et; e++) {
+          bool in_low = e <= eb, in_high = e >= ea;
+          bool send = b_lo == b_hi ? (e >= ea && e <= eb)
+                                   : (b_hi - b_lo >= 2 || eb + 1 >= ea || in_low || in_high);
+          if (!send) continue;
+          for (unsigned r = r_lo; r <= r_hi; r++) sent[e * l->u + r] = true;
+          /* rows between jobs when U exceeds R are inside an interval */
+          if (e + 1 < e0 + et && (b_lo == b_hi ? e + 1 <= eb : (b_hi - b_lo >= 2 || eb + 1 >= ea || (e + 1 <= eb) || (e >= ea))))
+            for (unsigned h = e * l->u + r_hi; h <= (e + 1) * l->u + r_lo; h++) sent[h] = true;
+        }
+        unsigned data_rows = 0;
+        for (unsigned h = l->pad_top; h < l->pad_top + l->h; h++) data_rows += sent[h];
+        unsigned groups = dw ? b_hi - b_lo + 1 : ((k0 + rows - 1) / l->r - k0 / l->r + 1) * row_copies;
+        out->glb += (unsigned long long)groups * data_rows * row_words;
+
+        /* Psum and PPU */
+        if (!first) out->glb += (unsigned long long)cols * cdiv(l->f * p4, 2);
+        if (!last) out->glb += (unsigned long long)cols * cdiv(l->f * p4, 2);
+        if (last)
+          for (unsigned j = 0; j < cols; j++)
+            for (unsigned g = 0; g < p4; g++)
+              if (((j0 + j) / et) * p4 + g < m4) out->glb += 1 + opitch * (residual ? 2 : 1);
+      }
+    }
+  }
+  out->glb *= 32;
+}
+
+static void test_counts(int count) {
+  int compared = 0;
+  bz_model_config(16, 16, 32);
+  for (int i = 0; i < count; i++) {
+    case_t k;
+    random_case(&k, i % 3);
+    if (k.opcode == BZ_OP_FC || !random_fold(&k)) continue;
+    bz_layer_t l;
+    memset(&l, 0, sizeof(l));
+    l.opcode = (unsigned)k.opcode;
+    l.flags = (k.w4 ? BZ_FLAG_W4 : 0) | (k.residual ? BZ_FLAG_RESIDUAL : 0);
+    l.c = k.c;
+    l.m = k.m;
+    l.h = k.h;
+    l.w = k.w;
+    l.n = 1;
+    l.r = k.r;
+    l.s = k.s;
+    l.u = k.u;
+    l.pad_top = k.pt;
+    l.pad_bottom = k.pb;
+    l.pad_left = k.pl;
+    l.pad_right = k.pr;
+    l.e = out_h(&k);
+    l.f = out_w(&k);
+    l.p4 = k.p4;
+    l.ce = k.ce;
+    l.rows = k.rows;
+    l.cols = k.cols;
+    l.tile_h = k.tile_h;
+    l.tile_w = l.f;
+    l.clamp_lo = -128;
+    l.clamp_hi = 127;
+    if (!k.residual && rng_range(0, 1)) {
+      l.flags |= BZ_FLAG_POOL;
+      l.pool_window = (unsigned)rng_range(2, 3);
+      l.pool_stride = (unsigned)rng_range(1, 2);
+      l.pool_pad = (unsigned)rng_range(0, 1);
+      l.pool_avg = (unsigned)rng_range(0, 1);
+      if (l.e + 2 * l.pool_pad < l.pool_window || l.f + 2 * l.pool_pad < l.pool_window) continue;
+      unsigned ep = (l.e + 2 * l.pool_pad - l.pool_window) / l.pool_stride + 1;
+      l.tile_h = (unsigned)rng_range(1, (int)ep);
+    }
+    for (int region = 0; region < BZ_RG_COUNT; region++) {
+      l.region_base[region] = 1024u * (unsigned)region;
+      l.region_size[region] = 1024;
+    }
+    uint32_t desc[BZ_DESC_WORDS];
+    bz_model_encode(&l, desc);
+    if (bz_model_check_desc(desc)) continue;
+    unsigned long long counts[BZ_CNT_COUNT];
+    bz_model_predict(desc, counts);
+    brute_t want;
+    brute_count(&l, &want);
+    bool same = counts[BZ_CNT_GLB] == want.glb && counts[BZ_CNT_ARRAY] == want.array &&
+                counts[BZ_CNT_RF] == want.rf && counts[BZ_CNT_MACS] == want.macs;
+    expect(same, "counters against the pass walk", (long long)counts[BZ_CNT_GLB],
+           (long long)want.glb);
+    if (!same)
+      printf("  op %u C %u M %u H %u W %u R %u S %u U %u pads %u%u%u%u p4 %u ce %u rows %u cols %u "
+             "tile_h %u pool %u%u%u w4 %d res %d: GLB %llu %llu ARRAY %llu %llu RF %llu %llu\n",
+             l.opcode, l.c, l.m, l.h, l.w, l.r, l.s, l.u, l.pad_top, l.pad_bottom, l.pad_left,
+             l.pad_right, l.p4, l.ce, l.rows, l.cols, l.tile_h, l.pool_window, l.pool_stride,
+             l.pool_pad, k.w4, k.residual, counts[BZ_CNT_GLB], want.glb, counts[BZ_CNT_ARRAY],
+             want.array, counts[BZ_CNT_RF], want.rf);
+    compared++;
+  }
+  printf("  %d layers compared\n", compared);
+  expect(compared > count / 4, "counter layers compared", compared, count / 4);
+}
+
 /* LEGALITY */
 
 static void test_legality(void) {
@@ -953,6 +1144,7 @@ int main(int argc, char **argv) {
   test_dram();
   printf("on-chip counters\n");
   test_onchip();
+  test_counts(layers);
   printf("legality\n");
   test_legality();
   printf("mapper\n");
