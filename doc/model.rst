@@ -249,7 +249,7 @@ Tests
      - Checks
      - Result
    * - ``model_selftest``
-     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, ``FC`` with batch, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
+     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, ``FC`` with batch, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term, and of about 1,900 random ``CONV`` and ``DWCONV`` layers (with 4-bit weights, residual or pooling) against a second count that visits every pass, PE, sent row and pooling window; legality of ``POOL`` rule by rule; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
      - passes
    * - ``model_onnx``
      - the twenty shapes of ``conv_shapes.json``: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero
