@@ -1,16 +1,18 @@
-# SYNTHESIS AND LAYOUT
-#
-# Both targets run OpenROAD-flow-scripts at $(FLOW_HOME) with syn/config.mk.
-#   make synth                                 full-size bz_top
-#   make synth BZ_DESIGN=bz_glb BZ_SIZE=small  one unit
-#   make pnr [PNR_UNITS="bz_csr bz_glb"]       reduced build, unit by unit
-
 SYN_WORK := $(abspath $(BUILD))/syn
 SYN_CONFIG := $(CURDIR)/syn/config.mk
-SYN_CORES ?= 3
+SYN_CORES ?= 2
 SYN_STA ?= sta
 BZ_DESIGN ?= bz_top
 BZ_SIZE ?= full
+
+# HIERARCHY
+# slang elaborates every instance into a module of its own, so a kept module
+# would still be mapped once per instance. Each unit is therefore synthesized
+# alone, and its parent reads it as a black box and is timed against the
+# unit's timing model.
+SYN_UNITS := bz_csr bz_cmd bz_dma bz_glb bz_feed bz_noc bz_seq bz_ppu bz_pe bz_arr
+syn_blackboxes_bz_arr := bz_pe
+syn_blackboxes_bz_top := bz_csr bz_cmd bz_dma bz_glb bz_feed bz_noc bz_arr bz_seq bz_ppu
 
 # bz_arr is left out, because its 16 PEs are far over the cell limit, and its
 # PE is laid out on its own.
@@ -25,53 +27,38 @@ syn_orfs = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) --no-print-directory 
 syn_results = $(SYN_WORK)/results/asap7/$(1)/$(2)
 syn_reports = $(SYN_WORK)/reports/asap7/$(1)/$(2)
 syn_logs = $(SYN_WORK)/logs/asap7/$(1)/$(2)
+syn_model = $(call syn_results,$(1),$(BZ_SIZE))/$(1).lib
 
 # Timing before placement needs no LEF, so OpenSTA runs it through the ORFS
 # run target.
 syn_sta = $(call syn_orfs,$(1),$(2)) OPENROAD_CMD="$(SYN_STA) -exit" \
 	RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing
 
-.PHONY: synth pnr syn-flow-check
+.PHONY: synth pnr syn-flow-check $(addprefix syn-,$(SYN_UNITS) bz_top)
 
 syn-flow-check:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 		{ echo "FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
 
-ifeq ($(BZ_DESIGN),bz_top)
+# One design: netlist, then timing against the models of its black boxes,
+# then its own timing model for the parent.
+define syn_design
+syn-$(1): $(addprefix syn-,$(syn_blackboxes_$(1))) | syn-flow-check
+	$$(call syn_orfs,$(1),$$(BZ_SIZE)) SYNTH_BLACKBOXES="$(syn_blackboxes_$(1))" \
+		$$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v
+	$$(call syn_sta,$(1),$$(BZ_SIZE)) \
+		BZ_NETLIST=$$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v \
+		BZ_TIMING_MODEL=$$(call syn_model,$(1)) \
+		BZ_BLOCK_MODELS="$$(foreach b,$(syn_blackboxes_$(1)),$$(call syn_model,$$(b)))" run
+endef
+$(foreach d,$(SYN_UNITS) bz_top,$(eval $(call syn_design,$(d))))
 
-# slang elaborates every instance into a module of its own, so keeping bz_pe
-# as a module would still map 256 copies. The top is therefore read with
-# bz_pe as a black box, and the PE is synthesized once on its own. The PE is
-# timed alone and written out as a timing model, and the top is timed against
-# that model. The two netlists together are the hierarchical netlist.
-SYN_PE_NETLIST = $(call syn_results,bz_pe,$(BZ_SIZE))/1_2_yosys.v
-SYN_PE_MODEL = $(call syn_results,bz_pe,$(BZ_SIZE))/bz_pe.lib
-SYN_TOP_NETLIST = $(call syn_results,bz_top,$(BZ_SIZE))/1_2_yosys.v
+# Synthesis runs are heavy, so they run one at a time even under make -j.
+.NOTPARALLEL: synth $(addprefix syn-,$(SYN_UNITS) bz_top)
 
-synth: syn-flow-check
-	$(call syn_orfs,bz_pe,$(BZ_SIZE)) $(SYN_PE_NETLIST)
-	$(call syn_sta,bz_pe,$(BZ_SIZE)) BZ_TIMING_MODEL=$(SYN_PE_MODEL) \
-		BZ_NETLIST=$(SYN_PE_NETLIST) run
-	$(call syn_orfs,bz_top,$(BZ_SIZE)) SYNTH_BLACKBOXES=bz_pe $(SYN_TOP_NETLIST)
-	cat $(SYN_TOP_NETLIST) $(SYN_PE_NETLIST) > $(SYN_WORK)/bz_top_$(BZ_SIZE).v
-	$(call syn_sta,bz_top,$(BZ_SIZE)) BZ_BLOCK_MODELS=$(SYN_PE_MODEL) \
-		BZ_NETLIST=$(SYN_TOP_NETLIST) run
-	@grep -m1 -E " cells$$" $(call syn_reports,bz_pe,$(BZ_SIZE))/synth_stat.txt
-	@grep -m1 -E " cells$$" $(call syn_reports,bz_top,$(BZ_SIZE))/synth_stat.txt
-	@grep -m1 "^worst slack" $(call syn_logs,bz_pe,$(BZ_SIZE))/synth_timing.log
-	@grep -m1 "^worst slack" $(call syn_logs,bz_top,$(BZ_SIZE))/synth_timing.log
-
-else
-
-synth: syn-flow-check
-	$(call syn_orfs,$(BZ_DESIGN),$(BZ_SIZE)) \
-		$(call syn_results,$(BZ_DESIGN),$(BZ_SIZE))/1_2_yosys.v
-	$(call syn_sta,$(BZ_DESIGN),$(BZ_SIZE)) \
-		BZ_NETLIST=$(call syn_results,$(BZ_DESIGN),$(BZ_SIZE))/1_2_yosys.v run
-	@grep -m1 -E " cells$$" $(call syn_reports,$(BZ_DESIGN),$(BZ_SIZE))/synth_stat.txt
-	@grep -m1 "^worst slack" $(call syn_logs,$(BZ_DESIGN),$(BZ_SIZE))/synth_timing.log
-
-endif
+synth: syn-$(BZ_DESIGN)
+	@syn/summary.sh $(SYN_WORK) $(BZ_SIZE) $(BZ_DESIGN) \
+		$(if $(filter bz_top,$(BZ_DESIGN)),$(SYN_UNITS))
 
 # A unit is laid out only if it is under PNR_MAX_CELLS after synthesis. It
 # passes when syn/signoff.tcl finds every net routed, no DRC violation and no
