@@ -106,7 +106,7 @@ error or a wall-clock time-out is not a kill.
      - ``end else if (load_tensor) begin``
      - ``end else if (!(load_tensor)) begin``
      - dma_random_s1
-     - known survivor: no test checks that a record enters the write stream only between two store commands
+     - killed
    * - M14
      - ``rtl/cmd/bz_cmd.sv``
      - 593

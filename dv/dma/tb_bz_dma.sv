@@ -302,6 +302,8 @@ module tb_bz_dma
   int expected_r_beats;
   int expected_w_beats;
   int store_area_next;
+  int aw_cmd_beats_q[$];  // beats of each accepted store, in command order
+  int aw_cmd_beats;  // beats of the oldest of them already on AW
   int strobed_in_flush;
   logic flush_window;
   longint prev_load_end;
@@ -589,6 +591,7 @@ module tb_bz_dma
       longint addr = longint'(awaddr);
       aw_queue.push_back('{addr, int'(awlen), 0});
       writes_out++;
+      check_aw_order(addr, int'(awlen) + 1);
       if (!in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536)) begin
         layer_tag_t tag = store_tag_of(addr);
         if (last_aw_tag_valid && tag != last_aw_tag) begin
@@ -660,6 +663,29 @@ module tb_bz_dma
       glb_rdue.push_back(cycle + GLB_RD_LATENCY);
     end
   endtask
+
+  // Store bursts leave in command order, so the beats on AW walk through the
+  // commands one after the other. A record may only come between two of them.
+  function automatic void check_aw_order(longint addr, int beats);
+    if (forgiven) return;
+    if (in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536)) begin
+      `BZ_CHECK(aw_cmd_beats == 0,
+                $sformatf("record at %h written after %0d of %0d beats of a store", addr,
+                          aw_cmd_beats, aw_cmd_beats_q.size() > 0 ? aw_cmd_beats_q[0] : 0))
+      return;
+    end
+    `BZ_CHECK(aw_cmd_beats_q.size() > 0, $sformatf("write burst at %h with no store accepted", addr
+              ))
+    if (aw_cmd_beats_q.size() == 0) return;
+    aw_cmd_beats += beats;
+    `BZ_CHECK(
+        aw_cmd_beats <= aw_cmd_beats_q[0], $sformatf(
+        "burst at %h runs past its store, %0d of %0d beats", addr, aw_cmd_beats, aw_cmd_beats_q[0]))
+    if (aw_cmd_beats >= aw_cmd_beats_q[0]) begin
+      void'(aw_cmd_beats_q.pop_front());
+      aw_cmd_beats = 0;
+    end
+  endfunction
 
   function automatic layer_tag_t store_tag_of(longint addr);
     foreach (store_active[i]) begin
@@ -769,6 +795,7 @@ module tb_bz_dma
       load_expect.push_back(words);
     end
     if (store_valid && store_ready) begin
+      aw_cmd_beats_q.push_back(store_pending[0].beats);
       store_active.push_back(store_pending.pop_front());
     end
     if (desc_req_valid && desc_req_ready) begin
@@ -1018,6 +1045,8 @@ module tb_bz_dma
     for (int i = STORE_AREA; i < DRAM_BYTES; i++) dram_exp[i] = dram[i];
     last_aw_tag_valid = 1'b0;
     forgiven = 1'b1;
+    aw_cmd_beats_q.delete();
+    aw_cmd_beats = 0;
     errors_expected_rd = errors_seen_rd;
     errors_expected_wr = errors_seen_wr;
   endtask
@@ -1122,6 +1151,7 @@ module tb_bz_dma
     r_beats_tensor = 0;
     w_beats_total = 0;
     store_area_next = 0;
+    aw_cmd_beats = 0;
     flush_window = 1'b0;
     prev_load_end = DRAM_BASE + LOAD_AREA;
     prev_store_end = 0;
