@@ -1,5 +1,6 @@
 +incdir+dv/lib
 rtl/lib/bz_fifo.sv
+rtl/lib/bz_fifo_rf.sv
 rtl/lib/bz_skid.sv
 rtl/lib/bz_rr_arb.sv
 rtl/ram/bz_ram_sp_256x256.sv

@@ -1,9 +1,10 @@
-// Random traffic test of bz_fifo against a reference queue.
+// Random traffic test of bz_fifo or bz_fifo_rf against a reference queue.
 `include "bz_tb_util.svh"
 
 module tb_bz_fifo #(
     parameter int DEPTH = 4,
-    parameter int WIDTH = 16
+    parameter int WIDTH = 16,
+    parameter bit RF = 1'b0  // the register-file FIFO instead of the flop one
 );
 
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
@@ -19,20 +20,37 @@ module tb_bz_fifo #(
   logic [      WIDTH-1:0] out_data;
   logic [COUNT_WIDTH-1:0] count;
 
-  bz_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_valid(in_valid),
-      .o_ready(in_ready),
-      .i_data (in_data),
-      .o_valid(out_valid),
-      .i_ready(out_ready),
-      .o_data (out_data),
-      .o_count(count)
-  );
+  if (RF) begin : gen_rf
+    bz_fifo_rf #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .i_valid(in_valid),
+        .o_ready(in_ready),
+        .i_data (in_data),
+        .o_valid(out_valid),
+        .i_ready(out_ready),
+        .o_data (out_data),
+        .o_count(count)
+    );
+  end else begin : gen_flop
+    bz_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .i_valid(in_valid),
+        .o_ready(in_ready),
+        .i_data (in_data),
+        .o_valid(out_valid),
+        .i_ready(out_ready),
+        .o_data (out_data),
+        .o_count(count)
+    );
+  end
 
   // CLOCK
   initial begin
@@ -108,7 +126,7 @@ module tb_bz_fifo #(
 
       if (!in_valid || in_ready || $urandom_range(0, 9) == 0) begin
         in_valid <= ($urandom_range(1, 100) <= push_percent);
-        in_data  <= WIDTH'($urandom);
+        in_data  <= WIDTH'({$urandom, $urandom, $urandom, $urandom, $urandom});
       end
       out_ready <= ($urandom_range(1, 100) <= pop_percent);
     end

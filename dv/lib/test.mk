@@ -4,6 +4,11 @@ $(eval $(call BZ_VL_TEST,lib_fifo_d3,tb_bz_fifo,dv/lib/lib.f,+seed=3,-GDEPTH=3))
 $(eval $(call BZ_VL_TEST,lib_fifo_d4,tb_bz_fifo,dv/lib/lib.f,,-GDEPTH=4 -GWIDTH=33))
 $(eval $(call BZ_VL_TEST,lib_fifo_d13,tb_bz_fifo,dv/lib/lib.f,+seed=7,-GDEPTH=13))
 
+# The register-file FIFO at a small depth, the DMA's 32 entries and the full macro
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_d2,tb_bz_fifo,dv/lib/lib.f,+seed=2,-GRF=1 -GDEPTH=2 -GWIDTH=8))
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_d32,tb_bz_fifo,dv/lib/lib.f,+seed=4,-GRF=1 -GDEPTH=32 -GWIDTH=51))
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_d64,tb_bz_fifo,dv/lib/lib.f,+seed=6,-GRF=1 -GDEPTH=64 -GWIDTH=130))
+
 $(eval $(call BZ_VL_TEST,lib_skid,tb_bz_skid,dv/lib/lib.f,,))
 
 # Arbiter widths cover a single requester, odd and power of two
