@@ -265,13 +265,13 @@ and are only reported.
      - 32 per buffer bank access, reads and writes
    * - 4
      - ``ARRAY``
-     - per PE in use: 8 per filter beat accepted, 16 per ifmap half accepted, 16 per chain word accepted from above or from psum-in; plus 16 per chain word leaving a column
+     - per PE in use (array row below the pass's ``rows`` and column below its ``cols``): 8 per filter beat accepted, 16 per ifmap half accepted (both halves of the last bus word of a row count), 16 per chain word taken from the PE above or from psum-in (a row-0 PE with ``head_zero`` takes none); plus 16 per chain word leaving the bottom row of a column. PEs below the pass's rows that only forward the chain count nothing
    * - 5
      - ``RF``
-     - per PE in use and MAC cycle: ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 depthwise) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept, and 16 twice (write and read) per chain word staged
+     - per PE in use and MAC cycle: the ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 ``DWCONV``) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept (the first ``npos ce`` entries of the row), and 32 per chain word staged (16 written and 16 read)
    * - 6
      - ``MACS``
-     - per PE and MAC cycle: 4, or 8 with 4-bit weights
+     - per PE in use and MAC cycle: 4, or 8 with 4-bit weights. A PE in use runs ``f T`` MAC cycles per pass, output groups at or above ``M4`` included
    * - 7
      - ``STALL_AXI``
      - cycles with ``ARVALID`` and not ``ARREADY``, ``AWVALID`` and not ``AWREADY``, or ``WVALID`` and not ``WREADY``
@@ -280,7 +280,40 @@ and are only reported.
      - requester-cycles with a request not granted
    * - 9
      - ``STALL_PE``
-     - PE-cycles in a pass waiting for ifmap entries or chain space
+     - PE-cycles in which a PE in use has both configurations of its pass and its next MAC waits for ifmap entries, a psum word or chain space. Waiting for weights alone is not counted
+
+In these rows a pass has ``f`` output positions (``F``, or the width tile for
+``FC``) and reads ``npos`` ifmap positions per row (``(F - 1) U + S``, or the
+width tile). A PE spends ``T = p4 S ce K`` MAC cycles on one position, with
+``K`` 4 for INT8 and 2 for 4-bit weights, and ``T = S`` for ``DWCONV``.
+
+Buffer accesses
+~~~~~~~~~~~~~~~
+
+``GLB`` counts the word accesses below. Here ``Et`` is the tile's output
+rows, ``q`` its pooled rows and ``ppitch`` the pooled row pitch in words. The
+pairs and jobs of a pass are those of "Mapping and passes", and the ifmap rows
+it sends are those of "Ifmap rows of a pass".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Accesses
+   * - DMA load
+     - one write per word of each load image: parameters ``M4``, weights ``MB P Bw``, ifmap per tile ``C4 x stored rows x ipitch`` (the ``pad_left`` zero entries included), and with ``RESIDUAL`` ``M4 Et opitch`` per tile. Unaligned DRAM bases and gaps between rows change nothing
+   * - DMA store
+     - one read per word of the tile's output rows, ``M4 Et opitch``, or ``M4 q ppitch`` with ``POOL``, whatever the alignment of the output base
+   * - filter feed
+     - per pass, ``Bw`` for every pair of the pass and every channel block of its jobs
+   * - ifmap feed
+     - per sent row inside the image and stored group, ``min(ceil(npos / 8), ipitch)``. A ``CONV`` pass with ``ce`` above 1 and ``p4 (S + 7 - 16 / ce) > 16`` reads ``ce min(ceil(npos ce / 8), ce ipitch)`` per pair group instead. Rows outside the image and words past the stored row are sent without a read
+   * - psum
+     - ``cols ceil(F p4 / 2)`` writes by every vertical pass but the last, and as many reads by every vertical pass but the first
+   * - PPU
+     - in the last vertical pass, per column and group below ``M4``: one parameter read, ``opitch`` output writes and, with ``RESIDUAL``, ``opitch`` residual reads
+   * - pooling
+     - per tile and group, ``opitch`` reads per pair of pooled row and window row that lies inside the tile's convolution rows, and ``q ppitch`` writes
 
 The cost model of the reference paper (section "Energy-Efficient Dataflow",
 normalized access energy) weighs DRAM, GLB, array and RF bytes at 200, 6, 2
