@@ -256,8 +256,10 @@ def check_shape(lib, label, shape, rng):
     x = rng.integers(-128, 128, size=(1, c, h, w), dtype=np.int8)
     wt = rng.integers(-weight_max, weight_max, size=(m, 1 if depthwise else c, r_size, s_size),
                       dtype=np.int8)
-    bias = rng.integers(-20000, 20000, size=m, dtype=np.int32)
     terms = r_size * s_size * (1 if depthwise else c)
+    # Bias within the spread of the sums, so that 4-bit layers do not saturate
+    bias_bound = int(min(20000, 128 * weight_max * np.sqrt(terms) / 3))
+    bias = rng.integers(-bias_bound, bias_bound, size=m, dtype=np.int32)
     x_scale, w_scale, y_scale, mult, shift = scales(rng, m, terms, weight_max)
 
     # Descriptor from the mapper
