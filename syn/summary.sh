@@ -36,6 +36,8 @@ slack_of() {
 
 printf "%-8s %10s %12s %12s\n" design cells "with blocks" "worst slack"
 for design in "$@"; do
-  printf "%-8s %10s %12s %12s\n" "$design" "$(cells_of "$design")" \
-    "$(total_of "$design")" "$(slack_of "$design")"
+  cells=$(cells_of "$design")
+  total=$(total_of "$design")
+  slack=$(slack_of "$design")
+  printf "%-8s %10s %12s %12s\n" "$design" "$cells" "$total" "$slack"
 done

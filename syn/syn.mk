@@ -40,14 +40,20 @@ syn-flow-check:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 		{ echo "FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
 
+# Yosys writes the parameters of a black box onto its instances, and the
+# Verilog reader of OpenSTA refuses them, so timing reads a copy without them.
+syn_strip_params = sed -E -e '/^  bz_[a-z0-9_]+ \#\($$/,/^  \) /{ s/ \#\($$//; /^    \./d; s/^  \) /  /; }'
+
 # One design: netlist, then timing against the models of its black boxes,
 # then its own timing model for the parent.
 define syn_design
 syn-$(1): $(addprefix syn-,$(syn_blackboxes_$(1))) | syn-flow-check
 	$$(call syn_orfs,$(1),$$(BZ_SIZE)) SYNTH_BLACKBOXES="$(syn_blackboxes_$(1))" \
 		$$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v
+	$$(syn_strip_params) $$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v \
+		> $$(call syn_results,$(1),$$(BZ_SIZE))/timing.v
 	$$(call syn_sta,$(1),$$(BZ_SIZE)) \
-		BZ_NETLIST=$$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v \
+		BZ_NETLIST=$$(call syn_results,$(1),$$(BZ_SIZE))/timing.v \
 		BZ_TIMING_MODEL=$$(call syn_model,$(1)) \
 		BZ_BLOCK_MODELS="$$(foreach b,$(syn_blackboxes_$(1)),$$(call syn_model,$$(b)))" run
 endef
