@@ -1,586 +1,5 @@
-// Ring builder, scoreboard and tests of the top-level testbench.
-class bz_tb_top_env;
-
-  localparam longint unsigned RING_ADDR = 64'h80_0000_0000;
-  localparam longint unsigned RECORD_ADDR = 64'h80_0001_0000;
-  localparam longint unsigned TENSOR_ADDR = 64'h12_3400_0000;
-  localparam int PAGE_BYTES = 4096;
-  localparam int GUARD_BYTES = 64;  // compared around every output tensor
-  localparam int POLL_CYCLES = 64;
-  localparam int MAX_REPORTED = 10;
-
-
-  // TEST STATE
-  int errors = 0;
-  string test_name;
-  longint unsigned watchdog_cycles;
-  int array_rows;
-  int array_cols;
-  int glb_banks;
-  int ppu_lanes;
-  virtual bz_tb_top_if vif;
-  bz_tb_axi_store store;
-  bz_tb_apb_port apb;
-  logic [APB_DATA_W-1:0] first_read;
-  longint unsigned next_tensor = TENSOR_ADDR;
-  bit dense = 1'b0;  // no gaps between rows and groups
-  int ring_log2;
-  int ring_tail;  // descriptors written since the ring was programmed
-  bz_tb_layer queued[$];  // written, record not yet checked
-
-  // REGISTER ACCESS
-  task reg_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, bit expect_error = 1'b0,
-                 logic [APB_STRB_W-1:0] strb = '1);
-    logic [APB_DATA_W-1:0] unused;
-    bit slverr;
-    bit aborted;
-    apb.access(1'b1, addr, data, strb, unused, slverr, aborted);
-    `BZ_CHECK(!aborted && slverr == expect_error, $sformatf(
-                                                      "write %h to %h: PSLVERR %0d, expected %0d",
-                                                      data, addr, slverr, expect_error))
-  endtask
-
-  task reg_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
-                input bit expect_error = 1'b0);
-    bit slverr;
-    bit aborted;
-    apb.access(1'b0, addr, '0, '0, data, slverr, aborted);
-    `BZ_CHECK(!aborted && slverr == expect_error,
-              $sformatf("read of %h: PSLVERR %0d, expected %0d", addr, slverr, expect_error))
-  endtask
-
-  task reg_expect(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] expected, string what);
-    logic [APB_DATA_W-1:0] data;
-    reg_read(addr, data);
-    `BZ_CHECK(data == expected, $sformatf("%s: register %h reads %h, expected %h", what, addr,
-                                          data, expected))
-  endtask
-
-  // RESET
-  task reset_block(int cycles);
-    @(negedge vif.clk);
-    vif.rst_n_nxt = 1'b0;
-    repeat (cycles) @(negedge vif.clk);
-    vif.rst_n_nxt = 1'b1;
-  endtask
-
-  // MEMORY IMAGES
-  // Inputs go to both the AXI memory and the model image. Output areas are
-  // filled with the same random bytes in both, so untouched bytes compare equal.
-  function void put_byte(longint unsigned addr, int value);
-    store.write_byte(addr, 8'(value));
-    bz_model_mem_write(longint'(addr), value & 255);
-  endfunction
-
-  function void put_word(longint unsigned addr, int unsigned value);
-    for (int i = 0; i < 4; i++) put_byte(addr + longint'(i), int'(value[8*i+:8]));
-  endfunction
-
-  function longint unsigned allocate(longint unsigned bytes);
-    longint unsigned addr;
-    addr = next_tensor + longint'(GUARD_BYTES) + longint'(4 * $urandom_range(0, 7));
-    next_tensor = ((addr + bytes + longint'(GUARD_BYTES) + PAGE_BYTES - 1) / PAGE_BYTES + 1) *
-        PAGE_BYTES;
-    return addr;
-  endfunction
-
-  // LAYER BUILDER
-  // Maps a convolution with the model's mapper, optionally bends the folding
-  // toward a case that the mapper would not pick, writes random tensors and
-  // runs the model on its image. An ifmap address of zero allocates a new one.
-  function bz_tb_layer make_conv(string name, shape_t shape, int unsigned flags, int fold_mode,
-                                 longint unsigned ifmap_addr = 0, int if_row_stride = 0,
-                                 int if_group_stride = 0, int glb_start = 0);
-    bz_tb_layer layer;
-    desc_t desc;
-    desc_t mapped;
-    int c4, m4, e, f, p4, ce, blocks, groups, block_words, status, kernel;
-    int out_row_stride, out_group_stride;
-    longint unsigned weight_addr, param_addr, out_addr;
-    bit fresh_ifmap;
-
-    fresh_ifmap = ifmap_addr == 0;
-    layer = new();
-    layer.name = name;
-    c4 = ceil_div(shape.c, 4);
-    m4 = ceil_div(shape.m, 4);
-    e = (shape.h + shape.pad_top + shape.pad_bottom - shape.r) / shape.u + 1;
-    f = (shape.w + shape.pad_left + shape.pad_right - shape.s) / shape.u + 1;
-
-    // Strides, sometimes with gaps between rows and groups
-    if (fresh_ifmap) begin
-      if_row_stride = 4 * shape.w +
-          (!dense && $urandom_range(0, 2) == 0 ? 4 * $urandom_range(1, 9) : 0);
-      if_group_stride = if_row_stride * shape.h + (dense ? 0 : 32 * $urandom_range(0, 1));
-    end
-    out_row_stride   = 4 * f + (!dense && $urandom_range(0, 2) == 0 ? 4 * $urandom_range(1, 9) : 0);
-    out_group_stride = out_row_stride * e + (dense ? 0 : 32 * $urandom_range(0, 1));
-
-    foreach (desc[i]) desc[i] = 0;
-    desc[W_CLAMP] = $urandom_range(0, 3) == 0 ? 32'h0000_7f00 : 32'h0000_7f80;
-    desc[W_IF_ROW_STRIDE] = if_row_stride;
-    desc[W_IF_GROUP_STRIDE] = if_group_stride;
-    desc[W_OUT_ROW_STRIDE] = out_row_stride;
-    desc[W_OUT_GROUP_STRIDE] = out_group_stride;
-    status = bz_model_map_conv(
-        shape.c,
-        shape.m,
-        shape.h,
-        shape.w,
-        shape.r,
-        shape.s,
-        shape.u,
-        shape.pad_top,
-        shape.pad_bottom,
-        shape.pad_left,
-        shape.pad_right,
-        int'(flags),
-        desc
-    );
-    `BZ_CHECK(status == 0, $sformatf("%s: the mapper finds no folding", name))
-
-    // Folding
-    mapped = desc;
-    if (fold_mode != 0) begin
-      bend_folding(desc, fold_mode, glb_start);
-      if (bz_model_check_desc(desc) != 0) begin
-        $display("%s: folding mode %0d refused by the legality check, mapper folding kept", name,
-                 fold_mode);
-        desc = mapped;
-      end
-    end else if (glb_start != 0) begin
-      if (!place_regions(desc, glb_banks, glb_start) || bz_model_check_desc(desc) != 0)
-        desc = mapped;
-    end
-
-    // Tensor addresses
-    p4 = int'(field(desc[W_FOLD], 0, 3));
-    ce = int'(field(desc[W_FOLD], 4, 4));
-    blocks = ceil_div(m4, p4);
-    groups = c4 / ce;
-    block_words = ceil_div(16 * p4 * shape.s * ce, 32);
-    if (fresh_ifmap) ifmap_addr = allocate(longint'(c4) * longint'(if_group_stride));
-    weight_addr = allocate(longint'(32 * block_words * blocks * groups * shape.r));
-    param_addr = allocate(longint'(32 * m4));
-    out_addr = allocate(longint'(m4) * longint'(out_group_stride));
-    desc[W_IFMAP_ADDR] = ifmap_addr[31:0];
-    desc[W_WEIGHT_ADDR] = weight_addr[31:0];
-    desc[W_PARAM_ADDR] = param_addr[31:0];
-    desc[W_OUT_ADDR] = out_addr[31:0];
-    desc[W_ADDR_HI] = {8'h00, param_addr[39:32], weight_addr[39:32], ifmap_addr[39:32]};
-    desc[W_OUT_ADDR_HI] = {24'h0, out_addr[39:32]};
-    `BZ_CHECK(bz_model_check_desc(desc) == 0, $sformatf("%s: descriptor illegal", name))
-
-    // Ifmap, zero in channels from C up
-    if (fresh_ifmap) begin
-      for (int g = 0; g < c4; g++)
-      for (int y = 0; y < shape.h; y++)
-      for (int x = 0; x < if_row_stride / 4; x++)
-      for (int k = 0; k < 4; k++) begin
-        longint unsigned addr;
-        addr = ifmap_addr + longint'(g * if_group_stride + y * if_row_stride + 4 * x + k);
-        put_byte(addr, (x < shape.w && 4 * g + k < shape.c) ? int'($urandom) : 0);
-      end
-    end
-
-    // Weight blocks (b, g, r), zero past the channels and the block end
-    for (int b = 0; b < blocks; b++)
-    for (int g = 0; g < groups; g++)
-    for (int r = 0; r < shape.r; r++) begin
-      longint unsigned block_addr;
-      block_addr = weight_addr + longint'(32 * block_words * ((b * groups + g) * shape.r + r));
-      for (int i = 0; i < 32 * block_words; i++) put_byte(block_addr + longint'(i), 0);
-      for (int q = 0; q < p4; q++)
-      for (int s = 0; s < shape.s; s++)
-      for (int k = 0; k < ce; k++)
-      for (int ch = 0; ch < 4; ch++)
-      for (int l = 0; l < 4; l++) begin
-        int m;
-        int c;
-        m = b * 4 * p4 + 4 * q + l;
-        c = 4 * (g * ce + k) + ch;
-        if (m < shape.m && c < shape.c)
-          put_byte(block_addr + longint'(((((q * shape.s + s) * ce + k) * 4 + ch) * 4) + l),
-                   int'($urandom));
-      end
-    end
-
-    // Parameters; the shift keeps typical sums inside the INT8 range
-    kernel = shape.c * shape.r * shape.s;
-    for (int m = 0; m < 4 * m4; m++) begin
-      int shift;
-      shift = 20 + $clog2(kernel) / 2 + $urandom_range(0, 2);
-      put_word(param_addr + longint'(8 * m), $urandom_range(0, 8191) - 4096);
-      put_word(param_addr + longint'(8 * m + 4), {8'h00, 8'(shift), 16'($urandom_range(8192, 65535))
-               });
-    end
-
-    // Output area and its surroundings
-    layer.span_low  = out_addr - longint'(GUARD_BYTES);
-    layer.span_high = out_addr + longint'(m4) * longint'(out_group_stride) + longint'(GUARD_BYTES);
-    for (longint unsigned addr = layer.span_low; addr < layer.span_high; addr++)
-    put_byte(addr, int'($urandom));
-
-    layer.desc = desc;
-    layer.out_addr = out_addr;
-    layer.out_row_stride = out_row_stride;
-    layer.out_group_stride = out_group_stride;
-    layer.m4 = m4;
-    layer.e = e;
-    layer.f = f;
-    layer.has_output = 1'b1;
-    layer.weight_addr = weight_addr;
-    layer.weight_bytes = longint'(32 * block_words * blocks * groups * shape.r);
-    return layer;
-  endfunction
-
-  // Folding changes that the mapper does not choose by itself:
-  //   1: at least two vertical passes
-  //   2: at least two horizontal passes
-  //   3: a horizontal pass that wraps over two output-channel blocks
-  //   4: at least two output-row tiles
-  function void bend_folding(inout desc_t desc, input int mode, input int glb_start);
-    int c4, m4, r, e, p4, ce, rows, cols, tile_h, pairs, jobs, last;
-    c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
-    m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
-    r = int'(field(desc[W_KERNEL], 16, 4));
-    e = int'(field(desc[W_OUTPUT], 0, 16));
-    p4 = int'(field(desc[W_FOLD], 0, 3));
-    ce = int'(field(desc[W_FOLD], 4, 4));
-    rows = int'(field(desc[W_FOLD], 8, 5));
-    cols = int'(field(desc[W_FOLD], 16, 5));
-    tile_h = int'(field(desc[W_TILE], 0, 16));
-    case (mode)
-      1: begin
-        ce = 1;
-        pairs = c4 * r;
-        rows = pairs > 1 ? ceil_div(pairs, 2) : 1;
-        if (rows > array_rows) rows = array_rows;
-      end
-      2: begin
-        jobs = min_int(tile_h, e) * ceil_div(m4, p4);
-        if (jobs > 1) cols = min_int(cols, ceil_div(jobs, 2));
-      end
-      3: begin
-        p4   = 1;
-        last = e - tile_h * (ceil_div(e, tile_h) - 1);
-        for (int candidate = min_int(array_cols, last + 1); candidate >= 2; candidate--) begin
-          desc_t trial;
-          trial = desc;
-          trial[W_FOLD] = with_field(with_field(trial[W_FOLD], 0, 3, 1), 16, 5, candidate);
-          if (passes_of(trial).wrap) begin
-            cols = candidate;
-            break;
-          end
-        end
-      end
-      4: begin
-        tile_h = ceil_div(e, 2);
-        last = e - tile_h * (ceil_div(e, tile_h) - 1);
-        cols = min_int(cols, last + 1);
-        desc[W_TILE] = with_field(desc[W_TILE], 0, 16, tile_h);
-      end
-      default: ;
-    endcase
-    desc[W_FOLD] = with_field(desc[W_FOLD], 0, 3, p4);
-    desc[W_FOLD] = with_field(desc[W_FOLD], 4, 4, ce);
-    desc[W_FOLD] = with_field(desc[W_FOLD], 8, 5, rows);
-    desc[W_FOLD] = with_field(desc[W_FOLD], 16, 5, cols);
-    void'(place_regions(desc, glb_banks, glb_start));
-  endfunction
-
-  // RING BUILDER
-  task ring_program(int log2);
-    ring_log2 = log2;
-    ring_tail = 0;
-    reg_write(REG_RING_BASE_LO, RING_ADDR[31:0]);
-    reg_write(REG_RING_BASE_HI, {24'h0, RING_ADDR[39:32]});
-    reg_write(REG_RING_SIZE, log2);
-    reg_write(REG_REC_BASE_LO, RECORD_ADDR[31:0]);
-    reg_write(REG_REC_BASE_HI, {24'h0, RECORD_ADDR[39:32]});
-    reg_write(REG_IRQ_ENABLE, 32'h7);
-    reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE);
-  endtask
-
-  function int ring_slots();
-    return 1 << ring_log2;
-  endfunction
-
-  // Writes the descriptor into the next slot and runs the model on it, so
-  // the model sees layers in ring order.
-  task ring_put(bz_tb_layer layer);
-    longint unsigned slot_addr;
-    layer.slot  = ring_tail % ring_slots();
-    layer.order = ring_tail;
-    slot_addr   = RING_ADDR + longint'(128 * layer.slot);
-    for (int i = 0; i < DESC_WORDS; i++)
-      store.write_word(slot_addr + longint'(4 * i), layer.desc[i]);
-    for (int i = 0; i < RECORD_WORDS; i++)
-      store.write_word(RECORD_ADDR + longint'(32 * layer.slot + 4 * i), $urandom);
-    layer.status = bz_model_run_desc(layer.desc, layer.slot, layer.record);
-    if (layer.has_output)
-      `BZ_CHECK(layer.status == 0, $sformatf(
-                "%s: the model does not run it (status %0d)", layer.name, layer.status))
-    queued.push_back(layer);
-    ring_tail++;
-  endtask
-
-  task doorbell();
-    reg_write(REG_RING_TAIL, ring_tail % ring_slots());
-  endtask
-
-  function bz_tb_layer make_fence(bit with_irq);
-    bz_tb_layer layer;
-    layer = new();
-    layer.name = "fence";
-    foreach (layer.desc[i]) layer.desc[i] = 0;
-    layer.desc[0] = 32'h0f | (with_irq ? FLAG_IRQ : 0);
-    layer.has_output = 1'b0;
-    return layer;
-  endfunction
-
-  // Waits until RING_HEAD reaches a slot, polling, and reports a halt.
-  task wait_head(int slot, longint unsigned limit, output bit halted);
-    logic [APB_DATA_W-1:0] head;
-    logic [APB_DATA_W-1:0] status;
-    longint unsigned start;
-    start  = vif.cycle;
-    halted = 1'b0;
-    forever begin
-      reg_read(REG_RING_HEAD, head);
-      if (int'(head) == slot) break;
-      reg_read(REG_STATUS, status);
-      if (status[STATUS_HALTED]) begin
-        halted = 1'b1;
-        break;
-      end
-      if (vif.cycle - start > limit) begin
-        `BZ_CHECK(0, $sformatf("head stays at %0d, expected %0d after %0d cycles", head, slot,
-                               limit))
-        break;
-      end
-      repeat (POLL_CYCLES) @(posedge vif.clk);
-    end
-  endtask
-
-  // Waits for room for one more descriptor in the ring.
-  task wait_room(longint unsigned limit);
-    logic [APB_DATA_W-1:0] head;
-    longint unsigned start;
-    start = vif.cycle;
-    forever begin
-      reg_read(REG_RING_HEAD, head);
-      check_completed(int'(head));
-      if ((ring_tail - int'(head)) % ring_slots() < ring_slots() - 1) break;
-      if (vif.cycle - start > limit) begin
-        `BZ_CHECK(0, "ring never drains")
-        break;
-      end
-      repeat (POLL_CYCLES) @(posedge vif.clk);
-    end
-  endtask
-
-  // SCOREBOARD
-  function void check_record(bz_tb_layer layer);
-    int unsigned word[RECORD_WORDS];
-    for (int i = 0; i < RECORD_WORDS; i++)
-    word[i] = store.read_word(RECORD_ADDR + longint'(32 * layer.slot + 4 * i));
-    for (int i = 0; i < RECORD_WORDS; i++) begin
-      if (i == 4 || i == 5) continue;
-      if ((i == 2 || i == 3) && layer.error_high != 0) continue;
-      `BZ_CHECK(word[i] == layer.record[i], $sformatf(
-                "%s: record word %0d is %h, expected %h", layer.name, i, word[i], layer.record[i]))
-    end
-    `BZ_CHECK(word[4] != 0 || word[5] != 0, $sformatf("%s: record cycles zero", layer.name))
-    if (layer.error_high != 0) begin
-      longint unsigned addr;
-      addr = {24'h0, word[3][7:0], word[2]};
-      `BZ_CHECK(addr >= layer.error_low && addr < layer.error_high,
-                $sformatf("%s: record address %h outside the error range %h to %h", layer.name,
-                          addr, layer.error_low, layer.error_high))
-    end
-    $display("%s: slot %0d, status %0d, detail %0d, %0d cycles", layer.name, layer.slot, field(
-             word[0], 16, 8), field(word[1], 8, 8), {word[5], word[4]});
-  endfunction
-
-  function string position(bz_tb_layer layer, longint unsigned addr);
-    longint offset;
-    int group, row, column, channel, rest;
-    offset = longint'(addr) - longint'(layer.out_addr);
-    if (offset < 0) return $sformatf("%0d bytes below the tensor", -offset);
-    group = int'(offset / layer.out_group_stride);
-    rest = int'(offset % layer.out_group_stride);
-    row = rest / layer.out_row_stride;
-    rest = rest % layer.out_row_stride;
-    column = rest / 4;
-    channel = 4 * group + rest % 4;
-    if (group >= layer.m4 || row >= layer.e || column >= layer.f)
-      return $sformatf("outside the tensor at offset %0d", offset);
-    return $sformatf("group %0d row %0d column %0d channel %0d", group, row, column, channel);
-  endfunction
-
-  function void check_output(bz_tb_layer layer);
-    int mismatches;
-    mismatches = 0;
-    for (longint unsigned addr = layer.span_low; addr < layer.span_high; addr++) begin
-      int got;
-      int expected;
-      got = int'(store.read_byte(addr));
-      expected = bz_model_mem_read(longint'(addr));
-      if (got != expected) begin
-        if (mismatches < MAX_REPORTED)
-          $display(
-              "FAIL %s: byte %h (%s) is %02h, expected %02h",
-              layer.name,
-              addr,
-              position(
-                  layer, addr
-              ),
-              got,
-              expected
-          );
-        mismatches++;
-      end
-    end
-    `BZ_CHECK(mismatches == 0, $sformatf("%s: %0d output bytes differ", layer.name, mismatches))
-    $display("%s: %0d bytes compared", layer.name, layer.span_high - layer.span_low);
-  endfunction
-
-  // Checks the layers behind the head before their record slots are reused.
-  function void check_completed(int head);
-    int done;
-    done = ring_tail - (ring_tail - head) % ring_slots();
-    while (queued.size() > 0 && queued[0].order < done) begin
-      bz_tb_layer layer;
-      layer = queued.pop_front();
-      check_record(layer);
-      if (layer.has_output && layer.status == 0) check_output(layer);
-    end
-  endfunction
-
-  // Checks every queued record and output, oldest first.
-  function void check_queued();
-    while (queued.size() > 0) begin
-      bz_tb_layer layer;
-      layer = queued.pop_front();
-      check_record(layer);
-      if (layer.has_output && layer.status == 0) check_output(layer);
-    end
-  endfunction
-
-  task expect_irq(int bits, string what);
-    logic [APB_DATA_W-1:0] status;
-    `BZ_CHECK(vif.irq, $sformatf("%s: o_irq low", what))
-    reg_read(REG_IRQ_STATUS, status);
-    `BZ_CHECK(status == 32'(bits), $sformatf("%s: IRQ_STATUS %h, expected %h", what, status, bits))
-    reg_write(REG_IRQ_STATUS, status);
-    @(posedge vif.clk);
-    @(posedge vif.clk);
-    `BZ_CHECK(!vif.irq, $sformatf("%s: o_irq high after the clearing write", what))
-  endtask
-
-  // Runs everything queued and waits for it.
-  task run_queued(longint unsigned limit, string what);
-    bit halted;
-    doorbell();
-    wait_head(ring_tail % ring_slots(), limit, halted);
-    `BZ_CHECK(!halted, $sformatf("%s: engine halted", what))
-    check_queued();
-  endtask
-
-  // Counters against the model's prediction since the last clear
-  task check_counters(string what);
-    int checked[3];
-    checked = '{CNT_DRAM_RD, CNT_DRAM_WR, CNT_MACS};
-    for (int n = 0; n < 3; n++) begin
-      int index;
-      logic [APB_DATA_W-1:0] low;
-      logic [APB_DATA_W-1:0] high;
-      longint unsigned expected;
-      index = checked[n];
-      reg_read(REG_COUNTER_BASE + APB_ADDR_W'(8 * index), low);
-      reg_read(REG_COUNTER_BASE + APB_ADDR_W'(8 * index + 4), high);
-      expected = bz_model_counter(index);
-      `BZ_CHECK({high, low} == expected, $sformatf(
-                "%s: counter %0d is %0d, model %0d", what, index, {high, low}, expected))
-    end
-  endtask
-
-  // SHAPE FILE
-  // Reads the "key": value lines of the case list written by the model's generator.
-  task read_shapes(string path, output shape_t shapes[$]);
-    int fd;
-    string line;
-    shape_t shape;
-    fd = $fopen(path, "r");
-    `BZ_CHECK(fd != 0, $sformatf("cannot open %s", path))
-    if (fd == 0) return;
-    shape   = '{default: 0};
-    shape.u = 1;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      string key;
-      int value;
-      if ($sscanf(line, " \"%s %d", key, value) != 2) continue;
-      case (key)
-        "c\":": shape.c = value;
-        "m\":": shape.m = value;
-        "h\":": shape.h = value;
-        "w\":": shape.w = value;
-        "r\":": shape.r = value;
-        "s\":": shape.s = value;
-        "u\":": shape.u = value;
-        "pad_top\":": shape.pad_top = value;
-        "pad_bottom\":": shape.pad_bottom = value;
-        "pad_left\":": shape.pad_left = value;
-        "pad_right\":": begin
-          shape.pad_right = value;
-          shapes.push_back(shape);
-          shape   = '{default: 0};
-          shape.u = 1;
-        end
-        default: ;
-      endcase
-    end
-    $fclose(fd);
-  endtask
-
-  function shape_t conv_shape(int c, int m, int h, int w, int k, int u, int pad);
-    shape_t shape;
-    shape = '{
-        c: c,
-        m: m,
-        h: h,
-        w: w,
-        r: k,
-        s: k,
-        u: u,
-        pad_top: pad,
-        pad_bottom: pad,
-        pad_left: pad,
-        pad_right: pad
-    };
-    return shape;
-  endfunction
-
-  // REGISTER ACCESS AFTER RESET
-  // The read is queued while reset is low, so its setup phase falls in the
-  // first cycle with rst_n high.
-  task reset_with_access(int cycles, string what);
-    @(negedge vif.clk);
-    vif.rst_n_nxt = 1'b0;
-    repeat (cycles) @(negedge vif.clk);
-    fork
-      reg_read(REG_ID, first_read);
-    join_none
-    @(negedge vif.clk);
-    vif.rst_n_nxt = 1'b1;
-    wait fork;
-    `BZ_CHECK(vif.first_setup_seen, $sformatf("%s: no APB setup phase in the first cycle", what))
-    `BZ_CHECK(first_read == BZ_ID_VALUE, $sformatf("%s: ID reads %h in the first cycle", what,
-                                                   first_read))
-  endtask
+// Mode, counter and performance tests of the top-level testbench.
+class bz_tb_top_env extends bz_tb_top_base;
 
   // TOP_REGS
   task test_regs();
@@ -756,22 +175,13 @@ class bz_tb_top_env;
     `BZ_CHECK({high, low} > 0, "CYCLES counter zero after a layer")
   endtask
 
-  // TOP_CONV_SHAPES
-  task test_conv_shapes();
-    shape_t shapes[$];
-    string path;
-    int vertical = 0;
-    int horizontal = 0;
-    int wraps = 0;
-    int odd_channels = 0;
-    int tiled = 0;
+  // LAYER BATCHES
+  // Runs a list of layers in batches of one to four under random traffic
+  // per batch. Every fifth layer keeps the mapper's folding and the others
+  // are bent, with the cases hit added to the cover counts.
+  task run_batches(string what, shape_t shapes[$], int unsigned flags, inout cover_t hits,
+                   input int unsigned clamp = 0);
     int index = 0;
-
-    if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/conv_shapes.json";
-    read_shapes(path, shapes);
-    `BZ_CHECK(shapes.size() == 20, $sformatf("%0d shapes in %s, expected 20", shapes.size(), path))
-    ring_program(3);
-
     while (index < shapes.size()) begin
       int batch;
       batch = $urandom_range(1, 4);
@@ -782,33 +192,75 @@ class bz_tb_top_env;
         passes_t passes;
         bit last;
         last = k == batch - 1 || index == shapes.size() - 1;
-        layer =
-            make_conv($sformatf("shape %0d", index), shapes[index], last ? FLAG_IRQ : 0, index % 5);
+        layer = make_layer(
+            $sformatf(
+                "%s %0d", what, index
+            ),
+            shapes[index],
+            flags | (last ? FLAG_IRQ : 0),
+            index % 5,
+            0,
+            0,
+            0,
+            0,
+            clamp
+        );
         passes = passes_of(layer.desc);
-        $display(
-            "shape %0d: C %0d M %0d H %0d W %0d R %0d S %0d, p4 %0d ce %0d rows %0d cols %0d tile_h %0d, passes %0d x %0d%s",
-            index, shapes[index].c, shapes[index].m, shapes[index].h, shapes[index].w,
-            shapes[index].r, shapes[index].s, field(layer.desc[W_FOLD], 0, 3), field(
-            layer.desc[W_FOLD], 4, 4), field(layer.desc[W_FOLD], 8, 5), field(
-            layer.desc[W_FOLD], 16, 5), field(layer.desc[W_TILE], 0, 16), passes.vertical,
-            passes.horizontal, passes.wrap ? ", wraps" : "");
-        vertical += int'(passes.vertical > 1);
-        horizontal += int'(passes.horizontal > 1);
-        wraps += int'(passes.wrap);
-        tiled += int'(passes.tiles > 1);
-        odd_channels += int'(shapes[index].c % 4 != 0 || shapes[index].m % 4 != 0);
+        show_layer(layer, shapes[index], passes);
+        hits.layers++;
+        hits.vertical += int'(passes.vertical > 1);
+        hits.horizontal += int'(passes.horizontal > 1);
+        hits.wraps += int'(passes.wrap);
+        hits.tiled += int'(passes.tiles > 1);
+        hits.odd_channels += int'(shapes[index].c % 4 != 0 || shapes[index].m % 4 != 0);
         ring_put(layer);
         index++;
       end
-      run_queued(watchdog_cycles, "conv_shapes");
-      expect_irq(32'h1 << IRQ_DONE, "conv_shapes batch");
+      run_queued(watchdog_cycles, what);
+      expect_irq(32'h1 << IRQ_DONE, {what, " batch"});
     end
+  endtask
 
+  function void show_layer(bz_tb_layer layer, shape_t shape, passes_t passes);
     $display(
-        "cover: %0d with several vertical passes, %0d several horizontal, %0d wrapping, %0d tiled, %0d odd channel counts",
-        vertical, horizontal, wraps, tiled, odd_channels);
-    `BZ_CHECK(vertical > 0 && horizontal > 0 && wraps > 0 && tiled > 0 && odd_channels > 0,
-              "a folding cover point of top_conv_shapes was not hit")
+        "%s: %s C %0d M %0d H %0d W %0d R %0d S %0d U %0d pads %0d %0d %0d %0d%s, p4 %0d ce %0d rows %0d cols %0d tile_h %0d, passes %0d x %0d%s",
+        layer.name, shape.opcode == OP_DWCONV ? "DWCONV" : "CONV", shape.c, shape.m, shape.h,
+        shape.w, shape.r, shape.s, shape.u, shape.pad_top, shape.pad_bottom, shape.pad_left,
+        shape.pad_right, shape.pool_window != 0 ? $sformatf
+        (", pool %0d/%0d/%0d%s", shape.pool_window, shape.pool_stride, shape.pool_pad,
+         shape.pool_avg != 0 ? " avg" : " max") : "", field(layer.desc[W_FOLD], 0, 3), field(
+        layer.desc[W_FOLD], 4, 4), field(layer.desc[W_FOLD], 8, 5), field(layer.desc[W_FOLD], 16, 5
+        ), field(layer.desc[W_TILE], 0, 16), passes.vertical, passes.horizontal,
+        passes.wrap ? ", wraps" : "");
+  endfunction
+
+  function void show_cover(string what, cover_t hits);
+    $display(
+        "%s cover: %0d layers, %0d with several vertical passes, %0d several horizontal, %0d wrapping, %0d tiled, %0d odd channel counts",
+        what, hits.layers, hits.vertical, hits.horizontal, hits.wraps, hits.tiled,
+        hits.odd_channels);
+  endfunction
+
+  // Reads a case file of the model, twenty shapes unless told otherwise
+  task read_cases(string default_path, int unsigned opcode, output shape_t shapes[$]);
+    string path;
+    if (!$value$plusargs("cases=%s", path)) path = default_path;
+    read_shapes(path, opcode, shapes);
+    `BZ_CHECK(shapes.size() == 20, $sformatf("%0d shapes in %s, expected 20", shapes.size(), path))
+  endtask
+
+  // TOP_CONV_SHAPES
+  task test_conv_shapes();
+    shape_t shapes[$];
+    cover_t hits;
+    hits = '{default: 0};
+    read_cases("dv/tests/cases/conv_shapes.json", OP_CONV, shapes);
+    ring_program(3);
+    run_batches("conv_shapes", shapes, 0, hits);
+    show_cover("conv_shapes", hits);
+    `BZ_CHECK(
+        hits.vertical > 0 && hits.horizontal > 0 && hits.wraps > 0 && hits.tiled > 0 && hits.odd_channels > 0,
+        "a folding cover point of top_conv_shapes was not hit")
   endtask
 
   // TOP_CONV_B2B
@@ -857,6 +309,7 @@ class bz_tb_top_env;
     wait_head(ring_tail % ring_slots(), watchdog_cycles, halted);
     `BZ_CHECK(!halted, "b2b: engine halted")
     check_queued();
+    check_counters("b2b");
     `BZ_CHECK(vif.irq, "b2b: o_irq low at the end")
     reg_write(REG_IRQ_STATUS, '1);
   endtask
@@ -914,6 +367,7 @@ class bz_tb_top_env;
     `BZ_CHECK(!halted, "after reset: engine halted")
     expect_irq(32'h1 << IRQ_DONE, "after reset");
     check_queued();
+    check_counters("after reset");
   endtask
 
   // TOP_ILLEGAL
@@ -940,7 +394,7 @@ class bz_tb_top_env;
       case (rule)
         1: layer.desc[W_OPCODE] = with_field(layer.desc[W_OPCODE], 0, 8, 32'h05);
         2: layer.desc[W_KERNEL] |= 32'h1 << 31;
-        3: layer.desc[W_OPCODE] |= FLAG_POOL;
+        3: layer.desc[W_KERNEL] = with_field(layer.desc[W_KERNEL], 0, 16, 2);
         4: layer.desc[W_OUTPUT] += 1;
         5: layer.desc[W_FOLD] = with_field(layer.desc[W_FOLD], 0, 3, 5);
         6: layer.desc[W_FOLD] = with_field(layer.desc[W_FOLD], 4, 4, 8);
@@ -978,23 +432,22 @@ class bz_tb_top_env;
     `BZ_CHECK(!halted, "illegal: engine halted after the last RESUME")
     expect_irq(32'h1 << IRQ_DONE, "layer after the illegal descriptors");
     check_queued();
+    check_counters("illegal", 1'b1);
   endtask
 
-  // TOP_CONV_PERF
-  task test_conv_perf();
+  // PERFORMANCE
+  // Runs one layer alone with 200-cycle read latency, B 200 cycles after the
+  // last beat and 10% of cycles with ARREADY, AWREADY and WREADY low, and
+  // returns the cycles from the first descriptor ARVALID to o_irq.
+  task measure_layer(string what, shape_t shape, int unsigned flags, longint unsigned macs,
+                     int peak, output longint unsigned cycles, output real fraction);
     bz_tb_layer layer;
-    longint unsigned cycles;
-    longint unsigned macs;
-    real fraction;
 
     dense = 1'b1;
     store.set_traffic(200, 200, 10, 0, 1'b1);
     ring_program(1);
-    layer = make_conv("perf", conv_shape(64, 64, 28, 28, 3, 1, 1), FLAG_IRQ, 0);
-    $display("perf folding: p4 %0d ce %0d rows %0d cols %0d tile_h %0d", field(layer.desc[W_FOLD],
-                                                                               0, 3), field(
-             layer.desc[W_FOLD], 4, 4), field(layer.desc[W_FOLD], 8, 5), field(
-             layer.desc[W_FOLD], 16, 5), field(layer.desc[W_TILE], 0, 16));
+    layer = make_layer(what, shape, flags | FLAG_IRQ, 0);
+    show_layer(layer, shape, passes_of(layer.desc));
     ring_put(layer);
     vif.desc_fetch_cycle = 0;
     vif.irq_cycle = 0;
@@ -1002,15 +455,272 @@ class bz_tb_top_env;
     doorbell();
     wait (vif.irq_cycle != 0);
     vif.measure = 1'b0;
-    expect_irq(32'h1 << IRQ_DONE, "perf");
+    expect_irq(32'h1 << IRQ_DONE, what);
     check_queued();
+    check_counters(what);
 
-    cycles = vif.irq_cycle - vif.desc_fetch_cycle;
-    macs = 64 * 64 * 9 * 28 * 28;
-    fraction = real'(macs) / (real'(cycles) * 1024.0);
-    $display(
-        "perf: %0d cycles from descriptor fetch to interrupt, %0.1f%% of 1,024 MACs per cycle (target 85%%)",
-        cycles, 100.0 * fraction);
+    cycles   = vif.irq_cycle - vif.desc_fetch_cycle;
+    fraction = real'(macs) / (real'(cycles) * real'(peak));
+    $display("%s: %0d cycles from descriptor fetch to interrupt, %0.1f%% of %0d MACs per cycle",
+             what, cycles, 100.0 * fraction, peak);
+  endtask
+
+  // TOP_CONV_PERF
+  task test_conv_perf();
+    longint unsigned cycles;
+    real fraction;
+    measure_layer("conv_perf", conv_shape(64, 64, 28, 28, 3, 1, 1), 0, 64 * 64 * 9 * 28 * 28, 1024,
+                  cycles, fraction);
+    $display("conv_perf: target 85%% of peak, at most 33,205 cycles");
+  endtask
+
+  // TOP_DW_PERF
+  // The port bounds this layer at about 6.8% of peak, far below its target.
+  task test_dw_perf();
+    longint unsigned cycles;
+    real fraction;
+    measure_layer("dw_perf", depthwise_shape(64, 56, 56, 3, 2, 1), 0, 64 * 9 * 28 * 28, 1024,
+                  cycles, fraction);
+    `BZ_CHECK(fraction >= 0.45,
+              $sformatf("dw_perf: %0.1f%% of peak is below the target of 45%% (at most 980 cycles)",
+                        100.0 * fraction))
+  endtask
+
+  // TOP_W4_PERF
+  task test_w4_perf();
+    longint unsigned cycles;
+    real fraction;
+    measure_layer("w4_perf", conv_shape(64, 64, 28, 28, 3, 1, 1), FLAG_W4, 64 * 64 * 9 * 28 * 28,
+                  2048, cycles, fraction);
+  endtask
+
+  // TOP_CONV_STRIDED
+  task test_conv_strided();
+    shape_t shapes[$];
+    cover_t hits;
+    hits = '{default: 0};
+    read_cases("dv/tests/cases/conv_strided.json", OP_CONV, shapes);
+
+    // Padding larger than the stride, odd channel counts
+    shapes.push_back(conv_shape(5, 7, 9, 11, 3, 1, 2));
+    shapes.push_back(conv_shape(6, 9, 13, 14, 5, 2, 3));
+    shapes.push_back(conv_shape(3, 10, 15, 17, 7, 3, 4));
+    shapes.push_back(shape_of(7, 6, 12, 13, 5, 4, 2, 3, 1, 0, 3));
+    ring_program(3);
+    run_batches("conv_strided", shapes, 0, hits);
+    show_cover("conv_strided", hits);
+    `BZ_CHECK(hits.odd_channels > 0, "conv_strided: no odd channel count")
+  endtask
+
+  // TOP_CONV_LARGE
+  // The 11x11 stride-4 kernel on 227 columns is the first layer of AlexNet
+  // cut to three output rows.
+  task test_conv_large();
+    shape_t shapes[$];
+    cover_t hits;
+    hits = '{default: 0};
+    read_cases("dv/tests/cases/conv_large.json", OP_CONV, shapes);
+    shapes.push_back(conv_shape(3, 6, 19, 227, 11, 4, 0));
+    shapes.push_back(conv_shape(4, 8, 14, 20, 11, 1, 5));
+    shapes.push_back(shape_of(5, 7, 12, 16, 7, 3, 1, 3, 3, 1, 1));
+    ring_program(3);
+    run_batches("conv_large", shapes, 0, hits);
+    show_cover("conv_large", hits);
+  endtask
+
+  // TOP_CONV_POINTWISE
+  task test_conv_pointwise();
+    shape_t shapes[$];
+    cover_t hits;
+    hits = '{default: 0};
+    read_cases("dv/tests/cases/conv_pointwise.json", OP_CONV, shapes);
+    shapes.push_back(conv_shape(7, 5, 9, 9, 1, 1, 0));
+    shapes.push_back(conv_shape(13, 10, 11, 12, 1, 2, 0));
+    ring_program(3);
+    run_batches("conv_pointwise", shapes, 0, hits);
+    show_cover("conv_pointwise", hits);
+  endtask
+
+  // TOP_CONV_W4
+  task test_conv_w4();
+    shape_t shapes[$];
+    cover_t hits;
+    hits = '{default: 0};
+    read_cases("dv/tests/cases/conv_w4.json", OP_CONV, shapes);
+    shapes.push_back(conv_shape(6, 9, 10, 11, 3, 1, 1));
+    shapes.push_back(conv_shape(16, 8, 13, 13, 5, 2, 2));
+    shapes.push_back(conv_shape(10, 7, 8, 9, 1, 1, 0));
+    ring_program(3);
+    run_batches("conv_w4", shapes, FLAG_W4, hits);
+    show_cover("conv_w4", hits);
+  endtask
+
+  // TOP_DWCONV
+  // On 7x7 and 14x14 with 64 channels a horizontal pass holds jobs of
+  // several channel groups, and the job list wraps from one group to the next.
+  task test_dwconv();
+    shape_t shapes  [$];
+    shape_t wrapping[$];
+    cover_t hits;
+    hits = '{default: 0};
+    read_cases("dv/tests/cases/dwconv.json", OP_DWCONV, shapes);
+    shapes.push_back(depthwise_shape(6, 9, 10, 3, 1, 1));
+    shapes.push_back(depthwise_shape(10, 12, 11, 5, 2, 3));
+    ring_program(3);
+    run_batches("dwconv", shapes, 0, hits);
+    show_cover("dwconv", hits);
+
+    wrapping.push_back(depthwise_shape(64, 7, 7, 3, 1, 1));
+    wrapping.push_back(depthwise_shape(64, 14, 14, 3, 1, 1));
+    foreach (wrapping[i]) begin
+      bz_tb_layer layer;
+      int groups;
+      layer = make_layer($sformatf("dwconv wrap %0d", i), wrapping[i], FLAG_IRQ, 5);
+      show_layer(layer, wrapping[i], passes_of(layer.desc));
+      groups = ceil_div(
+          int'(field(
+              layer.desc[W_FOLD], 16, 5
+          )),
+          min_int(
+              int'(field(layer.desc[W_TILE], 0, 16)), wrapping[i].h)
+      );
+      `BZ_CHECK(groups >= 2 && passes_of(layer.desc).wrap, $sformatf(
+                "%s: a pass does not hold several channel groups", layer.name))
+      ring_put(layer);
+      run_queued(watchdog_cycles, layer.name);
+      expect_irq(32'h1 << IRQ_DONE, layer.name);
+    end
+  endtask
+
+  // TOP_CONV_POOL
+  // Random convolutions followed by pooling, a pooled layer with ReLU6, and
+  // 2x2 stride-1 average pooling with tiles that put windows on the seams.
+  task test_conv_pool();
+    shape_t shapes[$];
+    cover_t hits;
+    shape_t seam;
+    bz_tb_layer layer;
+    hits = '{default: 0};
+    for (int i = 0; i < 10; i++) shapes.push_back(random_pooled_shape());
+    ring_program(3);
+    run_batches("conv_pool", shapes, 0, hits);
+    shapes.delete();
+    shapes.push_back(with_pool(conv_shape(8, 12, 12, 14, 3, 1, 1), 3, 2, 1, 1'b0));
+    run_batches("conv_pool relu6", shapes, 0, hits, CLAMP_RELU6);
+    show_cover("conv_pool", hits);
+
+    seam = with_pool(conv_shape(6, 8, 20, 18, 3, 1, 1), 2, 1, 0, 1'b1);
+    seam.tile_h = 5;
+    layer = make_layer("conv_pool seam", seam, FLAG_IRQ, 0);
+    check_tile(layer, seam);
+    show_layer(layer, seam, passes_of(layer.desc));
+    ring_put(layer);
+    run_queued(watchdog_cycles, layer.name);
+    expect_irq(32'h1 << IRQ_DONE, layer.name);
+  endtask
+
+  function shape_t random_pooled_shape();
+    shape_t shape;
+    int k;
+    int e;
+    k = $urandom_range(1, 3);
+    shape = conv_shape(
+        $urandom_range(
+            1, 16
+        ),
+        $urandom_range(
+            1, 12
+        ),
+        $urandom_range(
+            6, 16
+        ),
+        $urandom_range(
+            6, 16
+        ),
+        k,
+        $urandom_range(
+            1, 2
+        ),
+        k > 1 ? $urandom_range(
+            0, 1) : 0
+    );
+    shape = with_pool(
+        shape,
+        $urandom_range(
+            2, 3
+        ),
+        $urandom_range(
+            1, 2
+        ),
+        $urandom_range(
+            0, 1
+        ),
+        1'($urandom_range(
+            0, 1))
+    );
+    e = (shape.h + 2 * shape.pad_top - k) / shape.u + 1;
+    if (e + 2 * shape.pool_pad < shape.pool_window) shape.pool_pad = 1;
+    return shape;
+  endfunction
+
+  function void check_tile(bz_tb_layer layer, shape_t shape);
+    `BZ_CHECK(
+        int'(field(layer.desc[W_TILE], 0, 16)) == shape.tile_h, $sformatf(
+        "%s: tile_h %0d, requested %0d", layer.name, field(layer.desc[W_TILE], 0, 16), shape.tile_h
+        ))
+  endfunction
+
+  // TOP_POOL_D2
+  // A 7x7 stride-2 convolution tiled at eight rows, then 3x3 stride-2 pad-1
+  // max pooling: pooled tiles of four rows, each window of a seam inside one
+  // tile.
+  task test_pool_d2();
+    shape_t shape;
+    bz_tb_layer layer;
+    shape = with_pool(conv_shape(3, 8, 64, 40, 7, 2, 3), 3, 2, 1, 1'b0);
+    shape.tile_h = 4;
+    ring_program(1);
+    layer = make_layer("pool_d2", shape, FLAG_IRQ, 0);
+    check_tile(layer, shape);
+    show_layer(layer, shape, passes_of(layer.desc));
+    ring_put(layer);
+    run_queued(watchdog_cycles, "pool_d2");
+    expect_irq(32'h1 << IRQ_DONE, "pool_d2");
+  endtask
+
+  // TOP_RESIDUAL
+  task test_residual();
+    shape_t shapes[$];
+    cover_t hits;
+    hits = '{default: 0};
+    for (int i = 0; i < 10; i++) begin
+      int k;
+      k = $urandom_range(1, 5);
+      shapes.push_back(conv_shape(
+                       $urandom_range(
+                           1, 20
+                       ),
+                       $urandom_range(
+                           1, 20
+                       ),
+                       $urandom_range(
+                           k, 14
+                       ),
+                       $urandom_range(
+                           k, 14
+                       ),
+                       k,
+                       $urandom_range(
+                           1, 2
+                       ),
+                       k > 1 ? $urandom_range(
+                           0, k / 2) : 0
+                       ));
+    end
+    shapes.push_back(conv_shape(16, 16, 14, 14, 3, 1, 1));
+    ring_program(3);
+    run_batches("residual", shapes, FLAG_RESIDUAL, hits);
+    show_cover("residual", hits);
   endtask
 
   // TOP_AXI_ERROR
@@ -1021,6 +731,7 @@ class bz_tb_top_env;
     bz_tb_layer failing;
     bz_tb_layer next;
     bit halted;
+    longint unsigned predicted[NUM_COUNTERS];
     logic [APB_DATA_W-1:0] low;
     logic [APB_DATA_W-1:0] high;
     longint unsigned addr;
@@ -1058,13 +769,18 @@ class bz_tb_top_env;
     check_completed(2);
     expect_irq(32'h1 << IRQ_ERROR, "read error");
 
-    // The next layer runs as on a fresh block
+    // The next layer runs as on a fresh block. The counters of the failing
+    // layer depend on timing, so only the next layer's are compared.
     store.clear_errors();
+    counters_clear();
+    counted_descriptors = 1;
     reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
     wait_head(3, watchdog_cycles, halted);
     `BZ_CHECK(!halted, "read error: engine halted after RESUME")
     expect_irq(32'h1 << IRQ_DONE, "layer after the read error");
     check_queued();
+    bz_model_predict(next.desc, predicted);
+    check_counts("layer after the read error", predicted, 1'b1);
   endtask
 
   // TOP_SMOKE
@@ -1080,33 +796,15 @@ class bz_tb_top_env;
     `BZ_CHECK(!halted, "smoke: engine halted")
     expect_irq(32'h1 << IRQ_DONE, "smoke");
     check_queued();
+    check_counters("smoke");
   endtask
 
-  // RUN
   function new(virtual bz_tb_top_if top_if, bz_tb_axi_store axi_store, bz_tb_apb_port apb_port,
                int rows, int cols, int banks, int lanes);
-    vif = top_if;
-    store = axi_store;
-    apb = apb_port;
-    array_rows = rows;
-    array_cols = cols;
-    glb_banks = banks;
-    ppu_lanes = lanes;
+    super.new(top_if, axi_store, apb_port, rows, cols, banks, lanes);
   endfunction
 
-  task run(string name, longint unsigned watchdog);
-    test_name = name;
-    watchdog_cycles = watchdog;
-    bz_model_reset();
-    bz_model_config(array_rows, array_cols, glb_banks);
-    store.set_traffic(8, 8, 10, 10, 1'b1);
-    $display("%s on a %0dx%0d array with %0d banks", test_name, array_rows, array_cols, glb_banks);
-
-    reset_block(4);
-    run_test(test_name);
-  endtask
-
-  // Tests of derived environments are dispatched by overriding this task.
+  // The error tests of a derived environment are dispatched by overriding this task.
   virtual task run_test(string name);
     case (name)
       "top_regs": test_regs();
@@ -1118,6 +816,16 @@ class bz_tb_top_env;
       "top_conv_perf": test_conv_perf();
       "top_smoke": test_smoke();
       "top_axi_error": test_axi_error();
+      "top_conv_strided": test_conv_strided();
+      "top_conv_large": test_conv_large();
+      "top_conv_pointwise": test_conv_pointwise();
+      "top_conv_w4": test_conv_w4();
+      "top_dwconv": test_dwconv();
+      "top_conv_pool": test_conv_pool();
+      "top_pool_d2": test_pool_d2();
+      "top_residual": test_residual();
+      "top_dw_perf": test_dw_perf();
+      "top_w4_perf": test_w4_perf();
       default: `BZ_CHECK(0, $sformatf("unknown test %s", name))
     endcase
   endtask

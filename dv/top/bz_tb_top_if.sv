@@ -12,12 +12,16 @@ interface bz_tb_top_if
     input logic penable,
     input logic arvalid,
     input logic [AXI_ID_W-1:0] arid,
-    input logic awvalid
+    input logic awvalid,
+    input logic rvalid,
+    input logic rready,
+    input logic [AXI_ID_W-1:0] rid
 );
 
   logic rst_n_nxt;  // reset value for the next cycle, driven by the tests
   longint unsigned cycle;
   longint unsigned address_cycles;  // cycles with ARVALID or AWVALID
+  longint unsigned desc_beats;  // R handshakes of descriptor reads
   bit measure;
   longint unsigned desc_fetch_cycle;
   longint unsigned irq_cycle;
@@ -28,6 +32,7 @@ interface bz_tb_top_if
     rst_n_nxt = 1'b0;
     cycle = 0;
     address_cycles = 0;
+    desc_beats = 0;
     measure = 1'b0;
     desc_fetch_cycle = 0;
     irq_cycle = 0;
@@ -39,6 +44,7 @@ interface bz_tb_top_if
     cycle   <= cycle + 1;
     rst_n_r <= rst_n;
     if (arvalid || awvalid) address_cycles <= address_cycles + 1;
+    if (rvalid && rready && rid == AXI_ID_DESC) desc_beats <= desc_beats + 1;
 
     // An APB setup phase in the first cycle after reset
     if (rst_n && !rst_n_r) first_setup_seen <= psel && !penable;

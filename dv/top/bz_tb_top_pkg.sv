@@ -30,6 +30,7 @@ package bz_tb_top_pkg;
   localparam int W_IFMAP_ADDR = 9;
   localparam int W_WEIGHT_ADDR = 10;
   localparam int W_PARAM_ADDR = 11;
+  localparam int W_RESID_ADDR = 12;
   localparam int W_OUT_ADDR = 13;
   localparam int W_ADDR_HI = 14;
   localparam int W_OUT_ADDR_HI = 15;
@@ -49,9 +50,33 @@ package bz_tb_top_pkg;
   localparam int RG_OUT = 6;
   localparam int REGIONS = 7;
 
+  localparam int unsigned OP_CONV = 32'h01;
+  localparam int unsigned OP_DWCONV = 32'h02;
+  localparam int unsigned OP_FENCE = 32'h0f;
+
   localparam int unsigned FLAG_IRQ = 32'h1 << 16;
   localparam int unsigned FLAG_BARRIER = 32'h1 << 17;
+  localparam int unsigned FLAG_W4 = 32'h1 << 18;
+  localparam int unsigned FLAG_RESIDUAL = 32'h1 << 19;
   localparam int unsigned FLAG_POOL = 32'h1 << 20;
+
+  // Clamp words
+  localparam int unsigned CLAMP_NONE = 32'h0000_7f80;
+  localparam int unsigned CLAMP_RELU = 32'h0000_7f00;
+  localparam int unsigned CLAMP_RELU6 = 32'h0000_6000;  // 6.0 is 96
+
+  localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
+      "CYCLES",
+      "DRAM_RD",
+      "DRAM_WR",
+      "GLB",
+      "ARRAY",
+      "RF",
+      "MACS",
+      "STALL_AXI",
+      "STALL_GLB",
+      "STALL_PE"
+  };
 
   typedef int unsigned desc_t[DESC_WORDS];
   typedef int unsigned record_t[RECORD_WORDS];
@@ -68,6 +93,14 @@ package bz_tb_top_pkg;
     int pad_bottom;
     int pad_left;
     int pad_right;
+    int unsigned opcode;  // OP_CONV or OP_DWCONV
+    int pool_window;  // zero without pooling
+    int pool_stride;
+    int pool_pad;
+    int pool_avg;
+    int tile_h;  // zero for the mapper's choice
+    bit w4;
+    bit residual;
   } shape_t;
 
   // Shape of the passes of one folding
@@ -77,6 +110,17 @@ package bz_tb_top_pkg;
     bit wrap;        // a horizontal pass holds two output-channel blocks
     int tiles;
   } passes_t;
+
+
+  // Folding cases hit by a list of layers
+  typedef struct {
+    int layers;
+    int vertical;
+    int horizontal;
+    int wraps;
+    int tiled;
+    int odd_channels;
+  } cover_t;
 
 
   // AXI MEMORY CONTENTS AND KNOBS
@@ -282,22 +326,44 @@ package bz_tb_top_pkg;
     return int'(field(desc[W_REGION+region], 16, 16));
   endfunction
 
+  // WEIGHT BLOCKS
+  function automatic bit is_depthwise(input desc_t desc);
+    return field(desc[W_OPCODE], 0, 8) == OP_DWCONV;
+  endfunction
+
+  // Bw, the block size in 32-byte words
+  function automatic int weight_block_words(input desc_t desc);
+    int p4, s, ce;
+    p4 = int'(field(desc[W_FOLD], 0, 3));
+    s  = int'(field(desc[W_KERNEL], 20, 4));
+    ce = int'(field(desc[W_FOLD], 4, 4));
+    if (is_depthwise(desc)) return ceil_div(4 * s, 32);
+    if ((desc[W_OPCODE] & FLAG_W4) != 0) return ceil_div(4 * p4 * s * ce * 2, 32);
+    return ceil_div(4 * p4 * s * ce * 4, 32);
+  endfunction
+
+  // P, the pairs of a layer: channel group pairs by filter rows
+  function automatic int pairs_of(input desc_t desc);
+    int c4, ce, r;
+    c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
+    ce = int'(field(desc[W_FOLD], 4, 4));
+    r  = int'(field(desc[W_KERNEL], 16, 4));
+    return is_depthwise(desc) ? r : (c4 / ce) * r;
+  endfunction
+
   // PASSES
   function automatic passes_t passes_of(input desc_t desc);
     /* verilator no_inline_task */
     passes_t result;
-    int c4, m4, r, e, p4, ce, rows, cols, tile_h, blocks, last;
-    c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
+    int m4, e, p4, rows, cols, tile_h, blocks, last;
     m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
-    r = int'(field(desc[W_KERNEL], 16, 4));
     e = int'(field(desc[W_OUTPUT], 0, 16));
     p4 = int'(field(desc[W_FOLD], 0, 3));
-    ce = int'(field(desc[W_FOLD], 4, 4));
     rows = int'(field(desc[W_FOLD], 8, 5));
     cols = int'(field(desc[W_FOLD], 16, 5));
     tile_h = int'(field(desc[W_TILE], 0, 16));
     blocks = ceil_div(m4, p4);
-    result.vertical = ceil_div((c4 / ce) * r, rows);
+    result.vertical = ceil_div(pairs_of(desc), rows);
     result.horizontal = ceil_div(min_int(tile_h, e) * blocks, cols);
     result.tiles = ceil_div(e, tile_h);
     result.wrap = 1'b0;
@@ -320,7 +386,7 @@ package bz_tb_top_pkg;
   // boundaries are tried first.
   function automatic bit place_regions(inout desc_t desc, input int banks, input int start);
     /* verilator no_inline_task */
-    int c4, m4, h, w, f, r, s, u, pad_left, p4, ce, rows, cols, tile_h, tile_w;
+    int c4, m4, h, w, f, r, u, pad_left, p4, rows, cols, tile_h, tile_w;
     int blocks, block_words, vertical;
     int size[REGIONS];
     int placement[REGIONS];
@@ -330,26 +396,24 @@ package bz_tb_top_pkg;
     w = int'(field(desc[W_IMAGE], 16, 16));
     f = int'(field(desc[W_OUTPUT], 16, 16));
     r = int'(field(desc[W_KERNEL], 16, 4));
-    s = int'(field(desc[W_KERNEL], 20, 4));
     u = int'(field(desc[W_KERNEL], 24, 3));
     pad_left = int'(field(desc[W_PADS], 8, 4));
     p4 = int'(field(desc[W_FOLD], 0, 3));
-    ce = int'(field(desc[W_FOLD], 4, 4));
     rows = int'(field(desc[W_FOLD], 8, 5));
     cols = int'(field(desc[W_FOLD], 16, 5));
     tile_h = int'(field(desc[W_TILE], 0, 16));
     tile_w = int'(field(desc[W_TILE], 16, 16));
     blocks = ceil_div(m4, p4);
-    block_words = ceil_div(4 * p4 * s * ce * 4, 32);
-    vertical = ceil_div((c4 / ce) * r, rows);
+    block_words = weight_block_words(desc);
+    vertical = ceil_div(pairs_of(desc), rows);
 
     size[RG_IFMAP] = c4 * min_int(h, (tile_h - 1) * u + r) * ceil_div(pad_left + w, 8);
-    size[RG_WEIGHT] = blocks * (c4 / ce) * r * block_words;
+    size[RG_WEIGHT] = blocks * (pairs_of(desc)) * block_words;
     size[RG_PSUM0] = vertical > 1 ? cols * ceil_div(tile_w * p4, 2) : 0;
     size[RG_PSUM1] = size[RG_PSUM0];
     size[RG_PARAM] = m4;
-    size[RG_RESID] = 0;
     size[RG_OUT] = m4 * tile_h * ceil_div(f, 8);
+    size[RG_RESID] = (desc[W_OPCODE] & FLAG_RESIDUAL) != 0 ? size[RG_OUT] : 0;
     placement = '{RG_WEIGHT, RG_PARAM, RG_IFMAP, RG_OUT, RG_RESID, RG_PSUM0, RG_PSUM1};
 
     for (int attempt = 0; attempt < 4; attempt++) begin
@@ -393,6 +457,7 @@ package bz_tb_top_pkg;
     return 1'b0;
   endfunction
 
+  `include "bz_tb_top_base.svh"
   `include "bz_tb_top_env.svh"
   `include "bz_tb_top_err.svh"
 

@@ -242,7 +242,10 @@ module tb_bz_top
       .penable(penable),
       .arvalid(arvalid),
       .arid   (arid),
-      .awvalid(awvalid)
+      .awvalid(awvalid),
+      .rvalid (rvalid),
+      .rready (rready),
+      .rid    (rid)
   );
 
   always @(posedge clk) rst_n <= top_if.rst_n_nxt;
