@@ -593,15 +593,15 @@ class bz_tb_top_env extends bz_tb_top_base;
   endtask
 
   // TOP_CONV_POOL
-  // Random convolutions followed by pooling, a pooled layer with ReLU6, and
-  // 2x2 stride-1 average pooling with tiles that put windows on the seams.
+  // The model's pooled shapes, a pooled layer with ReLU6, and 2x2 stride-1
+  // average pooling with tiles that put windows on the seams.
   task test_conv_pool();
     shape_t shapes[$];
     cover_t hits;
     shape_t seam;
     bz_tb_layer layer;
     hits = '{default: 0};
-    for (int i = 0; i < 10; i++) shapes.push_back(random_pooled_shape());
+    read_cases("dv/tests/cases/pool_shapes.json", OP_CONV, shapes);
     ring_program(3);
     run_batches("conv_pool", shapes, 0, hits);
     shapes.delete();
@@ -618,50 +618,6 @@ class bz_tb_top_env extends bz_tb_top_base;
     run_queued(watchdog_cycles, layer.name);
     expect_irq(32'h1 << IRQ_DONE, layer.name);
   endtask
-
-  function shape_t random_pooled_shape();
-    shape_t shape;
-    int k;
-    int e;
-    k = $urandom_range(1, 3);
-    shape = conv_shape(
-        $urandom_range(
-            1, 16
-        ),
-        $urandom_range(
-            1, 12
-        ),
-        $urandom_range(
-            6, 16
-        ),
-        $urandom_range(
-            6, 16
-        ),
-        k,
-        $urandom_range(
-            1, 2
-        ),
-        k > 1 ? $urandom_range(
-            0, 1) : 0
-    );
-    shape = with_pool(
-        shape,
-        $urandom_range(
-            2, 3
-        ),
-        $urandom_range(
-            1, 2
-        ),
-        $urandom_range(
-            0, 1
-        ),
-        1'($urandom_range(
-            0, 1))
-    );
-    e = (shape.h + 2 * shape.pad_top - k) / shape.u + 1;
-    if (e + 2 * shape.pool_pad < shape.pool_window) shape.pool_pad = 1;
-    return shape;
-  endfunction
 
   function void check_tile(bz_tb_layer layer, shape_t shape);
     `BZ_CHECK(
@@ -693,30 +649,7 @@ class bz_tb_top_env extends bz_tb_top_base;
     shape_t shapes[$];
     cover_t hits;
     hits = '{default: 0};
-    for (int i = 0; i < 10; i++) begin
-      int k;
-      k = $urandom_range(1, 5);
-      shapes.push_back(conv_shape(
-                       $urandom_range(
-                           1, 20
-                       ),
-                       $urandom_range(
-                           1, 20
-                       ),
-                       $urandom_range(
-                           k, 14
-                       ),
-                       $urandom_range(
-                           k, 14
-                       ),
-                       k,
-                       $urandom_range(
-                           1, 2
-                       ),
-                       k > 1 ? $urandom_range(
-                           0, k / 2) : 0
-                       ));
-    end
+    read_cases("dv/tests/cases/residual_shapes.json", OP_CONV, shapes);
     shapes.push_back(conv_shape(16, 16, 14, 14, 3, 1, 1));
     ring_program(3);
     run_batches("residual", shapes, FLAG_RESIDUAL, hits);
