@@ -30,7 +30,10 @@ Reference model
 ~~~~~~~~~~~~~~~
 
 The model keeps its own byte image of DRAM. The testbench writes every input
-byte (ifmap, weights, parameters) to both the AXI memory and the model image.
+byte (ifmap, weights, parameters, residual) to both the AXI memory and the
+model image. It lays out the weights itself from ``interface.rst`` "Tensor
+layouts" (INT8, 4-bit and depthwise blocks), so a layout that the model reads
+differently shows up as a mismatch.
 The output tensor and 64 bytes on either side of it are filled with the same
 random bytes in both. When a descriptor is written into the ring, the model
 runs it on its image and returns the expected completion record, so layers
@@ -46,13 +49,34 @@ After the block completes a descriptor we compare:
   image. A mismatch is reported with its group, row, column and channel, or as
   outside the tensor.
 
-The folding comes from the model's mapper (``bz_model_map_conv``). To reach
-cases the mapper does not choose on its own, a test can bend the folding: at
-least two vertical passes, at least two horizontal passes, a horizontal pass
-that wraps over two output-channel blocks, or at least two output-row tiles.
+The folding comes from the model's mapper (``bz_model_map_desc``), which takes
+the opcode, flags, shape, pads and pooling fields and fills the rest. A
+preset ``tile_h`` is kept, which the pooled tests use to put windows on the
+tile seams. To reach cases the mapper does not choose on its own, a test can
+bend the folding of an unpooled layer: at least two vertical passes, at least
+two horizontal passes, a horizontal pass that wraps over two output-channel
+blocks, at least two output-row tiles, or every column in use.
 The testbench then places the GLB regions at the minimum sizes of
 ``interface.rst`` and keeps the bent folding only if ``bz_model_check_desc``
 finds it legal.
+
+Counters
+~~~~~~~~
+
+The hardware counters and the model's predictions are cleared together
+whenever the block is idle (``CNT_CLEAR`` when the ring is programmed and
+after every checked batch), and compared at the next idle point. So every
+layer of every top-level test is inside exactly one comparison. We compare
+``DRAM_RD``, ``DRAM_WR``, ``GLB``, ``ARRAY``, ``RF`` and ``MACS`` exactly and
+print ``CYCLES`` and the stall counters. A mismatch fails the test.
+
+The descriptor part of ``DRAM_RD`` is also checked against the bus: the
+testbench counts R beats of ID 0 and expects four per descriptor put into the
+ring. After a halt, descriptors that were fetched ahead are dropped and read
+again, so in ``top_illegal`` and after the ``RESUME`` of ``top_axi_error`` the
+descriptor bytes are taken from the bus count instead. The layer that fails
+with an AXI error has no exact count, so ``top_axi_error`` compares only the
+layer that runs after ``RESUME``, against ``bz_model_predict``.
 
 Strides are dense or carry random gaps of 4 to 36 bytes per row and 32 bytes
 per group, and tensor bases are random multiples of four bytes. All addresses
@@ -184,9 +208,74 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
      - reduced
      - one 6-to-8 channel 3x3 convolution on the 4x4 array with 4 banks
      - output, record, interrupt
+   * - ``top_conv_strided``
+     - full
+     - the twenty shapes of ``conv_strided.json`` (strides 2 to 4, kernels up
+       to 7x7, independent pads), then padding larger than the stride: 3x3
+       stride 1 pad 2, 5x5 stride 2 pad 3, 7x7 stride 3 pad 4, and 5x4 stride
+       2 with pads 3, 1, 0 and 3
+     - outputs, records, interrupts, counters, at least one odd channel count
+   * - ``top_conv_large``
+     - full
+     - the twenty shapes of ``conv_large.json`` (kernels 6 to 11, strides 1 to
+       4), an 11x11 stride-4 kernel on 19x227 with 3 input channels, 11x11
+       stride 1 pad 5, and 7x3 stride 1
+     - outputs, records, interrupts, counters
+   * - ``top_conv_pointwise``
+     - full
+     - the twenty shapes of ``conv_pointwise.json``, 7 to 5 channels, and 13
+       to 10 channels at stride 2
+     - outputs, records, interrupts, counters
+   * - ``top_conv_w4``
+     - full
+     - the twenty shapes of ``conv_w4.json`` with ``W4``, 6 to 9 channels 3x3,
+       16 to 8 channels 5x5 stride 2 pad 2, and 10 to 7 channels 1x1
+     - outputs, records, interrupts, counters
+   * - ``top_dwconv``
+     - full
+     - the twenty shapes of ``dwconv.json``, 6 and 10 channels, then 3x3 pad 1
+       on 7x7x64 and 14x14x64 with all 16 columns in use
+     - outputs, records, interrupts, counters; on 7x7 and 14x14 a horizontal
+       pass must hold jobs of at least two channel groups and the job list
+       must wrap from one group to the next
+   * - ``top_conv_pool``
+     - full
+     - the twenty shapes of ``pool_shapes.json`` (every window, stride,
+       padding and mode, after plain, strided, depthwise and 4-bit layers),
+       3x3 stride-2 pad-1 max pooling with ReLU6 (``clamp_hi`` 96), and 2x2
+       stride-1 average pooling on 20x18 with five pooled rows per tile
+     - outputs, records, interrupts, counters, the preset ``tile_h`` kept
+   * - ``top_pool_d2``
+     - full
+     - a 7x7 stride-2 pad-3 convolution, 3 to 8 channels on 64x40, with 3x3
+       stride-2 pad-1 max pooling and four pooled rows per tile (eight
+       convolution rows and one shared row)
+     - output, record, interrupt, counters
+   * - ``top_residual``
+     - full
+     - the twenty shapes of ``residual_shapes.json`` and a 16-to-16 3x3 layer
+       on 14x14, each with ``RESIDUAL``
+     - outputs, records, interrupts, counters
+   * - ``top_dw_perf``
+     - full
+     - the 3x3 stride-2 pad-1 depthwise layer on 56x56x64 with the traffic of
+       ``top_conv_perf``
+     - output, record, counters; prints the cycles and the fraction of 1,024
+       MACs per cycle and fails below 45% (at most 980 cycles)
+   * - ``top_w4_perf``
+     - full
+     - the 3x3 stride-1 28x28x64 to 64 convolution with pad 1 and ``W4``, with
+       the traffic of ``top_conv_perf``
+     - output, record, counters; prints the cycles and the fraction of 2,048
+       MACs per cycle
 
-The performance target (85%) is reported, not checked, so a miss is a known
-issue and the test passes on correct output.
+The convolution target (85%) is reported by ``top_conv_perf``, not checked,
+so a miss is a known issue and the test passes on correct output. The
+depthwise target is checked by ``top_dw_perf``, which stays a known failure
+because the port bounds that layer at about 6.8% of peak.
+
+A run in which neither an AXI beat nor the ring head moves for 200,000 cycles
+has hung and fails there, well before the cycle watchdog.
 
 Results
 -------

@@ -8,6 +8,7 @@ class bz_tb_top_base;
   localparam int GUARD_BYTES = 64;  // compared around every output tensor
   localparam int POLL_CYCLES = 64;
   localparam int MAX_REPORTED = 10;
+  localparam longint unsigned QUIET_CYCLES = 200_000;
 
 
   // TEST STATE
@@ -27,6 +28,9 @@ class bz_tb_top_base;
   int ring_log2;
   int ring_tail;  // descriptors written since the ring was programmed
   bz_tb_layer queued[$];  // written, record not yet checked
+  int progress_head;
+  longint unsigned progress_beats;
+  longint unsigned progress_cycle;
   int counted_descriptors;  // put into the ring since the counters were cleared
   longint unsigned counted_desc_beats;  // descriptor R beats when they were cleared
 
@@ -425,6 +429,25 @@ class bz_tb_top_base;
     return layer;
   endfunction
 
+  // PROGRESS
+  // A run that moves neither an AXI beat nor the ring head for QUIET_CYCLES
+  // has hung, and the test fails there instead of at the watchdog.
+  function void progress_restart();
+    progress_head  = -1;
+    progress_cycle = vif.cycle;
+  endfunction
+
+  function bit hung(int head);
+    longint unsigned beats;
+    beats = store.r_beats + store.w_beats;
+    if (head != progress_head || beats != progress_beats) begin
+      progress_head  = head;
+      progress_beats = beats;
+      progress_cycle = vif.cycle;
+    end
+    return vif.cycle - progress_cycle > QUIET_CYCLES;
+  endfunction
+
   // Waits until RING_HEAD reaches a slot, polling, and reports a halt.
   task wait_head(int slot, longint unsigned limit, output bit halted);
     logic [APB_DATA_W-1:0] head;
@@ -432,12 +455,18 @@ class bz_tb_top_base;
     longint unsigned start;
     start  = vif.cycle;
     halted = 1'b0;
+    progress_restart();
     forever begin
       reg_read(REG_RING_HEAD, head);
       if (int'(head) == slot) break;
       reg_read(REG_STATUS, status);
       if (status[STATUS_HALTED]) begin
         halted = 1'b1;
+        break;
+      end
+      if (hung(int'(head))) begin
+        `BZ_CHECK(0, $sformatf("head stays at %0d, expected %0d, and no AXI beat for %0d cycles",
+                               head, slot, QUIET_CYCLES))
         break;
       end
       if (vif.cycle - start > limit) begin
@@ -454,10 +483,15 @@ class bz_tb_top_base;
     logic [APB_DATA_W-1:0] head;
     longint unsigned start;
     start = vif.cycle;
+    progress_restart();
     forever begin
       reg_read(REG_RING_HEAD, head);
       check_completed(int'(head));
       if ((ring_tail - int'(head)) % ring_slots() < ring_slots() - 1) break;
+      if (hung(int'(head))) begin
+        `BZ_CHECK(0, $sformatf("ring never drains, no AXI beat for %0d cycles", QUIET_CYCLES))
+        break;
+      end
       if (vif.cycle - start > limit) begin
         `BZ_CHECK(0, "ring never drains")
         break;

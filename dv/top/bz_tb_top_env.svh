@@ -453,7 +453,15 @@ class bz_tb_top_env extends bz_tb_top_base;
     vif.irq_cycle = 0;
     vif.measure = 1'b1;
     doorbell();
-    wait (vif.irq_cycle != 0);
+    progress_restart();
+    while (vif.irq_cycle == 0) begin
+      repeat (POLL_CYCLES) @(posedge vif.clk);
+      if (hung(0)) begin
+        `BZ_CHECK(0, $sformatf("%s: no interrupt and no AXI beat for %0d cycles", what,
+                               QUIET_CYCLES))
+        break;
+      end
+    end
     vif.measure = 1'b0;
     expect_irq(32'h1 << IRQ_DONE, what);
     check_queued();

@@ -58,3 +58,11 @@ $(eval $(call BZ_TOP_TEST,top_dw_perf,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_w4_perf,top_build_full,+watchdog=400000))
 
 include dv/top/err.mk
+
+# The top-level builds are the longest jobs of make test, so their tests go
+# first in the list and the builds start while the unit tests run. The
+# longest top-level runs start first among them.
+TOP_LONG_TESTS := top_conv_shapes top_conv_large top_conv_perf top_w4_perf top_dw_perf
+BZ_TESTS := $(filter $(TOP_LONG_TESTS),$(BZ_TESTS)) \
+	$(filter-out $(TOP_LONG_TESTS),$(filter top_%,$(BZ_TESTS))) \
+	$(filter-out top_%,$(BZ_TESTS))
