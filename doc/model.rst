@@ -65,98 +65,23 @@ counters, which ``bz_model_counter`` reads and ``bz_model_counter_clear``
 clears like ``CTRL.CNT_CLEAR``. ``CYCLES`` and the three stall counters are not
 predicted and read as zero.
 
-DRAM counts follow the layer's transfer list. A transfer is a 4-D list of
-chunks. Chunks that continue the previous one in DRAM merge into a run, and
-each run costs 32 bytes for every aligned 32-byte block it touches.
+The seven predicted counters follow ``interface.rst``: ``DRAM_RD`` and
+``DRAM_WR`` from "DRAM transfers", ``GLB`` from "Buffer accesses" with the row
+sets of "Ifmap rows of a pass", and ``ARRAY``, ``RF`` and ``MACS`` from the
+counting points of "Counters". The model walks the tiles, horizontal passes,
+width tiles and vertical passes of "Mapping and passes" and adds each pass's
+terms. With ``POOL`` each tile computes the convolution rows its windows need,
+so rows shared by two tiles count twice.
 
-.. list-table::
-   :header-rows: 1
+A DRAM transfer is a 4-D list of chunks. Chunks that continue the previous one
+in DRAM merge into a run, and each run costs 32 bytes for every aligned
+32-byte block it touches. A descriptor that is fetched twice (dropped after an
+illegal one and fetched again after ``RESUME``) costs its 128 bytes twice,
+which the testbench adds.
 
-   * - Transfer
-     - When
-     - Chunks
-   * - descriptor
-     - every fetched descriptor
-     - one 128-byte burst
-   * - record
-     - every completed descriptor
-     - one 32-byte beat
-   * - parameters
-     - once per layer
-     - ``32 M4`` bytes at the parameter address
-   * - weights
-     - once per layer (resident)
-     - every block, ``32 Bw`` bytes each, contiguous
-   * - ifmap
-     - every output-row tile
-     - ``4 W`` bytes per stored row, rows clipped to the image, all ``C4`` groups
-   * - residual
-     - every tile, with ``RESIDUAL``
-     - ``4 F`` bytes per output row of the tile, all ``M4`` groups
-   * - output
-     - every tile
-     - ``4 F`` bytes per output row of the tile, all ``M4`` groups
-
-A descriptor that is fetched twice (dropped after an illegal one and fetched
-again after ``RESUME``) costs its 128 bytes twice, which the testbench adds.
-
-With ``POOL`` a tile of ``q`` pooled rows computes the convolution rows its
-windows need, so rows shared by two tiles are counted twice, and its output
-transfer is ``4 Fp`` bytes per pooled row.
-
-``MACS``, ``ARRAY`` and ``RF`` follow the counting points of ``interface.rst``
-from the pass enumeration of "Mapping and passes". Per PE in use and pass:
-
-* ``F T`` MAC cycles, output groups at or above ``M4`` included, at 1, 2 or
-  4 ifmap bytes (INT8, 4-bit weights, depthwise) plus 4 weight bytes each;
-* ``4 Bw`` filter beats (``32 Bw`` bytes each in ``ARRAY`` and ``RF``);
-* ``2 ceil(npos ce / 8)`` ifmap halves and ``npos ce`` kept entries, where
-  ``npos = (F - 1) U + S``;
-* ``F p4`` chain words, 16 bytes each from above or from psum-in in
-  ``ARRAY`` and 32 bytes each in ``RF``, plus 16 bytes per word leaving the
-  column.
-
-PEs below the last pair of a pass forward the chain and count nothing.
-
-``GLB`` counts one 32-byte access for each of these words.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Requester
-     - Words
-   * - DMA load
-     - ``M4`` parameters and ``MB P Bw`` weights once, and per tile ``C4``
-       times the stored rows times ``ipitch`` of ifmap and, with
-       ``RESIDUAL``, ``M4 Et opitch`` of residual
-   * - DMA store
-     - per tile ``M4 Et opitch``, or ``M4 q ppitch`` with ``POOL``
-   * - filter feed
-     - per pass, ``Bw`` for every pair of the pass and channel block of its
-       jobs
-   * - ifmap feed
-     - per pass, for every stored group of the pass and every sent row inside
-       the image, ``min(ceil(npos / 8), ipitch)`` per stored group, or
-       ``min(ceil(npos ce / 8), ce ipitch)`` per pair group when ``ce > 1``
-       and ``p4 (S + 7 - 16 / ce) > 16``
-   * - psum
-     - ``cols ceil(F p4 / 2)`` written by every vertical pass but the last
-       and read by every one but the first
-   * - PPU
-     - in the last vertical pass, for every column and group below ``M4``,
-       one parameter word and ``opitch`` output words, and with ``RESIDUAL``
-       ``opitch`` residual words
-   * - pooling
-     - per tile and group, ``opitch`` for every pooled row and window row
-       that lies in the tile's convolution rows, and ``q ppitch`` writes
-
-The rows sent by a pass are one or two intervals of padded rows set by its
-smallest and largest filter row and its first and last job. A pass inside one
-channel block sends ``[e_a U + r_min, e_b U + r_max]``. A pass over three or
-more blocks, or over two blocks that meet (``e_b + 1 >= e_a``), sends the
-whole tile. Otherwise it sends the tile's two ends, merged when they touch.
-Every stored group of the pass reads the same rows, for depthwise layers
-every channel group of its jobs.
+Full tiles whose input rows all lie inside the image give the same on-chip
+counts, so the model counts the first one and reuses it. This keeps the
+mapper's search fast on large layers.
 
 Mapper
 ------
@@ -299,7 +224,6 @@ needs.
 * Batched products. Until the descriptor has a product count and strides of
   its own, the model treats ``B`` products that share one weight matrix as
   one ``FC`` layer of ``B N`` rows, as "Layer shapes" allows.
-* Counting rules. The ``GLB`` accesses and the rows a pass sends are not yet
-  in ``interface.rst``. The model counts what the tables above give.
-* ``POOL`` legality. The rules above are the model's until the legality table
-  of ``interface.rst`` lists them.
+* ``POOL`` legality. The legality table of ``interface.rst`` still refuses
+  ``POOL``, while the model applies the rules given above, which the
+  sequencer's check also applies.
