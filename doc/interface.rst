@@ -474,11 +474,11 @@ as the record's detail.
    * - 2 ``RESERVED``
      - reserved bits and words are zero, and a ``FENCE`` has no other field set
    * - 3 ``DIM``
-     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``POOL`` and ``WSTREAM`` clear (not built)
+     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``WSTREAM`` clear (not built). With ``POOL`` the opcode is ``CONV`` or ``DWCONV``, ``RESIDUAL`` is clear, ``pool_window`` is 2 or 3 and ``pool_stride`` 1 or 2
    * - 4 ``SHAPE``
-     - ``E`` and ``F`` as above
+     - ``E`` and ``F`` as above, and with ``POOL`` both at least ``pool_window - 2 pool_pad``
    * - 5 ``FOLD``
-     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1, 2, 4 or 8 dividing ``C4`` (1 for ``DWCONV``), ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E``, ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
+     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1, 2, 4 or 8 dividing ``C4`` (1 for ``DWCONV``), ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E`` (1 to ``Ep`` with ``POOL``), ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
    * - 6 ``SPAD``
      - weight block at most 512 bytes, ``ce (S - 1) + 4 <= 16`` and ``S ce <= 16``
    * - 7 ``REGION``
@@ -569,7 +569,7 @@ starts on a word boundary and is padded with zeros to whole words.
      - Minimum size in words
    * - ifmap
      - ``[C4][rows][ipitch]`` per tile buffer, each row preceded by ``pad_left`` zero entries, ``ipitch = ceil((pad_left + W) / 8)``, ``rows`` the tile's input rows clipped to the image
-     - one tile buffer of ``C4 min(H, (tile_h - 1) U + R) ipitch``, two for double buffering
+     - one tile buffer of ``C4 min(H, (crows - 1) U + R) ipitch``, two for double buffering, where ``crows`` is ``tile_h``, or ``(tile_h - 1) pool_stride + pool_window`` with ``POOL``
    * - weights
      - the DRAM blocks, unchanged
      - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``, or ``P = R`` for ``DWCONV``
@@ -597,10 +597,13 @@ work splits into pairs and jobs.
   consecutive pairs, the last one fewer. Array row ``i`` of vertical pass ``v``
   holds pair ``v rows + i``.
 * The output rows are cut into tiles of ``tile_h`` rows, the last one fewer.
-  Job ``q`` of a tile with ``Et`` rows starting at ``e0`` is output row ``e0 +
-  q mod Et`` and output-channel block ``b = q / Et`` (e-minor). A horizontal
-  pass takes ``cols`` consecutive jobs, the last one fewer, and can therefore
-  hold two channel blocks.
+  With ``POOL`` a tile covers the convolution rows of its pooled rows (see
+  "Streamed regions and pooled tiles"), and ``e0`` and ``Et`` below are its
+  first convolution row and their count. Job ``q`` of a tile with ``Et``
+  rows starting at ``e0`` is output row ``e0 + q mod Et`` and output-channel
+  block ``b = q / Et`` (e-minor). A horizontal pass takes ``cols``
+  consecutive jobs, the last one fewer, and can therefore hold two channel
+  blocks.
 * The loop nest is: for each tile, for each horizontal pass, for each width
   tile, for each vertical pass.
 
@@ -666,13 +669,13 @@ beats that never cross 4 KiB.
      - every block, ``32 Bw`` bytes each, contiguous
    * - ifmap
      - every output-row tile
-     - ``4 W`` bytes per stored row of every group, rows clipped to the image
+     - ``4 W`` bytes per stored row of every group, rows ``e0 U - pad_top`` to ``(e0 + Et - 1) U + R - 1 - pad_top`` clipped to the image
    * - residual
      - every tile, with ``RESIDUAL``
      - ``4 F`` bytes per output row of the tile, every group
    * - output
      - every tile
-     - ``4 F`` bytes per output row of the tile, every group
+     - ``4 F`` bytes per output row of the tile, every group, or ``4 Fp`` bytes per pooled row with ``POOL``
    * - record
      - every completed descriptor
      - 32 bytes at the record slot

@@ -7,7 +7,8 @@ pass commands for ``bz_feed``, psum commands for ``bz_noc`` and PPU commands
 for ``bz_ppu``. It follows the loop nest and the pair and job order of
 "Mapping and passes" in ``interface.rst`` and never looks at tensor data. The
 port list is the ``bz_seq`` table in ``microarchitecture.rst``. This release
-runs ``CONV`` and ``DWCONV`` layers with resident weights.
+runs ``CONV`` and ``DWCONV`` layers with resident weights, with ``RESIDUAL``
+or ``POOL``.
 
 Structure
 ---------
@@ -27,7 +28,8 @@ Structure
    * - ``bz_seq_load``
      - load sequence, tile buffer reuse, stores
    * - ``bz_seq_tile``
-     - output rows and stored ifmap rows of one tile, four pipeline stages
+     - convolution rows, pooled rows and stored ifmap rows of one tile, seven
+       pipeline stages
    * - ``bz_seq_mul``, ``bz_seq_div``
      - shift-add multiplier and restoring divider for the derived quantities
 
@@ -63,7 +65,8 @@ starts.
      - ``ceil(M4 / p4)``
      - divider
    * - ``P``, ``Bw``
-     - ``G R``, ``ceil(p4 S ce / 2)`` (``/ 4`` with 4-bit weights)
+     - ``G R``, ``ceil(p4 S ce / 2)`` (``/ 4`` with 4-bit weights, ``ceil(S
+       / 8)`` for ``DWCONV``)
      - multiplier
    * - block stride, pass stride
      - ``P Bw``, ``rows Bw`` words
@@ -71,14 +74,22 @@ starts.
    * - ``npos``, ifmap words
      - ``(F - 1) U + S``, ``ceil(npos ce / 8)``
      - multiplier
-   * - ifmap and output buffer
-     - ``C4 min(H, (tile_h - 1) U + R) ipitch``, ``M4 tile_h opitch``
+   * - ``crows``, ``Ep``, ``Fp``, ``ppitch``
+     - ``tile_h``, or ``(tile_h - 1) pool_stride + pool_window`` with
+       ``POOL``, and the pooled shape of ``interface.rst``
+     - add and shift, the pooling stride is 1 or 2
+   * - ifmap buffer
+     - ``C4 min(H, (crows - 1) U + R) ipitch``
+     - multiplier
+   * - convolution part, output buffer
+     - ``M4 crows opitch``, plus ``M4 tile_h ppitch`` with ``POOL``
      - multiplier
    * - double buffering
-     - region size at least twice the buffer
+     - ifmap, output and residual region at least twice their buffer (the
+       residual buffer is the convolution part)
      - compare
-   * - tile steps
-     - ``tile_h U`` padded rows, ``tile_h`` times the output row stride
+   * - tile step
+     - ``tile_h`` times the output row stride
      - multiplier
 
 Passes
@@ -92,8 +103,9 @@ passes. ``CONV`` layers have ``tile_w = F`` and therefore one width tile.
 
 A pass is built by a walk over the array index ``i``, one step per cycle. Step
 ``i`` takes pair ``i`` into ``rows_cfg`` and job ``i`` into the column
-configuration, the filter column blocks and the PPU column addresses. The
-walk stops on the step after which neither a pair nor a job is left. All
+configuration and the filter column blocks. The PPU gets the output word,
+row, block base and first group of column 0 only and expands the other
+columns itself. The walk stops on the step after which neither a pair nor a job is left. All
 addresses are kept as running sums:
 
 * the ifmap pair base steps by ``ce`` times the tile's group pitch per
@@ -110,6 +122,31 @@ than that show the pass change.
 
 All four commands of a pass enter their queues in the same cycle, and the PPU
 command only for the last vertical pass. The queues then drain independently.
+
+Tiles
+~~~~~
+
+``bz_seq_tile`` turns the first row ``p0`` of a tile (``k tile_h``) into its
+convolution rows ``e0`` and ``Et``, the padded row ``e0 U``, the stored rows
+``y_lo`` to ``y_hi`` and the end flag, in seven stages. Without ``POOL`` the
+tile rows are convolution rows. With ``POOL`` they are pooled rows, and the
+convolution rows follow "Streamed regions and pooled tiles" in
+``interface.rst``, so neighbouring tiles share rows and compute them twice.
+Both the pass generator and the load unit hold one.
+
+Pooled tiles
+~~~~~~~~~~~~
+
+With ``POOL`` every output tile buffer holds the convolution part, ``M4``
+groups of ``crows`` rows, followed by the pooled part. The passes write the
+convolution part with a group pitch of ``crows opitch`` for every tile, and
+after the last pass of the tile the generator pushes one pooling command
+into the PPU queue. It reads the ``Et`` convolution rows of the tile and
+writes its ``q`` pooled rows with a group pitch of ``q ppitch``, so the store
+reads the pooled part as one run of rows. ``top_pad`` is set for tile 0 when
+``pool_pad`` is 1. The store of a pooled tile waits for ``i_ppu_pool_done``
+of that tile and moves ``4 Fp`` bytes per pooled row to the output address
+plus ``k tile_h`` output rows.
 
 Depthwise passes
 ~~~~~~~~~~~~~~~~
@@ -186,12 +223,26 @@ Command fields
    * - psum
      - ``words``
      - ``F p4``
-   * - PPU
-     - ``out_addr[j]``
-     - output buffer ``+ b p4 Et opitch + (e - e0) opitch``
-   * - PPU
-     - ``param_addr[j]``, ``group[j]``, ``group_pitch``
-     - parameter base ``+ b p4``, ``b p4``, ``Et opitch``
+   * - PPU pass
+     - ``out_addr``, ``out_block``
+     - output buffer ``+ b p4 gp + (e - e0) opitch`` and ``+ b p4 gp`` for
+       the job of column 0
+   * - PPU pass
+     - ``e_first``, ``rows``, ``group_first``
+     - ``e - e0`` and ``b p4`` of column 0, ``Et``
+   * - PPU pass
+     - ``group_pitch`` (``gp``), ``row_pitch``, ``param_base``
+     - ``Et opitch`` (``crows opitch`` with ``POOL``), ``opitch``, parameter
+       region base
+   * - PPU pass
+     - ``residual``, ``res_offset``
+     - the flag, residual tile buffer minus output tile buffer
+   * - PPU pool
+     - ``src_base``, ``src_group_pitch``, ``src_rows``
+     - output tile buffer, ``crows opitch``, ``Et``
+   * - PPU pool
+     - ``dst_base``, ``dst_group_pitch``, ``dst_rows``
+     - output tile buffer ``+ M4 crows opitch``, ``q ppitch``, ``q``
 
 Loads and stores
 ----------------
@@ -202,9 +253,11 @@ Loads are issued in the order the passes consume them:
 #. the weights of the blocks that the first horizontal pass uses (block 0,
    and block 1 when the pass has more jobs than tile 0 has rows), one load per
    block;
-#. the ifmap of tile 0, one load per stored group;
+#. the ifmap of tile 0, one load per stored group, then with ``RESIDUAL``
+   its residual rows, one load;
 #. the weights of the other blocks, one load per block;
-#. the ifmap of each later tile, one load with ``cnt2 = C4``.
+#. the ifmap of each later tile, one load with ``cnt2 = C4``, and its
+   residual rows.
 
 A split is only made where every piece starts on a 32-byte DRAM boundary,
 because then the pieces read exactly the beats of the unsplit transfer of
@@ -215,7 +268,8 @@ tile 0, are one load. Every load row starts with ``4 pad_left`` zero bytes.
 ``o_load_done`` pulses in order, so the sequencer counts them. Each filter and
 ifmap command carries the count it needs, worked out from the list above and
 the blocks and stored groups it reads, and waits at the head of its queue
-until the count is reached. A PPU command needs the parameters. The first pass
+until the count is reached. A PPU command needs the parameters, and with
+``RESIDUAL`` the residual rows of its tile. The first pass
 therefore starts once its own weight blocks and groups have landed, not the
 whole layer. For the 3x3 layer of the conv target with one tile, ``p = 16``
 and 16 rows, that is about 900 beats instead of 2,700.
@@ -225,8 +279,9 @@ and 16 rows, that is about 900 beats instead of 2,700.
 
    * - Buffer
      - Reused when
-   * - ifmap tile buffer
-     - every PPU command of the tile that last held it is done (``i_ppu_done``)
+   * - ifmap and residual tile buffers
+     - every PPU command of the tile that last held it is done (``i_ppu_done``),
+       and the tile is stored
    * - output tile buffer
      - the store of the tile that last held it has read its last word
        (``i_store_read_done``)
@@ -239,7 +294,9 @@ waits for the store of tile ``t``.
 A tile is stored once every PPU command up to its end mark is done. The store
 moves ``M4`` groups of ``Et`` rows of ``4 F`` bytes from the output buffer to
 the output address plus ``e0`` output rows, and the last one of the layer
-carries ``last``. Before the first load of a layer the sequencer waits until
+carries ``last``. A residual tile load moves the same rows from the residual
+address into the residual buffer, which has the layout of the output
+buffer. Before the first load of a layer the sequencer waits until
 every store command it has issued has read its last GLB word.
 
 Flush
@@ -254,14 +311,16 @@ completed.
 Verification
 ------------
 
-``tb_bz_seq`` draws random legal ``CONV`` and ``DWCONV`` layers (kernels 1 to 11, strides 1
-to 4, padding, channel counts that are not a multiple of four, INT8 and 4-bit
-weights, every ``ce`` that passes the scratchpad rule, any ``rows``, ``cols``
-and ``tile_h``, shuffled regions with single and double buffers, aligned and
-unaligned tensors) and runs them back to back. Behavioural responders complete loads,
+``tb_bz_seq`` draws random legal ``CONV`` and ``DWCONV`` layers (kernels 1 to
+11, strides 1 to 4, padding, channel counts that are not a multiple of four,
+INT8 and 4-bit weights, every ``ce`` that passes the scratchpad rule, any
+``rows``, ``cols`` and ``tile_h``, ``RESIDUAL`` and ``POOL`` on request,
+shuffled regions with single and double buffers, aligned and unaligned
+tensors) and runs them back to back. Behavioural responders complete loads,
 store reads and stores after random delays in order, take commands with
-random ready and pulse ``i_ppu_done`` only after every command of the pass has
-been taken. The testbench checks:
+random ready, pulse ``i_ppu_done`` only after every command of the pass has
+been taken and ``i_ppu_pool_done`` only after every earlier PPU command. The
+testbench checks:
 
 * every command against its own enumeration of the passes from "Mapping and
   passes", in loop-nest order, with every pair and job of a tile covered
@@ -269,7 +328,10 @@ been taken. The testbench checks:
 * that every GLB word a feeder, PPU or store command reads is where a
   completed load or PPU command of the same tile put it, by inverting the
   load's chunk arithmetic, and that no load or PPU command overwrites data
-  still in use;
+  still in use. This covers the residual word of every output word and the
+  convolution rows that a pooling command reads;
+* the pooled tile rows, ``top_pad`` and the pooled shape against its own
+  derivation from "Streamed regions and pooled tiles";
 * the DMA fields against the tensor layouts, the DRAM beats of the loads
   against the transfer list of "DRAM transfers", the GLB handover, the store
   order and the next layer's acceptance within three cycles of the last store.
@@ -293,7 +355,7 @@ completion counts and the store after the PPU.
    * - ``seq_rate``
      - 6 layers, always ready, no delays, full rows and columns, at most 20
        cycles per pass on average
-     - passes, 19.1 cycles per pass
+     - passes, 15.8 cycles per pass
    * - ``seq_target``
      - the conv target layer twice, 21 passes each
      - passes
@@ -314,25 +376,35 @@ completion counts and the store after the PPU.
    * - ``seq_dw_small``
      - 40 layers, 60% ``DWCONV``, on a 4x4 array with 4 banks
      - passes
+   * - ``seq_pool``
+     - 60 layers, 60% with ``POOL`` (every window, stride, padding and mode
+       drawn), 20% ``DWCONV``
+     - passes
+   * - ``seq_resid``
+     - 60 layers, 60% with ``RESIDUAL``, 20% ``DWCONV``
+     - passes
 
-Beyond these, 40 seeds of each mode on the full-size build and 30 seeds on
-the reduced build were run by hand and passed. To check the testbench, about
-twenty one-line faults were put into the RTL by hand during development, each
-run on four seeds. Every fault that changes a command or its release failed
-at least one of the four runs. The faults that survived only moved the end of
-a walk, the choice of early weight blocks or the merging of two row
-intervals, which changes timing or sends the same rows in another split.
+Beyond these, 40 seeds of each ``CONV`` mode on the full-size build and 30
+seeds on the reduced build were run by hand and passed. To check the
+testbench, about twenty one-line faults were put into the RTL by hand during
+development, each run on four seeds. Every fault that changes a command or
+its release failed at least one of the four runs. The faults that survived
+only moved the end of a walk, the choice of early weight blocks or the
+merging of two row intervals, which changes timing or sends the same rows in
+another split. For ``DWCONV``, ``POOL`` and ``RESIDUAL`` eight one-line
+faults (the depthwise group tag and ifmap base, the residual offset, order
+and release count, ``top_pad``, the pooled row end and the store's wait for
+the pooling command) were each run on the fixed seed of its test and all
+failed it.
 
 Limits
 ------
 
-* ``FC``, ``RESIDUAL``, ``POOL`` and ``WSTREAM`` are not run. The
-  mode, ``interleaved`` and width-tile fields are in place, but the PPU
-  addresses do not yet step with the width tile.
+* ``FC`` and ``WSTREAM`` are not run. The mode, ``interleaved`` and
+  width-tile fields are in place, but the PPU addresses do not yet step with
+  the width tile.
 * 4-bit weights only change ``Bw`` and the ``w4`` bit of the pass, and the
   testbench draws them in a quarter of its layers.
-* Convolution passes with ``ce`` above 2 are issued, and the testbench draws
-  them, but ``bz_feed`` does not build them in this release.
 * ``bz_ppu`` must neither read parameters nor write output for a group at or
   above ``M4``. The last block of a layer whose ``M4`` is not a multiple of
   ``p4`` names such groups, and their words would fall past the output tile

@@ -38,7 +38,11 @@ class SeqLayer;
   bit idouble, odouble;
   int tiles;
   int e0[$], rows_out[$], y_lo[$], y_hi[$], hpasses[$];
-  longint ifmap_addr, weight_addr, param_addr, out_addr;
+  int pool_rows[$];  // rows of the tile, pooled with POOL
+  bit top_pad[$];
+  int crows, total_rows, pool_e, pool_f, ppitch, conv_size;
+  bit rdouble;
+  longint ifmap_addr, weight_addr, param_addr, out_addr, resid_addr;
 
   // Bookkeeping of the run.
   int param_load;
@@ -48,6 +52,10 @@ class SeqLayer;
   int groups_loaded;
   longint load_beats;
   int ppu_done[$];
+  bit pool_done[$];
+  int resid_load[int];  // residual load of each tile
+  bit expect_resid;
+  int resid_loaded;
   int stores;
   int store_reads;
   int final_store_cycle;
@@ -65,13 +73,24 @@ class SeqLayer;
     load_beats = 0;
     stores = 0;
     store_reads = 0;
+    expect_resid = 0;
+    resid_loaded = 0;
     final_store_cycle = -1;
     abandoned = 0;
+  endfunction
+
+  function bit pool();
+    return d.flags.pool;
+  endfunction
+
+  function bit residual();
+    return d.flags.residual;
   endfunction
 
   function void derive();
     int rows;
     int e0_value;
+    int p0, q, start, stop;
     c4 = ceil_div(d.c, 4);
     m4 = ceil_div(d.m, 4);
     // Depthwise pairs are filter rows only, and a block holds 4 bytes per tap.
@@ -86,19 +105,43 @@ class SeqLayer;
     npos = (d.f - 1) * d.u + d.s;
     if_words = ceil_div(npos * d.ce, 8);
     vpasses = ceil_div(pairs, d.rows);
-    window = min2(d.h, (d.tile_h - 1) * d.u + d.r);
+    // A pooled tile of tile_h pooled rows holds (tile_h - 1) stride + window
+    // convolution rows.
+    crows = pool() ? (d.tile_h - 1) * d.pool_stride + d.pool_window : d.tile_h;
+    pool_e = (d.e + 2 * d.pool_pad - d.pool_window) / d.pool_stride + 1;
+    pool_f = (d.f + 2 * d.pool_pad - d.pool_window) / d.pool_stride + 1;
+    ppitch = ceil_div(pool_f, 8);
+    total_rows = pool() ? pool_e : d.e;
+    window = min2(d.h, (crows - 1) * d.u + d.r);
     ibuf_size = c4 * window * ipitch;
-    obuf_size = m4 * d.tile_h * opitch;
-    tiles = ceil_div(d.e, d.tile_h);
+    conv_size = m4 * crows * opitch;
+    obuf_size = conv_size + (pool() ? m4 * d.tile_h * ppitch : 0);
+    tiles = ceil_div(total_rows, d.tile_h);
     e0.delete();
     rows_out.delete();
     y_lo.delete();
     y_hi.delete();
     hpasses.delete();
     ppu_done.delete();
+    pool_done.delete();
+    pool_rows.delete();
+    top_pad.delete();
     for (int t = 0; t < tiles; t++) begin
-      e0_value = t * d.tile_h;
-      rows = min2(d.tile_h, d.e - e0_value);
+      p0 = t * d.tile_h;
+      q  = min2(d.tile_h, total_rows - p0);
+      if (pool()) begin
+        start = p0 * d.pool_stride - d.pool_pad;
+        stop = min2(d.e - 1, (p0 + q - 1) * d.pool_stride - d.pool_pad + d.pool_window - 1);
+        e0_value = max2(0, start);
+        rows = stop - e0_value + 1;
+      end else begin
+        start = p0;
+        e0_value = p0;
+        rows = q;
+      end
+      pool_rows.push_back(q);
+      top_pad.push_back(start < 0);
+      pool_done.push_back(0);
       e0.push_back(e0_value);
       rows_out.push_back(rows);
       y_lo.push_back(max2(0, e0_value * d.u - d.pad_top));
@@ -117,7 +160,8 @@ class SeqLayer;
 
   // A random legal CONV layer whose regions fit glb_words. Returns 0 when
   // the draw does not fit and must be repeated.
-  function bit draw(int glb_words, int array_rows, int array_cols, bit big, bit full, bit dw);
+  function bit draw(int glb_words, int array_rows, int array_cols, bit big, bit full, bit dw,
+                    int pool_percent, int resid_percent);
     int kernel_h, kernel_w, pt, pb, pl, pr, u, h, w, c, m, e, f;
     int ce_choices[$];
     int p4_max, cols_max;
@@ -172,8 +216,25 @@ class SeqLayer;
     p4_max = min2(4, (d.flags.w4 ? 64 : 32) / (kernel_w * d.ce));
     d.p4 = dw ? 3'd1 : 3'(1 + $urandom % p4_max);
     d.rows = 5'(full ? array_rows : 1 + $urandom % array_rows);
-    d.tile_h = 16'(1 + $urandom % e);
     d.tile_w = 16'(f);
+
+    // POOL windows must fit the output, and pooling never meets RESIDUAL.
+    if ($urandom % 100 < pool_percent) begin
+      d.pool_window = 4'(2 + $urandom % 2);
+      d.pool_stride = 2'(1 + $urandom % 2);
+      d.pool_pad = 1'($urandom % 2);
+      d.pool_avg = 1'($urandom % 2);
+      if (e + 2 * d.pool_pad >= d.pool_window && f + 2 * d.pool_pad >= d.pool_window) begin
+        d.flags.pool = 1'b1;
+      end else begin
+        d.pool_window = '0;
+        d.pool_stride = '0;
+        d.pool_pad = '0;
+        d.pool_avg = '0;
+      end
+    end
+    d.flags.residual = !d.flags.pool && ($urandom % 100 < resid_percent);
+    d.tile_h = 16'(1 + $urandom % (d.flags.pool ? (e + 2 * d.pool_pad - d.pool_window) / d.pool_stride + 1 : e));
     derive();
 
     // Half of the layers keep every pass within two channel blocks.
@@ -194,7 +255,8 @@ class SeqLayer;
     sizes[3] = sizes[2];
     sizes[4] = m4;
     sizes[5] = odouble ? 2 * obuf_size : obuf_size + (($urandom % 2) ? $urandom % obuf_size : 0);
-    sizes[6] = 0;
+    sizes[6] = !residual() ? 0 : ($urandom % 3 != 0) ? 2 * conv_size :
+        conv_size + (($urandom % 2) ? $urandom % conv_size : 0);
     total = 0;
     for (int i = 0; i < 7; i++) total += sizes[i];
     if (total > glb_words) return 0;
@@ -231,6 +293,7 @@ class SeqLayer;
     end
     idouble = (d.glb_ifmap.size >= 2 * ibuf_size);
     odouble = (d.glb_out.size >= 2 * obuf_size);
+    rdouble = residual() && (d.glb_resid.size >= 2 * conv_size);
 
     // DRAM tensors
     // Aligned tensors let the sequencer split its first loads.
@@ -238,6 +301,9 @@ class SeqLayer;
     weight_addr = {8'($urandom % 4), $urandom} & (($urandom % 2) ? ~40'h1f : ~40'h0);
     param_addr = {8'($urandom % 4), $urandom};
     out_addr = {8'($urandom % 4), $urandom} & ~40'h3;
+    resid_addr = residual() ? {8'($urandom % 4), $urandom} & ~40'h3 : 0;
+    d.resid_addr_lo = resid_addr[31:0];
+    d.resid_addr_hi = resid_addr[39:32];
     d.ifmap_addr_lo = ifmap_addr[31:0];
     d.ifmap_addr_hi = ifmap_addr[39:32];
     d.weight_addr_lo = weight_addr[31:0];
@@ -335,6 +401,7 @@ endclass
 class SeqPass;
   SeqLayer layer;
   int seq;  // order among every pass of the run
+  bit pool_cmd;  // the pooling command after the tile's last pass
   int tile;
   int hpass;  // horizontal pass within the layer
   int vpass;
@@ -376,6 +443,14 @@ function automatic void enumerate_passes(SeqLayer l, ref SeqPass passes[$], ref 
         passes.push_back(p);
       end
       hpass++;
+    end
+    if (l.pool()) begin
+      SeqPass p = new();
+      p.layer = l;
+      p.seq = seq;
+      p.tile = t;
+      p.pool_cmd = 1;
+      passes.push_back(p);
     end
   end
 endfunction

@@ -29,7 +29,8 @@ module tb_bz_seq
   typedef enum int {
     LOAD_PARAM,
     LOAD_WEIGHT,
-    LOAD_IFMAP
+    LOAD_IFMAP,
+    LOAD_RESID
   } load_kind_e;
 
   // A load seen at the DMA port.
@@ -73,6 +74,7 @@ module tb_bz_seq
   logic           ppu_ready;
   bz_ppu_cmd_t    ppu_cmd;
   logic           ppu_done;
+  logic           pool_done;
   logic           flush;
   logic           idle;
 
@@ -108,6 +110,7 @@ module tb_bz_seq
       .i_ppu_cmd_ready   (ppu_ready),
       .o_ppu_cmd         (ppu_cmd),
       .i_ppu_done        (ppu_done),
+      .i_ppu_pool_done   (pool_done),
       .i_flush           (flush),
       .o_idle            (idle)
   );
@@ -131,6 +134,9 @@ module tb_bz_seq
   bit reset_mode;
   bit target_mode;
   int dw_percent;  // share of DWCONV layers
+  int pool_percent;  // share of layers with POOL
+  int resid_percent;  // share of layers with RESIDUAL
+  int pool_cmds;
   int disturb_cycle;
 
   // LAYERS AND EXPECTED PASSES
@@ -159,6 +165,7 @@ module tb_bz_seq
   longint out_owner[GLB_WORDS];
   int out_row[longint];
   bit covered[longint];
+  int pool_row[longint];
 
   // RESPONDER QUEUES
   event_t load_events[$];
@@ -201,11 +208,21 @@ module tb_bz_seq
     return l.ppu_done[t] == l.hpasses[t];
   endfunction
 
+  // A pooled tile is complete once its pooling command is done as well.
+  function automatic bit tile_complete(SeqLayer l, int t);
+    return tile_finished(l, t) && (!l.pool() || l.pool_done[t]);
+  endfunction
+
   function automatic bit layer_finished(SeqLayer l);
     for (int t = 0; t < l.tiles; t++) begin
-      if (!tile_finished(l, t)) return 0;
+      if (!tile_complete(l, t)) return 0;
     end
     return 1;
+  endfunction
+
+  // Owner key of the pooled rows of a tile, apart from its convolution rows.
+  function automatic longint pool_key(SeqLayer l, int t);
+    return tile_key(l, t) + (longint'(1) << 40);
   endfunction
 
   // GLB word that holds DRAM byte addr, found by inverting the chunk
@@ -276,6 +293,15 @@ module tb_bz_seq
       rows.cnt2 = DMA_CNT_W'(l.c4);
       rows.stride2 = l.d.if_group_stride;
       beats += cmd_beats(rows);
+      if (l.residual()) begin
+        rows.addr = l.resid_addr + longint'(l.e0[t]) * longint'(l.d.out_row_stride);
+        rows.len0 = DMA_LEN_W'(4 * l.d.f);
+        rows.cnt1 = DMA_CNT_W'(l.rows_out[t]);
+        rows.stride1 = l.d.out_row_stride;
+        rows.cnt2 = DMA_CNT_W'(l.m4);
+        rows.stride2 = l.d.out_group_stride;
+        beats += cmd_beats(rows);
+      end
     end
     return beats;
   endfunction
@@ -354,6 +380,30 @@ module tb_bz_seq
           end
         end
       end
+    end else if (l.expect_resid) begin
+      int t = l.resid_loaded;
+      string where = $sformatf("layer %0d tile %0d residual", l.index, t);
+      ld.kind = LOAD_RESID;
+      ld.tile = t;
+      region = l.d.glb_resid;
+      l.expect_resid = 0;
+      `BZ_CHECK(t < l.tiles, {where, " past the last tile"})
+      if (t >= l.tiles) return;
+      `BZ_CHECK(
+          longint'(cmd.addr) == l.resid_addr + longint'(l.e0[t]) * longint'(l.d.out_row_stride), {
+          where, " address"})
+      `BZ_CHECK(
+          cmd.len0 == DMA_LEN_W'(4 * l.d.f) && int'(cmd.cnt1) == l.rows_out[t] && cmd.stride1 == l.d.out_row_stride && int'(cmd.cnt2) == l.m4 && cmd.stride2 == l.d.out_group_stride && cmd.glb_offset == '0,
+          {where, " shape"})
+      if (t > 0) begin
+        int older = l.rdouble ? t - 2 : t - 1;
+        if (older >= 0) begin
+          `BZ_CHECK(tile_finished(l, older), $sformatf("%s loaded before tile %0d finished", where,
+                                                       older))
+        end
+      end
+      l.resid_load[t] = id;
+      l.resid_loaded++;
     end else begin
       int t = l.tiles_loaded;
       int first = l.groups_loaded;
@@ -391,6 +441,7 @@ module tb_bz_seq
       if (l.groups_loaded >= l.c4) begin
         l.groups_loaded = 0;
         l.tiles_loaded++;
+        l.expect_resid = l.residual();
       end
     end
 
@@ -408,7 +459,7 @@ module tb_bz_seq
           if (prev >= 0) begin
             SeqLoad old = loads[prev];
             if (!old.layer.abandoned) begin
-              if (old.kind == LOAD_IFMAP && old.layer == l) begin
+              if ((old.kind == LOAD_IFMAP || old.kind == LOAD_RESID) && old.layer == l) begin
                 `BZ_CHECK(tile_finished(l, old.tile),
                               $sformatf("load %0d overwrites word %0d of tile %0d in use", id,
                                         word, old.tile))
@@ -427,8 +478,8 @@ module tb_bz_seq
         end
       end
     end
-    if (l.param_load >= 0 && l.block_load.num() == l.blocks * l.pairs && l.tiles_loaded == l.tiles)
-    begin
+    if (l.param_load >= 0 && l.block_load.num() == l.blocks * l.pairs && l.tiles_loaded == l.tiles
+        && (!l.residual() || l.resid_loaded == l.tiles)) begin
       load_layer++;
     end
   endtask
@@ -690,6 +741,26 @@ module tb_bz_seq
           expect_owner(param_word, l.param_load, where);
         end
         out_row[row_key(l, t, group+q, p.e[j]-l.e0[t])] = out_start;
+        // The residual of an output word sits at res_offset from it.
+        if (l.residual()) begin
+          int load_id = l.resid_load.exists(t) ? l.resid_load[t] : -1;
+          `BZ_CHECK(load_id >= 0, {where, " before the residual load of its tile"})
+          if (load_id >= 0) begin
+            int res_start = (out_start + int'(pc.res_offset)) % (1 << GLB_ADDR_W);
+            int expected = glb_word_of(
+                loads[load_id].cmd,
+                l.resid_addr + longint'(group + q) * longint'(l.d.out_group_stride)
+                    + longint'(p.e[j]) * longint'(l.d.out_row_stride),
+                4 * l.d.f
+            );
+            `BZ_CHECK(res_start == expected,
+                      $sformatf("%s column %0d residual of group %0d at %0d, expected %0d", where,
+                                j, group + q, res_start, expected))
+            for (int x8 = 0; x8 < l.opitch; x8++) begin
+              expect_owner(res_start + x8, load_id, where);
+            end
+          end
+        end
         for (int x8 = 0; x8 < l.opitch; x8++) begin
           int word = out_start + x8;
           `BZ_CHECK(in_region(l.d.glb_out, word), $sformatf(
@@ -713,6 +784,52 @@ module tb_bz_seq
     end
   endtask
 
+  // POOLING COMMANDS
+  // The pooling command reads every convolution row where a pass of the
+  // tile wrote it and writes the pooled rows apart from them.
+  task automatic check_pool(SeqPass p, bz_ppu_cmd_t cmd);
+    SeqLayer l = p.layer;
+    bz_ppu_pool_t pc = cmd.pool;
+    int t = p.tile;
+    string where = $sformatf("layer %0d tile %0d pool", l.index, t);
+    longint key = tile_key(l, t);
+    longint pkey = pool_key(l, t);
+    `BZ_CHECK(cmd.kind == PPU_POOL && cmd.pass == '0, {where, " kind"})
+    `BZ_CHECK(
+        int'(pc.src_rows) == l.rows_out[t] && int'(pc.f) == l.d.f && int'(pc.dst_rows) == l.pool_rows[t] && int'(pc.dst_f) == l.pool_f && int'(pc.groups) == l.m4 && pc.top_pad == l.top_pad[t],
+        $sformatf("%s shape rows %0d/%0d pooled %0d/%0d top_pad %0d/%0d", where, pc.src_rows,
+                  l.rows_out[t], pc.dst_rows, l.pool_rows[t], pc.top_pad, l.top_pad[t]))
+    `BZ_CHECK(
+        int'(pc.window) == l.d.pool_window && pc.stride == l.d.pool_stride && pc.pad == l.d.pool_pad && pc.avg == l.d.pool_avg,
+        {where, " window"})
+    for (int g = 0; g < l.m4; g++) begin
+      for (int i = 0; i < l.rows_out[t]; i++) begin
+        longint rk = row_key(l, t, g, i);
+        int start = (int'(pc.src_base) + g * int'(pc.src_group_pitch) + i * l.opitch)
+                  % (1 << GLB_ADDR_W);
+        `BZ_CHECK(out_row.exists(rk) && out_row[rk] == start, $sformatf(
+                  "%s reads group %0d row %0d at %0d but no pass wrote it there", where, g, i, start
+                  ))
+        out_row.delete(rk);
+      end
+      for (int i = 0; i < l.pool_rows[t]; i++) begin
+        int start = (int'(pc.dst_base) + g * int'(pc.dst_group_pitch) + i * l.ppitch)
+                  % (1 << GLB_ADDR_W);
+        pool_row[row_key(l, t, g, i)] = start;
+        for (int x8 = 0; x8 < l.ppitch; x8++) begin
+          int word = start + x8;
+          `BZ_CHECK(in_region(l.d.glb_out, word), $sformatf(
+                    "%s writes word %0d outside the output", where, word))
+          if (word < 0 || word >= GLB_WORDS) continue;
+          `BZ_CHECK(out_owner[word] < 0 || out_owner[word] == pkey, $sformatf(
+                    "%s writes word %0d over data still in use", where, word))
+          out_owner[word] = pkey;
+          glb_owner[word] = -1;
+        end
+      end
+    end
+  endtask
+
   // STORES
   task automatic take_store(bz_dma_cmd_t cmd);
     SeqLayer l;
@@ -726,35 +843,44 @@ module tb_bz_seq
     end
     l = layers[store_layer];
     t = l.stores;
-    key = tile_key(l, t);
     where = $sformatf("layer %0d tile %0d store", l.index, t);
-    `BZ_CHECK(tile_finished(l, t), {where, " before the PPU finished the tile"})
+    // A pooled tile stores its pooled rows only.
+    key = l.pool() ? pool_key(l, t) : tile_key(l, t);
+    `BZ_CHECK(tile_complete(l, t), {where, " before the PPU finished the tile"})
     `BZ_CHECK(cmd.tag == layer_tag_t'(l.index), {where, " tag"})
     `BZ_CHECK(cmd.last == (t == l.tiles - 1), {where, " last"})
-    `BZ_CHECK(longint'(cmd.addr) == l.out_addr + longint'(l.e0[t]) * longint'(l.d.out_row_stride),
-              {where, " address"})
     `BZ_CHECK(
-        cmd.len0 == DMA_LEN_W'(4 * l.d.f) && int'(cmd.cnt1) == l.rows_out[t] && cmd.stride1 == l.d.out_row_stride && int'(cmd.cnt2) == l.m4 && cmd.stride2 == l.d.out_group_stride && cmd.cnt3 == 1,
+        longint'(cmd.addr) == l.out_addr + longint'(t * l.d.tile_h) * longint'(l.d.out_row_stride),
+        {where, " address"})
+    `BZ_CHECK(
+        cmd.len0 == DMA_LEN_W'(4 * (l.pool() ? l.pool_f : l.d.f)) && int'(cmd.cnt1) == l.pool_rows[t] && cmd.stride1 == l.d.out_row_stride && int'(cmd.cnt2) == l.m4 && cmd.stride2 == l.d.out_group_stride && cmd.cnt3 == 1,
         {where, " shape"})
     `BZ_CHECK(cmd.glb_offset == '0 && !cmd.pack1, {where, " GLB layout"})
     for (int group = 0; group < l.m4; group++) begin
-      for (int row = 0; row < l.rows_out[t]; row++) begin
-        int start = int'(cmd.glb_addr) + (group * l.rows_out[t] + row) * row_words(cmd);
+      for (int row = 0; row < l.pool_rows[t]; row++) begin
+        int start = int'(cmd.glb_addr) + (group * l.pool_rows[t] + row) * row_words(cmd);
         longint rk = row_key(l, t, group, row);
-        `BZ_CHECK(out_row.exists(rk) && out_row[rk] == start, $sformatf(
+        bit written = l.pool() ? pool_row.exists(
+            rk
+        ) && pool_row[rk] == start : out_row.exists(
+            rk
+        ) && out_row[rk] == start;
+        `BZ_CHECK(written, $sformatf(
                   "%s group %0d row %0d read at %0d but not written there by the PPU",
                   where,
                   group,
                   row,
                   start
                   ))
-        out_row.delete(rk);
+        if (l.pool()) pool_row.delete(rk);
+        else out_row.delete(rk);
         for (int k = 0; k < row_words(cmd); k++) begin
           if (start + k < 0 || start + k >= GLB_WORDS) continue;
           `BZ_CHECK(out_owner[start+k] == key, {where, " reads a word of another tile"})
         end
       end
     end
+    key = tile_key(l, t);
 
     // every pair and job of the tile exactly once
     for (int k = 0; k < l.pairs; k++) begin
@@ -782,7 +908,7 @@ module tb_bz_seq
     bz_dma_cmd_t cmd = store_cmds.pop_front();
     SeqLayer l = store_layers.pop_front();
     int t = store_tiles.pop_front();
-    longint key = tile_key(l, t);
+    longint key = l.pool() ? pool_key(l, t) : tile_key(l, t);
     for (int i = 0; i < int'(cmd.cnt2) * int'(cmd.cnt1) * row_words(cmd); i++) begin
       int word = int'(cmd.glb_addr) + i;
       if (word >= 0 && word < GLB_WORDS && out_owner[word] == key) out_owner[word] = -1;
@@ -850,6 +976,8 @@ module tb_bz_seq
     reset_mode = $test$plusargs("reset");
     disturb_cycle = -1;
     if (!$value$plusargs("dw=%d", dw_percent)) dw_percent = 0;
+    if (!$value$plusargs("pool=%d", pool_percent)) pool_percent = 0;
+    if (!$value$plusargs("resid=%d", resid_percent)) resid_percent = 0;
 
     for (int w = 0; w < GLB_WORDS; w++) begin
       glb_owner[w] = -1;
@@ -863,7 +991,9 @@ module tb_bz_seq
           ARRAY_COLS,
           rate_mode || ($urandom % 4 == 0),
           rate_mode,
-          $urandom % 100 < dw_percent
+          $urandom % 100 < dw_percent,
+          pool_percent,
+          resid_percent
       )) begin
       end
       if (target_mode) l.target();
@@ -884,6 +1014,7 @@ module tb_bz_seq
     psum_ready = 1'b0;
     ppu_ready = 1'b0;
     ppu_done = 1'b0;
+    pool_done = 1'b0;
     next_layer = 0;
     load_layer = 0;
     store_layer = 0;
@@ -897,6 +1028,7 @@ module tb_bz_seq
     split_weight_loads = 0;
     split_ifmap_loads = 0;
     wide_passes = 0;
+    pool_cmds = 0;
     rate_cycles = 0;
     last_ifmap_cycle = -1;
     last_ifmap_pass = null;
@@ -929,7 +1061,8 @@ module tb_bz_seq
     $display("layers %0d, passes %0d, cycles %0d", layers.size(), pass_seq, cycle);
     $display("split weight loads %0d, split ifmap loads %0d, passes over three or more blocks %0d",
              split_weight_loads, split_ifmap_loads, wide_passes);
-    $display("depthwise layers %0d", dw_layers());
+    $display("depthwise layers %0d, pooled layers %0d (%0d pooling commands), residual layers %0d",
+             dw_layers(), count_layers(1), pool_cmds, count_layers(2));
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
@@ -945,6 +1078,12 @@ module tb_bz_seq
     end
     `BZ_FINISH("tb_bz_seq")
   end
+
+  function automatic int count_layers(int kind);
+    int count = 0;
+    foreach (layers[i]) count += (kind == 1) ? layers[i].pool() : layers[i].residual();
+    return count;
+  endfunction
 
   function automatic int dw_layers();
     int count = 0;
@@ -992,6 +1131,7 @@ module tb_bz_seq
       store_read_done <= 1'b0;
       store_done <= 1'b0;
       ppu_done <= 1'b0;
+      pool_done <= 1'b0;
       return;
     end
 
@@ -1017,6 +1157,10 @@ module tb_bz_seq
         SeqPass passes[$];
         enumerate_passes(l, passes, pass_seq);
         foreach (passes[i]) begin
+          if (passes[i].pool_cmd) begin
+            ppu_expect.push_back(passes[i]);
+            continue;
+          end
           filter_expect.push_back(passes[i]);
           ifmap_expect.push_back(passes[i]);
           psum_expect.push_back(passes[i]);
@@ -1096,16 +1240,34 @@ module tb_bz_seq
         `BZ_CHECK(0, "unexpected PPU command")
       end else begin
         SeqPass p = ppu_expect.pop_front();
-        check_ppu(p, ppu_cmd);
+        if (p.pool_cmd) begin
+          check_pool(p, ppu_cmd);
+          pool_cmds++;
+        end else begin
+          check_ppu(p, ppu_cmd);
+        end
         ppu_pending.push_back(p);
         ppu_due.push_back(cycle + 1 + delay());
       end
       ppu_accepted++;
       last_progress = cycle;
     end
-    ppu_done <= 1'b0;
-    if (ppu_pending.size() > 0 && ppu_due[0] <= cycle && filter_accepted > ppu_pending[0].seq
-        && ifmap_accepted > ppu_pending[0].seq && psum_accepted > ppu_pending[0].seq) begin
+    // A pooling command completes after every pass before it, and the
+    // convolution rows of its tile are free from then on.
+    ppu_done  <= 1'b0;
+    pool_done <= 1'b0;
+    if (ppu_pending.size() > 0 && ppu_due[0] <= cycle && ppu_pending[0].pool_cmd) begin
+      SeqPass p = ppu_pending.pop_front();
+      longint key = tile_key(p.layer, p.tile);
+      void'(ppu_due.pop_front());
+      p.layer.pool_done[p.tile] = 1;
+      for (int w = 0; w < GLB_WORDS; w++) begin
+        if (out_owner[w] == key) out_owner[w] = -1;
+      end
+      pool_done <= 1'b1;
+    end else if (ppu_pending.size() > 0 && ppu_due[0] <= cycle
+                 && filter_accepted > ppu_pending[0].seq && ifmap_accepted > ppu_pending[0].seq
+                 && psum_accepted > ppu_pending[0].seq) begin
       SeqPass p = ppu_pending.pop_front();
       void'(ppu_due.pop_front());
       p.layer.ppu_done[p.tile]++;

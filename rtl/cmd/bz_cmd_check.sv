@@ -44,6 +44,8 @@ module bz_cmd_check
     CHK_MUL_PSUM,
     CHK_MUL_OUT_ROWS,
     CHK_MUL_OUT,
+    CHK_MUL_POOL_ROWS,
+    CHK_MUL_POOL,
     CHK_ENDS,
     CHK_REGION,
     CHK_OVERLAP
@@ -94,6 +96,8 @@ module bz_cmd_check
   logic        [GROUPS_W-1:0] a_c4;
   logic        [GROUPS_W-1:0] a_m4;
   logic        [        16:0] a_tile_h_m1;
+  logic signed [        17:0] a_pool_num_e;  // E + 2 pad - window
+  logic signed [        17:0] a_pool_num_f;
   logic        [         6:0] a_p4_s;
   logic        [         7:0] a_ce_s;
   logic        [         8:0] a_ipitch;
@@ -126,7 +130,13 @@ module bz_cmd_check
         && (d.pad_left <= 4'd7) && (d.pad_right <= 4'd7)
         && (d.pad_top < d.r) && (d.pad_bottom < d.r)
         && (d.pad_left < d.s) && (d.pad_right < d.s)
-        && !d.flags.pool && !d.flags.wstream;
+        && !d.flags.wstream;
+
+    // Pooling follows convolutions only and never a residual add.
+    if (d.flags.pool) begin
+      dim_ok = dim_ok && (d.opcode inside {OP_CONV, OP_DWCONV}) && !d.flags.residual
+          && (d.pool_window inside {4'd2, 4'd3}) && (d.pool_stride inside {2'd1, 2'd2});
+    end
 
     if (d.opcode inside {OP_CONV, OP_DWCONV}) begin
       dim_ok = dim_ok && (d.n == 16'd1);
@@ -146,7 +156,10 @@ module bz_cmd_check
         && (d.ce inside {4'd1, 4'd2, 4'd4, 4'd8})
         && (d.rows >= 5'd1) && (32'(d.rows) <= ARRAY_ROWS)
         && (d.cols >= 5'd1) && (32'(d.cols) <= ARRAY_COLS)
-        && (d.tile_h >= 16'd1) && (d.tile_h <= d.e);
+        && (d.tile_h >= 16'd1);
+    if (!d.flags.pool) begin
+      fold_ok = fold_ok && (d.tile_h <= d.e);
+    end
     if (d.opcode == OP_DWCONV) begin
       fold_ok = fold_ok && (d.p4 == 3'd1) && (d.ce == 4'd1);
     end
@@ -171,6 +184,8 @@ module bz_cmd_check
       a_c4          <= '0;
       a_m4          <= '0;
       a_tile_h_m1   <= '0;
+      a_pool_num_e  <= '0;
+      a_pool_num_f  <= '0;
       a_p4_s        <= '0;
       a_ce_s        <= '0;
       a_ipitch      <= '0;
@@ -188,6 +203,8 @@ module bz_cmd_check
       a_c4          <= GROUPS_W'((17'(d.c) + 17'd3) >> 2);
       a_m4          <= GROUPS_W'((17'(d.m) + 17'd3) >> 2);
       a_tile_h_m1   <= 17'(d.tile_h) - 17'd1;
+      a_pool_num_e  <= 18'(d.e) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
+      a_pool_num_f  <= 18'(d.f) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
       a_p4_s        <= 7'(shift_add(17'(d.s), 4'(d.p4)));
       a_ce_s        <= 8'(shift_add(17'(d.s), d.ce));
       a_ipitch      <= 9'((17'(d.pad_left) + 17'(d.w) + 17'd7) >> 3);
@@ -202,6 +219,17 @@ module bz_cmd_check
   logic [10:0] b_p4_s_ce;
   logic [ 7:0] b_ce_s_m1;
   logic [19:0] b_tile_w_p4;
+  logic [16:0] b_pool_e;  // Ep
+  logic [16:0] b_pool_f;  // Fp
+  logic        b_pool_fits;  // E and F cover one window
+  logic [16:0] b_crows;  // convolution rows of a tile buffer
+  logic [16:0] pool_crows;
+
+  // With POOL a tile of tile_h pooled rows holds (tile_h - 1) stride + window
+  // convolution rows.
+  assign pool_crows = d.flags.pool ?
+      ((d.pool_stride == 2'd2) ? a_tile_h_m1 << 1 : a_tile_h_m1) + 17'(d.pool_window) :
+      a_tile_h_m1 + 17'd1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,13 +239,21 @@ module bz_cmd_check
       b_p4_s_ce   <= '0;
       b_ce_s_m1   <= '0;
       b_tile_w_p4 <= '0;
+      b_pool_e    <= '0;
+      b_pool_f    <= '0;
+      b_pool_fits <= 1'b0;
+      b_crows     <= '0;
     end else if (state_r == CHK_DEC_B) begin
-      b_prod_e    <= 18'(shift_add(a_e_m1[16:0], 4'(d.u)));
-      b_prod_f    <= 18'(shift_add(a_f_m1[16:0], 4'(d.u)));
-      b_rows_raw  <= 20'(shift_add(a_tile_h_m1, 4'(d.u))) + 20'(d.r);
-      b_p4_s_ce   <= 11'(shift_add(17'(a_p4_s), d.ce));
-      b_ce_s_m1   <= a_ce_s - 8'(d.ce);
+      b_prod_e <= 18'(shift_add(a_e_m1[16:0], 4'(d.u)));
+      b_prod_f <= 18'(shift_add(a_f_m1[16:0], 4'(d.u)));
+      b_rows_raw <= 20'(shift_add(pool_crows - 17'd1, 4'(d.u))) + 20'(d.r);
+      b_p4_s_ce <= 11'(shift_add(17'(a_p4_s), d.ce));
+      b_ce_s_m1 <= a_ce_s - 8'(d.ce);
       b_tile_w_p4 <= 20'(shift_add(17'(d.tile_w), 4'(d.p4)));
+      b_pool_e <= ((d.pool_stride == 2'd2) ? 17'(a_pool_num_e >>> 1) : 17'(a_pool_num_e)) + 17'd1;
+      b_pool_f <= ((d.pool_stride == 2'd2) ? 17'(a_pool_num_f >>> 1) : 17'(a_pool_num_f)) + 17'd1;
+      b_pool_fits <= !a_pool_num_e[17] && !a_pool_num_f[17];
+      b_crows <= pool_crows;
     end
   end
 
@@ -227,6 +263,8 @@ module bz_cmd_check
   logic        [11:0] c_rows_in;
   logic        [ 4:0] c_bw;
   logic        [12:0] c_psum_per_col;
+  logic               c_pool_fold_ok;
+  logic        [ 8:0] c_ppitch;
 
   logic signed [18:0] rest_e;
   logic signed [18:0] rest_f;
@@ -247,8 +285,12 @@ module bz_cmd_check
       c_rows_in      <= '0;
       c_bw           <= '0;
       c_psum_per_col <= '0;
+      c_pool_fold_ok <= 1'b0;
+      c_ppitch       <= '0;
     end else if (state_r == CHK_DEC_C) begin
-      c_shape_ok <= shape_ok;
+      c_shape_ok <= shape_ok && (!d.flags.pool || b_pool_fits);
+      c_pool_fold_ok <= !d.flags.pool || (17'(d.tile_h) <= b_pool_e);
+      c_ppitch <= 9'((b_pool_f + 17'd7) >> 3);
       c_spad_ok <= (b_p4_s_ce <= (d.flags.w4 ? 11'd64 : 11'd32)) && (b_ce_s_m1 <= 8'd12)
           && (a_ce_s <= 8'd16);
       c_rows_in <= rows_in;
@@ -284,9 +326,13 @@ module bz_cmd_check
   logic [   SIZE_W-1:0] min_weight_r;
   logic [   SIZE_W-1:0] min_psum_r;
   logic [   SIZE_W-1:0] min_out_r;
+  logic [   SIZE_W-1:0] min_pool_r;
+  logic [     SIZE_W:0] out_total;
+  logic [   SIZE_W-1:0] min_out_total;
 
   assign arith_state = state_r inside {CHK_DIV_G, CHK_DIV_MB, CHK_MUL_P, CHK_MUL_IF_ROWS,
-      CHK_MUL_IF, CHK_MUL_W_P, CHK_MUL_W, CHK_MUL_PSUM, CHK_MUL_OUT_ROWS, CHK_MUL_OUT};
+      CHK_MUL_IF, CHK_MUL_W_P, CHK_MUL_W, CHK_MUL_PSUM, CHK_MUL_OUT_ROWS, CHK_MUL_OUT,
+      CHK_MUL_POOL_ROWS, CHK_MUL_POOL};
   // A cancelled operation may still be running, so a new one waits for the
   // unit and ignores a completion it did not launch.
   assign unit_start = arith_state && !launched_r && !unit_busy;
@@ -333,12 +379,20 @@ module bz_cmd_check
         unit_b = B_W'(d.cols);
       end
       CHK_MUL_OUT_ROWS: begin
-        unit_a = A_W'(d.tile_h);
+        unit_a = A_W'(b_crows);
         unit_b = B_W'(a_m4);
       end
       CHK_MUL_OUT: begin
         unit_a = A_W'(partial_r);
         unit_b = B_W'(a_opitch);
+      end
+      CHK_MUL_POOL_ROWS: begin
+        unit_a = A_W'(d.tile_h);
+        unit_b = B_W'(a_m4);
+      end
+      CHK_MUL_POOL: begin
+        unit_a = A_W'(partial_r);
+        unit_b = B_W'(c_ppitch);
       end
       default: ;
     endcase
@@ -375,6 +429,7 @@ module bz_cmd_check
       min_weight_r <= '0;
       min_psum_r   <= '0;
       min_out_r    <= '0;
+      min_pool_r   <= '0;
     end else begin
       if (i_cancel || unit_finished) begin
         launched_r <= 1'b0;
@@ -384,17 +439,19 @@ module bz_cmd_check
 
       if (unit_finished) begin
         unique case (state_r)
-          CHK_DIV_G:        groups_r <= GROUPS_W'(unit_result);
-          CHK_DIV_MB:       blocks_r <= GROUPS_W'(unit_result);
-          CHK_MUL_P:        pairs_r <= unit_sat;
-          CHK_MUL_IF_ROWS:  partial_r <= unit_sat;
-          CHK_MUL_IF:       min_ifmap_r <= unit_sat;
-          CHK_MUL_W_P:      partial_r <= unit_sat;
-          CHK_MUL_W:        min_weight_r <= unit_sat;
-          CHK_MUL_PSUM:     min_psum_r <= unit_sat;
-          CHK_MUL_OUT_ROWS: partial_r <= unit_sat;
-          CHK_MUL_OUT:      min_out_r <= unit_sat;
-          default:          ;
+          CHK_DIV_G:         groups_r <= GROUPS_W'(unit_result);
+          CHK_DIV_MB:        blocks_r <= GROUPS_W'(unit_result);
+          CHK_MUL_P:         pairs_r <= unit_sat;
+          CHK_MUL_IF_ROWS:   partial_r <= unit_sat;
+          CHK_MUL_IF:        min_ifmap_r <= unit_sat;
+          CHK_MUL_W_P:       partial_r <= unit_sat;
+          CHK_MUL_W:         min_weight_r <= unit_sat;
+          CHK_MUL_PSUM:      min_psum_r <= unit_sat;
+          CHK_MUL_OUT_ROWS:  partial_r <= unit_sat;
+          CHK_MUL_OUT:       min_out_r <= unit_sat;
+          CHK_MUL_POOL_ROWS: partial_r <= unit_sat;
+          CHK_MUL_POOL:      min_pool_r <= d.flags.pool ? unit_sat : '0;
+          default:           ;
         endcase
       end
     end
@@ -416,6 +473,8 @@ module bz_cmd_check
   assign region[REGION_OUT] = d.glb_out;
 
   assign several_passes = pairs_r > SIZE_W'(d.rows);
+  assign out_total = (SIZE_W + 1)'(min_out_r) + (SIZE_W + 1)'(min_pool_r);
+  assign min_out_total = out_total[SIZE_W] ? SIZE_SAT : out_total[SIZE_W-1:0];
 
   always_comb begin
     region_used = '1;
@@ -429,7 +488,7 @@ module bz_cmd_check
     region_min[REGION_PSUM1] = min_psum_r;
     region_min[REGION_PARAM] = SIZE_W'(a_m4);
     region_min[REGION_RESID] = min_out_r;
-    region_min[REGION_OUT] = min_out_r;
+    region_min[REGION_OUT] = min_out_total;
   end
 
   always_ff @(posedge clk) begin
@@ -478,10 +537,10 @@ module bz_cmd_check
     finish_detail = ILL_NONE;
 
     unique case (state_r)
-      CHK_IDLE:         if (i_start) state_nxt = CHK_DEC_A;
-      CHK_DEC_A:        state_nxt = CHK_DEC_B;
-      CHK_DEC_B:        state_nxt = CHK_DEC_C;
-      CHK_DEC_C:        state_nxt = CHK_RULES;
+      CHK_IDLE:          if (i_start) state_nxt = CHK_DEC_A;
+      CHK_DEC_A:         state_nxt = CHK_DEC_B;
+      CHK_DEC_B:         state_nxt = CHK_DEC_C;
+      CHK_DEC_C:         state_nxt = CHK_RULES;
       CHK_RULES: begin
         if (!a_opcode_ok) begin
           finish = 1'b1;
@@ -497,7 +556,7 @@ module bz_cmd_check
         end else if (!c_shape_ok) begin
           finish = 1'b1;
           finish_detail = ILL_SHAPE;
-        end else if (!a_fold_ok) begin
+        end else if (!a_fold_ok || !c_pool_fold_ok) begin
           finish = 1'b1;
           finish_detail = ILL_FOLD;
         end else begin
@@ -517,16 +576,18 @@ module bz_cmd_check
           end
         end
       end
-      CHK_DIV_MB:       if (unit_finished) state_nxt = CHK_MUL_P;
-      CHK_MUL_P:        if (unit_finished) state_nxt = CHK_MUL_IF_ROWS;
-      CHK_MUL_IF_ROWS:  if (unit_finished) state_nxt = CHK_MUL_IF;
-      CHK_MUL_IF:       if (unit_finished) state_nxt = CHK_MUL_W_P;
-      CHK_MUL_W_P:      if (unit_finished) state_nxt = CHK_MUL_W;
-      CHK_MUL_W:        if (unit_finished) state_nxt = CHK_MUL_PSUM;
-      CHK_MUL_PSUM:     if (unit_finished) state_nxt = CHK_MUL_OUT_ROWS;
-      CHK_MUL_OUT_ROWS: if (unit_finished) state_nxt = CHK_MUL_OUT;
-      CHK_MUL_OUT:      if (unit_finished) state_nxt = CHK_ENDS;
-      CHK_ENDS:         state_nxt = CHK_REGION;
+      CHK_DIV_MB:        if (unit_finished) state_nxt = CHK_MUL_P;
+      CHK_MUL_P:         if (unit_finished) state_nxt = CHK_MUL_IF_ROWS;
+      CHK_MUL_IF_ROWS:   if (unit_finished) state_nxt = CHK_MUL_IF;
+      CHK_MUL_IF:        if (unit_finished) state_nxt = CHK_MUL_W_P;
+      CHK_MUL_W_P:       if (unit_finished) state_nxt = CHK_MUL_W;
+      CHK_MUL_W:         if (unit_finished) state_nxt = CHK_MUL_PSUM;
+      CHK_MUL_PSUM:      if (unit_finished) state_nxt = CHK_MUL_OUT_ROWS;
+      CHK_MUL_OUT_ROWS:  if (unit_finished) state_nxt = CHK_MUL_OUT;
+      CHK_MUL_OUT:       if (unit_finished) state_nxt = CHK_MUL_POOL_ROWS;
+      CHK_MUL_POOL_ROWS: if (unit_finished) state_nxt = CHK_MUL_POOL;
+      CHK_MUL_POOL:      if (unit_finished) state_nxt = CHK_ENDS;
+      CHK_ENDS:          state_nxt = CHK_REGION;
       CHK_REGION: begin
         if (!region_ok) begin
           finish = 1'b1;
@@ -539,7 +600,7 @@ module bz_cmd_check
         finish = 1'b1;
         finish_detail = overlap_free ? ILL_NONE : ILL_OVERLAP;
       end
-      default:          state_nxt = CHK_IDLE;
+      default:           state_nxt = CHK_IDLE;
     endcase
 
     if (finish) begin

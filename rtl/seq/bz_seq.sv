@@ -45,6 +45,7 @@ module bz_seq
     input  logic         i_ppu_cmd_ready,
     output bz_ppu_cmd_t  o_ppu_cmd,
     input  logic         i_ppu_done,
+    input  logic         i_ppu_pool_done,
 
     input  logic i_flush,
     output logic o_idle
@@ -80,6 +81,7 @@ module bz_seq
 
   typedef struct packed {
     logic [TILE_WIDTH-1:0] tile;
+    logic [LOAD_WIDTH-1:0] need;  // load completions before parameters and residual are in
     bz_ppu_cmd_t           cmd;
   } ppu_entry_t;
 
@@ -116,7 +118,12 @@ module bz_seq
   glb_size_t                                 obuf_size;
   logic                                      idouble;
   logic                                      odouble;
-  logic           [          PAIR_WIDTH-1:0] tile_rows_u;
+  logic           [               IMG_W-1:0] total_rows;
+  logic           [               IMG_W-1:0] pool_f;
+  logic           [               IMG_W-1:0] pool_pitch;
+  glb_size_t                                 conv_size;
+  glb_size_t                                 conv_pitch;
+  logic                                      rdouble;
   logic           [          AXI_ADDR_W-1:0] out_tile_stride;
   logic           [         COUNT_WIDTH-1:0] early_blocks;
   logic                                      weight_split;
@@ -132,6 +139,7 @@ module bz_seq
   logic           [          TILE_WIDTH-1:0] gen_tile;
   logic           [          LOAD_WIDTH-1:0] gen_filter_need;
   logic           [          LOAD_WIDTH-1:0] gen_ifmap_need;
+  logic           [          LOAD_WIDTH-1:0] gen_ppu_need;
   filter_entry_t                             filter_in;
   filter_entry_t                             filter_head;
   logic           [          PAIR_WIDTH-1:0] gen_vpass;
@@ -169,6 +177,7 @@ module bz_seq
   logic           [          LOAD_WIDTH-1:0] loads_done_r;
   logic           [          PASS_WIDTH-1:0] ppu_done_r;
   logic           [          PASS_WIDTH-1:0] ppu_issued_r;
+  logic           [          TILE_WIDTH-1:0] pool_done_r;
   logic           [          TILE_WIDTH-1:0] stores_read_r;
   logic           [       PENDING_WIDTH-1:0] store_reads_pending_r;
   logic           [       PENDING_WIDTH-1:0] stores_pending_r;
@@ -230,7 +239,12 @@ module bz_seq
       .o_obuf_size      (obuf_size),
       .o_idouble        (idouble),
       .o_odouble        (odouble),
-      .o_tile_rows_u    (tile_rows_u),
+      .o_total_rows     (total_rows),
+      .o_pool_f         (pool_f),
+      .o_pool_pitch     (pool_pitch),
+      .o_conv_size      (conv_size),
+      .o_conv_pitch     (conv_pitch),
+      .o_rdouble        (rdouble),
       .o_out_tile_stride(out_tile_stride),
       .o_early_blocks   (early_blocks),
       .o_weight_split   (weight_split),
@@ -251,6 +265,7 @@ module bz_seq
       .i_start       (run_start),
       .i_layer       (layer_r),
       .i_c4          (c4),
+      .i_m4          (m4),
       .i_groups      (groups),
       .i_blocks      (blocks),
       .i_block_words (block_words),
@@ -264,7 +279,12 @@ module bz_seq
       .i_obuf_size   (obuf_size),
       .i_idouble     (idouble),
       .i_odouble     (odouble),
-      .i_tile_rows_u (tile_rows_u),
+      .i_total_rows  (total_rows),
+      .i_pool_f      (pool_f),
+      .i_pool_pitch  (pool_pitch),
+      .i_conv_size   (conv_size),
+      .i_conv_pitch  (conv_pitch),
+      .i_rdouble     (rdouble),
       .i_early_blocks(early_blocks),
       .i_weight_split(weight_split),
       .i_ifmap_split (ifmap_split),
@@ -281,6 +301,7 @@ module bz_seq
       .o_tile        (gen_tile),
       .o_filter_need (gen_filter_need),
       .o_ifmap_need  (gen_ifmap_need),
+      .o_ppu_need    (gen_ppu_need),
       .o_vpass       (gen_vpass),
       .o_mark_valid  (gen_mark_valid),
       .i_mark_ready  (gen_mark_ready),
@@ -297,6 +318,7 @@ module bz_seq
   assign ifmap_in.need = gen_ifmap_need;
   assign ifmap_in.cmd  = gen_ifmap;
   assign ppu_in.tile   = gen_tile;
+  assign ppu_in.need   = gen_ppu_need;
   assign ppu_in.cmd    = gen_ppu;
 
   bz_fifo #(
@@ -381,7 +403,7 @@ module bz_seq
   assign out_buffers = odouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
   assign filter_open = !i_flush && (loads_done_r >= filter_head.need);
   assign ifmap_open = !i_flush && (loads_done_r >= ifmap_head.need);
-  assign ppu_open    = !i_flush && (loads_done_r >= LOADS_PARAM)
+  assign ppu_open    = !i_flush && (loads_done_r >= ppu_head.need)
                     && (ppu_head.tile < stores_read_r + out_buffers);
 
   assign o_filter_cmd_valid = filter_pending && filter_open;
@@ -413,7 +435,10 @@ module bz_seq
       .i_ipitch          (ipitch),
       .i_ibuf_size       (ibuf_size),
       .i_idouble         (idouble),
-      .i_tile_rows_u     (tile_rows_u),
+      .i_total_rows      (total_rows),
+      .i_pool_f          (pool_f),
+      .i_conv_size       (conv_size),
+      .i_rdouble         (rdouble),
       .i_out_tile_stride (out_tile_stride),
       .i_early_blocks    (early_blocks),
       .i_weight_split    (weight_split),
@@ -430,6 +455,7 @@ module bz_seq
       .i_mark_obuf       (mark_head.obuf),
       .i_mark_last       (mark_head.last),
       .i_ppu_done_count  (ppu_done_r),
+      .i_pool_done_count (pool_done_r),
       .o_store_valid     (o_store_valid),
       .i_store_ready     (i_store_ready),
       .o_store_cmd       (o_store_cmd),
@@ -445,7 +471,11 @@ module bz_seq
       loads_done_r <= '0;
       ppu_done_r   <= '0;
       ppu_issued_r <= '0;
+      pool_done_r  <= '0;
     end else begin
+      if (i_ppu_pool_done) begin
+        pool_done_r <= pool_done_r + 1'b1;
+      end
       if (i_load_done) begin
         loads_done_r <= loads_done_r + 1'b1;
       end
@@ -508,6 +538,13 @@ module bz_seq
   a_final_pass_to_ppu :
   assert property (@(posedge clk) disable iff (!clear_n)
       push |-> gen_psum.to_ppu == (gen_vpass == vpasses - 1'b1) && push_ppu == gen_psum.to_ppu);
+
+  a_pool_alone :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      push_ppu && !push |-> gen_ppu.kind == PPU_POOL && layer_r.desc.flags.pool);
+
+  a_needs_ppu :
+  assert property (@(posedge clk) disable iff (!clear_n) push_ppu |-> gen_ppu_need >= LOADS_PARAM);
 
   a_ppu_done_issued :
   assert property (@(posedge clk) disable iff (!clear_n) ppu_done_r <= ppu_issued_r);

@@ -6,36 +6,41 @@ module bz_seq_layer
     parameter int COUNT_WIDTH = 12,
     parameter int PAIR_WIDTH  = 14
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         i_start,
+    input logic clk,
+    input logic rst_n,
+    input logic i_start,
     // Only some descriptor fields are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bz_desc_t                     i_desc,
+    input bz_desc_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         o_done,
-    output logic      [ COUNT_WIDTH-1:0] o_c4,
-    output logic      [ COUNT_WIDTH-1:0] o_m4,
-    output logic      [ COUNT_WIDTH-1:0] o_groups,           // G = C4 / ce, 1 for DWCONV
-    output logic      [ COUNT_WIDTH-1:0] o_blocks,           // MB = ceil(M4 / p4)
-    output logic      [  PAIR_WIDTH-1:0] o_pairs,            // P = G R
-    output logic      [  PAIR_WIDTH-1:0] o_vpasses,          // ceil(P / rows)
-    output logic      [WBLK_WORDS_W-1:0] o_block_words,      // Bw
-    output glb_size_t                    o_block_stride,     // P Bw
-    output glb_size_t                    o_vpass_stride,     // rows Bw
-    output logic      [       IMG_W-1:0] o_ipitch,
-    output logic      [       IMG_W-1:0] o_opitch,
-    output logic      [       IMG_W-1:0] o_npos,
-    output logic      [       IMG_W-1:0] o_if_words,
-    output glb_size_t                    o_ibuf_size,
-    output glb_size_t                    o_obuf_size,
-    output logic                         o_idouble,
-    output logic                         o_odouble,
-    output logic      [  PAIR_WIDTH-1:0] o_tile_rows_u,      // tile_h U
-    output logic      [  AXI_ADDR_W-1:0] o_out_tile_stride,
-    output logic      [ COUNT_WIDTH-1:0] o_early_blocks,     // blocks of the first pass, 1 or 2
-    output logic                         o_weight_split,     // one load per weight block
-    output logic                         o_ifmap_split       // one load per group of tile 0
+    output logic o_done,
+    output logic [COUNT_WIDTH-1:0] o_c4,
+    output logic [COUNT_WIDTH-1:0] o_m4,
+    output logic [COUNT_WIDTH-1:0] o_groups,  // G = C4 / ce, 1 for DWCONV
+    output logic [COUNT_WIDTH-1:0] o_blocks,  // MB = ceil(M4 / p4)
+    output logic [PAIR_WIDTH-1:0] o_pairs,  // P = G R
+    output logic [PAIR_WIDTH-1:0] o_vpasses,  // ceil(P / rows)
+    output logic [WBLK_WORDS_W-1:0] o_block_words,  // Bw
+    output glb_size_t o_block_stride,  // P Bw
+    output glb_size_t o_vpass_stride,  // rows Bw
+    output logic [IMG_W-1:0] o_ipitch,
+    output logic [IMG_W-1:0] o_opitch,
+    output logic [IMG_W-1:0] o_npos,
+    output logic [IMG_W-1:0] o_if_words,
+    output glb_size_t o_ibuf_size,
+    output glb_size_t o_obuf_size,
+    output logic o_idouble,
+    output logic o_odouble,
+    output logic [IMG_W-1:0] o_total_rows,  // tile rows of the layer, E or Ep
+    output logic [IMG_W-1:0] o_pool_f,  // Fp
+    output logic [IMG_W-1:0] o_pool_pitch,  // ceil(Fp / 8)
+    output glb_size_t o_conv_size,  // convolution part of an output buffer
+    output glb_size_t o_conv_pitch,  // crows opitch, the group pitch with POOL
+    output logic o_rdouble,
+    output logic [AXI_ADDR_W-1:0] o_out_tile_stride,
+    output logic [COUNT_WIDTH-1:0] o_early_blocks,  // blocks of the first pass, 1 or 2
+    output logic o_weight_split,  // one load per weight block
+    output logic o_ifmap_split  // one load per group of tile 0
 );
 
   localparam int MUL_A_WIDTH = AXI_ADDR_W;
@@ -58,7 +63,8 @@ module bz_seq_layer
     STEP_IBUF,
     STEP_OROWS,
     STEP_OBUF,
-    STEP_TILE_ROWS_U,
+    STEP_PROWS,
+    STEP_PBUF,
     STEP_OUT_STRIDE,
     STEP_FINISH,
     STEP_DONE
@@ -103,7 +109,13 @@ module bz_seq_layer
   logic      [ MUL_A_WIDTH-1:0] obuf_size_r;
   logic                         idouble_r;
   logic                         odouble_r;
-  logic      [  PAIR_WIDTH-1:0] tile_rows_u_r;
+  logic      [       DIM_W-1:0] crows;  // convolution rows of a tile buffer
+  logic      [       DIM_W-1:0] pool_e;
+  logic      [       DIM_W-1:0] pool_f;
+  logic      [       IMG_W-1:0] pool_pitch;
+  logic      [ MUL_A_WIDTH-1:0] conv_pitch_r;
+  logic      [ MUL_A_WIDTH-1:0] conv_size_r;
+  logic                         rdouble_r;
   logic      [  AXI_ADDR_W-1:0] out_tile_stride_r;
   logic      [ MUL_A_WIDTH-1:0] window_sum;
   logic      [       DIM_W-1:0] first_rows;
@@ -124,6 +136,27 @@ module bz_seq_layer
       block_words = WBLK_WORDS_W'((block_size_r + 11'd1) >> 1);
     end
   end
+
+  // POOLED SHAPE
+  // A tile of tile_h pooled rows holds (tile_h - 1) stride + window
+  // convolution rows. The stride is 1 or 2, so the divisions are shifts.
+  always_comb begin
+    if (!i_desc.flags.pool) begin
+      crows = i_desc.tile_h;
+    end else if (i_desc.pool_stride == 2'd2) begin
+      crows = ((i_desc.tile_h - 1'b1) << 1) + DIM_W'(i_desc.pool_window);
+    end else begin
+      crows = i_desc.tile_h - 1'b1 + DIM_W'(i_desc.pool_window);
+    end
+  end
+
+  assign pool_e = ((i_desc.pool_stride == 2'd2) ?
+      (i_desc.e + DIM_W'({i_desc.pool_pad, 1'b0}) - DIM_W'(i_desc.pool_window)) >> 1 :
+      i_desc.e + DIM_W'({i_desc.pool_pad, 1'b0}) - DIM_W'(i_desc.pool_window)) + 1'b1;
+  assign pool_f = ((i_desc.pool_stride == 2'd2) ?
+      (i_desc.f + DIM_W'({i_desc.pool_pad, 1'b0}) - DIM_W'(i_desc.pool_window)) >> 1 :
+      i_desc.f + DIM_W'({i_desc.pool_pad, 1'b0}) - DIM_W'(i_desc.pool_window)) + 1'b1;
+  assign pool_pitch = IMG_W'((pool_f + 16'd7) >> 3);
 
   // STEP OPERANDS
   always_comb begin
@@ -177,7 +210,7 @@ module bz_seq_layer
         mul_b = MUL_B_WIDTH'(i_desc.ce);
       end
       STEP_WINDOW: begin
-        mul_a = MUL_A_WIDTH'(i_desc.tile_h - 1'b1);
+        mul_a = MUL_A_WIDTH'(crows - 1'b1);
         mul_b = MUL_B_WIDTH'(i_desc.u);
       end
       STEP_IROWS: begin
@@ -189,16 +222,20 @@ module bz_seq_layer
         mul_b = MUL_B_WIDTH'(c4);
       end
       STEP_OROWS: begin
-        mul_a = MUL_A_WIDTH'(i_desc.tile_h);
+        mul_a = MUL_A_WIDTH'(crows);
         mul_b = MUL_B_WIDTH'(opitch);
       end
       STEP_OBUF: begin
-        mul_a = scratch_r;
+        mul_a = conv_pitch_r;
         mul_b = MUL_B_WIDTH'(m4);
       end
-      STEP_TILE_ROWS_U: begin
-        mul_a = MUL_A_WIDTH'(i_desc.tile_h);
-        mul_b = MUL_B_WIDTH'(i_desc.u);
+      STEP_PROWS: begin
+        mul_a = i_desc.flags.pool ? MUL_A_WIDTH'(i_desc.tile_h) : '0;
+        mul_b = MUL_B_WIDTH'(pool_pitch);
+      end
+      STEP_PBUF: begin
+        mul_a = scratch_r;
+        mul_b = MUL_B_WIDTH'(m4);
       end
       STEP_OUT_STRIDE: begin
         mul_a = MUL_A_WIDTH'(i_desc.out_row_stride);
@@ -286,9 +323,10 @@ module bz_seq_layer
         end
         STEP_IROWS:        scratch_r <= product;
         STEP_IBUF:         ibuf_size_r <= product;
-        STEP_OROWS:        scratch_r <= product;
-        STEP_OBUF:         obuf_size_r <= product;
-        STEP_TILE_ROWS_U:  tile_rows_u_r <= PAIR_WIDTH'(product);
+        STEP_OROWS:        conv_pitch_r <= product;
+        STEP_OBUF:         conv_size_r <= product;
+        STEP_PROWS:        scratch_r <= product;
+        STEP_PBUF:         obuf_size_r <= conv_size_r + product;
         STEP_OUT_STRIDE:   out_tile_stride_r <= product;
         default:           ;
       endcase
@@ -300,6 +338,7 @@ module bz_seq_layer
     if (step_r == STEP_FINISH) begin
       idouble_r <= ({ibuf_size_r, 1'b0} <= (MUL_A_WIDTH + 1)'(i_desc.glb_ifmap.size));
       odouble_r <= ({obuf_size_r, 1'b0} <= (MUL_A_WIDTH + 1)'(i_desc.glb_out.size));
+      rdouble_r <= ({conv_size_r, 1'b0} <= (MUL_A_WIDTH + 1)'(i_desc.glb_resid.size));
     end
   end
 
@@ -307,7 +346,7 @@ module bz_seq_layer
   // The first horizontal pass spans two blocks when it has more jobs than
   // tile 0 has rows. A pass over more blocks than that waits for the late
   // ones.
-  assign first_rows = (i_desc.tile_h < i_desc.e) ? i_desc.tile_h : i_desc.e;
+  assign first_rows = (crows < i_desc.e) ? crows : i_desc.e;
   assign o_early_blocks = (blocks_r > COUNT_WIDTH'(1) && DIM_W'(i_desc.cols) > first_rows) ?
       COUNT_WIDTH'(2) : COUNT_WIDTH'(1);
 
@@ -336,7 +375,12 @@ module bz_seq_layer
   assign o_obuf_size = GLB_SIZE_W'(obuf_size_r);
   assign o_idouble = idouble_r;
   assign o_odouble = odouble_r;
-  assign o_tile_rows_u = tile_rows_u_r;
+  assign o_total_rows = IMG_W'(i_desc.flags.pool ? pool_e : i_desc.e);
+  assign o_pool_f = IMG_W'(pool_f);
+  assign o_pool_pitch = pool_pitch;
+  assign o_conv_size = GLB_SIZE_W'(conv_size_r);
+  assign o_conv_pitch = GLB_SIZE_W'(conv_pitch_r);
+  assign o_rdouble = rdouble_r;
   assign o_out_tile_stride = out_tile_stride_r;
 
   // ASSERTIONS

@@ -26,7 +26,10 @@ module bz_seq_load
     input logic      [       IMG_W-1:0] i_ipitch,
     input glb_size_t                    i_ibuf_size,
     input logic                         i_idouble,
-    input logic      [  PAIR_WIDTH-1:0] i_tile_rows_u,
+    input logic      [       IMG_W-1:0] i_total_rows,
+    input logic      [       IMG_W-1:0] i_pool_f,
+    input glb_size_t                    i_conv_size,
+    input logic                         i_rdouble,
     input logic      [  AXI_ADDR_W-1:0] i_out_tile_stride,
     input logic      [ COUNT_WIDTH-1:0] i_early_blocks,
     input logic                         i_weight_split,
@@ -49,6 +52,7 @@ module bz_seq_load
     input  glb_addr_t                    i_mark_obuf,
     input  logic                         i_mark_last,
     input  logic        [PASS_WIDTH-1:0] i_ppu_done_count,
+    input  logic        [TILE_WIDTH-1:0] i_pool_done_count,
     output logic                         o_store_valid,
     input  logic                         i_store_ready,
     output bz_dma_cmd_t                  o_store_cmd,
@@ -68,7 +72,8 @@ module bz_seq_load
     LD_PITCH,
     LD_PITCH_WAIT,
     LD_GATE,
-    LD_IFMAP
+    LD_IFMAP,
+    LD_RESID
   } load_state_e;
 
   localparam int MUL_A_WIDTH = AXI_ADDR_W;
@@ -80,11 +85,23 @@ module bz_seq_load
   layer_tag_t                    tag;
   load_state_e                   load_state_r;
   logic        [ TILE_WIDTH-1:0] tile_r;
-  logic        [  ROW_WIDTH-1:0] e0_r;
-  logic        [  ROW_WIDTH-1:0] h0_r;
+  logic        [  ROW_WIDTH-1:0] p0_r;
+  // The load side takes only the stored rows of a tile.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  ROW_WIDTH-1:0] e0;
+  logic        [  ROW_WIDTH-1:0] h0;
+  logic        [  ROW_WIDTH-1:0] tile_rows;
+  logic        [  ROW_WIDTH-1:0] span;
+  logic                          top_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          tile_end;
+  load_state_e                   next_tile;
+  logic                          resid_fits;
+  logic        [ TILE_WIDTH-1:0] resid_buffers;
+  logic        [ AXI_ADDR_W-1:0] resid_addr_r;
+  glb_addr_t                     resid_glb;
   logic                          tile_busy;
   logic        [  ROW_WIDTH-1:0] rows_out;
-  logic        [  ROW_WIDTH-1:0] span;
   logic        [  ROW_WIDTH-1:0] y_lo;
   logic        [  ROW_WIDTH-1:0] y_hi;
   logic        [  ROW_WIDTH-1:0] rows_in;
@@ -156,18 +173,13 @@ module bz_seq_load
         LD_ADDR_WAIT:  if (!mul_busy) load_state_r <= LD_PITCH;
         LD_PITCH:      load_state_r <= LD_PITCH_WAIT;
         LD_PITCH_WAIT: if (!mul_busy) load_state_r <= LD_GATE;
-        LD_GATE:       if (tile_fits) load_state_r <= LD_IFMAP;
+        LD_GATE:       if (tile_fits && resid_fits) load_state_r <= LD_IFMAP;
         LD_IFMAP: begin
           if (i_load_ready && group_end) begin
-            if (tile_r == '0 && wblock_r != i_blocks) begin
-              load_state_r <= LD_WEIGHT;
-            end else if (tile_last) begin
-              load_state_r <= LD_IDLE;
-            end else begin
-              load_state_r <= LD_TILE;
-            end
+            load_state_r <= desc.flags.residual ? LD_RESID : next_tile;
           end
         end
+        LD_RESID:      if (i_load_ready) load_state_r <= next_tile;
         default:       load_state_r <= LD_IDLE;
       endcase
     end
@@ -175,16 +187,31 @@ module bz_seq_load
 
   assign o_handover = (load_state_r == LD_HANDOVER) && i_store_reads_idle;
 
+  // A tile's loads end with its ifmap, or with its residual under RESIDUAL.
+  // Tile 0 is followed by the weight blocks that the first pass did not
+  // need.
+  assign tile_end = i_load_ready && ((load_state_r == LD_RESID)
+                 || (load_state_r == LD_IFMAP && group_end && !desc.flags.residual));
+  always_comb begin
+    if (tile_r == '0 && wblock_r != i_blocks) begin
+      next_tile = LD_WEIGHT;
+    end else if (tile_last) begin
+      next_tile = LD_IDLE;
+    end else begin
+      next_tile = LD_TILE;
+    end
+  end
+
   // TILE COUNTERS
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
-      tile_r <= '0;
-      e0_r   <= '0;
-      h0_r   <= '0;
-    end else if (load_state_r == LD_IFMAP && i_load_ready && group_end) begin
-      tile_r <= tile_r + 1'b1;
-      e0_r   <= e0_r + ROW_WIDTH'(desc.tile_h);
-      h0_r   <= h0_r + ROW_WIDTH'(i_tile_rows_u);
+      tile_r       <= '0;
+      p0_r         <= '0;
+      resid_addr_r <= {desc.resid_addr_hi, desc.resid_addr_lo};
+    end else if (tile_end) begin
+      tile_r       <= tile_r + 1'b1;
+      p0_r         <= p0_r + ROW_WIDTH'(desc.tile_h);
+      resid_addr_r <= resid_addr_r + i_out_tile_stride;
     end
   end
 
@@ -220,24 +247,32 @@ module bz_seq_load
   bz_seq_tile #(
       .ROW_WIDTH(ROW_WIDTH)
   ) u_tile (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .i_start   (load_state_r == LD_TILE),
-      .i_e0      (e0_r),
-      .i_h0      (h0_r),
-      .i_e       (ROW_WIDTH'(desc.e)),
-      .i_h       (ROW_WIDTH'(desc.h)),
-      .i_tile_h  (ROW_WIDTH'(desc.tile_h)),
-      .i_u       (desc.u),
-      .i_r       (desc.r),
-      .i_pad_top (desc.pad_top),
-      .o_busy    (tile_busy),
-      .o_rows_out(rows_out),
-      .o_span    (span),
-      .o_y_lo    (y_lo),
-      .o_y_hi    (y_hi),
-      .o_rows_in (rows_in),
-      .o_last    (tile_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_start      (load_state_r == LD_TILE),
+      .i_p0         (p0_r),
+      .i_total      (ROW_WIDTH'(i_total_rows)),
+      .i_e          (ROW_WIDTH'(desc.e)),
+      .i_h          (ROW_WIDTH'(desc.h)),
+      .i_tile_h     (ROW_WIDTH'(desc.tile_h)),
+      .i_u          (desc.u),
+      .i_r          (desc.r),
+      .i_pad_top    (desc.pad_top),
+      .i_pool       (desc.flags.pool),
+      .i_pool_window(desc.pool_window[1:0]),
+      .i_pool_stride(desc.pool_stride),
+      .i_pool_pad   (desc.pool_pad),
+      .o_busy       (tile_busy),
+      .o_e0         (e0),
+      .o_h0         (h0),
+      .o_rows_out   (rows_out),
+      .o_span       (span),
+      .o_y_lo       (y_lo),
+      .o_y_hi       (y_hi),
+      .o_rows_in    (rows_in),
+      .o_tile_rows  (tile_rows),
+      .o_top_pad    (top_pad),
+      .o_last       (tile_last)
   );
 
   // TILE PRODUCTS
@@ -273,9 +308,15 @@ module bz_seq_load
   assign buffers = i_idouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
   assign tile_fits = (tile_r < tiles_done_r + buffers);
 
+  // The residual tile buffer follows the same rule with its own count.
+  assign resid_buffers = i_rdouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
+  assign resid_fits = !desc.flags.residual || (tile_r < tiles_done_r + resid_buffers);
+  assign resid_glb = (i_rdouble && tile_r[0]) ?
+      GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size)) : desc.glb_resid.base[GLB_ADDR_W-1:0];
+
   // LOAD COMMAND
   assign o_load_valid = (load_state_r == LD_PARAM) || (load_state_r == LD_WEIGHT)
-                     || (load_state_r == LD_IFMAP);
+                     || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID);
 
   always_comb begin
     o_load_cmd      = '0;
@@ -312,6 +353,15 @@ module bz_seq_load
           o_load_cmd.stride2 = desc.if_group_stride;
         end
       end
+      LD_RESID: begin
+        o_load_cmd.addr     = resid_addr_r;
+        o_load_cmd.len0     = DMA_LEN_W'({desc.f, 2'd0});
+        o_load_cmd.cnt1     = DMA_CNT_W'(rows_out);
+        o_load_cmd.stride1  = desc.out_row_stride;
+        o_load_cmd.cnt2     = DMA_CNT_W'(i_m4);
+        o_load_cmd.stride2  = desc.out_group_stride;
+        o_load_cmd.glb_addr = resid_glb;
+      end
       default: ;
     endcase
   end
@@ -320,6 +370,7 @@ module bz_seq_load
   // A tile is stored once the PPU has finished every horizontal pass up to
   // its end mark.
   assign store_take   = i_mark_valid && (i_ppu_done_count >= i_mark_passes)
+                     && (!desc.flags.pool || i_pool_done_count > tiles_done_r)
                      && (!store_valid_r || i_store_ready);
   assign o_mark_ready = store_take;
 
@@ -345,7 +396,7 @@ module bz_seq_load
       o_store_cmd.tag      <= tag;
       o_store_cmd.last     <= i_mark_last;
       o_store_cmd.addr     <= store_addr_r;
-      o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd0});
+      o_store_cmd.len0     <= DMA_LEN_W'({desc.flags.pool ? i_pool_f : IMG_W'(desc.f), 2'd0});
       o_store_cmd.cnt1     <= DMA_CNT_W'(i_mark_rows);
       o_store_cmd.stride1  <= desc.out_row_stride;
       o_store_cmd.cnt2     <= DMA_CNT_W'(i_m4);
@@ -388,8 +439,7 @@ module bz_seq_load
 
   a_tile_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_state_r == LD_GATE |-> rows_in == y_hi - y_lo + 1'b1 && span < i_tile_rows_u + 1'b1
-                                  && rows_out != '0);
+      load_state_r == LD_GATE |-> rows_in == y_hi - y_lo + 1'b1 && rows_out != '0);
 
   a_store_after_ppu :
   assert property (@(posedge clk) disable iff (!rst_n)

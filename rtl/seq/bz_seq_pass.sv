@@ -3,6 +3,7 @@ module bz_seq_pass
   import bz_pkg::*;
   import bz_desc_pkg::*;
   import bz_noc_pkg::*;
+  import bz_ppu_pkg::*;
   import bz_seq_pkg::*;
 #(
     parameter int COUNT_WIDTH = 12,
@@ -20,6 +21,10 @@ module bz_seq_pass
     input bz_layer_t                    i_layer,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [ COUNT_WIDTH-1:0] i_c4,
+    // M4 is at most 1024, one bit below the count width.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [ COUNT_WIDTH-1:0] i_m4,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [ COUNT_WIDTH-1:0] i_groups,
     input logic      [ COUNT_WIDTH-1:0] i_blocks,
     input logic      [WBLK_WORDS_W-1:0] i_block_words,
@@ -33,7 +38,12 @@ module bz_seq_pass
     input glb_size_t                    i_obuf_size,
     input logic                         i_idouble,
     input logic                         i_odouble,
-    input logic      [  PAIR_WIDTH-1:0] i_tile_rows_u,
+    input logic      [       IMG_W-1:0] i_total_rows,
+    input logic      [       IMG_W-1:0] i_pool_f,
+    input logic      [       IMG_W-1:0] i_pool_pitch,
+    input glb_size_t                    i_conv_size,
+    input glb_size_t                    i_conv_pitch,
+    input logic                         i_rdouble,
     input logic      [ COUNT_WIDTH-1:0] i_early_blocks,
     input logic                         i_weight_split,
     input logic                         i_ifmap_split,
@@ -52,6 +62,7 @@ module bz_seq_pass
     output logic [TILE_WIDTH-1:0] o_tile,
     output logic [LOAD_WIDTH-1:0] o_filter_need,  // load completions before the weights are in
     output logic [LOAD_WIDTH-1:0] o_ifmap_need,  // and before the ifmap rows are in
+    output logic [LOAD_WIDTH-1:0] o_ppu_need,  // and before the parameters and residual are in
     output logic [PAIR_WIDTH-1:0] o_vpass,
 
     // TILE MARKS
@@ -75,6 +86,8 @@ module bz_seq_pass
     ST_PAIR_STEP_WAIT,
     ST_OUT_PITCH,
     ST_OUT_PITCH_WAIT,
+    ST_POOL_PITCH,
+    ST_POOL_PITCH_WAIT,
     ST_TILE_SET,
     ST_VSTART,
     ST_WALK,
@@ -82,6 +95,7 @@ module bz_seq_pass
     ST_MERGE,
     ST_PUSH,
     ST_NEXT,
+    ST_POOL,
     ST_MARK,
     ST_DONE
   } state_e;
@@ -97,8 +111,14 @@ module bz_seq_pass
 
   // TILE STATE
   logic [TILE_WIDTH-1:0] tile_r;
+  logic [ROW_WIDTH-1:0] p0_r;  // first tile row, pooled with POOL
   logic [ROW_WIDTH-1:0] e0_r;
   logic [ROW_WIDTH-1:0] h0_r;
+  logic [ROW_WIDTH-1:0] tile_rows;
+  logic top_pad;
+  glb_size_t pool_pitch_r;  // pooled group pitch of the tile
+  glb_addr_t rbuf_r;
+  logic residual_loads;
   logic tile_busy;
   logic [ROW_WIDTH-1:0] rows_out;
   logic [ROW_WIDTH-1:0] span;
@@ -226,24 +246,32 @@ module bz_seq_pass
   bz_seq_tile #(
       .ROW_WIDTH(ROW_WIDTH)
   ) u_tile (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .i_start   (state_r == ST_TILE),
-      .i_e0      (e0_r),
-      .i_h0      (h0_r),
-      .i_e       (ROW_WIDTH'(desc.e)),
-      .i_h       (ROW_WIDTH'(desc.h)),
-      .i_tile_h  (ROW_WIDTH'(desc.tile_h)),
-      .i_u       (desc.u),
-      .i_r       (desc.r),
-      .i_pad_top (desc.pad_top),
-      .o_busy    (tile_busy),
-      .o_rows_out(rows_out),
-      .o_span    (span),
-      .o_y_lo    (y_lo),
-      .o_y_hi    (y_hi),
-      .o_rows_in (rows_in),
-      .o_last    (tile_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_start      (state_r == ST_TILE),
+      .i_p0         (p0_r),
+      .i_total      (ROW_WIDTH'(i_total_rows)),
+      .i_e          (ROW_WIDTH'(desc.e)),
+      .i_h          (ROW_WIDTH'(desc.h)),
+      .i_tile_h     (ROW_WIDTH'(desc.tile_h)),
+      .i_u          (desc.u),
+      .i_r          (desc.r),
+      .i_pad_top    (desc.pad_top),
+      .i_pool       (desc.flags.pool),
+      .i_pool_window(desc.pool_window[1:0]),
+      .i_pool_stride(desc.pool_stride),
+      .i_pool_pad   (desc.pool_pad),
+      .o_busy       (tile_busy),
+      .o_e0         (e0_r),
+      .o_h0         (h0_r),
+      .o_rows_out   (rows_out),
+      .o_span       (span),
+      .o_y_lo       (y_lo),
+      .o_y_hi       (y_hi),
+      .o_rows_in    (rows_in),
+      .o_tile_rows  (tile_rows),
+      .o_top_pad    (top_pad),
+      .o_last       (tile_last)
   );
 
   always_comb begin
@@ -265,6 +293,11 @@ module bz_seq_pass
         mul_start = 1'b1;
         mul_a     = MUL_A_WIDTH'(rows_out);
         mul_b     = MUL_B_WIDTH'(i_opitch);
+      end
+      ST_POOL_PITCH: begin
+        mul_start = 1'b1;
+        mul_a     = MUL_A_WIDTH'(tile_rows);
+        mul_b     = MUL_B_WIDTH'(i_pool_pitch);
       end
       default: ;
     endcase
@@ -291,7 +324,7 @@ module bz_seq_pass
   assign push_ready = i_filter_ready && i_ifmap_ready && i_psum_ready
                    && (!last_vpass_r || i_ppu_ready);
   assign o_push = (state_r == ST_PUSH) && push_ready;
-  assign o_push_ppu = o_push && last_vpass_r;
+  assign o_push_ppu = (o_push && last_vpass_r) || (state_r == ST_POOL && i_ppu_ready);
   assign o_mark_valid = (state_r == ST_MARK);
   assign o_done = (state_r == ST_DONE);
 
@@ -308,14 +341,23 @@ module bz_seq_pass
         ST_PAIR_STEP:        state_r <= ST_PAIR_STEP_WAIT;
         ST_PAIR_STEP_WAIT:   if (!mul_busy) state_r <= ST_OUT_PITCH;
         ST_OUT_PITCH:        state_r <= ST_OUT_PITCH_WAIT;
-        ST_OUT_PITCH_WAIT:   if (!mul_busy) state_r <= ST_TILE_SET;
+        ST_OUT_PITCH_WAIT:   if (!mul_busy) state_r <= ST_POOL_PITCH;
+        ST_POOL_PITCH:       state_r <= ST_POOL_PITCH_WAIT;
+        ST_POOL_PITCH_WAIT:  if (!mul_busy) state_r <= ST_TILE_SET;
         ST_TILE_SET:         state_r <= ST_VSTART;
         ST_VSTART:           state_r <= ST_WALK;
         ST_WALK:             if (walk_done) state_r <= ST_SPAN;
         ST_SPAN:             state_r <= ST_MERGE;
         ST_MERGE:            state_r <= ST_PUSH;
         ST_PUSH:             if (push_ready) state_r <= ST_NEXT;
-        ST_NEXT:             state_r <= next_pass ? ST_WALK : ST_MARK;
+        ST_NEXT: begin
+          if (next_pass) begin
+            state_r <= ST_WALK;
+          end else begin
+            state_r <= desc.flags.pool ? ST_POOL : ST_MARK;
+          end
+        end
+        ST_POOL:             if (i_ppu_ready) state_r <= ST_MARK;
         ST_MARK: begin
           if (i_mark_ready) begin
             state_r <= tile_last ? ST_DONE : ST_TILE;
@@ -331,22 +373,19 @@ module bz_seq_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tile_r   <= '0;
-      e0_r     <= '0;
-      h0_r     <= '0;
+      p0_r     <= '0;
       passes_r <= '0;
     end else if (state_r == ST_IDLE) begin
       tile_r   <= '0;
-      e0_r     <= '0;
-      h0_r     <= '0;
+      p0_r     <= '0;
       passes_r <= '0;
     end else begin
-      if (o_push_ppu) begin
+      if (o_push && last_vpass_r) begin
         passes_r <= passes_r + 1'b1;
       end
       if (state_r == ST_MARK && i_mark_ready) begin
         tile_r <= tile_r + 1'b1;
-        e0_r   <= e0_r + ROW_WIDTH'(desc.tile_h);
-        h0_r   <= h0_r + ROW_WIDTH'(i_tile_rows_u);
+        p0_r   <= p0_r + ROW_WIDTH'(desc.tile_h);
       end
     end
   end
@@ -359,13 +398,21 @@ module bz_seq_pass
     if (state_r == ST_PAIR_STEP_WAIT && !mul_busy) begin
       pair_step_r <= GLB_SIZE_W'(product);
     end
+    // A pooled tile buffer keeps room for crows rows per group.
     if (state_r == ST_OUT_PITCH_WAIT && !mul_busy) begin
-      out_pitch_r <= GLB_SIZE_W'(product);
+      out_pitch_r <= desc.flags.pool ? i_conv_pitch : GLB_SIZE_W'(product);
+    end
+    if (state_r == ST_POOL_PITCH_WAIT && !mul_busy) begin
+      pool_pitch_r <= GLB_SIZE_W'(product);
     end
     if (state_r == ST_TILE_SET) begin
       out_block_r <= times_small(out_pitch_r, desc.p4);
       ibuf_r      <= desc.glb_ifmap.base[GLB_ADDR_W-1:0];
       obuf_r      <= desc.glb_out.base[GLB_ADDR_W-1:0];
+      rbuf_r      <= desc.glb_resid.base[GLB_ADDR_W-1:0];
+      if (i_rdouble && tile_r[0]) begin
+        rbuf_r <= GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size));
+      end
       if (i_idouble && tile_r[0]) begin
         ibuf_r <= GLB_ADDR_W'(desc.glb_ifmap.base + DIM_W'(i_ibuf_size));
       end
@@ -648,25 +695,45 @@ module bz_seq_pass
   end
 
   // The PPU expands the column addresses from column 0 and the block base.
+  // A pooled tile gets one more command after its last pass, which pools
+  // the convolution part of the tile buffer into the part behind it.
   always_comb begin
-    o_ppu_cmd                  = '0;
-    o_ppu_cmd.kind             = PPU_PASS;
-    o_ppu_cmd.pass.cols        = cols_used_r;
-    o_ppu_cmd.pass.p4          = desc.p4;
-    o_ppu_cmd.pass.f           = width_len;
-    o_ppu_cmd.pass.e_first     = IMG_W'(e_first_r);
-    o_ppu_cmd.pass.rows        = IMG_W'(rows_out);
-    o_ppu_cmd.pass.group_first = group_first_r;
-    o_ppu_cmd.pass.out_addr    = out_first_r;
-    o_ppu_cmd.pass.out_block   = block_first_r;
-    o_ppu_cmd.pass.row_pitch   = i_opitch;
-    o_ppu_cmd.pass.group_pitch = out_pitch_r;
-    o_ppu_cmd.pass.param_base  = desc.glb_param.base[GLB_ADDR_W-1:0];
-    o_ppu_cmd.pass.residual    = desc.flags.residual;
-    o_ppu_cmd.pass.res_offset  = '0;
-    o_ppu_cmd.pass.m           = desc.m;
-    o_ppu_cmd.pass.clamp_lo    = desc.clamp_lo;
-    o_ppu_cmd.pass.clamp_hi    = desc.clamp_hi;
+    o_ppu_cmd = '0;
+    if (state_r == ST_POOL) begin
+      o_ppu_cmd.kind                 = PPU_POOL;
+      o_ppu_cmd.pool.src_base        = obuf_r;
+      o_ppu_cmd.pool.src_group_pitch = out_pitch_r;
+      o_ppu_cmd.pool.src_rows        = IMG_W'(rows_out);
+      o_ppu_cmd.pool.f               = IMG_W'(desc.f);
+      o_ppu_cmd.pool.dst_base        = GLB_ADDR_W'(obuf_r + i_conv_size);
+      o_ppu_cmd.pool.dst_group_pitch = pool_pitch_r;
+      o_ppu_cmd.pool.dst_rows        = IMG_W'(tile_rows);
+      o_ppu_cmd.pool.dst_f           = i_pool_f;
+      o_ppu_cmd.pool.groups          = POOL_GROUPS_W'(i_m4);
+      o_ppu_cmd.pool.top_pad         = top_pad;
+      o_ppu_cmd.pool.window          = desc.pool_window[1:0];
+      o_ppu_cmd.pool.stride          = desc.pool_stride;
+      o_ppu_cmd.pool.pad             = desc.pool_pad;
+      o_ppu_cmd.pool.avg             = desc.pool_avg;
+    end else begin
+      o_ppu_cmd.kind             = PPU_PASS;
+      o_ppu_cmd.pass.cols        = cols_used_r;
+      o_ppu_cmd.pass.p4          = desc.p4;
+      o_ppu_cmd.pass.f           = width_len;
+      o_ppu_cmd.pass.e_first     = IMG_W'(e_first_r);
+      o_ppu_cmd.pass.rows        = IMG_W'(rows_out);
+      o_ppu_cmd.pass.group_first = group_first_r;
+      o_ppu_cmd.pass.out_addr    = out_first_r;
+      o_ppu_cmd.pass.out_block   = block_first_r;
+      o_ppu_cmd.pass.row_pitch   = i_opitch;
+      o_ppu_cmd.pass.group_pitch = out_pitch_r;
+      o_ppu_cmd.pass.param_base  = desc.glb_param.base[GLB_ADDR_W-1:0];
+      o_ppu_cmd.pass.residual    = desc.flags.residual;
+      o_ppu_cmd.pass.res_offset  = rbuf_r - obuf_r;
+      o_ppu_cmd.pass.m           = desc.m;
+      o_ppu_cmd.pass.clamp_lo    = desc.clamp_lo;
+      o_ppu_cmd.pass.clamp_hi    = desc.clamp_hi;
+    end
   end
 
   // LOAD DEPENDENCIES
@@ -678,10 +745,14 @@ module bz_seq_pass
   assign late_loads       = i_weight_split ? i_blocks - i_early_blocks : '0;
   assign last_block       = b_last_r;
 
+  // With RESIDUAL each tile's ifmap load is followed by its residual load.
+  assign residual_loads   = desc.flags.residual;
+
   always_comb begin
     if (tile_r != '0) begin
       o_ifmap_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads)
-                   + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'(tile_r) + LOAD_WIDTH'(1);
+                   + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'(tile_r) + LOAD_WIDTH'(1)
+                   + (residual_loads ? LOAD_WIDTH'(tile_r) : '0);
     end else if (i_ifmap_split) begin
       o_ifmap_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(stored_hi_r) + LOAD_WIDTH'(2);
     end else begin
@@ -695,15 +766,27 @@ module bz_seq_pass
     end else if (last_block < i_early_blocks) begin
       o_filter_need = LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2);
     end else begin
-      o_filter_need = LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2);
+      o_filter_need = LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2)
+                    + LOAD_WIDTH'(residual_loads);
+    end
+  end
+
+  always_comb begin
+    if (!residual_loads) begin
+      o_ppu_need = LOAD_WIDTH'(1);
+    end else if (tile_r == '0) begin
+      o_ppu_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(2);
+    end else begin
+      o_ppu_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads)
+                 + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'({tile_r, 1'b0}) + LOAD_WIDTH'(2);
     end
   end
 
   assign o_tile        = tile_r;
   assign o_vpass       = vpass_r;
   assign o_mark_passes = passes_r;
-  assign o_mark_rows   = rows_out;
-  assign o_mark_obuf   = obuf_r;
+  assign o_mark_rows   = desc.flags.pool ? tile_rows : rows_out;
+  assign o_mark_obuf   = desc.flags.pool ? GLB_ADDR_W'(obuf_r + i_conv_size) : obuf_r;
   assign o_mark_last   = tile_last;
 
   // ASSERTIONS

@@ -140,6 +140,7 @@ module bz_top
   logic           ppu_cmd_ready;
   bz_ppu_cmd_t    ppu_cmd;
   logic           ppu_done;
+  logic           ppu_pool_done;
 
   // GLB PORTS
   logic        [GLB_PORTS-1:0] glb_req_valid;
@@ -360,6 +361,7 @@ module bz_top
     .i_ppu_cmd_ready   (ppu_cmd_ready),
     .o_ppu_cmd         (ppu_cmd),
     .i_ppu_done        (ppu_done),
+    .i_ppu_pool_done   (ppu_pool_done),
     .i_flush           (flush),
     .o_idle            (idle_seq)
   );
