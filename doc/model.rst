@@ -33,14 +33,23 @@ The raw sums of the last layer stay available through ``bz_model_acc`` for
 every channel below ``M``. Rounding is done with an arithmetic shift and an
 explicit remainder test, so shifts 0 to 47 and every tie are exact.
 
-Pooling is not modelled yet, and ``POOL`` is illegal in this release anyway.
-A ``FENCE`` changes no memory.
+With ``POOL`` the INT8 results of a channel are kept as an ``E`` by ``F``
+plane and pooled into ``Ep`` by ``Fp`` elements, which are written to the
+output tensor with the output strides. Elements of a window outside the plane
+are skipped by both max and average. The average divides by the count of the
+remaining elements with an integer quotient and a remainder test for the tie,
+so it rounds half to even exactly. A ``FENCE`` changes no memory.
 
 Legality and records
 --------------------
 
 ``bz_model_check_desc`` applies the eight rules of ``interface.rst`` in their
-order and returns the detail code of the first one that fails, or zero. The
+order and returns the detail code of the first one that fails, or zero.
+``POOL`` is accepted with a window of 2 or 3, a stride of 1 or 2 and a pad of
+0 or 1, never with ``RESIDUAL`` or ``FC`` (``DIM``). ``E`` and ``F`` must be
+at least the window minus twice the pad (``SHAPE``), ``tile_h`` counts pooled
+rows (``FOLD``), and the output region holds the convolution tile and the
+pooled tile (``REGION``). ``WSTREAM`` is refused. The
 reserved bits it checks are every bit outside a named field of words 0 to 28,
 and all of words 29 to 31. ``bz_model_run_desc`` builds the record from the
 same result. Words 4 and 5 (cycles) are returned as zero because the model has
@@ -56,75 +65,44 @@ counters, which ``bz_model_counter`` reads and ``bz_model_counter_clear``
 clears like ``CTRL.CNT_CLEAR``. ``CYCLES`` and the three stall counters are not
 predicted and read as zero.
 
-DRAM counts follow the layer's transfer list. A transfer is a 4-D list of
-chunks. Chunks that continue the previous one in DRAM merge into a run, and
-each run costs 32 bytes for every aligned 32-byte block it touches.
+The seven predicted counters follow ``interface.rst``: ``DRAM_RD`` and
+``DRAM_WR`` from "DRAM transfers", ``GLB`` from "Buffer accesses" with the row
+sets of "Ifmap rows of a pass", and ``ARRAY``, ``RF`` and ``MACS`` from the
+counting points of "Counters". The model walks the tiles, horizontal passes,
+width tiles and vertical passes of "Mapping and passes" and adds each pass's
+terms. With ``POOL`` each tile computes the convolution rows its windows need,
+so rows shared by two tiles count twice.
 
-.. list-table::
-   :header-rows: 1
+A DRAM transfer is a 4-D list of chunks. Chunks that continue the previous one
+in DRAM merge into a run, and each run costs 32 bytes for every aligned
+32-byte block it touches. A descriptor that is fetched twice (dropped after an
+illegal one and fetched again after ``RESUME``) costs its 128 bytes twice,
+which the testbench adds.
 
-   * - Transfer
-     - When
-     - Chunks
-   * - descriptor
-     - every fetched descriptor
-     - one 128-byte burst
-   * - record
-     - every completed descriptor
-     - one 32-byte beat
-   * - parameters
-     - once per layer
-     - ``32 M4`` bytes at the parameter address
-   * - weights
-     - once per layer (resident)
-     - every block, ``32 Bw`` bytes each, contiguous
-   * - ifmap
-     - every output-row tile
-     - ``4 W`` bytes per stored row, rows clipped to the image, all ``C4`` groups
-   * - residual
-     - every tile, with ``RESIDUAL``
-     - ``4 F`` bytes per output row of the tile, all ``M4`` groups
-   * - output
-     - every tile
-     - ``4 F`` bytes per output row of the tile, all ``M4`` groups
-
-A descriptor that is fetched twice (dropped after an illegal one and fetched
-again after ``RESUME``) costs its 128 bytes twice, which the testbench adds.
-
-``MACS`` and ``ARRAY`` follow the counting points of ``interface.rst``
-directly from the pass enumeration of "Mapping and passes". ``RF`` and ``GLB``
-need choices that the specification leaves to the design, and we took these:
-
-* ``RF`` counts, per PE in use and pass, ``F T`` MAC cycles at the ifmap bytes
-  plus 4, ``32 Bw`` weight bytes, ``4 npos ce`` ifmap bytes and 32 bytes per
-  chain word.
-* ``GLB`` counts the load and store words of the transfer list, ``Bw`` words
-  per filter block and pass, ``ce min(ceil(npos / 8), ipitch)`` words per
-  distinct stored ifmap row of a pass, ``cols ceil(F p4 / 2)`` psum words per
-  read and write, and in the final pass ``p4`` parameter words per channel
-  block plus ``p4 opitch`` output words (twice with ``RESIDUAL``) per column.
-* Only rows below ``rows`` count as PEs in use. PEs that forward the chain
-  below the tail are not counted.
-
-Until the hardware counters run, only ``DRAM_RD``, ``DRAM_WR`` and ``MACS`` of
-convolutions should be compared exactly. The ``FC`` transfer list (whole
-``[N][C]`` input once, output once) is also unverified.
+Full tiles whose input rows all lie inside the image give the same on-chip
+counts, so the model counts the first one and reuses it. This keeps the
+mapper's search fast on large layers.
 
 Mapper
 ------
 
-``bz_model_map_conv`` chooses the folding of a ``CONV`` layer for the array
-and buffer sizes given to ``bz_model_config``. It keeps the addresses, strides,
-clamp and flags already in the descriptor and writes the shape, ``E``, ``F``,
-the folding and the GLB regions. Only what this release runs is searched:
-resident weights, ``tile_w = F`` and no pooling.
+``bz_model_map_desc`` chooses the folding of a ``CONV`` or ``DWCONV`` layer,
+with or without 4-bit weights, ``RESIDUAL`` or ``POOL``, for the array and
+buffer sizes given to ``bz_model_config``. It reads the opcode, flags and
+shape from the descriptor, keeps the addresses, strides and clamp, and writes
+``E``, ``F``, the folding and the GLB regions. A non-zero ``tile_h`` in the
+descriptor is kept, so a test can force the tile seams of a pooled layer.
+``bz_model_map_conv`` is the older entry point for ``CONV`` from separate
+arguments.
 
-The search space is every ``p4`` up to ``min(4, M4)``, every ``ce`` that
-divides ``C4`` and passes the scratchpad rule, every ``rows`` up to the pair
-count and every ``cols`` up to the job count, and the tile heights
-``ceil(E / k)``. A folding is kept only if its regions fit the buffer at
-their minimum sizes and no horizontal pass spans more than two output-channel
-blocks, which keeps the filter traffic of a pass low.
+The search space is every ``p4`` up to ``min(4, M4)`` (1 for depthwise),
+every ``ce`` that divides ``C4`` and passes the scratchpad rule (1 for
+depthwise), every ``rows`` up to the pair count and every ``cols`` up to the
+job count, and the tile heights ``ceil(E / k)``, in pooled rows with
+``POOL``. A folding is kept only if its regions fit the buffer at their
+minimum sizes. ``CONV`` passes must also stay within two output-channel
+blocks, which keeps their filter traffic low. Depthwise passes may span many
+channel groups, because each group's filter rows are small.
 
 Each folding gets a compute time (``F T + 20`` cycles per pass) and the cost
 of the paper "Eyeriss: A Spatial Architecture for Energy-Efficient Dataflow for
@@ -168,8 +146,10 @@ prototypes. Descriptors are ``int unsigned [32]`` with word 0 first, records
      - legality detail, 0 when legal
    * - ``int bz_model_run_desc(const unsigned int *desc, int index, unsigned int *record)``
      - runs one descriptor from ring slot ``index``, returns the record status
+   * - ``int bz_model_map_desc(unsigned int *desc)``
+     - fills ``E``, ``F``, the folding and the regions of the layer in ``desc`` (inout), 0 on success
    * - ``int bz_model_map_conv(int c, int m, int h, int w, int r, int s, int u, int pad_top, int pad_bottom, int pad_left, int pad_right, int flags, unsigned int *desc)``
-     - fills the folding of a convolution into ``desc`` (inout), 0 on success
+     - fills the folding of a ``CONV`` layer into ``desc`` (inout), 0 on success
    * - ``int bz_model_acc(int n, int m, int e, int x)``
      - raw sum of the last layer
    * - ``int bz_model_requant(int acc, int bias, int mult, int shift)``
@@ -194,39 +174,56 @@ Tests
      - Checks
      - Result
    * - ``model_selftest``
-     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, ``FC`` with batch, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, and that no neighbouring folding as fast is cheaper
+     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, ``FC`` with batch, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term, and of about 1,900 random ``CONV`` and ``DWCONV`` layers (with 4-bit weights, residual or pooling) against a second count that visits every pass, PE, sent row and pooling window; legality of ``POOL`` rule by rule; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
      - passes
    * - ``model_onnx``
-     - the twenty shapes of ``dv/tests/cases/conv_shapes.json``, even ones mapped for the full build and odd ones for the 4x4 build with 4 banks: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero; it first regenerates the shape file and fails if it differs
+     - the twenty shapes of ``conv_shapes.json``: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero
      - passes
+   * - ``onnx_conv_modes``
+     - the same checks on twenty shapes each of ``conv_strided.json`` (strides 2 to 4), ``conv_large.json`` (R and S 6 to 11), ``conv_pointwise.json``, ``dwconv.json`` (``group = C``) and ``conv_w4.json`` (weights -8 to 7), with padding drawn per side
+     - passes, 100 shapes
+   * - ``onnx_post``
+     - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
+     - passes, 40 shapes
+   * - ``onnx_fc``
+     - ``fc_shapes.json``: ``FC`` layers of ``N`` rows, eight of one product and twelve of two to four products of 1 to 12 rows that share the weights, some with 4-bit weights. Raw sums equal ``MatMulInteger`` with 3-D inputs exactly, outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB
+     - passes, 20 shapes
    * - ``model_dpi``
      - the DPI imports under Verilator: twelve mapped layers against a direct convolution written in SystemVerilog, counter accumulation and an illegal ``FENCE``
      - passes
 
-The onnxruntime check derives each channel's multiplier and shift from
+Even shapes are mapped for the full build and odd ones for the 4x4 build with
+4 banks. The shape files in ``dv/tests/cases`` are written by
+``dv/onnx/gen_shapes.py`` on fixed seeds. Every onnxruntime test first
+regenerates them and fails if one differs, and ``make model-cases`` rewrites
+them.
+
+The onnxruntime checks derive each channel's multiplier and shift from
 ``x_scale w_scale / y_scale`` as the largest shift up to 47 whose multiplier,
 rounded to nearest with ties to even, fits 16 bits. ``ConvInteger`` gets the
 input shifted into ``uint8`` with zero point 128, which is exact and pads with
-the zero point. The bias goes to ``QLinearConv`` as ``B``. The check needs
+the zero point. ``MatMulInteger`` keeps an ``int8`` input, because
+onnxruntime's kernel for ``uint8`` inputs with ``int8`` weights saturates pairs
+of products to 16 bits and is not exact. The bias goes to ``QLinearConv`` as
+``B``. ``AveragePool``
+runs on the float values of the ``QLinearConv`` output. The checks need
 ``numpy``, ``onnx`` and ``onnxruntime`` in ``MODEL_PYTHON`` (the ``venv``
-under the build folder when present, else ``python3``) and fails without them.
-``make model-cases`` rewrites the shape file from its generator.
+under the build folder when present, else ``python3``) and fail without them.
 
 Open points
 -----------
 
-These are places where ``interface.rst`` does not fix what the model needs.
+These are places where ``interface.rst`` does not yet fix what the model
+needs.
 
-* Depthwise weights. The block index ``(b G + g) R + r`` does not say which
-  ``g`` a depthwise block has. The model takes block ``b R + r`` of ``Bw =
-  ceil(16 S ce / 32)`` words, with the weight of channel ``4 b + l`` and tap
-  ``s`` at byte ``((s ce + k) 4 + l) 4 + l``.
 * ``FC`` regions. The minimum ifmap and output sizes of the region table give
   ``C4`` and ``M4`` words for ``H = W = 1``, which cannot hold ``tile_w``
-  positions.
-* Two blocks per pass. A horizontal pass can span more than two channel blocks
-  when ``cols`` exceeds the rows of a tile plus one, which the filter command
-  cannot express, yet no legality rule refuses it.
-* Transfer list. ``interface.rst`` does not state which transfers a layer
-  makes, which ``DRAM_RD`` and ``DRAM_WR`` depend on. The table above is the
-  model's assumption.
+  positions. The ``FC`` counters and the ``FC`` mapping are therefore not
+  verified, although ``bz_model_map_desc`` returns a folding that the
+  present rules accept.
+* Batched products. Until the descriptor has a product count and strides of
+  its own, the model treats ``B`` products that share one weight matrix as
+  one ``FC`` layer of ``B N`` rows, as "Layer shapes" allows.
+* ``POOL`` legality. The legality table of ``interface.rst`` still refuses
+  ``POOL``, while the model applies the rules given above, which the
+  sequencer's check also applies.
