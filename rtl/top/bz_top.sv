@@ -474,7 +474,7 @@ module bz_top
     .o_cmd_ready    (ppu_cmd_ready),
     .i_cmd          (ppu_cmd),
     .o_done         (ppu_done),
-    .o_pool_done    (),
+    .o_pool_done    (ppu_pool_done),
     .i_psum_valid   (ppu_psum_valid),
     .o_psum_ready   (ppu_psum_ready),
     .i_psum         (ppu_psum),
