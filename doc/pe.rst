@@ -103,9 +103,10 @@ Configuration
 
 ``bz_pe_cfg_t`` and ``bz_pe_fcfg_t`` each have a queue of two, the pass in
 compute and the next one. The k-th entries of both belong to the same pass.
-Both readies are registers. On the way into the queue the PE computes
-``npos ce``, ``U ce``, ``S ce - 1`` and ``f p4`` once, so the loops need no
-multiplier.
+Both readies are registers. The sequencer forms the products ``npos ce``,
+``U ce``, ``S ce`` and ``f p4`` once per pass and sends them in
+``bz_pass_cfg_t``, so the 256 PEs hold no multiplier. An assertion compares
+each product with its factors when a pass enters the queue.
 
 A pass leaves both queues when its last MAC issues. A pass in which the PE is
 not in use (``active`` and ``through`` clear) leaves them at once. A

@@ -59,51 +59,34 @@ module bz_pe
   localparam int CHANNEL_W = 2;
 
   // PASS QUEUE
-  // The queue holds the pass in compute and the next one, with the products
-  // of configuration fields that the loops need computed on the way in.
+  // The queue holds the pass in compute and the next one. The loops read
+  // the products that the sequencer put into the configuration.
   bz_pe_cfg_t cfg_r[SLOTS];
   bz_pe_cfg_t cfg_nxt[SLOTS];
-  logic [SLOTS-1:0][PASS_ENTRIES_W-1:0] entries_r;
-  logic [SLOTS-1:0][PASS_ENTRIES_W-1:0] entries_nxt;
-  logic [UCE_W-1:0] u_ce_r[SLOTS];
-  logic [UCE_W-1:0] u_ce_nxt[SLOTS];
-  logic [SLOT_W-1:0] window_last_r[SLOTS];
-  logic [SLOT_W-1:0] window_last_nxt[SLOTS];
-  logic [CHAIN_W-1:0] chain_words_r[SLOTS];
-  logic [CHAIN_W-1:0] chain_words_nxt[SLOTS];
+  logic [SLOTS-1:0][PASS_ENTRIES_W-1:0] entries;
   logic [QUEUE_COUNT_W-1:0] cfg_count_r;
   logic [QUEUE_COUNT_W-1:0] cfg_count_nxt;
   logic cfg_ready_r;
   logic cfg_push;
   logic pop;
+  logic [SLOT_W-1:0] window_last;
+  logic [CHAIN_W-1:0] chain_words;
+  logic [UCE_W-1:0] u_ce;
 
   assign cfg_push = i_cfg_valid && cfg_ready_r;
   assign o_cfg_ready = cfg_ready_r;
 
   always_comb begin
     cfg_nxt = cfg_r;
-    entries_nxt = entries_r;
-    u_ce_nxt = u_ce_r;
-    window_last_nxt = window_last_r;
-    chain_words_nxt = chain_words_r;
     cfg_count_nxt = cfg_count_r;
 
     if (pop) begin
       cfg_nxt[0] = cfg_r[1];
-      entries_nxt[0] = entries_r[1];
-      u_ce_nxt[0] = u_ce_r[1];
-      window_last_nxt[0] = window_last_r[1];
-      chain_words_nxt[0] = chain_words_r[1];
       cfg_count_nxt = cfg_count_nxt - 1'b1;
     end
 
     if (cfg_push) begin
       cfg_nxt[cfg_count_nxt[0]] = i_cfg;
-      entries_nxt[cfg_count_nxt[0]] = i_cfg.active ?
-          PASS_ENTRIES_W'(i_cfg.pass.npos) * PASS_ENTRIES_W'(i_cfg.pass.ce) : '0;
-      u_ce_nxt[cfg_count_nxt[0]] = UCE_W'(i_cfg.pass.u) * UCE_W'(i_cfg.pass.ce);
-      window_last_nxt[cfg_count_nxt[0]] = SLOT_W'(i_cfg.pass.s * i_cfg.pass.ce - 1'b1);
-      chain_words_nxt[cfg_count_nxt[0]] = CHAIN_W'(i_cfg.pass.f) * CHAIN_W'(i_cfg.pass.p4);
       cfg_count_nxt = cfg_count_nxt + 1'b1;
     end
   end
@@ -120,11 +103,17 @@ module bz_pe
 
   always_ff @(posedge clk) begin
     cfg_r <= cfg_nxt;
-    entries_r <= entries_nxt;
-    u_ce_r <= u_ce_nxt;
-    window_last_r <= window_last_nxt;
-    chain_words_r <= chain_words_nxt;
   end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      entries[slot] = cfg_r[slot].active ? PASS_ENTRIES_W'(cfg_r[slot].pass.npos_ce) : '0;
+    end
+  end
+
+  assign window_last = SLOT_W'(cfg_r[0].pass.s_ce - 1'b1);
+  assign chain_words = CHAIN_W'(cfg_r[0].pass.f_p4);
+  assign u_ce = UCE_W'(cfg_r[0].pass.u_ce);
 
   // IFMAP SCRATCHPAD
   logic issue;
@@ -144,11 +133,11 @@ module bz_pe
       .o_if_ready     (o_if_ready),
       .i_if_data      (i_if_data),
       .i_pass_count   (cfg_count_r),
-      .i_pass_entries (entries_r),
+      .i_pass_entries (entries),
       .i_pass_pop     (pop),
       .i_advance_pixel(advance_pixel),
       .i_advance_pass (advance_pass),
-      .i_u_ce         (u_ce_r[0]),
+      .i_u_ce         (u_ce),
       .i_rd_offset    (window_offset),
       .o_rd_entry     (entry),
       .o_window_count (window_count),
@@ -210,8 +199,8 @@ module bz_pe
       .i_head_row     (i_row == '0),
       .i_cfg_valid    (cfg_count_r != '0),
       .i_cfg          (cfg_r[0]),
-      .i_window_last  (window_last_r[0]),
-      .i_chain_words  (chain_words_r[0]),
+      .i_window_last  (window_last),
+      .i_chain_words  (chain_words),
       .i_fcfg_valid   (weight_valid),
       .i_weight_loaded(weight_loaded),
       .i_window_count (window_count),
@@ -276,7 +265,7 @@ module bz_pe
       .i_job_push     (job_push),
       .i_job_add_own  (job_add_own),
       .i_job_take_in  (job_take_in),
-      .i_job_words    (chain_words_r[0]),
+      .i_job_words    (chain_words),
       .o_job_space    (job_space),
       .i_ps_valid     (i_ps_valid),
       .o_ps_ready     (o_ps_ready),
@@ -384,6 +373,17 @@ module bz_pe
       cfg_push && i_cfg.active |->
       i_cfg.pass.s * i_cfg.pass.ce <= 8'(IFMAP_SPAD_ENTRIES) &&
       i_cfg.pass.npos == (i_cfg.pass.f - 1'b1) * IMG_W'(i_cfg.pass.u) + IMG_W'(i_cfg.pass.s));
+
+  // The products come from the sequencer, so they are checked against the
+  // fields they are formed from.
+  a_products_match :
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush)
+      cfg_push && (i_cfg.active || i_cfg.through) |->
+      32'(i_cfg.pass.f_p4) == 32'(i_cfg.pass.f) * 32'(i_cfg.pass.p4) &&
+      (!i_cfg.active || (
+      32'(i_cfg.pass.npos_ce) == 32'(i_cfg.pass.npos) * 32'(i_cfg.pass.ce) &&
+      32'(i_cfg.pass.u_ce) == 32'(i_cfg.pass.u) * 32'(i_cfg.pass.ce) &&
+      32'(i_cfg.pass.s_ce) == 32'(i_cfg.pass.s) * 32'(i_cfg.pass.ce))));
 
   a_stall_only_running :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)

@@ -22,6 +22,11 @@ package bz_noc_pkg;
   } pe_mode_e;
 
   // PASS CONFIGURATION
+  localparam int NPOS_CE_W = IMG_W + CE_W - 1;
+  localparam int U_CE_W = STRIDE_W + CE_W - 1;
+  localparam int S_CE_W = 5;
+  localparam int F_P4_W = IMG_W + P4_W;
+
   typedef struct packed {
     pe_mode_e             mode;
     logic                 w4;         // 4-bit weights
@@ -34,6 +39,11 @@ package bz_noc_pkg;
     logic [ROW_CNT_W-1:0] rows;       // rows in use, 1..16
     logic [COL_CNT_W-1:0] cols;       // columns in use, 1..16
     logic                 head_zero;  // chain heads start from zero
+    // Products formed once by the sequencer, so the PEs need no multiplier
+    logic [NPOS_CE_W-1:0] npos_ce;    // entries kept per row
+    logic [U_CE_W-1:0]    u_ce;       // entries the window moves per pixel
+    logic [S_CE_W-1:0]    s_ce;       // entries in the window, 1..16
+    logic [F_P4_W-1:0]    f_p4;       // chain words per pass
   } bz_pass_cfg_t;
 
   typedef struct packed {
