@@ -96,18 +96,79 @@ Woven channel groups
 In convolution mode (``interleaved = 0``) with ``ce`` of 2, 4 or 8 the ``ce``
 stored groups ``g ce`` to ``g ce + ce - 1`` of pair ``g`` are woven by
 position, so entry ``e`` of bus word ``k`` is position ``(8 k + e) / ce`` of
-group ``(8 k + e) mod ce``. Bus word ``k`` holds ``8 / ce`` consecutive
-positions, and they lie in stored word ``k / ce`` of every group, starting at
-entry ``(k mod ce) 8 / ce``. We read that stored word of each group back to
-back, and each read fills its ``8 / ce`` entries of a gather register in the
-return path. The last read of the word pushes the finished word. A row in the
-data range therefore costs ``ce`` issue slots per bus word.
+group ``(8 k + e) mod ce``. Stored word ``j`` of the ``ce`` groups therefore
+covers exactly bus words ``j ce`` to ``j ce + ce - 1``, which we call a block.
 
-We do not cache the rest of each stored word. Word ``k + 1`` of a row is sent
-only after word ``k`` of every row of the pass, so keeping the other entries
-would need a buffer word per row of the pass. A woven pass reads each stored
-word ``ce`` times and runs at one bus word per ``ce`` cycles. Its GLB read
-count is ``ce`` reads per bus word of a data row.
+Block order
+^^^^^^^^^^^
+
+A woven pass is normally sent in block order. The loops of the ifmap stream
+keep their nesting, but the outermost counter runs over blocks instead of bus
+words, and each row gets the whole block at once:
+
+* block ``j`` from 0 to ``ceil(words / ce) - 1``, outermost;
+* pair, interval and padded row as above;
+* ``ce`` issue slots per row, one read of stored word ``j`` of each group.
+
+Read ``c`` scatters its eight positions into the entries ``e`` with ``e mod
+ce = c`` of every bus word of the block, in a gather register in the return
+path. The last read completes the block. Its first bus word is pushed at
+once and the others go to a drain register that pushes one word per cycle.
+The last block of a row holds only ``words - j ce`` bus words, but it still
+reads every group. A row outside the data range, or a block past the stored
+row, runs through the same ``ce`` slots with zero data and no read, so the
+drain of one row is always empty before the next row completes.
+
+Each stored word is read once per row of the pass, and the stream sustains
+one bus word per issue slot. The block reserves its queue entries with its
+last read, and the first item of the next pass that pushes on arrival waits
+until the drain is empty, which costs at most ``ce - 1`` cycles per pass.
+
+Block order changes what the array sees. A PE now takes all ``8 ce`` entries
+of a block before the PE below it in the same column gets any of them, where
+in word order the lead is one bus word. To accept the last half of the block
+the PE must have used all but 12 entries, which means running up to ``S + 7
+- 16 / ce`` pixels ahead of the PE below (at ``U = 1``). Their ``p4`` chain
+words each wait in its psum scratchpad, or in the psum scratchpad of the
+lower PE when the lower row comes first, and the scratchpad holds 16 words.
+We therefore use block order only when
+
+``p4 (S + 7 - 16 / ce) <= 16``
+
+and keep word order otherwise. The feeder evaluates the rule while the
+configuration words go out and registers it with the interval offsets. For
+``ce = 2`` it always holds with INT8 weights, because the weight block limits
+``p4 S`` to 16. It rules out ``ce = 4`` with ``p4 = 4`` and ``S >= 2``, and
+``ce = 8`` with ``p4 >= 3``.
+
+Word order
+^^^^^^^^^^
+
+In word order bus word ``k`` holds ``8 / ce`` consecutive positions, which lie
+in stored word ``k / ce`` of every group, starting at entry ``(k mod ce) 8 /
+ce``. We read that stored word of each group back to back, each read fills
+its ``8 / ce`` entries of a gather register, and the last read pushes the
+word. Keeping the rest of each stored word for the next bus word would need a
+buffer word per row of the pass, so word order reads each stored word ``ce``
+times and runs at one bus word per ``ce`` cycles.
+
+GLB reads
+^^^^^^^^^
+
+Per sent row inside the data range, with ``words = ceil(npos ce / 8)`` bus
+words and ``pitch`` stored words per row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - GLB reads per row
+   * - ``ce = 1``, depthwise, fully connected
+     - ``min(words, pitch)``
+   * - woven, block order
+     - ``ce min(ceil(npos / 8), pitch)``
+   * - woven, word order
+     - ``ce min(words, ce pitch)``
 
 With ``interleaved = 1`` (fully connected) the stored row is already in bus
 order and is read one word per word. Because ``ce`` is a power of two, the

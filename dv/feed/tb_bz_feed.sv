@@ -118,6 +118,7 @@ module tb_bz_feed;
                   "write on the ifmap read port")
         `BZ_CHECK(!glb_flt_valid || (!glb_flt_req.we && glb_flt_req.wdata == '0),
                   "write on the filter read port")
+        if (glb_if_valid && glb_if_ready) ifmap_reads++;
         if_pipe_valid[0]  <= glb_if_valid && glb_if_ready;
         if_pipe_addr[0]   <= glb_if_req.addr;
         flt_pipe_valid[0] <= glb_flt_valid && glb_flt_ready;
@@ -200,6 +201,15 @@ module tb_bz_feed;
           cmd.h_lo[n] + IMG_W'($urandom_range(5));
     end
     cmd.words = IMG_W'($urandom_range(((kind == 1) ? int'(cmd.pass.ce) : 2) * cmd.pitch + 1, 1));
+
+    // woven passes draw a legal window and channel-group count, because the
+    // order they are sent in depends on both
+    if (kind == 1) begin
+      cmd.pass.p4 = P4_W'($urandom_range(MAX_P4, 1));
+      cmd.pass.s = KERNEL_W'($urandom_range(
+          (12 / int'(cmd.pass.ce) + 1 < 16 / int'(cmd.pass.ce)) ?
+          12 / int'(cmd.pass.ce) + 1 : 16 / int'(cmd.pass.ce), 1));
+    end
     return cmd;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -208,6 +218,8 @@ module tb_bz_feed;
   typedef enum int {
     HIT_SEVERAL_BLOCKS,
     HIT_WOVEN_WORD,
+    HIT_BLOCK_WORD,
+    HIT_PARTIAL_BLOCK,
     HIT_FC_ROW,
     HIT_DEPTHWISE_ROW,
     HIT_PADDING_ROW,
@@ -223,6 +235,20 @@ module tb_bz_feed;
   bz_ifmap_word_t  ifmap_expect [        $];
   int              filter_cost;
   int              ifmap_cost;
+  int              ifmap_reads;
+  int              ifmap_reads_expect;
+
+  // A woven pass is sent in blocks of ce bus words per row when the pixels
+  // a PE can run ahead of its column neighbour, p4 (S + 7 - 16 / ce), fit
+  // the 16 psum words.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bit block_order(bz_ifmap_cmd_t cmd);
+    int ce;
+    ce = int'(cmd.pass.ce);
+    if (cmd.interleaved || cmd.pass.mode != PE_MODE_CONV || !(ce inside {2, 4, 8})) return 0;
+    return int'(cmd.pass.p4) * (int'(cmd.pass.s) + 7 - 16 / ce) <= 16;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic void expect_filter(bz_filter_cmd_t cmd);
     bz_filter_word_t word;
@@ -270,6 +296,7 @@ module tb_bz_feed;
     logic woven;
     int ce;
     int position;
+    int blocks;
     woven = !cmd.interleaved && cmd.pass.mode == PE_MODE_CONV;
     ce = woven ? int'(cmd.pass.ce) : 1;
 
@@ -287,37 +314,61 @@ module tb_bz_feed;
     ifmap_cost += 5;
     if (cmd.h_hi[0] < cmd.h_lo[0] || cmd.h_hi[1] < cmd.h_lo[1]) hits[HIT_EMPTY_INTERVAL]++;
 
-    for (int k = 0; k < int'(cmd.words); k++) begin
+    blocks = block_order(cmd) ? (int'(cmd.words) + ce - 1) / ce : int'(cmd.words);
+    for (int j = 0; j < blocks; j++) begin
       for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
         for (int n = 0; n < 2; n++) begin
           for (int h = int'(cmd.h_lo[n]); h <= int'(cmd.h_hi[n]); h++) begin
-            word         = '0;
-            word.kind    = NOC_DATA;
-            word.row_tag = GROUP_W'(g);
-            word.col_grp = (cmd.pass.mode == PE_MODE_DW) ? GROUP_W'(g) : '0;
-            word.col_row = IMG_W'(h);
-            for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-              position = (k * ENTRIES_PER_WORD + e) / ce;
-              word.data[e*ENTRY_W+:ENTRY_W] = stored_entry(
-                  cmd, (g - int'(cmd.g_lo)) * ce + (k * ENTRIES_PER_WORD + e) % ce, h, position);
+            int first;
+            int last;
+            bit data_row;
+            first = block_order(cmd) ? j * ce : j;
+            last = block_order(cmd) ? j * ce + ce - 1 : j;
+            if (last >= int'(cmd.words)) last = int'(cmd.words) - 1;
+            data_row = h >= int'(cmd.h_data_lo) && h <= int'(cmd.h_data_hi);
+            for (int k = first; k <= last; k++) begin
+              word         = '0;
+              word.kind    = NOC_DATA;
+              word.row_tag = GROUP_W'(g);
+              word.col_grp = (cmd.pass.mode == PE_MODE_DW) ? GROUP_W'(g) : '0;
+              word.col_row = IMG_W'(h);
+              for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+                position = (k * ENTRIES_PER_WORD + e) / ce;
+                word.data[e*ENTRY_W+:ENTRY_W] = stored_entry(
+                    cmd, (g - int'(cmd.g_lo)) * ce + (k * ENTRIES_PER_WORD + e) % ce, h, position);
+              end
+              ifmap_expect.push_back(word);
+              if (!data_row) begin
+                hits[HIT_PADDING_ROW]++;
+              end else if (k / ce >= int'(cmd.pitch)) begin
+                hits[HIT_PAST_ROW_END]++;
+              end else if (block_order(cmd)) begin
+                hits[HIT_BLOCK_WORD]++;
+              end else if (ce > 1) begin
+                hits[HIT_WOVEN_WORD]++;
+              end else if (cmd.interleaved) begin
+                hits[HIT_FC_ROW]++;
+              end else if (cmd.pass.mode == PE_MODE_DW) begin
+                hits[HIT_DEPTHWISE_ROW]++;
+              end
+              if (!block_order(cmd)) begin
+                ifmap_cost += (data_row && k / ce < int'(cmd.pitch)) ? ce : 1;
+                ifmap_reads_expect += (data_row && k / ce < int'(cmd.pitch)) ? ce : 0;
+              end
             end
-            ifmap_expect.push_back(word);
-            if (h < int'(cmd.h_data_lo) || h > int'(cmd.h_data_hi)) begin
-              hits[HIT_PADDING_ROW]++;
-            end else if (k / ce >= int'(cmd.pitch)) begin
-              hits[HIT_PAST_ROW_END]++;
-            end else if (ce > 1) begin
-              hits[HIT_WOVEN_WORD]++;
-            end else if (cmd.interleaved) begin
-              hits[HIT_FC_ROW]++;
-            end else if (cmd.pass.mode == PE_MODE_DW) begin
-              hits[HIT_DEPTHWISE_ROW]++;
+            // A block row takes ce issue slots and reads each group once.
+            if (block_order(cmd)) begin
+              ifmap_cost += ce;
+              ifmap_reads_expect += (data_row && j < int'(cmd.pitch)) ? ce : 0;
+              if (last - first + 1 < ce) hits[HIT_PARTIAL_BLOCK]++;
             end
-            ifmap_cost += (h >= int'(cmd.h_data_lo) && h <= int'(cmd.h_data_hi) &&
-                           k / ce < int'(cmd.pitch)) ? ce : 1;
           end
         end
       end
+    end
+    // The next pass waits for the drain of the last block.
+    if (block_order(cmd) && blocks != 0) begin
+      ifmap_cost += int'(cmd.words) - (blocks - 1) * ce - 1;
     end
   endfunction
 
@@ -464,6 +515,9 @@ module tb_bz_feed;
     end
     `BZ_CHECK(wait_cycles < 200000, {phase, ": streams did not drain"})
     `BZ_CHECK(idle, {phase, ": o_idle low after the last word"})
+    `BZ_CHECK(ifmap_reads == ifmap_reads_expect, $sformatf(
+              "%s: %0d ifmap reads, expected %0d", phase, ifmap_reads, ifmap_reads_expect))
+    $display("%s: %0d ifmap reads", phase, ifmap_reads);
   endtask
 
   initial begin
@@ -500,6 +554,8 @@ module tb_bz_feed;
     ifmap_queue.delete();
     filter_expect.delete();
     ifmap_expect.delete();
+    ifmap_reads = 0;
+    ifmap_reads_expect = 0;
     `BZ_CHECK(idle && !filter_valid && !ifmap_valid, "stream still busy after flush")
     checking = 1'b1;
     queue_commands(FLUSH_COMMANDS);
@@ -517,6 +573,8 @@ module tb_bz_feed;
     ifmap_queue.delete();
     filter_expect.delete();
     ifmap_expect.delete();
+    ifmap_reads = 0;
+    ifmap_reads_expect = 0;
     checking = 1'b1;
     command_gap_percent = 0;
     queue_commands(FLUSH_COMMANDS);

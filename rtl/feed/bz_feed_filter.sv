@@ -27,6 +27,7 @@ module bz_feed_filter
   localparam int WORD_W = $bits(bz_filter_word_t);
   localparam int META_W = WORD_W - GLB_WORD_W;
   localparam int CFG_W = $bits(bz_filter_cfg_t);
+  localparam int CREDIT_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef enum logic [1:0] {
     FLT_CFG,
@@ -74,6 +75,7 @@ module bz_feed_filter
   glb_addr_t                          addr_nxt;
   glb_addr_t                          next_block_base;
   logic                               credit;
+  logic            [  CREDIT_W-1:0]   free;
   logic                               item_valid;
   logic                               issue;
   logic                               last_row;
@@ -176,6 +178,8 @@ module bz_feed_filter
 
   // RETURN PATH
   logic [WORD_W-1:0] out_word;
+
+  assign credit = free != '0;
   logic              pipe_empty;
 
   bz_feed_pipe #(
@@ -185,11 +189,15 @@ module bz_feed_filter
       .clk        (clk),
       .rst_n      (rst_n),
       .i_flush    (i_flush),
-      .o_credit   (credit),
+      .o_free     (free),
       .i_issue    (issue),
+      .i_take     (CREDIT_W'(1)),
       .i_read     (state_r == FLT_DATA),
       .i_hold     (1'b0),
       .i_weave    (1'b0),
+      .i_block    (1'b0),
+      .i_commit   (1'b0),
+      .i_count    ('0),
       .i_weave_log('0),
       .i_group    ('0),
       .i_offset   ('0),

@@ -5,7 +5,7 @@ module bz_feed_ifmap
   import bz_noc_pkg::*;
   import bz_seq_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 8
+    parameter int QUEUE_DEPTH = 12
 ) (
     input  logic           clk,
     input  logic           rst_n,
@@ -34,6 +34,10 @@ module bz_feed_ifmap
   localparam int SETUP_W = $clog2(SETUP_STEPS + 1);
   localparam int SPAN_W = SETUP_STEPS * DIGIT_W;
   localparam logic [SETUP_W-1:0] SETUP_DONE = SETUP_W'(SETUP_STEPS);
+  localparam int CREDIT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int COUNT_W = 4;  // bus words of a block, 1..8
+  localparam int LEAD_W = 5;
+  localparam int PSUM_WORDS_W = LEAD_W + P4_W;
 
   typedef enum logic {
     IF_HEAD,
@@ -138,6 +142,50 @@ module bz_feed_ifmap
     end
   end
 
+  // BLOCK ORDER
+  // A woven pass sends the ce bus words that one stored word of each group
+  // covers back to back to each row, so every stored word is read once. A
+  // PE then takes a whole block before the PE below it in the column gets
+  // any of it, and runs up to S + 7 - 16 / ce pixels ahead. Block order is
+  // used only when those pixels fit the 16 psum words, because otherwise
+  // the column can deadlock. Other woven passes read each stored word ce
+  // times in word order.
+  logic                    block_mode_r;
+  logic [       IMG_W-1:0] blocks_r;  // blocks per row, ceil(words / ce)
+  logic [     COUNT_W-1:0] last_count_r;  // bus words of the last block
+  logic [      LEAD_W-1:0] lead;
+  logic [PSUM_WORDS_W-1:0] lead_words;
+  logic [       IMG_W-1:0] words_rest;
+
+  always_comb begin
+    unique case (weave_log)
+      2'd1: lead = LEAD_W'(cmd.pass.s) - LEAD_W'(1);
+      2'd2: lead = LEAD_W'(cmd.pass.s) + LEAD_W'(3);
+      2'd3: lead = LEAD_W'(cmd.pass.s) + LEAD_W'(5);
+      default: lead = '0;
+    endcase
+    lead_words = '0;
+    for (int b = 0; b < P4_W; b++) begin
+      if (cmd.pass.p4[b]) begin
+        lead_words += PSUM_WORDS_W'(lead) << b;
+      end
+    end
+  end
+
+  assign words_rest = cmd.words & IMG_W'(weave_mask);
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || cmd_pop) begin
+      block_mode_r <= 1'b0;
+      blocks_r     <= '0;
+      last_count_r <= '0;
+    end else if (setup_step) begin
+      block_mode_r <= weave_log != '0 && lead_words <= PSUM_WORDS_W'(PSUM_SPAD_WORDS);
+      blocks_r     <= (cmd.words + IMG_W'(weave_mask)) >> weave_log;
+      last_count_r <= (words_rest == '0) ? COUNT_W'(1) << weave_log : COUNT_W'(words_rest);
+    end
+  end
+
   // SEQUENCE STATE
   if_state_e                state_r;
   logic      [HEADER_W-1:0] header_r;
@@ -166,6 +214,13 @@ module bz_feed_ifmap
   glb_addr_t                addr_adv;
   glb_addr_t                addr_start;
 
+  logic      [CREDIT_W-1:0] free;
+  logic      [CREDIT_W-1:0] take;
+  logic      [ COUNT_W-1:0] block_count;
+  logic      [ COUNT_W-1:0] gap_r;
+  logic                     block_item;
+  logic                     commit;
+  logic                     hold;
   logic                     credit;
   logic                     item_valid;
   logic                     issue;
@@ -183,12 +238,28 @@ module bz_feed_ifmap
   assign in_data = row_r >= cmd.h_data_lo && row_r <= cmd.h_data_hi;
   assign is_read = in_data && stored_r < cmd.pitch;
   assign woven_read = weave_log != '0 && is_read;
-  assign more_groups = woven_read && sub_r != weave_mask;
+  assign block_item = state_r == IF_DATA && block_mode_r;
+  assign more_groups = (block_item || woven_read) && sub_r != weave_mask;
+  assign commit = block_item && sub_r == weave_mask;
+  assign hold = !block_mode_r && state_r == IF_DATA && woven_read && more_groups;
   assign last_row = row_r == cmd.h_hi[interval_r];
   assign last_pair = pair_r == cmd.g_hi;
-  assign last_word = word_r == cmd.words - 1'b1;
+  assign last_word = word_r == (block_mode_r ? blocks_r : cmd.words) - 1'b1;
   assign header_ok = header_r != MARK_SLOT || setup_r == SETUP_DONE;
+  assign block_count = last_word ? last_count_r : COUNT_W'(1) << weave_log;
 
+  // Read c of a block reserves the queue entry of bus word c, and a row with
+  // fewer bus words than groups reserves only those. Items that push on
+  // arrival wait until the drain of the last block is done.
+  always_comb begin
+    if (block_item) begin
+      take = CREDIT_W'(COUNT_W'(sub_r) < block_count);
+    end else begin
+      take = CREDIT_W'(!hold);
+    end
+  end
+
+  assign credit = take <= free && (block_item || gap_r == '0);
   assign item_valid = cmd_valid && credit && (state_r == IF_DATA || header_ok);
   assign issue = (state_r == IF_DATA && is_read) ? item_valid && i_glb_ready : item_valid;
   assign mark_issue = issue && state_r == IF_HEAD && header_r == MARK_SLOT;
@@ -227,7 +298,8 @@ module bz_feed_ifmap
         pair_adv      = cmd.g_lo;
         pair_base_adv = cmd.base;
         word_adv      = word_r + 1'b1;
-        stored_adv    = stored_r + IMG_W'((3'(word_r) & weave_mask) == weave_mask);
+        stored_adv    = block_mode_r ? word_r + 1'b1 :
+            stored_r + IMG_W'((3'(word_r) & weave_mask) == weave_mask);
         last_item     = last_word;
       end
     end
@@ -281,6 +353,16 @@ module bz_feed_ifmap
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      gap_r <= '0;
+    end else if (issue && commit) begin
+      gap_r <= block_count - 1'b1;
+    end else if (gap_r != '0) begin
+      gap_r <= gap_r - 1'b1;
+    end
+  end
+
   // ITEM
   bz_ifmap_word_t item;
 
@@ -326,11 +408,15 @@ module bz_feed_ifmap
       .clk        (clk),
       .rst_n      (rst_n),
       .i_flush    (i_flush),
-      .o_credit   (credit),
+      .o_free     (free),
       .i_issue    (issue),
+      .i_take     (take),
       .i_read     (data_read),
-      .i_hold     (data_read && more_groups),
-      .i_weave    (data_read && woven_read && !more_groups),
+      .i_hold     (hold),
+      .i_weave    (!block_mode_r && data_read && woven_read && !more_groups),
+      .i_block    (block_item),
+      .i_commit   (commit),
+      .i_count    (block_count),
       .i_weave_log(weave_log),
       .i_group    (sub_r),
       .i_offset   (3'((3'(word_r) & weave_mask) << (2'd3 - weave_log))),
@@ -372,7 +458,10 @@ module bz_feed_ifmap
 
   a_woven_reads_follow :
   assert property (@(posedge clk) disable iff (!clear_n)
-      sub_r != '0 |-> state_r == IF_DATA && woven_read);
+      sub_r != '0 |-> state_r == IF_DATA && (block_mode_r || woven_read));
+
+  a_block_only_woven :
+  assert property (@(posedge clk) disable iff (!clear_n) block_mode_r |-> weave_log != '0);
 
   a_read_only :
   assert property (@(posedge clk) disable iff (!clear_n) o_glb_valid |-> !o_glb_req.we);
