@@ -265,13 +265,13 @@ and are only reported.
      - 32 per buffer bank access, reads and writes
    * - 4
      - ``ARRAY``
-     - per PE in use: 8 per filter beat accepted, 16 per ifmap half accepted, 16 per chain word accepted from above or from psum-in; plus 16 per chain word leaving a column
+     - per PE in use (array row below the pass's ``rows`` and column below its ``cols``): 8 per filter beat accepted, 16 per ifmap half accepted (both halves of the last bus word of a row count), 16 per chain word taken from the PE above or from psum-in (a row-0 PE with ``head_zero`` takes none); plus 16 per chain word leaving the bottom row of a column. PEs below the pass's rows that only forward the chain count nothing
    * - 5
      - ``RF``
-     - per PE in use and MAC cycle: ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 depthwise) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept, and 16 twice (write and read) per chain word staged
+     - per PE in use and MAC cycle: the ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 ``DWCONV``) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept (the first ``npos ce`` entries of the row), and 32 per chain word staged (16 written and 16 read)
    * - 6
      - ``MACS``
-     - per PE and MAC cycle: 4, or 8 with 4-bit weights
+     - per PE in use and MAC cycle: 4, or 8 with 4-bit weights. A PE in use runs ``f T`` MAC cycles per pass, output groups at or above ``M4`` included
    * - 7
      - ``STALL_AXI``
      - cycles with ``ARVALID`` and not ``ARREADY``, ``AWVALID`` and not ``AWREADY``, or ``WVALID`` and not ``WREADY``
@@ -280,7 +280,40 @@ and are only reported.
      - requester-cycles with a request not granted
    * - 9
      - ``STALL_PE``
-     - PE-cycles in a pass waiting for ifmap entries or chain space
+     - PE-cycles in which a PE in use has both configurations of its pass and its next MAC waits for ifmap entries, a psum word or chain space. Waiting for weights alone is not counted
+
+In these rows a pass has ``f`` output positions (``F``, or the width tile for
+``FC``) and reads ``npos`` ifmap positions per row (``(F - 1) U + S``, or the
+width tile). A PE spends ``T = p4 S ce K`` MAC cycles on one position, with
+``K`` 4 for INT8 and 2 for 4-bit weights, and ``T = S`` for ``DWCONV``.
+
+Buffer accesses
+~~~~~~~~~~~~~~~
+
+``GLB`` counts the word accesses below. Here ``Et`` is the tile's output
+rows, ``q`` its pooled rows and ``ppitch`` the pooled row pitch in words. The
+pairs and jobs of a pass are those of "Mapping and passes", and the ifmap rows
+it sends are those of "Ifmap rows of a pass".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Accesses
+   * - DMA load
+     - one write per word of each load image: parameters ``M4``, weights ``MB P Bw``, ifmap per tile ``C4 x stored rows x ipitch`` (the ``pad_left`` zero entries included), and with ``RESIDUAL`` ``M4 Et opitch`` per tile. Unaligned DRAM bases and gaps between rows change nothing
+   * - DMA store
+     - one read per word of the tile's output rows, ``M4 Et opitch``, or ``M4 q ppitch`` with ``POOL``, whatever the alignment of the output base
+   * - filter feed
+     - per pass, ``Bw`` for every pair of the pass and every channel block of its jobs
+   * - ifmap feed
+     - per sent row inside the image and stored group, ``min(ceil(npos / 8), ipitch)``. A ``CONV`` pass with ``ce`` above 1 and ``p4 (S + 7 - 16 / ce) > 16`` reads ``ce min(ceil(npos ce / 8), ce ipitch)`` per pair group instead. Rows outside the image and words past the stored row are sent without a read
+   * - psum
+     - ``cols ceil(F p4 / 2)`` writes by every vertical pass but the last, and as many reads by every vertical pass but the first
+   * - PPU
+     - in the last vertical pass, per column and group below ``M4``: one parameter read, ``opitch`` output writes and, with ``RESIDUAL``, ``opitch`` residual reads
+   * - pooling
+     - per tile and group, ``opitch`` reads per pair of pooled row and window row that lies inside the tile's convolution rows, and ``q ppitch`` writes
 
 The cost model of the reference paper (section "Energy-Efficient Dataflow",
 normalized access energy) weighs DRAM, GLB, array and RF bytes at 200, 6, 2
@@ -580,11 +613,11 @@ starts on a word boundary and is padded with zeros to whole words.
      - the DRAM records
      - ``M4``
    * - output
-     - ``[M4][rows][opitch]`` per tile buffer, ``opitch = ceil(F / 8)``, ``rows`` the tile's output rows
-     - ``M4 tile_h opitch``, twice for double buffering
+     - ``[M4][rows][opitch]`` per tile buffer, ``opitch = ceil(F / 8)``, ``rows`` the tile's output rows. With ``POOL`` a tile buffer holds the convolution tile ``[M4][crows][opitch]`` followed by the pooled tile ``[M4][q][ppitch]``, ``crows = (tile_h - 1) pool_stride + pool_window``, ``ppitch = ceil(Fp / 8)``, ``q`` the tile's pooled rows, and row ``i`` of the convolution tile is convolution row ``max(0, k tile_h pool_stride - pool_pad) + i`` of tile ``k``
+     - ``M4 tile_h opitch``, or ``M4 (crows opitch + tile_h ppitch)`` with ``POOL``, twice for double buffering
    * - residual
-     - as output
-     - as output, with ``RESIDUAL``
+     - ``[M4][rows][opitch]`` per tile buffer, the residual rows of the tile's output rows, at the same offset in the buffer as the output word they are added to
+     - ``M4 tile_h opitch`` with ``RESIDUAL``, twice for double buffering
 
 Mapping and passes
 ------------------
@@ -615,6 +648,31 @@ For ``FC`` the positions are batch elements. A width tile takes ``tile_w``
 consecutive elements, and pair ``g`` holds entries ``g ce`` to ``g ce + ce -
 1`` of each element. For ``DWCONV`` a job is an output row and a channel group
 (``b = g``), and the rows hold filter rows ``r`` of ``ce = 1``.
+
+Ifmap rows of a pass
+~~~~~~~~~~~~~~~~~~~~
+
+A pass sends one set of padded rows ``h`` for every stored group it reads,
+and the feeder reads from the buffer every sent row that lies inside the
+image. The set is built from the smallest and largest filter row of the
+pass (``r_min``, ``r_max``), the output rows and blocks of its first and last
+job (``e_a``, ``b_a`` and ``e_b``, ``b_b``) and the first row and row count of
+the tile (``e0``, ``Et``).
+
+* With ``b_a = b_b`` the set is ``[e_a U + r_min, e_b U + r_max]``.
+* With ``b_b >= b_a + 2``, or ``b_b = b_a + 1`` and ``e_b + 1 >= e_a``, the
+  set is the whole tile, ``[e0 U + r_min, (e0 + Et - 1) U + r_max]``.
+* Otherwise it is the union of ``[e0 U + r_min, e_b U + r_max]`` and ``[e_a U
+  + r_min, (e0 + Et - 1) U + r_max]``.
+
+The set can hold rows that no PE of the pass takes, for filter rows between
+``r_min`` and ``r_max`` that a group does not use and for rows between jobs
+when ``U`` is larger than ``R``. No row is sent twice for one group.
+
+The stored groups of a ``CONV`` pass are ``g_a ce`` to ``g_b ce + ce - 1``,
+where ``g_a`` and ``g_b`` are the channel group pairs of its first and last
+pair. Those of a ``DWCONV`` pass are ``b_a`` to ``b_b``, the channel groups of
+its first and last job, and every one of them gets the whole set.
 
 DRAM transfers
 ~~~~~~~~~~~~~~
@@ -655,8 +713,8 @@ beats that never cross 4 KiB.
 Streamed regions and pooled tiles
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules are part of the specification, but ``WSTREAM`` and ``POOL`` are
-not built in this release and the legality check refuses them.
+These rules are part of the specification, but ``WSTREAM`` is not built in
+this release and the legality check refuses it.
 
 * A streamed region (weights with ``WSTREAM``, and ifmap or output regions
   too large to hold a tile) is a ring of bank-sized slots, each with a full
@@ -670,7 +728,17 @@ not built in this release and the legality check refuses them.
   pooled rows covers convolution rows from ``k q pool_stride - pool_pad`` to
   ``(k q + q - 1) pool_stride - pool_pad + pool_window - 1``, clipped to the
   image. Rows shared by two tiles are computed twice, and no pooling window
-  crosses a tile seam.
+  crosses a tile seam. Every tile has ``q = tile_h`` pooled rows except the
+  last, which has ``Ep - k tile_h``.
+* The convolution tile is written into its tile buffer as usual. Once every
+  horizontal pass of the tile has been written, the PPU pools the tile into
+  the pooled part of the same buffer, and the store engine writes only the
+  pooled part to DRAM. The pooled output in DRAM has ``Ep`` rows of ``Fp``
+  entries per group (see "Arithmetic") in the layout ``[N][M4][Ep][Fp][4]``
+  at the output address with the output strides, so the output transfer of a
+  tile is ``4 Fp`` bytes per pooled row of the tile, every group.
+* ``RESIDUAL`` and ``POOL`` are not combined. The residual tensor has the
+  shape of the layer's output.
 
 Arithmetic
 ----------
@@ -687,7 +755,9 @@ The PPU turns each sum ``acc`` of output channel ``m`` into an INT8 output.
    ``shift`` zero, ``v = u``.
 4. ``y = clip(v, -128, 127)``.
 5. With ``RESIDUAL``: ``y = clip(y + res, -128, 127)``, where ``res`` is the
-   INT8 residual element at the same position.
+   INT8 residual element of the same channel, row and column, read from the
+   residual tile in the GLB. The sum is exact before the clip, so
+   ``127 + 127`` gives 127 and ``-128 + -128`` gives -128.
 6. ``y = min(max(y, clamp_lo), clamp_hi)``. ReLU is ``clamp_lo = 0``, ReLU6
    in a scale where 6.0 is 96 is ``clamp_hi = 96``, and no clamp is ``-128``
    and ``127``.
@@ -695,11 +765,23 @@ The PPU turns each sum ``acc`` of output channel ``m`` into an INT8 output.
    ``M4``, which the last channel block can name, are neither read nor
    written.
 
-Pooling (``POOL``) takes the INT8 outputs, windows of ``pool_window`` square
-at ``pool_stride`` with ``pool_pad`` rows and columns of padding. Max ignores
-padded elements. Average sums the elements inside the image and divides by
-their count, rounding to the nearest integer with ties to even. Pooling is
-specified but not built in this release.
+Pooling (``POOL``) works on the INT8 outputs ``y`` of step 7, channel by
+channel. The pooled output has ``Ep = (E + 2 pool_pad - pool_window) /
+pool_stride + 1`` rows and ``Fp = (F + 2 pool_pad - pool_window) /
+pool_stride + 1`` columns, rounded down, and the layer must have ``E`` and
+``F`` of at least ``pool_window - 2 pool_pad``. Pooled element ``(i, x)``
+has the window of output rows ``i pool_stride - pool_pad`` to ``i
+pool_stride - pool_pad + pool_window - 1`` and the same range of columns
+with ``x``. Only the elements of the window inside the ``E`` by ``F`` output
+count, and every window holds at least one.
+
+* Max takes the largest of them.
+* Average takes their sum ``s`` and their count ``n`` (1, 2, 3, 4, 6 or 9) and
+  gives ``s / n`` rounded to the nearest integer, ties to even, as ONNX
+  ``AveragePool`` with ``count_include_pad = 0``. For example ``-5 / 2``
+  gives -2 and ``7 / 2`` gives 4.
+
+Channels at or above ``M`` are zero before pooling and stay zero.
 
 Concurrent requests
 -------------------
