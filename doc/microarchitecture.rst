@@ -15,8 +15,11 @@ and once raised it stays high with stable data until the transfer.
 Inside the array and the NoC every ready is a register. A receiver computes
 its ready for the next cycle from its state after the current cycle's
 transfers, so a high ready always means room for one more transfer, and no
-margin is kept. A multicast stage raises the valid of every target in the same
-cycle and only when every target's ready is high.
+margin is kept. A row stage raises the valid of every target PE in the same
+cycle and only when every target's ready is high. The global stages of
+``bz_noc`` offer a word to each target row stage from registers and let each
+one take it when its ready is high, so their valids do not depend on the row
+readies.
 
 Every unit that holds layer state has ``i_flush`` and ``o_idle``. While
 ``i_flush`` is high the unit drops its queued work and in-flight data, accepts
@@ -426,9 +429,9 @@ packed, index 0 lowest.
    * - ``o_pe_flt_valid``, ``i_pe_flt_ready``, ``o_pe_flt_data``
      - 
      - ``[ARRAY_COLS-1:0]``, one shared ``filter_beat_t``
-   * - ``i_flush``
-     - in
-     - 
+   * - ``i_flush``, ``o_idle``
+     - in, out
+     - ``o_idle`` high when both input queues are empty
 
 .. list-table:: ``bz_pe``
    :header-rows: 1

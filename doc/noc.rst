@@ -8,10 +8,12 @@ global stages and the two psum engines. ``bz_noc_row`` is the row stage, and
 
 Every hop is a valid and ready handshake with a registered ready. A receiver
 sets its ready from its occupancy after the current cycle, so a high ready
-means room for one transfer. A multicast stage computes the AND of its
-targets' ready flags and raises the valids of all targets together, so the
-only combinational path between stages is a ready register through that AND
-into the receiver's write enable.
+means room for one transfer. Between ``bz_noc`` and the row stages in
+``bz_arr`` the valids are registered as well (see below), so no path runs
+from an input of ``bz_noc`` to one of its outputs. Inside a row stage, the
+stage computes the AND of its PEs' ready flags and raises the valids of all
+target PEs together, so the only combinational path there is a ready register
+in the PE through that AND into the PE's write enable.
 
 Global stages
 -------------
@@ -25,6 +27,16 @@ logic off the output path.
 * Ifmap data goes to every row stage in use whose channel group equals
   ``row_tag``, or to every row stage in use in depthwise mode.
 * Configuration words and markers go to every row stage.
+
+The head word is offered to every target row stage that has not yet taken
+it, and a row stage takes it in any cycle in which its own ready is high. A
+register of sent flags records the rows that have taken it, and the word
+leaves once the last target takes it, in the same cycle when every target is
+ready. The row valids are therefore the head valid, the stored targets and
+the sent flags, all registers, and the row readies only reach the sent flags
+and the queue pointers. Taking a word row by row never delays a row stage
+compared with taking it in one cycle, and the bus still moves one word per
+cycle when the targets are ready.
 
 We send data only to rows below ``rows``, because the other rows have no PE
 that can take it. The row groups are a shadow copy. The stage keeps pending
@@ -143,8 +155,10 @@ still return, and the tag line marks them to be discarded. ``o_idle`` of
 ``bz_noc`` is high when both global queues, both command queues, the psum
 buffers and the slices are empty and no read is outstanding.
 
-``bz_noc_row`` has no ``o_idle`` port in the port table, so ``bz_arr`` reports
-only the PEs. A word held in a row stage is therefore not seen by ``o_idle``.
+``bz_noc_row`` reports ``o_idle`` when both of its input queues are empty.
+The committed IDs of the last pass are not work. ``bz_arr`` raises its
+``o_idle`` when every PE and every row stage is idle, so an abort also waits
+for words held in the row stages.
 
 Array
 -----

@@ -128,6 +128,8 @@ module tb_bz_noc_mcast
   logic         [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] flt_valid;
   logic         [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] flt_ready;
   filter_beat_t [ARRAY_ROWS-1:0]                 flt_data;
+  logic         [ARRAY_ROWS-1:0]                 row_idle;
+  logic         [ARRAY_ROWS-1:0]                 took_word_r;
 
   for (genvar row = 0; row < ARRAY_ROWS; row++) begin : gen_row
     bz_noc_row #(
@@ -154,8 +156,25 @@ module tb_bz_noc_mcast
         .o_pe_flt_valid (flt_valid[row]),
         .i_pe_flt_ready (flt_ready[row]),
         .o_pe_flt_data  (flt_data[row]),
-        .i_flush        (flush)
+        .i_flush        (flush),
+        .o_idle         (row_idle[row])
     );
+  end
+
+  // A word taken by a row stage must keep it busy in the next cycle.
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      for (int row = 0; row < ARRAY_ROWS; row++) begin
+        if ((row_if_valid[row] && row_if_ready[row]) || (row_flt_valid[row] && row_flt_ready[row]))
+          took_word_r[row] <= 1'b1;
+        else took_word_r[row] <= 1'b0;
+        if (took_word_r[row] && row_idle[row]) begin
+          `BZ_CHECK(0, $sformatf("row stage %0d idle with a word just taken", row))
+        end
+      end
+    end else begin
+      took_word_r <= '0;
+    end
   end
 
   // PE STAND-INS
@@ -613,6 +632,7 @@ module tb_bz_noc_mcast
     repeat (20) @(posedge clk);
     `BZ_CHECK(pending_items() == 0, $sformatf("%s: %0d deliveries missing", what, pending_items()))
     `BZ_CHECK(noc_idle, $sformatf("%s: bz_noc not idle when drained", what))
+    `BZ_CHECK(row_idle == '1, $sformatf("%s: row stages not idle when drained", what))
   endtask
 
   task automatic reset_counters();
@@ -634,6 +654,7 @@ module tb_bz_noc_mcast
     pass_count = 0;
     @(posedge clk);
     `BZ_CHECK(noc_idle, $sformatf("bz_noc not idle after a %s", use_reset ? "reset" : "flush"))
+    `BZ_CHECK(row_idle == '1, $sformatf("row stages not idle after a %s", use_reset ? "reset" : "flush"))
   endtask
 
   // Filter words rotating over four rows into PEs that are always ready.

@@ -47,6 +47,7 @@ module bz_arr
   logic       [     PES-1:0][EV_ARRAY_W-1:0] ev_array_bytes;
   logic       [     PES-1:0]                 ev_stall;
   logic       [     PES-1:0]                 pe_idle;
+  logic       [ARRAY_ROWS-1:0]                 row_idle;
 
   assign chain_valid[0]          = i_col_psum_valid;
   assign chain_data[0]           = i_col_psum;
@@ -94,7 +95,8 @@ module bz_arr
         .o_pe_flt_valid (flt_valid),
         .i_pe_flt_ready (flt_ready),
         .o_pe_flt_data  (flt_data),
-        .i_flush        (i_flush)
+        .i_flush        (i_flush),
+        .o_idle         (row_idle[row])
     );
 
     // PES
@@ -214,7 +216,7 @@ module bz_arr
   assign o_count.stall_glb = '0;
 
   // IDLE
-  assign o_idle            = pe_idle == '1;
+  assign o_idle            = pe_idle == '1 && row_idle == '1;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -101,10 +101,25 @@ module bz_noc
 
   assign o_filter_ready = filter_push_ready && clear_n;
 
-  // A word whose row tag names no row is dropped here.
-  assign filter_fire = filter_head_valid && ((~filter_head_target | i_row_filter_ready) == '1);
-  assign o_row_filter_valid = filter_fire ? filter_head_target : '0;
+  // A row stage takes the head word when its own ready is high, and the word
+  // leaves once every target has taken it. The row valids therefore come
+  // from flops and never from the row readies. A word whose row tag names no
+  // row is dropped.
+  logic [ARRAY_ROWS-1:0] filter_sent_r;
+  logic [ARRAY_ROWS-1:0] filter_offer;
+
+  assign filter_offer = filter_head_valid ? filter_head_target & ~filter_sent_r : '0;
+  assign filter_fire = filter_head_valid && ((filter_offer & ~i_row_filter_ready) == '0);
+  assign o_row_filter_valid = filter_offer;
   assign o_row_filter = filter_head;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || filter_fire) begin
+      filter_sent_r <= '0;
+    end else begin
+      filter_sent_r <= filter_sent_r | (filter_offer & i_row_filter_ready);
+    end
+  end
 
   // IFMAP SHADOW CONFIGURATION
   // The row stages commit their channel groups at the marker. This copy
@@ -189,9 +204,21 @@ module bz_noc
 
   assign o_ifmap_ready = ifmap_push_ready && clear_n;
 
-  assign ifmap_fire = ifmap_head_valid && ((~ifmap_head_target | i_row_ifmap_ready) == '1);
-  assign o_row_ifmap_valid = ifmap_fire ? ifmap_head_target : '0;
+  logic [ARRAY_ROWS-1:0] ifmap_sent_r;
+  logic [ARRAY_ROWS-1:0] ifmap_offer;
+
+  assign ifmap_offer = ifmap_head_valid ? ifmap_head_target & ~ifmap_sent_r : '0;
+  assign ifmap_fire = ifmap_head_valid && ((ifmap_offer & ~i_row_ifmap_ready) == '0);
+  assign o_row_ifmap_valid = ifmap_offer;
   assign o_row_ifmap = ifmap_head;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || ifmap_fire) begin
+      ifmap_sent_r <= '0;
+    end else begin
+      ifmap_sent_r <= ifmap_sent_r | (ifmap_offer & i_row_ifmap_ready);
+    end
+  end
 
   // PSUM COMMANDS
   // Both engines get every command, so one is accepted only when both
@@ -274,26 +301,39 @@ module bz_noc
       i_psum_cmd
   ));
 
-  a_row_filter_needs_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (o_row_filter_valid & ~i_row_filter_ready) == '0);
+  a_row_filter_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      (o_row_filter_valid & ~i_row_filter_ready) != '0 |=>
+      ($past(o_row_filter_valid & ~i_row_filter_ready) & ~o_row_filter_valid) == '0 && $stable(
+      o_row_filter
+  ));
 
-  a_row_ifmap_needs_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (o_row_ifmap_valid & ~i_row_ifmap_ready) == '0);
+  a_row_ifmap_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      (o_row_ifmap_valid & ~i_row_ifmap_ready) != '0 |=>
+      ($past(o_row_ifmap_valid & ~i_row_ifmap_ready) & ~o_row_ifmap_valid) == '0 && $stable(
+      o_row_ifmap
+  ));
 
   a_filter_data_one_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_row_filter_valid != '0 && o_row_filter.kind == NOC_DATA |->
-      o_row_filter_valid == ARRAY_ROWS'(1) << o_row_filter.row_tag);
+      filter_head_valid && filter_head.kind == NOC_DATA |->
+      filter_head_target == '0 || filter_head_target == ARRAY_ROWS'(1) << filter_head.row_tag);
 
   a_filter_control_every_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_row_filter_valid != '0 && o_row_filter.kind != NOC_DATA |-> o_row_filter_valid == '1);
+      filter_head_valid && filter_head.kind != NOC_DATA |-> filter_head_target == '1);
 
   a_ifmap_control_every_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_row_ifmap_valid != '0 && o_row_ifmap.kind != NOC_DATA |-> o_row_ifmap_valid == '1);
+      ifmap_head_valid && ifmap_head.kind != NOC_DATA |-> ifmap_head_target == '1);
+
+  // Each target takes a word exactly once.
+  a_filter_taken_once :
+  assert property (@(posedge clk) disable iff (!clear_n) (o_row_filter_valid & filter_sent_r) == '0);
+
+  a_ifmap_taken_once :
+  assert property (@(posedge clk) disable iff (!clear_n) (o_row_ifmap_valid & ifmap_sent_r) == '0);
 
   a_psum_engines_take_together :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -34,7 +34,8 @@ module bz_noc_row
     input  logic         [ARRAY_COLS-1:0] i_pe_flt_ready,
     output filter_beat_t                  o_pe_flt_data,
 
-    input logic i_flush
+    input  logic i_flush,
+    output logic o_idle
 );
 
   localparam int FILTER_W = $bits(bz_filter_word_t);
@@ -316,6 +317,11 @@ module bz_noc_row
     end
   end
 
+  // IDLE
+  // Committed IDs are not work, so the row stage is idle once both queues
+  // are empty. A word being delivered in halves or beats stays at the head.
+  assign o_idle = !if_head_valid && !flt_head_valid;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [ARRAY_COLS-1:0][IMG_W-1:0] check_row_r;
@@ -373,11 +379,20 @@ module bz_noc_row
       flt_head
   ));
 
-  a_ifmap_needs_ready :
-  assert property (@(posedge clk) disable iff (!clear_n) i_ifmap_valid |-> o_ifmap_ready);
+  a_ifmap_input_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      i_ifmap_valid && !o_ifmap_ready |=> i_ifmap_valid && $stable(
+      i_ifmap
+  ));
 
-  a_filter_needs_ready :
-  assert property (@(posedge clk) disable iff (!clear_n) i_filter_valid |-> o_filter_ready);
+  a_filter_input_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      i_filter_valid && !o_filter_ready |=> i_filter_valid && $stable(
+      i_filter
+  ));
+
+  a_idle_no_partial_word :
+  assert property (@(posedge clk) disable iff (!clear_n) o_idle |-> !if_half_r && flt_beat_r == '0);
 `endif
 
 endmodule
