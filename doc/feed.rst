@@ -27,14 +27,18 @@ A generator issues one item per cycle. An item is a configuration word, a
 marker, a zero word or a GLB read. Every item enters a delay line of exactly
 ``GLB_RD_LATENCY`` stages, whether it reads or not, so immediate words stay in
 order with the reads around them and no reorder buffer is needed. At the end of
-the delay line the read data or the immediate word is pushed into an 8-entry
-output queue that drives the NoC port.
+the delay line the read data or the immediate word is pushed into an output
+queue that drives the NoC port. The queue has 8 entries on the filter stream
+and 12 on the ifmap stream.
 
 The GLB returns data with no backpressure, so we reserve a queue entry when an
-item is issued. The credit counter holds the number of pushing items between
-issue and pop, and an item is issued only while it is below the queue depth.
-An item holds its credit for five cycles with an always-ready NoC, so eight
-entries sustain one word per cycle and leave room for short NoC stalls.
+item is issued. The credit counter holds the number of entries reserved
+between issue and pop, and an item is issued only while enough are free. An
+item holds its credit for five cycles with an always-ready NoC, so eight
+entries sustain one word per cycle and leave room for short NoC stalls. In
+block order (below) the first read of a block holds its credit until the
+block's last read returns, up to ``ce + 4`` cycles, which is why the ifmap
+queue has 12 entries.
 
 Each generator reads its command directly from a two-entry register slice
 (``bz_skid``), whose head sits in a fixed register, so no read multiplexer lies
@@ -200,7 +204,9 @@ timing was met with 1.6 ps of slack on the worst path, which runs from the
 ifmap command register through the end-of-pass logic to the load enables of
 the command slice. The margin is small, and a layout run should check it
 again after clock tree synthesis. The unit is above the 40,000-cell budget of
-a unit-by-unit layout.
+a unit-by-unit layout. These figures predate block order, which adds the
+gather and drain registers of a block (about 3,600 flops) and four entries to
+the ifmap output queue, and they have not been measured again.
 
 Verification
 ------------
@@ -209,8 +215,12 @@ Verification
 behavioural GLB that holds random data, returns reads after exactly three
 cycles and refuses a port on random cycles, never more than eight in a row.
 The testbench builds the expected word sequence of every command on its own
-from the command fields, including tags, zero words and the woven entries,
-and compares every word taken by a randomly stalling sink.
+from the command fields, including tags, zero words, woven entries and the
+choice between block and word order, and compares every word taken by a
+randomly stalling sink. It also counts the reads on the ifmap port and
+compares them, after each phase, with the read table above. Woven commands
+draw ``p4`` from 1 to 4 and ``S`` within the scratchpad rules, so both orders
+occur.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +239,8 @@ and compares every word taken by a randomly stalling sink.
 The rate check queues 40 pass pairs with an always-ready GLB and sink. It
 requires the filter stream to deliver one word per cycle from its first word
 to its last, and the ifmap stream one word per issue slot, where a woven word
-in the data range takes ``ce`` slots.
+in word order takes ``ce`` slots, a row of a block takes ``ce`` slots, and a
+pass in block order adds the drain of its last block.
 
 .. list-table::
    :header-rows: 1
@@ -240,14 +251,15 @@ in the data range takes ``ce`` slots.
      - Ifmap rate
    * - ``feed_random``
      - pass
-     - 9,538 words in 9,538 cycles
-     - 3,263 words in 3,640 cycles, 3,640 issue slots
+     - 10,402 words in 10,402 cycles
+     - 2,918 words in 3,075 cycles, 3,075 issue slots
    * - ``feed_random_s7``
      - pass
-     - 8,638 words in 8,638 cycles
-     - 2,642 words in 4,319 cycles, 4,319 issue slots
+     - 6,406 words in 6,406 cycles
+     - 3,517 words in 5,895 cycles, 5,895 issue slots
 
 Each test also fails if one of its corner cases is never reached: several
-blocks in a filter pass, woven words, fully connected and depthwise rows,
+blocks in a filter pass, woven words in word order, words sent in block
+order, a block shorter than ``ce`` words, fully connected and depthwise rows,
 padding rows, words past the stored row and empty intervals. Run a test with
 ``make test-<name>``.

@@ -254,6 +254,12 @@ and array events with the reference.
      - eight passes back to back at row 0 and again at row 7, with every
        input present and no backpressure, chain words exactly ``S ce K``
        cycles apart across pass boundaries
+   * - ``pe_shapes_head``, ``pe_shapes_row``
+     - ten directed passes at row 0 and at row 9 with random gaps and stalls:
+       11x11 stride 4 over 227 positions (INT8, 4-bit and depthwise), 10
+       taps at stride 3, woven groups at the scratchpad limits (``ce`` 2 with
+       ``S`` 7, ``ce`` 8 with ``S`` 1 and 2, ``ce`` 4), 4-bit weights filling
+       the 512-byte block, depthwise stride 2
    * - ``pe_straddle``
      - the three shapes above that straddle positions, expected to fail until
        the legality rule excludes them
@@ -289,6 +295,9 @@ The last run with ``BZ_SEED`` 1 gave these results.
    * - ``pe_rate``
      - pass, no word off the ``S ce K`` spacing
      - 1,216 (608 at each row)
+   * - ``pe_shapes_head``
+     - pass
+     - 865
    * - ``pe_straddle``
      - known failure, the PE stops on all three shapes
      - 4 of 18

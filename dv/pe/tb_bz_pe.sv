@@ -551,6 +551,27 @@ module tb_bz_pe;
     $display("rate at row %0d: %0d chain words, %0d off-rate gaps", row, out_cycle.size(), gaps);
   endtask
 
+  // Corner shapes of the convolution modes, with random gaps and stalls: the
+  // 11x11 stride-4 row of a 227-wide image (npos 227, not a multiple of the
+  // stride), 10 and 11 taps that leave no room for a lookahead block, woven
+  // groups at the scratchpad limits and 4-bit weights filling the block.
+  task automatic run_shapes();
+    bz_pe_pass list[$];
+    list.push_back(directed_pass(0, 0, 2, 1, 11, 4, 55));
+    list.push_back(directed_pass(0, 1, 4, 1, 11, 4, 55));
+    list.push_back(directed_pass(1, 0, 1, 1, 11, 4, 55));
+    list.push_back(directed_pass(0, 0, 1, 1, 10, 3, 20));
+    list.push_back(directed_pass(0, 0, 2, 2, 7, 2, 30));
+    list.push_back(directed_pass(0, 1, 4, 2, 7, 1, 16));
+    list.push_back(directed_pass(0, 0, 4, 8, 1, 1, 24));
+    list.push_back(directed_pass(0, 1, 4, 8, 2, 1, 20));
+    list.push_back(directed_pass(0, 0, 4, 4, 1, 1, 33));
+    list.push_back(directed_pass(1, 0, 1, 1, 3, 2, 28));
+    load(list);
+    wait_done(400_000, "shape list");
+    check_events("shape list");
+  endtask
+
   // Shapes that the interface's scratchpad rule admits although a half can
   // straddle two positions (ce of 3, 5 or 7 with S ce above 13). Each list
   // must finish like any other.
@@ -600,6 +621,7 @@ module tb_bz_pe;
       "random": run_random(count, 12);
       "interrupt": run_interrupted(count);
       "straddle": run_straddle();
+      "shapes": run_shapes();
       "rate": begin
         run_rate();
         rst_n = 1'b0;

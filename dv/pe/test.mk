@@ -2,6 +2,11 @@
 $(eval $(call BZ_VL_TEST,pe_random_head,tb_bz_pe,dv/pe/pe_tb.f,+mode=random +passes=1500 +row=0,))
 $(eval $(call BZ_VL_TEST,pe_random_row,tb_bz_pe,dv/pe/pe_tb.f,+mode=random +passes=1500 +row=5 +seed=2,))
 
+# Directed corner shapes (11x11 stride 4 on 227 positions, woven groups, 4-bit
+# weights) with gaps and stalls, at the column head and below it
+$(eval $(call BZ_VL_TEST,pe_shapes_head,tb_bz_pe,dv/pe/pe_tb.f,+mode=shapes +row=0 +seed=5,))
+$(eval $(call BZ_VL_TEST,pe_shapes_row,tb_bz_pe,dv/pe/pe_tb.f,+mode=shapes +row=9 +seed=6,))
+
 # Flush and reset in mid-traffic, alternating
 $(eval $(call BZ_VL_TEST,pe_interrupt,tb_bz_pe,dv/pe/pe_tb.f,+mode=interrupt +passes=40 +row=3 +seed=4,))
 
