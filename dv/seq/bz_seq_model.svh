@@ -206,7 +206,7 @@ class SeqLayer;
 
     // folding
     c4 = ceil_div(c, 4);
-    for (int ce = 1; ce <= 8; ce++) begin
+    for (int ce = 1; ce <= 8; ce *= 2) begin
       if (c4 % ce == 0 && ce * (kernel_w - 1) + 4 <= 16 && kernel_w * ce <= 16) begin
         ce_choices.push_back(ce);
       end

@@ -547,6 +547,11 @@ module tb_bz_seq
               $sformatf("%s rows %0d cols %0d, expected %0d %0d", where, cmd.pass.rows,
                         cmd.pass.cols, p.pairs, p.jobs))
     `BZ_CHECK(cmd.pass.head_zero == (p.vpass == 0), {where, " head_zero"})
+    `BZ_CHECK(
+        int'(cmd.pass.npos_ce) == l.npos * l.d.ce && int'(cmd.pass.u_ce) == l.d.u * l.d.ce && int'(cmd.pass.s_ce) == l.d.s * l.d.ce && int'(cmd.pass.f_p4) == l.d.f * l.d.p4,
+        $sformatf("%s products %0d %0d %0d %0d, ce %0d npos %0d u %0d s %0d f %0d p4 %0d", where,
+                  cmd.pass.npos_ce, cmd.pass.u_ce, cmd.pass.s_ce, cmd.pass.f_p4, l.d.ce, l.npos,
+                  l.d.u, l.d.s, l.d.f, l.d.p4))
     `BZ_CHECK(!cmd.interleaved, {where, " interleaved"})
     `BZ_CHECK(int'(cmd.words) == l.if_words, {where, " words"})
     `BZ_CHECK(int'(cmd.pitch) == l.ipitch, {where, " pitch"})

@@ -228,6 +228,8 @@ module bz_seq_pass
   glb_addr_t weight_addr;
   glb_addr_t psum0;
   glb_addr_t psum1;
+  logic [1:0] ce_log;  // ce is 1, 2, 4 or 8
+  logic [F_P4_W-1:0] f_p4;
 
   assign desc = i_layer.desc;
   assign depthwise = (desc.opcode == OP_DWCONV);
@@ -637,6 +639,20 @@ module bz_seq_pass
   assign psum0 = desc.glb_psum0.base[GLB_ADDR_W-1:0];
   assign psum1 = desc.glb_psum1.base[GLB_ADDR_W-1:0];
 
+  // PASS PRODUCTS
+  // The PEs take these products from the configuration instead of forming
+  // them each.
+  always_comb begin
+    case (desc.ce)
+      CE_W'(2): ce_log = 2'd1;
+      CE_W'(4): ce_log = 2'd2;
+      CE_W'(8): ce_log = 2'd3;
+      default:  ce_log = 2'd0;
+    endcase
+  end
+
+  assign f_p4 = F_P4_W'(times_small(GLB_SIZE_W'(width_len), desc.p4));
+
   always_comb begin
     o_ifmap_cmd                = '0;
     o_ifmap_cmd.pass.mode      = depthwise ? PE_MODE_DW : PE_MODE_CONV;
@@ -650,6 +666,10 @@ module bz_seq_pass
     o_ifmap_cmd.pass.rows      = rows_used_r;
     o_ifmap_cmd.pass.cols      = cols_used_r;
     o_ifmap_cmd.pass.head_zero = (vpass_r == '0);
+    o_ifmap_cmd.pass.npos_ce   = NPOS_CE_W'(i_npos) << ce_log;
+    o_ifmap_cmd.pass.u_ce      = U_CE_W'(desc.u) << ce_log;
+    o_ifmap_cmd.pass.s_ce      = S_CE_W'(desc.s) << ce_log;
+    o_ifmap_cmd.pass.f_p4      = f_p4;
     o_ifmap_cmd.rows_cfg       = rows_cfg_r;
     for (int j = 0; j < COL_HALF; j++) begin
       o_ifmap_cmd.cols_lo[j] = cols_cfg_r[j];
@@ -691,7 +711,7 @@ module bz_seq_pass
     o_psum_cmd.wr_base = vpass_r[0] ? psum1 : psum0;
     o_psum_cmd.to_ppu  = last_vpass_r;
     o_psum_cmd.cols    = cols_used_r;
-    o_psum_cmd.words   = (IMG_W + P4_W)'(times_small(GLB_SIZE_W'(width_len), desc.p4));
+    o_psum_cmd.words   = f_p4;
   end
 
   // The PPU expands the column addresses from column 0 and the block base.
