@@ -27,14 +27,18 @@ A generator issues one item per cycle. An item is a configuration word, a
 marker, a zero word or a GLB read. Every item enters a delay line of exactly
 ``GLB_RD_LATENCY`` stages, whether it reads or not, so immediate words stay in
 order with the reads around them and no reorder buffer is needed. At the end of
-the delay line the read data or the immediate word is pushed into an 8-entry
-output queue that drives the NoC port.
+the delay line the read data or the immediate word is pushed into an output
+queue that drives the NoC port. The queue has 8 entries on the filter stream
+and 12 on the ifmap stream.
 
 The GLB returns data with no backpressure, so we reserve a queue entry when an
-item is issued. The credit counter holds the number of pushing items between
-issue and pop, and an item is issued only while it is below the queue depth.
-An item holds its credit for five cycles with an always-ready NoC, so eight
-entries sustain one word per cycle and leave room for short NoC stalls.
+item is issued. The credit counter holds the number of entries reserved
+between issue and pop, and an item is issued only while enough are free. An
+item holds its credit for five cycles with an always-ready NoC, so eight
+entries sustain one word per cycle and leave room for short NoC stalls. In
+block order (below) the first read of a block holds its credit until the
+block's last read returns, up to ``ce + 4`` cycles, which is why the ifmap
+queue has 12 entries.
 
 Each generator reads its command directly from a two-entry register slice
 (``bz_skid``), whose head sits in a fixed register, so no read multiplexer lies
@@ -96,18 +100,79 @@ Woven channel groups
 In convolution mode (``interleaved = 0``) with ``ce`` of 2, 4 or 8 the ``ce``
 stored groups ``g ce`` to ``g ce + ce - 1`` of pair ``g`` are woven by
 position, so entry ``e`` of bus word ``k`` is position ``(8 k + e) / ce`` of
-group ``(8 k + e) mod ce``. Bus word ``k`` holds ``8 / ce`` consecutive
-positions, and they lie in stored word ``k / ce`` of every group, starting at
-entry ``(k mod ce) 8 / ce``. We read that stored word of each group back to
-back, and each read fills its ``8 / ce`` entries of a gather register in the
-return path. The last read of the word pushes the finished word. A row in the
-data range therefore costs ``ce`` issue slots per bus word.
+group ``(8 k + e) mod ce``. Stored word ``j`` of the ``ce`` groups therefore
+covers exactly bus words ``j ce`` to ``j ce + ce - 1``, which we call a block.
 
-We do not cache the rest of each stored word. Word ``k + 1`` of a row is sent
-only after word ``k`` of every row of the pass, so keeping the other entries
-would need a buffer word per row of the pass. A woven pass reads each stored
-word ``ce`` times and runs at one bus word per ``ce`` cycles. Its GLB read
-count is ``ce`` reads per bus word of a data row.
+Block order
+^^^^^^^^^^^
+
+A woven pass is normally sent in block order. The loops of the ifmap stream
+keep their nesting, but the outermost counter runs over blocks instead of bus
+words, and each row gets the whole block at once:
+
+* block ``j`` from 0 to ``ceil(words / ce) - 1``, outermost;
+* pair, interval and padded row as above;
+* ``ce`` issue slots per row, one read of stored word ``j`` of each group.
+
+Read ``c`` scatters its eight positions into the entries ``e`` with ``e mod
+ce = c`` of every bus word of the block, in a gather register in the return
+path. The last read completes the block. Its first bus word is pushed at
+once and the others go to a drain register that pushes one word per cycle.
+The last block of a row holds only ``words - j ce`` bus words, but it still
+reads every group. A row outside the data range, or a block past the stored
+row, runs through the same ``ce`` slots with zero data and no read, so the
+drain of one row is always empty before the next row completes.
+
+Each stored word is read once per row of the pass, and the stream sustains
+one bus word per issue slot. The block reserves its queue entries with its
+last read, and the first item of the next pass that pushes on arrival waits
+until the drain is empty, which costs at most ``ce - 1`` cycles per pass.
+
+Block order changes what the array sees. A PE now takes all ``8 ce`` entries
+of a block before the PE below it in the same column gets any of them, where
+in word order the lead is one bus word. To accept the last half of the block
+the PE must have used all but 12 entries, which means running up to ``S + 7
+- 16 / ce`` pixels ahead of the PE below (at ``U = 1``). Their ``p4`` chain
+words each wait in its psum scratchpad, or in the psum scratchpad of the
+lower PE when the lower row comes first, and the scratchpad holds 16 words.
+We therefore use block order only when
+
+``p4 (S + 7 - 16 / ce) <= 16``
+
+and keep word order otherwise. The feeder evaluates the rule while the
+configuration words go out and registers it with the interval offsets. For
+``ce = 2`` it always holds with INT8 weights, because the weight block limits
+``p4 S`` to 16. It rules out ``ce = 4`` with ``p4 = 4`` and ``S >= 2``, and
+``ce = 8`` with ``p4 >= 3``.
+
+Word order
+^^^^^^^^^^
+
+In word order bus word ``k`` holds ``8 / ce`` consecutive positions, which lie
+in stored word ``k / ce`` of every group, starting at entry ``(k mod ce) 8 /
+ce``. We read that stored word of each group back to back, each read fills
+its ``8 / ce`` entries of a gather register, and the last read pushes the
+word. Keeping the rest of each stored word for the next bus word would need a
+buffer word per row of the pass, so word order reads each stored word ``ce``
+times and runs at one bus word per ``ce`` cycles.
+
+GLB reads
+^^^^^^^^^
+
+Per sent row inside the data range, with ``words = ceil(npos ce / 8)`` bus
+words and ``pitch`` stored words per row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - GLB reads per row
+   * - ``ce = 1``, depthwise, fully connected
+     - ``min(words, pitch)``
+   * - woven, block order
+     - ``ce min(ceil(npos / 8), pitch)``
+   * - woven, word order
+     - ``ce min(words, ce pitch)``
 
 With ``interleaved = 1`` (fully connected) the stored row is already in bus
 order and is read one word per word. Because ``ce`` is a power of two, the
@@ -139,7 +204,9 @@ timing was met with 1.6 ps of slack on the worst path, which runs from the
 ifmap command register through the end-of-pass logic to the load enables of
 the command slice. The margin is small, and a layout run should check it
 again after clock tree synthesis. The unit is above the 40,000-cell budget of
-a unit-by-unit layout.
+a unit-by-unit layout. These figures predate block order, which adds the
+gather and drain registers of a block (about 3,600 flops) and four entries to
+the ifmap output queue, and they have not been measured again.
 
 Verification
 ------------
@@ -148,8 +215,12 @@ Verification
 behavioural GLB that holds random data, returns reads after exactly three
 cycles and refuses a port on random cycles, never more than eight in a row.
 The testbench builds the expected word sequence of every command on its own
-from the command fields, including tags, zero words and the woven entries,
-and compares every word taken by a randomly stalling sink.
+from the command fields, including tags, zero words, woven entries and the
+choice between block and word order, and compares every word taken by a
+randomly stalling sink. It also counts the reads on the ifmap port and
+compares them, after each phase, with the read table above. Woven commands
+draw ``p4`` from 1 to 4 and ``S`` within the scratchpad rules, so both orders
+occur.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +239,8 @@ and compares every word taken by a randomly stalling sink.
 The rate check queues 40 pass pairs with an always-ready GLB and sink. It
 requires the filter stream to deliver one word per cycle from its first word
 to its last, and the ifmap stream one word per issue slot, where a woven word
-in the data range takes ``ce`` slots.
+in word order takes ``ce`` slots, a row of a block takes ``ce`` slots, and a
+pass in block order adds the drain of its last block.
 
 .. list-table::
    :header-rows: 1
@@ -179,14 +251,15 @@ in the data range takes ``ce`` slots.
      - Ifmap rate
    * - ``feed_random``
      - pass
-     - 9,538 words in 9,538 cycles
-     - 3,263 words in 3,640 cycles, 3,640 issue slots
+     - 10,402 words in 10,402 cycles
+     - 2,918 words in 3,075 cycles, 3,075 issue slots
    * - ``feed_random_s7``
      - pass
-     - 8,638 words in 8,638 cycles
-     - 2,642 words in 4,319 cycles, 4,319 issue slots
+     - 6,406 words in 6,406 cycles
+     - 3,517 words in 5,895 cycles, 5,895 issue slots
 
 Each test also fails if one of its corner cases is never reached: several
-blocks in a filter pass, woven words, fully connected and depthwise rows,
+blocks in a filter pass, woven words in word order, words sent in block
+order, a block shorter than ``ce`` words, fully connected and depthwise rows,
 padding rows, words past the stored row and empty intervals. Run a test with
 ``make test-<name>``.

@@ -140,10 +140,7 @@ module bz_top
   logic           ppu_cmd_ready;
   bz_ppu_cmd_t    ppu_cmd;
   logic           ppu_done;
-  // Pooled-tile completions reach the sequencer together with its pooled layers.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           ppu_pool_done;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // GLB PORTS
   logic        [GLB_PORTS-1:0] glb_req_valid;
@@ -364,6 +361,7 @@ module bz_top
     .i_ppu_cmd_ready   (ppu_cmd_ready),
     .o_ppu_cmd         (ppu_cmd),
     .i_ppu_done        (ppu_done),
+    .i_ppu_pool_done   (ppu_pool_done),
     .i_flush           (flush),
     .o_idle            (idle_seq)
   );
