@@ -136,7 +136,9 @@ The feeder sends two streams.
 * Ifmap bus: for each pass four ``NOC_CFG`` words (``CFG_PASS``,
   ``CFG_ROWS``, ``CFG_COLS_LO``, ``CFG_COLS_HI``), one ``NOC_MARK`` word, then
   the rows of the pass in position-block order. Word ``k`` of every row is
-  sent before word ``k + 1`` of any row.
+  sent before word ``k + 1`` of any row. A woven pass in block order sends
+  the ``ce`` words ``j ce`` to ``j ce + ce - 1`` of a row together, and block
+  ``j`` of every row before block ``j + 1`` of any row (``feed.rst``).
 
 ``bz_noc`` holds the global stage of each bus. The global ifmap stage keeps a
 copy of every row's channel group and sends a data word to every row stage
