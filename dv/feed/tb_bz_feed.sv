@@ -208,7 +208,9 @@ module tb_bz_feed;
       cmd.pass.p4 = P4_W'($urandom_range(MAX_P4, 1));
       cmd.pass.s = KERNEL_W'($urandom_range(
           (12 / int'(cmd.pass.ce) + 1 < 16 / int'(cmd.pass.ce)) ?
-          12 / int'(cmd.pass.ce) + 1 : 16 / int'(cmd.pass.ce), 1));
+          12 / int'(cmd.pass.ce) + 1 : 16 / int'(cmd.pass.ce),
+          1
+      ));
     end
     return cmd;
   endfunction
@@ -228,11 +230,11 @@ module tb_bz_feed;
     HIT_COUNT
   } hit_e;
 
-  int              hits         [HIT_COUNT];
+  int              hits               [HIT_COUNT];
 
   // REFERENCE SEQUENCES
-  bz_filter_word_t filter_expect[        $];
-  bz_ifmap_word_t  ifmap_expect [        $];
+  bz_filter_word_t filter_expect      [        $];
+  bz_ifmap_word_t  ifmap_expect       [        $];
   int              filter_cost;
   int              ifmap_cost;
   int              ifmap_reads;
@@ -323,7 +325,7 @@ module tb_bz_feed;
             int last;
             bit data_row;
             first = block_order(cmd) ? j * ce : j;
-            last = block_order(cmd) ? j * ce + ce - 1 : j;
+            last  = block_order(cmd) ? j * ce + ce - 1 : j;
             if (last >= int'(cmd.words)) last = int'(cmd.words) - 1;
             data_row = h >= int'(cmd.h_data_lo) && h <= int'(cmd.h_data_hi);
             for (int k = first; k <= last; k++) begin
@@ -515,8 +517,8 @@ module tb_bz_feed;
     end
     `BZ_CHECK(wait_cycles < 200000, {phase, ": streams did not drain"})
     `BZ_CHECK(idle, {phase, ": o_idle low after the last word"})
-    `BZ_CHECK(ifmap_reads == ifmap_reads_expect, $sformatf(
-              "%s: %0d ifmap reads, expected %0d", phase, ifmap_reads, ifmap_reads_expect))
+    `BZ_CHECK(ifmap_reads == ifmap_reads_expect, $sformatf("%s: %0d ifmap reads, expected %0d",
+                                                           phase, ifmap_reads, ifmap_reads_expect))
     $display("%s: %0d ifmap reads", phase, ifmap_reads);
   endtask
 

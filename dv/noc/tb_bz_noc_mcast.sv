@@ -654,7 +654,8 @@ module tb_bz_noc_mcast
     pass_count = 0;
     @(posedge clk);
     `BZ_CHECK(noc_idle, $sformatf("bz_noc not idle after a %s", use_reset ? "reset" : "flush"))
-    `BZ_CHECK(row_idle == '1, $sformatf("row stages not idle after a %s", use_reset ? "reset" : "flush"))
+    `BZ_CHECK(row_idle == '1, $sformatf("row stages not idle after a %s",
+                                        use_reset ? "reset" : "flush"))
   endtask
 
   // Filter words rotating over four rows into PEs that are always ready.

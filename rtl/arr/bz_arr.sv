@@ -38,15 +38,15 @@ module bz_arr
   localparam int CHAIN_WORD_BYTES = LANE_WORD_W / 8;
 
   // CHAINS AND EVENTS
-  logic       [ARRAY_ROWS:0][ARRAY_COLS-1:0] chain_valid;
-  logic       [ARRAY_ROWS:0][ARRAY_COLS-1:0] chain_ready;
-  lane_word_t [ARRAY_ROWS:0][ARRAY_COLS-1:0] chain_data;
+  logic       [  ARRAY_ROWS:0][ARRAY_COLS-1:0] chain_valid;
+  logic       [  ARRAY_ROWS:0][ARRAY_COLS-1:0] chain_ready;
+  lane_word_t [  ARRAY_ROWS:0][ARRAY_COLS-1:0] chain_data;
 
-  logic       [     PES-1:0][ EV_MACS_W-1:0] ev_macs;
-  logic       [     PES-1:0][   EV_RF_W-1:0] ev_rf_bytes;
-  logic       [     PES-1:0][EV_ARRAY_W-1:0] ev_array_bytes;
-  logic       [     PES-1:0]                 ev_stall;
-  logic       [     PES-1:0]                 pe_idle;
+  logic       [       PES-1:0][ EV_MACS_W-1:0] ev_macs;
+  logic       [       PES-1:0][   EV_RF_W-1:0] ev_rf_bytes;
+  logic       [       PES-1:0][EV_ARRAY_W-1:0] ev_array_bytes;
+  logic       [       PES-1:0]                 ev_stall;
+  logic       [       PES-1:0]                 pe_idle;
   logic       [ARRAY_ROWS-1:0]                 row_idle;
 
   assign chain_valid[0]          = i_col_psum_valid;

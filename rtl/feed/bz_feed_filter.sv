@@ -75,7 +75,7 @@ module bz_feed_filter
   glb_addr_t                          addr_nxt;
   glb_addr_t                          next_block_base;
   logic                               credit;
-  logic            [  CREDIT_W-1:0]   free;
+  logic            [    CREDIT_W-1:0] free;
   logic                               item_valid;
   logic                               issue;
   logic                               last_row;
@@ -180,7 +180,7 @@ module bz_feed_filter
   logic [WORD_W-1:0] out_word;
 
   assign credit = free != '0;
-  logic              pipe_empty;
+  logic pipe_empty;
 
   bz_feed_pipe #(
       .META_W(META_W),

@@ -295,12 +295,12 @@ module bz_feed_ifmap
         pair_adv      = pair_r + 1'b1;
         pair_base_adv = pair_base_r + pair_step;
       end else begin
-        pair_adv      = cmd.g_lo;
+        pair_adv = cmd.g_lo;
         pair_base_adv = cmd.base;
-        word_adv      = word_r + 1'b1;
+        word_adv = word_r + 1'b1;
         stored_adv    = block_mode_r ? word_r + 1'b1 :
             stored_r + IMG_W'((3'(word_r) & weave_mask) == weave_mask);
-        last_item     = last_word;
+        last_item = last_word;
       end
     end
   end

@@ -7,29 +7,29 @@ module bz_feed_pipe
     localparam int WORD_W = META_W + GLB_WORD_W,
     localparam int CREDIT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   i_flush,
-    output logic    [CREDIT_W-1:0] o_free,       // queue entries not yet reserved
-    input  logic                   i_issue,
-    input  logic    [CREDIT_W-1:0] i_take,       // entries the item reserves
-    input  logic                   i_read,
-    input  logic                   i_hold,
-    input  logic                   i_weave,
-    input  logic                   i_block,      // part of a block of ce bus words
-    input  logic                   i_commit,     // last read of its block
-    input  logic    [         3:0] i_count,      // bus words of the block
-    input  logic      [       1:0] i_weave_log,  // log2 of the woven groups
-    input  logic      [       2:0] i_group,      // woven group of this read
-    input  logic      [       2:0] i_offset,     // first stored entry it supplies
-    input  logic      [META_W-1:0] i_meta,
-    input  glb_word_t              i_imm,
-    input  logic                   i_rvalid,
-    input  glb_word_t              i_rdata,
-    output logic                   o_valid,
-    input  logic                   i_ready,
-    output logic      [WORD_W-1:0] o_word,
-    output logic                   o_empty
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     i_flush,
+    output logic      [CREDIT_W-1:0] o_free,       // queue entries not yet reserved
+    input  logic                     i_issue,
+    input  logic      [CREDIT_W-1:0] i_take,       // entries the item reserves
+    input  logic                     i_read,
+    input  logic                     i_hold,
+    input  logic                     i_weave,
+    input  logic                     i_block,      // part of a block of ce bus words
+    input  logic                     i_commit,     // last read of its block
+    input  logic      [         3:0] i_count,      // bus words of the block
+    input  logic      [         1:0] i_weave_log,  // log2 of the woven groups
+    input  logic      [         2:0] i_group,      // woven group of this read
+    input  logic      [         2:0] i_offset,     // first stored entry it supplies
+    input  logic      [  META_W-1:0] i_meta,
+    input  glb_word_t                i_imm,
+    input  logic                     i_rvalid,
+    input  glb_word_t                i_rdata,
+    output logic                     o_valid,
+    input  logic                     i_ready,
+    output logic      [  WORD_W-1:0] o_word,
+    output logic                     o_empty
 );
 
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(DEPTH);
@@ -38,16 +38,16 @@ module bz_feed_pipe
 
   typedef struct packed {
     logic [CREDIT_W-1:0] take;
-    logic              read;
-    logic              hold;
-    logic              weave;
-    logic              block;
-    logic              commit;
-    logic [3:0]        count;
-    logic [1:0]        weave_log;
-    logic [2:0]        group;
-    logic [2:0]        offset;
-    logic [META_W-1:0] meta;
+    logic                read;
+    logic                hold;
+    logic                weave;
+    logic                block;
+    logic                commit;
+    logic [3:0]          count;
+    logic [1:0]          weave_log;
+    logic [2:0]          group;
+    logic [2:0]          offset;
+    logic [META_W-1:0]   meta;
   } stage_t;
 
   logic                     valid_r     [GLB_RD_LATENCY];
@@ -143,14 +143,14 @@ module bz_feed_pipe
   // data runs through the same steps with zero data.
   localparam int BLOCK_WORDS = ENTRIES_PER_WORD;
 
-  entries_t                            block_source;
-  entries_t [BLOCK_WORDS-1:0]          block_r;
-  entries_t [BLOCK_WORDS-1:0]          block_words;
-  entries_t [BLOCK_WORDS-2:0]          drain_r;
-  logic     [$clog2(BLOCK_WORDS)-1:0]  drain_left_r;
-  logic     [META_W-1:0]               drain_meta_r;
-  logic                                drain_push;
-  logic                                commit;
+  entries_t                           block_source;
+  entries_t [        BLOCK_WORDS-1:0] block_r;
+  entries_t [        BLOCK_WORDS-1:0] block_words;
+  entries_t [        BLOCK_WORDS-2:0] drain_r;
+  logic     [$clog2(BLOCK_WORDS)-1:0] drain_left_r;
+  logic     [             META_W-1:0] drain_meta_r;
+  logic                               drain_push;
+  logic                               commit;
 
   assign block_source = tail.read ? read_entries : '0;
   assign commit = tail_valid && tail.block && tail.commit;
@@ -162,7 +162,7 @@ module bz_feed_pipe
     for (int m = 0; m < BLOCK_WORDS; m++) begin
       for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
         if ((3'(e) & group_mask) == tail.group) begin
-          block_words[m][e] = block_source[3'((m << 3 >> tail.weave_log) + (e >> tail.weave_log))];
+          block_words[m][e] = block_source[3'((m<<3>>tail.weave_log)+(e>>tail.weave_log))];
         end
       end
     end

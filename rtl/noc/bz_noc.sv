@@ -304,14 +304,18 @@ module bz_noc
   a_row_filter_held :
   assert property (@(posedge clk) disable iff (!clear_n)
       (o_row_filter_valid & ~i_row_filter_ready) != '0 |=>
-      ($past(o_row_filter_valid & ~i_row_filter_ready) & ~o_row_filter_valid) == '0 && $stable(
+      ($past(
+      o_row_filter_valid & ~i_row_filter_ready
+  ) & ~o_row_filter_valid) == '0 && $stable(
       o_row_filter
   ));
 
   a_row_ifmap_held :
   assert property (@(posedge clk) disable iff (!clear_n)
       (o_row_ifmap_valid & ~i_row_ifmap_ready) != '0 |=>
-      ($past(o_row_ifmap_valid & ~i_row_ifmap_ready) & ~o_row_ifmap_valid) == '0 && $stable(
+      ($past(
+      o_row_ifmap_valid & ~i_row_ifmap_ready
+  ) & ~o_row_ifmap_valid) == '0 && $stable(
       o_row_ifmap
   ));
 

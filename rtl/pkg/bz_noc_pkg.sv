@@ -84,10 +84,10 @@ package bz_noc_pkg;
   } bz_filter_word_t;
 
   typedef struct packed {
-    logic [MAX_COLS-1:0][MBLK_W-1:0] mb;    // block of every column
-    logic [MAX_COLS-1:0]             cols;  // columns in use
-    logic [MAX_ROWS-1:0]             rows;  // rows in use
-    logic [WBLK_WORDS_W-1:0]         words; // GLB words per block, 1..16
+    logic [MAX_COLS-1:0][MBLK_W-1:0] mb;     // block of every column
+    logic [MAX_COLS-1:0]             cols;   // columns in use
+    logic [MAX_ROWS-1:0]             rows;   // rows in use
+    logic [WBLK_WORDS_W-1:0]         words;  // GLB words per block, 1..16
   } bz_filter_cfg_t;
 
   // PE PORTS
@@ -101,7 +101,7 @@ package bz_noc_pkg;
 
   typedef struct packed {
     logic                    active;
-    logic [WBLK_WORDS_W-1:0] words;  // GLB words of this PE's block
+    logic [WBLK_WORDS_W-1:0] words;   // GLB words of this PE's block
   } bz_pe_fcfg_t;
 
   typedef logic [LANE_WORD_W-1:0] lane_word_t;  // four 32-bit sums, lane 0 low
