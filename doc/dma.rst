@@ -24,6 +24,11 @@ hundred flops and a chunk queue that covers the read latency costs thousands.
   one 512-byte block. A burst therefore has at most 16 beats and never crosses
   4 KiB. The burst address is the first byte of the transfer, which need not
   be beat aligned.
+* ``bz_fifo_rf`` (in ``rtl/lib``) is a FIFO on ``bz_ram_rf_64x64`` macros,
+  one macro per 64 bits of width and up to 64 entries. A two-entry output
+  queue hides the macro read latency. An entry bypasses the macros while they
+  hold nothing older, so ``o_valid`` is high whenever the count is not zero,
+  and ``o_ready`` is a registered flag as in ``bz_fifo``.
 * ``bz_dma_piece`` cuts chunks at beat boundaries. A piece is the part of one
   chunk that lies in one AXI beat, with its first byte and length, and says
   whether it ends its beat and its row. Contiguous chunks that share a beat
@@ -50,7 +55,7 @@ the returning beats into pieces.
   zero bytes and its last word is zero-filled. When the last piece of a row
   also spills into a new word, the second word waits one cycle in a carry
   register.
-* Finished words go through a four-entry queue to the GLB load port. Words
+* Finished words go through a two-entry queue to the GLB load port. Words
   are written at consecutive addresses from ``glb_addr``. ``o_load_done``
   follows the handshake of the command's last word.
 
@@ -70,20 +75,26 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
   chunk raises the number of words it may read, and a new command starts only
   after every word of the one before is read, which is when
   ``o_store_read_done`` pulses. Reads are issued only while the eight-word
-  queue has room for the data, because GLB data cannot be held back.
-* The W realigner looks at the two oldest words of the queue. Byte ``o`` of a
-  piece that starts at beat byte ``lo`` takes byte ``o - lo + fill`` of that
-  two-word window, and ``WSTRB`` marks exactly the bytes of the piece. A
-  beat is complete after its last piece. At the end of a row the rest of the
-  row's last word is dropped.
+  queue has room for the data, because GLB data cannot be held back. The
+  queue is a ``bz_fifo_rf`` on four ``bz_ram_rf_64x64`` macros.
+* The W realigner looks at the two oldest words through a window of two
+  registers filled from the queue. Byte ``o`` of a piece that starts at beat
+  byte ``lo`` takes byte ``o - lo + fill`` of that two-word window, and
+  ``WSTRB`` marks exactly the bytes of the piece. A beat is complete after
+  its last piece. At the end of a row the rest of the row's last word is
+  dropped.
+* The record port takes a record into two one-entry queues, one for its
+  address and one for its data, so ``o_rec_ready`` is a registered flag.
 * The AW register takes a record or the next tensor burst. A record is taken
   only between store commands, so it stays in order with the tensor writes.
   The first burst of a new layer tag waits until every earlier write,
   record writes included, is acknowledged.
 * Every loaded burst is queued twice: once for W, with its length and record
-  flag, and once for B, with its layer, command and address. W beats may
-  precede the AW handshake of their burst. ``WLAST`` comes from the burst
-  length, not from the data path.
+  flag, and once for B, with its layer, command and address. Both queues are
+  ``bz_fifo_rf`` queues on one macro each, like the read engine's queue of
+  tensor bursts in flight, and the read engine's eight-entry queue of load
+  commands sits on four. W beats may precede the AW handshake of their
+  burst. ``WLAST`` comes from the burst length, not from the data path.
 
 Write responses return in order on ID 0. A record's response pulses
 ``o_rec_done``. The response to the last burst of a store pulses
@@ -104,8 +115,10 @@ turns on ``o_err``.
 Flush and reset
 ---------------
 
-While ``i_flush`` is high, and afterwards until the engine is quiet, the DMA
-behaves as follows.
+The DMA registers ``i_flush`` and acts on it one cycle later, so no path runs
+from ``i_flush`` to an output. A command taken in the cycle ``i_flush`` rises
+is dropped in the next one. While the registered flush is high, and
+afterwards until the engine is quiet, the DMA behaves as follows.
 
 * It accepts no load or store command and drops the ones it holds.
 * An AR or AW address that is already presented stays valid until it is
@@ -168,6 +181,11 @@ the command. The testbench checks the following.
 * ``WLAST``, the burst fields, 4 KiB, ``LEN`` at most 15, stable valid and
   data, ``RREADY`` and ``BREADY`` only with a transfer outstanding, and the
   first write of a layer only after every earlier write is acknowledged.
+* Record order. The testbench follows the store commands in the order they
+  were accepted and adds up the beats of their AW bursts. A record burst must
+  arrive when no command is partly issued, and no burst may run past the
+  beats of its command. After a flush or a reset the count restarts with the
+  next clean phase.
 * One error report per failing command, with its tag and a failing burst's
   address, and a descriptor returned with SLVERR.
 * The counters, the done pulses and their order.

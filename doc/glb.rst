@@ -35,6 +35,14 @@ Read data therefore appears on ``o_rvalid`` exactly ``GLB_RD_LATENCY`` (3)
 cycles after the handshake, in request order, and cannot be held back. A
 reader must have room for it before it asks.
 
+The grant is the only combinational path through the unit, from
+``i_req_valid`` and the request's bank bits to ``o_req_ready``. It cannot be
+registered without losing either the fixed read latency or one request per
+cycle on a port. Every requester must therefore drive its valid and request
+from its own registers, so that the path runs from a requester register
+through the arbiter and back into the requester and crosses no third unit.
+The two DMA ports do (``bz_dma`` registers ``i_flush`` for this reason).
+
 Arbitration
 -----------
 

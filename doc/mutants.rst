@@ -46,7 +46,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M05
      - ``rtl/dma/bz_dma_wr.sv``
-     - 425
+     - 452
      - ``err_valid_r  <= 1'b0;``
      - ``err_valid_r  <= 1'b1;``
      - dma_random_s1
@@ -67,7 +67,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M08
      - ``rtl/dma/bz_dma_wr.sv``
-     - 222
+     - 234
      - ``aw_valid_r <= 1'b0;``
      - ``aw_valid_r <= 1'b1;``
      - dma_random_s1
@@ -102,7 +102,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M13
      - ``rtl/dma/bz_dma_wr.sv``
-     - 226
+     - 238
      - ``end else if (load_tensor) begin``
      - ``end else if (!(load_tensor)) begin``
      - dma_random_s1
@@ -193,14 +193,14 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M26
      - ``rtl/dma/bz_dma_wr.sv``
-     - 423
+     - 450
      - ``store_done_r <= 1'b0;``
      - ``store_done_r <= 1'b1;``
      - dma_random_s1
      - killed
    * - M27
      - ``rtl/dma/bz_dma_wr.sv``
-     - 415
+     - 442
      - ``assign b_hs = i_axi_bvalid && o_axi_bready;``
      - ``assign b_hs = i_axi_bvalid || o_axi_bready;``
      - dma_random_s1

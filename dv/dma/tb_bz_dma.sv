@@ -1235,8 +1235,9 @@ module tb_bz_dma
     while (!idle && cycle - phase_start < 20000) step();
     flush_window = 1'b0;
     `BZ_CHECK(idle, "DMA not idle after a flush")
-    // Only the beat already in the W register may carry data once the flush starts
-    `BZ_CHECK(strobed_in_flush <= 1, $sformatf(
+    // The DMA registers the flush, so besides the beat already in the W register
+    // one more may be loaded with data in the cycle the flush rises
+    `BZ_CHECK(strobed_in_flush <= 2, $sformatf(
               "%0d W beats with data during the flush", strobed_in_flush))
     `BZ_CHECK(reads_out == 0 && writes_out == 0 && aw_queue.size() == 0 && w_queue.size() == 0,
               "AXI transfers left open by the flush")

@@ -96,6 +96,20 @@ module bz_dma
 
   localparam int ERRQ_DEPTH = 4;
 
+  // FLUSH INPUT
+  // The flush is registered here, so no path runs from i_flush to a ready or
+  // valid output. A command taken in the cycle i_flush rises is dropped in the
+  // next one with the rest.
+  logic flush_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= i_flush;
+    end
+  end
+
   logic                                   rd_idle;
   logic                                   rd_beat;
   logic                                   rd_stall;
@@ -130,7 +144,7 @@ module bz_dma
   bz_dma_rd u_rd (
       .clk             (clk),
       .rst_n           (rst_n),
-      .i_flush         (i_flush),
+      .i_flush         (flush_r),
       .o_axi_arid      (o_axi_arid),
       .o_axi_araddr    (o_axi_araddr),
       .o_axi_arlen     (o_axi_arlen),
@@ -166,7 +180,7 @@ module bz_dma
   bz_dma_wr u_wr (
       .clk                (clk),
       .rst_n              (rst_n),
-      .i_flush            (i_flush),
+      .i_flush            (flush_r),
       .o_axi_awaddr       (o_axi_awaddr),
       .o_axi_awlen        (o_axi_awlen),
       .o_axi_awvalid      (o_axi_awvalid),

@@ -102,7 +102,7 @@ module bz_dma_rd
     end
   end
 
-  bz_fifo #(
+  bz_fifo_rf #(
       .WIDTH($bits(bz_dma_cmd_t)),
       .DEPTH(RCMD_DEPTH)
   ) u_rcmd_fifo (
@@ -261,7 +261,7 @@ module bz_dma_rd
   ar_entry_t afifo_head;
   logic      afifo_valid;
 
-  bz_fifo #(
+  bz_fifo_rf #(
       .WIDTH($bits(ar_entry_t)),
       .DEPTH(AXI_MAX_READS)
   ) u_afifo (

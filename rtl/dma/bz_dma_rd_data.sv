@@ -23,7 +23,7 @@ module bz_dma_rd_data
 
   localparam int BEAT_W = $clog2(AXI_STRB_W);
   localparam int COUNT_W = BEAT_W + 1;
-  localparam int OUTQ_DEPTH = 4;
+  localparam int OUTQ_DEPTH = 2;
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
 

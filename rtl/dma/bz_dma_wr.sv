@@ -79,7 +79,8 @@ module bz_dma_wr
   logic unused_agen_aw_chunk_row_first;
   logic unused_agen_aw_chunk_row_last;
   logic [$clog2(WRITES+1)-1:0] unused_bq_count;
-  logic [1:0] unused_recq_count;
+  logic unused_recq_count;
+  logic unused_rec_aw_count;
   logic [$clog2(WRITES+1)-1:0] unused_wo_fifo_count;
 
   // FLUSH
@@ -178,6 +179,20 @@ module bz_dma_wr
       .o_idle             (burst_idle)
   );
 
+  // RECORD INTAKE
+  // A record waits in two one-entry queues, its address for AW and its data
+  // for W. bz_cmd has one record in flight at a time. The port ready is the
+  // data queue's registered room, which the address queue always has as well,
+  // because it empties first.
+  logic                  rec_aw_ready;
+  logic                  rec_aw_valid;
+  logic [AXI_ADDR_W-1:0] rec_aw_addr;
+  logic                  recq_ready;
+  logic                  rec_take;
+
+  assign o_rec_ready = rst_n && recq_ready;
+  assign rec_take    = i_rec_valid && o_rec_ready;
+
   // AW CHANNEL
   // Records join the burst stream only between store commands, so they stay
   // in order with the tensor writes around them.
@@ -194,19 +209,16 @@ module bz_dma_wr
   b_entry_t                          bq_head;
   b_entry_t                          bq_entry;
   logic                              wo_ready;
-  logic                              recq_ready;
   logic                              load_record;
   logic                              load_tensor;
   logic                              layer_gate;
   logic                              b_hs;
 
   assign layer_gate = !last_tag_valid_r || (tb_user.tag == last_tag_r) || !bq_valid;
-  assign load_record = !aw_valid_r && i_rec_valid && !mid_cmd_r && recq_ready && bq_ready &&
-      wo_ready;
+  assign load_record = !aw_valid_r && rec_aw_valid && !mid_cmd_r && bq_ready && wo_ready;
   assign load_tensor = !aw_valid_r && !load_record && tb_valid && !flushing && layer_gate &&
       bq_ready && wo_ready;
   assign tb_ready = load_tensor;
-  assign o_rec_ready = rst_n && load_record;
   assign aw_hs = o_axi_awvalid && i_axi_awready;
 
   always_ff @(posedge clk) begin
@@ -235,7 +247,7 @@ module bz_dma_wr
 
   always_ff @(posedge clk) begin
     if (load_record) begin
-      aw_addr_r <= i_rec_addr;
+      aw_addr_r <= rec_aw_addr;
       aw_len_r  <= '0;
     end else if (load_tensor) begin
       aw_addr_r  <= tb_addr;
@@ -254,10 +266,10 @@ module bz_dma_wr
     bq_entry.layer_last = tb_user.last;
     bq_entry.id         = tb_user.id;
     bq_entry.cmd_last   = tb_cmd_last;
-    bq_entry.addr       = load_record ? i_rec_addr : tb_addr;
+    bq_entry.addr       = load_record ? rec_aw_addr : tb_addr;
   end
 
-  bz_fifo #(
+  bz_fifo_rf #(
       .WIDTH($bits(b_entry_t)),
       .DEPTH(WRITES)
   ) u_bq (
@@ -277,7 +289,7 @@ module bz_dma_wr
   w_entry_t wo_head;
   logic     wo_pop;
 
-  bz_fifo #(
+  bz_fifo_rf #(
       .WIDTH($bits(w_entry_t)),
       .DEPTH(WRITES)
   ) u_wo_fifo (
@@ -292,18 +304,33 @@ module bz_dma_wr
       .o_count(unused_wo_fifo_count)
   );
 
-  // Record data waits here for its W beat
+  // Record addresses wait here for AW and record data for its W beat
+  bz_fifo #(
+      .WIDTH(AXI_ADDR_W),
+      .DEPTH(1)
+  ) u_rec_aw_q (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(rec_take),
+      .o_ready(rec_aw_ready),
+      .i_data (i_rec_addr),
+      .o_valid(rec_aw_valid),
+      .i_ready(load_record),
+      .o_data (rec_aw_addr),
+      .o_count(unused_rec_aw_count)
+  );
+
   logic       recq_valid;
   bz_record_t recq_data;
   logic       recq_pop;
 
   bz_fifo #(
       .WIDTH($bits(bz_record_t)),
-      .DEPTH(2)
+      .DEPTH(1)
   ) u_recq (
       .clk    (clk),
       .rst_n  (rst_n),
-      .i_valid(load_record),
+      .i_valid(rec_take),
       .o_ready(recq_ready),
       .i_data (i_rec_data),
       .o_valid(recq_valid),
@@ -460,7 +487,7 @@ module bz_dma_wr
   // IDLE
   assign write_quiet = !bq_valid && !w_valid_r && data_glb_quiet;
   assign o_idle = write_quiet && !flush_hold_r && !aw_valid_r && agen_aw_idle && burst_idle &&
-      data_idle && !beat_valid && !wo_valid && !recq_valid;
+      data_idle && !beat_valid && !wo_valid && !recq_valid && !rec_aw_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -495,6 +522,9 @@ module bz_dma_wr
   a_record_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_rec_valid |-> i_rec_addr[BEAT_W-1:0] == '0);
+
+  a_rec_aw_room :
+  assert property (@(posedge clk) disable iff (!rst_n) recq_ready |-> rec_aw_ready);
 
   a_wo_not_ahead_of_b :
   assert property (@(posedge clk) disable iff (!rst_n) wo_valid |-> bq_valid);

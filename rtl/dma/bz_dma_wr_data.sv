@@ -28,36 +28,48 @@ module bz_dma_wr_data
   localparam int COUNT_W = BEAT_W + 1;
   localparam int CMD_DEPTH = 4;
   localparam int WORDQ_DEPTH = 8;
-  localparam int WORDQ_PTR_W = $clog2(WORDQ_DEPTH);
-  localparam int WORDQ_COUNT_W = WORDQ_PTR_W + 1;
+  localparam int WORDQ_COUNT_W = $clog2(WORDQ_DEPTH + 1);
   localparam int ROW_POS_W = 20;
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
 
   // UNUSED OUTPUTS
-  logic        [         AXI_ADDR_W-1:0] unused_agen_glb_chunk_addr;
-  logic                                  unused_agen_glb_chunk_next_contig;
-  logic                                  unused_agen_w_chunk_cmd_first;
-  logic                                  unused_agen_w_chunk_cmd_last;
-  logic                                  unused_agen_w_chunk_user;
-  logic                                  unused_piece_piece_cmd_first;
-  logic                                  unused_piece_piece_cmd_last;
-  logic                                  unused_piece_piece_user;
-  logic        [                    1:0] unused_wbeat_fifo_count;
-  logic        [$clog2(CMD_DEPTH+1)-1:0] unused_wcmd_fifo_count;
-  logic        [$clog2(CMD_DEPTH+1)-1:0] unused_gcmd_fifo_count;
+  logic [         AXI_ADDR_W-1:0] unused_agen_glb_chunk_addr;
+  logic                           unused_agen_glb_chunk_next_contig;
+  logic                           unused_agen_w_chunk_cmd_first;
+  logic                           unused_agen_w_chunk_cmd_last;
+  logic                           unused_agen_w_chunk_user;
+  logic                           unused_piece_piece_cmd_first;
+  logic                           unused_piece_piece_cmd_last;
+  logic                           unused_piece_piece_user;
+  logic [                    1:0] unused_wbeat_fifo_count;
+  logic [$clog2(CMD_DEPTH+1)-1:0] unused_wcmd_fifo_count;
+  logic [$clog2(CMD_DEPTH+1)-1:0] unused_gcmd_fifo_count;
+  logic                           unused_wordq_ready;
 
   // COMMAND INTAKE
-  // Each command is copied to the GLB reader and to the W walker.
-  logic                                  wcmd_ready;
-  logic                                  wcmd_valid;
-  logic                                  wcmd_take;
-  bz_dma_cmd_t                           wcmd;
-  logic                                  gcmd_ready;
-  logic                                  gcmd_valid;
-  logic                                  gcmd_take;
-  bz_dma_cmd_t                           gcmd;
-  logic                                  cmd_take;
+  // Each command is copied to the GLB reader and to the W walker. The GLB
+  // reader walks only the row shape, so its copy leaves out the DRAM side.
+  typedef struct packed {
+    logic [DMA_LEN_W-1:0] len0;
+    logic [DMA_CNT_W-1:0] cnt1;
+    logic [DMA_CNT_W-1:0] cnt2;
+    logic [DMA_CNT_W-1:0] cnt3;
+    glb_addr_t            glb_addr;
+    logic                 pack1;
+  } shape_t;
+
+  logic        wcmd_ready;
+  logic        wcmd_valid;
+  logic        wcmd_take;
+  bz_dma_cmd_t wcmd;
+  logic        gcmd_ready;
+  logic        gcmd_valid;
+  logic        gcmd_take;
+  shape_t      gshape;
+  bz_dma_cmd_t gcmd;
+  logic        cmd_take;
+  logic        unused_cmd_dram_side;
 
   assign o_cmd_ready = wcmd_ready && gcmd_ready;
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
@@ -78,19 +90,31 @@ module bz_dma_wr_data
   );
 
   bz_fifo #(
-      .WIDTH($bits(bz_dma_cmd_t)),
+      .WIDTH($bits(shape_t)),
       .DEPTH(CMD_DEPTH)
   ) u_gcmd_fifo (
       .clk    (clk),
       .rst_n  (rst_n && !i_flush),
       .i_valid(cmd_take),
       .o_ready(gcmd_ready),
-      .i_data (i_cmd),
+      .i_data ({i_cmd.len0, i_cmd.cnt1, i_cmd.cnt2, i_cmd.cnt3, i_cmd.glb_addr, i_cmd.pack1}),
       .o_valid(gcmd_valid),
       .i_ready(gcmd_take),
-      .o_data (gcmd),
+      .o_data (gshape),
       .o_count(unused_gcmd_fifo_count)
   );
+
+  always_comb begin
+    gcmd          = '0;
+    gcmd.len0     = gshape.len0;
+    gcmd.cnt1     = gshape.cnt1;
+    gcmd.cnt2     = gshape.cnt2;
+    gcmd.cnt3     = gshape.cnt3;
+    gcmd.glb_addr = gshape.glb_addr;
+    gcmd.pack1    = gshape.pack1;
+  end
+
+  assign unused_cmd_dram_side = ^{i_cmd.addr, i_cmd.stride1, i_cmd.stride2, i_cmd.stride3};
 
   // GLB READS
   logic                      g_chunk_valid;
@@ -135,7 +159,7 @@ module bz_dma_wr_data
   logic                          cmd_end_r;
   logic      [              1:0] inflight_r;
   logic                          read_done_r;
-  logic      [WORDQ_COUNT_W-1:0] wordq_count_r;
+  logic      [WORDQ_COUNT_W-1:0] wordq_count;
   glb_size_t                     base;
   logic      [    ROW_POS_W-1:0] row_pos;
   glb_size_t                     limit;
@@ -149,7 +173,7 @@ module bz_dma_wr_data
   assign read_done = cmd_end_r && (rd_addr_r == limit_r);
 
   assign o_glb_store_valid = rst_n && !i_flush && (rd_addr_r != limit_r) &&
-      (32'(wordq_count_r) + 32'(inflight_r) < WORDQ_DEPTH);
+      (32'(wordq_count) + 32'(inflight_r) < WORDQ_DEPTH);
   assign o_glb_store_req.we = 1'b0;
   assign o_glb_store_req.addr = glb_addr_t'(rd_addr_r);
   assign o_glb_store_req.wdata = '0;
@@ -198,30 +222,52 @@ module bz_dma_wr_data
   assign o_read_done = read_done_r;
 
   // WORD QUEUE
-  // The realigner looks at the two oldest words and can retire both at once.
-  glb_word_t                   wordq_r      [WORDQ_DEPTH];
-  logic      [WORDQ_PTR_W-1:0] wordq_head_r;
-  logic      [            1:0] wordq_pop;
-  glb_word_t                   word_cur;
-  glb_word_t                   word_nxt;
+  // GLB words wait in register-file macros. The realigner looks at the two
+  // oldest through a window of two registers and can retire both at once.
+  logic            wordq_valid;
+  glb_word_t       wordq_head;
+  logic            wordq_take;
+  glb_word_t       window_r       [2];
+  logic      [1:0] window_count_r;
+  logic      [1:0] wordq_pop;
+  logic      [1:0] window_left;
+  glb_word_t       word_cur;
+  glb_word_t       word_nxt;
 
-  assign word_cur = wordq_r[wordq_head_r];
-  assign word_nxt = wordq_r[wordq_head_r+1'b1];
+  bz_fifo_rf #(
+      .WIDTH(GLB_WORD_W),
+      .DEPTH(WORDQ_DEPTH)
+  ) u_wordq (
+      .clk    (clk),
+      .rst_n  (rst_n && !i_flush),
+      .i_valid(i_glb_store_rvalid),
+      .o_ready(unused_wordq_ready),
+      .i_data (i_glb_store_rdata),
+      .o_valid(wordq_valid),
+      .i_ready(wordq_take),
+      .o_data (wordq_head),
+      .o_count(wordq_count)
+  );
+
+  assign window_left = window_count_r - wordq_pop;
+  assign wordq_take  = wordq_valid && (window_left != 2'd2);
+  assign word_cur    = window_r[0];
+  assign word_nxt    = window_r[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
-      wordq_head_r  <= '0;
-      wordq_count_r <= '0;
+      window_count_r <= '0;
     end else begin
-      wordq_head_r <= wordq_head_r + WORDQ_PTR_W'(wordq_pop);
-      wordq_count_r <= wordq_count_r + WORDQ_COUNT_W'(i_glb_store_rvalid) -
-          WORDQ_COUNT_W'(wordq_pop);
+      window_count_r <= window_left + 2'(wordq_take);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (i_glb_store_rvalid) begin
-      wordq_r[wordq_head_r+WORDQ_PTR_W'(wordq_count_r)] <= i_glb_store_rdata;
+    if (wordq_pop == 2'd1) begin
+      window_r[0] <= window_r[1];
+    end
+    if (wordq_take) begin
+      window_r[window_left[0]] <= wordq_head;
     end
   end
 
@@ -323,7 +369,7 @@ module bz_dma_wr_data
   assign rotate = start - piece_lo;
 
   assign take_piece = !i_flush && piece_valid &&
-      (32'(wordq_count_r) >= (needs_two ? 32'd2 : 32'd1)) && (!piece_beat_end || wbeat_ready);
+      (32'(window_count_r) >= (needs_two ? 32'd2 : 32'd1)) && (!piece_beat_end || wbeat_ready);
   assign piece_ready = take_piece;
 
   always_comb begin
@@ -385,13 +431,14 @@ module bz_dma_wr_data
   // STATUS
   assign o_glb_quiet = inflight_r == '0;
   assign o_idle = !wcmd_valid && !gcmd_valid && agen_g_idle && agen_w_idle && !piece_valid &&
-      !cmd_end_r && (rd_addr_r == limit_r) && wordq_count_r == '0 && !o_beat_valid;
+      !cmd_end_r && (rd_addr_r == limit_r) && !wordq_valid && window_count_r == '0 &&
+      !o_beat_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_wordq_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(wordq_count_r) + 32'(inflight_r) <= WORDQ_DEPTH);
+      32'(wordq_count) + 32'(inflight_r) <= WORDQ_DEPTH);
 
   a_glb_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n) i_glb_store_rvalid |-> inflight_r != '0);
