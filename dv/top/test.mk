@@ -46,5 +46,23 @@ $(eval $(call BZ_TOP_TEST,top_illegal,top_build_full,+watchdog=1000000))
 $(eval $(call BZ_TOP_TEST,top_axi_error,top_build_full,+watchdog=1000000))
 $(eval $(call BZ_TOP_TEST,top_conv_perf,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_smoke,top_build_small,+watchdog=400000))
+$(eval $(call BZ_TOP_TEST,top_conv_strided,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_conv_large,top_build_full,+watchdog=6000000))
+$(eval $(call BZ_TOP_TEST,top_conv_pointwise,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_conv_w4,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_dwconv,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_conv_pool,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_pool_d2,top_build_full,+watchdog=1000000))
+$(eval $(call BZ_TOP_TEST,top_residual,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_dw_perf,top_build_full,+watchdog=400000))
+$(eval $(call BZ_TOP_TEST,top_w4_perf,top_build_full,+watchdog=400000))
 
 include dv/top/err.mk
+
+# The top-level builds are the longest jobs of make test, so their tests go
+# first in the list and the builds start while the unit tests run. The
+# longest top-level runs start first among them.
+TOP_LONG_TESTS := top_conv_shapes top_conv_large top_conv_perf top_w4_perf top_dw_perf
+BZ_TESTS := $(filter $(TOP_LONG_TESTS),$(BZ_TESTS)) \
+	$(filter-out $(TOP_LONG_TESTS),$(filter top_%,$(BZ_TESTS))) \
+	$(filter-out top_%,$(BZ_TESTS))
