@@ -45,11 +45,7 @@ Legality and records
 
 ``bz_model_check_desc`` applies the eight rules of ``interface.rst`` in their
 order and returns the detail code of the first one that fails, or zero.
-``POOL`` is accepted with a window of 2 or 3, a stride of 1 or 2 and a pad of
-0 or 1, never with ``RESIDUAL`` or ``FC`` (``DIM``). ``E`` and ``F`` must be
-at least the window minus twice the pad (``SHAPE``), ``tile_h`` counts pooled
-rows (``FOLD``), and the output region holds the convolution tile and the
-pooled tile (``REGION``). ``WSTREAM`` is refused. The
+This includes the ``POOL`` rules. ``WSTREAM`` is refused. The
 reserved bits it checks are every bit outside a named field of words 0 to 28,
 and all of words 29 to 31. ``bz_model_run_desc`` builds the record from the
 same result. Words 4 and 5 (cycles) are returned as zero because the model has
@@ -224,6 +220,3 @@ needs.
 * Batched products. Until the descriptor has a product count and strides of
   its own, the model treats ``B`` products that share one weight matrix as
   one ``FC`` layer of ``B N`` rows, as "Layer shapes" allows.
-* ``POOL`` legality. The legality table of ``interface.rst`` still refuses
-  ``POOL``, while the model applies the rules given above, which the
-  sequencer's check also applies.
