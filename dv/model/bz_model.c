@@ -239,7 +239,9 @@ static bool is_layer(unsigned opcode) {
 
 /* OUTPUT SHAPE AND TILES */
 
-static bool pooled(const bz_layer_t *l) { return (l->flags & BZ_FLAG_POOL) && l->opcode != BZ_OP_FC; }
+static bool pooled(const bz_layer_t *l) {
+  return (l->flags & BZ_FLAG_POOL) && l->opcode != BZ_OP_FC;
+}
 
 static unsigned pool_extent(const bz_layer_t *l, unsigned size) {
   unsigned padded = size + 2 * l->pool_pad;
@@ -326,7 +328,8 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->min_size[BZ_RG_PARAM] = d->m4;
   d->min_size[BZ_RG_OUT] = d->m4 * layer->tile_h * d->opitch;
   d->min_size[BZ_RG_RESID] = d->min_size[BZ_RG_OUT];
-  if (pooled(layer)) d->min_size[BZ_RG_OUT] = d->m4 * (conv_rows * d->opitch + layer->tile_h * d->ppitch);
+  if (pooled(layer))
+    d->min_size[BZ_RG_OUT] = d->m4 * (conv_rows * d->opitch + layer->tile_h * d->ppitch);
 
   d->used[BZ_RG_IFMAP] = d->used[BZ_RG_WEIGHT] = true;
   d->used[BZ_RG_PARAM] = d->used[BZ_RG_OUT] = true;
@@ -381,7 +384,8 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
     if (padded_h < l->r || padded_w < l->s) return BZ_ILL_SHAPE;
     if (l->e != (padded_h - l->r) / l->u + 1) return BZ_ILL_SHAPE;
     if (l->f != (padded_w - l->s) / l->u + 1) return BZ_ILL_SHAPE;
-    if (pool && (l->e + 2 * l->pool_pad < l->pool_window || l->f + 2 * l->pool_pad < l->pool_window))
+    if (pool && (l->e + 2 * l->pool_pad < l->pool_window ||
+                 l->f + 2 * l->pool_pad < l->pool_window))
       return BZ_ILL_SHAPE;
   }
 
@@ -838,7 +842,8 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
             unsigned g_lo = dw ? b_first : k0 / l->r;
             unsigned g_hi = dw ? b_last : (k0 + rows - 1) / l->r;
             unsigned data_rows = sent_data_rows(l, e0, et, j0, cols, k0, rows);
-            ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows * ifmap_row_words(l, p4, npos, d.ipitch);
+            ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows *
+                          ifmap_row_words(l, p4, npos, d.ipitch);
           }
           count->glb += 32ull * ifmap_words;
           count->glb += 32ull * rows * blocks_in_pass * d.block_words;

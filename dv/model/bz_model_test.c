@@ -627,7 +627,8 @@ static void brute_count(const bz_layer_t *l, brute_t *out) {
     unsigned e0 = (unsigned)lo, et = (unsigned)(hi - lo + 1);
 
     /* DMA loads and store */
-    int y0 = (int)(e0 * l->u) - (int)l->pad_top, y1 = (int)((e0 + et - 1) * l->u + l->r - 1) - (int)l->pad_top;
+    int y0 = (int)(e0 * l->u) - (int)l->pad_top;
+    int y1 = (int)((e0 + et - 1) * l->u + l->r - 1) - (int)l->pad_top;
     y0 = y0 < 0 ? 0 : y0;
     y1 = y1 >= (int)l->h ? (int)l->h - 1 : y1;
     out->glb += (unsigned long long)c4 * (unsigned)(y1 - y0 + 1) * ipitch;
@@ -684,12 +685,16 @@ static void brute_count(const bz_layer_t *l, brute_t *out) {
           if (!send) continue;
           for (unsigned r = r_lo; r <= r_hi; r++) sent[e * l->u + r] = true;
           /* rows between jobs when U exceeds R are inside an interval */
-          if (e + 1 < e0 + et && (b_lo == b_hi ? e + 1 <= eb : (b_hi - b_lo >= 2 || eb + 1 >= ea || (e + 1 <= eb) || (e >= ea))))
+          bool next_in_interval = b_lo == b_hi ? e + 1 <= eb
+                                                : (b_hi - b_lo >= 2 || eb + 1 >= ea ||
+                                                   e + 1 <= eb || in_high);
+          if (e + 1 < e0 + et && next_in_interval)
             for (unsigned h = e * l->u + r_hi; h <= (e + 1) * l->u + r_lo; h++) sent[h] = true;
         }
         unsigned data_rows = 0;
         for (unsigned h = l->pad_top; h < l->pad_top + l->h; h++) data_rows += sent[h];
-        unsigned groups = dw ? b_hi - b_lo + 1 : ((k0 + rows - 1) / l->r - k0 / l->r + 1) * row_copies;
+        unsigned groups =
+            dw ? b_hi - b_lo + 1 : ((k0 + rows - 1) / l->r - k0 / l->r + 1) * row_copies;
         out->glb += (unsigned long long)groups * data_rows * row_words;
 
         /* Psum and PPU */

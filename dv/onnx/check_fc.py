@@ -67,7 +67,8 @@ def check_shape(lib, label, shape, rng):
     x_scale = np.float32(rng.uniform(0.01, 0.05))
     w_scale = np.float32(rng.uniform(0.002, 0.02))
     y_scale = np.float32(x_scale * w_scale * 128.0 * weight_max * np.sqrt(c) / 3.0 / 60.0)
-    mult, shift = fixed_point(float(np.float64(x_scale) * np.float64(w_scale) / np.float64(y_scale)))
+    real = np.float64(x_scale) * np.float64(w_scale) / np.float64(y_scale)
+    mult, shift = fixed_point(float(real))
 
     # Descriptor: [N][C] input and [N][M] output, dense
     desc = (ctypes.c_uint32 * 32)()

@@ -29,9 +29,10 @@ def max_pool(y, shape):
     window, stride, pad = shape["pool_window"], shape["pool_stride"], shape["pool_pad"]
     node = helper.make_node("MaxPool", ["y"], ["z"], kernel_shape=[window, window],
                             strides=[stride, stride], pads=[pad] * 4)
-    graph = helper.make_graph([node], "max_pool",
-                              [helper.make_tensor_value_info("y", TensorProto.INT8, list(y.shape))],
-                              [helper.make_tensor_value_info("z", TensorProto.INT8, pooled_shape(y, shape))])
+    graph = helper.make_graph(
+        [node], "max_pool",
+        [helper.make_tensor_value_info("y", TensorProto.INT8, list(y.shape))],
+        [helper.make_tensor_value_info("z", TensorProto.INT8, pooled_shape(y, shape))])
     return run(graph, {"y": y})
 
 
@@ -50,8 +51,8 @@ def average_pool(y, shape):
 def qlinear_add(a, b):
     unit = numpy_helper.from_array(np.array(1.0, dtype=np.float32), "unit")
     zero = numpy_helper.from_array(np.array(0, dtype=np.int8), "zero")
-    node = helper.make_node("QLinearAdd", ["a", "unit", "zero", "b", "unit", "zero", "unit", "zero"],
-                            ["c"], domain="com.microsoft")
+    inputs = ["a", "unit", "zero", "b", "unit", "zero", "unit", "zero"]
+    node = helper.make_node("QLinearAdd", inputs, ["c"], domain="com.microsoft")
     graph = helper.make_graph(
         [node], "qlinear_add",
         [helper.make_tensor_value_info("a", TensorProto.INT8, list(a.shape)),
