@@ -9,10 +9,10 @@ import numpy as np
 from onnx import TensorProto, helper, numpy_helper
 
 import check_conv
-from check_conv import (BUILDS, DATA_SEED, FLAG_W4, OP_CONV, OP_DWCONV, PARAM_ADDR, WEIGHT_ADDR,
-                        IFMAP_ADDR, OUT_ADDR, folding_text, layer_descriptor, pack_ifmap,
-                        pack_params, pack_weights, pack_weights_dw, pack_weights_w4, qlinear_conv,
-                        read_output, run, scales)
+from check_conv import (BUILDS, DATA_SEED, FLAG_W4, IFMAP_ADDR, OP_CONV, OP_DWCONV, PARAM_ADDR,
+                        WEIGHT_ADDR, folding_text, layer_descriptor, pack_ifmap, pack_params,
+                        pack_weights, pack_weights_dw, pack_weights_w4, qlinear_conv, read_output,
+                        run, scales)
 
 FLAG_RESIDUAL = 1 << 19
 FLAG_POOL = 1 << 20
