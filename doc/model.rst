@@ -176,8 +176,8 @@ Tests
      - the twenty shapes of ``conv_shapes.json``: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero
      - passes
    * - ``onnx_conv_modes``
-     - the same checks on twenty shapes each of ``conv_strided.json`` (strides 2 to 4), ``conv_large.json`` (R and S 6 to 11), ``conv_pointwise.json``, ``dwconv.json`` (``group = C``) and ``conv_w4.json`` (weights -8 to 7), with padding drawn per side
-     - passes, 100 shapes
+     - the same checks on twenty shapes each of ``conv_strided.json`` (strides 2 to 4), ``conv_large.json`` (R and S 6 to 11), ``conv_pointwise.json``, ``dwconv.json`` (``group = C``) and ``conv_w4.json`` (weights -8 to 7), with padding drawn per side, and the ten layers of ``conv_directed.json`` (the 11x11 stride-4 first layer of AlexNet on 227 by 227 with 3 channels, the depthwise target layer, depthwise 7x7 and 14x14 layers whose passes wrap over channel groups, padding larger than the stride, the 4-bit 28x28x64 convolution, and odd channel counts in each mode)
+     - passes, 110 shapes
    * - ``onnx_post``
      - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
      - passes, 40 shapes

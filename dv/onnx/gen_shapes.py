@@ -143,6 +143,42 @@ def fc_shape(rng, index):
     }
 
 
+def directed(c, m, h, w, r, s, u, pads, depthwise=0, w4=0):
+    return {
+        "c": c,
+        "m": m,
+        "h": h,
+        "w": w,
+        "r": r,
+        "s": s,
+        "u": u,
+        "depthwise": depthwise,
+        "w4": w4,
+        "pad_top": pads[0],
+        "pad_bottom": pads[1],
+        "pad_left": pads[2],
+        "pad_right": pads[3],
+    }
+
+
+# The first layer of AlexNet (11x11 stride 4 on 227 wide), the depthwise target
+# layer and the depthwise layers whose jobs wrap over channel groups, padding
+# larger than the stride, the 4-bit version of the convolution target, and
+# channel counts that are not multiples of four in each mode
+DIRECTED = [
+    directed(3, 96, 227, 227, 11, 11, 4, (0, 0, 0, 0)),
+    directed(64, 64, 56, 56, 3, 3, 2, (1, 1, 1, 1), depthwise=1),
+    directed(64, 64, 7, 7, 3, 3, 1, (1, 1, 1, 1), depthwise=1),
+    directed(64, 64, 14, 14, 3, 3, 1, (1, 1, 1, 1), depthwise=1),
+    directed(6, 10, 23, 21, 7, 7, 2, (3, 3, 3, 3)),
+    directed(64, 64, 28, 28, 3, 3, 1, (1, 1, 1, 1), w4=1),
+    directed(7, 13, 17, 19, 5, 3, 3, (4, 2, 2, 1)),
+    directed(10, 10, 12, 9, 3, 3, 2, (1, 1, 1, 1), depthwise=1),
+    directed(18, 22, 9, 11, 1, 1, 1, (0, 0, 0, 0)),
+    directed(11, 9, 10, 13, 3, 5, 1, (1, 1, 2, 2), w4=1),
+]
+
+
 def residual_shape(rng):
     shape = mode_shape(rng, rng.choice(("strided", "pointwise", "depthwise", "w4", "plain")))
     pad_right = shape.pop("pad_right")
@@ -182,6 +218,7 @@ def main():
     rng = random.Random(seed)
     write(os.path.join(args.directory, "residual_shapes.json"), seed,
           [residual_shape(rng) for _ in range(COUNT)])
+    write(os.path.join(args.directory, "conv_directed.json"), 0, DIRECTED)
     seed += 1
     rng = random.Random(seed)
     write(os.path.join(args.directory, "fc_shapes.json"), seed,
