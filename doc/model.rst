@@ -45,11 +45,7 @@ Legality and records
 
 ``bz_model_check_desc`` applies the eight rules of ``interface.rst`` in their
 order and returns the detail code of the first one that fails, or zero.
-``POOL`` is accepted with a window of 2 or 3, a stride of 1 or 2 and a pad of
-0 or 1, never with ``RESIDUAL`` or ``FC`` (``DIM``). ``E`` and ``F`` must be
-at least the window minus twice the pad (``SHAPE``), ``tile_h`` counts pooled
-rows (``FOLD``), and the output region holds the convolution tile and the
-pooled tile (``REGION``). ``WSTREAM`` is refused. The
+This includes the ``POOL`` rules. ``WSTREAM`` is refused. The
 reserved bits it checks are every bit outside a named field of words 0 to 28,
 and all of words 29 to 31. ``bz_model_run_desc`` builds the record from the
 same result. Words 4 and 5 (cycles) are returned as zero because the model has
@@ -180,8 +176,8 @@ Tests
      - the twenty shapes of ``conv_shapes.json``: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero
      - passes
    * - ``onnx_conv_modes``
-     - the same checks on twenty shapes each of ``conv_strided.json`` (strides 2 to 4), ``conv_large.json`` (R and S 6 to 11), ``conv_pointwise.json``, ``dwconv.json`` (``group = C``) and ``conv_w4.json`` (weights -8 to 7), with padding drawn per side
-     - passes, 100 shapes
+     - the same checks on twenty shapes each of ``conv_strided.json`` (strides 2 to 4), ``conv_large.json`` (R and S 6 to 11), ``conv_pointwise.json``, ``dwconv.json`` (``group = C``) and ``conv_w4.json`` (weights -8 to 7), with padding drawn per side, and the ten layers of ``conv_directed.json`` (the 11x11 stride-4 first layer of AlexNet on 227 by 227 with 3 channels, the depthwise target layer, depthwise 7x7 and 14x14 layers whose passes wrap over channel groups, padding larger than the stride, the 4-bit 28x28x64 convolution, and odd channel counts in each mode)
+     - passes, 110 shapes
    * - ``onnx_post``
      - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
      - passes, 40 shapes
@@ -224,6 +220,3 @@ needs.
 * Batched products. Until the descriptor has a product count and strides of
   its own, the model treats ``B`` products that share one weight matrix as
   one ``FC`` layer of ``B N`` rows, as "Layer shapes" allows.
-* ``POOL`` legality. The legality table of ``interface.rst`` still refuses
-  ``POOL``, while the model applies the rules given above, which the
-  sequencer's check also applies.
