@@ -316,10 +316,9 @@ Not covered yet
 * AXI error responses on tensor writes, descriptor fetches and record
   writes, and DECERR. The memory model can return them, but no test uses them.
 * Abort under traffic.
-* ``DWCONV``, ``FC``, 4-bit weights, residual add and strides above one at the
-  top level.
-* The access counters other than ``DRAM_RD``, ``DRAM_WR``, ``MACS`` and
-  ``CYCLES``.
+* ``FC`` and batched matrix multiply at the top level.
+* The counters of a layer that fails with an AXI error, which depend on
+  timing. The stall counters and ``CYCLES`` are printed and not compared.
 
 Planned tests
 -------------
@@ -334,19 +333,9 @@ for features that are not built yet, or for a test that does not exist yet.
      - Planned test
    * - R1
      - fully connected 1024 to 1024 at batch 256, which needs width tiles
-   * - R2
-     - depthwise 3x3 on 7x7x64 and 14x14x64, where jobs wrap over channel
-       groups
-   * - R4, D2
-     - a tiled convolution followed by 3x3 stride-2 pad-1 max pooling and by
-       2x2 stride-1 average pooling, with tile heights that put windows on
-       the seams
    * - R8
      - abort while an AR is presented and not accepted, and abort during a
        record write, with the AXI checks on
-   * - R11
-     - an 11x11 stride-4 convolution on a width that is not a multiple of
-       four
    * - D1
      - a streamed weight region of three slots whose pass needs more than
        three slots, which the legality check must refuse, and one that fits
