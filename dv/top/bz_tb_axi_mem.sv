@@ -1,4 +1,4 @@
-// Sparse AXI4 slave memory with programmable latency, backpressure and error ranges.
+// Sparse AXI4 slave memory with programmable latency, backpressure, error ranges and held addresses.
 // The model updates its queues in place at the clock edge and drives the ports with nonblocking copies.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
@@ -72,16 +72,19 @@ module bz_tb_axi_mem
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic last;
+    longint unsigned cycle;
+    longint unsigned first_cycle;
   } write_beat_t;
 
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     logic [AXI_RESP_W-1:0] resp;
+    longint unsigned addr;
     longint unsigned due;
   } write_resp_t;
 
   // STATE
-  bz_tb_axi_store store = new();
+  bz_tb_axi_fault_store store = new();
   read_burst_t reads[$];
   write_burst_t write_bursts[$];
   write_beat_t write_beats[$];
@@ -90,6 +93,14 @@ module bz_tb_axi_mem
   longint unsigned serial = 0;
   longint unsigned locked_serial;
   bit locked;
+
+  // First cycle of the address or beat waiting on each channel
+  bit ar_waiting = 1'b0;
+  bit aw_waiting = 1'b0;
+  bit w_waiting = 1'b0;
+  longint unsigned ar_first;
+  longint unsigned aw_first;
+  longint unsigned w_first;
 
   // Output state, copied to the ports with nonblocking assignments
   logic arready_s;
@@ -104,6 +115,24 @@ module bz_tb_axi_mem
   logic bvalid_s;
   logic [AXI_ID_W-1:0] bid_s;
   logic [AXI_RESP_W-1:0] bresp_s;
+
+  // Held address ranges, copied from the store at every edge
+  logic arready_q;
+  logic awready_q;
+  logic hold_ar_q;
+  logic hold_aw_q;
+  logic [AXI_ADDR_W-1:0] hold_ar_low_q;
+  logic [AXI_ADDR_W-1:0] hold_ar_high_q;
+  logic [AXI_ADDR_W-1:0] hold_aw_low_q;
+  logic [AXI_ADDR_W-1:0] hold_aw_high_q;
+  logic ar_held;
+  logic aw_held;
+
+  // A held address keeps its ready low, which a slave may decide from the address.
+  assign ar_held = hold_ar_q && i_araddr >= hold_ar_low_q && i_araddr < hold_ar_high_q;
+  assign aw_held = hold_aw_q && i_awaddr >= hold_aw_low_q && i_awaddr < hold_aw_high_q;
+  assign o_arready = arready_q && !ar_held;
+  assign o_awready = awready_q && !aw_held;
 
   function automatic bit chance(int pct);
     return pct > 0 && $urandom_range(0, 99) < pct;
@@ -134,8 +163,13 @@ module bz_tb_axi_mem
     return -1;
   endfunction
 
+  function automatic bit b_held(longint unsigned addr);
+    return store.hold_b && addr >= store.hold_b_low && addr < store.hold_b_high;
+  endfunction
+
   // CLOCKED BEHAVIOUR
   always @(posedge clk) begin
+    store.now++;
     if (!rst_n) begin
       reads.delete();
       write_bursts.delete();
@@ -153,13 +187,32 @@ module bz_tb_axi_mem
       bvalid_s = 1'b0;
       bid_s = '0;
       bresp_s = '0;
+      ar_waiting = 1'b0;
+      aw_waiting = 1'b0;
+      w_waiting = 1'b0;
       store.reads_outstanding = 0;
       store.writes_outstanding = 0;
+      store.desc_reads = 0;
+      store.tensor_reads = 0;
+      store.watched_writes = 0;
+      store.early_beats = 0;
+      store.tensor_reads_done = 0;
+      store.writes_started = 0;
     end else begin
       cycle++;
 
+      // Cycles an address or a beat has waited
+      if (i_arvalid && !ar_waiting) ar_first = store.now;
+      if (i_awvalid && !aw_waiting) aw_first = store.now;
+      if (i_wvalid && !w_waiting) w_first = store.now;
+      ar_waiting = i_arvalid && !o_arready;
+      aw_waiting = i_awvalid && !o_awready;
+      w_waiting  = i_wvalid && !o_wready;
+      if (i_arvalid && ar_held) store.ar_held_cycles++;
+      if (i_awvalid && aw_held) store.aw_held_cycles++;
+
       // Address and data handshakes
-      if (i_arvalid && arready_s) begin
+      if (i_arvalid && o_arready) begin
         read_burst_t burst;
         burst.serial = serial++;
         burst.id = i_arid;
@@ -170,8 +223,11 @@ module bz_tb_axi_mem
         burst.resp = store.response_of(burst.addr, burst.len, 1'b0);
         reads.push_back(burst);
         store.reads_outstanding++;
+        if (i_arid == AXI_ID_DESC) store.desc_reads++;
+        else store.tensor_reads++;
+        store.log(EV_AR, ar_first, burst.addr, burst.len, i_arid, '0, 1'b0);
       end
-      if (i_awvalid && awready_s) begin
+      if (i_awvalid && o_awready) begin
         write_burst_t burst;
         burst.id   = i_awid;
         burst.addr = longint'(i_awaddr);
@@ -180,12 +236,17 @@ module bz_tb_axi_mem
         burst.resp = store.response_of(burst.addr, burst.len, 1'b1);
         write_bursts.push_back(burst);
         store.writes_outstanding++;
+        if (store.watched(burst.addr)) store.watched_writes++;
+        store.writes_started++;
+        store.log(EV_AW, aw_first, burst.addr, burst.len, i_awid, '0, 1'b0);
       end
-      if (i_wvalid && wready_s) begin
+      if (i_wvalid && o_wready) begin
         write_beat_t beat;
         beat.data = i_wdata;
         beat.strb = i_wstrb;
         beat.last = i_wlast;
+        beat.cycle = store.now;
+        beat.first_cycle = w_first;
         write_beats.push_back(beat);
         store.w_beats++;
       end
@@ -200,6 +261,14 @@ module bz_tb_axi_mem
           locked = !store.r_interleave;
           locked_serial = rserial_s;
           if (rlast_s) begin
+            store.log(EV_R, store.now, reads[index].addr, reads[index].len, reads[index].id,
+                      reads[index].resp, 1'b0);
+            if (reads[index].id == AXI_ID_DESC) begin
+              store.desc_reads--;
+            end else begin
+              store.tensor_reads--;
+              store.tensor_reads_done++;
+            end
             reads.delete(index);
             store.reads_outstanding--;
             locked = 1'b0;
@@ -210,8 +279,11 @@ module bz_tb_axi_mem
 
       // B handshake
       if (bvalid_s && i_bready) begin
-        void'(write_resps.pop_front());
+        write_resp_t response;
+        response = write_resps.pop_front();
         store.writes_outstanding--;
+        if (store.watched(response.addr)) store.watched_writes--;
+        store.log(EV_B, store.now, response.addr, 0, response.id, response.resp, 1'b0);
         bvalid_s = 1'b0;
       end
 
@@ -222,17 +294,22 @@ module bz_tb_axi_mem
         beat = write_beats.pop_front();
         key  = (write_bursts[0].addr >> LINE_SHIFT) + longint'(write_bursts[0].beat);
         if (write_bursts[0].resp == 0) store.write_line(key, beat.data, beat.strb);
+        store.log(EV_W, beat.first_cycle, write_bursts[0].addr, write_bursts[0].beat,
+                  write_bursts[0].id, '0, beat.strb != 0, beat.cycle);
         if (write_bursts[0].beat == write_bursts[0].len || beat.last) begin
           write_resp_t response;
-          response.id   = write_bursts[0].id;
+          response.id = write_bursts[0].id;
           response.resp = write_bursts[0].resp;
-          response.due  = cycle + longint'(store.write_latency);
+          response.addr = write_bursts[0].addr;
+          response.due = cycle + longint'(store.write_latency) +
+              (response.resp != 0 ? longint'(store.error_delay) : 0);
           write_resps.push_back(response);
           void'(write_bursts.pop_front());
         end else begin
           write_bursts[0].beat++;
         end
       end
+      store.early_beats = write_beats.size();
 
       // Next R beat
       if (!rvalid_s && !chance(store.r_gap_pct)) begin
@@ -250,11 +327,15 @@ module bz_tb_axi_mem
         end
       end
 
-      // Next B
+      // Next B, unless it is held
       if (!bvalid_s && write_resps.size() > 0 && write_resps[0].due <= cycle) begin
-        bvalid_s = 1'b1;
-        bid_s = write_resps[0].id;
-        bresp_s = write_resps[0].resp;
+        if (b_held(write_resps[0].addr)) begin
+          store.b_held_cycles++;
+        end else begin
+          bvalid_s = 1'b1;
+          bid_s = write_resps[0].id;
+          bresp_s = write_resps[0].resp;
+        end
       end
 
       // Ready outputs
@@ -263,8 +344,8 @@ module bz_tb_axi_mem
       wready_s  = !chance(store.w_stall_pct);
     end
 
-    o_arready <= arready_s;
-    o_awready <= awready_s;
+    arready_q <= arready_s;
+    awready_q <= awready_s;
     o_wready <= wready_s;
     o_rvalid <= rvalid_s;
     o_rid <= rid_s;
@@ -274,6 +355,12 @@ module bz_tb_axi_mem
     o_bvalid <= bvalid_s;
     o_bid <= bid_s;
     o_bresp <= bresp_s;
+    hold_ar_q <= store.hold_ar;
+    hold_aw_q <= store.hold_aw;
+    hold_ar_low_q <= AXI_ADDR_W'(store.hold_ar_low);
+    hold_ar_high_q <= AXI_ADDR_W'(store.hold_ar_high);
+    hold_aw_low_q <= AXI_ADDR_W'(store.hold_aw_low);
+    hold_aw_high_q <= AXI_ADDR_W'(store.hold_aw_high);
   end
 
 endmodule

@@ -1,15 +1,1186 @@
 // Error, abort, ring and reset tests of the top-level testbench.
+
+// AXI TRACE
+typedef enum int {
+  EV_AR,
+  EV_R,   // last beat of a read burst
+  EV_AW,
+  EV_W,   // one write beat, with the address of its burst
+  EV_B
+} bz_tb_axi_event_e;
+
+typedef struct {
+  bz_tb_axi_event_e kind;
+  longint unsigned cycle;        // handshake
+  longint unsigned first_cycle;  // AR, AW and W: first cycle the request was presented
+  longint unsigned addr;         // burst address
+  int len;                       // W: beat index in the burst
+  logic [AXI_ID_W-1:0] id;
+  logic [AXI_RESP_W-1:0] resp;
+  bit strobed;                   // W: some strobe bit set
+} bz_tb_axi_event_t;
+
+// Memory contents and knobs, plus held addresses, late error responses and a
+// log of every handshake.
+class bz_tb_axi_fault_store extends bz_tb_axi_store;
+  longint unsigned now = 0;  // clock edges since time zero
+  bz_tb_axi_event_t events[$];
+
+  // AR or AW addresses in a range wait with ready low, and B responses of
+  // writes in a range are not returned while the hold is set.
+  bit hold_ar = 1'b0;
+  bit hold_aw = 1'b0;
+  bit hold_b = 1'b0;
+  longint unsigned hold_ar_low;
+  longint unsigned hold_ar_high;
+  longint unsigned hold_aw_low;
+  longint unsigned hold_aw_high;
+  longint unsigned hold_b_low;
+  longint unsigned hold_b_high;
+  int ar_held_cycles = 0;
+  int aw_held_cycles = 0;
+  int b_held_cycles = 0;
+
+  int error_delay = 0;  // extra cycles before an error B response
+
+  // Outstanding transactions by kind
+  int desc_reads = 0;
+  int tensor_reads = 0;
+  int watched_writes = 0;  // writes outstanding inside the watched range
+  int early_beats = 0;  // W beats waiting for their address
+  int tensor_reads_done = 0;  // tensor read bursts completed
+  int writes_started = 0;  // write addresses accepted
+  longint unsigned watch_low = 0;
+  longint unsigned watch_high = 0;
+
+  function void log(bz_tb_axi_event_e kind, longint unsigned first_cycle, longint unsigned addr,
+                    int len, logic [AXI_ID_W-1:0] id, logic [AXI_RESP_W-1:0] resp, bit strobed,
+                    longint unsigned cycle = 0);
+    bz_tb_axi_event_t event_entry;
+    event_entry.kind = kind;
+    event_entry.cycle = cycle != 0 ? cycle : now;
+    event_entry.first_cycle = first_cycle;
+    event_entry.addr = addr;
+    event_entry.len = len;
+    event_entry.id = id;
+    event_entry.resp = resp;
+    event_entry.strobed = strobed;
+    events.push_back(event_entry);
+  endfunction
+
+  function bit watched(longint unsigned addr);
+    return addr >= watch_low && addr < watch_high;
+  endfunction
+
+  function void hold_reads(longint unsigned low, longint unsigned high);
+    hold_ar_low = low;
+    hold_ar_high = high;
+    ar_held_cycles = 0;
+    hold_ar = 1'b1;
+  endfunction
+
+  function void hold_writes(longint unsigned low, longint unsigned high);
+    hold_aw_low = low;
+    hold_aw_high = high;
+    aw_held_cycles = 0;
+    hold_aw = 1'b1;
+  endfunction
+
+  function void hold_responses(longint unsigned low, longint unsigned high);
+    hold_b_low = low;
+    hold_b_high = high;
+    b_held_cycles = 0;
+    hold_b = 1'b1;
+  endfunction
+
+  function void release_holds();
+    hold_ar = 1'b0;
+    hold_aw = 1'b0;
+    hold_b  = 1'b0;
+  endfunction
+endclass
+
 class bz_tb_top_err_env extends bz_tb_top_env;
+
+  localparam int ABORT_SLACK = 8;  // cycles for an abort to reach the AXI engines
+  localparam int HOLD_CYCLES = 24;  // a held request waits this long after the abort
+  localparam longint unsigned RECORD_END = RECORD_ADDR + 64'h1_0000;
+  localparam longint unsigned BURST_BLOCK = 512;  // bursts never leave a 512-byte block
+  localparam longint unsigned ERROR_LIMIT = 400_000;
+
+  typedef enum int {
+    ACCESS_DESC,
+    ACCESS_IFMAP,
+    ACCESS_WEIGHT,
+    ACCESS_PARAM,
+    ACCESS_OUTPUT,
+    ACCESS_RECORD
+  } access_e;
+
+  typedef enum int {
+    ABORT_AT_OFFSET,
+    ABORT_AR_HELD,
+    ABORT_AW_HELD,
+    ABORT_RECORD_AW_HELD,
+    ABORT_RECORD_B_HELD
+  } abort_e;
+
+  bz_tb_axi_fault_store faults;
+  int unsigned blank[int];  // record slot words before the run, by ring order
 
   function new(virtual bz_tb_top_if top_vif, bz_tb_axi_store axi_store, bz_tb_apb_port apb_port,
                int rows, int cols, int banks, int lanes);
     super.new(top_vif, axi_store, apb_port, rows, cols, banks, lanes);
+    if (!$cast(faults, axi_store)) $fatal(1, "the AXI memory keeps no trace");
   endfunction
 
   virtual task run_test(string name);
     case (name)
+      "top_err_desc": test_error_kind(ACCESS_DESC);
+      "top_err_ifmap": test_error_kind(ACCESS_IFMAP);
+      "top_err_weight": test_error_kind(ACCESS_WEIGHT);
+      "top_err_param": test_error_kind(ACCESS_PARAM);
+      "top_err_output": test_error_kind(ACCESS_OUTPUT);
+      "top_err_record": test_error_kind(ACCESS_RECORD);
+      "top_err_late_write": test_late_write();
+      "top_abort_random": test_abort_random();
+      "top_abort_drain": test_abort_drain();
+      "top_abort_record": test_abort_record();
+      "top_ring_wrap": test_ring_wrap();
+      "top_reset_kinds": test_reset_kinds();
+      "top_illegal_rules": test_illegal_rules();
       default: super.run_test(name);
     endcase
+  endtask
+
+  // TRAFFIC
+  function void random_traffic(int max_latency);
+    store.set_traffic($urandom_range(4, max_latency), $urandom_range(4, max_latency),
+                      $urandom_range(5, 20), $urandom_range(5, 25), 1'($urandom_range(0, 1)));
+  endfunction
+
+  // LAYER ADDRESSES
+  function longint unsigned ifmap_addr_of(bz_tb_layer layer);
+    return {24'h0, layer.desc[W_ADDR_HI][7:0], layer.desc[W_IFMAP_ADDR]};
+  endfunction
+
+  function longint unsigned ifmap_bytes_of(bz_tb_layer layer);
+    return longint'(ceil_div(int'(field(layer.desc[W_CHANNELS], 0, 16)), 4)) *
+        longint'(layer.desc[W_IF_GROUP_STRIDE]);
+  endfunction
+
+  function longint unsigned param_addr_of(bz_tb_layer layer);
+    return {24'h0, layer.desc[W_ADDR_HI][23:16], layer.desc[W_PARAM_ADDR]};
+  endfunction
+
+  function longint unsigned record_addr_of(bz_tb_layer layer);
+    return RECORD_ADDR + longint'(32 * layer.slot);
+  endfunction
+
+  // RING WITH RECORD SNAPSHOTS
+  task put(bz_tb_layer layer);
+    ring_put(layer);
+    for (int i = 0; i < RECORD_WORDS; i++)
+    blank[RECORD_WORDS*layer.order+i] = store.read_word(record_addr_of(layer) + longint'(4 * i));
+  endtask
+
+  function void check_no_record(bz_tb_layer layer);
+    for (int i = 0; i < RECORD_WORDS; i++)
+    `BZ_CHECK(store.read_word(record_addr_of(layer) + longint'(4 * i)) ==
+              blank[RECORD_WORDS*layer.order+i],
+              $sformatf("%s: record slot %0d written", layer.name, layer.slot))
+  endfunction
+
+  // TRACE QUERIES
+  function bit in_span(longint unsigned addr, longint unsigned low, longint unsigned high);
+    return addr >= low && addr < high;
+  endfunction
+
+  // Last handshake of a kind inside a range, zero when there is none
+  function longint unsigned last_event(bz_tb_axi_event_e kind, longint unsigned low,
+                                       longint unsigned high);
+    longint unsigned cycle;
+    cycle = 0;
+    foreach (faults.events[i])
+    if (faults.events[i].kind == kind && in_span(faults.events[i].addr, low, high))
+      cycle = faults.events[i].cycle;
+    return cycle;
+  endfunction
+
+  // First handshake of a kind inside a range, zero when there is none
+  function longint unsigned first_event(bz_tb_axi_event_e kind, longint unsigned low,
+                                        longint unsigned high);
+    foreach (faults.events[i])
+    if (faults.events[i].kind == kind && in_span(faults.events[i].addr, low, high))
+      return faults.events[i].cycle;
+    return 0;
+  endfunction
+
+  function bit error_burst(longint unsigned addr, bit on_write);
+    foreach (faults.events[i])
+    if (faults.events[i].kind == (on_write ? EV_B : EV_R) && faults.events[i].resp != 0 &&
+        faults.events[i].addr == addr)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function longint unsigned first_error(bit on_write);
+    foreach (faults.events[i])
+    if (faults.events[i].kind == (on_write ? EV_B : EV_R) && faults.events[i].resp != 0)
+      return faults.events[i].cycle;
+    return 0;
+  endfunction
+
+  // A layer's first write waits until every write of the earlier layer is acknowledged.
+  function void check_write_order(bz_tb_layer earlier, bz_tb_layer later);
+    longint unsigned acked;
+    acked = last_event(EV_B, earlier.span_low, earlier.span_high);
+    foreach (faults.events[i]) begin
+      bz_tb_axi_event_t entry;
+      entry = faults.events[i];
+      if ((entry.kind == EV_AW || entry.kind == EV_W) &&
+          in_span(entry.addr, later.span_low, later.span_high))
+        `BZ_CHECK(entry.cycle > acked, $sformatf(
+                  "%s: write at %h in cycle %0d before the last write of %s was acknowledged in cycle %0d",
+                  later.name, entry.addr, entry.cycle, earlier.name, acked))
+    end
+  endfunction
+
+  // The earlier layer's record is acknowledged before the later one's is presented.
+  function void check_record_order(bz_tb_layer earlier, bz_tb_layer later);
+    longint unsigned done;
+    longint unsigned started;
+    done = last_event(EV_B, record_addr_of(earlier), record_addr_of(earlier) + 32);
+    started = first_event(EV_AW, record_addr_of(later), record_addr_of(later) + 32);
+    `BZ_CHECK(done != 0, $sformatf("%s: no record write acknowledged", earlier.name))
+    if (started != 0)
+      `BZ_CHECK(done < started, $sformatf("%s: record presented in cycle %0d before %s's record ended in cycle %0d",
+                                          later.name, started, earlier.name, done))
+  endfunction
+
+  // STATUS POLLING
+  task wait_status(int index, longint unsigned limit, string what);
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned start;
+    start = vif.cycle;
+    forever begin
+      reg_read(REG_STATUS, status);
+      if (status[index]) break;
+      if (vif.cycle - start > limit) begin
+        `BZ_CHECK(0, $sformatf("%s: STATUS bit %0d never set", what, index))
+        break;
+      end
+      repeat (16) @(posedge vif.clk);
+    end
+  endtask
+
+  task wait_irq_status(int index, longint unsigned limit, string what);
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned start;
+    start = vif.cycle;
+    forever begin
+      reg_read(REG_IRQ_STATUS, status);
+      if (status[index]) break;
+      if (vif.cycle - start > limit) begin
+        `BZ_CHECK(0, $sformatf("%s: IRQ_STATUS bit %0d never set", what, index))
+        break;
+      end
+      repeat (8) @(posedge vif.clk);
+    end
+  endtask
+
+  task wait_cycles_until_idle(int cycles, string what);
+    longint unsigned address_cycles;
+    address_cycles = vif.address_cycles;
+    repeat (cycles) @(posedge vif.clk);
+    `BZ_CHECK(vif.address_cycles == address_cycles, $sformatf(
+              "%s: AXI address presented while the engine should be idle", what))
+  endtask
+
+  // ERROR REPORT
+  // Error registers and, for a layer error, the record. The failing address
+  // must be the address of a burst that got the error response.
+  task check_error_report(bz_tb_layer failing, int status, logic [AXI_RESP_W-1:0] resp,
+                          bit on_write, bit has_record, longint unsigned exact_addr, string what);
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    longint unsigned addr;
+    reg_expect(REG_STATUS, 32'h1 << STATUS_HALTED, {what, " STATUS"});
+    reg_expect(REG_ERR_INFO, {14'h0, resp, 8'h00, 8'(status)}, {what, " ERR_INFO"});
+    reg_expect(REG_ERR_INDEX, failing.slot, {what, " ERR_INDEX"});
+    reg_read(REG_ERR_ADDR_LO, low);
+    reg_read(REG_ERR_ADDR_HI, high);
+    addr = {high, low};
+    `BZ_CHECK(error_burst(addr, on_write), $sformatf(
+              "%s: ERR_ADDR %h is not the address of a burst answered with an error", what, addr))
+    if (exact_addr != 0)
+      `BZ_CHECK(addr == exact_addr, $sformatf("%s: ERR_ADDR %h, expected %h", what, addr,
+                                              exact_addr))
+    if (has_record) begin
+      longint unsigned recorded;
+      recorded = (longint'(store.read_word(record_addr_of(failing) + 12) & 32'hff) << 32) |
+          longint'(store.read_word(record_addr_of(failing) + 8));
+      `BZ_CHECK(recorded == addr, $sformatf("%s: record address %h, ERR_ADDR %h", what, recorded,
+                                            addr))
+    end
+  endtask
+
+  // SLVERR AND DECERR ON EACH KIND OF ACCESS
+  // Three layers: the middle one gets the error response, the first must
+  // complete first and the third runs after RESUME. Writes are slow so that
+  // the first layer still drains while the failing one loads.
+  task error_round(access_e kind, logic [AXI_RESP_W-1:0] resp, bit whole_range);
+    bz_tb_layer first;
+    bz_tb_layer failing;
+    bz_tb_layer next;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned exact;
+    bit on_write;
+    bit layer_error;
+    bit halted;
+    int status;
+    int head;
+    string what;
+
+    what = $sformatf("%s %s", kind.name(), resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR");
+    random_traffic(60);
+    store.write_latency = $urandom_range(150, 300);
+    ring_program(2);
+    faults.events.delete();
+    first = make_conv({what, " first"}, conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
+    failing = make_conv({what, " failing"}, conv_shape(8, 12, 9, 9, 3, 1, 1), 0, 4);
+    next = make_conv({what, " next"}, conv_shape(12, 8, 7, 7, 3, 1, 1), FLAG_IRQ, 0);
+    put(first);
+    put(failing);
+    put(next);
+
+    // Error range
+    on_write = kind == ACCESS_OUTPUT || kind == ACCESS_RECORD;
+    layer_error = kind != ACCESS_DESC && kind != ACCESS_RECORD;
+    status = on_write ? 3 : 2;
+    exact = 0;
+    case (kind)
+      ACCESS_DESC: begin
+        low = RING_ADDR + longint'(128 * failing.slot);
+        high = low + 128;
+        exact = low;
+      end
+      ACCESS_IFMAP: begin
+        low  = ifmap_addr_of(failing);
+        high = low + ifmap_bytes_of(failing);
+      end
+      ACCESS_WEIGHT: begin
+        // Mid-layer: the first weight bursts succeed
+        high = failing.weight_addr + failing.weight_bytes;
+        low  = whole_range ? failing.weight_addr :
+            failing.weight_addr + ((failing.weight_bytes / 2) & ~longint'(31));
+      end
+      ACCESS_PARAM: begin
+        low  = param_addr_of(failing);
+        high = low + longint'(32 * failing.m4);
+      end
+      ACCESS_OUTPUT: begin
+        // The last output group, so the layer has stored part of its output
+        high = failing.out_addr + longint'(failing.m4 * failing.out_group_stride);
+        low  = whole_range ? failing.out_addr : high - longint'(failing.out_group_stride);
+      end
+      default: begin
+        low = record_addr_of(failing);
+        high = low + 32;
+        exact = low;
+      end
+    endcase
+    store.add_error(low, high, resp, on_write);
+    if (layer_error) begin
+      failing.has_output = 1'b0;
+      failing.record[0]  = {6'h0, resp, 8'(status), 16'(failing.slot)};
+      failing.error_low  = low & ~(BURST_BLOCK - 1);
+      failing.error_high = high;
+    end
+    doorbell();
+
+    // Halt after the first layer completes
+    wait_status(STATUS_HALTED, ERROR_LIMIT, what);
+    repeat (8) @(posedge vif.clk);
+    head = layer_error ? failing.slot + 1 : failing.slot;
+    reg_expect(REG_RING_HEAD, head, {what, " RING_HEAD"});
+    check_error_report(failing, status, resp, on_write, layer_error, exact, what);
+    check_completed(head);
+    if (layer_error) check_record_order(first, failing);
+    else `BZ_CHECK(last_event(EV_B, record_addr_of(first), record_addr_of(first) + 32) != 0,
+                   $sformatf("%s: the first layer's record was not written", what))
+    check_no_record(next);
+    check_write_order(failing, next);
+    expect_irq(32'h1 << IRQ_ERROR, what);
+
+    // The first layer was still storing when the failing one got its error
+    if (kind == ACCESS_WEIGHT) begin
+      longint unsigned error_cycle;
+      error_cycle = first_error(1'b0);
+      `BZ_CHECK(last_event(EV_B, first.span_low, first.span_high) > error_cycle, $sformatf(
+                "%s: the first layer's writes were all acknowledged before the read error",
+                what))
+    end
+
+    // RESUME continues after a layer error and refetches after the others
+    store.clear_errors();
+    reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
+    wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, $sformatf("%s: halted after RESUME", what))
+    expect_irq(32'h1 << IRQ_DONE, {what, " after RESUME"});
+    check_queued();
+    $display("%s: %0d error responses returned", what, store.errors_returned);
+  endtask
+
+  task test_error_kind(access_e kind);
+    error_round(kind, AXI_RESP_SLVERR, 1'b0);
+    error_round(kind, AXI_RESP_DECERR, 1'b1);
+  endtask
+
+  // LATE WRITE ERROR
+  // The last output burst of layer N gets SLVERR 2,000 cycles late. Layer N+1
+  // has loaded and computed by then and must not have written anything.
+  task test_late_write();
+    bz_tb_layer failing;
+    bz_tb_layer waiting;
+    bz_tb_layer last;
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned error_cycle;
+    longint unsigned loaded;
+    bit halted;
+
+    random_traffic(40);
+    faults.error_delay = 2000;
+    ring_program(2);
+    faults.events.delete();
+    failing = make_conv("late N", conv_shape(8, 8, 10, 10, 3, 1, 1), 0, 0);
+    waiting = make_conv("late N+1", conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
+    last = make_conv("late N+2", conv_shape(12, 8, 6, 6, 3, 1, 1), FLAG_IRQ, 0);
+    put(failing);
+    put(waiting);
+    put(last);
+    high = failing.out_addr + longint'(failing.m4 * failing.out_group_stride);
+    low  = high - 32;
+    store.add_error(low, high, AXI_RESP_SLVERR, 1'b1);
+    failing.has_output = 1'b0;
+    failing.record[0]  = {6'h0, AXI_RESP_SLVERR, 8'd3, 16'(failing.slot)};
+    failing.error_low  = low & ~(BURST_BLOCK - 1);
+    failing.error_high = high;
+    doorbell();
+
+    wait_status(STATUS_HALTED, ERROR_LIMIT, "late write");
+    repeat (8) @(posedge vif.clk);
+    reg_expect(REG_RING_HEAD, waiting.slot, "late write RING_HEAD");
+    check_error_report(failing, 3, AXI_RESP_SLVERR, 1'b1, 1'b1, 0, "late write");
+    check_completed(waiting.slot);
+    check_no_record(waiting);
+    check_no_record(last);
+
+    // N+1 loaded well before the error and wrote nothing before it
+    error_cycle = first_error(1'b1);
+    loaded = last_event(EV_R, waiting.weight_addr, waiting.weight_addr + waiting.weight_bytes);
+    if (last_event(EV_R, ifmap_addr_of(waiting), ifmap_addr_of(waiting) + ifmap_bytes_of(waiting))
+        > loaded)
+      loaded = last_event(EV_R, ifmap_addr_of(waiting),
+                          ifmap_addr_of(waiting) + ifmap_bytes_of(waiting));
+    $display("late write: N+1 loaded in cycle %0d, error response in cycle %0d", loaded,
+             error_cycle);
+    `BZ_CHECK(loaded != 0 && loaded + 1000 < error_cycle,
+              "late write: N+1 had not loaded 1,000 cycles before the error response")
+    check_write_order(failing, waiting);
+    expect_irq(32'h1 << IRQ_ERROR, "late write");
+
+    faults.error_delay = 0;
+    store.clear_errors();
+    reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
+    wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, "late write: halted after RESUME")
+    expect_irq(32'h1 << IRQ_DONE, "late write after RESUME");
+    check_queued();
+  endtask
+
+  // ABORT
+  // Every tensor beat first presented after the abort has zero strobes, no
+  // burst starts after it, and nothing is outstanding when ABORT_DONE is set.
+  task check_abort(bz_tb_layer layers[$], longint unsigned abort_cycle, string what,
+                   output int head);
+    logic [APB_DATA_W-1:0] value;
+    wait_irq_status(IRQ_ABORT_DONE, 50_000, what);
+    `BZ_CHECK(store.reads_outstanding == 0 && store.writes_outstanding == 0 &&
+              faults.early_beats == 0, $sformatf(
+              "%s: %0d reads, %0d writes and %0d beats outstanding at ABORT_DONE", what,
+              store.reads_outstanding, store.writes_outstanding, faults.early_beats))
+    reg_expect(REG_STATUS, 32'h1 << STATUS_HALTED, {what, " STATUS"});
+    reg_read(REG_RING_HEAD, value);
+    head = int'(value);
+    wait_cycles_until_idle(100, what);
+
+    foreach (faults.events[i]) begin
+      bz_tb_axi_event_t entry;
+      entry = faults.events[i];
+      if (entry.first_cycle <= abort_cycle + ABORT_SLACK) continue;
+      case (entry.kind)
+        EV_AR, EV_AW:
+        `BZ_CHECK(0, $sformatf("%s: %s burst at %h presented in cycle %0d after the abort in %0d",
+                               what, entry.kind.name(), entry.addr, entry.first_cycle,
+                               abort_cycle))
+        EV_W:
+        if (!in_span(entry.addr, RECORD_ADDR, RECORD_END))
+          `BZ_CHECK(!entry.strobed, $sformatf(
+                    "%s: tensor beat at %h presented in cycle %0d after the abort has strobes",
+                    what, entry.addr, entry.first_cycle))
+        default: ;
+      endcase
+    end
+
+    // Completed layers are intact, aborted ones wrote no record
+    foreach (layers[i]) begin
+      if (layers[i].order < head) begin
+        check_record(layers[i]);
+        check_output(layers[i]);
+      end else begin
+        check_no_record(layers[i]);
+      end
+    end
+    expect_irq(32'h1 << IRQ_ABORT_DONE, what);
+  endtask
+
+  // Reprograms the ring, rings the doorbell while halted, then RESUME runs
+  // the layers that were aborted.
+  task rerun_after_abort(bz_tb_layer layers[$], int head, string what);
+    bit halted;
+    queued.delete();
+    ring_program(2);
+    foreach (layers[i]) if (layers[i].order >= head) put(layers[i]);
+    if (ring_tail == 0) begin
+      reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
+      return;
+    end
+    faults.events.delete();
+    doorbell();
+    wait_cycles_until_idle(100, {what, " doorbell while halted"});
+    reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
+    wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, $sformatf("%s: halted after RESUME", what))
+    check_queued();
+  endtask
+
+  // One abort of two back-to-back layers, triggered by time or by a held request
+  task abort_round(abort_e trigger, int offset, bz_tb_layer layers[$], string what);
+    longint unsigned start;
+    longint unsigned abort_cycle;
+    int head;
+    int reads;
+    int writes;
+
+    queued.delete();
+    ring_program(2);
+    faults.release_holds();
+    foreach (layers[i]) put(layers[i]);
+    case (trigger)
+      ABORT_AR_HELD: faults.hold_reads(layers[1].weight_addr, layers[1].weight_addr + 64'h1000);
+      ABORT_AW_HELD: faults.hold_writes(layers[0].span_low, layers[0].span_high);
+      ABORT_RECORD_AW_HELD:
+      faults.hold_writes(record_addr_of(layers[0]), record_addr_of(layers[0]) + 32);
+      ABORT_RECORD_B_HELD:
+      faults.hold_responses(record_addr_of(layers[0]), record_addr_of(layers[0]) + 32);
+      default: ;
+    endcase
+    faults.events.delete();
+    doorbell();
+
+    // Wait for the trigger
+    start = vif.cycle;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.cycle - start > ERROR_LIMIT) begin
+        `BZ_CHECK(0, $sformatf("%s: abort trigger never reached", what))
+        break;
+      end
+      case (trigger)
+        ABORT_AT_OFFSET: if (vif.cycle - start >= longint'(offset)) break;
+        ABORT_AR_HELD: if (faults.ar_held_cycles >= 8) break;
+        ABORT_AW_HELD, ABORT_RECORD_AW_HELD: if (faults.aw_held_cycles >= 8) break;
+        default: if (faults.b_held_cycles >= 8) break;
+      endcase
+    end
+    reads  = store.reads_outstanding;
+    writes = store.writes_outstanding;
+    reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_ABORT));
+    abort_cycle = faults.now;
+    $display("%s: abort in cycle %0d with %0d reads and %0d writes outstanding", what,
+             vif.cycle - start, reads, writes);
+    if (trigger != ABORT_AT_OFFSET) begin
+      repeat (HOLD_CYCLES) @(posedge vif.clk);
+      faults.release_holds();
+    end
+    check_abort(layers, abort_cycle, what, head);
+    if (trigger == ABORT_RECORD_AW_HELD || trigger == ABORT_RECORD_B_HELD)
+      `BZ_CHECK(head == 1, $sformatf("%s: head %0d after the record in flight, expected 1", what,
+                                     head))
+    rerun_after_abort(layers, head, what);
+  endtask
+
+  function void abort_layers(string what, shape_t shape, int fold_mode, output bz_tb_layer layers[$]);
+    layers.delete();
+    layers.push_back(make_conv({what, " A"}, shape, 0, fold_mode));
+    layers.push_back(make_conv({what, " B"}, shape, 0, 0));
+  endfunction
+
+  // Aborts spread over the run of two layers, each with its own jitter
+  task test_abort_random();
+    bz_tb_layer layers[$];
+    longint unsigned start;
+    longint unsigned duration;
+    int head;
+    bit halted;
+
+    random_traffic(60);
+    abort_layers("reference", conv_shape(16, 16, 12, 12, 3, 1, 1), 4, layers);
+    ring_program(2);
+    foreach (layers[i]) put(layers[i]);
+    start = vif.cycle;
+    doorbell();
+    wait_head(2, ERROR_LIMIT, halted);
+    duration = vif.cycle - start;
+    check_queued();
+    $display("abort random: two layers take %0d cycles", duration);
+
+    for (int k = 0; k < 6; k++) begin
+      int offset;
+      string what;
+      what = $sformatf("abort %0d", k);
+      offset = int'(duration) * (2 * k + 1) / 12 + $urandom_range(0, int'(duration) / 12);
+      random_traffic(60);
+      abort_layers(what, conv_shape(16, 16, 12, 12, 3, 1, 1), 4, layers);
+      abort_round(ABORT_AT_OFFSET, offset, layers, what);
+    end
+  endtask
+
+  // Abort while the first tile's output address is held, so the next tile
+  // computes and its psums drain through the buffer; then while a weight read
+  // of the second layer is held.
+  task test_abort_drain();
+    bz_tb_layer layers[$];
+    random_traffic(40);
+    abort_layers("drain", conv_shape(64, 16, 12, 12, 3, 1, 1), 4, layers);
+    `BZ_CHECK(passes_of(layers[0].desc).vertical > 1 && passes_of(layers[0].desc).tiles > 1,
+              "drain: the layer has a single vertical pass or a single tile")
+    abort_round(ABORT_AW_HELD, 0, layers, "abort in drain");
+    random_traffic(40);
+    abort_layers("held read", conv_shape(16, 16, 10, 10, 3, 1, 1), 0, layers);
+    abort_round(ABORT_AR_HELD, 0, layers, "abort with a held read");
+  endtask
+
+  // Abort while the first layer's record address is held, then while its
+  // response is held. The record completes and head passes it.
+  task test_abort_record();
+    bz_tb_layer layers[$];
+    random_traffic(40);
+    abort_layers("record address", conv_shape(8, 8, 8, 8, 3, 1, 1), 0, layers);
+    abort_round(ABORT_RECORD_AW_HELD, 0, layers, "abort with a held record address");
+    random_traffic(40);
+    abort_layers("record response", conv_shape(8, 8, 8, 8, 3, 1, 1), 0, layers);
+    abort_round(ABORT_RECORD_B_HELD, 0, layers, "abort with a held record response");
+  endtask
+
+  // RING WRAP
+  // A chain of dependent layers over a four-slot ring, each reading the one
+  // before, with a fence every third descriptor and every doorbell written
+  // while the engine is busy.
+  task test_ring_wrap();
+    bz_tb_layer chain[$];
+    bz_tb_layer fences[$];
+    bz_tb_layer previous;
+    int busy_doorbells;
+    int slots_seen[$];
+    int expected_slots[$];
+    bit halted;
+
+    random_traffic(60);
+    ring_program(2);
+    faults.events.delete();
+    busy_doorbells = 0;
+    previous = make_conv("wrap 0", conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
+    chain.push_back(previous);
+    put(previous);
+    expected_slots.push_back(previous.slot);
+    doorbell();
+
+    for (int k = 1; k < 11; k++) begin
+      logic [APB_DATA_W-1:0] status;
+      bz_tb_layer layer;
+      bit after_fence;
+      after_fence = k % 3 == 1 && k > 1;
+      if (k % 3 == 0) begin
+        layer = make_fence(1'b0);
+        fences.push_back(layer);
+      end else begin
+        layer = make_conv($sformatf("wrap %0d", k), conv_shape(8, 8, 8, 8, 3, 1, 1),
+                          (after_fence ? 0 : FLAG_BARRIER) | (k == 10 ? FLAG_IRQ : 0), k % 5,
+                          previous.out_addr, previous.out_row_stride, previous.out_group_stride);
+        chain.push_back(layer);
+        previous = layer;
+      end
+      wait_room(ERROR_LIMIT);
+      put(layer);
+      expected_slots.push_back(layer.slot);
+      reg_read(REG_STATUS, status);
+      busy_doorbells += int'(status[STATUS_BUSY]);
+      doorbell();
+    end
+    wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, "ring wrap: engine halted")
+    check_queued();
+    expect_irq(32'h1 << IRQ_DONE, "ring wrap");
+
+    // Records in ring order, every read of a layer after its predecessor's record
+    foreach (faults.events[i])
+    if (faults.events[i].kind == EV_AW && in_span(faults.events[i].addr, RECORD_ADDR, RECORD_END))
+      slots_seen.push_back(int'((faults.events[i].addr - RECORD_ADDR) / 32));
+    `BZ_CHECK(slots_seen.size() == expected_slots.size(), $sformatf(
+              "ring wrap: %0d records written, expected %0d", slots_seen.size(),
+              expected_slots.size()))
+    foreach (slots_seen[i])
+    if (i < expected_slots.size())
+      `BZ_CHECK(slots_seen[i] == expected_slots[i], $sformatf(
+                "ring wrap: record %0d written to slot %0d, expected %0d", i, slots_seen[i],
+                expected_slots[i]))
+    for (int k = 1; k < chain.size(); k++) begin
+      longint unsigned done;
+      longint unsigned first_read;
+      done = last_event(EV_B, record_addr_of(chain[k-1]), record_addr_of(chain[k-1]) + 32);
+      first_read = first_event(EV_AR, ifmap_addr_of(chain[k]),
+                               ifmap_addr_of(chain[k]) + ifmap_bytes_of(chain[k]));
+      `BZ_CHECK(first_read > done, $sformatf("%s: ifmap read in cycle %0d before the record of %s in cycle %0d",
+                                             chain[k].name, first_read, chain[k-1].name, done))
+    end
+    $display("ring wrap: %0d layers, %0d fences, %0d of 10 doorbells while busy", chain.size(),
+             fences.size(), busy_doorbells);
+    `BZ_CHECK(busy_doorbells >= 5, "ring wrap: fewer than five doorbells while busy")
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  // After each reset the registers are at their reset values, so a layer
+  // placed at ring slot 0 of address 0 runs with only a tail write, whose
+  // setup phase is in the first cycle after reset, and ENABLE.
+  task reset_round(string kind);
+    bz_tb_layer busy;
+    bz_tb_layer probe;
+    longint unsigned start;
+    longint unsigned idle_since;
+    longint unsigned enable_cycle;
+    bit hit;
+    bit halted;
+
+    random_traffic(40);
+    store.read_latency  = kind == "fetch" ? 200 : store.read_latency;
+    store.write_latency = kind == "store" || kind == "record" ? 150 : store.write_latency;
+    ring_program(2);
+    faults.watch_low = RECORD_ADDR;
+    faults.watch_high = RECORD_END;
+    busy = make_conv({"reset ", kind}, conv_shape(32, 32, 12, 12, 3, 1, 1), 0, 0);
+    put(busy);
+    faults.events.delete();
+    faults.tensor_reads_done = 0;
+    faults.writes_started = 0;
+    doorbell();
+
+    start = vif.cycle;
+    idle_since = vif.cycle;
+    hit = 1'b0;
+    while (!hit && vif.cycle - start < ERROR_LIMIT) begin
+      @(posedge vif.clk);
+      if (store.reads_outstanding != 0 || store.writes_outstanding != 0) idle_since = vif.cycle;
+      case (kind)
+        "fetch": hit = faults.desc_reads > 0 && vif.cycle - start > 20;
+        "load": hit = faults.tensor_reads > 4;
+        "compute":
+        hit = faults.tensor_reads_done > 0 && faults.writes_started == 0 &&
+            vif.cycle - idle_since > 64;
+        "store": hit = store.writes_outstanding - faults.watched_writes > 2;
+        default: hit = faults.watched_writes > 0;
+      endcase
+    end
+    `BZ_CHECK(hit, $sformatf("reset %s: the traffic never reached that point", kind))
+    $display("reset %s: in cycle %0d with %0d reads and %0d writes outstanding", kind,
+             vif.cycle - start, store.reads_outstanding, store.writes_outstanding);
+
+    // Probe layer at slot 0 of a ring at address 0, records at address 0
+    probe = make_conv({"probe after ", kind}, conv_shape(8, 4, 6, 6, 3, 1, 1), FLAG_IRQ, 0);
+    for (int i = 0; i < DESC_WORDS; i++) store.write_word(longint'(4 * i), probe.desc[i]);
+    probe.slot  = 0;
+    probe.order = 0;
+    `BZ_CHECK(bz_model_run_desc(probe.desc, 0, probe.record) == 0, "probe not run by the model")
+
+    reset_first_cycle(REG_RING_TAIL, 1, kind);
+    queued.delete();
+    `BZ_CHECK(store.reads_outstanding == 0 && store.writes_outstanding == 0,
+              $sformatf("reset %s: memory kept transactions over reset", kind))
+    reg_expect(REG_RING_TAIL, 1, {"reset ", kind, " RING_TAIL"});
+    reg_expect(REG_STATUS, 0, {"reset ", kind, " STATUS"});
+    reg_expect(REG_RING_HEAD, 0, {"reset ", kind, " RING_HEAD"});
+    reg_expect(REG_IRQ_STATUS, 0, {"reset ", kind, " IRQ_STATUS"});
+    reg_expect(REG_CTRL, 0, {"reset ", kind, " CTRL"});
+    reg_expect(REG_RING_BASE_LO, 0, {"reset ", kind, " RING_BASE_LO"});
+    reg_expect(REG_REC_BASE_LO, 0, {"reset ", kind, " REC_BASE_LO"});
+    reg_expect(REG_ERR_INFO, 0, {"reset ", kind, " ERR_INFO"});
+    wait_cycles_until_idle(32, {"reset ", kind, " before ENABLE"});
+
+    faults.events.delete();
+    reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_DONE);
+    reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE);
+    enable_cycle = faults.now;
+    wait_head(1, ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, $sformatf("probe after %s: halted", kind))
+    `BZ_CHECK(faults.events.size() > 0 && faults.events[0].kind == EV_AR &&
+              faults.events[0].addr == 0 && faults.events[0].id == AXI_ID_DESC, $sformatf(
+              "probe after %s: the first AXI transfer is not the fetch of slot 0", kind))
+    if (faults.events.size() > 0)
+      $display("probe after %s: fetch presented %0d cycles after ENABLE", kind,
+               faults.events[0].first_cycle - enable_cycle);
+    for (int i = 0; i < RECORD_WORDS; i++) begin
+      int unsigned word;
+      word = store.read_word(longint'(4 * i));
+      if (i == 4 || i == 5) continue;
+      `BZ_CHECK(word == probe.record[i], $sformatf("probe after %s: record word %0d is %h, expected %h",
+                                                   kind, i, word, probe.record[i]))
+    end
+    check_output(probe);
+    expect_irq(32'h1 << IRQ_DONE, {"probe after ", kind});
+  endtask
+
+  task reset_first_cycle(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, string what);
+    @(negedge vif.clk);
+    vif.rst_n_nxt = 1'b0;
+    repeat (5) @(negedge vif.clk);
+    fork
+      reg_write(addr, data);
+    join_none
+    @(negedge vif.clk);
+    vif.rst_n_nxt = 1'b1;
+    wait fork;
+    `BZ_CHECK(vif.first_setup_seen, $sformatf("reset %s: no APB setup phase in the first cycle",
+                                              what))
+  endtask
+
+  task test_reset_kinds();
+    string kinds[$];
+    kinds = '{"fetch", "load", "compute", "store", "record"};
+    foreach (kinds[i]) reset_round(kinds[i]);
+  endtask
+
+  // ILLEGAL DESCRIPTORS
+  // Variants of legal layers that break each rule, several conditions per
+  // rule and pairs of rules for the order. The expected detail is the model's.
+  function void illegal_variants(bz_tb_layer base, bz_tb_layer narrow, bz_tb_layer folded,
+                                 output desc_t variants[$]);
+    desc_t d;
+    int unsigned opcodes[$];
+    int reserved_word[$];
+    int reserved_bit[$];
+    int regions[$];
+    int capacity;
+    int e;
+    int f;
+    capacity = glb_banks * BANK_WORDS;
+    e = int'(field(base.desc[W_OUTPUT], 0, 16));
+    f = int'(field(base.desc[W_OUTPUT], 16, 16));
+    variants.delete();
+
+    // OPCODE
+    opcodes = '{32'h00, 32'h04, 32'h0e, 32'h10, 32'h81, 32'hff};
+    foreach (opcodes[i]) begin
+      d = base.desc;
+      d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, opcodes[i]);
+      variants.push_back(d);
+    end
+
+    // RESERVED: one bit of every reserved field, and fences with other fields
+    reserved_word = '{0, 0, 0, 0, 4, 4, 5, 5, 6, 6, 6, 6, 8, 8, 15, 15, 29, 30, 31};
+    reserved_bit = '{8, 15, 22, 31, 27, 31, 24, 31, 3, 13, 21, 31, 16, 31, 8, 31, 0, 17, 31};
+    foreach (reserved_word[i]) begin
+      d = base.desc;
+      d[reserved_word[i]] |= 32'h1 << reserved_bit[i];
+      variants.push_back(d);
+    end
+    foreach (d[i]) d[i] = 0;
+    d[W_OPCODE] = 32'h0f | FLAG_BARRIER;
+    variants.push_back(d);
+    d[W_OPCODE] = 32'h0f | (32'h1 << 18);
+    variants.push_back(d);
+    d[W_OPCODE] = 32'h0f;
+    d[W_CHANNELS] = 32'h1;
+    variants.push_back(d);
+    d[W_CHANNELS] = 0;
+    d[31] = 32'h8000_0000;
+    variants.push_back(d);
+
+    // DIM
+    for (int n = 0; n < 22; n++) begin
+      d = base.desc;
+      case (n)
+        0: d[W_CHANNELS] = with_field(d[W_CHANNELS], 0, 16, 0);
+        1: d[W_CHANNELS] = with_field(d[W_CHANNELS], 0, 16, 4097);
+        2: d[W_CHANNELS] = with_field(d[W_CHANNELS], 16, 16, 0);
+        3: d[W_CHANNELS] = with_field(d[W_CHANNELS], 16, 16, 4097);
+        4: d[W_IMAGE] = with_field(d[W_IMAGE], 0, 16, 0);
+        5: d[W_IMAGE] = with_field(d[W_IMAGE], 0, 16, 2049);
+        6: d[W_IMAGE] = with_field(d[W_IMAGE], 16, 16, 0);
+        7: d[W_IMAGE] = with_field(d[W_IMAGE], 16, 16, 2049);
+        8: d[W_KERNEL] = with_field(d[W_KERNEL], 0, 16, 0);
+        9: d[W_KERNEL] = with_field(d[W_KERNEL], 0, 16, 2);
+        10: d[W_KERNEL] = with_field(d[W_KERNEL], 16, 4, 12);
+        11: d[W_KERNEL] = with_field(d[W_KERNEL], 20, 4, 0);
+        12: d[W_KERNEL] = with_field(d[W_KERNEL], 24, 3, 0);
+        13: d[W_KERNEL] = with_field(d[W_KERNEL], 24, 3, 5);
+        14: d[W_PADS] = with_field(d[W_PADS], 0, 4, 8);
+        15: d[W_PADS] = with_field(d[W_PADS], 4, 4, 3);
+        16: d[W_PADS] = with_field(d[W_PADS], 12, 4, 3);
+        17: d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h02);
+        18: begin
+          d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h02) | (32'h1 << 18);
+          d[W_CHANNELS] = with_field(d[W_CHANNELS], 16, 16, field(d[W_CHANNELS], 0, 16));
+        end
+        19: d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h03);
+        20: d[W_OPCODE] |= FLAG_POOL;
+        default: d[W_OPCODE] |= 32'h1 << 21;
+      endcase
+      variants.push_back(d);
+    end
+
+    // SHAPE
+    for (int n = 0; n < 6; n++) begin
+      d = base.desc;
+      case (n)
+        0: d[W_OUTPUT] = with_field(d[W_OUTPUT], 0, 16, e + 1);
+        1: d[W_OUTPUT] = with_field(d[W_OUTPUT], 0, 16, e - 1);
+        2: d[W_OUTPUT] = with_field(d[W_OUTPUT], 16, 16, f + 1);
+        3: d[W_OUTPUT] = with_field(d[W_OUTPUT], 16, 16, f - 1);
+        4: d[W_KERNEL] = with_field(d[W_KERNEL], 24, 3, 2);
+        default: begin
+          d[W_IMAGE] = with_field(d[W_IMAGE], 0, 16, 1);
+          d[W_PADS]  = with_field(d[W_PADS], 0, 8, 8'h10);
+        end
+      endcase
+      variants.push_back(d);
+    end
+
+    // FOLD
+    for (int n = 0; n < 16; n++) begin
+      d = base.desc;
+      case (n)
+        0: d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 0);
+        1: d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 5);
+        2: d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 0);
+        3: d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 3);
+        4: d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 15);
+        5: d[W_FOLD] = with_field(d[W_FOLD], 8, 5, 0);
+        6: d[W_FOLD] = with_field(d[W_FOLD], 8, 5, array_rows + 1);
+        7: d[W_FOLD] = with_field(d[W_FOLD], 16, 5, 0);
+        8: d[W_FOLD] = with_field(d[W_FOLD], 16, 5, array_cols + 1);
+        9: d[W_TILE] = with_field(d[W_TILE], 0, 16, 0);
+        10: d[W_TILE] = with_field(d[W_TILE], 0, 16, e + 1);
+        11: d[W_TILE] = with_field(d[W_TILE], 16, 16, f + 1);
+        12: begin
+          // ce of 4 does not divide the two groups of the narrow layer
+          d = narrow.desc;
+          d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 4);
+        end
+        13: begin
+          d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h02);
+          d[W_CHANNELS] = with_field(d[W_CHANNELS], 16, 16, field(d[W_CHANNELS], 0, 16));
+          d[W_FOLD] = with_field(with_field(d[W_FOLD], 0, 3, 2), 4, 4, 1);
+        end
+        14: begin
+          d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h02);
+          d[W_CHANNELS] = with_field(d[W_CHANNELS], 16, 16, field(d[W_CHANNELS], 0, 16));
+          d[W_FOLD] = with_field(with_field(d[W_FOLD], 0, 3, 1), 4, 4, 2);
+        end
+        default: begin
+          // Fully connected with a width tile above the batch
+          d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h03);
+          d[W_IMAGE] = 32'h0001_0001;
+          d[W_OUTPUT] = 32'h0001_0001;
+          d[W_KERNEL] = 32'h0111_0004;
+          d[W_PADS] = 0;
+          d[W_TILE] = 32'h0005_0001;
+        end
+      endcase
+      variants.push_back(d);
+    end
+
+    // SPAD
+    d = base.desc;
+    d[W_FOLD] = with_field(with_field(d[W_FOLD], 0, 3, 4), 4, 4, 4);
+    variants.push_back(d);
+    d = base.desc;
+    d[W_FOLD] = with_field(with_field(d[W_FOLD], 0, 3, 1), 4, 4, 8);
+    variants.push_back(d);
+    d = base.desc;
+    d[W_OPCODE] |= 32'h1 << 18;
+    d[W_FOLD] = with_field(with_field(d[W_FOLD], 0, 3, 4), 4, 4, 8);
+    variants.push_back(d);
+
+    // REGION: too small and past the buffer, for every region in use
+    // Ifmap and output regions may hold two buffers, so half their size is below the minimum.
+    regions = '{RG_IFMAP, RG_WEIGHT, RG_PARAM, RG_OUT, RG_PSUM0, RG_PSUM1};
+    foreach (regions[i]) begin
+      int region;
+      int words;
+      region = regions[i];
+      d = folded.desc;
+      words = region_size(d, region);
+      d[W_REGION+region] = with_field(d[W_REGION+region], 16, 16,
+                                      region == RG_IFMAP || region == RG_OUT ? words / 2 - 1 :
+                                      words - 1);
+      variants.push_back(d);
+      d = folded.desc;
+      d[W_REGION+region] = with_field(d[W_REGION+region], 0, 16, capacity - words + 1);
+      variants.push_back(d);
+    end
+    d = base.desc;
+    d[W_FOLD] = with_field(d[W_FOLD], 8, 5, 1);
+    variants.push_back(d);
+
+    // OVERLAP
+    d = folded.desc;
+    d[W_REGION+RG_OUT] = with_field(d[W_REGION+RG_OUT], 0, 16, region_base(d, RG_WEIGHT));
+    variants.push_back(d);
+    d = folded.desc;
+    d[W_REGION+RG_IFMAP] = with_field(d[W_REGION+RG_IFMAP], 0, 16, region_base(d, RG_PARAM));
+    variants.push_back(d);
+    d = folded.desc;
+    d[W_REGION+RG_PSUM1] = with_field(d[W_REGION+RG_PSUM1], 0, 16, region_base(d, RG_PSUM0) + 1);
+    variants.push_back(d);
+    d = folded.desc;
+    d[W_REGION+RG_PARAM] =
+        with_field(d[W_REGION+RG_PARAM], 0, 16,
+                   region_base(d, RG_OUT) + region_size(d, RG_OUT) - 1);
+    variants.push_back(d);
+
+    // Two rules broken at once, the earlier one reported
+    d = base.desc;
+    d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h07) | (32'h1 << 31);
+    variants.push_back(d);
+    d = base.desc;
+    d[29] = 1;
+    d[W_CHANNELS] = 0;
+    variants.push_back(d);
+    d = base.desc;
+    d[W_KERNEL] = with_field(d[W_KERNEL], 24, 3, 0);
+    d[W_OUTPUT] += 1;
+    variants.push_back(d);
+    d = base.desc;
+    d[W_OUTPUT] += 1;
+    d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 0);
+    variants.push_back(d);
+    d = base.desc;
+    d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 0);
+    d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 8);
+    variants.push_back(d);
+    d = base.desc;
+    d[W_FOLD] = with_field(with_field(d[W_FOLD], 0, 3, 4), 4, 4, 4);
+    d[W_REGION+RG_OUT] = with_field(d[W_REGION+RG_OUT], 0, 16, capacity);
+    variants.push_back(d);
+    d = folded.desc;
+    d[W_REGION+RG_OUT] = with_field(d[W_REGION+RG_OUT], 16, 16, 0);
+    d[W_REGION+RG_IFMAP] = with_field(d[W_REGION+RG_IFMAP], 0, 16, region_base(d, RG_PARAM));
+    variants.push_back(d);
+  endfunction
+
+  task test_illegal_rules();
+    bz_tb_layer base;
+    bz_tb_layer narrow;
+    bz_tb_layer folded;
+    bz_tb_layer junk;
+    bz_tb_layer final_layer;
+    desc_t variants[$];
+    int hits[9];
+    int index;
+    bit first_batch;
+    bit halted;
+
+    random_traffic(40);
+    store.write_latency = 200;
+    first_batch = 1'b1;
+    ring_program(4);
+    faults.events.delete();
+    base = make_conv("illegal base", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 0);
+    narrow = make_conv("illegal narrow", conv_shape(8, 8, 6, 6, 3, 1, 1), 0, 0);
+    folded = make_conv("illegal folded", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 1);
+    `BZ_CHECK(passes_of(folded.desc).vertical > 1, "illegal: folded base has one vertical pass")
+    illegal_variants(base, narrow, folded, variants);
+    foreach (hits[i]) hits[i] = 0;
+
+    // Regions a layer does not use may hold anything
+    junk = make_conv("unused regions", conv_shape(8, 8, 6, 6, 3, 1, 1), 0, 0);
+    if (passes_of(junk.desc).vertical == 1) begin
+      junk.desc[W_REGION+RG_PSUM0] = 32'hffff_ffff;
+      junk.desc[W_REGION+RG_PSUM1] = {16'h1, 16'(region_base(junk.desc, RG_WEIGHT))};
+    end
+    junk.desc[W_REGION+RG_RESID] = {16'hffff, 16'h0};
+    `BZ_CHECK(bz_model_check_desc(junk.desc) == 0, "unused regions: the model refuses the layer")
+    put(base);
+    put(junk);
+    doorbell();
+
+    index = 0;
+    while (index < variants.size()) begin
+      bz_tb_layer batch[$];
+      for (int k = 0; k < 6 && index < variants.size(); index++) begin
+        bz_tb_layer layer;
+        int detail;
+        detail = bz_model_check_desc(variants[index]);
+        if (detail == 0) begin
+          $display("illegal variant %0d is legal in the model, skipped", index);
+          continue;
+        end
+        layer = new();
+        layer.name = $sformatf("illegal variant %0d (detail %0d)", index, detail);
+        layer.desc = variants[index];
+        layer.has_output = 1'b0;
+        wait_room(ERROR_LIMIT);
+        put(layer);
+        `BZ_CHECK(layer.status == 1 && int'(field(layer.record[1], 8, 8)) == detail,
+                  $sformatf("%s: model record %h %h", layer.name, layer.record[0], layer.record[1]))
+        hits[detail]++;
+        batch.push_back(layer);
+        k++;
+      end
+      doorbell();
+      foreach (batch[i]) begin
+        int detail;
+        detail = int'(field(batch[i].record[1], 8, 8));
+        wait_status(STATUS_HALTED, ERROR_LIMIT, batch[i].name);
+        reg_expect(REG_RING_HEAD, (batch[i].slot + 1) % ring_slots(), {batch[i].name, " head"});
+        reg_expect(REG_ERR_INFO, {16'h0, 8'(detail), 8'h01}, {batch[i].name, " ERR_INFO"});
+        reg_expect(REG_ERR_INDEX, batch[i].slot, {batch[i].name, " ERR_INDEX"});
+        check_completed((batch[i].slot + 1) % ring_slots());
+        expect_irq(32'h1 << IRQ_ERROR, batch[i].name);
+
+        // The first illegal record waits for the layers before it
+        if (first_batch && i == 0) check_record_order(junk, batch[0]);
+        reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
+        repeat (2) @(posedge vif.clk);
+      end
+      first_batch = 1'b0;
+    end
+
+    final_layer = make_conv("after illegal", conv_shape(8, 4, 7, 7, 3, 1, 1), FLAG_IRQ, 0);
+    wait_room(ERROR_LIMIT);
+    put(final_layer);
+    doorbell();
+    wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, "illegal: halted at the final layer")
+    expect_irq(32'h1 << IRQ_DONE, "after the illegal descriptors");
+    check_queued();
+
+    $display("illegal: %0d descriptors, by detail %p", variants.size(), hits);
+    for (int rule = 1; rule <= 8; rule++)
+    `BZ_CHECK(hits[rule] > 0, $sformatf("illegal: no descriptor breaks rule %0d first", rule))
   endtask
 
 endclass
