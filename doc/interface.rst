@@ -265,13 +265,13 @@ and are only reported.
      - 32 per buffer bank access, reads and writes
    * - 4
      - ``ARRAY``
-     - per PE in use: 8 per filter beat accepted, 16 per ifmap half accepted, 16 per chain word accepted from above or from psum-in; plus 16 per chain word leaving a column
+     - per PE in use (array row below the pass's ``rows`` and column below its ``cols``): 8 per filter beat accepted, 16 per ifmap half accepted (both halves of the last bus word of a row count), 16 per chain word taken from the PE above or from psum-in (a row-0 PE with ``head_zero`` takes none); plus 16 per chain word leaving the bottom row of a column. PEs below the pass's rows that only forward the chain count nothing
    * - 5
      - ``RF``
-     - per PE in use and MAC cycle: ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 depthwise) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept, and 16 twice (write and read) per chain word staged
+     - per PE in use and MAC cycle: the ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 ``DWCONV``) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept (the first ``npos ce`` entries of the row), and 32 per chain word staged (16 written and 16 read)
    * - 6
      - ``MACS``
-     - per PE and MAC cycle: 4, or 8 with 4-bit weights
+     - per PE in use and MAC cycle: 4, or 8 with 4-bit weights. A PE in use runs ``f T`` MAC cycles per pass, output groups at or above ``M4`` included
    * - 7
      - ``STALL_AXI``
      - cycles with ``ARVALID`` and not ``ARREADY``, ``AWVALID`` and not ``AWREADY``, or ``WVALID`` and not ``WREADY``
@@ -280,7 +280,40 @@ and are only reported.
      - requester-cycles with a request not granted
    * - 9
      - ``STALL_PE``
-     - PE-cycles in a pass waiting for ifmap entries or chain space
+     - PE-cycles in which a PE in use has both configurations of its pass and its next MAC waits for ifmap entries, a psum word or chain space. Waiting for weights alone is not counted
+
+In these rows a pass has ``f`` output positions (``F``, or the width tile for
+``FC``) and reads ``npos`` ifmap positions per row (``(F - 1) U + S``, or the
+width tile). A PE spends ``T = p4 S ce K`` MAC cycles on one position, with
+``K`` 4 for INT8 and 2 for 4-bit weights, and ``T = S`` for ``DWCONV``.
+
+Buffer accesses
+~~~~~~~~~~~~~~~
+
+``GLB`` counts the word accesses below. Here ``Et`` is the tile's output
+rows, ``q`` its pooled rows and ``ppitch`` the pooled row pitch in words. The
+pairs and jobs of a pass are those of "Mapping and passes", and the ifmap rows
+it sends are those of "Ifmap rows of a pass".
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Accesses
+   * - DMA load
+     - one write per word of each load image: parameters ``M4``, weights ``MB P Bw``, ifmap per tile ``C4 x stored rows x ipitch`` (the ``pad_left`` zero entries included), and with ``RESIDUAL`` ``M4 Et opitch`` per tile. Unaligned DRAM bases and gaps between rows change nothing
+   * - DMA store
+     - one read per word of the tile's output rows, ``M4 Et opitch``, or ``M4 q ppitch`` with ``POOL``, whatever the alignment of the output base
+   * - filter feed
+     - per pass, ``Bw`` for every pair of the pass and every channel block of its jobs
+   * - ifmap feed
+     - per sent row inside the image and stored group, ``min(ceil(npos / 8), ipitch)``. A ``CONV`` pass with ``ce`` above 1 and ``p4 (S + 7 - 16 / ce) > 16`` reads ``ce min(ceil(npos ce / 8), ce ipitch)`` per pair group instead. Rows outside the image and words past the stored row are sent without a read
+   * - psum
+     - ``cols ceil(F p4 / 2)`` writes by every vertical pass but the last, and as many reads by every vertical pass but the first
+   * - PPU
+     - in the last vertical pass, per column and group below ``M4``: one parameter read, ``opitch`` output writes and, with ``RESIDUAL``, ``opitch`` residual reads
+   * - pooling
+     - per tile and group, ``opitch`` reads per pair of pooled row and window row that lies inside the tile's convolution rows, and ``q ppitch`` writes
 
 The cost model of the reference paper (section "Energy-Efficient Dataflow",
 normalized access energy) weighs DRAM, GLB, array and RF bytes at 200, 6, 2
@@ -474,11 +507,11 @@ as the record's detail.
    * - 2 ``RESERVED``
      - reserved bits and words are zero, and a ``FENCE`` has no other field set
    * - 3 ``DIM``
-     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``POOL`` and ``WSTREAM`` clear (not built)
+     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``WSTREAM`` clear (not built). With ``POOL`` the opcode is ``CONV`` or ``DWCONV``, ``RESIDUAL`` is clear, ``pool_window`` is 2 or 3 and ``pool_stride`` 1 or 2
    * - 4 ``SHAPE``
-     - ``E`` and ``F`` as above
+     - ``E`` and ``F`` as above, and with ``POOL`` both at least ``pool_window - 2 pool_pad``
    * - 5 ``FOLD``
-     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1, 2, 4 or 8 dividing ``C4`` (1 for ``DWCONV``), ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E``, ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
+     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1, 2, 4 or 8 dividing ``C4`` (1 for ``DWCONV``), ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E`` (1 to ``Ep`` with ``POOL``), ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
    * - 6 ``SPAD``
      - weight block at most 512 bytes, ``ce (S - 1) + 4 <= 16`` and ``S ce <= 16``
    * - 7 ``REGION``
@@ -569,7 +602,7 @@ starts on a word boundary and is padded with zeros to whole words.
      - Minimum size in words
    * - ifmap
      - ``[C4][rows][ipitch]`` per tile buffer, each row preceded by ``pad_left`` zero entries, ``ipitch = ceil((pad_left + W) / 8)``, ``rows`` the tile's input rows clipped to the image
-     - one tile buffer of ``C4 min(H, (tile_h - 1) U + R) ipitch``, two for double buffering
+     - one tile buffer of ``C4 min(H, (crows - 1) U + R) ipitch``, two for double buffering, where ``crows`` is ``tile_h``, or ``(tile_h - 1) pool_stride + pool_window`` with ``POOL``
    * - weights
      - the DRAM blocks, unchanged
      - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``, or ``P = R`` for ``DWCONV``
@@ -597,10 +630,13 @@ work splits into pairs and jobs.
   consecutive pairs, the last one fewer. Array row ``i`` of vertical pass ``v``
   holds pair ``v rows + i``.
 * The output rows are cut into tiles of ``tile_h`` rows, the last one fewer.
-  Job ``q`` of a tile with ``Et`` rows starting at ``e0`` is output row ``e0 +
-  q mod Et`` and output-channel block ``b = q / Et`` (e-minor). A horizontal
-  pass takes ``cols`` consecutive jobs, the last one fewer, and can therefore
-  hold two channel blocks.
+  With ``POOL`` a tile covers the convolution rows of its pooled rows (see
+  "Streamed regions and pooled tiles"), and ``e0`` and ``Et`` below are its
+  first convolution row and their count. Job ``q`` of a tile with ``Et``
+  rows starting at ``e0`` is output row ``e0 + q mod Et`` and output-channel
+  block ``b = q / Et`` (e-minor). A horizontal pass takes ``cols``
+  consecutive jobs, the last one fewer, and can therefore hold two channel
+  blocks.
 * The loop nest is: for each tile, for each horizontal pass, for each width
   tile, for each vertical pass.
 
@@ -666,13 +702,13 @@ beats that never cross 4 KiB.
      - every block, ``32 Bw`` bytes each, contiguous
    * - ifmap
      - every output-row tile
-     - ``4 W`` bytes per stored row of every group, rows clipped to the image
+     - ``4 W`` bytes per stored row of every group, rows ``e0 U - pad_top`` to ``(e0 + Et - 1) U + R - 1 - pad_top`` clipped to the image
    * - residual
      - every tile, with ``RESIDUAL``
      - ``4 F`` bytes per output row of the tile, every group
    * - output
      - every tile
-     - ``4 F`` bytes per output row of the tile, every group
+     - ``4 F`` bytes per output row of the tile, every group, or ``4 Fp`` bytes per pooled row with ``POOL``
    * - record
      - every completed descriptor
      - 32 bytes at the record slot

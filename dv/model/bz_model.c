@@ -10,7 +10,6 @@
 #define PAGE_BYTES (1u << PAGE_BITS)
 #define WORD_BYTES 32
 #define BANK_WORDS 256
-#define MAX_HEIGHT 4200 /* padded rows of the tallest legal image */
 
 /* CONFIGURATION */
 static int array_rows = 16;
@@ -229,13 +228,76 @@ void bz_model_encode(const bz_layer_t *layer, uint32_t *desc) {
 
 typedef struct {
   unsigned c4, m4, p, groups, block_words, blocks, pairs, vertical_passes;
-  unsigned ipitch, opitch, tile_rows;
+  unsigned ipitch, opitch, ppitch, tile_rows;
   unsigned min_size[BZ_RG_COUNT];
   bool used[BZ_RG_COUNT];
 } derived_t;
 
 static bool is_layer(unsigned opcode) {
   return opcode == BZ_OP_CONV || opcode == BZ_OP_DWCONV || opcode == BZ_OP_FC;
+}
+
+/* OUTPUT SHAPE AND TILES */
+
+static bool pooled(const bz_layer_t *l) {
+  return (l->flags & BZ_FLAG_POOL) && l->opcode != BZ_OP_FC;
+}
+
+static unsigned pool_extent(const bz_layer_t *l, unsigned size) {
+  unsigned padded = size + 2 * l->pool_pad;
+  if (!l->pool_stride || padded < l->pool_window) return 0;
+  return (padded - l->pool_window) / l->pool_stride + 1;
+}
+
+/* Rows and columns of the output tensor in DRAM */
+static unsigned output_height(const bz_layer_t *l) {
+  if (l->opcode == BZ_OP_FC) return 1;
+  return pooled(l) ? pool_extent(l, l->e) : l->e;
+}
+
+static unsigned output_width(const bz_layer_t *l) {
+  if (l->opcode == BZ_OP_FC) return 1;
+  return pooled(l) ? pool_extent(l, l->f) : l->f;
+}
+
+/* Rows that tile_h counts: pooled rows with POOL, else convolution rows */
+static unsigned output_tile_rows(const bz_layer_t *l) {
+  return l->opcode == BZ_OP_FC ? 1 : output_height(l);
+}
+
+static unsigned tile_count(const bz_layer_t *l) {
+  if (l->opcode == BZ_OP_FC || !l->tile_h) return 1;
+  return ceil_div(output_tile_rows(l), l->tile_h);
+}
+
+/* Output rows [o0, o0 + ot) of a tile, pooled with POOL */
+static void tile_output(const bz_layer_t *l, unsigned tile, unsigned *o0, unsigned *ot) {
+  unsigned total = output_tile_rows(l);
+  *o0 = tile * l->tile_h;
+  *ot = min_u(l->tile_h, total - *o0);
+}
+
+/* Convolution rows [e0, e0 + et) that a tile computes. Pooled tiles overlap
+   by the window minus the stride and are clipped to the image. */
+static void tile_span(const bz_layer_t *l, unsigned tile, unsigned *e0, unsigned *et) {
+  unsigned o0, ot;
+  if (l->opcode == BZ_OP_FC) {
+    *e0 = 0;
+    *et = 1;
+    return;
+  }
+  tile_output(l, tile, &o0, &ot);
+  if (!pooled(l)) {
+    *e0 = o0;
+    *et = ot;
+    return;
+  }
+  int lo = (int)(o0 * l->pool_stride) - (int)l->pool_pad;
+  int hi = (int)((o0 + ot - 1) * l->pool_stride + l->pool_window - 1) - (int)l->pool_pad;
+  if (lo < 0) lo = 0;
+  if (hi > (int)l->e - 1) hi = (int)l->e - 1;
+  *e0 = (unsigned)lo;
+  *et = (unsigned)(hi - lo + 1);
 }
 
 /* Valid only once the FOLD rule holds. */
@@ -254,7 +316,10 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->vertical_passes = ceil_div(d->pairs, layer->rows);
   d->ipitch = ceil_div(layer->pad_left + layer->w, 8);
   d->opitch = ceil_div(layer->f, 8);
-  d->tile_rows = min_u(layer->h, (layer->tile_h - 1) * layer->u + layer->r);
+  d->ppitch = ceil_div(output_width(layer), 8);
+  unsigned conv_rows = layer->tile_h;
+  if (pooled(layer)) conv_rows = (layer->tile_h - 1) * layer->pool_stride + layer->pool_window;
+  d->tile_rows = min_u(layer->h, (conv_rows - 1) * layer->u + layer->r);
 
   d->min_size[BZ_RG_IFMAP] = d->c4 * d->tile_rows * d->ipitch;
   d->min_size[BZ_RG_WEIGHT] = d->blocks * d->block_words;
@@ -263,6 +328,8 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->min_size[BZ_RG_PARAM] = d->m4;
   d->min_size[BZ_RG_OUT] = d->m4 * layer->tile_h * d->opitch;
   d->min_size[BZ_RG_RESID] = d->min_size[BZ_RG_OUT];
+  if (pooled(layer))
+    d->min_size[BZ_RG_OUT] = d->m4 * (conv_rows * d->opitch + layer->tile_h * d->ppitch);
 
   d->used[BZ_RG_IFMAP] = d->used[BZ_RG_WEIGHT] = true;
   d->used[BZ_RG_PARAM] = d->used[BZ_RG_OUT] = true;
@@ -304,7 +371,12 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
   if (fc &&
       (l->h != 1 || l->w != 1 || l->e != 1 || l->f != 1 || l->r != 1 || l->s != 1 || l->u != 1))
     return BZ_ILL_DIM;
-  if (l->flags & (BZ_FLAG_POOL | BZ_FLAG_WSTREAM)) return BZ_ILL_DIM;
+  if (l->flags & BZ_FLAG_WSTREAM) return BZ_ILL_DIM;
+  bool pool = l->flags & BZ_FLAG_POOL;
+  if (pool && (fc || (l->flags & BZ_FLAG_RESIDUAL))) return BZ_ILL_DIM;
+  if (pool && (l->pool_window < 2 || l->pool_window > 3 || l->pool_stride < 1 ||
+               l->pool_stride > 2 || l->pool_pad > 1))
+    return BZ_ILL_DIM;
 
   if (!fc) {
     unsigned padded_h = l->h + l->pad_top + l->pad_bottom;
@@ -312,6 +384,9 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
     if (padded_h < l->r || padded_w < l->s) return BZ_ILL_SHAPE;
     if (l->e != (padded_h - l->r) / l->u + 1) return BZ_ILL_SHAPE;
     if (l->f != (padded_w - l->s) / l->u + 1) return BZ_ILL_SHAPE;
+    if (pool && (l->e + 2 * l->pool_pad < l->pool_window ||
+                 l->f + 2 * l->pool_pad < l->pool_window))
+      return BZ_ILL_SHAPE;
   }
 
   unsigned c4 = ceil_div(l->c, 4);
@@ -320,7 +395,7 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
   if (dw && l->ce != 1) return BZ_ILL_FOLD;
   if (l->rows < 1 || l->rows > (unsigned)array_rows) return BZ_ILL_FOLD;
   if (l->cols < 1 || l->cols > (unsigned)array_cols) return BZ_ILL_FOLD;
-  if (l->tile_h < 1 || l->tile_h > l->e) return BZ_ILL_FOLD;
+  if (l->tile_h < 1 || l->tile_h > output_tile_rows(l)) return BZ_ILL_FOLD;
   if (fc ? (l->tile_w < 1 || l->tile_w > l->n) : l->tile_w != l->f) return BZ_ILL_FOLD;
 
   derived_t d;
@@ -396,6 +471,40 @@ static uint64_t entry_addr(uint64_t base, uint32_t batch_stride, uint32_t group_
          ADDR_MASK;
 }
 
+/* Rounds sum / count to the nearest integer, ties to even, for count 1 to 9 */
+static int average(int sum, int count) {
+  int floor_q = sum >= 0 ? sum / count : -((-sum + count - 1) / count);
+  int twice_rem = 2 * (sum - floor_q * count);
+  if (twice_rem > count || (twice_rem == count && (floor_q & 1))) floor_q++;
+  return floor_q;
+}
+
+/* Pools the INT8 outputs of one channel and writes the pooled rows. Padded
+   elements are left out of both the maximum and the average. */
+static void pool_channel(const bz_layer_t *l, unsigned n, unsigned m, const int8_t *plane) {
+  unsigned rows = output_height(l), cols = output_width(l);
+  for (unsigned py = 0; py < rows; py++)
+    for (unsigned px = 0; px < cols; px++) {
+      int best = -128, sum = 0, count = 0;
+      for (unsigned wy = 0; wy < l->pool_window; wy++)
+        for (unsigned wx = 0; wx < l->pool_window; wx++) {
+          int y = (int)(py * l->pool_stride + wy) - (int)l->pool_pad;
+          int x = (int)(px * l->pool_stride + wx) - (int)l->pool_pad;
+          if (y < 0 || x < 0 || y >= (int)l->e || x >= (int)l->f) continue;
+          int value = plane[(size_t)y * l->f + x];
+          if (value > best) best = value;
+          sum += value;
+          count++;
+        }
+      int value = l->pool_avg ? average(sum, count) : best;
+      if (m >= l->m) value = 0;
+      uint64_t out = entry_addr(l->out_addr, l->out_batch_stride, l->out_group_stride,
+                                l->out_row_stride, n, m / 4, py, px) +
+                     m % 4;
+      mem_set(out & ADDR_MASK, (uint8_t)value);
+    }
+}
+
 static void compute_layer(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
@@ -437,6 +546,8 @@ static void compute_layer(const bz_layer_t *l) {
   acc_f = l->f;
 
   bool residual = l->flags & BZ_FLAG_RESIDUAL;
+  bool pool = pooled(l);
+  int8_t *element = pool ? (int8_t *)checked_alloc((size_t)channels_out * l->e * l->f) : NULL;
   for (unsigned n = 0; n < l->n; n++)
     for (unsigned m = 0; m < channels_out; m++) {
       int32_t bias = (int32_t)mem_get32((l->param_addr + 8ull * m) & ADDR_MASK);
@@ -461,9 +572,6 @@ static void compute_layer(const bz_layer_t *l) {
               }
             }
 
-          uint64_t out = entry_addr(l->out_addr, l->out_batch_stride, l->out_group_stride,
-                                    l->out_row_stride, n, m / 4, e, x) +
-                         m % 4;
           int value = 0;
           if (m < l->m) {
             acc_buffer[(((size_t)n * l->m + m) * l->e + e) * l->f + x] = (int32_t)acc;
@@ -478,9 +586,18 @@ static void compute_layer(const bz_layer_t *l) {
             if (value < l->clamp_lo) value = l->clamp_lo;
             if (value > l->clamp_hi) value = l->clamp_hi;
           }
+          if (pool) {
+            element[((size_t)m * l->e + e) * l->f + x] = (int8_t)value;
+            continue;
+          }
+          uint64_t out = entry_addr(l->out_addr, l->out_batch_stride, l->out_group_stride,
+                                    l->out_row_stride, n, m / 4, e, x) +
+                         m % 4;
           mem_set(out & ADDR_MASK, (uint8_t)value);
         }
+      if (pool) pool_channel(l, n, m, element + (size_t)m * l->e * l->f);
     }
+  free(element);
   free(input);
   free(weight);
 }
@@ -534,15 +651,52 @@ typedef struct {
   unsigned max_blocks_per_pass;
 } layer_count_t;
 
-static unsigned row_stamp[MAX_HEIGHT];
-static unsigned stamp_generation;
+/* Stored words that the feeder reads for one sent row of one pair group.
+   Woven groups read each stored word once, except where the PE psum spread
+   would allow a deadlock, where they keep the word-by-word order. */
+static unsigned ifmap_row_words(const bz_layer_t *l, unsigned p4, unsigned npos, unsigned ipitch) {
+  unsigned ce = l->ce;
+  if (ce == 1) return min_u(ceil_div(npos, 8), ipitch);
+  if (p4 * (l->s + 7 - 16 / ce) <= 16) return ce * min_u(ceil_div(npos, 8), ipitch);
+  return ce * min_u(ceil_div(npos * ce, 8), ce * ipitch);
+}
 
-static unsigned next_generation(void) {
-  if (++stamp_generation == 0) {
-    memset(row_stamp, 0, sizeof(row_stamp));
-    stamp_generation = 1;
+/* Padded rows that a pass sends, as at most two intervals, counted where
+   they hold image rows. A pass whose jobs wrap over channel blocks sends the
+   whole tile or its two ends. */
+static unsigned sent_data_rows(const bz_layer_t *l, unsigned e0, unsigned et, unsigned j0,
+                               unsigned cols, unsigned k0, unsigned rows) {
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  unsigned r_min = ~0u, r_max = 0;
+  for (unsigned i = 0; i < rows; i++) {
+    unsigned r = dw ? k0 + i : (k0 + i) % l->r;
+    r_min = min_u(r_min, r);
+    r_max = max_u(r_max, r);
   }
-  return stamp_generation;
+  unsigned e_a = e0 + j0 % et, e_b = e0 + (j0 + cols - 1) % et;
+  unsigned blocks = (j0 + cols - 1) / et - j0 / et + 1;
+  unsigned tile_lo = e0 * l->u + r_min, tile_hi = (e0 + et - 1) * l->u + r_max;
+  unsigned lo[2], hi[2], intervals = 1;
+  if (blocks == 1) {
+    lo[0] = e_a * l->u + r_min;
+    hi[0] = e_b * l->u + r_max;
+  } else if (blocks >= 3 || e_b + 1 >= e_a) {
+    lo[0] = tile_lo;
+    hi[0] = tile_hi;
+  } else {
+    lo[0] = tile_lo;
+    hi[0] = e_b * l->u + r_max;
+    lo[1] = e_a * l->u + r_min;
+    hi[1] = tile_hi;
+    intervals = hi[0] + 1 >= lo[1] ? 1 : 2;
+    if (intervals == 1) hi[0] = tile_hi;
+  }
+  unsigned data_lo = l->pad_top, data_hi = l->pad_top + l->h - 1, total = 0;
+  for (unsigned n = 0; n < intervals; n++) {
+    unsigned a = max_u(lo[n], data_lo), b = min_u(hi[n], data_hi);
+    if (a <= b) total += b - a + 1;
+  }
+  return total;
 }
 
 /* Parts of a count: the transfers of every tile, those made once per layer,
@@ -558,8 +712,9 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
   bool residual = l->flags & BZ_FLAG_RESIDUAL;
   unsigned mb = dw ? d.m4 : ceil_div(d.m4, l->p4);
   unsigned p4 = dw ? 1 : l->p4;
-  unsigned tile_h = fc ? 1 : l->tile_h;
-  unsigned tiles = fc ? 1 : ceil_div(l->e, tile_h);
+  unsigned tiles = tile_count(l);
+  unsigned out_w = output_width(l);
+  unsigned full_et = 0;
   unsigned width = fc ? l->tile_w : l->f;
   unsigned width_tiles = fc ? ceil_div(l->n, width) : 1;
   unsigned mac_lanes = (w4 && !dw) ? 8 : 4;
@@ -593,8 +748,10 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
   }
 
   for (unsigned tile = 0; tile < tiles; tile++) {
-    unsigned e0 = tile * tile_h;
-    unsigned et = min_u(tile_h, l->e - e0);
+    unsigned e0, et, o0, ot;
+    tile_span(l, tile, &e0, &et);
+    tile_output(l, tile, &o0, &ot);
+    if (!tile) full_et = et;
 
     if (!fc) {
       int y_lo = (int)(e0 * l->u) - (int)l->pad_top;
@@ -605,22 +762,33 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
       count->dram_rd +=
           transfer_if(tile_part, l->ifmap_addr + (uint64_t)y_lo * l->if_row_stride, 4ull * l->w,
                       stored, l->if_row_stride, d.c4, l->if_group_stride, 1, 0);
-      uint64_t out_offset = (uint64_t)e0 * l->out_row_stride;
-      count->dram_wr += transfer_if(tile_part, l->out_addr + out_offset, 4ull * l->f, et,
+      uint64_t out_offset = (uint64_t)o0 * l->out_row_stride;
+      count->dram_wr += transfer_if(tile_part, l->out_addr + out_offset, 4ull * out_w, ot,
                                     l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
-      uint64_t tile_words = (uint64_t)d.m4 * et * d.opitch;
-      count->glb += 32ull * ((uint64_t)d.c4 * stored * d.ipitch + tile_words);
+      uint64_t store_words = (uint64_t)d.m4 * ot * (pooled(l) ? d.ppitch : d.opitch);
+      count->glb += 32ull * ((uint64_t)d.c4 * stored * d.ipitch + store_words);
       if (residual) {
-        count->dram_rd += transfer_if(tile_part, l->resid_addr + out_offset, 4ull * l->f, et,
+        count->dram_rd += transfer_if(tile_part, l->resid_addr + out_offset, 4ull * out_w, ot,
                                       l->out_row_stride, d.m4, l->out_group_stride, 1, 0);
-        count->glb += 32ull * tile_words;
+        count->glb += 32ull * d.m4 * ot * d.opitch;
       }
     }
 
     if (!(parts & COUNT_ONCHIP)) continue;
 
+    /* Pooling reads the window rows inside the tile and writes each pooled word once */
+    if (pooled(l)) {
+      unsigned window_rows = 0;
+      for (unsigned i = 0; i < ot; i++)
+        for (unsigned t = 0; t < l->pool_window; t++) {
+          int row = (int)((o0 + i) * l->pool_stride + t) - (int)l->pool_pad;
+          if (row >= (int)e0 && row < (int)(e0 + et)) window_rows++;
+        }
+      count->glb += 32ull * d.m4 * (window_rows * d.opitch + ot * d.ppitch);
+    }
+
     /* Full tiles whose rows all lie inside the image count alike */
-    bool interior = !fc && et == tile_h && e0 * l->u >= l->pad_top &&
+    bool interior = !fc && !pooled(l) && et == full_et && e0 * l->u >= l->pad_top &&
                     (e0 + et - 1) * l->u + l->r - 1 - l->pad_top < l->h;
     if (interior && have_interior) {
       count->glb += interior_count.glb;
@@ -637,14 +805,20 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
     for (unsigned hp = 0; hp < horizontal_passes; hp++) {
       unsigned j0 = hp * l->cols;
       unsigned cols = min_u(l->cols, jobs - j0);
-      unsigned blocks_in_pass = (j0 + cols - 1) / et - j0 / et + 1;
+      unsigned b_first = j0 / et, b_last = (j0 + cols - 1) / et;
+      unsigned blocks_in_pass = b_last - b_first + 1;
       count->max_blocks_per_pass = max_u(count->max_blocks_per_pass, blocks_in_pass);
+
+      /* Groups below M4 of the columns, for the PPU */
+      unsigned live_groups = 0;
+      for (unsigned j = 0; j < cols; j++) {
+        unsigned first_group = ((j0 + j) / et) * p4;
+        live_groups += first_group < d.m4 ? min_u(p4, d.m4 - first_group) : 0;
+      }
 
       for (unsigned wt = 0; wt < width_tiles; wt++) {
         unsigned pixels = fc ? min_u(width, l->n - wt * width) : width;
         unsigned npos = fc ? pixels : (pixels - 1) * l->u + l->s;
-        unsigned row_words =
-            fc ? ceil_div(pixels * l->ce, 8) : l->ce * min_u(ceil_div(npos, 8), d.ipitch);
         unsigned chain_words = pixels * p4;
 
         for (unsigned vp = 0; vp < d.vertical_passes; vp++) {
@@ -660,53 +834,25 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
           count->rf += pes * (mac_cycles * (ifmap_bytes + 4) + 32ull * d.block_words +
                               4ull * npos * l->ce + 32ull * chain_words);
 
-          /* Distinct rows the pass reads from the ifmap region */
-          unsigned ifmap_rows = 0;
+          /* Ifmap rows sent with data, each read by every pair group of the pass */
+          unsigned long long ifmap_words;
           if (fc) {
-            ifmap_rows = rows;
-          } else if (dw) {
-            for (unsigned b = (j0 / et); b <= (j0 + cols - 1) / et; b++) {
-              unsigned gen = next_generation();
-              for (unsigned j = 0; j < cols; j++) {
-                if ((j0 + j) / et != b) continue;
-                unsigned e = e0 + (j0 + j) % et;
-                for (unsigned i = 0; i < rows; i++) {
-                  unsigned hrow = e * l->u + k0 + i;
-                  int y = (int)hrow - (int)l->pad_top;
-                  if (y < 0 || y >= (int)l->h || row_stamp[hrow] == gen) continue;
-                  row_stamp[hrow] = gen;
-                  ifmap_rows++;
-                }
-              }
-            }
+            ifmap_words = (unsigned long long)rows * min_u(ceil_div(pixels * l->ce, 8), d.ipitch);
           } else {
-            unsigned distinct_e = min_u(cols, et);
-            unsigned gen = 0, g_current = ~0u;
-            for (unsigned i = 0; i < rows; i++) {
-              unsigned g = (k0 + i) / l->r, r = (k0 + i) % l->r;
-              if (g != g_current) {
-                gen = next_generation();
-                g_current = g;
-              }
-              for (unsigned j = 0; j < distinct_e; j++) {
-                unsigned hrow = (e0 + (j0 + j) % et) * l->u + r;
-                int y = (int)hrow - (int)l->pad_top;
-                if (y < 0 || y >= (int)l->h || row_stamp[hrow] == gen) continue;
-                row_stamp[hrow] = gen;
-                ifmap_rows++;
-              }
-            }
+            unsigned g_lo = dw ? b_first : k0 / l->r;
+            unsigned g_hi = dw ? b_last : (k0 + rows - 1) / l->r;
+            unsigned data_rows = sent_data_rows(l, e0, et, j0, cols, k0, rows);
+            ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows *
+                          ifmap_row_words(l, p4, npos, d.ipitch);
           }
-          count->glb += 32ull * ifmap_rows * row_words;
+          count->glb += 32ull * ifmap_words;
           count->glb += 32ull * rows * blocks_in_pass * d.block_words;
 
           unsigned long long psum_words = (unsigned long long)cols * ceil_div(chain_words, 2);
           if (vp > 0) count->glb += 32ull * psum_words;
           if (vp + 1 < d.vertical_passes) count->glb += 32ull * psum_words;
-          if (vp + 1 == d.vertical_passes && !fc) {
-            unsigned long long out_words = (unsigned long long)cols * p4 * d.opitch;
-            count->glb += 32ull * (blocks_in_pass * p4 + out_words * (residual ? 2 : 1));
-          }
+          if (vp + 1 == d.vertical_passes && !fc)
+            count->glb += 32ull * live_groups * (1 + d.opitch * (residual ? 2 : 1));
         }
       }
     }
@@ -817,29 +963,40 @@ static bool place_regions(bz_layer_t *l, const derived_t *d, unsigned copies, bo
   return true;
 }
 
-/* Every pass of a convolution takes F T cycles plus twenty for the change */
+/* Every pass takes F T cycles plus twenty for the change */
 static unsigned long long compute_cycles(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
-  unsigned mb = ceil_div(d.m4, l->p4);
-  unsigned period = l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
-  unsigned long long passes = 0;
-  for (unsigned e0 = 0; e0 < l->e; e0 += l->tile_h) {
-    unsigned et = min_u(l->tile_h, l->e - e0);
-    passes += (unsigned long long)ceil_div(et * mb, l->cols) * d.vertical_passes;
+  bool dw = l->opcode == BZ_OP_DWCONV;
+  bool fc = l->opcode == BZ_OP_FC;
+  unsigned mb = dw ? d.m4 : ceil_div(d.m4, l->p4);
+  unsigned period = dw ? l->s * l->ce : l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
+  unsigned long long cycles = 0;
+  if (fc) {
+    unsigned long long passes = (unsigned long long)ceil_div(mb, l->cols) * d.vertical_passes;
+    for (unsigned n0 = 0; n0 < l->n; n0 += l->tile_w)
+      cycles += passes * ((unsigned long long)min_u(l->tile_w, l->n - n0) * period + 20);
+    return cycles;
   }
-  return passes * ((unsigned long long)l->f * period + 20);
+  for (unsigned tile = 0; tile < tile_count(l); tile++) {
+    unsigned e0, et;
+    tile_span(l, tile, &e0, &et);
+    unsigned long long passes = (unsigned long long)ceil_div(et * mb, l->cols) * d.vertical_passes;
+    cycles += passes * ((unsigned long long)l->f * period + 20);
+  }
+  return cycles;
 }
 
-/* The filter command of a pass carries at most two channel blocks */
+/* Horizontal passes of CONV and FC span at most two output-channel blocks */
 static bool two_blocks(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
+  if (l->opcode == BZ_OP_DWCONV) return true;
   unsigned mb = ceil_div(d.m4, l->p4);
-  unsigned last = l->e % l->tile_h ? l->e % l->tile_h : l->tile_h;
-  unsigned heights[2] = {l->tile_h, last};
-  for (int k = 0; k < 2; k++) {
-    unsigned et = heights[k], jobs = et * mb;
+  for (unsigned tile = 0; tile < tile_count(l); tile++) {
+    unsigned e0, et;
+    tile_span(l, tile, &e0, &et);
+    unsigned jobs = et * mb;
     for (unsigned j0 = 0; j0 < jobs; j0 += l->cols) {
       unsigned j1 = min_u(jobs, j0 + l->cols) - 1;
       if (j1 / et - j0 / et + 1 > 2) return false;
@@ -849,7 +1006,7 @@ static bool two_blocks(const bz_layer_t *l) {
 }
 
 typedef struct {
-  unsigned p4, ce, rows, cols, tile_h;
+  unsigned p4, ce, rows, cols, tile_h, tile_w;
   double cost;
   unsigned long long cycles;
 } candidate_t;
@@ -872,8 +1029,20 @@ static void consider(candidate_t **list, size_t *count, size_t *capacity, const 
   c->rows = l->rows;
   c->cols = l->cols;
   c->tile_h = l->tile_h;
+  c->tile_w = l->tile_w;
   c->cost = cost;
   c->cycles = cycles;
+}
+
+/* Distinct values ceil(total / k), largest first */
+static unsigned split_sizes(unsigned total, unsigned *sizes) {
+  unsigned count = 0;
+  for (unsigned parts = 1; parts <= total && count < MAX_TILE_CANDIDATES; parts++) {
+    unsigned size = ceil_div(total, parts);
+    if (count && sizes[count - 1] == size) continue;
+    sizes[count++] = size;
+  }
+  return count;
 }
 
 int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
@@ -881,13 +1050,13 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   layer_count_t count;
 
   bz_model_decode(desc, &l);
-  l.opcode = BZ_OP_CONV;
-  l.flags = shape->flags & ~(BZ_FLAG_POOL | BZ_FLAG_WSTREAM);
+  l.opcode = shape->opcode ? shape->opcode : BZ_OP_CONV;
+  l.flags = shape->flags & ~BZ_FLAG_WSTREAM;
   l.c = shape->c;
   l.m = shape->m;
   l.h = shape->h;
   l.w = shape->w;
-  l.n = 1;
+  l.n = shape->n ? shape->n : 1;
   l.r = shape->r;
   l.s = shape->s;
   l.u = shape->u;
@@ -895,71 +1064,100 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   l.pad_bottom = shape->pad_bottom;
   l.pad_left = shape->pad_left;
   l.pad_right = shape->pad_right;
-  l.pool_window = l.pool_stride = l.pool_pad = l.pool_avg = 0;
+  bool pool = l.flags & BZ_FLAG_POOL;
+  l.pool_window = pool ? shape->pool_window : 0;
+  l.pool_stride = pool ? shape->pool_stride : 0;
+  l.pool_pad = pool ? shape->pool_pad : 0;
+  l.pool_avg = pool ? shape->pool_avg : 0;
+  bool dw = l.opcode == BZ_OP_DWCONV;
+  bool fc = l.opcode == BZ_OP_FC;
+  if (!is_layer(l.opcode) || (dw && l.m != l.c)) return -1;
   if (!l.c || !l.m || !l.h || !l.w || !l.r || !l.s || !l.u) return -1;
   if (l.h + l.pad_top + l.pad_bottom < l.r || l.w + l.pad_left + l.pad_right < l.s) return -1;
   l.e = (l.h + l.pad_top + l.pad_bottom - l.r) / l.u + 1;
   l.f = (l.w + l.pad_left + l.pad_right - l.s) / l.u + 1;
-  l.tile_w = l.f;
+  l.tile_w = fc ? l.n : l.f;
 
   /* Dense strides stand in for missing ones in the DRAM cost */
   bz_layer_t costed = l;
+  unsigned c4 = ceil_div(l.c, 4), m4 = ceil_div(l.m, 4);
   if (!costed.if_row_stride) costed.if_row_stride = 4 * l.w;
   if (!costed.if_group_stride) costed.if_group_stride = 4 * l.w * l.h;
-  if (!costed.out_row_stride) costed.out_row_stride = 4 * l.f;
-  if (!costed.out_group_stride) costed.out_group_stride = 4 * l.f * l.e;
+  if (!costed.if_batch_stride) costed.if_batch_stride = 4 * l.w * l.h * c4;
+  if (!costed.out_row_stride) costed.out_row_stride = 4 * output_width(&l);
+  if (!costed.out_group_stride) costed.out_group_stride = 4 * output_width(&l) * output_height(&l);
+  if (!costed.out_batch_stride) costed.out_batch_stride = costed.out_group_stride * m4;
 
-  /* Tile heights ceil(E / k), and the DRAM bytes of their tiles, which no
-     other choice changes */
+  /* Tile heights (or FC width tiles), and the DRAM bytes of their tiles,
+     which no other choice changes */
   unsigned heights[MAX_TILE_CANDIDATES];
+  unsigned widths[MAX_TILE_CANDIDATES];
   unsigned long long dram[MAX_TILE_CANDIDATES];
-  unsigned height_count = 0;
-  for (unsigned tiles = 1; tiles <= l.e && height_count < MAX_TILE_CANDIDATES; tiles++) {
-    unsigned t = ceil_div(l.e, tiles);
-    if (height_count && heights[height_count - 1] == t) continue;
+  unsigned height_count = split_sizes(fc ? 1 : output_tile_rows(&l), heights);
+  unsigned width_count = split_sizes(fc ? l.n : 1, widths);
+  if (!fc) widths[0] = l.f;
+  if (shape->tile_h && !fc) {
+    heights[0] = shape->tile_h;
+    height_count = 1;
+  }
+  if (shape->tile_w && fc) {
+    widths[0] = shape->tile_w;
+    width_count = 1;
+  }
+  for (unsigned i = 0; i < height_count; i++) {
     costed.p4 = costed.ce = costed.rows = costed.cols = 1;
-    costed.tile_h = t;
+    costed.tile_h = heights[i];
+    costed.tile_w = widths[0];
     count_layer(&costed, &count, COUNT_TILES);
-    heights[height_count] = t;
-    dram[height_count++] = count.dram_rd + count.dram_wr;
+    dram[i] = count.dram_rd + count.dram_wr;
   }
 
   candidate_t *list = NULL;
   size_t listed = 0, capacity_listed = 0;
-  unsigned c4 = ceil_div(l.c, 4), m4 = ceil_div(l.m, 4);
   unsigned capacity = (unsigned)glb_banks * BANK_WORDS;
   unsigned long long fastest = ~0ull;
+  unsigned max_p4 = dw ? 1 : 4, max_ce = dw ? 1 : 8;
 
   /* The first round finds the fastest folding, the second costs those near it */
   for (int round = 0; round < 2; round++)
-    for (unsigned p4 = 1; p4 <= 4 && p4 <= m4; p4++)
-      for (unsigned ce = 1; ce <= 8; ce++) {
+    for (unsigned p4 = 1; p4 <= max_p4 && (dw || p4 <= m4); p4++)
+      for (unsigned ce = 1; ce <= max_ce; ce++) {
         if ((ce & (ce - 1)) || c4 % ce) continue;
-        if (4 * p4 * l.s * ce * ((l.flags & BZ_FLAG_W4) ? 2 : 4) > 512) continue;
+        costed.p4 = p4;
+        costed.ce = ce;
+        costed.rows = costed.cols = costed.tile_h = costed.tile_w = 1;
+        derived_t shape_d;
+        derive(&costed, &shape_d);
+        if (shape_d.block_words * WORD_BYTES > 512) continue;
         if (ce * (l.s - 1) + 4 > 16 || l.s * ce > 16) continue;
-        unsigned pairs = (c4 / ce) * l.r;
-        for (unsigned rows = 1; rows <= (unsigned)array_rows && rows <= pairs; rows++)
+        unsigned mb = dw ? m4 : ceil_div(m4, p4);
+        for (unsigned rows = 1; rows <= (unsigned)array_rows && rows <= shape_d.pairs; rows++)
           for (unsigned cols = 1; cols <= (unsigned)array_cols; cols++) {
-            if (cols > l.e * ceil_div(m4, p4)) break;
-            costed.p4 = p4;
-            costed.ce = ce;
+            if (cols > (fc ? 1 : l.e) * mb) break;
             costed.rows = rows;
             costed.cols = cols;
-            for (unsigned i = 0; i < height_count; i++) {
-              costed.tile_h = heights[i];
-              derived_t d;
-              derive(&costed, &d);
-              if (total_words(&d, 1, 1) > capacity || !two_blocks(&costed)) continue;
-              unsigned long long cycles = compute_cycles(&costed);
-              if (round == 0) {
-                if (cycles < fastest) fastest = cycles;
-                continue;
+            for (unsigned i = 0; i < height_count; i++)
+              for (unsigned k = 0; k < width_count; k++) {
+                costed.tile_h = heights[i];
+                costed.tile_w = widths[k];
+                derived_t d;
+                derive(&costed, &d);
+                if (total_words(&d, 1, 1) > capacity || !two_blocks(&costed)) continue;
+                unsigned long long cycles = compute_cycles(&costed);
+                if (round == 0) {
+                  if (cycles < fastest) fastest = cycles;
+                  continue;
+                }
+                if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
+                count_layer(&costed, &count, COUNT_ONCHIP | COUNT_ONCE);
+                count.dram_rd += fc ? 0 : dram[i];
+                if (fc) {
+                  layer_count_t tiles;
+                  count_layer(&costed, &tiles, COUNT_TILES);
+                  count.dram_rd += tiles.dram_rd + tiles.dram_wr;
+                }
+                consider(&list, &listed, &capacity_listed, &costed, cost_of(&count), cycles);
               }
-              if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
-              count_layer(&costed, &count, COUNT_ONCHIP | COUNT_ONCE);
-              count.dram_rd += dram[i];
-              consider(&list, &listed, &capacity_listed, &costed, cost_of(&count), cycles);
-            }
           }
       }
   if (!listed) return -1;
@@ -976,6 +1174,7 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   l.rows = best->rows;
   l.cols = best->cols;
   l.tile_h = best->tile_h;
+  l.tile_w = best->tile_w;
   free(list);
   derived_t d;
   derive(&l, &d);
@@ -986,11 +1185,50 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   return bz_model_check_desc(desc) == BZ_ILL_NONE ? 0 : -1;
 }
 
+int bz_model_map_desc(unsigned int *desc) {
+  bz_layer_t l;
+  bz_shape_t shape;
+  bz_model_decode(desc, &l);
+  memset(&shape, 0, sizeof(shape));
+  shape.opcode = l.opcode;
+  shape.c = l.c;
+  shape.m = l.m;
+  shape.n = l.n;
+  shape.h = l.h;
+  shape.w = l.w;
+  shape.r = l.r;
+  shape.s = l.s;
+  shape.u = l.u;
+  shape.pad_top = l.pad_top;
+  shape.pad_bottom = l.pad_bottom;
+  shape.pad_left = l.pad_left;
+  shape.pad_right = l.pad_right;
+  shape.flags = l.flags;
+  shape.pool_window = l.pool_window;
+  shape.pool_stride = l.pool_stride;
+  shape.pool_pad = l.pool_pad;
+  shape.pool_avg = l.pool_avg;
+  shape.tile_h = l.tile_h;
+  shape.tile_w = l.tile_w;
+  return bz_model_map(&shape, desc);
+}
+
 int bz_model_map_conv(int c, int m, int h, int w, int r, int s, int u, int pad_top, int pad_bottom,
                       int pad_left, int pad_right, int flags, uint32_t *desc) {
-  bz_shape_t shape = {(unsigned)c,        (unsigned)m,         (unsigned)h,
-                      (unsigned)w,        (unsigned)r,         (unsigned)s,
-                      (unsigned)u,        (unsigned)pad_top,   (unsigned)pad_bottom,
-                      (unsigned)pad_left, (unsigned)pad_right, (uint32_t)flags};
+  bz_shape_t shape;
+  memset(&shape, 0, sizeof(shape));
+  shape.opcode = BZ_OP_CONV;
+  shape.c = (unsigned)c;
+  shape.m = (unsigned)m;
+  shape.h = (unsigned)h;
+  shape.w = (unsigned)w;
+  shape.r = (unsigned)r;
+  shape.s = (unsigned)s;
+  shape.u = (unsigned)u;
+  shape.pad_top = (unsigned)pad_top;
+  shape.pad_bottom = (unsigned)pad_bottom;
+  shape.pad_left = (unsigned)pad_left;
+  shape.pad_right = (unsigned)pad_right;
+  shape.flags = (uint32_t)flags & ~BZ_FLAG_POOL;
   return bz_model_map(&shape, desc);
 }
