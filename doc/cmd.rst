@@ -87,7 +87,9 @@ the small products (stride, ``p4``, ``ce`` and ``S`` have at most four bits,
 so their products are shift-and-add terms). The larger quantities use one
 iterative unit, ``bz_cmd_muldiv``, which multiplies by shift and add until
 the multiplier runs out of set bits and divides by restoring subtraction
-over 12 quotient bits.
+over 14 quotient bits. The same steps give the quantities that the
+sequencer needs, so the check derives them once and ``bz_cmd`` hands them to
+``bz_seq`` with the layer (``bz_layer_derived_t``).
 
 .. list-table::
    :header-rows: 1
@@ -102,25 +104,37 @@ over 12 quotient bits.
      - ``(M4 + p4 - 1) / p4``
      - divide
    * - ``P``
-     - ``G R``
+     - ``G R``, or ``R`` for ``DWCONV``
      - multiply
+   * - vertical passes
+     - ``(P + rows - 1) / rows``
+     - divide
    * - ifmap minimum
      - ``C4 rows ipitch``
      - two multiplies
-   * - weight minimum
-     - ``MB P Bw``
+   * - block stride, weight minimum
+     - ``P Bw``, ``MB P Bw``
      - two multiplies
+   * - pass stride
+     - ``rows Bw``
+     - multiply
    * - psum minimum
      - ``cols ceil(tile_w p4 / 2)``
      - multiply
    * - output minimum
-     - ``M4 tile_h opitch``
-     - two multiplies
+     - ``crows opitch`` and ``M4 crows opitch``, plus ``M4 tile_h ppitch``
+       with ``POOL``
+     - four multiplies
+   * - tile stride
+     - output row stride times ``tile_h``
+     - multiply
 
-Products saturate at 17 bits, which is above any region size. Each divide
-takes 14 cycles and each multiply two cycles more than the bit length of its
-multiplier, so a legal descriptor is checked in at most about 120 cycles,
-which is hidden behind the running layer.
+Products saturate at 17 bits, which is above any region size, except the
+tile stride, which keeps 40 bits. Each divide takes 16 cycles and each
+multiply two cycles more than the bit length of its multiplier. The check of
+the next descriptor runs behind the running layer. The derived quantities
+hold from ``o_done`` until the next start, which comes only after the layer
+has been handed over.
 
 The rules are read as follows where the interface leaves room.
 

@@ -21,8 +21,6 @@ Structure
    * - ``bz_seq``
      - layer handshake, command queues and their release gates, completion
        counters, ``o_idle``
-   * - ``bz_seq_layer``
-     - quantities derived once per layer
    * - ``bz_seq_pass``
      - loop nest, pass construction, tile end marks
    * - ``bz_seq_load``
@@ -30,24 +28,23 @@ Structure
    * - ``bz_seq_tile``
      - convolution rows, pooled rows and stored ifmap rows of one tile, seven
        pipeline stages
-   * - ``bz_seq_mul``, ``bz_seq_div``
-     - shift-add multiplier and restoring divider for the derived quantities
+   * - ``bz_seq_mul``
+     - shift-add multiplier for the products of a tile
 
-A layer goes through three states. On acceptance ``bz_seq_layer`` derives its
-quantities. Then the pass generator and the load unit start together and run
-independently, and the layer ends when its last store command is accepted.
-``o_layer_ready`` rises in the next cycle, so the next layer's derivation and
-loads overlap the store of the previous one.
+A layer arrives with the quantities that the legality check derived from it
+(``bz_layer_derived_t``). One cycle after acceptance the pass generator and
+the load unit start together and run independently, and the layer ends when
+its last store command is accepted. ``o_layer_ready`` rises in the next
+cycle, so the next layer's loads overlap the store of the previous one.
 
 Derived quantities
 ------------------
 
-``bz_seq_layer`` works through a fixed list of steps with one multiplier and
-one divider. The multiplier stops when no multiplier bit is left, so most
-products take two to five cycles, and a layer is ready about 110 cycles after
-it is accepted. There are no multiply or divide operators on signals anywhere
-in the sequencer. Products of a tile are formed the same way when the tile
-starts.
+``bz_cmd_check`` forms these with its one multiplier and divider while it
+checks the descriptor, and they travel with the layer (see the legality
+check in ``cmd.rst``). There are no multiply or divide operators on signals
+anywhere in the sequencer. Products of a tile are formed by ``bz_seq_mul``
+when the tile starts.
 
 .. list-table::
    :header-rows: 1
@@ -59,8 +56,8 @@ starts.
      - as in ``interface.rst``
      - add and shift
    * - ``G``
-     - ``C4 / ce``
-     - divider, remainder asserted zero
+     - ``C4 / ce``, 1 for ``DWCONV``
+     - divider
    * - ``MB``
      - ``ceil(M4 / p4)``
      - divider
@@ -71,9 +68,12 @@ starts.
    * - block stride, pass stride
      - ``P Bw``, ``rows Bw`` words
      - multiplier
+   * - vertical passes
+     - ``ceil(P / rows)``
+     - divider
    * - ``npos``, ifmap words
      - ``(F - 1) U + S``, ``ceil(npos ce / 8)``
-     - multiplier
+     - shift and add
    * - ``crows``, ``Ep``, ``Fp``, ``ppitch``
      - ``tile_h``, or ``(tile_h - 1) pool_stride + pool_window`` with
        ``POOL``, and the pooled shape of ``interface.rst``

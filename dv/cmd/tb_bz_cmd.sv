@@ -41,7 +41,10 @@ module tb_bz_cmd #(
   axi_resp_e                       rec_resp;
   logic                            layer_valid;
   logic                            layer_ready;
+  // The derived quantities of a layer are checked in tb_bz_seq.
+  /* verilator lint_off UNUSEDSIGNAL */
   bz_layer_t                       layer;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                            wr_done;
   layer_tag_t                      wr_done_tag;
   logic                            dma_err_valid;

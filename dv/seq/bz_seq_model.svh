@@ -31,6 +31,7 @@ endfunction
 // derive from it.
 class SeqLayer;
   bz_desc_t d;
+  bz_layer_derived_t derived;  // from the legality check
   int index;
   int c4, m4, groups, pairs, blocks, block_words;
   int ipitch, opitch, npos, if_words, vpasses, window;

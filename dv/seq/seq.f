@@ -3,10 +3,10 @@
 +incdir+dv/lib
 +incdir+dv/seq
 rtl/lib/bz_fifo.sv
+rtl/cmd/bz_cmd_muldiv.sv
+rtl/cmd/bz_cmd_check.sv
 rtl/seq/bz_seq_mul.sv
-rtl/seq/bz_seq_div.sv
 rtl/seq/bz_seq_tile.sv
-rtl/seq/bz_seq_layer.sv
 rtl/seq/bz_seq_pass.sv
 rtl/seq/bz_seq_load.sv
 rtl/seq/bz_seq.sv

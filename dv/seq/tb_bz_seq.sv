@@ -115,6 +115,66 @@ module tb_bz_seq
       .o_idle            (idle)
   );
 
+  // LEGALITY CHECK
+  // The check derives the quantities that travel with the layer, as in
+  // bz_cmd. It has its own reset, so the sequencer's resets leave it alone.
+  logic              check_rst_n;
+  logic              check_start;
+  bz_desc_t          check_desc;
+  logic              check_busy;
+  logic              check_done;
+  logic              check_legal;
+  illegal_e          check_detail;
+  bz_layer_derived_t check_derived;
+
+  bz_cmd_check #(
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .ARRAY_COLS(ARRAY_COLS),
+      .GLB_BANKS (GLB_BANKS)
+  ) u_check (
+      .clk      (clk),
+      .rst_n    (check_rst_n),
+      .i_start  (check_start),
+      .i_cancel (1'b0),
+      .i_desc   (check_desc),
+      .o_busy   (check_busy),
+      .o_done   (check_done),
+      .o_legal  (check_legal),
+      .o_detail (check_detail),
+      .o_derived(check_derived)
+  );
+
+  // Runs the check on a drawn layer and compares what it derives with the
+  // testbench's own derivation.
+  task automatic derive_layer(SeqLayer l);
+    bz_layer_derived_t q;
+    string where = $sformatf("layer %0d check", l.index);
+    check_desc  <= l.d;
+    check_start <= 1'b1;
+    @(posedge clk);
+    check_start <= 1'b0;
+    while (!check_done) @(posedge clk);
+    `BZ_CHECK(check_legal, $sformatf("%s finds the drawn layer illegal, detail %0d", where,
+                                     check_detail))
+    q = check_derived;
+    l.derived = q;
+    l.derive();
+    `BZ_CHECK(
+        int'(q.c4) == l.c4 && int'(q.m4) == l.m4 && int'(q.groups) == l.groups && int'(q.blocks) == l.blocks && int'(q.pairs) == l.pairs && int'(q.vpasses) == l.vpasses && int'(q.block_words) == l.block_words,
+        {where, " folding counts"})
+    `BZ_CHECK(
+        int'(q.block_stride) == l.pairs * l.block_words && int'(q.vpass_stride) == l.d.rows * l.block_words && int'(q.ipitch) == l.ipitch && int'(q.opitch) == l.opitch && int'(q.npos) == l.npos && int'(q.if_words) == l.if_words,
+        {where, " strides and pitches"})
+    `BZ_CHECK(
+        int'(q.ibuf_size) == l.ibuf_size && int'(q.obuf_size) == l.obuf_size && int'(q.conv_size) == l.conv_size && int'(q.conv_pitch) == l.crows * l.opitch && q.idouble == l.idouble && q.odouble == l.odouble && q.rdouble == l.rdouble,
+        $sformatf("%s buffers %0d %0d %0d, expected %0d %0d %0d", where, q.ibuf_size, q.obuf_size,
+                  q.conv_size, l.ibuf_size, l.obuf_size, l.conv_size))
+    `BZ_CHECK(
+        int'(q.total_rows) == l.total_rows && int'(q.first_rows) == min2(l.crows, l.d.e
+            ) && (!l.pool() || (int'(q.pool_f) == l.pool_f && int'(q.pool_pitch) == l.ppitch)) && longint'(q.out_tile_stride) == longint'(l.d.out_row_stride) * longint'(l.d.tile_h),
+            {where, " tiles"})
+  endtask
+
   // CLOCK
   initial begin
     clk = 1'b0;
@@ -952,9 +1012,10 @@ module tb_bz_seq
 
   task automatic show_layer();
     bz_layer_t shown;
-    shown.tag   = layer_tag_t'(next_layer);
+    shown.tag = layer_tag_t'(next_layer);
     shown.index = ring_index_t'(next_layer);
-    shown.desc  = layers[next_layer].d;
+    shown.derived = layers[next_layer].derived;
+    shown.desc = layers[next_layer].d;
     layer <= shown;
     layer_valid <= 1'b1;
     layer_shown_cycle = cycle + 1;
@@ -1006,6 +1067,13 @@ module tb_bz_seq
     end
 
     rst_n = 1'b0;
+    check_rst_n = 1'b0;
+    check_start = 1'b0;
+    check_desc = '0;
+    repeat (2) @(posedge clk);
+    check_rst_n <= 1'b1;
+    @(posedge clk);
+    foreach (layers[i]) derive_layer(layers[i]);
     flush = 1'b0;
     layer_valid = 1'b0;
     layer = '0;

@@ -208,6 +208,7 @@ module bz_cmd
   logic     check_done;
   logic     check_legal;
   illegal_e check_detail;
+  bz_layer_derived_t check_derived;
   logic     check_cancel;
 
   assign stage_load = (ctl_r == CTL_RUN) && (stage_r == STAGE_EMPTY) && queue_valid
@@ -229,8 +230,9 @@ module bz_cmd
       .i_desc  (stage_desc_r),
       .o_busy  (check_busy),
       .o_done  (check_done),
-      .o_legal (check_legal),
-      .o_detail(check_detail)
+      .o_legal  (check_legal),
+      .o_detail (check_detail),
+      .o_derived(check_derived)
   );
 
   // DISPATCH
@@ -664,7 +666,12 @@ module bz_cmd
   end
 
   assign o_layer_valid = layer_valid_r;
-  assign o_layer = '{tag: layer_tag_r, index: ent_slot_r[stage_entry_r], desc: stage_desc_r};
+  assign o_layer = '{
+          tag: layer_tag_r,
+          index: ent_slot_r[stage_entry_r],
+          derived: check_derived,
+          desc: stage_desc_r
+      };
 
 
   // HEAD

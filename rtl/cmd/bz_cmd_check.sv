@@ -7,24 +7,25 @@ module bz_cmd_check
     parameter int ARRAY_COLS = 16,
     parameter int GLB_BANKS  = 32
 ) (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     i_start,
-    input  logic     i_cancel,
-    input  bz_desc_t i_desc,    // held stable from i_start to o_done
-    output logic     o_busy,
-    output logic     o_done,
-    output logic     o_legal,
-    output illegal_e o_detail
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              i_start,
+    input  logic              i_cancel,
+    input  bz_desc_t          i_desc,    // held stable from i_start to o_done
+    output logic              o_busy,
+    output logic              o_done,
+    output logic              o_legal,
+    output illegal_e          o_detail,
+    output bz_layer_derived_t o_derived  // held from o_done until the next start
 );
 
   localparam int SIZE_W = 17;  // region sizes, ends and minimums
   localparam logic [SIZE_W-1:0] SIZE_SAT = '1;
   localparam logic [SIZE_W-1:0] GLB_LIMIT = SIZE_W'(GLB_BANKS * GLB_BANK_WORDS);
   localparam int GROUPS_W = 11;  // C4, M4, G and MB, up to 1024
-  localparam int A_W = SIZE_W + 1;
-  localparam int B_W = 12;
-  localparam int DIV_W = 12;
+  localparam int A_W = 32;  // the output row stride is the widest operand
+  localparam int B_W = 16;
+  localparam int DIV_W = LAYER_PAIRS_W;
   localparam int PRODUCT_W = A_W + B_W;
   localparam int NUM_REGIONS = 7;
 
@@ -37,15 +38,18 @@ module bz_cmd_check
     CHK_DIV_G,
     CHK_DIV_MB,
     CHK_MUL_P,
+    CHK_DIV_VP,
     CHK_MUL_IF_ROWS,
     CHK_MUL_IF,
-    CHK_MUL_W_P,
+    CHK_MUL_BSTRIDE,
     CHK_MUL_W,
+    CHK_MUL_VSTRIDE,
     CHK_MUL_PSUM,
     CHK_MUL_OUT_ROWS,
     CHK_MUL_OUT,
     CHK_MUL_POOL_ROWS,
     CHK_MUL_POOL,
+    CHK_MUL_TSTRIDE,
     CHK_ENDS,
     CHK_REGION,
     CHK_OVERLAP
@@ -265,6 +269,8 @@ module bz_cmd_check
   logic        [12:0] c_psum_per_col;
   logic               c_pool_fold_ok;
   logic        [ 8:0] c_ppitch;
+  logic        [11:0] c_npos;  // (F - 1) U + S
+  logic        [11:0] c_first_rows;
 
   logic signed [18:0] rest_e;
   logic signed [18:0] rest_f;
@@ -287,7 +293,11 @@ module bz_cmd_check
       c_psum_per_col <= '0;
       c_pool_fold_ok <= 1'b0;
       c_ppitch       <= '0;
+      c_npos         <= '0;
+      c_first_rows   <= '0;
     end else if (state_r == CHK_DEC_C) begin
+      c_npos <= 12'(b_prod_f) + 12'(d.s);
+      c_first_rows <= (b_crows < 17'(d.e)) ? 12'(b_crows) : 12'(d.e);
       c_shape_ok <= shape_ok && (!d.flags.pool || b_pool_fits);
       c_pool_fold_ok <= !d.flags.pool || (17'(d.tile_h) <= b_pool_e);
       c_ppitch <= 9'((b_pool_f + 17'd7) >> 3);
@@ -307,32 +317,42 @@ module bz_cmd_check
   end
 
   // ITERATIVE ARITHMETIC
-  logic                 unit_start;
-  logic                 unit_divide;
-  logic [      A_W-1:0] unit_a;
-  logic [      B_W-1:0] unit_b;
-  logic                 unit_busy;
-  logic                 unit_done;
-  logic [PRODUCT_W-1:0] unit_result;
-  logic [      B_W-1:0] unit_remainder;
-  logic                 arith_state;
-  logic                 unit_finished;
+  logic                          unit_start;
+  logic                          unit_divide;
+  logic      [          A_W-1:0] unit_a;
+  logic      [          B_W-1:0] unit_b;
+  logic                          unit_busy;
+  logic                          unit_done;
+  logic      [    PRODUCT_W-1:0] unit_result;
+  logic      [          B_W-1:0] unit_remainder;
+  logic                          arith_state;
+  logic                          unit_finished;
 
-  logic [ GROUPS_W-1:0] groups_r;  // G = C4 / ce
-  logic [ GROUPS_W-1:0] blocks_r;  // MB = ceil(M4 / p4)
-  logic [   SIZE_W-1:0] pairs_r;  // P = G R
-  logic [   SIZE_W-1:0] partial_r;
-  logic [   SIZE_W-1:0] min_ifmap_r;
-  logic [   SIZE_W-1:0] min_weight_r;
-  logic [   SIZE_W-1:0] min_psum_r;
-  logic [   SIZE_W-1:0] min_out_r;
-  logic [   SIZE_W-1:0] min_pool_r;
-  logic [     SIZE_W:0] out_total;
-  logic [   SIZE_W-1:0] min_out_total;
+  logic      [     GROUPS_W-1:0] groups_r;  // G = C4 / ce
+  logic      [     GROUPS_W-1:0] blocks_r;  // MB = ceil(M4 / p4)
+  logic      [       SIZE_W-1:0] pairs_r;  // P = G R
+  logic      [       SIZE_W-1:0] partial_r;
+  logic      [       SIZE_W-1:0] min_ifmap_r;
+  logic      [       SIZE_W-1:0] min_weight_r;
+  logic      [       SIZE_W-1:0] min_psum_r;
+  logic      [       SIZE_W-1:0] min_out_r;
+  logic      [       SIZE_W-1:0] min_pool_r;
+  logic      [LAYER_PAIRS_W-1:0] vpasses_r;
+  logic      [       SIZE_W-1:0] block_stride_r;
+  glb_size_t                     vpass_stride_r;  // at most 16 words by 16 rows
+  logic      [       SIZE_W-1:0] conv_pitch_r;
+  logic      [   AXI_ADDR_W-1:0] tile_stride_r;
+  logic      [        IMG_W-1:0] if_words_r;
+  logic                          idouble_r;
+  logic      [              1:0] ce_log;
+  logic                          odouble_r;
+  logic                          rdouble_r;
+  logic      [         SIZE_W:0] out_total;
+  logic      [       SIZE_W-1:0] min_out_total;
 
-  assign arith_state = state_r inside {CHK_DIV_G, CHK_DIV_MB, CHK_MUL_P, CHK_MUL_IF_ROWS,
-      CHK_MUL_IF, CHK_MUL_W_P, CHK_MUL_W, CHK_MUL_PSUM, CHK_MUL_OUT_ROWS, CHK_MUL_OUT,
-      CHK_MUL_POOL_ROWS, CHK_MUL_POOL};
+  assign arith_state = state_r inside {CHK_DIV_G, CHK_DIV_MB, CHK_MUL_P, CHK_DIV_VP,
+      CHK_MUL_IF_ROWS, CHK_MUL_IF, CHK_MUL_BSTRIDE, CHK_MUL_W, CHK_MUL_VSTRIDE, CHK_MUL_PSUM,
+      CHK_MUL_OUT_ROWS, CHK_MUL_OUT, CHK_MUL_POOL_ROWS, CHK_MUL_POOL, CHK_MUL_TSTRIDE};
   // A cancelled operation may still be running, so a new one waits for the
   // unit and ignores a completion it did not launch.
   assign unit_start = arith_state && !launched_r && !unit_busy;
@@ -358,6 +378,11 @@ module bz_cmd_check
         unit_a = (d.opcode == OP_DWCONV) ? A_W'(1) : A_W'(groups_r);
         unit_b = B_W'(d.r);
       end
+      CHK_DIV_VP: begin
+        unit_divide = 1'b1;
+        unit_a = A_W'(pairs_r) + A_W'(d.rows) - A_W'(1);
+        unit_b = B_W'(d.rows);
+      end
       CHK_MUL_IF_ROWS: begin
         unit_a = A_W'(c_rows_in);
         unit_b = B_W'(a_c4);
@@ -366,13 +391,17 @@ module bz_cmd_check
         unit_a = A_W'(partial_r);
         unit_b = B_W'(a_ipitch);
       end
-      CHK_MUL_W_P: begin
+      CHK_MUL_BSTRIDE: begin
         unit_a = A_W'(pairs_r);
-        unit_b = B_W'(blocks_r);
+        unit_b = B_W'(c_bw);
       end
       CHK_MUL_W: begin
-        unit_a = A_W'(partial_r);
-        unit_b = B_W'(c_bw);
+        unit_a = A_W'(block_stride_r);
+        unit_b = B_W'(blocks_r);
+      end
+      CHK_MUL_VSTRIDE: begin
+        unit_a = A_W'(c_bw);
+        unit_b = B_W'(d.rows);
       end
       CHK_MUL_PSUM: begin
         unit_a = A_W'(c_psum_per_col);
@@ -380,11 +409,11 @@ module bz_cmd_check
       end
       CHK_MUL_OUT_ROWS: begin
         unit_a = A_W'(b_crows);
-        unit_b = B_W'(a_m4);
+        unit_b = B_W'(a_opitch);
       end
       CHK_MUL_OUT: begin
-        unit_a = A_W'(partial_r);
-        unit_b = B_W'(a_opitch);
+        unit_a = A_W'(conv_pitch_r);
+        unit_b = B_W'(a_m4);
       end
       CHK_MUL_POOL_ROWS: begin
         unit_a = A_W'(d.tile_h);
@@ -393,6 +422,10 @@ module bz_cmd_check
       CHK_MUL_POOL: begin
         unit_a = A_W'(partial_r);
         unit_b = B_W'(c_ppitch);
+      end
+      CHK_MUL_TSTRIDE: begin
+        unit_a = d.out_row_stride;
+        unit_b = d.tile_h;
       end
       default: ;
     endcase
@@ -420,16 +453,21 @@ module bz_cmd_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      launched_r   <= 1'b0;
-      groups_r     <= '0;
-      blocks_r     <= '0;
-      pairs_r      <= '0;
-      partial_r    <= '0;
-      min_ifmap_r  <= '0;
-      min_weight_r <= '0;
-      min_psum_r   <= '0;
-      min_out_r    <= '0;
-      min_pool_r   <= '0;
+      launched_r     <= 1'b0;
+      groups_r       <= '0;
+      blocks_r       <= '0;
+      pairs_r        <= '0;
+      partial_r      <= '0;
+      min_ifmap_r    <= '0;
+      min_weight_r   <= '0;
+      min_psum_r     <= '0;
+      min_out_r      <= '0;
+      min_pool_r     <= '0;
+      vpasses_r      <= '0;
+      block_stride_r <= '0;
+      vpass_stride_r <= '0;
+      conv_pitch_r   <= '0;
+      tile_stride_r  <= '0;
     end else begin
       if (i_cancel || unit_finished) begin
         launched_r <= 1'b0;
@@ -444,13 +482,16 @@ module bz_cmd_check
           CHK_MUL_P:         pairs_r <= unit_sat;
           CHK_MUL_IF_ROWS:   partial_r <= unit_sat;
           CHK_MUL_IF:        min_ifmap_r <= unit_sat;
-          CHK_MUL_W_P:       partial_r <= unit_sat;
+          CHK_DIV_VP:        vpasses_r <= LAYER_PAIRS_W'(unit_result);
+          CHK_MUL_BSTRIDE:   block_stride_r <= unit_sat;
           CHK_MUL_W:         min_weight_r <= unit_sat;
+          CHK_MUL_VSTRIDE:   vpass_stride_r <= GLB_SIZE_W'(unit_sat);
           CHK_MUL_PSUM:      min_psum_r <= unit_sat;
-          CHK_MUL_OUT_ROWS:  partial_r <= unit_sat;
+          CHK_MUL_OUT_ROWS:  conv_pitch_r <= unit_sat;
           CHK_MUL_OUT:       min_out_r <= unit_sat;
           CHK_MUL_POOL_ROWS: partial_r <= unit_sat;
           CHK_MUL_POOL:      min_pool_r <= d.flags.pool ? unit_sat : '0;
+          CHK_MUL_TSTRIDE:   tile_stride_r <= AXI_ADDR_W'(unit_result);
           default:           ;
         endcase
       end
@@ -500,6 +541,62 @@ module bz_cmd_check
       end
     end
   end
+
+  // DERIVED QUANTITIES
+  // A region that holds two tile buffers is double buffered. The residual
+  // buffer has the size of the convolution part of an output buffer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      if_words_r <= '0;
+      idouble_r  <= 1'b0;
+      odouble_r  <= 1'b0;
+      rdouble_r  <= 1'b0;
+    end else begin
+      if (state_r == CHK_RULES) begin
+        if_words_r <= IMG_W'(((15'(c_npos) << ce_log) + 15'd7) >> 3);
+      end
+      if (state_r == CHK_ENDS) begin
+        idouble_r <= (SIZE_W + 1)'(d.glb_ifmap.size) >= {min_ifmap_r, 1'b0};
+        odouble_r <= (SIZE_W + 1)'(d.glb_out.size) >= {min_out_total, 1'b0};
+        rdouble_r <= (SIZE_W + 1)'(d.glb_resid.size) >= {min_out_r, 1'b0};
+      end
+    end
+  end
+
+  always_comb begin
+    case (d.ce)
+      4'd2:    ce_log = 2'd1;
+      4'd4:    ce_log = 2'd2;
+      4'd8:    ce_log = 2'd3;
+      default: ce_log = 2'd0;
+    endcase
+  end
+
+  assign o_derived.c4 = LAYER_GROUPS_W'(a_c4);
+  assign o_derived.m4 = LAYER_GROUPS_W'(a_m4);
+  assign o_derived.groups          = (d.opcode == OP_DWCONV) ? LAYER_GROUPS_W'(1) : LAYER_GROUPS_W'(groups_r);
+  assign o_derived.blocks = LAYER_GROUPS_W'(blocks_r);
+  assign o_derived.pairs = LAYER_PAIRS_W'(pairs_r);
+  assign o_derived.vpasses = vpasses_r;
+  assign o_derived.block_words = WBLK_WORDS_W'(c_bw);
+  assign o_derived.block_stride = GLB_SIZE_W'(block_stride_r);
+  assign o_derived.vpass_stride = vpass_stride_r;
+  assign o_derived.ipitch = IMG_W'(a_ipitch);
+  assign o_derived.opitch = IMG_W'(a_opitch);
+  assign o_derived.npos = c_npos;
+  assign o_derived.if_words = if_words_r;
+  assign o_derived.ibuf_size = GLB_SIZE_W'(min_ifmap_r);
+  assign o_derived.obuf_size = GLB_SIZE_W'(min_out_total);
+  assign o_derived.conv_size = GLB_SIZE_W'(min_out_r);
+  assign o_derived.conv_pitch = GLB_SIZE_W'(conv_pitch_r);
+  assign o_derived.total_rows = d.flags.pool ? IMG_W'(b_pool_e) : IMG_W'(d.e);
+  assign o_derived.pool_f = IMG_W'(b_pool_f);
+  assign o_derived.pool_pitch = IMG_W'(c_ppitch);
+  assign o_derived.first_rows = c_first_rows;
+  assign o_derived.idouble = idouble_r;
+  assign o_derived.odouble = odouble_r;
+  assign o_derived.rdouble = rdouble_r;
+  assign o_derived.out_tile_stride = tile_stride_r;
 
   logic region_ok;
   logic overlap_free;
@@ -577,16 +674,19 @@ module bz_cmd_check
         end
       end
       CHK_DIV_MB:        if (unit_finished) state_nxt = CHK_MUL_P;
-      CHK_MUL_P:         if (unit_finished) state_nxt = CHK_MUL_IF_ROWS;
+      CHK_MUL_P:         if (unit_finished) state_nxt = CHK_DIV_VP;
+      CHK_DIV_VP:        if (unit_finished) state_nxt = CHK_MUL_IF_ROWS;
       CHK_MUL_IF_ROWS:   if (unit_finished) state_nxt = CHK_MUL_IF;
-      CHK_MUL_IF:        if (unit_finished) state_nxt = CHK_MUL_W_P;
-      CHK_MUL_W_P:       if (unit_finished) state_nxt = CHK_MUL_W;
-      CHK_MUL_W:         if (unit_finished) state_nxt = CHK_MUL_PSUM;
+      CHK_MUL_IF:        if (unit_finished) state_nxt = CHK_MUL_BSTRIDE;
+      CHK_MUL_BSTRIDE:   if (unit_finished) state_nxt = CHK_MUL_W;
+      CHK_MUL_W:         if (unit_finished) state_nxt = CHK_MUL_VSTRIDE;
+      CHK_MUL_VSTRIDE:   if (unit_finished) state_nxt = CHK_MUL_PSUM;
       CHK_MUL_PSUM:      if (unit_finished) state_nxt = CHK_MUL_OUT_ROWS;
       CHK_MUL_OUT_ROWS:  if (unit_finished) state_nxt = CHK_MUL_OUT;
       CHK_MUL_OUT:       if (unit_finished) state_nxt = CHK_MUL_POOL_ROWS;
       CHK_MUL_POOL_ROWS: if (unit_finished) state_nxt = CHK_MUL_POOL;
-      CHK_MUL_POOL:      if (unit_finished) state_nxt = CHK_ENDS;
+      CHK_MUL_POOL:      if (unit_finished) state_nxt = CHK_MUL_TSTRIDE;
+      CHK_MUL_TSTRIDE:   if (unit_finished) state_nxt = CHK_ENDS;
       CHK_ENDS:          state_nxt = CHK_REGION;
       CHK_REGION: begin
         if (!region_ok) begin

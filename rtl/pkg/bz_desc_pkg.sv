@@ -142,12 +142,47 @@ package bz_desc_pkg;
     ring_index_t       index;        // ring slot of the descriptor
   } bz_record_t;
 
+  // DERIVED LAYER QUANTITIES
+  // The legality check works these out once, and the layer carries them to
+  // the sequencer. Sizes and pitches are in GLB words.
+  localparam int LAYER_GROUPS_W = 11;  // C4, M4, G and MB, up to 1024
+  localparam int LAYER_PAIRS_W = 14;  // P and vertical passes, up to 11264
+
+  typedef struct packed {
+    logic [LAYER_GROUPS_W-1:0] c4;
+    logic [LAYER_GROUPS_W-1:0] m4;
+    logic [LAYER_GROUPS_W-1:0] groups;           // G, 1 for DWCONV
+    logic [LAYER_GROUPS_W-1:0] blocks;           // MB
+    logic [LAYER_PAIRS_W-1:0]  pairs;            // P
+    logic [LAYER_PAIRS_W-1:0]  vpasses;          // ceil(P / rows)
+    logic [WBLK_WORDS_W-1:0]   block_words;      // Bw
+    glb_size_t                 block_stride;     // P Bw
+    glb_size_t                 vpass_stride;     // rows Bw
+    logic [IMG_W-1:0]          ipitch;
+    logic [IMG_W-1:0]          opitch;
+    logic [IMG_W-1:0]          npos;             // (F - 1) U + S
+    logic [IMG_W-1:0]          if_words;         // ceil(npos ce / 8)
+    glb_size_t                 ibuf_size;
+    glb_size_t                 obuf_size;
+    glb_size_t                 conv_size;        // convolution part of an output buffer
+    glb_size_t                 conv_pitch;       // crows opitch
+    logic [IMG_W-1:0]          total_rows;       // E, or Ep with POOL
+    logic [IMG_W-1:0]          pool_f;           // Fp
+    logic [IMG_W-1:0]          pool_pitch;       // ceil(Fp / 8)
+    logic [IMG_W-1:0]          first_rows;       // convolution rows of a full tile, at most E
+    logic                      idouble;
+    logic                      odouble;
+    logic                      rdouble;
+    logic [AXI_ADDR_W-1:0]     out_tile_stride;  // tile_h output rows
+  } bz_layer_derived_t;
+
   // LAYER HANDOFF
   // bz_cmd hands a checked layer descriptor to bz_seq with its tag.
   typedef struct packed {
-    layer_tag_t  tag;
-    ring_index_t index;
-    bz_desc_t    desc;
+    layer_tag_t        tag;
+    ring_index_t       index;
+    bz_layer_derived_t derived;
+    bz_desc_t          desc;
   } bz_layer_t;
 
 endpackage

@@ -65,7 +65,7 @@ module bz_seq
 
   typedef enum logic [1:0] {
     S_IDLE,
-    S_DERIVE,
+    S_START,
     S_RUN
   } state_e;
 
@@ -100,7 +100,6 @@ module bz_seq
   logic                                      layer_end;
 
   // DERIVED QUANTITIES
-  logic                                      derived;
   logic           [         COUNT_WIDTH-1:0] c4;
   logic           [         COUNT_WIDTH-1:0] m4;
   logic           [         COUNT_WIDTH-1:0] groups;
@@ -192,17 +191,17 @@ module bz_seq
   // LAYER CONTROL
   assign o_layer_ready = (state_r == S_IDLE) && !i_flush;
   assign accept        = i_layer_valid && o_layer_ready;
-  assign run_start     = (state_r == S_DERIVE) && derived;
+  assign run_start     = (state_r == S_START);
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
       state_r <= S_IDLE;
     end else begin
       case (state_r)
-        S_IDLE:   if (accept) state_r <= S_DERIVE;
-        S_DERIVE: if (derived) state_r <= S_RUN;
-        S_RUN:    if (layer_end) state_r <= S_IDLE;
-        default:  state_r <= S_IDLE;
+        S_IDLE:  if (accept) state_r <= S_START;
+        S_START: state_r <= S_RUN;
+        S_RUN:   if (layer_end) state_r <= S_IDLE;
+        default: state_r <= S_IDLE;
       endcase
     end
   end
@@ -213,43 +212,47 @@ module bz_seq
     end
   end
 
-  bz_seq_layer #(
-      .COUNT_WIDTH(COUNT_WIDTH),
-      .PAIR_WIDTH (PAIR_WIDTH)
-  ) u_layer (
-      .clk              (clk),
-      .rst_n            (clear_n),
-      .i_start          (accept),
-      .i_desc           (layer_r.desc),
-      .o_done           (derived),
-      .o_c4             (c4),
-      .o_m4             (m4),
-      .o_groups         (groups),
-      .o_blocks         (blocks),
-      .o_pairs          (pairs),
-      .o_vpasses        (vpasses),
-      .o_block_words    (block_words),
-      .o_block_stride   (block_stride),
-      .o_vpass_stride   (vpass_stride),
-      .o_ipitch         (ipitch),
-      .o_opitch         (opitch),
-      .o_npos           (npos),
-      .o_if_words       (if_words),
-      .o_ibuf_size      (ibuf_size),
-      .o_obuf_size      (obuf_size),
-      .o_idouble        (idouble),
-      .o_odouble        (odouble),
-      .o_total_rows     (total_rows),
-      .o_pool_f         (pool_f),
-      .o_pool_pitch     (pool_pitch),
-      .o_conv_size      (conv_size),
-      .o_conv_pitch     (conv_pitch),
-      .o_rdouble        (rdouble),
-      .o_out_tile_stride(out_tile_stride),
-      .o_early_blocks   (early_blocks),
-      .o_weight_split   (weight_split),
-      .o_ifmap_split    (ifmap_split)
-  );
+  // DERIVED QUANTITIES
+  // The legality check has worked them out once, and they arrive with the
+  // layer.
+  bz_layer_derived_t derived_q;
+  assign derived_q = layer_r.derived;
+  assign c4 = COUNT_WIDTH'(derived_q.c4);
+  assign m4 = COUNT_WIDTH'(derived_q.m4);
+  assign groups = COUNT_WIDTH'(derived_q.groups);
+  assign blocks = COUNT_WIDTH'(derived_q.blocks);
+  assign pairs = PAIR_WIDTH'(derived_q.pairs);
+  assign vpasses = PAIR_WIDTH'(derived_q.vpasses);
+  assign block_words = derived_q.block_words;
+  assign block_stride = derived_q.block_stride;
+  assign vpass_stride = derived_q.vpass_stride;
+  assign ipitch = derived_q.ipitch;
+  assign opitch = derived_q.opitch;
+  assign npos = derived_q.npos;
+  assign if_words = derived_q.if_words;
+  assign ibuf_size = derived_q.ibuf_size;
+  assign obuf_size = derived_q.obuf_size;
+  assign idouble = derived_q.idouble;
+  assign odouble = derived_q.odouble;
+  assign total_rows = derived_q.total_rows;
+  assign pool_f = derived_q.pool_f;
+  assign pool_pitch = derived_q.pool_pitch;
+  assign conv_size = derived_q.conv_size;
+  assign conv_pitch = derived_q.conv_pitch;
+  assign rdouble = derived_q.rdouble;
+  assign out_tile_stride = derived_q.out_tile_stride;
+
+  // SPLIT LOADS
+  // The first horizontal pass spans two blocks when it has more jobs than
+  // tile 0 has rows. A pass over more blocks than that waits for the late
+  // ones. A load split at a 32-byte boundary reads exactly the beats of the
+  // unsplit transfer, so weights and the first tile are split only where
+  // every piece starts on such a boundary.
+  assign early_blocks = (blocks > COUNT_WIDTH'(1) && IMG_W'(layer_r.desc.cols) > derived_q.first_rows) ?
+      COUNT_WIDTH'(2) : COUNT_WIDTH'(1);
+  assign weight_split = (layer_r.desc.weight_addr_lo[4:0] == '0) && (blocks > COUNT_WIDTH'(1));
+  assign ifmap_split = (layer_r.desc.ifmap_addr_lo[4:0] == '0)
+                    && (layer_r.desc.if_group_stride[4:0] == '0) && (c4 > COUNT_WIDTH'(1));
 
   // PASSES
   bz_seq_pass #(

@@ -124,8 +124,6 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
   of three seeds. Whether the check or the RTL is at fault was not found, so
   the check was not kept. The two waived mutants (M09, M17)
   are equivalent by reading and have no `eqy` proof yet.
-- `bz_cmd_check` and `bz_seq_layer` each derive the layer quantities with
-  their own multi-cycle multiply and divide units.
 - `ppu_random` fails its strict rate check: when every column ends an output
   row in the same cycles, the single PPU write port loses 19 cycles in a run
   of 10,516. It is listed as a known failure of `make test`.
