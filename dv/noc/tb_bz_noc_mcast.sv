@@ -161,6 +161,16 @@ module tb_bz_noc_mcast
     );
   end
 
+  // Multicast words that some target rows take while others are still full
+  int partial_takes;
+
+  always @(posedge clk) begin
+    if (rst_n && !flush) begin
+      if ((row_if_valid & row_if_ready) != '0 && (row_if_valid & ~row_if_ready) != '0)
+        partial_takes++;
+    end
+  end
+
   // A word taken by a row stage must keep it busy in the next cycle.
   always @(posedge clk) begin
     if (rst_n && !flush) begin
@@ -754,6 +764,8 @@ module tb_bz_noc_mcast
     end
     $display("random passes: %0d ifmap halves and %0d filter beats delivered", if_halves,
              flt_beats);
+    $display("ifmap words taken by some rows ahead of others: %0d cycles", partial_takes);
+    `BZ_CHECK(ARRAY_ROWS == 1 || partial_takes > 0, "no multicast word was taken row by row")
 
     // FLUSH AND RESET IN MID-TRAFFIC
     ready_percent = 50;
