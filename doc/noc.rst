@@ -193,7 +193,12 @@ with the RTL assertions on.
 
 Both NoC testbenches also flush and reset the NoC in mid-traffic and then
 check that it is idle and that the next pass is delivered exactly. They run at
-16 x 16 and at 4 x 4.
+16 x 16 and at 4 x 4. ``tb_bz_noc_mcast`` also checks the ``o_idle`` of every
+row stage: low in the cycle after the stage takes a word, high once the
+traffic has drained and right after a flush or reset. It fails if no
+multicast ifmap word is ever taken by some rows while others are full, so the
+row-by-row take of the global stage is exercised (86 cycles at 4 x 4 on
+seed 3).
 
 .. list-table::
    :header-rows: 1
