@@ -298,6 +298,9 @@ The last run with ``BZ_SEED`` 1 gave these results.
    * - ``pe_shapes_head``
      - pass
      - 865
+   * - ``pe_shapes_row``
+     - pass
+     - 865
    * - ``pe_straddle``
      - known failure, the PE stops on all three shapes
      - 4 of 18
