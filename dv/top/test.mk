@@ -1,7 +1,9 @@
 # TOP-LEVEL TESTS
 # The tests share one Verilator build per configuration, because the full
 # design takes minutes to compile, and twelve output groups let its C++
-# compile in parallel. A test's sim is a link to its build.
+# compile in parallel. A test's sim is a link to its build. No -O level is
+# given, so Verilator's own levels apply (-Os for the evaluation code, -O0 for
+# the construction code); -O2 made the C++ compile about four times longer.
 TOP_SMALL_FLAGS := -GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4 -GPPU_LANES=8
 
 define BZ_TOP_BUILD
@@ -9,7 +11,7 @@ $(BUILD)/test/$(1)/sim: FORCE
 	@scripts/build_test.sh $(BUILD)/test/$(1) \
 		$(VERILATOR) $(VL_SIM_FLAGS) --output-groups 12 -f dv/top/top.f --top-module tb_bz_top $(2) \
 		-Mdir $(BUILD)/test/$(1) -o sim $(CURDIR)/dv/model/bz_model.c \
-		-CFLAGS "-O2 -I$(CURDIR)/dv/model"
+		-CFLAGS "-I$(CURDIR)/dv/model"
 endef
 
 define BZ_TOP_TEST
