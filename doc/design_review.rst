@@ -47,17 +47,17 @@ as a known issue.
      - SLVERR on layer N+1's first weight read while layer N drains destroys N's output or its record.
      - high
      - An error stops only the failing layer and later ones. Bursts carry their layer, earlier layers finish first.
-     - ``top_axi_error`` (SLVERR on a middle layer's weight read, earlier layer's record first, ``RESUME`` runs the next layer)
+     - ``top_axi_error`` (SLVERR on a middle layer's weight read, earlier layer's record first, ``RESUME`` runs the next layer); ``top_err_weight`` checks that the earlier layer is still storing when the error comes, and ``top_err_desc``, ``top_err_ifmap``, ``top_err_param``, ``top_err_output`` and ``top_err_record`` repeat the case for the other accesses with SLVERR and DECERR
    * - R7
      - A reset with reads outstanding leaves stale R beats that are taken as the next descriptor.
      - high
      - ``rst_n`` is the AXI reset, the memory resets with the block, ``RREADY`` and ``BREADY`` only while outstanding.
-     - ``top_reset`` and the AXI assertions of the top-level testbench
+     - ``top_reset``, ``top_reset_kinds`` (reset during a fetch, loads, compute, stores and a record write) and the AXI assertions of the top-level testbench
    * - R8
      - Abort while an address is presented, or during a record write, breaks AXI.
      - medium
      - A presented address stays valid until accepted, a started record completes.
-     - not yet
+     - ``top_abort_random``, ``top_abort_drain`` (held output and weight addresses) and ``top_abort_record`` (held record address and response), with the AXI assertions on
    * - R9
      - A 128-bit ifmap bus needs twice the port's cycles on the depthwise layer.
      - high
@@ -102,4 +102,4 @@ as a known issue.
      - A late SLVERR on layer N's write arrives after layer N+1 has stored its output. Resume reruns N+1 on its own modified data.
      - high
      - A layer's first write waits until every write of earlier layers is acknowledged, so N+1 has written nothing when N fails and reruns cleanly.
-     - ``dma_random_s1`` layer write gate; top-level case not yet
+     - ``dma_random_s1`` layer write gate; ``top_err_late_write``

@@ -313,9 +313,9 @@ Every test ran through ``make test`` on seed 1 in a clean checkout.
 Not covered yet
 ---------------
 
-* AXI error responses on tensor writes, descriptor fetches and record
-  writes, and DECERR. The memory model can return them, but no test uses them.
-* Abort under traffic.
+* Error responses on residual reads, because the residual path is not yet
+  run at the top level.
+* The access counters in the error, abort and reset tests.
 * ``DWCONV``, ``FC``, 4-bit weights, residual add and strides above one at the
   top level.
 * The access counters other than ``DRAM_RD``, ``DRAM_WR``, ``MACS`` and
@@ -341,17 +341,109 @@ for features that are not built yet, or for a test that does not exist yet.
      - a tiled convolution followed by 3x3 stride-2 pad-1 max pooling and by
        2x2 stride-1 average pooling, with tile heights that put windows on
        the seams
-   * - R8
-     - abort while an AR is presented and not accepted, and abort during a
-       record write, with the AXI checks on
    * - R11
      - an 11x11 stride-4 convolution on a width that is not a multiple of
        four
    * - D1
      - a streamed weight region of three slots whose pass needs more than
        three slots, which the legality check must refuse, and one that fits
-   * - D4
-     - layer N's last write answered with SLVERR 2,000 cycles late while
-       layer N+1 (no barrier, residual and output in one buffer) is ready to
-       store; N+1 must write nothing before the error and rerun cleanly after
-       ``RESUME``
+
+Errors, abort, ring and reset
+-----------------------------
+
+These tests live in ``bz_tb_top_err_env``, which extends the top-level
+environment, and run on the full build with random latency, ready
+deassertion and R gaps on seed 1. They are registered in ``dv/top/err.mk``.
+
+The AXI memory also keeps a log of every handshake (AR, last R beat, AW, each
+W beat with the address of its burst, B), with the cycle in which each
+request was first presented. It can hold ``ARREADY`` or ``AWREADY`` low for
+an address range, hold the B response of a write range, and delay an error B
+response. The tests read the log to check the order rules below, so they
+see only what crosses the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``top_err_desc``, ``top_err_ifmap``, ``top_err_weight``,
+       ``top_err_param``, ``top_err_output``, ``top_err_record``
+     - three layers with writes answered 150 to 300 cycles late; the middle
+       layer's access of that kind gets SLVERR in the first round and DECERR
+       in the second. Weight and output errors cover part of the tensor in
+       the first round and all of it in the second
+     - the first layer's record and output, and its record acknowledged
+       before the failing record is presented; the failing layer's record
+       (``READ_ERROR`` or ``WRITE_ERROR``, response, address), or no record
+       and head unchanged for descriptor and record errors; ``ERR_INFO``,
+       ``ERR_INDEX`` and ``ERR_ADDR`` equal to the address of a burst that was
+       answered with the error; ``HALTED`` and ``ERROR``; no record and no
+       write of the third layer before the failing layer's last write
+       response; ``RESUME`` runs the rest with correct output. The weight
+       case also checks that the first layer was still storing when the
+       error came
+   * - ``top_err_late_write``
+     - layer N's last output burst gets SLVERR 2,000 cycles after its data
+     - layer N+1 finished its loads at least 1,000 cycles before the error
+       and presented no AW and no W beat before it; N's ``WRITE_ERROR``
+       record; N+1 and N+2 correct after ``RESUME``
+   * - ``top_abort_random``
+     - two back-to-back layers, aborted at six points spread over their run
+     - see the abort checks below
+   * - ``top_abort_drain``
+     - abort while the first tile's output address is held, so the second
+       tile computes and its psums drain through the buffer over three
+       vertical passes; then abort while a weight read of the second layer
+       is held
+     - the abort checks, and the held address stays valid until accepted
+   * - ``top_abort_record``
+     - abort while the first layer's record address is held, then while its
+       B response is held
+     - the abort checks, the record written with its data and head past it
+   * - ``top_ring_wrap``
+     - eleven descriptors on a four-slot ring: a chain of layers that each
+       read the output of the one before with ``BARRIER``, a fence every
+       third slot and the layer after a fence without ``BARRIER``; every
+       doorbell is written as soon as a slot is free
+     - every output and record, records written in ring order, each layer's
+       first ifmap read after the previous layer's record response, at least
+       five doorbells written while ``STATUS.BUSY`` was set
+   * - ``top_reset_kinds``
+     - reset while a descriptor fetch, tensor loads, compute, stores or a
+       record write is outstanding
+     - after each reset a ``RING_TAIL`` write whose setup phase is in the
+       first cycle after reset, registers at reset values, nothing
+       outstanding in the memory, no AXI request before ``ENABLE``; then
+       ``ENABLE`` alone runs a layer from slot 0 of a ring at address 0
+       (the reset values of the ring registers), the first request is that
+       fetch, and the record and output are correct
+   * - ``top_illegal_rules``
+     - 107 descriptors made from legal layers, several per legality rule
+       (every reserved field, every dimension limit, each folding limit,
+       both scratchpad limits, every region too small or past the buffer,
+       overlapping pairs) and pairs of broken rules, six at a time between
+       legal layers; a legal layer whose unused psum and residual regions
+       hold overlapping and out-of-range values
+     - the detail returned by ``bz_model_check_desc`` in the record and in
+       ``ERR_INFO``, the record after the earlier layers' records, head,
+       ``ERR_INDEX``, ``ERROR``, and the legal layers' outputs. Every rule
+       must be the reported one at least once
+
+Abort checks, after every abort:
+
+* ``ABORT_DONE`` is set within 50,000 cycles, and at that point the memory
+  has no read, write or early W beat outstanding.
+* ``STATUS`` reads ``HALTED`` only, and no AXI request follows for 100
+  cycles.
+* No AR or AW is first presented more than eight cycles after the abort
+  write completes, and no tensor W beat first presented after that carries a
+  strobe. We allow the eight cycles for the abort to reach the AXI engines.
+* Layers behind the head have their record and output, and the others wrote
+  no record. A held record write completes and advances the head.
+* The ring is reprogrammed, a doorbell while halted starts nothing for 100
+  cycles, and ``RESUME`` reruns the aborted layers with correct output.
+
+``bz_tb_axi_check`` asserts the AXI rules during all of this, including a
+valid that stays high until its handshake.

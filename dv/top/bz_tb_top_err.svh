@@ -102,11 +102,11 @@ endclass
 
 class bz_tb_top_err_env extends bz_tb_top_env;
 
-  localparam int ABORT_SLACK = 8;  // cycles for an abort to reach the AXI engines
+  localparam int ABORT_SLACK = 8;  // cycles for an abort or an error to reach the AXI engines
   localparam int HOLD_CYCLES = 24;  // a held request waits this long after the abort
   localparam longint unsigned RECORD_END = RECORD_ADDR + 64'h1_0000;
   localparam longint unsigned BURST_BLOCK = 512;  // bursts never leave a 512-byte block
-  localparam longint unsigned ERROR_LIMIT = 400_000;
+  localparam longint unsigned ERROR_LIMIT = 100_000;
 
   typedef enum int {
     ACCESS_DESC,
@@ -119,6 +119,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
 
   typedef enum int {
     ABORT_AT_OFFSET,
+    ABORT_BOTH_OUTSTANDING,
     ABORT_AR_HELD,
     ABORT_AW_HELD,
     ABORT_RECORD_AW_HELD,
@@ -246,6 +247,43 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     end
   endfunction
 
+  // After an error response of a layer, no read is issued, only the earlier
+  // layer's writes and records start, and the failing and later layers'
+  // beats carry no strobe.
+  function void check_stopped(bz_tb_layer earlier, bz_tb_layer failing, bz_tb_layer later,
+                              longint unsigned error_cycle, string what);
+    int quiet_beats;
+    quiet_beats = 0;
+    foreach (faults.events[i]) begin
+      bz_tb_axi_event_t entry;
+      bit stopped;
+      entry = faults.events[i];
+      if (entry.first_cycle <= error_cycle + ABORT_SLACK) continue;
+      stopped = in_span(entry.addr, failing.span_low, failing.span_high) ||
+          in_span(entry.addr, later.span_low, later.span_high);
+      case (entry.kind)
+        EV_AR:
+        `BZ_CHECK(0, $sformatf("%s: read at %h presented in cycle %0d after the error in %0d",
+                               what, entry.addr, entry.first_cycle, error_cycle))
+        EV_AW:
+        `BZ_CHECK(in_span(entry.addr, earlier.span_low, earlier.span_high) ||
+                  in_span(entry.addr, RECORD_ADDR, RECORD_END), $sformatf(
+                  "%s: write at %h presented in cycle %0d after the error in %0d", what,
+                  entry.addr, entry.first_cycle, error_cycle))
+        EV_W:
+        if (stopped) begin
+          quiet_beats++;
+          `BZ_CHECK(!entry.strobed, $sformatf(
+                    "%s: beat at %h presented in cycle %0d after the error has strobes", what,
+                    entry.addr, entry.first_cycle))
+        end
+        default: ;
+      endcase
+    end
+    $display("%s: %0d beats of stopped layers after the error, all checked for zero strobes",
+             what, quiet_beats);
+  endfunction
+
   // The earlier layer's record is acknowledged before the later one's is presented.
   function void check_record_order(bz_tb_layer earlier, bz_tb_layer later);
     longint unsigned done;
@@ -259,6 +297,23 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   endfunction
 
   // STATUS POLLING
+  // A wait that runs out prints the state of the ports and the last handshakes.
+  task dump_state(string what);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] head;
+    int first;
+    reg_read(REG_STATUS, status);
+    reg_read(REG_RING_HEAD, head);
+    $display("%s: STATUS %h, RING_HEAD %0d, %0d reads and %0d writes outstanding, %0d early beats",
+             what, status, head, store.reads_outstanding, store.writes_outstanding,
+             faults.early_beats);
+    first = faults.events.size() > 16 ? faults.events.size() - 16 : 0;
+    for (int i = first; i < faults.events.size(); i++)
+    $display("  %s at %h len %0d resp %0d in cycle %0d", faults.events[i].kind.name(),
+             faults.events[i].addr, faults.events[i].len, faults.events[i].resp,
+             faults.events[i].cycle);
+  endtask
+
   task wait_status(int index, longint unsigned limit, string what);
     logic [APB_DATA_W-1:0] status;
     longint unsigned start;
@@ -268,6 +323,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       if (status[index]) break;
       if (vif.cycle - start > limit) begin
         `BZ_CHECK(0, $sformatf("%s: STATUS bit %0d never set", what, index))
+        dump_state(what);
         break;
       end
       repeat (16) @(posedge vif.clk);
@@ -283,6 +339,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       if (status[index]) break;
       if (vif.cycle - start > limit) begin
         `BZ_CHECK(0, $sformatf("%s: IRQ_STATUS bit %0d never set", what, index))
+        dump_state(what);
         break;
       end
       repeat (8) @(posedge vif.clk);
@@ -333,6 +390,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     bz_tb_layer first;
     bz_tb_layer failing;
     bz_tb_layer next;
+    bz_tb_layer rerun[$];
     longint unsigned low;
     longint unsigned high;
     longint unsigned exact;
@@ -412,7 +470,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
                    $sformatf("%s: the first layer's record was not written", what))
     check_no_record(next);
     check_write_order(failing, next);
+    if (layer_error) check_stopped(first, failing, next, first_error(on_write), what);
     expect_irq(32'h1 << IRQ_ERROR, what);
+    counters_clear();
 
     // The first layer was still storing when the failing one got its error
     if (kind == ACCESS_WEIGHT) begin
@@ -430,7 +490,23 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     `BZ_CHECK(!halted, $sformatf("%s: halted after RESUME", what))
     expect_irq(32'h1 << IRQ_DONE, {what, " after RESUME"});
     check_queued();
+    if (!layer_error) rerun.push_back(failing);
+    rerun.push_back(next);
+    predict_rerun(rerun, what);
     $display("%s: %0d error responses returned", what, store.errors_returned);
+  endtask
+
+  // Counters of the layers that run after RESUME, cleared at the halt
+  task predict_rerun(bz_tb_layer layers[$], string what);
+    longint unsigned total[NUM_COUNTERS];
+    foreach (total[i]) total[i] = 0;
+    foreach (layers[k]) begin
+      longint unsigned counts[NUM_COUNTERS];
+      bz_model_predict(layers[k].desc, counts);
+      foreach (total[i]) total[i] += counts[i];
+    end
+    counted_descriptors = layers.size();
+    check_counts({what, " after RESUME"}, total, 1'b1);
   endtask
 
   task test_error_kind(access_e kind);
@@ -445,6 +521,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     bz_tb_layer failing;
     bz_tb_layer waiting;
     bz_tb_layer last;
+    bz_tb_layer rerun[$];
     longint unsigned low;
     longint unsigned high;
     longint unsigned error_cycle;
@@ -490,7 +567,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     `BZ_CHECK(loaded != 0 && loaded + 1000 < error_cycle,
               "late write: N+1 had not loaded 1,000 cycles before the error response")
     check_write_order(failing, waiting);
+    check_stopped(failing, failing, waiting, error_cycle, "late write");
     expect_irq(32'h1 << IRQ_ERROR, "late write");
+    counters_clear();
 
     faults.error_delay = 0;
     store.clear_errors();
@@ -499,6 +578,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     `BZ_CHECK(!halted, "late write: halted after RESUME")
     expect_irq(32'h1 << IRQ_DONE, "late write after RESUME");
     check_queued();
+    rerun.push_back(waiting);
+    rerun.push_back(last);
+    predict_rerun(rerun, "late write");
   endtask
 
   // ABORT
@@ -507,6 +589,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   task check_abort(bz_tb_layer layers[$], longint unsigned abort_cycle, string what,
                    output int head);
     logic [APB_DATA_W-1:0] value;
+    int quiet_beats;
+    quiet_beats = 0;
     wait_irq_status(IRQ_ABORT_DONE, 50_000, what);
     `BZ_CHECK(store.reads_outstanding == 0 && store.writes_outstanding == 0 &&
               faults.early_beats == 0, $sformatf(
@@ -527,13 +611,17 @@ class bz_tb_top_err_env extends bz_tb_top_env;
                                what, entry.kind.name(), entry.addr, entry.first_cycle,
                                abort_cycle))
         EV_W:
-        if (!in_span(entry.addr, RECORD_ADDR, RECORD_END))
+        if (!in_span(entry.addr, RECORD_ADDR, RECORD_END)) begin
+          quiet_beats++;
           `BZ_CHECK(!entry.strobed, $sformatf(
                     "%s: tensor beat at %h presented in cycle %0d after the abort has strobes",
                     what, entry.addr, entry.first_cycle))
+        end
         default: ;
       endcase
     end
+    $display("%s: %0d tensor beats after the abort, all checked for zero strobes", what,
+             quiet_beats);
 
     // Completed layers are intact, aborted ones wrote no record
     foreach (layers[i]) begin
@@ -565,6 +653,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
     `BZ_CHECK(!halted, $sformatf("%s: halted after RESUME", what))
     check_queued();
+    check_counters({what, " rerun"});
   endtask
 
   // One abort of two back-to-back layers, triggered by time or by a held request
@@ -601,6 +690,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       end
       case (trigger)
         ABORT_AT_OFFSET: if (vif.cycle - start >= longint'(offset)) break;
+        ABORT_BOTH_OUTSTANDING:
+        if (store.reads_outstanding > 0 && store.writes_outstanding > 0) break;
         ABORT_AR_HELD: if (faults.ar_held_cycles >= 8) break;
         ABORT_AW_HELD, ABORT_RECORD_AW_HELD: if (faults.aw_held_cycles >= 8) break;
         default: if (faults.b_held_cycles >= 8) break;
@@ -612,7 +703,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     abort_cycle = faults.now;
     $display("%s: abort in cycle %0d with %0d reads and %0d writes outstanding", what,
              vif.cycle - start, reads, writes);
-    if (trigger != ABORT_AT_OFFSET) begin
+    if (trigger != ABORT_AT_OFFSET && trigger != ABORT_BOTH_OUTSTANDING) begin
       repeat (HOLD_CYCLES) @(posedge vif.clk);
       faults.release_holds();
     end
@@ -634,7 +725,6 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     bz_tb_layer layers[$];
     longint unsigned start;
     longint unsigned duration;
-    int head;
     bit halted;
 
     random_traffic(60);
@@ -657,6 +747,12 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       abort_layers(what, conv_shape(16, 16, 12, 12, 3, 1, 1), 4, layers);
       abort_round(ABORT_AT_OFFSET, offset, layers, what);
     end
+
+    // Slow write responses, so the second layer loads while the first stores
+    random_traffic(60);
+    store.write_latency = 200;
+    abort_layers("abort with reads and writes", conv_shape(16, 16, 12, 12, 3, 1, 1), 0, layers);
+    abort_round(ABORT_BOTH_OUTSTANDING, 0, layers, "abort with reads and writes");
   endtask
 
   // Abort while the first tile's output address is held, so the next tile
@@ -697,6 +793,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     int busy_doorbells;
     int slots_seen[$];
     int expected_slots[$];
+    longint unsigned record_done[$];  // record responses in ring order
     bit halted;
 
     random_traffic(60);
@@ -734,12 +831,16 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
     `BZ_CHECK(!halted, "ring wrap: engine halted")
     check_queued();
+    check_counters("ring wrap");
     expect_irq(32'h1 << IRQ_DONE, "ring wrap");
 
     // Records in ring order, every read of a layer after its predecessor's record
-    foreach (faults.events[i])
-    if (faults.events[i].kind == EV_AW && in_span(faults.events[i].addr, RECORD_ADDR, RECORD_END))
-      slots_seen.push_back(int'((faults.events[i].addr - RECORD_ADDR) / 32));
+    foreach (faults.events[i]) begin
+      if (!in_span(faults.events[i].addr, RECORD_ADDR, RECORD_END)) continue;
+      if (faults.events[i].kind == EV_AW)
+        slots_seen.push_back(int'((faults.events[i].addr - RECORD_ADDR) / 32));
+      if (faults.events[i].kind == EV_B) record_done.push_back(faults.events[i].cycle);
+    end
     `BZ_CHECK(slots_seen.size() == expected_slots.size(), $sformatf(
               "ring wrap: %0d records written, expected %0d", slots_seen.size(),
               expected_slots.size()))
@@ -751,7 +852,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     for (int k = 1; k < chain.size(); k++) begin
       longint unsigned done;
       longint unsigned first_read;
-      done = last_event(EV_B, record_addr_of(chain[k-1]), record_addr_of(chain[k-1]) + 32);
+      done = chain[k-1].order < record_done.size() ? record_done[chain[k-1].order] : 0;
       first_read = first_event(EV_AR, ifmap_addr_of(chain[k]),
                                ifmap_addr_of(chain[k]) + ifmap_bytes_of(chain[k]));
       `BZ_CHECK(first_read > done, $sformatf("%s: ifmap read in cycle %0d before the record of %s in cycle %0d",
@@ -813,7 +914,6 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     for (int i = 0; i < DESC_WORDS; i++) store.write_word(longint'(4 * i), probe.desc[i]);
     probe.slot  = 0;
     probe.order = 0;
-    `BZ_CHECK(bz_model_run_desc(probe.desc, 0, probe.record) == 0, "probe not run by the model")
 
     reset_first_cycle(REG_RING_TAIL, 1, kind);
     queued.delete();
@@ -830,6 +930,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     wait_cycles_until_idle(32, {"reset ", kind, " before ENABLE"});
 
     faults.events.delete();
+    counters_clear();
+    `BZ_CHECK(bz_model_run_desc(probe.desc, 0, probe.record) == 0, "probe not run by the model")
+    counted_descriptors = 1;
     reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_DONE);
     reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE);
     enable_cycle = faults.now;
@@ -849,6 +952,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
                                                    kind, i, word, probe.record[i]))
     end
     check_output(probe);
+    check_counters({"probe after ", kind});
     expect_irq(32'h1 << IRQ_DONE, {"probe after ", kind});
   endtask
 
@@ -1177,6 +1281,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     `BZ_CHECK(!halted, "illegal: halted at the final layer")
     expect_irq(32'h1 << IRQ_DONE, "after the illegal descriptors");
     check_queued();
+    check_counters("illegal", 1'b1);
 
     $display("illegal: %0d descriptors, by detail %p", variants.size(), hits);
     for (int rule = 1; rule <= 8; rule++)
