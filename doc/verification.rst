@@ -313,13 +313,11 @@ Every test ran through ``make test`` on seed 1 in a clean checkout.
 Not covered yet
 ---------------
 
-* Error responses on residual reads, because the residual path is not yet
-  run at the top level.
-* The access counters in the error, abort and reset tests.
-* ``DWCONV``, ``FC``, 4-bit weights, residual add and strides above one at the
-  top level.
-* The access counters other than ``DRAM_RD``, ``DRAM_WR``, ``MACS`` and
-  ``CYCLES``.
+* Error responses on residual reads.
+* ``FC`` and batched matrix multiply at the top level.
+* The counters of a layer that fails with an AXI error or is aborted, which
+  depend on timing. The stall counters and ``CYCLES`` are printed and not
+  compared.
 
 Planned tests
 -------------
@@ -334,16 +332,6 @@ for features that are not built yet, or for a test that does not exist yet.
      - Planned test
    * - R1
      - fully connected 1024 to 1024 at batch 256, which needs width tiles
-   * - R2
-     - depthwise 3x3 on 7x7x64 and 14x14x64, where jobs wrap over channel
-       groups
-   * - R4, D2
-     - a tiled convolution followed by 3x3 stride-2 pad-1 max pooling and by
-       2x2 stride-1 average pooling, with tile heights that put windows on
-       the seams
-   * - R11
-     - an 11x11 stride-4 convolution on a width that is not a multiple of
-       four
    * - D1
      - a streamed weight region of three slots whose pass needs more than
        three slots, which the legality check must refuse, and one that fits
