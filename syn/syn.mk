@@ -44,18 +44,25 @@ syn-flow-check:
 # Verilog reader of OpenSTA refuses them, so timing reads a copy without them.
 syn_strip_params = sed -E -e '/^  bz_[a-z0-9_]+ \#\($$/,/^  \) /{ s/ \#\($$//; /^    \./d; s/^  \) /  /; }'
 
-# One design: netlist, then timing against the models of its black boxes,
-# then its own timing model for the parent.
+# One design: ORFS decides whether the netlist is out of date, and the
+# timing run against the models of the black boxes follows only when the
+# netlist or one of those models is newer than the design's own model.
+# bz_top has no parent, so its timing run writes no model.
 define syn_design
-syn-$(1): $(addprefix syn-,$(syn_blackboxes_$(1))) | syn-flow-check
-	$$(call syn_orfs,$(1),$$(BZ_SIZE)) SYNTH_BLACKBOXES="$(syn_blackboxes_$(1))" \
-		$$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v
-	$$(syn_strip_params) $$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v \
-		> $$(call syn_results,$(1),$$(BZ_SIZE))/timing.v
-	$$(call syn_sta,$(1),$$(BZ_SIZE)) \
-		BZ_NETLIST=$$(call syn_results,$(1),$$(BZ_SIZE))/timing.v \
-		BZ_TIMING_MODEL=$$(call syn_model,$(1)) \
+$$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v: FORCE | syn-flow-check
+	$$(call syn_orfs,$(1),$$(BZ_SIZE)) SYNTH_BLACKBOXES="$(syn_blackboxes_$(1))" $$@
+
+$$(call syn_results,$(1),$$(BZ_SIZE))/timing.log: $$(call syn_results,$(1),$$(BZ_SIZE))/1_2_yosys.v \
+		$$(foreach b,$(syn_blackboxes_$(1)),$$(call syn_model,$$(b)))
+	$$(syn_strip_params) $$< > $$(@D)/timing.v
+	$$(call syn_sta,$(1),$$(BZ_SIZE)) BZ_NETLIST=$$(@D)/timing.v \
+		BZ_TIMING_MODEL=$(if $(filter bz_top,$(1)),,$$(call syn_model,$(1))) \
 		BZ_BLOCK_MODELS="$$(foreach b,$(syn_blackboxes_$(1)),$$(call syn_model,$$(b)))" run
+	cp $$(call syn_logs,$(1),$$(BZ_SIZE))/synth_timing.log $$@
+
+$$(call syn_model,$(1)): $$(call syn_results,$(1),$$(BZ_SIZE))/timing.log
+
+syn-$(1): $$(call syn_results,$(1),$$(BZ_SIZE))/timing.log
 endef
 $(foreach d,$(SYN_UNITS) bz_top,$(eval $(call syn_design,$(d))))
 
