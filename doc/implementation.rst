@@ -25,7 +25,8 @@ module) and its size with ``BZ_SIZE``. ``FLOW_HOME`` must point to the ORFS
      - 8
 
 Every top module gets all four parameters. A unit that does not declare one
-ignores it.
+ignores it. ``bz_dma``, ``bz_feed`` and ``bz_pe`` have no size parameter, so
+their netlists are the same at both sizes.
 
 Flow settings
 -------------
@@ -41,7 +42,11 @@ Flow settings
   libraries and the two macro libraries.
 - Macros get a 2 um halo. The GDS merge accepts the macros without a layout.
 - The flow refuses an inferred memory above 4,096 bits. Arrays larger than
-  that must sit behind a ``bz_ram_*`` wrapper.
+  that must sit behind a ``bz_ram_*`` wrapper. Yosys also infers a memory from
+  an unpacked array of registers, so such arrays count against the limit
+  even though they map to flip-flops.
+- ``NUM_CORES`` is 2 (``SYN_CORES``), and the synthesis targets run one
+  design at a time even under ``make -j``.
 
 Constraints
 -----------
@@ -66,151 +71,129 @@ The maximum delays leave the SoC side 30% of the period for its own logic and
 wires. The minimum delays stand for a clock-to-output time and a short wire
 outside the block. There are no timing exceptions.
 
+The same file constrains a unit synthesized alone. There the port budgets
+are only a stand-in for the neighbouring units, so a unit's worst slack is
+often a port path. The paths between units are timed at the top level
+against the units' own timing models, as described below.
+
 Before placement we time with ideal clocks and ideal input drivers, so the
 unbuffered reset net does not show up as a slow path. ``syn/timing.tcl``
-lists the worst paths overall, the worst register-to-register paths and the
-combinational paths from inputs to outputs. The last list matters at the top
-level, where such a path adds to the paths of the unit on the other side.
+lists the worst paths overall, the worst register-to-register paths, the
+combinational paths from inputs to outputs and every failing path.
 
-Full-size synthesis
--------------------
+Hierarchical synthesis
+----------------------
 
-``make synth`` synthesizes ``bz_top`` at full size with ``bz_pe`` as a
-separate module that is mapped once. Flat, the array alone would be over six
-million cells. The slang front end elaborates every instance into a module of
-its own, so marking ``bz_pe`` to be kept would still map 256 copies. We
-therefore read the top with ``bz_pe`` as a black box and synthesize the PE on
-its own from the same configuration. The two netlists together form the
-hierarchical netlist (``build/syn/bz_top_full.v``). The PE is timed alone and
-written out as a timing model (``write_timing_model``), and the top level is
-timed against that model.
+Flat, the full-size block is over six million cells, and a flat run of the
+top without the PEs had not finished technology mapping after 38 minutes.
+``make synth`` therefore builds the block unit by unit:
 
-``make synth`` stops at the memory check today, because ``bz_ppu`` at full
-size infers a 27,648-bit and a 16,384-bit memory that are not macros. We ran
-the rest of the flow with the limit raised
-(``make synth SYNTH_MEMORY_MAX_BITS=1048576``).
+#. every unit of ``bz_top`` and the PE are synthesized alone;
+#. ``bz_arr`` is synthesized with ``bz_pe`` as a black box;
+#. ``bz_top`` is synthesized with all its units as black boxes, which leaves
+   only wiring;
+#. each design is timed with OpenSTA against the timing models of its black
+   boxes and then written out as a timing model itself
+   (``write_timing_model``).
 
-.. list-table::
-   :header-rows: 1
+slang elaborates every instance into a module of its own, so a module kept in
+a flat run would still be mapped once per instance. Reading the parent with
+the unit as a black box maps the unit once. Yosys writes the black box's
+parameters onto each instance, and the OpenSTA netlist reader refuses them,
+so timing reads a copy of the netlist without them (``timing.v``).
 
-   * - Design
-     - Cells
-     - Worst slack at WC
-     - Register to register
-   * - ``bz_pe``
-     - 24,800 (one macro)
-     - +419 ps
-     - +682 ps
-   * - ``bz_top`` without the PEs
-     - not finished
-     - not finished
-     - not finished
+A timing model holds, for every port, the setup and hold checks to the
+unit's registers, the clock-to-output delay and any combinational arc from
+an input. At the top level the paths between units are therefore timed
+through the units' own logic. For every unit output that a combinational arc
+reaches, ``syn/timing.tcl`` lists the worst path through it, its slack and the
+number of arcs it crosses. A path that crosses two or more arcs is a chain
+through several units.
 
-The top-level run reached technology mapping after 13 minutes with 661,047
-generic gates (the PEs excluded), a peak of 2.6 GB in Yosys and 1.2 GB in
-ABC. ABC had not finished after a further 25 minutes, when this note was
-written, so the top level has no cell count or slack yet.
+``syn/summary.sh`` prints each design's own cells, its cells with the black
+boxes counted in full, and its worst slack. ``make synth`` prints it for the
+whole block. ``make synth BZ_SIZE=small`` builds the reduced block the same
+way, and ``make synth BZ_DESIGN=<unit>`` builds one unit and the units below
+it.
 
-Per-unit synthesis
-------------------
+Results
+-------
 
-``make synth BZ_DESIGN=<unit> BZ_SIZE=small`` gives each unit's cell count and
-slow-corner slack before placement. Cells include the macros. Slacks are in
-ps.
+Slacks are in ps at the slow corner before placement, with the port budgets
+above. Cells include the macros. A unit's own figures come from
+``make synth BZ_DESIGN=<unit>``, which ``make synth`` runs for every unit.
 
-.. list-table::
+.. list-table:: Full size, ``make synth``
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Macros
      - Worst slack
      - Register to register
      - Worst path
    * - ``bz_csr``
-     - 6,941
-     - 0
-     - +609
-     - +1,040
-     - i_count_glb to inc_r
+     - 6,687
+     - +588
+     - +1,044
+     - ``rst_n`` to ``o_apb_pready``
    * - ``bz_cmd``
-     - 25,906
-     - 0
-     - +362
-     - +720
-     - i_ctrl to u_fetch.fetch_addr_r
+     - 26,234
+     - +349
+     - +743
+     - ``i_ctrl`` to ``u_fetch.fetch_addr_r``
    * - ``bz_dma``
-     - 107,888
-     - 32
-     - +254
-     - +714
-     - i_rec_valid to o_store_ready
-   * - ``bz_dma_rd``
-     - 51,085
-     - 32
-     - +380
-     - +880
-     - i_flush to o_load_ready
-   * - ``bz_dma_wr``
-     - 54,793
-     - 0
-     - +243
-     - +761
-     - i_rec_valid to o_store_ready
-   * - ``bz_feed``
-     - 50,414
-     - 0
-     - +403
-     - +535
-     - i_glb_if_ready to u_ifmap.addr_r
+     - 107,578
+     - +231
+     - +721
+     - ``i_flush`` to ``o_load_ready``
    * - ``bz_glb``
-     - 27,231
-     - 4
-     - +351
-     - +1,198
-     - i_req_valid to o_req_ready
+     - 197,209
+     - +67
+     - +936
+     - ``rst_n`` and ``i_req`` to ``o_req_ready``
+   * - ``bz_feed``
+     - 51,171
+     - +612
+     - +612
+     - ``u_ifmap.u_cmd_queue`` to ``u_ifmap.start_off_r``
    * - ``bz_noc``
-     - 37,980
-     - 0
-     - +563
-     - +963
-     - i_row_filter_ready to o_row_filter_valid
+     - 127,894
+     - +424
+     - +703
+     - ``i_row_filter_ready`` to ``o_row_filter_valid``
+   * - ``bz_seq``
+     - 40,939
+     - +454
+     - +582
+     - register to ``o_filter_cmd_valid``
+   * - ``bz_ppu``
+     - not finished
+     - not finished
+     - not finished
+     -
    * - ``bz_pe``
      - 24,800
-     - 1
      - +419
      - +682
-     - i_cfg to chain_words_r
-   * - ``bz_ppu``
-     - 127,487
-     - 0
-     - +82
-     - +491
-     - i_psum to col_q_r and col_x_r
-   * - ``bz_seq``
-     - 40,717
-     - 0
-     - +464
-     - +607
-     - register to o_ppu_cmd_valid
+     - ``i_cfg`` to ``chain_words_r``
+   * - ``bz_arr`` with 256 PE models
+     - 289,118
+     - +203
+     - +203
+     - row stage to ``u_pe.i_if_valid``
 
-Every unit meets 1,876 ps before placement. We note the following:
+``bz_arr`` holds 288,862 cells of its own (the 16 row stages and the event
+counters) and the 256 PEs, so the array is 6,637,662 cells in all.
+``bz_glb`` at full size infers its per-bank write-data registers as a memory
+of 8,192 bits, so its figures come from a run with the limit raised
+(``SYNTH_MEMORY_MAX_BITS=8192``). The registers are flip-flops either way.
 
-- ``bz_ppu`` stops at the memory check. Its command slots (``cmd_r``, two
-  entries of 3,456 bits) and the parameter store in ``bz_ppu_param``
-  (``store_r``) are inferred as memories above 4,096 bits. The figures above
-  come from a run with the limit raised to 8,192 bits
-  (``SYNTH_MEMORY_MAX_BITS=8192``) and only serve to size the unit.
-- ``bz_ppu`` has the least margin. The column counters ``col_x_r`` and
-  ``col_q_r`` are updated from ``i_psum`` in the cycle it arrives, which
-  leaves 82 ps before any wire delay.
-- ``bz_dma``, ``bz_feed``, ``bz_ppu`` and ``bz_seq`` are above 40,000 cells
-  in the reduced build, because none of them scales with the array.
-- Several units have combinational paths from inputs to outputs
-  (``bz_glb`` from ``i_req_valid`` to ``o_req_ready``, ``bz_noc`` from
-  ``i_row_filter_ready`` to ``o_row_filter_valid``, ``bz_dma`` from
-  ``i_rec_valid`` to ``o_store_ready`` and from ``i_flush`` to
-  ``o_load_ready``, ``bz_csr`` from ``rst_n`` to ``o_apb_pready``).
+In ``bz_arr`` the worst path runs from a register of a row stage through the
+column-tag match of ``o_pe_if_valid`` (947 ps) into the PE, whose
+``i_if_valid`` has a setup time of 726 ps in the PE's model. It meets timing
+with 203 ps before wires, and it fans out to the 16 PEs of the row.
+
+The reduced build has not been measured again on this RTL.
 
 Layout
 ------
@@ -224,10 +207,9 @@ database and its extracted parasitics and passes a unit when:
 - setup and hold slack are not negative at ``WC`` or at ``BC``.
 
 Each unit is synthesized first, and a unit of 40,000 cells or more is not
-laid out and counts as a failure. Today that holds for ``bz_dma``,
-``bz_feed``, ``bz_ppu`` and ``bz_seq``, so ``make pnr`` fails until they are
-made smaller or split. ``bz_arr`` is not in the list, because its 16 PEs are
-far past the limit. Its PE is laid out on its own.
+laid out and counts as a failure, so ``make pnr`` fails until every unit in
+the list is below the limit. ``bz_arr`` is not in the list, because its 16
+PEs are far past the limit. Its PE is laid out on its own.
 
 .. list-table::
    :header-rows: 1
