@@ -103,9 +103,10 @@ Configuration
 
 ``bz_pe_cfg_t`` and ``bz_pe_fcfg_t`` each have a queue of two, the pass in
 compute and the next one. The k-th entries of both belong to the same pass.
-Both readies are registers. On the way into the queue the PE computes
-``npos ce``, ``U ce``, ``S ce - 1`` and ``f p4`` once, so the loops need no
-multiplier.
+Both readies are registers. The sequencer forms the products ``npos ce``,
+``U ce``, ``S ce`` and ``f p4`` once per pass and sends them in
+``bz_pass_cfg_t``, so the 256 PEs hold no multiplier. An assertion compares
+each product with its factors when a pass enters the queue.
 
 A pass leaves both queues when its last MAC issues. A pass in which the PE is
 not in use (``active`` and ``through`` clear) leaves them at once. A
@@ -253,6 +254,12 @@ and array events with the reference.
      - eight passes back to back at row 0 and again at row 7, with every
        input present and no backpressure, chain words exactly ``S ce K``
        cycles apart across pass boundaries
+   * - ``pe_shapes_head``, ``pe_shapes_row``
+     - ten directed passes at row 0 and at row 9 with random gaps and stalls:
+       11x11 stride 4 over 227 positions (INT8, 4-bit and depthwise), 10
+       taps at stride 3, woven groups at the scratchpad limits (``ce`` 2 with
+       ``S`` 7, ``ce`` 8 with ``S`` 1 and 2, ``ce`` 4), 4-bit weights filling
+       the 512-byte block, depthwise stride 2
    * - ``pe_straddle``
      - the three shapes above that straddle positions, expected to fail until
        the legality rule excludes them
@@ -288,6 +295,9 @@ The last run with ``BZ_SEED`` 1 gave these results.
    * - ``pe_rate``
      - pass, no word off the ``S ce K`` spacing
      - 1,216 (608 at each row)
+   * - ``pe_shapes_head``
+     - pass
+     - 865
    * - ``pe_straddle``
      - known failure, the PE stops on all three shapes
      - 4 of 18

@@ -9,10 +9,10 @@ import numpy as np
 from onnx import TensorProto, helper, numpy_helper
 
 import check_conv
-from check_conv import (BUILDS, DATA_SEED, FLAG_W4, OP_CONV, OP_DWCONV, PARAM_ADDR, WEIGHT_ADDR,
-                        IFMAP_ADDR, OUT_ADDR, folding_text, layer_descriptor, pack_ifmap,
-                        pack_params, pack_weights, pack_weights_dw, pack_weights_w4, qlinear_conv,
-                        read_output, run, scales)
+from check_conv import (BUILDS, DATA_SEED, FLAG_W4, IFMAP_ADDR, OP_CONV, OP_DWCONV, PARAM_ADDR,
+                        WEIGHT_ADDR, folding_text, layer_descriptor, pack_ifmap, pack_params,
+                        pack_weights, pack_weights_dw, pack_weights_w4, qlinear_conv, read_output,
+                        run, scales)
 
 FLAG_RESIDUAL = 1 << 19
 FLAG_POOL = 1 << 20
@@ -29,9 +29,10 @@ def max_pool(y, shape):
     window, stride, pad = shape["pool_window"], shape["pool_stride"], shape["pool_pad"]
     node = helper.make_node("MaxPool", ["y"], ["z"], kernel_shape=[window, window],
                             strides=[stride, stride], pads=[pad] * 4)
-    graph = helper.make_graph([node], "max_pool",
-                              [helper.make_tensor_value_info("y", TensorProto.INT8, list(y.shape))],
-                              [helper.make_tensor_value_info("z", TensorProto.INT8, pooled_shape(y, shape))])
+    graph = helper.make_graph(
+        [node], "max_pool",
+        [helper.make_tensor_value_info("y", TensorProto.INT8, list(y.shape))],
+        [helper.make_tensor_value_info("z", TensorProto.INT8, pooled_shape(y, shape))])
     return run(graph, {"y": y})
 
 
@@ -50,8 +51,8 @@ def average_pool(y, shape):
 def qlinear_add(a, b):
     unit = numpy_helper.from_array(np.array(1.0, dtype=np.float32), "unit")
     zero = numpy_helper.from_array(np.array(0, dtype=np.int8), "zero")
-    node = helper.make_node("QLinearAdd", ["a", "unit", "zero", "b", "unit", "zero", "unit", "zero"],
-                            ["c"], domain="com.microsoft")
+    inputs = ["a", "unit", "zero", "b", "unit", "zero", "unit", "zero"]
+    node = helper.make_node("QLinearAdd", inputs, ["c"], domain="com.microsoft")
     graph = helper.make_graph(
         [node], "qlinear_add",
         [helper.make_tensor_value_info("a", TensorProto.INT8, list(a.shape)),
@@ -96,8 +97,10 @@ def check_shape(lib, label, shape, rng, kind):
     x = rng.integers(-128, 128, size=(1, c, h, w), dtype=np.int8)
     wt = rng.integers(-weight_max, weight_max, size=(m, 1 if depthwise else c, r_size, s_size),
                       dtype=np.int8)
-    bias = rng.integers(-20000, 20000, size=m, dtype=np.int32)
     terms = r_size * s_size * (1 if depthwise else c)
+    # Bias within the spread of the sums, so that 4-bit layers do not saturate
+    bias_bound = int(min(20000, 128 * weight_max * np.sqrt(terms) / 3))
+    bias = rng.integers(-bias_bound, bias_bound, size=m, dtype=np.int32)
     x_scale, w_scale, y_scale, mult, shift = scales(rng, m, terms, weight_max)
 
     # Descriptor from the mapper

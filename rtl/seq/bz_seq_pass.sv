@@ -3,6 +3,7 @@ module bz_seq_pass
   import bz_pkg::*;
   import bz_desc_pkg::*;
   import bz_noc_pkg::*;
+  import bz_ppu_pkg::*;
   import bz_seq_pkg::*;
 #(
     parameter int COUNT_WIDTH = 12,
@@ -20,6 +21,10 @@ module bz_seq_pass
     input bz_layer_t                    i_layer,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [ COUNT_WIDTH-1:0] i_c4,
+    // M4 is at most 1024, one bit below the count width.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      [ COUNT_WIDTH-1:0] i_m4,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [ COUNT_WIDTH-1:0] i_groups,
     input logic      [ COUNT_WIDTH-1:0] i_blocks,
     input logic      [WBLK_WORDS_W-1:0] i_block_words,
@@ -33,7 +38,12 @@ module bz_seq_pass
     input glb_size_t                    i_obuf_size,
     input logic                         i_idouble,
     input logic                         i_odouble,
-    input logic      [  PAIR_WIDTH-1:0] i_tile_rows_u,
+    input logic      [       IMG_W-1:0] i_total_rows,
+    input logic      [       IMG_W-1:0] i_pool_f,
+    input logic      [       IMG_W-1:0] i_pool_pitch,
+    input glb_size_t                    i_conv_size,
+    input glb_size_t                    i_conv_pitch,
+    input logic                         i_rdouble,
     input logic      [ COUNT_WIDTH-1:0] i_early_blocks,
     input logic                         i_weight_split,
     input logic                         i_ifmap_split,
@@ -52,6 +62,7 @@ module bz_seq_pass
     output logic [TILE_WIDTH-1:0] o_tile,
     output logic [LOAD_WIDTH-1:0] o_filter_need,  // load completions before the weights are in
     output logic [LOAD_WIDTH-1:0] o_ifmap_need,  // and before the ifmap rows are in
+    output logic [LOAD_WIDTH-1:0] o_ppu_need,  // and before the parameters and residual are in
     output logic [PAIR_WIDTH-1:0] o_vpass,
 
     // TILE MARKS
@@ -75,6 +86,8 @@ module bz_seq_pass
     ST_PAIR_STEP_WAIT,
     ST_OUT_PITCH,
     ST_OUT_PITCH_WAIT,
+    ST_POOL_PITCH,
+    ST_POOL_PITCH_WAIT,
     ST_TILE_SET,
     ST_VSTART,
     ST_WALK,
@@ -82,6 +95,7 @@ module bz_seq_pass
     ST_MERGE,
     ST_PUSH,
     ST_NEXT,
+    ST_POOL,
     ST_MARK,
     ST_DONE
   } state_e;
@@ -91,122 +105,134 @@ module bz_seq_pass
   localparam int COL_HALF = MAX_COLS / 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  bz_desc_t                                       desc;
+  bz_desc_t desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  state_e                                         state_r;
+  state_e state_r;
 
   // TILE STATE
-  logic         [ TILE_WIDTH-1:0]                 tile_r;
-  logic         [  ROW_WIDTH-1:0]                 e0_r;
-  logic         [  ROW_WIDTH-1:0]                 h0_r;
-  logic                                           tile_busy;
-  logic         [  ROW_WIDTH-1:0]                 rows_out;
-  logic         [  ROW_WIDTH-1:0]                 span;
-  logic         [  ROW_WIDTH-1:0]                 y_lo;
-  logic         [  ROW_WIDTH-1:0]                 y_hi;
-  logic         [  ROW_WIDTH-1:0]                 rows_in;
-  logic                                           tile_last;
-  glb_size_t                                      group_pitch_r;
-  glb_size_t                                      pair_step_r;
-  glb_size_t                                      out_pitch_r;
-  glb_size_t                                      out_block_r;
-  glb_addr_t                                      ibuf_r;
-  glb_addr_t                                      obuf_r;
-  logic         [ PASS_WIDTH-1:0]                 passes_r;
-  logic         [COUNT_WIDTH-1:0]                 early_loads;
-  logic         [COUNT_WIDTH-1:0]                 first_tile_loads;
-  logic         [COUNT_WIDTH-1:0]                 late_loads;
-  logic         [COUNT_WIDTH-1:0]                 last_block;
+  logic [TILE_WIDTH-1:0] tile_r;
+  logic [ROW_WIDTH-1:0] p0_r;  // first tile row, pooled with POOL
+  logic [ROW_WIDTH-1:0] e0_r;
+  logic [ROW_WIDTH-1:0] h0_r;
+  logic [ROW_WIDTH-1:0] tile_rows;
+  logic top_pad;
+  glb_size_t pool_pitch_r;  // pooled group pitch of the tile
+  glb_addr_t rbuf_r;
+  logic residual_loads;
+  logic tile_busy;
+  logic [ROW_WIDTH-1:0] rows_out;
+  logic [ROW_WIDTH-1:0] span;
+  logic [ROW_WIDTH-1:0] y_lo;
+  logic [ROW_WIDTH-1:0] y_hi;
+  logic [ROW_WIDTH-1:0] rows_in;
+  logic tile_last;
+  glb_size_t group_pitch_r;
+  glb_size_t pair_step_r;
+  glb_size_t out_pitch_r;
+  glb_size_t out_block_r;
+  glb_addr_t ibuf_r;
+  glb_addr_t obuf_r;
+  logic [PASS_WIDTH-1:0] passes_r;
+  logic [COUNT_WIDTH-1:0] early_loads;
+  logic [COUNT_WIDTH-1:0] first_tile_loads;
+  logic [COUNT_WIDTH-1:0] late_loads;
+  logic [COUNT_WIDTH-1:0] last_block;
 
   // TILE PRODUCTS
-  logic                                           mul_start;
-  logic         [MUL_A_WIDTH-1:0]                 mul_a;
-  logic         [MUL_B_WIDTH-1:0]                 mul_b;
-  logic                                           mul_busy;
-  logic         [MUL_A_WIDTH-1:0]                 product;
+  logic mul_start;
+  logic [MUL_A_WIDTH-1:0] mul_a;
+  logic [MUL_B_WIDTH-1:0] mul_b;
+  logic mul_busy;
+  logic [MUL_A_WIDTH-1:0] product;
 
   // LOOP COUNTERS
-  logic         [ PAIR_WIDTH-1:0]                 vpass_r;
-  glb_size_t                                      vpass_offset_r;
-  logic         [      IMG_W-1:0]                 width_pos_r;
+  logic [PAIR_WIDTH-1:0] vpass_r;
+  glb_size_t vpass_offset_r;
+  logic [IMG_W-1:0] width_pos_r;
 
   // PAIR ITERATOR
-  logic         [COUNT_WIDTH-1:0]                 pair_g_r;
-  logic         [COUNT_WIDTH-1:0]                 pair_stored_r;  // first stored group, g ce
-  logic         [   KERNEL_W-1:0]                 pair_r_r;
-  glb_size_t                                      pair_addr_r;
+  logic [COUNT_WIDTH-1:0] pair_g_r;
+  logic [COUNT_WIDTH-1:0] pair_stored_r;  // first stored group, g ce
+  logic [KERNEL_W-1:0] pair_r_r;
+  glb_size_t pair_addr_r;
 
   // JOB ITERATOR AND HORIZONTAL PASS START
-  logic         [  ROW_WIDTH-1:0]                 job_e_r;
-  logic         [  ROW_WIDTH-1:0]                 job_eu_r;
-  logic         [COUNT_WIDTH-1:0]                 job_b_r;
-  glb_size_t                                      job_waddr_r;
-  glb_size_t                                      job_obase_r;
-  glb_size_t                                      job_oaddr_r;
-  logic         [COUNT_WIDTH-1:0]                 job_group_r;
-  logic         [  ROW_WIDTH-1:0]                 start_e_r;
-  logic         [  ROW_WIDTH-1:0]                 start_eu_r;
-  logic         [COUNT_WIDTH-1:0]                 start_b_r;
-  glb_size_t                                      start_waddr_r;
-  glb_size_t                                      start_obase_r;
-  glb_size_t                                      start_oaddr_r;
-  logic         [COUNT_WIDTH-1:0]                 start_group_r;
+  logic [ROW_WIDTH-1:0] job_e_r;
+  logic [ROW_WIDTH-1:0] job_eu_r;
+  logic [COUNT_WIDTH-1:0] job_b_r;
+  glb_size_t job_waddr_r;
+  glb_size_t job_gaddr_r;  // depthwise group in the tile buffer
+  glb_size_t job_obase_r;
+  glb_size_t job_oaddr_r;
+  logic [COUNT_WIDTH-1:0] job_group_r;
+  logic [ROW_WIDTH-1:0] start_e_r;
+  logic [ROW_WIDTH-1:0] start_eu_r;
+  logic [COUNT_WIDTH-1:0] start_b_r;
+  glb_size_t start_waddr_r;
+  glb_size_t start_gaddr_r;
+  glb_size_t start_obase_r;
+  glb_size_t start_oaddr_r;
+  logic [COUNT_WIDTH-1:0] start_group_r;
 
   // PASS UNDER CONSTRUCTION
-  logic         [  ROW_CNT_W-1:0]                 walk_r;
-  logic                                           begin_pass;
-  logic                                           next_pass;
-  logic                                           hpass_end;
-  logic                                           rewind_jobs;
-  logic                                           first_vpass;
-  logic                                           walk_done;
-  logic         [COUNT_WIDTH-1:0]                 pair_next_g;
-  logic         [COUNT_WIDTH-1:0]                 job_next_b;
-  logic                                           row_take;
-  logic                                           col_take;
-  bz_rows_cfg_t                                   rows_cfg_r;
-  bz_col_cfg_t  [   MAX_COLS-1:0]                 cols_cfg_r;
-  logic         [   MAX_COLS-1:0][GLB_ADDR_W-1:0] out_addr_r;
-  logic         [   MAX_COLS-1:0][GLB_ADDR_W-1:0] param_addr_r;
-  logic         [   MAX_COLS-1:0][   GROUP_W-1:0] group_r;
-  logic         [   MAX_COLS-1:0][    MBLK_W-1:0] col_block_r;
-  logic         [   MAX_ROWS-1:0]                 row_mask_r;
-  logic         [   MAX_COLS-1:0]                 col_mask_r;
-  logic         [  ROW_CNT_W-1:0]                 rows_used_r;
-  logic         [  COL_CNT_W-1:0]                 cols_used_r;
-  logic         [    GROUP_W-1:0]                 g_lo_r;
-  logic         [    GROUP_W-1:0]                 g_hi_r;
-  logic         [COUNT_WIDTH-1:0]                 stored_hi_r;
-  glb_size_t                                      g_base_r;
-  logic         [   KERNEL_W-1:0]                 r_min_r;
-  logic         [   KERNEL_W-1:0]                 r_max_r;
-  logic         [  ROW_WIDTH-1:0]                 e_first_r;
-  logic         [  ROW_WIDTH-1:0]                 e_last_r;
-  logic         [  ROW_WIDTH-1:0]                 eu_first_r;
-  logic         [  ROW_WIDTH-1:0]                 eu_last_r;
-  logic         [COUNT_WIDTH-1:0]                 b_first_r;
-  glb_size_t                                      w_first_r;
-  logic         [COUNT_WIDTH-1:0]                 b_last_r;
-  logic                                           wrapped;
-  logic                                           last_vpass_r;
+  logic [ROW_CNT_W-1:0] walk_r;
+  logic begin_pass;
+  logic next_pass;
+  logic hpass_end;
+  logic rewind_jobs;
+  logic first_vpass;
+  logic walk_done;
+  logic [COUNT_WIDTH-1:0] pair_next_g;
+  logic [COUNT_WIDTH-1:0] job_next_b;
+  logic row_take;
+  logic col_take;
+  bz_rows_cfg_t rows_cfg_r;
+  bz_col_cfg_t [MAX_COLS-1:0] cols_cfg_r;
+  glb_addr_t out_first_r;  // output word of column 0
+  glb_addr_t block_first_r;  // row 0 of column 0's block
+  logic [GROUP_W-1:0] group_first_r;
+  logic [MAX_COLS-1:0][MBLK_W-1:0] col_block_r;
+  logic [MAX_ROWS-1:0] row_mask_r;
+  logic [MAX_COLS-1:0] col_mask_r;
+  logic [ROW_CNT_W-1:0] rows_used_r;
+  logic [COL_CNT_W-1:0] cols_used_r;
+  logic [GROUP_W-1:0] g_lo_r;
+  logic [GROUP_W-1:0] g_hi_r;
+  logic [COUNT_WIDTH-1:0] stored_hi_r;
+  glb_size_t g_base_r;
+  logic [KERNEL_W-1:0] r_min_r;
+  logic [KERNEL_W-1:0] r_max_r;
+  logic [ROW_WIDTH-1:0] e_first_r;
+  logic [ROW_WIDTH-1:0] e_last_r;
+  logic [ROW_WIDTH-1:0] eu_first_r;
+  logic [ROW_WIDTH-1:0] eu_last_r;
+  logic [COUNT_WIDTH-1:0] b_first_r;
+  glb_size_t w_first_r;
+  logic [COUNT_WIDTH-1:0] b_last_r;
+  logic wrapped;
+  logic last_vpass_r;
+  logic depthwise;
 
   // ROW INTERVALS
-  logic                                           whole_tile;
-  logic         [      IMG_W-1:0]                 low_lo_r;
-  logic         [      IMG_W-1:0]                 low_hi_r;
-  logic         [      IMG_W-1:0]                 high_lo_r;
-  logic         [      IMG_W-1:0]                 high_hi_r;
-  logic                                           high_used_r;
-  logic         [            1:0][     IMG_W-1:0] h_lo_r;
-  logic         [            1:0][     IMG_W-1:0] h_hi_r;
+  logic whole_tile;
+  logic [IMG_W-1:0] low_lo_r;
+  logic [IMG_W-1:0] low_hi_r;
+  logic [IMG_W-1:0] high_lo_r;
+  logic [IMG_W-1:0] high_hi_r;
+  logic high_used_r;
+  logic [1:0][IMG_W-1:0] h_lo_r;
+  logic [1:0][IMG_W-1:0] h_hi_r;
 
-  logic                                           push_ready;
-  logic         [      IMG_W-1:0]                 width_len;
-  glb_addr_t                                      weight_addr;
-  glb_addr_t                                      psum0;
-  glb_addr_t                                      psum1;
+  logic push_ready;
+  logic [IMG_W-1:0] width_len;
+  glb_addr_t weight_addr;
+  glb_addr_t psum0;
+  glb_addr_t psum1;
+  logic [1:0] ce_log;  // ce is 1, 2, 4 or 8
+  logic [F_P4_W-1:0] f_p4;
 
   assign desc = i_layer.desc;
+  assign depthwise = (desc.opcode == OP_DWCONV);
 
   // Multiplies by p4 or U, both 1 to 4.
   function automatic glb_size_t times_small(glb_size_t value, logic [2:0] factor);
@@ -222,24 +248,32 @@ module bz_seq_pass
   bz_seq_tile #(
       .ROW_WIDTH(ROW_WIDTH)
   ) u_tile (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .i_start   (state_r == ST_TILE),
-      .i_e0      (e0_r),
-      .i_h0      (h0_r),
-      .i_e       (ROW_WIDTH'(desc.e)),
-      .i_h       (ROW_WIDTH'(desc.h)),
-      .i_tile_h  (ROW_WIDTH'(desc.tile_h)),
-      .i_u       (desc.u),
-      .i_r       (desc.r),
-      .i_pad_top (desc.pad_top),
-      .o_busy    (tile_busy),
-      .o_rows_out(rows_out),
-      .o_span    (span),
-      .o_y_lo    (y_lo),
-      .o_y_hi    (y_hi),
-      .o_rows_in (rows_in),
-      .o_last    (tile_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_start      (state_r == ST_TILE),
+      .i_p0         (p0_r),
+      .i_total      (ROW_WIDTH'(i_total_rows)),
+      .i_e          (ROW_WIDTH'(desc.e)),
+      .i_h          (ROW_WIDTH'(desc.h)),
+      .i_tile_h     (ROW_WIDTH'(desc.tile_h)),
+      .i_u          (desc.u),
+      .i_r          (desc.r),
+      .i_pad_top    (desc.pad_top),
+      .i_pool       (desc.flags.pool),
+      .i_pool_window(desc.pool_window[1:0]),
+      .i_pool_stride(desc.pool_stride),
+      .i_pool_pad   (desc.pool_pad),
+      .o_busy       (tile_busy),
+      .o_e0         (e0_r),
+      .o_h0         (h0_r),
+      .o_rows_out   (rows_out),
+      .o_span       (span),
+      .o_y_lo       (y_lo),
+      .o_y_hi       (y_hi),
+      .o_rows_in    (rows_in),
+      .o_tile_rows  (tile_rows),
+      .o_top_pad    (top_pad),
+      .o_last       (tile_last)
   );
 
   always_comb begin
@@ -261,6 +295,11 @@ module bz_seq_pass
         mul_start = 1'b1;
         mul_a     = MUL_A_WIDTH'(rows_out);
         mul_b     = MUL_B_WIDTH'(i_opitch);
+      end
+      ST_POOL_PITCH: begin
+        mul_start = 1'b1;
+        mul_a     = MUL_A_WIDTH'(tile_rows);
+        mul_b     = MUL_B_WIDTH'(i_pool_pitch);
       end
       default: ;
     endcase
@@ -287,7 +326,7 @@ module bz_seq_pass
   assign push_ready = i_filter_ready && i_ifmap_ready && i_psum_ready
                    && (!last_vpass_r || i_ppu_ready);
   assign o_push = (state_r == ST_PUSH) && push_ready;
-  assign o_push_ppu = o_push && last_vpass_r;
+  assign o_push_ppu = (o_push && last_vpass_r) || (state_r == ST_POOL && i_ppu_ready);
   assign o_mark_valid = (state_r == ST_MARK);
   assign o_done = (state_r == ST_DONE);
 
@@ -304,14 +343,23 @@ module bz_seq_pass
         ST_PAIR_STEP:        state_r <= ST_PAIR_STEP_WAIT;
         ST_PAIR_STEP_WAIT:   if (!mul_busy) state_r <= ST_OUT_PITCH;
         ST_OUT_PITCH:        state_r <= ST_OUT_PITCH_WAIT;
-        ST_OUT_PITCH_WAIT:   if (!mul_busy) state_r <= ST_TILE_SET;
+        ST_OUT_PITCH_WAIT:   if (!mul_busy) state_r <= ST_POOL_PITCH;
+        ST_POOL_PITCH:       state_r <= ST_POOL_PITCH_WAIT;
+        ST_POOL_PITCH_WAIT:  if (!mul_busy) state_r <= ST_TILE_SET;
         ST_TILE_SET:         state_r <= ST_VSTART;
         ST_VSTART:           state_r <= ST_WALK;
         ST_WALK:             if (walk_done) state_r <= ST_SPAN;
         ST_SPAN:             state_r <= ST_MERGE;
         ST_MERGE:            state_r <= ST_PUSH;
         ST_PUSH:             if (push_ready) state_r <= ST_NEXT;
-        ST_NEXT:             state_r <= next_pass ? ST_WALK : ST_MARK;
+        ST_NEXT: begin
+          if (next_pass) begin
+            state_r <= ST_WALK;
+          end else begin
+            state_r <= desc.flags.pool ? ST_POOL : ST_MARK;
+          end
+        end
+        ST_POOL:             if (i_ppu_ready) state_r <= ST_MARK;
         ST_MARK: begin
           if (i_mark_ready) begin
             state_r <= tile_last ? ST_DONE : ST_TILE;
@@ -327,22 +375,19 @@ module bz_seq_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tile_r   <= '0;
-      e0_r     <= '0;
-      h0_r     <= '0;
+      p0_r     <= '0;
       passes_r <= '0;
     end else if (state_r == ST_IDLE) begin
       tile_r   <= '0;
-      e0_r     <= '0;
-      h0_r     <= '0;
+      p0_r     <= '0;
       passes_r <= '0;
     end else begin
-      if (o_push_ppu) begin
+      if (o_push && last_vpass_r) begin
         passes_r <= passes_r + 1'b1;
       end
       if (state_r == ST_MARK && i_mark_ready) begin
         tile_r <= tile_r + 1'b1;
-        e0_r   <= e0_r + ROW_WIDTH'(desc.tile_h);
-        h0_r   <= h0_r + ROW_WIDTH'(i_tile_rows_u);
+        p0_r   <= p0_r + ROW_WIDTH'(desc.tile_h);
       end
     end
   end
@@ -355,13 +400,21 @@ module bz_seq_pass
     if (state_r == ST_PAIR_STEP_WAIT && !mul_busy) begin
       pair_step_r <= GLB_SIZE_W'(product);
     end
+    // A pooled tile buffer keeps room for crows rows per group.
     if (state_r == ST_OUT_PITCH_WAIT && !mul_busy) begin
-      out_pitch_r <= GLB_SIZE_W'(product);
+      out_pitch_r <= desc.flags.pool ? i_conv_pitch : GLB_SIZE_W'(product);
+    end
+    if (state_r == ST_POOL_PITCH_WAIT && !mul_busy) begin
+      pool_pitch_r <= GLB_SIZE_W'(product);
     end
     if (state_r == ST_TILE_SET) begin
       out_block_r <= times_small(out_pitch_r, desc.p4);
       ibuf_r      <= desc.glb_ifmap.base[GLB_ADDR_W-1:0];
       obuf_r      <= desc.glb_out.base[GLB_ADDR_W-1:0];
+      rbuf_r      <= desc.glb_resid.base[GLB_ADDR_W-1:0];
+      if (i_rdouble && tile_r[0]) begin
+        rbuf_r <= GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size));
+      end
       if (i_idouble && tile_r[0]) begin
         ibuf_r <= GLB_ADDR_W'(desc.glb_ifmap.base + DIM_W'(i_ibuf_size));
       end
@@ -402,6 +455,7 @@ module bz_seq_pass
       start_eu_r    <= '0;
       start_b_r     <= '0;
       start_waddr_r <= '0;
+      start_gaddr_r <= '0;
       start_obase_r <= '0;
       start_oaddr_r <= '0;
       start_group_r <= '0;
@@ -410,6 +464,7 @@ module bz_seq_pass
       start_eu_r    <= job_eu_r;
       start_b_r     <= job_b_r;
       start_waddr_r <= job_waddr_r;
+      start_gaddr_r <= job_gaddr_r;
       start_obase_r <= job_obase_r;
       start_oaddr_r <= job_oaddr_r;
       start_group_r <= job_group_r;
@@ -434,20 +489,18 @@ module bz_seq_pass
 
   always_ff @(posedge clk) begin
     if (begin_pass) begin
-      walk_r       <= '0;
-      rows_cfg_r   <= '0;
-      cols_cfg_r   <= '0;
-      out_addr_r   <= '0;
-      param_addr_r <= '0;
-      group_r      <= '0;
-      col_block_r  <= '0;
-      row_mask_r   <= '0;
-      col_mask_r   <= '0;
+      walk_r      <= '0;
+      rows_cfg_r  <= '0;
+      cols_cfg_r  <= '0;
+      col_block_r <= '0;
+      row_mask_r  <= '0;
+      col_mask_r  <= '0;
       if (rewind_jobs) begin
         job_e_r     <= start_e_r;
         job_eu_r    <= start_eu_r;
         job_b_r     <= start_b_r;
         job_waddr_r <= start_waddr_r;
+        job_gaddr_r <= start_gaddr_r;
         job_obase_r <= start_obase_r;
         job_oaddr_r <= start_oaddr_r;
         job_group_r <= start_group_r;
@@ -467,13 +520,17 @@ module bz_seq_pass
         rows_cfg_r[walk_r[ROW_IDX_W-1:0]].r <= pair_r_r;
         row_mask_r[walk_r[ROW_IDX_W-1:0]]   <= 1'b1;
         rows_used_r                         <= walk_r + 1'b1;
-        g_hi_r                              <= GROUP_W'(pair_g_r);
-        stored_hi_r                         <= pair_stored_r + COUNT_WIDTH'(desc.ce) - 1'b1;
+        if (!depthwise) begin
+          g_hi_r      <= GROUP_W'(pair_g_r);
+          stored_hi_r <= pair_stored_r + COUNT_WIDTH'(desc.ce) - 1'b1;
+        end
         if (walk_r == '0) begin
-          g_lo_r   <= GROUP_W'(pair_g_r);
-          g_base_r <= pair_addr_r;
-          r_min_r  <= pair_r_r;
-          r_max_r  <= pair_r_r;
+          if (!depthwise) begin
+            g_lo_r   <= GROUP_W'(pair_g_r);
+            g_base_r <= pair_addr_r;
+          end
+          r_min_r <= pair_r_r;
+          r_max_r <= pair_r_r;
         end else begin
           if (pair_r_r < r_min_r) r_min_r <= pair_r_r;
           if (pair_r_r > r_max_r) r_max_r <= pair_r_r;
@@ -491,28 +548,37 @@ module bz_seq_pass
       // jobs, e-minor
       if (col_take) begin
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].mb <= MBLK_W'(job_b_r);
+        cols_cfg_r[walk_r[COL_IDX_W-1:0]].dg <= depthwise ? GROUP_W'(job_b_r) : '0;
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].e <= IMG_W'(e0_r + job_e_r);
         col_block_r[walk_r[COL_IDX_W-1:0]] <= MBLK_W'(job_b_r);
-        out_addr_r[walk_r[COL_IDX_W-1:0]] <= GLB_ADDR_W'(obuf_r + job_oaddr_r);
-        param_addr_r[walk_r[COL_IDX_W-1:0]]    <=
-            GLB_ADDR_W'(desc.glb_param.base + DIM_W'(job_group_r));
-        group_r[walk_r[COL_IDX_W-1:0]] <= GROUP_W'(job_group_r);
         col_mask_r[walk_r[COL_IDX_W-1:0]] <= 1'b1;
         cols_used_r <= walk_r + 1'b1;
         e_last_r <= job_e_r;
         eu_last_r <= job_eu_r;
         if (walk_r == '0) begin
-          e_first_r  <= job_e_r;
+          e_first_r <= job_e_r;
           eu_first_r <= job_eu_r;
-          b_first_r  <= job_b_r;
-          w_first_r  <= job_waddr_r;
+          b_first_r <= job_b_r;
+          w_first_r <= job_waddr_r;
+          out_first_r <= GLB_ADDR_W'(obuf_r + job_oaddr_r);
+          block_first_r <= GLB_ADDR_W'(obuf_r + job_obase_r);
+          group_first_r <= GROUP_W'(job_group_r);
         end
         b_last_r <= job_b_r;
+        if (depthwise) begin
+          g_hi_r      <= GROUP_W'(job_b_r);
+          stored_hi_r <= job_b_r;
+          if (walk_r == '0) begin
+            g_lo_r   <= GROUP_W'(job_b_r);
+            g_base_r <= job_gaddr_r;
+          end
+        end
         if (job_e_r == rows_out - 1'b1) begin
           job_e_r     <= '0;
           job_eu_r    <= '0;
           job_b_r     <= job_b_r + 1'b1;
           job_waddr_r <= job_waddr_r + i_block_stride;
+          job_gaddr_r <= job_gaddr_r + pair_step_r;
           job_obase_r <= job_obase_r + out_block_r;
           job_oaddr_r <= job_obase_r + out_block_r;
           job_group_r <= job_group_r + COUNT_WIDTH'(desc.p4);
@@ -573,9 +639,23 @@ module bz_seq_pass
   assign psum0 = desc.glb_psum0.base[GLB_ADDR_W-1:0];
   assign psum1 = desc.glb_psum1.base[GLB_ADDR_W-1:0];
 
+  // PASS PRODUCTS
+  // The PEs take these products from the configuration instead of forming
+  // them each.
+  always_comb begin
+    case (desc.ce)
+      CE_W'(2): ce_log = 2'd1;
+      CE_W'(4): ce_log = 2'd2;
+      CE_W'(8): ce_log = 2'd3;
+      default:  ce_log = 2'd0;
+    endcase
+  end
+
+  assign f_p4 = F_P4_W'(times_small(GLB_SIZE_W'(width_len), desc.p4));
+
   always_comb begin
     o_ifmap_cmd                = '0;
-    o_ifmap_cmd.pass.mode      = (desc.opcode == OP_DWCONV) ? PE_MODE_DW : PE_MODE_CONV;
+    o_ifmap_cmd.pass.mode      = depthwise ? PE_MODE_DW : PE_MODE_CONV;
     o_ifmap_cmd.pass.w4        = desc.flags.w4;
     o_ifmap_cmd.pass.p4        = desc.p4;
     o_ifmap_cmd.pass.ce        = desc.ce;
@@ -586,6 +666,10 @@ module bz_seq_pass
     o_ifmap_cmd.pass.rows      = rows_used_r;
     o_ifmap_cmd.pass.cols      = cols_used_r;
     o_ifmap_cmd.pass.head_zero = (vpass_r == '0);
+    o_ifmap_cmd.pass.npos_ce   = NPOS_CE_W'(i_npos) << ce_log;
+    o_ifmap_cmd.pass.u_ce      = U_CE_W'(desc.u) << ce_log;
+    o_ifmap_cmd.pass.s_ce      = S_CE_W'(desc.s) << ce_log;
+    o_ifmap_cmd.pass.f_p4      = f_p4;
     o_ifmap_cmd.rows_cfg       = rows_cfg_r;
     for (int j = 0; j < COL_HALF; j++) begin
       o_ifmap_cmd.cols_lo[j] = cols_cfg_r[j];
@@ -627,21 +711,49 @@ module bz_seq_pass
     o_psum_cmd.wr_base = vpass_r[0] ? psum1 : psum0;
     o_psum_cmd.to_ppu  = last_vpass_r;
     o_psum_cmd.cols    = cols_used_r;
-    o_psum_cmd.words   = (IMG_W + P4_W)'(times_small(GLB_SIZE_W'(width_len), desc.p4));
+    o_psum_cmd.words   = f_p4;
   end
 
+  // The PPU expands the column addresses from column 0 and the block base.
+  // A pooled tile gets one more command after its last pass, which pools
+  // the convolution part of the tile buffer into the part behind it.
   always_comb begin
-    o_ppu_cmd             = '0;
-    o_ppu_cmd.cols        = cols_used_r;
-    o_ppu_cmd.p4          = desc.p4;
-    o_ppu_cmd.f           = width_len;
-    o_ppu_cmd.out_addr    = out_addr_r;
-    o_ppu_cmd.param_addr  = param_addr_r;
-    o_ppu_cmd.group       = group_r;
-    o_ppu_cmd.group_pitch = out_pitch_r;
-    o_ppu_cmd.m           = desc.m;
-    o_ppu_cmd.clamp_lo    = desc.clamp_lo;
-    o_ppu_cmd.clamp_hi    = desc.clamp_hi;
+    o_ppu_cmd = '0;
+    if (state_r == ST_POOL) begin
+      o_ppu_cmd.kind                 = PPU_POOL;
+      o_ppu_cmd.pool.src_base        = obuf_r;
+      o_ppu_cmd.pool.src_group_pitch = out_pitch_r;
+      o_ppu_cmd.pool.src_rows        = IMG_W'(rows_out);
+      o_ppu_cmd.pool.f               = IMG_W'(desc.f);
+      o_ppu_cmd.pool.dst_base        = GLB_ADDR_W'(obuf_r + i_conv_size);
+      o_ppu_cmd.pool.dst_group_pitch = pool_pitch_r;
+      o_ppu_cmd.pool.dst_rows        = IMG_W'(tile_rows);
+      o_ppu_cmd.pool.dst_f           = i_pool_f;
+      o_ppu_cmd.pool.groups          = POOL_GROUPS_W'(i_m4);
+      o_ppu_cmd.pool.top_pad         = top_pad;
+      o_ppu_cmd.pool.window          = desc.pool_window[1:0];
+      o_ppu_cmd.pool.stride          = desc.pool_stride;
+      o_ppu_cmd.pool.pad             = desc.pool_pad;
+      o_ppu_cmd.pool.avg             = desc.pool_avg;
+    end else begin
+      o_ppu_cmd.kind             = PPU_PASS;
+      o_ppu_cmd.pass.cols        = cols_used_r;
+      o_ppu_cmd.pass.p4          = desc.p4;
+      o_ppu_cmd.pass.f           = width_len;
+      o_ppu_cmd.pass.e_first     = IMG_W'(e_first_r);
+      o_ppu_cmd.pass.rows        = IMG_W'(rows_out);
+      o_ppu_cmd.pass.group_first = group_first_r;
+      o_ppu_cmd.pass.out_addr    = out_first_r;
+      o_ppu_cmd.pass.out_block   = block_first_r;
+      o_ppu_cmd.pass.row_pitch   = i_opitch;
+      o_ppu_cmd.pass.group_pitch = out_pitch_r;
+      o_ppu_cmd.pass.param_base  = desc.glb_param.base[GLB_ADDR_W-1:0];
+      o_ppu_cmd.pass.residual    = desc.flags.residual;
+      o_ppu_cmd.pass.res_offset  = rbuf_r - obuf_r;
+      o_ppu_cmd.pass.m           = desc.m;
+      o_ppu_cmd.pass.clamp_lo    = desc.clamp_lo;
+      o_ppu_cmd.pass.clamp_hi    = desc.clamp_hi;
+    end
   end
 
   // LOAD DEPENDENCIES
@@ -653,10 +765,14 @@ module bz_seq_pass
   assign late_loads       = i_weight_split ? i_blocks - i_early_blocks : '0;
   assign last_block       = b_last_r;
 
+  // With RESIDUAL each tile's ifmap load is followed by its residual load.
+  assign residual_loads   = desc.flags.residual;
+
   always_comb begin
     if (tile_r != '0) begin
       o_ifmap_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads)
-                   + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'(tile_r) + LOAD_WIDTH'(1);
+                   + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'(tile_r) + LOAD_WIDTH'(1)
+                   + (residual_loads ? LOAD_WIDTH'(tile_r) : '0);
     end else if (i_ifmap_split) begin
       o_ifmap_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(stored_hi_r) + LOAD_WIDTH'(2);
     end else begin
@@ -670,15 +786,27 @@ module bz_seq_pass
     end else if (last_block < i_early_blocks) begin
       o_filter_need = LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2);
     end else begin
-      o_filter_need = LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2);
+      o_filter_need = LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2)
+                    + LOAD_WIDTH'(residual_loads);
+    end
+  end
+
+  always_comb begin
+    if (!residual_loads) begin
+      o_ppu_need = LOAD_WIDTH'(1);
+    end else if (tile_r == '0) begin
+      o_ppu_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(2);
+    end else begin
+      o_ppu_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads)
+                 + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'({tile_r, 1'b0}) + LOAD_WIDTH'(2);
     end
   end
 
   assign o_tile        = tile_r;
   assign o_vpass       = vpass_r;
   assign o_mark_passes = passes_r;
-  assign o_mark_rows   = rows_out;
-  assign o_mark_obuf   = obuf_r;
+  assign o_mark_rows   = desc.flags.pool ? tile_rows : rows_out;
+  assign o_mark_obuf   = desc.flags.pool ? GLB_ADDR_W'(obuf_r + i_conv_size) : obuf_r;
   assign o_mark_last   = tile_last;
 
   // ASSERTIONS
