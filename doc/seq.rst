@@ -355,7 +355,7 @@ completion counts and the store after the PPU.
    * - ``seq_rate``
      - 6 layers, always ready, no delays, full rows and columns, at most 20
        cycles per pass on average
-     - passes, 15.8 cycles per pass
+     - passes, 17.9 cycles per pass
    * - ``seq_target``
      - the conv target layer twice, 21 passes each
      - passes

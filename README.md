@@ -93,7 +93,7 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 | PE rate with data present | one MAC per lane per cycle, no bubbles between pixels or passes | T cycles per pixel | `make test-pe_rate` |
 | Filter and ifmap global stages | 1 word per cycle | 1 | `make test-noc_mcast` |
 | Psum-in and psum-out | 1.99 column words per cycle | 2 | `make test-noc_psum` |
-| Sequencer pass change | 19.1 cycles per pass on average | 20 | `make test-seq_rate` |
+| Sequencer pass change | 17.9 cycles per pass on average | 20 | `make test-seq_rate` |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 27 of 30 killed, 2 equivalent by reading and waived, 1 known survivor | every one killed or proved equivalent | `make mutants` |
 
 ## Known issues
