@@ -142,8 +142,9 @@ We therefore use block order only when
 and keep word order otherwise. The feeder evaluates the rule while the
 configuration words go out and registers it with the interval offsets. For
 ``ce = 2`` it always holds with INT8 weights, because the weight block limits
-``p4 S`` to 16. It rules out ``ce = 4`` with ``p4 = 4`` and ``S >= 2``, and
-``ce = 8`` with ``p4 >= 3``.
+``p4 S`` to 16. With ``ce = 4`` it becomes ``p4 (S + 3) <= 16``, which keeps
+pointwise layers at any ``p4``, and with ``ce = 8`` it rules out ``p4`` of 3
+and 4.
 
 Word order
 ^^^^^^^^^^
