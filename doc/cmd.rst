@@ -207,9 +207,11 @@ cycles.
 ``dv/cmd`` runs ``bz_cmd`` with behavioural models of the descriptor memory,
 the record port and ``bz_seq``, all with random latency and backpressure.
 Random rings of 2 to 16 slots carry random legal layers, fences and
-``BARRIER`` flags. An independent legality checker written from the
-interface note computes the detail of every descriptor, and the test
-generates descriptors that break each rule. Each plan may contain one of
+``BARRIER`` flags, and one convolution in four is pooled. An independent
+legality checker written from the interface note computes the detail of
+every descriptor, and the test generates descriptors that break each rule,
+among them pooled layers that break the pooling parts of ``DIM``,
+``SHAPE``, ``FOLD`` and ``REGION``. Each plan may contain one of
 these failures:
 
 * an illegal descriptor, alone or followed by a fetch error that is reported

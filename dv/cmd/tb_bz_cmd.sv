@@ -114,8 +114,9 @@ module tb_bz_cmd #(
   // Rule number of the first failing legality rule, zero for a legal descriptor.
   function automatic int expected_detail(words_t w);
     int op, c, m, h, wd, e, f, n, r, s, u, pt, pb, pl, pr, p4, ce, rows, cols, tile_h, tile_w;
+    int pool_window, pool_stride, pool_pad, ep, fp, crows;
     bit w4, residual, pool, wstream;
-    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, kbytes;
+    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, ppitch, kbytes;
     longint base[7], size[7], minimum[7];
     bit used[7];
     bit ok;
@@ -139,6 +140,9 @@ module tb_bz_cmd #(
     pb = int'(w[5][7:4]);
     pl = int'(w[5][11:8]);
     pr = int'(w[5][15:12]);
+    pool_window = int'(w[5][19:16]);
+    pool_stride = int'(w[5][21:20]);
+    pool_pad = int'(w[5][22]);
     p4 = int'(w[6][2:0]);
     ce = int'(w[6][7:4]);
     rows = int'(w[6][12:8]);
@@ -165,8 +169,11 @@ module tb_bz_cmd #(
     ok = c >= 1 && c <= 4096 && m >= 1 && m <= 4096 && h >= 1 && h <= 2048 && wd >= 1
         && wd <= 2048 && n >= 1 && n <= 2048 && r >= 1 && r <= 11 && s >= 1 && s <= 11
         && u >= 1 && u <= 4 && pt <= 7 && pb <= 7 && pl <= 7 && pr <= 7 && pt < r && pb < r
-        && pl < s && pr < s && !pool && !wstream;
+        && pl < s && pr < s && !wstream;
     if ((op == 1 || op == 2) && n != 1) ok = 0;
+    if (pool && !((op == 1 || op == 2) && !residual && pool_window inside {2, 3}
+        && pool_stride inside {1, 2}))
+      ok = 0;
     if (op == 2 && (m != c || w4)) ok = 0;
     if (op == 3 && !(h == 1 && wd == 1 && e == 1 && f == 1 && r == 1 && s == 1 && u == 1
         && pt == 0 && pb == 0 && pl == 0 && pr == 0))
@@ -176,12 +183,15 @@ module tb_bz_cmd #(
     // 4 output shape
     if (h + pt + pb - r < 0 || wd + pl + pr - s < 0) return 4;
     if (e != (h + pt + pb - r) / u + 1 || f != (wd + pl + pr - s) / u + 1) return 4;
+    if (pool && (e < pool_window - 2 * pool_pad || f < pool_window - 2 * pool_pad)) return 4;
+    ep = pool ? (e + 2 * pool_pad - pool_window) / pool_stride + 1 : e;
+    fp = pool ? (f + 2 * pool_pad - pool_window) / pool_stride + 1 : f;
 
     // 5 folding
     c4 = ceil_div(c, 4);
     m4 = ceil_div(m, 4);
     ok = p4 >= 1 && p4 <= 4 && ce inside {1, 2, 4, 8} && rows >= 1 && rows <= ARRAY_ROWS
-        && cols >= 1 && cols <= ARRAY_COLS && tile_h >= 1 && tile_h <= e;
+        && cols >= 1 && cols <= ARRAY_COLS && tile_h >= 1 && tile_h <= ep;
     if (ok && (c4 % ce) != 0) ok = 0;
     if (op == 2 && (p4 != 1 || ce != 1)) ok = 0;
     if (op == 3) begin
@@ -199,9 +209,11 @@ module tb_bz_cmd #(
     mb = ceil_div(m4, p4);
     bw = (op == 2) ? ceil_div(4 * s, 32) : ceil_div(4 * p4 * s * ce * kbytes, 32);
     ipitch = ceil_div(pl + wd, 8);
-    rows_in = (tile_h - 1) * u + r;
+    crows = pool ? (tile_h - 1) * pool_stride + pool_window : tile_h;
+    rows_in = (crows - 1) * u + r;
     if (rows_in > h) rows_in = h;
     opitch = ceil_div(f, 8);
+    ppitch = ceil_div(fp, 8);
     for (int k = 0; k < 7; k++) begin
       base[k] = w[22+k][15:0];
       size[k] = w[22+k][31:16];
@@ -211,8 +223,8 @@ module tb_bz_cmd #(
     minimum[2] = cols * ceil_div(tile_w * p4, 2);
     minimum[3] = minimum[2];
     minimum[4] = m4;
-    minimum[6] = m4 * tile_h * opitch;
-    minimum[5] = minimum[6];
+    minimum[5] = m4 * tile_h * opitch;
+    minimum[6] = pool ? m4 * (crows * opitch + tile_h * ppitch) : minimum[5];
     used = '{1, 1, p > rows, p > rows, 1, residual, 1};
     for (int k = 0; k < 7; k++) begin
       if (used[k] && (base[k] + size[k] > GLB_WORDS || size[k] < minimum[k])) return 7;
@@ -250,11 +262,13 @@ module tb_bz_cmd #(
     end
   endfunction
 
+  // A convolution is pooled one time in four.
   function automatic words_t random_layer(int op);
     words_t w;
     int c, m, h, wd, e, f, n, r, s, u, pt, pb, pl, pr, p4, ce, rows, cols, tile_h, tile_w;
-    bit w4, residual;
-    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, kbytes;
+    int pool_window, pool_stride, pool_pad, ep, fp, crows;
+    bit w4, residual, pool;
+    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, ppitch, kbytes;
     longint minimum[7];
     bit used[7];
     int tries;
@@ -293,6 +307,16 @@ module tb_bz_cmd #(
       end
       e = (h + pt + pb - r) / u + 1;
       f = (wd + pl + pr - s) / u + 1;
+      pool = op != 3 && $urandom_range(0, 3) == 0;
+      pool_window = $urandom_range(2, 3);
+      pool_stride = $urandom_range(1, 2);
+      pool_pad = $urandom_range(0, 1);
+      if (pool) begin
+        residual = 1'b0;
+        if (e < pool_window - 2 * pool_pad || f < pool_window - 2 * pool_pad) continue;
+      end
+      ep = pool ? (e + 2 * pool_pad - pool_window) / pool_stride + 1 : e;
+      fp = pool ? (f + 2 * pool_pad - pool_window) / pool_stride + 1 : f;
       c4 = ceil_div(c, 4);
       m4 = ceil_div(m, 4);
       kbytes = w4 ? 2 : 4;
@@ -313,7 +337,7 @@ module tb_bz_cmd #(
       p4 = choices[$urandom_range(0, choices.size()-1)];
       rows = $urandom_range(1, ARRAY_ROWS);
       cols = $urandom_range(1, ARRAY_COLS);
-      tile_h = $urandom_range(1, e);
+      tile_h = $urandom_range(1, ep);
       tile_w = (op == 3) ? $urandom_range(1, n) : f;
 
       g = c4 / ce;
@@ -321,16 +345,18 @@ module tb_bz_cmd #(
       mb = ceil_div(m4, p4);
       bw = (op == 2) ? ceil_div(4 * s, 32) : ceil_div(4 * p4 * s * ce * kbytes, 32);
       ipitch = ceil_div(pl + wd, 8);
-      rows_in = (tile_h - 1) * u + r;
+      crows = pool ? (tile_h - 1) * pool_stride + pool_window : tile_h;
+      rows_in = (crows - 1) * u + r;
       if (rows_in > h) rows_in = h;
       opitch = ceil_div(f, 8);
+      ppitch = ceil_div(fp, 8);
       minimum[0] = c4 * rows_in * ipitch;
       minimum[1] = mb * p * bw;
       minimum[2] = cols * ceil_div(tile_w * p4, 2);
       minimum[3] = minimum[2];
       minimum[4] = m4;
-      minimum[6] = m4 * tile_h * opitch;
-      minimum[5] = minimum[6];
+      minimum[5] = m4 * tile_h * opitch;
+      minimum[6] = pool ? m4 * (crows * opitch + tile_h * ppitch) : minimum[5];
       used = '{1, 1, p > rows, p > rows, 1, residual, 1};
       begin
         longint total;
@@ -340,7 +366,7 @@ module tb_bz_cmd #(
       end
 
       w[0] = {
-        10'd0, 1'b0, 1'b0, residual, w4, 1'($urandom_range(0, 3) == 0), 1'($urandom), 8'd0, 8'(op)
+        10'd0, 1'b0, pool, residual, w4, 1'($urandom_range(0, 3) == 0), 1'($urandom), 8'd0, 8'(op)
       };
       w[1] = {16'(m), 16'(c)};
       w[2] = {16'(wd), 16'(h)};
@@ -349,6 +375,11 @@ module tb_bz_cmd #(
       w[5] = {
         8'd0, 1'($urandom), 1'($urandom), 2'($urandom), 4'($urandom), 4'(pr), 4'(pl), 4'(pb), 4'(pt)
       };
+      if (pool) begin
+        w[5][19:16] = 4'(pool_window);
+        w[5][21:20] = 2'(pool_stride);
+        w[5][22] = 1'(pool_pad);
+      end
       w[6] = {11'd0, 5'(cols), 3'd0, 5'(rows), 4'(ce), 1'b0, 3'(p4)};
       w[7] = {16'(tile_w), 16'(tile_h)};
       w[8] = {16'd0, 8'($urandom), 8'($urandom)};
@@ -370,11 +401,71 @@ module tb_bz_cmd #(
     return w;
   endfunction
 
+  function automatic words_t pooled_layer();
+    words_t w;
+    do w = random_layer($urandom_range(1, 2)); while (!w[0][20]);
+    return w;
+  endfunction
+
+  // Breaks a pooling rule of a legal pooled layer.
+  function automatic words_t illegal_pool_words(int rule);
+    words_t w;
+    int e, f, pool_window, pool_stride, pool_pad, ep, fp, tile_h, crows, m4, opitch;
+    w = pooled_layer();
+    unique case (rule)
+      3: begin
+        unique case ($urandom_range(
+            0, 3
+        ))
+          0: w[0][19] = 1'b1;
+          1:
+          w[5][19:16] =
+              4'(($urandom_range(0, 1) == 1) ? $urandom_range(4, 15) : $urandom_range(0, 1));
+          2: w[5][21:20] = ($urandom_range(0, 1) == 1) ? 2'd0 : 2'd3;
+          default: w[0][7:0] = 8'h03;
+        endcase
+      end
+      4: begin
+        // a 2x2 image under a 3x3 window without padding
+        w[2] = {16'd2, 16'd2};
+        w[3] = {16'd2, 16'd2};
+        w[4][26:16] = {3'd1, 4'd1, 4'd1};
+        w[5][15:0] = '0;
+        w[5][19:16] = 4'd3;
+        w[5][22] = 1'b0;
+        w[7][31:16] = 16'd2;
+      end
+      5: begin
+        e = int'(w[3][15:0]);
+        pool_window = int'(w[5][19:16]);
+        pool_stride = int'(w[5][21:20]);
+        pool_pad = int'(w[5][22]);
+        ep = (e + 2 * pool_pad - pool_window) / pool_stride + 1;
+        w[7][15:0] = 16'(ep + 1);
+      end
+      default: begin
+        // the output region holds the convolution rows of a tile but not its pooled rows
+        f = int'(w[3][31:16]);
+        pool_window = int'(w[5][19:16]);
+        pool_stride = int'(w[5][21:20]);
+        pool_pad = int'(w[5][22]);
+        fp = (f + 2 * pool_pad - pool_window) / pool_stride + 1;
+        tile_h = int'(w[7][15:0]);
+        crows = (tile_h - 1) * pool_stride + pool_window;
+        m4 = (int'(w[1][31:16]) + 3) / 4;
+        opitch = (f + 7) / 8;
+        w[28][31:16] = 16'(m4 * (crows * opitch + tile_h * ((fp + 7) / 8)) - 1);
+      end
+    endcase
+    return w;
+  endfunction
+
   // Breaks one rule of a legal descriptor. The expected detail is still
   // computed in full, since a change can also break an earlier rule.
   function automatic words_t illegal_words(int rule);
     words_t w;
     int which;
+    if (rule inside {3, 4, 5, 7} && $urandom_range(0, 2) == 0) return illegal_pool_words(rule);
     w = random_layer((rule == 4 || rule == 6) ? $urandom_range(1, 2) : $urandom_range(1, 3));
     which = $urandom_range(0, 7);
     unique case (rule)
@@ -461,7 +552,7 @@ module tb_bz_cmd #(
     int          dma_delay;   // cycles from dispatch to the error, random when zero
   } slot_t;
 
-  slot_t            ring             [int];
+  slot_t            ring                                                      [int];
   logic      [39:0] ring_base;
   logic      [39:0] rec_base;
   int               ring_log2;
@@ -480,8 +571,8 @@ module tb_bz_cmd #(
   axi_resp_e        halt_resp;
   int               halt_index;
   logic      [39:0] halt_addr;
-  int               req_rise         [int];
-  bit               wr_done_seen     [int];
+  int               req_rise                                                  [int];
+  bit               wr_done_seen                                              [int];
   bit               expect_ev_done;
   int               last_tag;
   bit               tag_known;
@@ -489,8 +580,10 @@ module tb_bz_cmd #(
   // statistics
   int               records_ok;
   int               records_bad;
-  int               detail_seen      [9];
-  int               halts            [4];
+  int               detail_seen                                               [9];
+  int               pooled_ok;  // records of pooled layers, legal and illegal
+  int               pooled_illegal;
+  int               halts                                                     [4];
   int               aborts_done;
   int               barriers_checked;
   int               wraps;
@@ -678,6 +771,10 @@ module tb_bz_cmd #(
       records.push_back('{slot: slot, ready_cycle: cycle + $urandom_range(1, 25),
                         resp: ring[slot].rec_err ? ring[slot].rec_resp : AXI_RESP_OKAY});
       detail_seen[rec_data.detail<9?rec_data.detail : 0]++;
+      if (ring[slot].w[0][20] && ring[slot].w[0][7:0] != 8'h0f) begin
+        if (rec_data.status == ST_OK) pooled_ok++;
+        if (rec_data.status == ST_ILLEGAL) pooled_illegal++;
+      end
     end
     prev_rec_fire  = rec_valid && rec_ready;
     prev_rec_valid = rec_valid;
@@ -1211,6 +1308,8 @@ module tb_bz_cmd #(
     aborting = 1'b0;
     expect_halt = 1'b0;
     foreach (detail_seen[k]) detail_seen[k] = 0;
+    pooled_ok = 0;
+    pooled_illegal = 0;
     foreach (halts[k]) halts[k] = 0;
     repeat (4) @(negedge clk);
     reset_block();
@@ -1286,6 +1385,8 @@ module tb_bz_cmd #(
     for (int k = 1; k <= 8; k++) begin
       `BZ_CHECK(detail_seen[k] > 0, $sformatf("no ILLEGAL record with detail %0d", k))
     end
+    $display("pooled layers: %0d records OK, %0d ILLEGAL", pooled_ok, pooled_illegal);
+    `BZ_CHECK(pooled_ok > 0 && pooled_illegal > 0, "pooled layers not covered")
     `BZ_CHECK(halts[2] > 0 && halts[3] > 0, "error halts not covered")
     `BZ_CHECK(error_aborts > 0, "no abort met an AXI error report")
     `BZ_CHECK(aborts_done > 0 && wraps > 0 && resets_mid > 0 && barriers_checked > 0,
