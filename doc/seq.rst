@@ -212,6 +212,10 @@ Command fields
      - ``pass``
      - ``f = F``, ``npos``, ``rows`` and ``cols`` of the pass, ``head_zero`` for ``v = 0``
    * - ifmap
+     - ``npos_ce``, ``u_ce``, ``s_ce``, ``f_p4``
+     - the pass products, formed by shifts (``ce`` is a power of two) and
+       one small add, so no PE multiplies them
+   * - ifmap
      - ``h_first``, ``h_data_lo``, ``h_data_hi``
      - padded rows of the first and last stored row of the tile
    * - psum
@@ -405,6 +409,10 @@ Limits
   the width tile.
 * 4-bit weights only change ``Bw`` and the ``w4`` bit of the pass, and the
   testbench draws them in a quarter of its layers.
+* The weights and tile 0 are split into one load per block and per group
+  only when every piece starts on a 32-byte DRAM boundary. Otherwise the
+  first pass waits for the whole weight load and the whole first tile. With
+  a single tile, as in the conv target layer, that is the whole ifmap.
 * ``bz_ppu`` must neither read parameters nor write output for a group at or
   above ``M4``. The last block of a layer whose ``M4`` is not a multiple of
   ``p4`` names such groups, and their words would fall past the output tile
