@@ -96,17 +96,18 @@ every ``ce`` that divides ``C4`` and passes the scratchpad rule (1 for
 depthwise), every ``rows`` up to the pair count and every ``cols`` up to the
 job count, and the tile heights ``ceil(E / k)``, in pooled rows with
 ``POOL``. A folding is kept only if its regions fit the buffer at their
-minimum sizes. ``CONV`` passes must also stay within two output-channel
-blocks, which keeps their filter traffic low. Depthwise passes may span many
-channel groups, because each group's filter rows are small.
+minimum sizes.
 
-Each folding gets a compute time (``F T + 20`` cycles per pass) and the cost
-of the paper "Eyeriss: A Spatial Architecture for Energy-Efficient Dataflow for
-Convolutional Neural Networks" (ISCA 2016), section "Energy-Efficient
-Dataflow", which weighs DRAM, GLB, array and RF bytes at 200, 6, 2 and 1. We
-take the cheapest folding among those within 10% of the fastest. Energy alone
-picks foldings that leave columns idle (12 by 14 PEs for the 28x28x64 layer),
-which would miss the throughput target.
+Each folding gets a time and the cost of the paper "Eyeriss: A Spatial
+Architecture for Energy-Efficient Dataflow for Convolutional Neural Networks"
+(ISCA 2016), section "Energy-Efficient Dataflow", which weighs DRAM, GLB,
+array and RF bytes at 200, 6, 2 and 1. The time is ``F T + 20`` cycles per
+pass plus one cycle per DRAM beat of the first tile's ifmap and of the last
+tile's output, because those two transfers cannot overlap compute. We take the
+cheapest folding among those within 3% of the fastest. Energy alone picks
+foldings that leave columns idle (12 by 14 PEs for the 28x28x64 layer), and
+with a wider margin it picks a single tile for that layer, whose whole ifmap
+load and output store then sit outside compute.
 
 Regions are placed weights, parameters, ifmap, output, residual, psum 0 and
 psum 1, in that order. The mapper tries double ifmap and output buffers on bank
@@ -115,8 +116,9 @@ returns -1 when no folding fits, for example a 64-to-64 3x3 layer on the
 4-bank build, whose weights alone exceed 32 KiB.
 
 For the 3x3 stride-1 28x28x64-to-64 layer with pad 1 and dense strides it
-chooses ``p4 = 4``, ``ce = 1``, 16 rows, 16 columns and one tile of 28 rows,
-and predicts ``DRAM_RD`` 87,680, ``DRAM_WR`` 50,208 and ``MACS`` 28,901,376.
+chooses ``p4 = 4``, ``ce = 1``, 16 rows, 16 columns and tiles of 4 rows, so
+each tile is one horizontal pass of 16 jobs, and predicts ``DRAM_RD``
+112,256, ``DRAM_WR`` 50,208 and ``MACS`` 28,901,376.
 
 DPI-C entry points
 ------------------

@@ -648,7 +648,6 @@ static uint64_t transfer_if(unsigned enabled, uint64_t addr, uint64_t len0, unsi
 typedef struct {
   unsigned long long dram_rd, dram_wr, glb, array, rf, macs;
   unsigned long long cycles; /* compute estimate used by the mapper */
-  unsigned max_blocks_per_pass;
 } layer_count_t;
 
 /* Stored words that the feeder reads for one sent row of one pair group.
@@ -807,7 +806,6 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
       unsigned cols = min_u(l->cols, jobs - j0);
       unsigned b_first = j0 / et, b_last = (j0 + cols - 1) / et;
       unsigned blocks_in_pass = b_last - b_first + 1;
-      count->max_blocks_per_pass = max_u(count->max_blocks_per_pass, blocks_in_pass);
 
       /* Groups below M4 of the columns, for the PPU */
       unsigned live_groups = 0;
@@ -963,8 +961,10 @@ static bool place_regions(bz_layer_t *l, const derived_t *d, unsigned copies, bo
   return true;
 }
 
-/* Every pass takes F T cycles plus twenty for the change */
-static unsigned long long compute_cycles(const bz_layer_t *l) {
+/* Every pass takes F T cycles plus twenty for the change. The first tile's
+   ifmap load and the last tile's store cannot overlap compute, so their
+   beats are added at one per cycle. */
+static unsigned long long layer_cycles(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
   bool dw = l->opcode == BZ_OP_DWCONV;
@@ -978,31 +978,35 @@ static unsigned long long compute_cycles(const bz_layer_t *l) {
       cycles += passes * ((unsigned long long)min_u(l->tile_w, l->n - n0) * period + 20);
     return cycles;
   }
-  for (unsigned tile = 0; tile < tile_count(l); tile++) {
+  unsigned tiles = tile_count(l);
+  for (unsigned tile = 0; tile < tiles; tile++) {
     unsigned e0, et;
     tile_span(l, tile, &e0, &et);
     unsigned long long passes = (unsigned long long)ceil_div(et * mb, l->cols) * d.vertical_passes;
     cycles += passes * ((unsigned long long)l->f * period + 20);
   }
+
+  unsigned e0, et, o0, ot;
+  tile_span(l, 0, &e0, &et);
+  int y_lo = (int)(e0 * l->u) - (int)l->pad_top;
+  int y_hi = (int)((e0 + et - 1) * l->u + l->r - 1) - (int)l->pad_top;
+  y_lo = y_lo < 0 ? 0 : y_lo;
+  y_hi = y_hi >= (int)l->h ? (int)l->h - 1 : y_hi;
+  cycles += transfer_bytes(l->ifmap_addr + (uint64_t)y_lo * l->if_row_stride, 4ull * l->w,
+                           (unsigned)(y_hi - y_lo + 1), l->if_row_stride, d.c4,
+                           l->if_group_stride, 1, 0) / WORD_BYTES;
+  tile_output(l, tiles - 1, &o0, &ot);
+  cycles += transfer_bytes(l->out_addr + (uint64_t)o0 * l->out_row_stride,
+                           4ull * output_width(l), ot, l->out_row_stride, d.m4,
+                           l->out_group_stride, 1, 0) / WORD_BYTES;
   return cycles;
 }
 
-/* Horizontal passes of CONV and FC span at most two output-channel blocks */
-static bool two_blocks(const bz_layer_t *l) {
-  derived_t d;
-  derive(l, &d);
-  if (l->opcode == BZ_OP_DWCONV) return true;
-  unsigned mb = ceil_div(d.m4, l->p4);
-  for (unsigned tile = 0; tile < tile_count(l); tile++) {
-    unsigned e0, et;
-    tile_span(l, tile, &e0, &et);
-    unsigned jobs = et * mb;
-    for (unsigned j0 = 0; j0 < jobs; j0 += l->cols) {
-      unsigned j1 = min_u(jobs, j0 + l->cols) - 1;
-      if (j1 / et - j0 / et + 1 > 2) return false;
-    }
-  }
-  return true;
+unsigned long long bz_model_cycles(const uint32_t *desc) {
+  bz_layer_t layer;
+  bz_model_decode(desc, &layer);
+  if (check_layer(desc, &layer) != BZ_ILL_NONE || !is_layer(layer.opcode)) return 0;
+  return layer_cycles(&layer);
 }
 
 typedef struct {
@@ -1012,7 +1016,7 @@ typedef struct {
 } candidate_t;
 
 #define MAX_TILE_CANDIDATES 64
-#define CYCLE_SLACK 1.10
+#define CYCLE_SLACK 1.03
 
 static void consider(candidate_t **list, size_t *count, size_t *capacity, const bz_layer_t *l,
                      double cost, unsigned long long cycles) {
@@ -1142,8 +1146,8 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
                 costed.tile_w = widths[k];
                 derived_t d;
                 derive(&costed, &d);
-                if (total_words(&d, 1, 1) > capacity || !two_blocks(&costed)) continue;
-                unsigned long long cycles = compute_cycles(&costed);
+                if (total_words(&d, 1, 1) > capacity) continue;
+                unsigned long long cycles = layer_cycles(&costed);
                 if (round == 0) {
                   if (cycles < fastest) fastest = cycles;
                   continue;

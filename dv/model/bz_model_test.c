@@ -965,19 +965,6 @@ static void test_legality(void) {
 
 /* Compute cycles of a convolution folding: every pass takes F T cycles plus
    twenty for the pass change. */
-static unsigned long long conv_cycles(const bz_layer_t *l) {
-  unsigned c4 = cdiv(l->c, 4), m4 = cdiv(l->m, 4);
-  unsigned mb = cdiv(m4, l->p4);
-  unsigned vertical = cdiv(c4 / l->ce * l->r, l->rows);
-  unsigned period = l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
-  unsigned long long passes = 0;
-  for (unsigned e0 = 0; e0 < l->e; e0 += l->tile_h) {
-    unsigned et = l->e - e0 < l->tile_h ? l->e - e0 : l->tile_h;
-    passes += (unsigned long long)cdiv(et * mb, l->cols) * vertical;
-  }
-  return passes * ((unsigned long long)l->f * period + 20);
-}
-
 static void test_mapper(int shapes) {
   static const int configs[2][3] = {{16, 16, 32}, {4, 4, 4}};
   int mapped = 0, refused = 0, tried = 0;
@@ -1073,7 +1060,7 @@ static void test_mapper(int shapes) {
         bz_model_encode(&alt, alt_desc);
         double cost = bz_model_cost(alt_desc);
         if (cost < 0) continue; /* illegal, or its regions do not fit */
-        if (conv_cycles(&alt) > conv_cycles(&l)) continue;
+        if (bz_model_cycles(alt_desc) > bz_model_cycles(desc)) continue;
         tried++;
         if (best > cost)
           printf(
