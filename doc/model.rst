@@ -102,8 +102,11 @@ Each folding gets a time and the cost of the paper "Eyeriss: A Spatial
 Architecture for Energy-Efficient Dataflow for Convolutional Neural Networks"
 (ISCA 2016), section "Energy-Efficient Dataflow", which weighs DRAM, GLB,
 array and RF bytes at 200, 6, 2 and 1. The time is ``F T + 20`` cycles per
-pass plus one cycle per DRAM beat of the first tile's ifmap and of the last
-tile's output, because those two transfers cannot overlap compute. We take the
+pass, or one cycle per DRAM beat of the busier AXI channel if that is longer,
+plus one cycle per DRAM beat of the first tile's ifmap and of the last tile's
+output, because those two transfers cannot overlap compute. The DRAM term
+keeps port-bound depthwise layers from small tiles whose halo rows are read
+again. We take the
 cheapest folding among those within 3% of the fastest. Energy alone picks
 foldings that leave columns idle (12 by 14 PEs for the 28x28x64 layer), and
 with a wider margin it picks a single tile for that layer, whose whole ifmap

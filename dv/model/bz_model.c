@@ -45,6 +45,9 @@ static void *checked_alloc(size_t bytes) {
 static inline unsigned ceil_div(unsigned a, unsigned b) { return (a + b - 1) / b; }
 static inline unsigned min_u(unsigned a, unsigned b) { return a < b ? a : b; }
 static inline unsigned max_u(unsigned a, unsigned b) { return a > b ? a : b; }
+static inline unsigned long long max_ull(unsigned long long a, unsigned long long b) {
+  return a > b ? a : b;
+}
 
 /* MEMORY */
 
@@ -961,9 +964,10 @@ static bool place_regions(bz_layer_t *l, const derived_t *d, unsigned copies, bo
   return true;
 }
 
-/* Every pass takes F T cycles plus twenty for the change. The first tile's
-   ifmap load and the last tile's store cannot overlap compute, so their
-   beats are added at one per cycle. */
+/* Every pass takes F T cycles plus twenty for the change, and the layer
+   takes at least one cycle per DRAM beat on each AXI channel. The first
+   tile's ifmap load and the last tile's store cannot overlap compute, so
+   their beats are added at one per cycle. */
 static unsigned long long layer_cycles(const bz_layer_t *l) {
   derived_t d;
   derive(l, &d);
@@ -985,6 +989,9 @@ static unsigned long long layer_cycles(const bz_layer_t *l) {
     unsigned long long passes = (unsigned long long)ceil_div(et * mb, l->cols) * d.vertical_passes;
     cycles += passes * ((unsigned long long)l->f * period + 20);
   }
+  layer_count_t dram;
+  count_layer(l, &dram, COUNT_TILES | COUNT_ONCE);
+  cycles = max_ull(cycles, max_ull(dram.dram_rd, dram.dram_wr) / WORD_BYTES);
 
   unsigned e0, et, o0, ot;
   tile_span(l, 0, &e0, &et);
