@@ -352,25 +352,49 @@ package bz_tb_top_pkg;
   endfunction
 
   // PASSES
+  // Convolution rows of output-row tile k. With POOL a tile of tile_h pooled
+  // rows covers the convolution rows of its windows, clipped to the image.
+  function automatic int tile_rows(input desc_t desc, int k);
+    int e, tile_h, window, stride, pad, first, last, pooled;
+    e = int'(field(desc[W_OUTPUT], 0, 16));
+    tile_h = int'(field(desc[W_TILE], 0, 16));
+    if ((desc[W_OPCODE] & FLAG_POOL) == 0) return min_int(tile_h, e - k * tile_h);
+    window = int'(field(desc[W_PADS], 16, 4));
+    stride = int'(field(desc[W_PADS], 20, 2));
+    pad = int'(field(desc[W_PADS], 22, 1));
+    pooled = (e + 2 * pad - window) / stride + 1;
+    first = k * tile_h * stride - pad;
+    last = (min_int(k * tile_h + tile_h, pooled) - 1) * stride - pad + window - 1;
+    return min_int(last, e - 1) - (first < 0 ? 0 : first) + 1;
+  endfunction
+
+  function automatic int tile_count(input desc_t desc);
+    int e, tile_h, window, stride, pad;
+    e = int'(field(desc[W_OUTPUT], 0, 16));
+    tile_h = int'(field(desc[W_TILE], 0, 16));
+    if ((desc[W_OPCODE] & FLAG_POOL) == 0) return ceil_div(e, tile_h);
+    window = int'(field(desc[W_PADS], 16, 4));
+    stride = int'(field(desc[W_PADS], 20, 2));
+    pad = int'(field(desc[W_PADS], 22, 1));
+    return ceil_div((e + 2 * pad - window) / stride + 1, tile_h);
+  endfunction
+
   function automatic passes_t passes_of(input desc_t desc);
     /* verilator no_inline_task */
     passes_t result;
-    int m4, e, p4, rows, cols, tile_h, blocks, last;
+    int m4, p4, rows, cols, blocks;
     m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
-    e = int'(field(desc[W_OUTPUT], 0, 16));
     p4 = int'(field(desc[W_FOLD], 0, 3));
     rows = int'(field(desc[W_FOLD], 8, 5));
     cols = int'(field(desc[W_FOLD], 16, 5));
-    tile_h = int'(field(desc[W_TILE], 0, 16));
     blocks = ceil_div(m4, p4);
     result.vertical = ceil_div(pairs_of(desc), rows);
-    result.horizontal = ceil_div(min_int(tile_h, e) * blocks, cols);
-    result.tiles = ceil_div(e, tile_h);
+    result.horizontal = ceil_div(tile_rows(desc, 0) * blocks, cols);
+    result.tiles = tile_count(desc);
     result.wrap = 1'b0;
-    last = e - tile_h * (result.tiles - 1);
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < result.tiles; k++) begin
       int height;
-      height = k == 0 ? tile_h : last;
+      height = tile_rows(desc, k);
       for (int j0 = 0; j0 < height * blocks; j0 += cols) begin
         int j1;
         j1 = min_int(height * blocks, j0 + cols) - 1;
