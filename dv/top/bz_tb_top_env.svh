@@ -479,7 +479,10 @@ class bz_tb_top_env extends bz_tb_top_base;
     real fraction;
     measure_layer("conv_perf", conv_shape(64, 64, 28, 28, 3, 1, 1), 0, 64 * 64 * 9 * 28 * 28, 1024,
                   cycles, fraction);
-    $display("conv_perf: target 85%% of peak, at most 33,205 cycles");
+    `BZ_CHECK(fraction >= 0.85,
+              $sformatf(
+                  "conv_perf: %0.1f%% of peak is below the target of 85%% (at most 33,205 cycles)",
+                  100.0 * fraction))
   endtask
 
   // TOP_DW_PERF
