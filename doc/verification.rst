@@ -280,7 +280,8 @@ has hung and fails there, well before the cycle watchdog.
 Results
 -------
 
-Every test ran through ``make test`` on seed 1 in a clean checkout.
+Every test ran through ``make test-<name>`` on seed 1, on the full build of
+this tree, with the six predicted counters compared at every idle point.
 
 .. list-table::
    :header-rows: 1
@@ -290,12 +291,12 @@ Every test ran through ``make test`` on seed 1 in a clean checkout.
    * - ``top_regs``
      - passes
    * - ``top_conv_one``
-     - passes, with ``DRAM_RD``, ``DRAM_WR`` and ``MACS`` equal to the model
+     - passes
    * - ``top_conv_shapes``
-     - passes, all twenty shapes with every output byte equal to the model.
-       Cover: 5 layers with several vertical passes, 11 with several
-       horizontal passes, 11 with a wrapping pass, 4 with several tiles, 20
-       with channel counts that are not a multiple of four
+     - passes, twenty layers in seven counter comparisons. Cover: 5 layers
+       with several vertical passes, 11 with several horizontal passes, 11
+       with a wrapping pass, 4 with several tiles, 20 with channel counts that
+       are not a multiple of four
    * - ``top_conv_b2b``
      - passes, six layers and a fence compared
    * - ``top_reset``
@@ -304,11 +305,49 @@ Every test ran through ``make test`` on seed 1 in a clean checkout.
      - passes
    * - ``top_axi_error``
      - passes
+   * - ``top_conv_strided``
+     - passes, 24 layers
+   * - ``top_conv_large``
+     - passes, 23 layers, the 11x11 stride-4 layer on 227 columns included
+   * - ``top_conv_pointwise``
+     - passes, 22 layers
+   * - ``top_conv_w4``
+     - passes, 23 layers
+   * - ``top_dwconv``
+     - passes, 24 layers. On 7x7x64 and 14x14x64 a pass holds jobs of three
+       and two channel groups
+   * - ``top_conv_pool``
+     - passes, 22 layers
+   * - ``top_pool_d2``
+     - passes
+   * - ``top_residual``
+     - passes, 21 layers
    * - ``top_conv_perf``
-     - passes on output. 35,166 cycles from the descriptor fetch to the
-       interrupt, 80.3% of 1,024 MACs per cycle, so the 85% target is missed
+     - passes on output and counters. 35,180 cycles from the descriptor
+       fetch to the interrupt, 80.2% of 1,024 MACs per cycle, so the 85%
+       target is missed
+   * - ``top_w4_perf``
+     - passes. 25,660 cycles, 55.0% of 2,048 MACs per cycle
+   * - ``top_dw_perf``
+     - fails as expected, listed as a known failure. 27,461 cycles, 1.6% of
+       1,024 MACs per cycle against the target of 45% (980 cycles). The port
+       alone allows about 6.8%, and the layer is also about four times slower
+       than the port: 48 PEs are in use and ``STALL_PE`` reaches 634,560
+       PE-cycles
    * - ``top_smoke``
      - passes
+
+Run time
+~~~~~~~~
+
+The top-level builds compile at Verilator's own optimization levels, and
+``make test`` starts them before the unit tests. On a machine shared with
+other runs, the full build took 18 minutes of wall time (16.5 CPU minutes
+with two compile jobs) and the reduced build under four minutes. With
+``-O2``, as before, one output group of the full build alone took more than
+eight minutes. The top-level tests of this note take about 4.5 CPU minutes
+together, ``top_conv_large`` the longest at one minute. ``.ci/run`` itself
+was not run.
 
 Not covered yet
 ---------------
