@@ -369,9 +369,11 @@ see only what crosses the ports.
        ``ERR_INDEX`` and ``ERR_ADDR`` equal to the address of a burst that was
        answered with the error; ``HALTED`` and ``ERROR``; no record and no
        write of the third layer before the failing layer's last write
-       response; ``RESUME`` runs the rest with correct output. The weight
-       case also checks that the first layer was still storing when the
-       error came
+       response; after a layer error no AR, no AW other than the first
+       layer's and the records, and no strobed beat of the failing or third
+       layer presented more than eight cycles after the error; ``RESUME``
+       runs the rest with correct output and counters. The weight case also
+       checks that the first layer was still storing when the error came
    * - ``top_err_late_write``
      - layer N's last output burst gets SLVERR 2,000 cycles after its data
      - layer N+1 finished its loads at least 1,000 cycles before the error
@@ -408,7 +410,7 @@ see only what crosses the ports.
        (the reset values of the ring registers), the first request is that
        fetch, and the record and output are correct
    * - ``top_illegal_rules``
-     - 107 descriptors made from legal layers, several per legality rule
+     - 100 descriptors made from legal layers, several per legality rule
        (every reserved field, every dimension limit, each folding limit,
        both scratchpad limits, every region too small or past the buffer,
        overlapping pairs) and pairs of broken rules, six at a time between
@@ -435,3 +437,34 @@ Abort checks, after every abort:
 
 ``bz_tb_axi_check`` asserts the AXI rules during all of this, including a
 valid that stays high until its handshake.
+
+Counters are compared with the model for the layers that run after each
+``RESUME``, after each reset and in the ring and illegal-descriptor tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result on seed 1 (``make test-<name>``)
+   * - ``top_err_desc``, ``top_err_ifmap``, ``top_err_weight``,
+       ``top_err_output``, ``top_err_record``
+     - pass
+   * - ``top_err_param``
+     - fails, known: in the DECERR round two tensor reads of the failing
+       layer are presented 18 and 23 cycles after the last beat of the
+       failing burst. The SLVERR round passes
+   * - ``top_abort_random``
+     - passes. The aborts fell with up to 31 reads, or 1 read and 8 writes,
+       outstanding
+   * - ``top_abort_drain``, ``top_abort_record``, ``top_ring_wrap``
+     - pass
+   * - ``top_reset_kinds``
+     - passes. After each reset the fetch of slot 0 is presented 4 cycles
+       after ``ENABLE``
+   * - ``top_illegal_rules``
+     - passes, 100 descriptors with details 1 to 8 reported 7, 24, 23, 7,
+       17, 4, 14 and 4 times
+
+In none of these runs was a tensor W beat first presented after an abort or
+an error, so the zero-strobe rule was never exercised at the top level.
+

@@ -515,7 +515,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   endtask
 
   // LATE WRITE ERROR
-  // The last output burst of layer N gets SLVERR 2,000 cycles late. Layer N+1
+  // The burst with the last output entry of layer N gets SLVERR 2,000 cycles late. Layer N+1
   // has loaded and computed by then and must not have written anything.
   task test_late_write();
     bz_tb_layer failing;
@@ -538,8 +538,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     put(failing);
     put(waiting);
     put(last);
-    high = failing.out_addr + longint'(failing.m4 * failing.out_group_stride);
-    low  = high - 32;
+    low = failing.out_addr + longint'((failing.m4 - 1) * failing.out_group_stride +
+                                      (failing.e - 1) * failing.out_row_stride + 4 * (failing.f - 1));
+    high = low + 4;
     store.add_error(low, high, AXI_RESP_SLVERR, 1'b1);
     failing.has_output = 1'b0;
     failing.record[0]  = {6'h0, AXI_RESP_SLVERR, 8'd3, 16'(failing.slot)};
