@@ -453,6 +453,10 @@ Counters are compared with the model for the layers that run after each
      - fails, known: in the DECERR round two tensor reads of the failing
        layer are presented 18 and 23 cycles after the last beat of the
        failing burst. The SLVERR round passes
+   * - ``top_err_late_write``
+     - fails, known: the delayed SLVERR response is lost. No halt, layer N
+       gets an ``OK`` record 2,777 cycles after its fetch, and N+1 and N+2
+       complete
    * - ``top_abort_random``
      - passes. The aborts fell with up to 31 reads, or 1 read and 8 writes,
        outstanding
