@@ -129,8 +129,8 @@ module bz_tb_axi_mem
   logic aw_held;
 
   // A held address keeps its ready low, which a slave may decide from the address.
-  assign ar_held = hold_ar_q && i_araddr >= hold_ar_low_q && i_araddr < hold_ar_high_q;
-  assign aw_held = hold_aw_q && i_awaddr >= hold_aw_low_q && i_awaddr < hold_aw_high_q;
+  assign ar_held   = hold_ar_q && i_araddr >= hold_ar_low_q && i_araddr < hold_ar_high_q;
+  assign aw_held   = hold_aw_q && i_awaddr >= hold_aw_low_q && i_awaddr < hold_aw_high_q;
   assign o_arready = arready_q && !ar_held;
   assign o_awready = awready_q && !aw_held;
 

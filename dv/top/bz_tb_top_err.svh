@@ -10,14 +10,14 @@ typedef enum int {
 } bz_tb_axi_event_e;
 
 typedef struct {
-  bz_tb_axi_event_e kind;
-  longint unsigned cycle;        // handshake
-  longint unsigned first_cycle;  // AR, AW and W: first cycle the request was presented
-  longint unsigned addr;         // burst address
-  int len;                       // W: beat index in the burst
-  logic [AXI_ID_W-1:0] id;
+  bz_tb_axi_event_e      kind;
+  longint unsigned       cycle;        // handshake
+  longint unsigned       first_cycle;  // AR, AW and W: first cycle the request was presented
+  longint unsigned       addr;         // burst address
+  int                    len;          // W: beat index in the burst
+  logic [AXI_ID_W-1:0]   id;
   logic [AXI_RESP_W-1:0] resp;
-  bit strobed;                   // W: some strobe bit set
+  bit                    strobed;      // W: some strobe bit set
 } bz_tb_axi_event_t;
 
 // Memory contents and knobs, plus held addresses, late error responses and a
@@ -182,14 +182,14 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   task put(bz_tb_layer layer);
     ring_put(layer);
     for (int i = 0; i < RECORD_WORDS; i++)
-    blank[RECORD_WORDS*layer.order+i] = store.read_word(record_addr_of(layer) + longint'(4 * i));
+      blank[RECORD_WORDS*layer.order+i] = store.read_word(record_addr_of(layer) + longint'(4 * i));
   endtask
 
   function void check_no_record(bz_tb_layer layer);
     for (int i = 0; i < RECORD_WORDS; i++)
-    `BZ_CHECK(store.read_word(record_addr_of(layer) + longint'(4 * i)) ==
-              blank[RECORD_WORDS*layer.order+i],
-              $sformatf("%s: record slot %0d written", layer.name, layer.slot))
+      `BZ_CHECK(store.read_word(record_addr_of(layer) + longint'(4 * i)
+                ) == blank[RECORD_WORDS*layer.order+i], $sformatf(
+                "%s: record slot %0d written", layer.name, layer.slot))
   endfunction
 
   // TRACE QUERIES
@@ -239,11 +239,17 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     foreach (faults.events[i]) begin
       bz_tb_axi_event_t entry;
       entry = faults.events[i];
-      if ((entry.kind == EV_AW || entry.kind == EV_W) &&
-          in_span(entry.addr, later.span_low, later.span_high))
+      if ((entry.kind == EV_AW || entry.kind == EV_W) && in_span(
+              entry.addr, later.span_low, later.span_high
+          ))
         `BZ_CHECK(entry.cycle > acked, $sformatf(
                   "%s: write at %h in cycle %0d before the last write of %s was acknowledged in cycle %0d",
-                  later.name, entry.addr, entry.cycle, earlier.name, acked))
+                  later.name,
+                  entry.addr,
+                  entry.cycle,
+                  earlier.name,
+                  acked
+                  ))
     end
   endfunction
 
@@ -263,25 +269,34 @@ class bz_tb_top_err_env extends bz_tb_top_env;
           in_span(entry.addr, later.span_low, later.span_high);
       case (entry.kind)
         EV_AR:
-        `BZ_CHECK(0, $sformatf("%s: read at %h presented in cycle %0d after the error in %0d",
-                               what, entry.addr, entry.first_cycle, error_cycle))
+        `BZ_CHECK(0, $sformatf(
+                  "%s: read at %h presented in cycle %0d after the error in %0d",
+                  what,
+                  entry.addr,
+                  entry.first_cycle,
+                  error_cycle
+                  ))
         EV_AW:
-        `BZ_CHECK(in_span(entry.addr, earlier.span_low, earlier.span_high) ||
-                  in_span(entry.addr, RECORD_ADDR, RECORD_END), $sformatf(
-                  "%s: write at %h presented in cycle %0d after the error in %0d", what,
-                  entry.addr, entry.first_cycle, error_cycle))
+        `BZ_CHECK(in_span(entry.addr, earlier.span_low, earlier.span_high) || in_span(
+                  entry.addr, RECORD_ADDR, RECORD_END), $sformatf(
+                  "%s: write at %h presented in cycle %0d after the error in %0d",
+                  what,
+                  entry.addr,
+                  entry.first_cycle,
+                  error_cycle
+                  ))
         EV_W:
         if (stopped) begin
           quiet_beats++;
-          `BZ_CHECK(!entry.strobed, $sformatf(
-                    "%s: beat at %h presented in cycle %0d after the error has strobes", what,
-                    entry.addr, entry.first_cycle))
+          `BZ_CHECK(!entry.strobed,
+                    $sformatf("%s: beat at %h presented in cycle %0d after the error has strobes",
+                              what, entry.addr, entry.first_cycle))
         end
         default: ;
       endcase
     end
-    $display("%s: %0d beats of stopped layers after the error, all checked for zero strobes",
-             what, quiet_beats);
+    $display("%s: %0d beats of stopped layers after the error, all checked for zero strobes", what,
+             quiet_beats);
   endfunction
 
   // The earlier layer's record is acknowledged before the later one's is presented.
@@ -292,8 +307,13 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     started = first_event(EV_AW, record_addr_of(later), record_addr_of(later) + 32);
     `BZ_CHECK(done != 0, $sformatf("%s: no record write acknowledged", earlier.name))
     if (started != 0)
-      `BZ_CHECK(done < started, $sformatf("%s: record presented in cycle %0d before %s's record ended in cycle %0d",
-                                          later.name, started, earlier.name, done))
+      `BZ_CHECK(done < started, $sformatf(
+                "%s: record presented in cycle %0d before %s's record ended in cycle %0d",
+                later.name,
+                started,
+                earlier.name,
+                done
+                ))
   endfunction
 
   // STATUS POLLING
@@ -309,9 +329,14 @@ class bz_tb_top_err_env extends bz_tb_top_env;
              faults.early_beats);
     first = faults.events.size() > 16 ? faults.events.size() - 16 : 0;
     for (int i = first; i < faults.events.size(); i++)
-    $display("  %s at %h len %0d resp %0d in cycle %0d", faults.events[i].kind.name(),
-             faults.events[i].addr, faults.events[i].len, faults.events[i].resp,
-             faults.events[i].cycle);
+      $display(
+          "  %s at %h len %0d resp %0d in cycle %0d",
+          faults.events[i].kind.name(),
+          faults.events[i].addr,
+          faults.events[i].len,
+          faults.events[i].resp,
+          faults.events[i].cycle
+      );
   endtask
 
   task wait_status(int index, longint unsigned limit, string what);
@@ -350,8 +375,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     longint unsigned address_cycles;
     address_cycles = vif.address_cycles;
     repeat (cycles) @(posedge vif.clk);
-    `BZ_CHECK(vif.address_cycles == address_cycles, $sformatf(
-              "%s: AXI address presented while the engine should be idle", what))
+    `BZ_CHECK(vif.address_cycles == address_cycles,
+              $sformatf("%s: AXI address presented while the engine should be idle", what))
   endtask
 
   // ERROR REPORT
@@ -368,11 +393,12 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     reg_read(REG_ERR_ADDR_LO, low);
     reg_read(REG_ERR_ADDR_HI, high);
     addr = {high, low};
-    `BZ_CHECK(error_burst(addr, on_write), $sformatf(
-              "%s: ERR_ADDR %h is not the address of a burst answered with an error", what, addr))
+    `BZ_CHECK(error_burst(addr, on_write),
+                  $sformatf("%s: ERR_ADDR %h is not the address of a burst answered with an error",
+                            what, addr))
     if (exact_addr != 0)
-      `BZ_CHECK(addr == exact_addr, $sformatf("%s: ERR_ADDR %h, expected %h", what, addr,
-                                              exact_addr))
+      `BZ_CHECK(addr == exact_addr, $sformatf("%s: ERR_ADDR %h, expected %h", what, addr, exact_addr
+                ))
     if (has_record) begin
       longint unsigned recorded;
       recorded = (longint'(store.read_word(record_addr_of(failing) + 12) & 32'hff) << 32) |
@@ -420,8 +446,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     exact = 0;
     case (kind)
       ACCESS_DESC: begin
-        low = RING_ADDR + longint'(128 * failing.slot);
-        high = low + 128;
+        low   = RING_ADDR + longint'(128 * failing.slot);
+        high  = low + 128;
         exact = low;
       end
       ACCESS_IFMAP: begin
@@ -444,8 +470,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         low  = whole_range ? failing.out_addr : high - longint'(failing.out_group_stride);
       end
       default: begin
-        low = record_addr_of(failing);
-        high = low + 32;
+        low   = record_addr_of(failing);
+        high  = low + 32;
         exact = low;
       end
     endcase
@@ -466,8 +492,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     check_error_report(failing, status, resp, on_write, layer_error, exact, what);
     check_completed(head);
     if (layer_error) check_record_order(first, failing);
-    else `BZ_CHECK(last_event(EV_B, record_addr_of(first), record_addr_of(first) + 32) != 0,
-                   $sformatf("%s: the first layer's record was not written", what))
+    else
+      `BZ_CHECK(last_event(EV_B, record_addr_of(first), record_addr_of(first) + 32) != 0, $sformatf(
+                "%s: the first layer's record was not written", what))
     check_no_record(next);
     check_write_order(failing, next);
     if (layer_error) check_stopped(first, failing, next, first_error(on_write), what);
@@ -478,9 +505,10 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     if (kind == ACCESS_WEIGHT) begin
       longint unsigned error_cycle;
       error_cycle = first_error(1'b0);
-      `BZ_CHECK(last_event(EV_B, first.span_low, first.span_high) > error_cycle, $sformatf(
-                "%s: the first layer's writes were all acknowledged before the read error",
-                what))
+      `BZ_CHECK(last_event(EV_B, first.span_low, first.span_high) > error_cycle,
+                    $sformatf(
+                        "%s: the first layer's writes were all acknowledged before the read error",
+                        what))
     end
 
     // RESUME continues after a layer error and refetches after the others
@@ -559,10 +587,12 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     // N+1 loaded well before the error and wrote nothing before it
     error_cycle = first_error(1'b1);
     loaded = last_event(EV_R, waiting.weight_addr, waiting.weight_addr + waiting.weight_bytes);
-    if (last_event(EV_R, ifmap_addr_of(waiting), ifmap_addr_of(waiting) + ifmap_bytes_of(waiting))
-        > loaded)
-      loaded = last_event(EV_R, ifmap_addr_of(waiting),
-                          ifmap_addr_of(waiting) + ifmap_bytes_of(waiting));
+    if (last_event(
+            EV_R, ifmap_addr_of(waiting), ifmap_addr_of(waiting) + ifmap_bytes_of(waiting)
+        ) > loaded)
+      loaded = last_event(
+          EV_R, ifmap_addr_of(waiting), ifmap_addr_of(waiting) + ifmap_bytes_of(waiting)
+      );
     $display("late write: N+1 loaded in cycle %0d, error response in cycle %0d", loaded,
              error_cycle);
     `BZ_CHECK(loaded != 0 && loaded + 1000 < error_cycle,
@@ -593,10 +623,10 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     int quiet_beats;
     quiet_beats = 0;
     wait_irq_status(IRQ_ABORT_DONE, 50_000, what);
-    `BZ_CHECK(store.reads_outstanding == 0 && store.writes_outstanding == 0 &&
-              faults.early_beats == 0, $sformatf(
-              "%s: %0d reads, %0d writes and %0d beats outstanding at ABORT_DONE", what,
-              store.reads_outstanding, store.writes_outstanding, faults.early_beats))
+    `BZ_CHECK(
+        store.reads_outstanding == 0 && store.writes_outstanding == 0 && faults.early_beats == 0,
+        $sformatf("%s: %0d reads, %0d writes and %0d beats outstanding at ABORT_DONE", what,
+                  store.reads_outstanding, store.writes_outstanding, faults.early_beats))
     reg_expect(REG_STATUS, 32'h1 << STATUS_HALTED, {what, " STATUS"});
     reg_read(REG_RING_HEAD, value);
     head = int'(value);
@@ -608,15 +638,21 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       if (entry.first_cycle <= abort_cycle + ABORT_SLACK) continue;
       case (entry.kind)
         EV_AR, EV_AW:
-        `BZ_CHECK(0, $sformatf("%s: %s burst at %h presented in cycle %0d after the abort in %0d",
-                               what, entry.kind.name(), entry.addr, entry.first_cycle,
-                               abort_cycle))
+        `BZ_CHECK(0, $sformatf(
+                  "%s: %s burst at %h presented in cycle %0d after the abort in %0d",
+                  what,
+                  entry.kind.name(),
+                  entry.addr,
+                  entry.first_cycle,
+                  abort_cycle
+                  ))
         EV_W:
         if (!in_span(entry.addr, RECORD_ADDR, RECORD_END)) begin
           quiet_beats++;
-          `BZ_CHECK(!entry.strobed, $sformatf(
-                    "%s: tensor beat at %h presented in cycle %0d after the abort has strobes",
-                    what, entry.addr, entry.first_cycle))
+          `BZ_CHECK(!entry.strobed,
+                    $sformatf(
+                        "%s: tensor beat at %h presented in cycle %0d after the abort has strobes",
+                        what, entry.addr, entry.first_cycle))
         end
         default: ;
       endcase
@@ -710,12 +746,13 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     end
     check_abort(layers, abort_cycle, what, head);
     if (trigger == ABORT_RECORD_AW_HELD || trigger == ABORT_RECORD_B_HELD)
-      `BZ_CHECK(head == 1, $sformatf("%s: head %0d after the record in flight, expected 1", what,
-                                     head))
+      `BZ_CHECK(head == 1, $sformatf(
+                "%s: head %0d after the record in flight, expected 1", what, head))
     rerun_after_abort(layers, head, what);
   endtask
 
-  function void abort_layers(string what, shape_t shape, int fold_mode, output bz_tb_layer layers[$]);
+  function void abort_layers(string what, shape_t shape, int fold_mode,
+                             output bz_tb_layer layers[$]);
     layers.delete();
     layers.push_back(make_conv({what, " A"}, shape, 0, fold_mode));
     layers.push_back(make_conv({what, " B"}, shape, 0, 0));
@@ -742,7 +779,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     for (int k = 0; k < 6; k++) begin
       int offset;
       string what;
-      what = $sformatf("abort %0d", k);
+      what   = $sformatf("abort %0d", k);
       offset = int'(duration) * (2 * k + 1) / 12 + $urandom_range(0, int'(duration) / 12);
       random_traffic(60);
       abort_layers(what, conv_shape(16, 16, 12, 12, 3, 1, 1), 4, layers);
@@ -764,7 +801,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     random_traffic(40);
     abort_layers("drain", conv_shape(64, 16, 12, 12, 3, 1, 1), 4, layers);
     `BZ_CHECK(passes_of(layers[0].desc).vertical > 1 && passes_of(layers[0].desc).tiles > 1,
-              "drain: the layer has a single vertical pass or a single tile")
+                  "drain: the layer has a single vertical pass or a single tile")
     abort_round(ABORT_AW_HELD, 0, layers, "abort in drain");
     random_traffic(40);
     abort_layers("held read", conv_shape(16, 16, 10, 10, 3, 1, 1), 0, layers);
@@ -816,9 +853,19 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         layer = make_fence(1'b0);
         fences.push_back(layer);
       end else begin
-        layer = make_conv($sformatf("wrap %0d", k), conv_shape(8, 8, 8, 8, 3, 1, 1),
-                          (after_fence ? 0 : FLAG_BARRIER) | (k == 10 ? FLAG_IRQ : 0), k % 5,
-                          previous.out_addr, previous.out_row_stride, previous.out_group_stride);
+        layer = make_conv(
+            $sformatf(
+                "wrap %0d", k
+            ),
+            conv_shape(
+                8, 8, 8, 8, 3, 1, 1
+            ),
+            (after_fence ? 0 : FLAG_BARRIER) | (k == 10 ? FLAG_IRQ : 0),
+            k % 5,
+            previous.out_addr,
+            previous.out_row_stride,
+            previous.out_group_stride
+        );
         chain.push_back(layer);
         previous = layer;
       end
@@ -842,22 +889,30 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         slots_seen.push_back(int'((faults.events[i].addr - RECORD_ADDR) / 32));
       if (faults.events[i].kind == EV_B) record_done.push_back(faults.events[i].cycle);
     end
-    `BZ_CHECK(slots_seen.size() == expected_slots.size(), $sformatf(
-              "ring wrap: %0d records written, expected %0d", slots_seen.size(),
-              expected_slots.size()))
+    `BZ_CHECK(slots_seen.size() == expected_slots.size(),
+              $sformatf("ring wrap: %0d records written, expected %0d", slots_seen.size(),
+                        expected_slots.size()))
     foreach (slots_seen[i])
-    if (i < expected_slots.size())
-      `BZ_CHECK(slots_seen[i] == expected_slots[i], $sformatf(
-                "ring wrap: record %0d written to slot %0d, expected %0d", i, slots_seen[i],
-                expected_slots[i]))
+      if (i < expected_slots.size())
+        `BZ_CHECK(slots_seen[i] == expected_slots[i], $sformatf(
+                  "ring wrap: record %0d written to slot %0d, expected %0d",
+                  i,
+                  slots_seen[i],
+                  expected_slots[i]
+                  ))
     for (int k = 1; k < chain.size(); k++) begin
       longint unsigned done;
       longint unsigned first_read;
       done = chain[k-1].order < record_done.size() ? record_done[chain[k-1].order] : 0;
       first_read = first_event(EV_AR, ifmap_addr_of(chain[k]),
                                ifmap_addr_of(chain[k]) + ifmap_bytes_of(chain[k]));
-      `BZ_CHECK(first_read > done, $sformatf("%s: ifmap read in cycle %0d before the record of %s in cycle %0d",
-                                             chain[k].name, first_read, chain[k-1].name, done))
+      `BZ_CHECK(first_read > done, $sformatf(
+                "%s: ifmap read in cycle %0d before the record of %s in cycle %0d",
+                chain[k].name,
+                first_read,
+                chain[k-1].name,
+                done
+                ))
     end
     $display("ring wrap: %0d layers, %0d fences, %0d of 10 doorbells while busy", chain.size(),
              fences.size(), busy_doorbells);
@@ -939,18 +994,22 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     enable_cycle = faults.now;
     wait_head(1, ERROR_LIMIT, halted);
     `BZ_CHECK(!halted, $sformatf("probe after %s: halted", kind))
-    `BZ_CHECK(faults.events.size() > 0 && faults.events[0].kind == EV_AR &&
-              faults.events[0].addr == 0 && faults.events[0].id == AXI_ID_DESC, $sformatf(
-              "probe after %s: the first AXI transfer is not the fetch of slot 0", kind))
+    `BZ_CHECK(
+        faults.events.size() > 0 && faults.events[0].kind == EV_AR && faults.events[0].addr == 0 && faults.events[0].id == AXI_ID_DESC,
+        $sformatf("probe after %s: the first AXI transfer is not the fetch of slot 0", kind))
     if (faults.events.size() > 0)
-      $display("probe after %s: fetch presented %0d cycles after ENABLE", kind,
-               faults.events[0].first_cycle - enable_cycle);
+      $display(
+          "probe after %s: fetch presented %0d cycles after ENABLE",
+          kind,
+          faults.events[0].first_cycle - enable_cycle
+      );
     for (int i = 0; i < RECORD_WORDS; i++) begin
       int unsigned word;
       word = store.read_word(longint'(4 * i));
       if (i == 4 || i == 5) continue;
-      `BZ_CHECK(word == probe.record[i], $sformatf("probe after %s: record word %0d is %h, expected %h",
-                                                   kind, i, word, probe.record[i]))
+      `BZ_CHECK(word == probe.record[i], $sformatf(
+                "probe after %s: record word %0d is %h, expected %h", kind, i, word, probe.record[i]
+                ))
     end
     check_output(probe);
     check_counters({"probe after ", kind});
@@ -1005,7 +1064,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
 
     // RESERVED: one bit of every reserved field, and fences with other fields
     reserved_word = '{0, 0, 0, 0, 4, 4, 5, 5, 6, 6, 6, 6, 8, 8, 15, 15, 29, 30, 31};
-    reserved_bit = '{8, 15, 22, 31, 27, 31, 24, 31, 3, 13, 21, 31, 16, 31, 8, 31, 0, 17, 31};
+    reserved_bit  = '{8, 15, 22, 31, 27, 31, 24, 31, 3, 13, 21, 31, 16, 31, 8, 31, 0, 17, 31};
     foreach (reserved_word[i]) begin
       d = base.desc;
       d[reserved_word[i]] |= 32'h1 << reserved_bit[i];
@@ -1016,7 +1075,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     variants.push_back(d);
     d[W_OPCODE] = 32'h0f | (32'h1 << 18);
     variants.push_back(d);
-    d[W_OPCODE] = 32'h0f;
+    d[W_OPCODE]   = 32'h0f;
     d[W_CHANNELS] = 32'h1;
     variants.push_back(d);
     d[W_CHANNELS] = 0;
@@ -1046,7 +1105,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         16: d[W_PADS] = with_field(d[W_PADS], 12, 4, 3);
         17: d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h02);
         18: begin
-          d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h02) | (32'h1 << 18);
+          d[W_OPCODE]   = with_field(d[W_OPCODE], 0, 8, 32'h02) | (32'h1 << 18);
           d[W_CHANNELS] = with_field(d[W_CHANNELS], 16, 16, field(d[W_CHANNELS], 0, 16));
         end
         19: d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h03);
@@ -1077,16 +1136,16 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     for (int n = 0; n < 16; n++) begin
       d = base.desc;
       case (n)
-        0: d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 0);
-        1: d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 5);
-        2: d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 0);
-        3: d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 3);
-        4: d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 15);
-        5: d[W_FOLD] = with_field(d[W_FOLD], 8, 5, 0);
-        6: d[W_FOLD] = with_field(d[W_FOLD], 8, 5, array_rows + 1);
-        7: d[W_FOLD] = with_field(d[W_FOLD], 16, 5, 0);
-        8: d[W_FOLD] = with_field(d[W_FOLD], 16, 5, array_cols + 1);
-        9: d[W_TILE] = with_field(d[W_TILE], 0, 16, 0);
+        0:  d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 0);
+        1:  d[W_FOLD] = with_field(d[W_FOLD], 0, 3, 5);
+        2:  d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 0);
+        3:  d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 3);
+        4:  d[W_FOLD] = with_field(d[W_FOLD], 4, 4, 15);
+        5:  d[W_FOLD] = with_field(d[W_FOLD], 8, 5, 0);
+        6:  d[W_FOLD] = with_field(d[W_FOLD], 8, 5, array_rows + 1);
+        7:  d[W_FOLD] = with_field(d[W_FOLD], 16, 5, 0);
+        8:  d[W_FOLD] = with_field(d[W_FOLD], 16, 5, array_cols + 1);
+        9:  d[W_TILE] = with_field(d[W_TILE], 0, 16, 0);
         10: d[W_TILE] = with_field(d[W_TILE], 0, 16, e + 1);
         11: d[W_TILE] = with_field(d[W_TILE], 16, 16, f + 1);
         12: begin
@@ -1107,11 +1166,11 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         default: begin
           // Fully connected with a width tile above the batch
           d[W_OPCODE] = with_field(d[W_OPCODE], 0, 8, 32'h03);
-          d[W_IMAGE] = 32'h0001_0001;
+          d[W_IMAGE]  = 32'h0001_0001;
           d[W_OUTPUT] = 32'h0001_0001;
           d[W_KERNEL] = 32'h0111_0004;
-          d[W_PADS] = 0;
-          d[W_TILE] = 32'h0005_0001;
+          d[W_PADS]   = 0;
+          d[W_TILE]   = 32'h0005_0001;
         end
       endcase
       variants.push_back(d);
@@ -1138,9 +1197,12 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       region = regions[i];
       d = folded.desc;
       words = region_size(d, region);
-      d[W_REGION+region] = with_field(d[W_REGION+region], 16, 16,
-                                      region == RG_IFMAP || region == RG_OUT ? words / 2 - 1 :
-                                      words - 1);
+      d[W_REGION+region] = with_field(
+          d[W_REGION+region],
+          16,
+          16,
+          region == RG_IFMAP || region == RG_OUT ? words / 2 - 1 : words - 1
+      );
       variants.push_back(d);
       d = folded.desc;
       d[W_REGION+region] = with_field(d[W_REGION+region], 0, 16, capacity - words + 1);
@@ -1161,9 +1223,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     d[W_REGION+RG_PSUM1] = with_field(d[W_REGION+RG_PSUM1], 0, 16, region_base(d, RG_PSUM0) + 1);
     variants.push_back(d);
     d = folded.desc;
-    d[W_REGION+RG_PARAM] =
-        with_field(d[W_REGION+RG_PARAM], 0, 16,
-                   region_base(d, RG_OUT) + region_size(d, RG_OUT) - 1);
+    d[W_REGION+RG_PARAM] = with_field(d[W_REGION+RG_PARAM], 0, 16,
+                                      region_base(d, RG_OUT) + region_size(d, RG_OUT) - 1);
     variants.push_back(d);
 
     // Two rules broken at once, the earlier one reported
@@ -1213,7 +1274,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     first_batch = 1'b1;
     ring_program(4);
     faults.events.delete();
-    base = make_conv("illegal base", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 0);
+    base   = make_conv("illegal base", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 0);
     narrow = make_conv("illegal narrow", conv_shape(8, 8, 6, 6, 3, 1, 1), 0, 0);
     folded = make_conv("illegal folded", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 1);
     `BZ_CHECK(passes_of(folded.desc).vertical > 1, "illegal: folded base has one vertical pass")
@@ -1249,8 +1310,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         layer.has_output = 1'b0;
         wait_room(ERROR_LIMIT);
         put(layer);
-        `BZ_CHECK(layer.status == 1 && int'(field(layer.record[1], 8, 8)) == detail,
-                  $sformatf("%s: model record %h %h", layer.name, layer.record[0], layer.record[1]))
+        `BZ_CHECK(layer.status == 1 && int'(field(layer.record[1], 8, 8)) == detail, $sformatf(
+                  "%s: model record %h %h", layer.name, layer.record[0], layer.record[1]))
         hits[detail]++;
         batch.push_back(layer);
         k++;
@@ -1286,7 +1347,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
 
     $display("illegal: %0d descriptors, by detail %p", variants.size(), hits);
     for (int rule = 1; rule <= 8; rule++)
-    `BZ_CHECK(hits[rule] > 0, $sformatf("illegal: no descriptor breaks rule %0d first", rule))
+      `BZ_CHECK(hits[rule] > 0, $sformatf("illegal: no descriptor breaks rule %0d first", rule))
   endtask
 
 endclass
