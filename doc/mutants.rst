@@ -88,7 +88,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M11
      - ``rtl/cmd/bz_cmd.sv``
-     - 548
+     - 550
      - ``ent_state_r[resp_ptr_r] <= resp_error ? ENT_FETCH_ERR : ENT_QUEUED;``
      - ``ent_state_r[resp_ptr_r] <= !(resp_error) ? ENT_FETCH_ERR : ENT_QUEUED;``
      - cmd_full
@@ -109,7 +109,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M14
      - ``rtl/cmd/bz_cmd.sv``
-     - 593
+     - 595
      - ``count_r <= count_r + COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
      - ``count_r <= count_r - COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
      - cmd_full
