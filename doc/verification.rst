@@ -202,8 +202,9 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
      - the 3x3 stride-1 28x28x64 to 64 convolution with pad 1, 200-cycle read
        latency, B 200 cycles after the last beat, 10% of cycles with
        ``ARREADY``, ``AWREADY`` and ``WREADY`` low
-     - output and record; prints the cycles from the first descriptor
-       ``ARVALID`` to ``o_irq`` and the MACs per cycle as a fraction of 1,024
+     - output, record, counters; prints the cycles from the first descriptor
+       ``ARVALID`` to ``o_irq`` and the MACs per cycle as a fraction of 1,024,
+       and fails below 85% (more than 33,205 cycles)
    * - ``top_smoke``
      - reduced
      - one 6-to-8 channel 3x3 convolution on the 4x4 array with 4 banks
@@ -269,10 +270,9 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
      - output, record, counters; prints the cycles and the fraction of 2,048
        MACs per cycle
 
-The convolution target (85%) is reported by ``top_conv_perf``, not checked,
-so a miss is a known issue and the test passes on correct output. The
-depthwise target is checked by ``top_dw_perf``, which stays a known failure
-because the port bounds that layer at about 6.8% of peak.
+``top_conv_perf`` and ``top_dw_perf`` fail below their targets and are listed
+as known failures while the targets are missed. The depthwise one cannot be
+met through the port, which bounds that layer at about 6.8% of peak.
 
 A run in which neither an AXI beat nor the ring head moves for 200,000 cycles
 has hung and fails there, well before the cycle watchdog.
@@ -323,13 +323,13 @@ this tree, with the six predicted counters compared at every idle point.
    * - ``top_residual``
      - passes, 21 layers
    * - ``top_conv_perf``
-     - passes on output and counters. 35,180 cycles from the descriptor
-       fetch to the interrupt, 80.2% of 1,024 MACs per cycle, so the 85%
-       target is missed
+     - fails as expected on the target, listed as a known failure. Output
+       and counters are correct. 35,089 cycles from the descriptor fetch to
+       the interrupt, 80.4% of 1,024 MACs per cycle against 85%
    * - ``top_w4_perf``
-     - passes. 25,660 cycles, 55.0% of 2,048 MACs per cycle
+     - passes. 25,568 cycles, 55.2% of 2,048 MACs per cycle
    * - ``top_dw_perf``
-     - fails as expected, listed as a known failure. 27,461 cycles, 1.6% of
+     - fails as expected, listed as a known failure. 27,380 cycles, 1.6% of
        1,024 MACs per cycle against the target of 45% (980 cycles). The port
        alone allows about 6.8%, and the layer is also about four times slower
        than the port: 48 PEs are in use and ``STALL_PE`` reaches 634,560
