@@ -33,7 +33,9 @@ Structure
    * - ``bz_ppu_finish``
      - residual read, residual add, clamp and channel mask (steps 5 to 7)
    * - ``bz_ppu_pool``
-     - pooling engine
+     - pooling commands, read sequence and column stage
+   * - ``bz_ppu_pool_window``
+     - window stage, average and pooled word write
 
 The element path is eight lanes wide, which is two chain words, so one psum
 word is taken per cycle. ``PPU_LANES`` must be at least eight. The pooling
@@ -86,8 +88,11 @@ Element pipeline
 
    * - Stage
      - Work
+   * - slice
+     - psum word register, taken only while the current pass has its
+       parameters
    * - S0
-     - handshake, column counters, parameter store read
+     - intake, column counters, parameter store read
    * - S1
      - output and residual address, channel mask, lane inputs
    * - L1
@@ -234,7 +239,7 @@ The reference model predicts the ``GLB`` counter from this list.
 Flush and reset
 ---------------
 
-``i_flush`` clears the slots, counters, pipeline valids, loader, queue,
+``i_flush`` clears the psum slice, slots, counters, pipeline valids, loader, queue,
 finishing stage and pooling engine in one cycle. ``o_cmd_ready`` and
 ``o_psum_ready`` are low while it is high and while ``rst_n`` is low.
 The macros are not cleared, because every output word is built only from
@@ -246,7 +251,36 @@ holds no command.
 Size and timing
 ---------------
 
-SIZE_AND_TIMING
+We measure the reduced build (``ARRAY_COLS = 4``, eight lanes) with ``make
+synth BZ_DESIGN=bz_ppu BZ_SIZE=small``, which maps it to ASAP7 and times it
+at the slow corner before placement with a 1,876 ps clock. The run passes the
+flow's memory check, so no inferred memory is above 4,096 bits in this build.
+The full-size unit has not been synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Budget
+   * - cells
+     - 133,064, of them 11,709 flops, plus 26 ``fakeregfile_64x64`` macros
+     - 40,000
+   * - worst slack
+     - -130.8 ps, from ``i_psum`` (column) to ``ready_r``
+     - +150 ps
+   * - worst input path besides it
+     - +8.5 ps, from the GLB read data through the residual add to the
+       write data register
+     - +150 ps
+   * - worst register-to-register path
+     - +232.3 ps, from a parameter macro to the bias adder of a lane
+     - +150 ps
+
+These figures are from commit 8755a02. The register slice on the psum port
+was added after that run to take the column counters off ``i_psum``, and the
+unit has not been measured with it. The cell count is more than three times
+the budget, and the flattened report gives no split by module.
 
 Verification
 ------------
@@ -304,14 +338,14 @@ passes, and each of the 16 pooling modes.
    * - ``ppu_random``
      - 1
      - 16 columns
-     - RATE_RANDOM
+     - 12,864 psum words in 12,864 cycles
    * - ``ppu_random_s5``
      - 5
      - 16 columns
-     - RATE_S5
+     - 13,024 psum words in 13,024 cycles
    * - ``ppu_small``
      - 3
      - ``ARRAY_COLS = 4``
-     - RATE_SMALL
+     - 3,232 psum words in 3,232 cycles
 
 Run a test with ``make test-<name>``.

@@ -190,6 +190,30 @@ module bz_ppu
   );
 
   // SUM INTAKE
+  // The psum words pass a register slice first, so that the column counter
+  // lookup starts from flops and not from the psum-out engine's outputs. The
+  // slice takes words only while the current pass has its parameters, so no
+  // sum waits in it for a parameter load.
+  logic          psum_valid;
+  logic          psum_slice_ready;
+  logic          ready_r;  // the intake takes a psum word this cycle
+  bz_psum_word_t psum;
+
+  bz_skid #(
+      .WIDTH($bits(bz_psum_word_t))
+  ) u_psum_slice (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(i_psum_valid && slot_loaded_r[sum_slot_r]),
+      .o_ready(psum_slice_ready),
+      .i_data (i_psum),
+      .o_valid(psum_valid),
+      .i_ready(ready_r),
+      .o_data (psum)
+  );
+
+  assign o_psum_ready = psum_slice_ready && slot_loaded_r[sum_slot_r] && clear_n;
+
   // Each column keeps its own (pixel, group) position because the columns'
   // words arrive interleaved in any order.
   logic [     IMG_W-1:0]            col_x_r                                    [ARRAY_COLS];
@@ -197,7 +221,6 @@ module bz_ppu
   logic [ARRAY_COLS-1:0]            col_done_r;
   logic [ARRAY_COLS-1:0]            col_done_nxt;
   logic [ARRAY_COLS-1:0]            cols_used;
-  logic                             ready_r;
   logic [     COL_W-1:0]            col;
   logic [           1:0][IMG_W-1:0] pixel;
   logic [           1:0][  Q_W-1:0] group;
@@ -221,8 +244,8 @@ module bz_ppu
   assign last_q = Q_W'(cmd_r[sum_slot_r].p4 - 1'b1);
   assign last_x = cmd_r[sum_slot_r].f - 1'b1;
   assign before_last_x = cmd_r[sum_slot_r].f - IMG_W'(2);
-  assign accept = i_psum_valid && ready_r;
-  assign col    = COL_W'(i_psum.col);
+  assign accept = psum_valid && ready_r;
+  assign col    = COL_W'(psum.col);
 
   // The second chain word and the next position are derived from the first
   // without chained increments, to keep this stage to one 12-bit adder.
@@ -231,11 +254,11 @@ module bz_ppu
     group[0] = col_q_r[col];
     step[0]  = group[0] == last_q;
     group[1] = step[0] ? '0 : group[0] + 1'b1;
-    step[1]  = i_psum.pair && group[1] == last_q;
+    step[1]  = psum.pair && group[1] == last_q;
     pixel[1] = pixel[0] + IMG_W'(step[0]);
     next_x   = pixel[0] + IMG_W'(step[0]) + IMG_W'(step[1]);
     next_q   = group[1];
-    if (i_psum.pair) begin
+    if (psum.pair) begin
       next_q = step[1] ? '0 : group[1] + 1'b1;
     end
 
@@ -247,14 +270,14 @@ module bz_ppu
       row_end[c]  = at_last[c] && group[c] == last_q;
       complete[c] = at_seven[c] || at_last[c];
     end
-    col_end = i_psum.pair ? row_end[1] : row_end[0];
+    col_end = psum.pair ? row_end[1] : row_end[0];
 
     col_groups = real_groups_r[sum_slot_r][col];
     for (int c = 0; c < 2; c++) begin
       in_range[c] = P4_W'(group[c]) < col_groups;
     end
     writes[0] = complete[0] && in_range[0];
-    writes[1] = i_psum.pair && complete[1] && in_range[1];
+    writes[1] = psum.pair && complete[1] && in_range[1];
     marker = col_end && writes == '0;
     completions = COUNT_W'(writes[0]) + COUNT_W'(writes[1]) + COUNT_W'(marker);
 
@@ -315,7 +338,6 @@ module bz_ppu
     end
   end
 
-  assign o_psum_ready = ready_r && clear_n;
 
   // PARAMETER READ STAGE
   logic                             s1_valid_r;
@@ -341,7 +363,7 @@ module bz_ppu
   always_ff @(posedge clk) begin
     if (accept) begin
       s1_slot_r     <= sum_slot_r;
-      s1_pair_r     <= i_psum.pair;
+      s1_pair_r     <= psum.pair;
       s1_last_r     <= sum_end;
       s1_col_r      <= col;
       s1_pixel_r    <= pixel;
@@ -349,7 +371,7 @@ module bz_ppu
       s1_complete_r <= complete;
       s1_in_range_r <= in_range;
       s1_marker_r   <= marker;
-      s1_data_r     <= i_psum.data;
+      s1_data_r     <= psum.data;
     end
   end
 
@@ -651,7 +673,7 @@ module bz_ppu
 `ifndef SYNTHESIS
   a_psum_for_used_column :
   assert property (@(posedge clk) disable iff (!clear_n)
-      accept |-> 32'(i_psum.col) < ARRAY_COLS && cols_used[col] && !col_done_r[col]);
+      accept |-> 32'(psum.col) < ARRAY_COLS && cols_used[col] && !col_done_r[col]);
 
   a_sums_after_parameters :
   assert property (@(posedge clk) disable iff (!clear_n)

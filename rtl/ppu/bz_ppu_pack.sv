@@ -99,15 +99,16 @@ module bz_ppu_pack
     end
   end
 
+  // Enables are held low in reset, before the flops that drive them are known.
   for (genvar b = 0; b < 2; b++) begin : gen_bank
     for (genvar m = 0; m < MACROS; m++) begin : gen_macro
       bz_ram_rf_64x64_mask u_ram (
           .clk    (clk),
-          .i_wen  (bank_wen[b][m]),
+          .i_wen  (rst_n && bank_wen[b][m]),
           .i_waddr(bank_waddr[b][m]),
           .i_wdata(bank_wdata[b][m]),
           .i_wmask(bank_wmask[b][m]),
-          .i_ren  (bank_ren[b]),
+          .i_ren  (rst_n && bank_ren[b]),
           .i_raddr(bank_raddr[b]),
           .o_rdata(bank_rdata[b][m])
       );

@@ -233,6 +233,8 @@ module bz_ppu_param
   assign arriving   = tag_r[GLB_RD_LATENCY-1];
   assign write_addr = ADDR_W'({arriving.slot, arriving.col, arriving.group});
 
+  // Macro enables are held low in reset, because the flops that drive them
+  // are not known before its first edge.
   for (genvar c = 0; c < 2; c++) begin : gen_copy
     assign read_addr[c] = ADDR_W'({i_rd_slot, i_rd_col, i_rd_group[c]});
 
@@ -240,10 +242,10 @@ module bz_ppu_param
       for (genvar l = 0; l < LANES; l++) begin : gen_lane
         bz_ram_rf_64x64 u_ram (
             .clk(clk),
-            .i_wen(tag_valid_r[GLB_RD_LATENCY-1] && 32'(write_addr[ADDR_W-1:RF_ADDR_W]) == d),
+            .i_wen(rst_n && tag_valid_r[GLB_RD_LATENCY-1] && 32'(write_addr[ADDR_W-1:RF_ADDR_W]) == d),
             .i_waddr(write_addr[RF_ADDR_W-1:0]),
             .i_wdata(i_glb_rdata[l*RECORD_W+:RECORD_W]),
-            .i_ren(i_rd_valid && 32'(read_addr[c][ADDR_W-1:RF_ADDR_W]) == d),
+            .i_ren(rst_n && i_rd_valid && 32'(read_addr[c][ADDR_W-1:RF_ADDR_W]) == d),
             .i_raddr(read_addr[c][RF_ADDR_W-1:0]),
             .o_rdata(record[c][d][l])
         );

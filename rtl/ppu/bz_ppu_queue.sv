@@ -83,14 +83,15 @@ module bz_ppu_queue
   // BANKS
   row_t [1:0] bank_rdata;
 
+  // Enables are held low in reset, before the flops that drive them are known.
   for (genvar b = 0; b < 2; b++) begin : gen_bank
     for (genvar s = 0; s < SLICES; s++) begin : gen_slice
       bz_ram_rf_64x64 u_ram (
           .clk    (clk),
-          .i_wen  (bank_write[b]),
+          .i_wen  (rst_n && bank_write[b]),
           .i_waddr(6'(bank_addr[b])),
           .i_wdata(bank_data[b][s*RF_W+:RF_W]),
-          .i_ren  (read && read_ptr_r[0] == 1'(b)),
+          .i_ren  (rst_n && read && read_ptr_r[0] == 1'(b)),
           .i_raddr(6'(read_ptr_r[PTR_W-1:1])),
           .o_rdata(bank_rdata[b][s*RF_W+:RF_W])
       );
