@@ -120,8 +120,9 @@ Results
 -------
 
 Slacks are in ps at the slow corner before placement, with the port budgets
-above. Cells include the macros. A unit's own figures come from
-``make synth BZ_DESIGN=<unit>``, which ``make synth`` runs for every unit.
+above. Cells include the macros. ``make synth`` runs
+``make synth BZ_DESIGN=<unit>`` for every unit, so one run gives every figure
+of the full-size table.
 
 .. list-table:: Full size, ``make synth``
    :header-rows: 1
@@ -131,69 +132,88 @@ above. Cells include the macros. A unit's own figures come from
      - Worst slack
      - Register to register
      - Worst path
-   * - ``bz_csr``
-     - 6,687
-     - +588
-     - +1,044
-     - ``rst_n`` to ``o_apb_pready``
-   * - ``bz_cmd``
-     - 26,234
-     - +349
-     - +743
-     - ``i_ctrl`` to ``u_fetch.fetch_addr_r``
-   * - ``bz_dma``
-     - 107,578
-     - +231
-     - +721
-     - ``i_flush`` to ``o_load_ready``
-   * - ``bz_glb``
-     - 197,209
-     - +67
-     - +936
-     - ``rst_n`` and ``i_req`` to ``o_req_ready``
-   * - ``bz_feed``
-     - 51,171
-     - +612
-     - +612
-     - ``u_ifmap.u_cmd_queue`` to ``u_ifmap.start_off_r``
-   * - ``bz_noc``
-     - 127,894
-     - +424
-     - +703
-     - ``i_row_filter_ready`` to ``o_row_filter_valid``
-   * - ``bz_seq``
-     - 40,939
-     - +454
-     - +582
-     - register to ``o_filter_cmd_valid``
-   * - ``bz_ppu``
-     - not finished
-     - not finished
-     - not finished
-     -
    * - ``bz_pe``
-     - 24,800
-     - +419
-     - +682
-     - ``i_cfg`` to ``chain_words_r``
-   * - ``bz_arr`` with 256 PE models
-     - 289,118
-     - +203
-     - +203
-     - row stage to ``u_pe.i_if_valid``
+     - 24,814
+     - +695
+     - +695
+     - weight scratchpad macro to ``u_mac.product_r``
+   * - ``bz_arr``
+     - 292,047 with 256 PE black boxes, 6,644,175 with the PEs
+     - +331
+     - +331
+     - row-stage register to ``u_pe.i_if_valid``
+   * - ``bz_glb``
+     - 199,139
+     - +122
+     - +947
+     - ``rst_n`` to ``o_req_ready``
+   * - ``bz_ppu``
+     - 140,893
+     - -539
+     - +119
+     - ``i_psum`` to ``ready_r``
+   * - ``bz_dma``
+     - 70,400
+     - +447
+     - +746
+     - ``u_wr.u_agen_aw`` to ``o_store_ready``
+   * - ``bz_noc``
+     - 126,668
+     - +493
+     - +707
+     - ``i_col_out_valid`` to ``u_psum_out`` ready
+   * - ``bz_seq``, ``bz_feed``, ``bz_cmd``, ``bz_csr``
+     - not measured on this RTL
+     -
+     -
+     -
 
-``bz_arr`` holds 288,862 cells of its own (the 16 row stages and the event
-counters) and the 256 PEs, so the array is 6,637,662 cells in all.
-``bz_glb`` at full size infers its per-bank write-data registers as a memory
-of 8,192 bits, so its figures come from a run with the limit raised
-(``SYNTH_MEMORY_MAX_BITS=8192``). The registers are flip-flops either way.
+``bz_arr`` without its PEs is the 16 row stages and the event counters. In
+its worst path the column-tag match of a row stage drives ``i_if_valid`` of
+the 16 PEs of the row, and the PE needs that input early because its window
+count is updated from it. The path meets timing before wires, but it has the
+largest fan-out of any path between registers in the array.
 
-In ``bz_arr`` the worst path runs from a register of a row stage through the
-column-tag match of ``o_pe_if_valid`` (947 ps) into the PE, whose
-``i_if_valid`` has a setup time of 726 ps in the PE's model. It meets timing
-with 203 ps before wires, and it fans out to the 16 PEs of the row.
+The ``bz_glb`` ready is combinational from ``rst_n``, ``i_req_valid`` and the
+request address through the bank arbiters (628 ps inside the unit). Its
+requesters must drive the request from registers, as the GLB note requires,
+so the path adds only their own use of the ready.
 
-The reduced build has not been measured again on this RTL.
+``bz_ppu`` fails at full size. 293 endpoints miss 1,876 ps, all of them on
+paths from inputs: ``ready_r``, ``reserved_r``, the column counters
+``col_x_r`` and ``col_q_r``, ``col_done_r`` and the output word of
+``u_finish``. The worst path takes 1,833 ps of logic from ``i_psum`` to
+``ready_r``, so it fails even with the input budget given back. Its
+register-to-register paths meet timing with 119 ps to spare.
+
+The reduced build (``make synth BZ_SIZE=small``) was not run on this RTL.
+``bz_dma``, ``bz_feed`` and ``bz_pe`` have no size parameter, so their
+full-size netlists are also their reduced ones. ``bz_dma`` (70,400 cells)
+is therefore above 40,000 cells in the reduced build, because its read and
+write engines do not scale with the array. The reduced figures of the other
+units are not measured.
+
+Paths between units
+-------------------
+
+The top-level timing run against the units' models did not finish on this
+RTL, so the chains across units have no slack figures yet. The units alone
+measured on this RTL show these combinational paths from an input to an
+output, each with the 563-ps budgets on both ports:
+
+- ``bz_glb``: ``rst_n``, ``i_req_valid`` and ``i_req`` to ``o_req_ready``
+  (+122 ps);
+- ``bz_dma``: ``rst_n`` to the gated valid and ready outputs (+480 ps to
+  ``o_store_ready``), which the reset rule of the interface needs;
+- ``bz_noc``: ``i_flush`` to ``o_psum_cmd_ready`` (+597 ps),
+  ``o_ifmap_ready`` (+646 ps) and ``o_filter_ready`` (+673 ps). The row
+  valids do not depend on the row readies;
+- ``bz_ppu``: ``i_flush`` to ``o_cmd_ready`` (+541 ps) and to
+  ``o_psum_ready`` (+658 ps), ``i_glb_wr_ready`` to ``o_done`` (+654 ps) and
+  to ``o_pool_done`` (+712 ps).
+
+A chain forms where one of these outputs feeds another unit whose input has
+such a path, or where the ready of ``bz_glb`` reaches logic in a requester.
 
 Layout
 ------
