@@ -162,7 +162,12 @@ of the full-size table.
      - +493
      - +707
      - ``i_col_out_valid`` to ``u_psum_out`` ready
-   * - ``bz_seq``, ``bz_feed``, ``bz_cmd``, ``bz_csr``
+   * - ``bz_seq``
+     - 41,436
+     - -52
+     - -52
+     - ``layer_r`` to ``u_ifmap_q.slot_r``
+   * - ``bz_feed``, ``bz_cmd``, ``bz_csr``
      - not measured on this RTL
      -
      -
@@ -186,6 +191,10 @@ paths from inputs: ``ready_r``, ``reserved_r``, the column counters
 ``ready_r``, so it fails even with the input budget given back. Its
 register-to-register paths meet timing with 119 ps to spare.
 
+``bz_seq`` fails between registers. 12 bits of the ifmap command queue
+(``u_ifmap_q.slot_r``) are computed from ``layer_r`` in about 30 levels of
+logic and miss by up to 52 ps.
+
 The reduced build (``make synth BZ_SIZE=small``) was not run on this RTL.
 ``bz_dma``, ``bz_feed`` and ``bz_pe`` have no size parameter, so their
 full-size netlists are also their reduced ones. ``bz_dma`` (70,400 cells)
@@ -208,6 +217,8 @@ output, each with the 563-ps budgets on both ports:
 - ``bz_noc``: ``i_flush`` to ``o_psum_cmd_ready`` (+597 ps),
   ``o_ifmap_ready`` (+646 ps) and ``o_filter_ready`` (+673 ps). The row
   valids do not depend on the row readies;
+- ``bz_seq``: ``i_flush`` to every command valid and to ``o_layer_ready``
+  (+595 ps to ``o_ppu_cmd_valid``);
 - ``bz_ppu``: ``i_flush`` to ``o_cmd_ready`` (+541 ps) and to
   ``o_psum_ready`` (+658 ps), ``i_glb_wr_ready`` to ``o_done`` (+654 ps) and
   to ``o_pool_done`` (+712 ps).
