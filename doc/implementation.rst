@@ -167,7 +167,17 @@ of the full-size table.
      - -52
      - -52
      - ``layer_r`` to ``u_ifmap_q.slot_r``
-   * - ``bz_feed``, ``bz_cmd``, ``bz_csr``
+   * - ``bz_feed``
+     - 84,415
+     - +550
+     - +619
+     - ``u_ifmap.u_cmd_queue`` to ``o_glb_if_valid``
+   * - ``bz_cmd``
+     - 26,926
+     - +198
+     - +568
+     - ``i_rec_done`` to ``head_desc_addr_r``
+   * - ``bz_csr``
      - not measured on this RTL
      -
      -
@@ -198,8 +208,8 @@ logic and miss by up to 52 ps.
 The reduced build (``make synth BZ_SIZE=small``) was not run on this RTL.
 ``bz_dma``, ``bz_feed`` and ``bz_pe`` have no size parameter, so their
 full-size netlists are also their reduced ones. ``bz_dma`` (70,400 cells)
-is therefore above 40,000 cells in the reduced build, because its read and
-write engines do not scale with the array. The reduced figures of the other
+and ``bz_feed`` (84,415 cells) are therefore above 40,000 cells in the
+reduced build, because neither scales with the array. The reduced figures of the other
 units are not measured.
 
 Paths between units
@@ -217,6 +227,8 @@ output, each with the 563-ps budgets on both ports:
 - ``bz_noc``: ``i_flush`` to ``o_psum_cmd_ready`` (+597 ps),
   ``o_ifmap_ready`` (+646 ps) and ``o_filter_ready`` (+673 ps). The row
   valids do not depend on the row readies;
+- ``bz_feed``: ``i_flush`` to ``o_filter_cmd_ready`` and
+  ``o_ifmap_cmd_ready`` (+679 ps);
 - ``bz_seq``: ``i_flush`` to every command valid and to ``o_layer_ready``
   (+595 ps to ``o_ppu_cmd_valid``);
 - ``bz_ppu``: ``i_flush`` to ``o_cmd_ready`` (+541 ps) and to
