@@ -215,10 +215,50 @@ units are not measured.
 Paths between units
 -------------------
 
-The top-level timing run against the units' models did not finish on this
-RTL, so the chains across units have no slack figures yet. The units alone
-measured on this RTL show these combinational paths from an input to an
-output, each with the 563-ps budgets on both ports:
+``make synth`` times ``bz_top`` against the units' models. The whole block
+is 7,340,739 cells with a worst slack of -437 ps and a total negative slack
+of -3,347 ps over 18 failing endpoints. Every failing path runs through the
+combinational ready of ``bz_glb``: a requester's register drives the
+request, the bank arbiter decides the ready, and the requester uses the
+ready in the same cycle.
+
+.. list-table:: Failing paths through ``bz_glb`` ready, ``make synth``
+   :header-rows: 1
+
+   * - Through
+     - Into
+     - Slack
+   * - ``o_req_ready[7]`` (PPU write), ``u_ppu`` ``o_done``
+     - ``u_seq`` ``i_ppu_done``
+     - -437
+   * - ``o_req_ready[2]`` (feed ifmap)
+     - ``u_feed``
+     - -293
+   * - ``o_req_ready[7]``, ``u_ppu`` ``o_pool_done``
+     - ``u_seq`` ``i_ppu_pool_done``
+     - -252
+   * - ``o_req_ready[5]`` (psum write)
+     - ``u_noc``
+     - -223
+   * - ``o_req_ready[1]`` (DMA store)
+     - ``u_dma``
+     - -220
+   * - ``o_req_ready[6]`` (PPU read)
+     - ``u_ppu``
+     - -219
+   * - ``o_req_ready[3]`` (feed filter)
+     - ``u_feed``
+     - -147
+   * - ``o_req_ready[4]`` (psum read)
+     - ``u_noc``
+     - -94
+   * - ``o_req_ready[0]`` (DMA load)
+     - ``u_dma``
+     - -32
+
+The first and third rows are chains through two units. The units alone,
+each with the 563-ps budgets on both ports, show these combinational paths
+from an input to an output:
 
 - ``bz_glb``: ``rst_n``, ``i_req_valid`` and ``i_req`` to ``o_req_ready``
   (+122 ps);
@@ -235,8 +275,7 @@ output, each with the 563-ps budgets on both ports:
   ``o_psum_ready`` (+658 ps), ``i_glb_wr_ready`` to ``o_done`` (+654 ps) and
   to ``o_pool_done`` (+712 ps).
 
-A chain forms where one of these outputs feeds another unit whose input has
-such a path, or where the ready of ``bz_glb`` reaches logic in a requester.
+Timing is before placement, so wires will take more from every path above.
 
 Layout
 ------

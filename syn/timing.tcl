@@ -85,6 +85,6 @@ if { [info exists ::env(BZ_BLOCK_MODELS)] && $::env(BZ_BLOCK_MODELS) ne "" } {
 }
 
 # BLOCK MODEL
-if { [info exists ::env(BZ_TIMING_MODEL)] } {
+if { [info exists ::env(BZ_TIMING_MODEL)] && $::env(BZ_TIMING_MODEL) ne "" } {
   write_timing_model -library_name $::env(DESIGN_NAME)_lib $::env(BZ_TIMING_MODEL)
 }
