@@ -178,10 +178,10 @@ of the full-size table.
      - +568
      - ``i_rec_done`` to ``head_desc_addr_r``
    * - ``bz_csr``
-     - not measured on this RTL
-     -
-     -
-     -
+     - 6,687
+     - +588
+     - +1,044
+     - ``rst_n`` to ``o_apb_pready``
 
 ``bz_arr`` without its PEs is the 16 row stages and the event counters. In
 its worst path the column-tag match of a row stage drives ``i_if_valid`` of
