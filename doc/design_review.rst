@@ -27,7 +27,7 @@ as a known issue.
      - Depthwise 7x7x64: columns of different channel groups share a column ID, so one group's row reaches all of them.
      - high
      - In depthwise mode the row match is off and the PE column ID includes the job's channel group.
-     - ``noc_mcast`` checks depthwise delivery; depthwise layers not yet
+     - ``noc_mcast`` checks depthwise delivery; ``seq_dw`` checks the job's channel group in the column configuration; ``top_dwconv`` runs 7x7x64 and 14x14x64 on all 16 columns, so one pass holds several channel groups
    * - R3
      - A later layer's loads land on banks still holding the previous layer's output tile.
      - high
@@ -37,7 +37,7 @@ as a known issue.
      - Tiled convolution followed by pooling puts pooling windows across tile seams.
      - high
      - Tiles overlap, rows are recomputed, pooling has its own pipeline. Tiles are defined in pooled rows (see D2).
-     - not yet (``POOL`` is not built)
+     - ``seq_pool`` (recomputed rows, store after pooling), ``top_conv_pool`` and ``top_pool_d2``
    * - R5
      - A feeder following the DMA into the same bank halves both rates, and whole-buffer handover idles the read channel.
      - high
@@ -62,17 +62,17 @@ as a known issue.
      - A 128-bit ifmap bus needs twice the port's cycles on the depthwise layer.
      - high
      - 256-bit global ifmap stage, 128 bits per cycle from each row stage.
-     - ``noc_mcast`` rate check; depthwise target run not yet
+     - ``noc_mcast`` rate check; ``top_dw_perf`` runs the layer (a known failure, see R10)
    * - R10
      - The depthwise target needs the ifmap faster than the AXI port can deliver it.
      - high
      - None possible. Measured as stated and listed as a known issue with its bound of about 6.8%.
-     - not yet (depthwise not built)
+     - ``top_dw_perf`` measures the layer and fails below the target, a known failure in the README
    * - R11
      - With 11-tap kernels the ifmap FIFO cannot hold a lookahead block.
      - medium
      - A PE keeps at most ``ce (S - 1)`` entries, and ``ce (S - 1) + 4 <= 16`` is a legality rule.
-     - ``pe_random_head`` with ``S`` up to 11; top-level 11x11 stride-4 not yet
+     - ``pe_random_head`` with ``S`` up to 11; ``top_conv_large`` runs 11x11 stride 4 on 227 columns with 3 input channels and 11x11 stride 1 with pad 5
    * - R12
      - Layout of the reduced build with a 32-lane PPU is far past the router's capacity.
      - high
@@ -92,7 +92,7 @@ as a known issue.
      - 3x3 stride-2 pad-1 pooling on 8-row tiles loses the windows that span a seam, whichever way the overlap is counted.
      - high
      - Tiles are defined in pooled rows, each starting at ``k q stride - pad`` and spanning ``(q - 1) stride + window`` rows.
-     - not yet (``POOL`` is not built), rule in ``interface.rst``
+     - ``top_pool_d2`` (7x7 stride-2 stem, then 3x3 stride-2 pad-1 max pooling on tiles of four pooled rows), ``seq_pool``, ``onnx_post``
    * - D3
      - An 8-tap kernel with ``ce = 2`` fills the 16-entry FIFO and never frees room for a 4-entry part, so the array hangs.
      - high
