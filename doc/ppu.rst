@@ -264,23 +264,19 @@ The full-size unit has not been synthesized.
      - Value
      - Budget
    * - cells
-     - 133,064, of them 11,709 flops, plus 26 ``fakeregfile_64x64`` macros
+     - 138,331, of them 12,232 flops, plus 26 ``fakeregfile_64x64``
+       macros
      - 40,000
    * - worst slack
-     - -130.8 ps, from ``i_psum`` (column) to ``ready_r``
-     - +150 ps
-   * - worst input path besides it
-     - +8.5 ps, from the GLB read data through the residual add to the
-       write data register
-     - +150 ps
-   * - worst register-to-register path
-     - +232.3 ps, from a parameter macro to the bias adder of a lane
+     - -51.4 ps, from the GLB read data through the residual add to the
+       write data register of the finishing stage
      - +150 ps
 
-These figures are from commit 8755a02. The register slice on the psum port
-was added after that run to take the column counters off ``i_psum``, and the
-unit has not been measured with it. The cell count is more than three times
-the budget, and the flattened report gives no split by module.
+The run was made on the RTL of commit 1980b59 before the reset gating of the
+macro enables was added. The column counter path from ``i_psum`` (-130.8 ps
+in the run before the psum register slice) no longer appears among the
+failing paths. The cell count is more than three times the budget, and the
+flattened report gives no split by module.
 
 Verification
 ------------
