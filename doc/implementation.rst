@@ -191,8 +191,9 @@ largest fan-out of any path between registers in the array.
 
 The ``bz_glb`` ready is combinational from ``rst_n``, ``i_req_valid`` and the
 request address through the bank arbiters (628 ps inside the unit). Its
-requesters must drive the request from registers, as the GLB note requires,
-so the path adds only their own use of the ready.
+requesters drive the request from registers, as the GLB note requires, but
+their own use of the ready in the same cycle does not fit at the top level
+(below).
 
 ``bz_ppu`` fails at full size. 293 endpoints miss 1,876 ps, all of them on
 paths from inputs: ``ready_r``, ``reserved_r``, the column counters
