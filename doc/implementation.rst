@@ -124,6 +124,10 @@ above. Cells include the macros. ``make synth`` runs
 ``make synth BZ_DESIGN=<unit>`` for every unit, so one run gives every figure
 of the full-size table.
 
+``bz_cmd``, ``bz_seq`` and ``bz_ppu`` changed after these runs (the layer
+quantities are now derived once, in ``bz_cmd_check``), so their rows and the
+block figures below must be measured again.
+
 .. list-table:: Full size, ``make synth``
    :header-rows: 1
 
