@@ -124,6 +124,10 @@ above. Cells include the macros. ``make synth`` runs
 ``make synth BZ_DESIGN=<unit>`` for every unit, so one run gives every figure
 of the full-size table.
 
+``bz_cmd``, ``bz_seq`` and ``bz_ppu`` changed after these runs (the layer
+quantities are now derived once, in ``bz_cmd_check``), so their rows and the
+block figures below must be measured again.
+
 .. list-table:: Full size, ``make synth``
    :header-rows: 1
 
@@ -191,8 +195,9 @@ largest fan-out of any path between registers in the array.
 
 The ``bz_glb`` ready is combinational from ``rst_n``, ``i_req_valid`` and the
 request address through the bank arbiters (628 ps inside the unit). Its
-requesters must drive the request from registers, as the GLB note requires,
-so the path adds only their own use of the ready.
+requesters drive the request from registers, as the GLB note requires, but
+their own use of the ready in the same cycle does not fit at the top level
+(below).
 
 ``bz_ppu`` fails at full size. 293 endpoints miss 1,876 ps, all of them on
 paths from inputs: ``ready_r``, ``reserved_r``, the column counters
