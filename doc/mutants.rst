@@ -18,14 +18,14 @@ error or a wall-clock time-out is not a kill.
      - Result
    * - M01
      - ``rtl/ppu/bz_ppu.sv``
-     - 269
+     - 303
      - ``if (accept) begin``
      - ``if (!(accept)) begin``
      - ppu_random_s5
      - killed
    * - M02
      - ``rtl/ppu/bz_ppu.sv``
-     - 299
+     - 333
      - ``ready_r    <= 1'b0;``
      - ``ready_r    <= 1'b1;``
      - ppu_random_s5
@@ -39,7 +39,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M04
      - ``rtl/seq/bz_seq_load.sv``
-     - 162
+     - 196
      - ``if (tile_r == '0 && wblock_r != i_blocks) begin``
      - ``if (tile_r == '0 && wblock_r == i_blocks) begin``
      - seq_conv
@@ -53,7 +53,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M06
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 130
+     - 134
      - ``if (!clear_n || cmd_pop) begin``
      - ``if (!(!clear_n || cmd_pop)) begin``
      - feed_random
@@ -72,20 +72,6 @@ error or a wall-clock time-out is not a kill.
      - ``aw_valid_r <= 1'b1;``
      - dma_random_s1
      - killed
-   * - M09
-     - ``rtl/ppu/bz_ppu.sv``
-     - 126
-     - ``if (M4_W'(i_cmd.group[j]) >= cmd_m4) begin``
-     - ``if (M4_W'(i_cmd.group[j]) > cmd_m4) begin``
-     - ppu_random_s5
-     - waived: equivalent by reading, at group equal to M4 both branches give zero groups
-   * - M10
-     - ``rtl/seq/bz_seq_div.sv``
-     - 33
-     - ``end else if (i_start) begin``
-     - ``end else if (!(i_start)) begin``
-     - seq_conv
-     - killed
    * - M11
      - ``rtl/cmd/bz_cmd.sv``
      - 550
@@ -95,7 +81,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M12
      - ``rtl/seq/bz_seq_pass.sv``
-     - 316
+     - 364
      - ``if (i_mark_ready) begin``
      - ``if (!(i_mark_ready)) begin``
      - seq_conv
@@ -114,51 +100,30 @@ error or a wall-clock time-out is not a kill.
      - ``count_r <= count_r - COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
      - cmd_full
      - killed
-   * - M15
-     - ``rtl/seq/bz_seq_layer.sv``
-     - 214
-     - ``end else if (waiting_r && !unit_busy) begin``
-     - ``end else if (waiting_r && unit_busy) begin``
-     - seq_conv
-     - killed
    * - M16
      - ``rtl/seq/bz_seq_pass.sv``
-     - 340
+     - 386
      - ``passes_r <= passes_r + 1'b1;``
      - ``passes_r <= passes_r + 1'b0;``
      - seq_conv
      - killed
    * - M17
      - ``rtl/cmd/bz_cmd_check.sv``
-     - 163
+     - 180
      - ``a_is_fence    <= 1'b0;``
      - ``a_is_fence    <= 1'b1;``
      - cmd_full
      - waived: equivalent by reading, a_is_fence is loaded in CHK_DEC_A before CHK_RULES reads it, so its reset value is never used
-   * - M18
-     - ``rtl/ppu/bz_ppu_pack.sv``
-     - 110
-     - ``assign queue_pop  = queue_valid && slice_ready;``
-     - ``assign queue_pop  = queue_valid || slice_ready;``
-     - ppu_random_s5
-     - killed
    * - M19
      - ``rtl/cmd/bz_cmd_check.sv``
-     - 465
+     - 621
      - ``overlap_free = 1'b0;``
      - ``overlap_free = 1'b1;``
      - cmd_full
      - killed
-   * - M20
-     - ``rtl/seq/bz_seq_load.sv``
-     - 348
-     - ``o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd0});``
-     - ``o_store_cmd.len0     <= DMA_LEN_W'({desc.f, 2'd1});``
-     - seq_conv
-     - killed
    * - M21
      - ``rtl/noc/bz_noc_row.sv``
-     - 137
+     - 138
      - ``o_pe_cfg[col].tail    = pend_col_used[col] && pend_row_tail;``
      - ``o_pe_cfg[col].tail    = pend_col_used[col] || pend_row_tail;``
      - noc_mcast_4x4
@@ -172,7 +137,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M23
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 80
+     - 84
      - ``weave_log = 2'd0;``
      - ``weave_log = 2'd1;``
      - feed_random
@@ -186,7 +151,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M25
      - ``rtl/seq/bz_seq_pass.sv``
-     - 551
+     - 611
      - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
      - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
      - seq_conv
@@ -207,22 +172,57 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M28
      - ``rtl/ppu/bz_ppu.sv``
-     - 80
+     - 85
      - ``slot_summed_nxt[sum_slot_r] = 1'b1;``
      - ``slot_summed_nxt[sum_slot_r] = 1'b0;``
      - ppu_random_s5
      - killed
    * - M29
      - ``rtl/ppu/bz_ppu_lane.sv``
-     - 64
+     - 47
      - ``sum_r      <= i_acc + i_bias;``
      - ``sum_r      <= i_acc - i_bias;``
      - ppu_random_s5
      - killed
    * - M30
      - ``rtl/seq/bz_seq_load.sv``
-     - 214
+     - 241
      - ``group_r      <= group_r + 1'b1;``
      - ``group_r      <= group_r + 1'b0;``
      - seq_conv
      - killed
+   * - M31
+     - ``rtl/feed/bz_feed_pipe.sv``
+     - 208
+     - ``end else if (tail.read) begin``
+     - ``end else if (!(tail.read)) begin``
+     - feed_random
+     - not yet run
+   * - M32
+     - ``rtl/ppu/bz_ppu_param.sv``
+     - 99
+     - ``if (M4_W'(group_r) >= m4_r) begin``
+     - ``if (!(M4_W'(group_r) >= m4_r)) begin``
+     - ppu_random_s5
+     - not yet run
+   * - M33
+     - ``rtl/dma/bz_dma_wr_data.sv``
+     - 172
+     - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES - 1)) >> BEAT_W);``
+     - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES + 1)) >> BEAT_W);``
+     - dma_random_s1
+     - not yet run
+   * - M34
+     - ``rtl/pe/bz_pe_ctrl.sv``
+     - 110
+     - ``running_r <= 1'b0;``
+     - ``running_r <= 1'b1;``
+     - pe_random_head
+     - not yet run
+   * - M35
+     - ``rtl/seq/bz_seq_tile.sv``
+     - 106
+     - ``last_r      <= 1'b0;``
+     - ``last_r      <= 1'b1;``
+     - seq_conv
+     - not yet run
