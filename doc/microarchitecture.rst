@@ -187,11 +187,20 @@ the same word in pass ``v``, compared by count per column.
 PPU
 ---
 
-``bz_ppu`` takes one ``bz_ppu_cmd_t`` per horizontal pass. It reads the
-parameter words of the pass's output groups, applies the arithmetic of
-``interface.rst`` to every sum and writes the INT8 results as whole GLB words,
-eight pixels of one output row each. It pulses ``o_done`` once the last word
-of the command is written.
+``bz_ppu`` takes one ``bz_ppu_cmd_t`` per horizontal pass and, on pooled
+layers, one pooling command after the last pass of each tile. A pass command
+carries bases and strides, and the PPU expands the addresses of each column
+itself. It reads the parameter words of the pass's output groups, applies the
+arithmetic of ``interface.rst`` to every sum, adds the residual word read from
+the GLB where the layer has ``RESIDUAL``, and writes the INT8 results as whole
+GLB words, eight pixels of one output row each. It pulses ``o_done`` once the
+last word of a pass command is written.
+
+A pooling command runs in its own pipeline over the finished convolution rows
+of the tile in the output region and writes the pooled rows behind them, so
+the column tails keep draining while a tile is pooled. ``o_pool_done`` pulses
+when the last pooled word of the tile is written, and the sequencer starts the
+tile's store only then. ``ppu.rst`` describes both paths.
 
 Unit ports
 ----------
@@ -493,7 +502,7 @@ packed, index 0 lowest.
    * - ``o_psum_cmd_valid``, ``i_psum_cmd_ready``, ``o_psum_cmd``
      - 
      - to ``bz_noc``
-   * - ``o_ppu_cmd_valid``, ``i_ppu_cmd_ready``, ``o_ppu_cmd``, ``i_ppu_done``
+   * - ``o_ppu_cmd_valid``, ``i_ppu_cmd_ready``, ``o_ppu_cmd``, ``i_ppu_done``, ``i_ppu_pool_done``
      - 
      - to ``bz_ppu``
    * - ``i_flush``, ``o_idle``
@@ -506,9 +515,9 @@ packed, index 0 lowest.
    * - Port
      - Dir
      - Type
-   * - ``i_cmd_valid``, ``o_cmd_ready``, ``i_cmd``, ``o_done``
+   * - ``i_cmd_valid``, ``o_cmd_ready``, ``i_cmd``, ``o_done``, ``o_pool_done``
      - 
-     - ``bz_ppu_cmd_t``
+     - ``bz_ppu_cmd_t``, pass and pooling commands
    * - ``i_psum_valid``, ``o_psum_ready``, ``i_psum``
      - 
      - ``bz_psum_word_t`` from ``bz_noc``
