@@ -6,6 +6,11 @@ one line of unit RTL, and the named test is run against that copy. A mutant is
 killed when the test fails on its own checks, assertions or watchdog. A build
 error or a wall-clock time-out is not a kill.
 
+Rows M09, M10, M15, M18 and M20 left the table when their lines were removed
+from the RTL (``bz_seq_layer.sv`` and ``bz_seq_div.sv`` were deleted), and
+M31 to M35 were drawn to keep 30 rows. Rows whose lines moved keep their old
+and new text with the new line number.
+
 .. list-table::
    :header-rows: 1
 
@@ -29,7 +34,7 @@ error or a wall-clock time-out is not a kill.
      - ``ready_r    <= 1'b0;``
      - ``ready_r    <= 1'b1;``
      - ppu_random_s5
-     - killed
+     - known survivor: a reset value of one lets the intake take a psum word in the first cycle after a reset or flush, and no test offers one then
    * - M03
      - ``rtl/pe/bz_pe_chain.sv``
      - 188
@@ -197,32 +202,32 @@ error or a wall-clock time-out is not a kill.
      - ``end else if (tail.read) begin``
      - ``end else if (!(tail.read)) begin``
      - feed_random
-     - not yet run
+     - killed
    * - M32
      - ``rtl/ppu/bz_ppu_param.sv``
      - 99
      - ``if (M4_W'(group_r) >= m4_r) begin``
      - ``if (!(M4_W'(group_r) >= m4_r)) begin``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M33
      - ``rtl/dma/bz_dma_wr_data.sv``
      - 172
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES - 1)) >> BEAT_W);``
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES + 1)) >> BEAT_W);``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M34
      - ``rtl/pe/bz_pe_ctrl.sv``
      - 110
      - ``running_r <= 1'b0;``
      - ``running_r <= 1'b1;``
      - pe_random_head
-     - not yet run
+     - killed
    * - M35
      - ``rtl/seq/bz_seq_tile.sv``
      - 106
      - ``last_r      <= 1'b0;``
      - ``last_r      <= 1'b1;``
      - seq_conv
-     - not yet run
+     - killed
