@@ -112,6 +112,12 @@ on, and still pulses ``o_load_done``. A failing store still pulses
 ``o_store_done``. Each engine queues its reports, and the two queues take
 turns on ``o_err``.
 
+A layer with an error response on any of its write bursts never pulses
+``o_layer_wr_done``. The error report reaches bz_cmd a few cycles after the
+response, and a done pulse sent in between would let bz_cmd retire the layer
+with an OK record. The next layer's first AW still waits for the failing
+layer's last response, as in normal operation.
+
 Flush and reset
 ---------------
 
@@ -188,7 +194,8 @@ the command. The testbench checks the following.
   next clean phase.
 * One error report per failing command, with its tag and a failing burst's
   address, and a descriptor returned with SLVERR.
-* The counters, the done pulses and their order.
+* The counters, the done pulses and their order. A layer with a failed
+  write response must end without ``o_layer_wr_done``.
 
 The sequence runs random traffic, then 200-cycle latency, then error ranges,
 a flush under traffic, a reset under traffic followed by a load and a

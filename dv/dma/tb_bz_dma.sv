@@ -213,6 +213,11 @@ module tb_bz_dma
     logic                  last;
   } wbeat_t;
 
+  typedef struct {
+    int   tag;
+    logic failed;
+  } layer_end_t;
+
   byte dram[DRAM_BYTES];
   byte dram_init[DRAM_BYTES];  // load and descriptor sources never change
   byte dram_exp[DRAM_BYTES];  // expected image of the store and record areas
@@ -224,6 +229,7 @@ module tb_bz_dma
   wbeat_t w_queue[$];
   int b_due[$];
   axi_resp_e b_resp_q[$];
+  logic b_tensor_q[$];
   int w_beat_index;
   int reads_out;
   int writes_out;  // AW accepted, B not yet sent
@@ -295,6 +301,7 @@ module tb_bz_dma
   transfer_t store_history[$];
   int stores_done;
   int layers_done;
+  int layers_failed;
   int errors_seen_rd;
   int errors_seen_wr;
   int errors_expected_rd;
@@ -310,7 +317,8 @@ module tb_bz_dma
   longint prev_store_end;
   layer_tag_t next_tag;
   int stores_in_layer;
-  int layer_expect_q[$];
+  layer_end_t layer_expect_q[$];
+  logic layer_failing;  // a write of the layer now storing has failed
   layer_tag_t last_aw_tag;
   logic forgiven;  // bursts of dropped transfers may still appear
   logic last_aw_tag_valid;
@@ -590,6 +598,7 @@ module tb_bz_dma
     if (awvalid && awready) begin
       longint addr = longint'(awaddr);
       aw_queue.push_back('{addr, int'(awlen), 0});
+      aw_queue[$].id = in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536) ? 0 : 1;
       writes_out++;
       check_aw_order(addr, int'(awlen) + 1);
       if (!in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536)) begin
@@ -632,6 +641,7 @@ module tb_bz_dma
         void'(aw_queue.pop_front());
         b_due.push_back(cycle + write_latency);
         b_resp_q.push_back(bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+        b_tensor_q.push_back(b.id == 1);
         w_beat_index = 0;
       end else begin
         w_beat_index++;
@@ -641,6 +651,7 @@ module tb_bz_dma
     // B
     if (bvalid && bready) begin
       void'(b_due.pop_front());
+      if (b_tensor_q.pop_front() && b_resp_q[0] != AXI_RESP_OKAY) layer_failing = 1'b1;
       void'(b_resp_q.pop_front());
       writes_out--;
     end
@@ -821,16 +832,25 @@ module tb_bz_dma
         t = store_active.pop_front();
         store_history.push_back(t);
         if (store_history.size() > 8) void'(store_history.pop_front());
-        if (t.cmd.last) layer_expect_q.push_back(int'(t.cmd.tag));
+        if (t.cmd.last) begin
+          layer_expect_q.push_back('{int'(t.cmd.tag), layer_failing});
+          layer_failing = 1'b0;
+        end
         store_slot_busy[t.slot] = 1'b0;
         stores_done++;
       end
     end
 
     if (layer_wr_done) begin
+      // A layer with a failed write ends without a done pulse, so a done
+      // pulse of one shows up as a tag mismatch below.
+      while (layer_expect_q.size() > 0 && layer_expect_q[0].failed) begin
+        void'(layer_expect_q.pop_front());
+        layers_failed++;
+      end
       `BZ_CHECK(layer_expect_q.size() > 0, "layer write done without a last store")
       if (layer_expect_q.size() > 0) begin
-        int tag = layer_expect_q.pop_front();
+        int tag = layer_expect_q.pop_front().tag;
         `BZ_CHECK(int'(layer_wr_done_tag) == tag, $sformatf("layer done tag %0d, expected %0d",
                                                             layer_wr_done_tag, tag))
         layers_done++;
@@ -983,7 +1003,12 @@ module tb_bz_dma
   function automatic logic traffic_done();
     return load_pending.size() == 0 && load_active.size() == 0 && store_pending.size() == 0 &&
         store_active.size() == 0 && desc_pending_q.size() == 0 && desc_expect_q.size() == 0 &&
-        rec_addr_q.size() == 0 && recs_done == recs_sent && layer_expect_q.size() == 0;
+        rec_addr_q.size() == 0 && recs_done == recs_sent && layers_settled();
+  endfunction
+
+  function automatic logic layers_settled();
+    foreach (layer_expect_q[i]) if (!layer_expect_q[i].failed) return 1'b0;
+    return 1'b1;
   endfunction
 
   task automatic run_random(input int transfers, input int max_cycles);
@@ -1016,6 +1041,7 @@ module tb_bz_dma
     w_queue.delete();
     b_due.delete();
     b_resp_q.delete();
+    b_tensor_q.delete();
     w_beat_index = 0;
     reads_out = 0;
     writes_out = 0;
@@ -1037,6 +1063,7 @@ module tb_bz_dma
     rec_addr_q.delete();
     rec_data_q.delete();
     layer_expect_q.delete();
+    layer_failing = 1'b0;
     recs_done = recs_sent;
     store_reads_done = stores_done;
     store_history.delete();
@@ -1138,6 +1165,7 @@ module tb_bz_dma
     count_valid = 1'b0;
     stores_done = 0;
     layers_done = 0;
+    layers_failed = 0;
     descs_done = 0;
     desc_errors = 0;
     recs_sent = 0;
@@ -1157,6 +1185,7 @@ module tb_bz_dma
     prev_store_end = 0;
     next_tag = '0;
     stores_in_layer = 0;
+    layer_failing = 1'b0;
     last_aw_tag_valid = 1'b0;
     forgiven = 1'b0;
     first_r_cycle = -1;
@@ -1209,7 +1238,9 @@ module tb_bz_dma
               "%0d read errors reported, expected %0d", errors_seen_rd, errors_expected_rd))
     `BZ_CHECK(errors_seen_wr == errors_expected_wr, $sformatf(
               "%0d write errors reported, expected %0d", errors_seen_wr, errors_expected_wr))
-    $display("read errors %0d, write errors %0d", errors_seen_rd, errors_seen_wr);
+    $display("read errors %0d, write errors %0d, layers ended by a failed write %0d",
+             errors_seen_rd, errors_seen_wr, layers_failed);
+    `BZ_CHECK(layers_failed > 0, "no layer ended with a failed write")
     `BZ_CHECK(errors_expected_rd > 0 && errors_expected_wr > 0, "error phase hit no error range")
     check_store_area();
     rd_err_lo = 0;

@@ -437,12 +437,28 @@ module bz_dma_wr
   cmd_id_t     err_cmd_r;
   logic        new_failure;
   logic        b_tensor;
+  logic        b_layer_end;
+  logic        layer_failed_r;  // a write of the open layer has failed
 
   assign o_axi_bready = rst_n && (accepted_r != '0);
   assign b_hs = i_axi_bvalid && o_axi_bready;
   assign b_tensor = b_hs && !bq_head.record;
+  assign b_layer_end = b_tensor && bq_head.cmd_last && bq_head.layer_last;
   assign new_failure  = b_tensor && i_axi_bresp[1] && !flushing &&
       !(err_seen_r && err_cmd_r == bq_head.id);
+
+  // A layer with a failed write never reports done. The error report reaches
+  // bz_cmd a few cycles after the done pulse would, and bz_cmd would retire
+  // the layer with an OK record in between.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      layer_failed_r <= 1'b0;
+    end else if (flushing || b_layer_end) begin
+      layer_failed_r <= 1'b0;
+    end else if (b_tensor && i_axi_bresp[1]) begin
+      layer_failed_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -454,7 +470,7 @@ module bz_dma_wr
     end else begin
       rec_done_r   <= b_hs && bq_head.record;
       store_done_r <= b_tensor && bq_head.cmd_last && !flushing;
-      layer_done_r <= b_tensor && bq_head.cmd_last && bq_head.layer_last && !flushing;
+      layer_done_r <= b_layer_end && !i_axi_bresp[1] && !layer_failed_r && !flushing;
       err_valid_r  <= new_failure;
       if (new_failure) begin
         err_seen_r <= 1'b1;
