@@ -112,6 +112,12 @@ on, and still pulses ``o_load_done``. A failing store still pulses
 ``o_store_done``. Each engine queues its reports, and the two queues take
 turns on ``o_err``.
 
+The first error beat of a load stops the read engine from loading further
+AR bursts with that load's tag until the next flush. Bursts queued behind
+them wait too, because the burst stream is in order. bz_cmd sends the flush
+tens of cycles later, and without the stop the failing layer would keep
+reading in between. Descriptor fetches are not held.
+
 A layer with an error response on any of its write bursts never pulses
 ``o_layer_wr_done``. The error report reaches bz_cmd a few cycles after the
 response, and a done pulse sent in between would let bz_cmd retire the layer
@@ -194,6 +200,8 @@ the command. The testbench checks the following.
   next clean phase.
 * One error report per failing command, with its tag and a failing burst's
   address, and a descriptor returned with SLVERR.
+* After a read error report, no AR burst of that layer starts. The
+  testbench then flushes, as bz_cmd does, and goes on with new traffic.
 * The counters, the done pulses and their order. A layer with a failed
   write response must end without ``o_layer_wr_done``.
 

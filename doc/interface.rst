@@ -362,14 +362,16 @@ again after ``RESUME``.
 An error response (SLVERR or DECERR) on a tensor read or write of layer N
 stops layer N and every later layer, and no earlier one. The block stops
 issuing reads, discards read data still arriving, completes write bursts
-already started with ``WSTRB`` zero, and flushes the datapath. Earlier layers
-finish their stores and write their records first. Layer N's record then
-carries ``READ_ERROR`` or ``WRITE_ERROR`` with the response and the failing
-burst's address, head advances past N, ``ERROR`` and ``HALTED`` are set and
-the error registers are loaded. Later layers write no record. Their partial
-output may be in memory, but none of their writes happened before every write
-of layer N was acknowledged. ``RESUME`` continues with the descriptor after N,
-which then runs exactly as on a freshly reset block.
+already started with ``WSTRB`` zero, and flushes the datapath. After a read
+error response, no burst of layer N is presented on AR later than the cycle
+after the R beat that carried it, and a burst already presented is completed.
+Earlier layers finish their stores and write their records first. Layer N's
+record then carries ``READ_ERROR`` or ``WRITE_ERROR`` with the response and
+the failing burst's address, head advances past N, ``ERROR`` and ``HALTED``
+are set and the error registers are loaded. Later layers write no record.
+Their partial output may be in memory, but none of their writes happened
+before every write of layer N was acknowledged. ``RESUME`` continues with the
+descriptor after N, which then runs exactly as on a freshly reset block.
 
 An error response on a descriptor fetch or a record write halts the engine
 without a record and without advancing head, with ``ERROR`` and ``HALTED`` set

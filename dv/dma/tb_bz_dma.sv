@@ -321,6 +321,10 @@ module tb_bz_dma
   logic layer_failing;  // a write of the layer now storing has failed
   layer_tag_t last_aw_tag;
   logic forgiven;  // bursts of dropped transfers may still appear
+  logic read_stopped;  // a read error was reported and its flush is due
+  layer_tag_t read_stop_tag;
+  logic ar_waiting;  // AR presented in the previous cycle and not taken
+  int read_flushes;
   logic last_aw_tag_valid;
 
   longint desc_pending_q[$];
@@ -558,6 +562,14 @@ module tb_bz_dma
     prev_w_hs   = wvalid && wready;
     prev_stall  = (arvalid && !arready) || (awvalid && !awready) || (wvalid && !wready);
 
+    // No burst of a layer with a reported read error may start before the flush
+    if (rst_n && read_stopped && arvalid && !ar_waiting && arid == AXI_ID_TENSOR) begin
+      `BZ_CHECK(!only_layer(longint'(araddr), read_stop_tag),
+                    $sformatf("read at %h of layer %0d presented after its error report", araddr,
+                              read_stop_tag))
+    end
+    ar_waiting = arvalid && !arready;
+
     // AR
     if (arvalid && arready) begin
       ar_wait.push_back('{longint'(araddr), int'(arlen), int'(arid)});
@@ -740,6 +752,18 @@ module tb_bz_dma
     return addr >= longint'(c.addr) && addr < longint'(c.addr) + c.cnt3 * longint'(c.stride3) + 32;
   endfunction
 
+  // True when every active load at the address belongs to the layer
+  function automatic logic only_layer(longint addr, layer_tag_t tag);
+    logic found = 1'b0;
+    foreach (load_active[i]) begin
+      if (spans(load_active[i].cmd, addr)) begin
+        if (load_active[i].cmd.tag != tag) return 1'b0;
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
   // Load sources may overlap, so any active command at that address with the tag will do.
   function automatic logic err_tag_matches(bz_dma_err_t e);
     if (e.write) begin
@@ -834,6 +858,7 @@ module tb_bz_dma
         if (store_history.size() > 8) void'(store_history.pop_front());
         if (t.cmd.last) begin
           layer_expect_q.push_back('{int'(t.cmd.tag), layer_failing});
+          if (layer_failing) layers_failed++;
           layer_failing = 1'b0;
         end
         store_slot_busy[t.slot] = 1'b0;
@@ -846,7 +871,6 @@ module tb_bz_dma
       // pulse of one shows up as a tag mismatch below.
       while (layer_expect_q.size() > 0 && layer_expect_q[0].failed) begin
         void'(layer_expect_q.pop_front());
-        layers_failed++;
       end
       `BZ_CHECK(layer_expect_q.size() > 0, "layer write done without a last store")
       if (layer_expect_q.size() > 0) begin
@@ -887,9 +911,15 @@ module tb_bz_dma
       end
       `BZ_CHECK(known, $sformatf("error reported at %h, not a failing burst", err.addr))
       `BZ_CHECK(err.resp == AXI_RESP_SLVERR, "error response is not SLVERR")
-      `BZ_CHECK(err_tag_matches(err), $sformatf("error at %h carries tag %0d", err.addr, err.tag))
+      if (!forgiven) begin
+        `BZ_CHECK(err_tag_matches(err), $sformatf("error at %h carries tag %0d", err.addr, err.tag))
+      end
       if (err.write) errors_seen_wr++;
       else errors_seen_rd++;
+      if (!err.write && !read_stopped) begin
+        read_stopped  = 1'b1;
+        read_stop_tag = err.tag;
+      end
     end
   endtask
 
@@ -1011,6 +1041,33 @@ module tb_bz_dma
     return 1'b1;
   endfunction
 
+  // A read error holds back the failing layer's reads until a flush, as
+  // bz_cmd sends one. Descriptor fetches keep running through it.
+  task automatic flush_after_read_error();
+    longint desc_pending[$];
+    longint desc_expect[$];
+    int start;
+    desc_pending  = desc_pending_q;
+    desc_expect   = desc_expect_q;
+    flush_request = 1'b1;
+    repeat (3) step();
+    flush_request = 1'b0;
+    forget_transfers();
+    desc_pending_q = desc_pending;
+    desc_expect_q = desc_expect;
+    start = cycle;
+    while (!idle && cycle - start < 20000) step();
+    `BZ_CHECK(idle, "DMA not idle after the flush that follows a read error")
+    desc_pending = desc_pending_q;
+    desc_expect  = desc_expect_q;
+    forget_transfers();
+    desc_pending_q = desc_pending;
+    desc_expect_q = desc_expect;
+    forgiven = 1'b0;
+    read_stopped = 1'b0;
+    read_flushes++;
+  endtask
+
   task automatic run_random(input int transfers, input int max_cycles);
     int queued = 0;
     int start = cycle;
@@ -1023,6 +1080,7 @@ module tb_bz_dma
         if (taken) queued++;
       end
       if (queued < transfers) queue_side_traffic();
+      if (read_stopped) flush_after_read_error();
       step();
     end
     `BZ_CHECK(traffic_done(), $sformatf("traffic did not finish in %0d cycles", max_cycles))
@@ -1166,6 +1224,9 @@ module tb_bz_dma
     stores_done = 0;
     layers_done = 0;
     layers_failed = 0;
+    read_flushes = 0;
+    read_stopped = 1'b0;
+    ar_waiting = 1'b0;
     descs_done = 0;
     desc_errors = 0;
     recs_sent = 0;
@@ -1233,6 +1294,7 @@ module tb_bz_dma
     // One descriptor inside the read error range
     desc_pending_q.push_back(((rd_err_hi - 64) >> 7) << 7);
     run_random(TRANSFERS / 2, 400000);
+    if (read_stopped) flush_after_read_error();
     `BZ_CHECK(desc_errors == 1, $sformatf("%0d descriptor errors, expected 1", desc_errors))
     `BZ_CHECK(errors_seen_rd == errors_expected_rd, $sformatf(
               "%0d read errors reported, expected %0d", errors_seen_rd, errors_expected_rd))
@@ -1240,6 +1302,7 @@ module tb_bz_dma
               "%0d write errors reported, expected %0d", errors_seen_wr, errors_expected_wr))
     $display("read errors %0d, write errors %0d, layers ended by a failed write %0d",
              errors_seen_rd, errors_seen_wr, layers_failed);
+    $display("flushes after a read error %0d", read_flushes);
     `BZ_CHECK(layers_failed > 0, "no layer ended with a failed write")
     `BZ_CHECK(errors_expected_rd > 0 && errors_expected_wr > 0, "error phase hit no error range")
     check_store_area();

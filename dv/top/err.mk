@@ -13,5 +13,3 @@ $(eval $(call BZ_TOP_TEST,top_abort_record,top_build_full,+watchdog=1000000))
 $(eval $(call BZ_TOP_TEST,top_ring_wrap,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_reset_kinds,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_illegal_rules,top_build_full,+watchdog=2000000))
-
-$(eval $(call BZ_KNOWN_FAIL,top_err_param,reads of the failing layer are presented up to 23 cycles after a DECERR on its parameter read))

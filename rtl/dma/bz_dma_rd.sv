@@ -200,10 +200,11 @@ module bz_dma_rd
   logic                                r_hs;
   logic                                r_tensor;
   logic                                buf_pop;
+  logic                                stopped;
 
   assign ar_hs = o_axi_arvalid && i_axi_arready;
   assign load_desc = !ar_valid_r && desc_pending_r;
-  assign load_tensor   = !ar_valid_r && !desc_pending_r && tb_valid && !flushing &&
+  assign load_tensor   = !ar_valid_r && !desc_pending_r && tb_valid && !flushing && !stopped &&
       (32'(credit_r) >= 32'(tb_len) + 32'd1) && afifo_ready;
   assign tb_ready = load_tensor;
 
@@ -330,6 +331,30 @@ module bz_dma_rd
 
   assign r_fail      = r_hs && r_tensor && i_axi_rresp[1];
   assign new_failure = r_fail && !flushing && !(err_seen_r && err_cmd_r == afifo_head.id);
+
+  // Hold back further bursts of the failing layer from its first error beat.
+  // The flush from bz_cmd arrives tens of cycles later, and the layer must
+  // not read on in the meantime. Bursts queued behind it wait as well.
+  logic       stop_valid_r;
+  layer_tag_t stop_tag_r;
+
+  assign stopped = stop_valid_r && tb_user.tag == stop_tag_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_valid_r <= 1'b0;
+    end else if (flushing) begin
+      stop_valid_r <= 1'b0;
+    end else if (r_fail) begin
+      stop_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fail && !flushing) begin
+      stop_tag_r <= afifo_head.tag;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
