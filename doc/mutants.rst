@@ -46,7 +46,7 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M05
      - ``rtl/dma/bz_dma_wr.sv``
-     - 452
+     - 468
      - ``err_valid_r  <= 1'b0;``
      - ``err_valid_r  <= 1'b1;``
      - dma_random_s1
@@ -158,14 +158,14 @@ error or a wall-clock time-out is not a kill.
      - killed
    * - M26
      - ``rtl/dma/bz_dma_wr.sv``
-     - 450
+     - 466
      - ``store_done_r <= 1'b0;``
      - ``store_done_r <= 1'b1;``
      - dma_random_s1
      - killed
    * - M27
      - ``rtl/dma/bz_dma_wr.sv``
-     - 442
+     - 444
      - ``assign b_hs = i_axi_bvalid && o_axi_bready;``
      - ``assign b_hs = i_axi_bvalid || o_axi_bready;``
      - dma_random_s1
