@@ -213,6 +213,11 @@ module tb_bz_dma
     logic                  last;
   } wbeat_t;
 
+  typedef struct {
+    int   tag;
+    logic failed;
+  } layer_end_t;
+
   byte dram[DRAM_BYTES];
   byte dram_init[DRAM_BYTES];  // load and descriptor sources never change
   byte dram_exp[DRAM_BYTES];  // expected image of the store and record areas
@@ -224,6 +229,7 @@ module tb_bz_dma
   wbeat_t w_queue[$];
   int b_due[$];
   axi_resp_e b_resp_q[$];
+  logic b_tensor_q[$];
   int w_beat_index;
   int reads_out;
   int writes_out;  // AW accepted, B not yet sent
@@ -295,6 +301,7 @@ module tb_bz_dma
   transfer_t store_history[$];
   int stores_done;
   int layers_done;
+  int layers_failed;
   int errors_seen_rd;
   int errors_seen_wr;
   int errors_expected_rd;
@@ -310,9 +317,14 @@ module tb_bz_dma
   longint prev_store_end;
   layer_tag_t next_tag;
   int stores_in_layer;
-  int layer_expect_q[$];
+  layer_end_t layer_expect_q[$];
+  logic layer_failing;  // a write of the layer now storing has failed
   layer_tag_t last_aw_tag;
   logic forgiven;  // bursts of dropped transfers may still appear
+  logic read_stopped;  // a read error was reported and its flush is due
+  layer_tag_t read_stop_tag;
+  logic ar_waiting;  // AR presented in the previous cycle and not taken
+  int read_flushes;
   logic last_aw_tag_valid;
 
   longint desc_pending_q[$];
@@ -550,6 +562,14 @@ module tb_bz_dma
     prev_w_hs   = wvalid && wready;
     prev_stall  = (arvalid && !arready) || (awvalid && !awready) || (wvalid && !wready);
 
+    // No burst of a layer with a reported read error may start before the flush
+    if (rst_n && read_stopped && arvalid && !ar_waiting && arid == AXI_ID_TENSOR) begin
+      `BZ_CHECK(!only_layer(longint'(araddr), read_stop_tag),
+                    $sformatf("read at %h of layer %0d presented after its error report", araddr,
+                              read_stop_tag))
+    end
+    ar_waiting = arvalid && !arready;
+
     // AR
     if (arvalid && arready) begin
       ar_wait.push_back('{longint'(araddr), int'(arlen), int'(arid)});
@@ -590,6 +610,7 @@ module tb_bz_dma
     if (awvalid && awready) begin
       longint addr = longint'(awaddr);
       aw_queue.push_back('{addr, int'(awlen), 0});
+      aw_queue[$].id = in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536) ? 0 : 1;
       writes_out++;
       check_aw_order(addr, int'(awlen) + 1);
       if (!in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536)) begin
@@ -632,6 +653,7 @@ module tb_bz_dma
         void'(aw_queue.pop_front());
         b_due.push_back(cycle + write_latency);
         b_resp_q.push_back(bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+        b_tensor_q.push_back(b.id == 1);
         w_beat_index = 0;
       end else begin
         w_beat_index++;
@@ -641,6 +663,7 @@ module tb_bz_dma
     // B
     if (bvalid && bready) begin
       void'(b_due.pop_front());
+      if (b_tensor_q.pop_front() && b_resp_q[0] != AXI_RESP_OKAY) layer_failing = 1'b1;
       void'(b_resp_q.pop_front());
       writes_out--;
     end
@@ -727,6 +750,18 @@ module tb_bz_dma
 
   function automatic logic spans(bz_dma_cmd_t c, longint addr);
     return addr >= longint'(c.addr) && addr < longint'(c.addr) + c.cnt3 * longint'(c.stride3) + 32;
+  endfunction
+
+  // True when every active load at the address belongs to the layer
+  function automatic logic only_layer(longint addr, layer_tag_t tag);
+    logic found = 1'b0;
+    foreach (load_active[i]) begin
+      if (spans(load_active[i].cmd, addr)) begin
+        if (load_active[i].cmd.tag != tag) return 1'b0;
+        found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
   // Load sources may overlap, so any active command at that address with the tag will do.
@@ -821,16 +856,25 @@ module tb_bz_dma
         t = store_active.pop_front();
         store_history.push_back(t);
         if (store_history.size() > 8) void'(store_history.pop_front());
-        if (t.cmd.last) layer_expect_q.push_back(int'(t.cmd.tag));
+        if (t.cmd.last) begin
+          layer_expect_q.push_back('{int'(t.cmd.tag), layer_failing});
+          if (layer_failing) layers_failed++;
+          layer_failing = 1'b0;
+        end
         store_slot_busy[t.slot] = 1'b0;
         stores_done++;
       end
     end
 
     if (layer_wr_done) begin
+      // A layer with a failed write ends without a done pulse, so a done
+      // pulse of one shows up as a tag mismatch below.
+      while (layer_expect_q.size() > 0 && layer_expect_q[0].failed) begin
+        void'(layer_expect_q.pop_front());
+      end
       `BZ_CHECK(layer_expect_q.size() > 0, "layer write done without a last store")
       if (layer_expect_q.size() > 0) begin
-        int tag = layer_expect_q.pop_front();
+        int tag = layer_expect_q.pop_front().tag;
         `BZ_CHECK(int'(layer_wr_done_tag) == tag, $sformatf("layer done tag %0d, expected %0d",
                                                             layer_wr_done_tag, tag))
         layers_done++;
@@ -867,9 +911,15 @@ module tb_bz_dma
       end
       `BZ_CHECK(known, $sformatf("error reported at %h, not a failing burst", err.addr))
       `BZ_CHECK(err.resp == AXI_RESP_SLVERR, "error response is not SLVERR")
-      `BZ_CHECK(err_tag_matches(err), $sformatf("error at %h carries tag %0d", err.addr, err.tag))
+      if (!forgiven) begin
+        `BZ_CHECK(err_tag_matches(err), $sformatf("error at %h carries tag %0d", err.addr, err.tag))
+      end
       if (err.write) errors_seen_wr++;
       else errors_seen_rd++;
+      if (!err.write && !read_stopped) begin
+        read_stopped  = 1'b1;
+        read_stop_tag = err.tag;
+      end
     end
   endtask
 
@@ -983,8 +1033,40 @@ module tb_bz_dma
   function automatic logic traffic_done();
     return load_pending.size() == 0 && load_active.size() == 0 && store_pending.size() == 0 &&
         store_active.size() == 0 && desc_pending_q.size() == 0 && desc_expect_q.size() == 0 &&
-        rec_addr_q.size() == 0 && recs_done == recs_sent && layer_expect_q.size() == 0;
+        rec_addr_q.size() == 0 && recs_done == recs_sent && layers_settled();
   endfunction
+
+  function automatic logic layers_settled();
+    foreach (layer_expect_q[i]) if (!layer_expect_q[i].failed) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A read error holds back the failing layer's reads until a flush, as
+  // bz_cmd sends one. Descriptor fetches keep running through it.
+  task automatic flush_after_read_error();
+    longint desc_pending[$];
+    longint desc_expect[$];
+    int start;
+    desc_pending  = desc_pending_q;
+    desc_expect   = desc_expect_q;
+    flush_request = 1'b1;
+    repeat (3) step();
+    flush_request = 1'b0;
+    forget_transfers();
+    desc_pending_q = desc_pending;
+    desc_expect_q = desc_expect;
+    start = cycle;
+    while (!idle && cycle - start < 20000) step();
+    `BZ_CHECK(idle, "DMA not idle after the flush that follows a read error")
+    desc_pending = desc_pending_q;
+    desc_expect  = desc_expect_q;
+    forget_transfers();
+    desc_pending_q = desc_pending;
+    desc_expect_q = desc_expect;
+    forgiven = 1'b0;
+    read_stopped = 1'b0;
+    read_flushes++;
+  endtask
 
   task automatic run_random(input int transfers, input int max_cycles);
     int queued = 0;
@@ -998,6 +1080,7 @@ module tb_bz_dma
         if (taken) queued++;
       end
       if (queued < transfers) queue_side_traffic();
+      if (read_stopped) flush_after_read_error();
       step();
     end
     `BZ_CHECK(traffic_done(), $sformatf("traffic did not finish in %0d cycles", max_cycles))
@@ -1016,6 +1099,7 @@ module tb_bz_dma
     w_queue.delete();
     b_due.delete();
     b_resp_q.delete();
+    b_tensor_q.delete();
     w_beat_index = 0;
     reads_out = 0;
     writes_out = 0;
@@ -1037,6 +1121,7 @@ module tb_bz_dma
     rec_addr_q.delete();
     rec_data_q.delete();
     layer_expect_q.delete();
+    layer_failing = 1'b0;
     recs_done = recs_sent;
     store_reads_done = stores_done;
     store_history.delete();
@@ -1138,6 +1223,10 @@ module tb_bz_dma
     count_valid = 1'b0;
     stores_done = 0;
     layers_done = 0;
+    layers_failed = 0;
+    read_flushes = 0;
+    read_stopped = 1'b0;
+    ar_waiting = 1'b0;
     descs_done = 0;
     desc_errors = 0;
     recs_sent = 0;
@@ -1157,6 +1246,7 @@ module tb_bz_dma
     prev_store_end = 0;
     next_tag = '0;
     stores_in_layer = 0;
+    layer_failing = 1'b0;
     last_aw_tag_valid = 1'b0;
     forgiven = 1'b0;
     first_r_cycle = -1;
@@ -1204,12 +1294,16 @@ module tb_bz_dma
     // One descriptor inside the read error range
     desc_pending_q.push_back(((rd_err_hi - 64) >> 7) << 7);
     run_random(TRANSFERS / 2, 400000);
+    if (read_stopped) flush_after_read_error();
     `BZ_CHECK(desc_errors == 1, $sformatf("%0d descriptor errors, expected 1", desc_errors))
     `BZ_CHECK(errors_seen_rd == errors_expected_rd, $sformatf(
               "%0d read errors reported, expected %0d", errors_seen_rd, errors_expected_rd))
     `BZ_CHECK(errors_seen_wr == errors_expected_wr, $sformatf(
               "%0d write errors reported, expected %0d", errors_seen_wr, errors_expected_wr))
-    $display("read errors %0d, write errors %0d", errors_seen_rd, errors_seen_wr);
+    $display("read errors %0d, write errors %0d, layers ended by a failed write %0d",
+             errors_seen_rd, errors_seen_wr, layers_failed);
+    $display("flushes after a read error %0d", read_flushes);
+    `BZ_CHECK(layers_failed > 0, "no layer ended with a failed write")
     `BZ_CHECK(errors_expected_rd > 0 && errors_expected_wr > 0, "error phase hit no error range")
     check_store_area();
     rd_err_lo = 0;
