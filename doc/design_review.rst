@@ -102,4 +102,4 @@ as a known issue.
      - A late SLVERR on layer N's write arrives after layer N+1 has stored its output. Resume reruns N+1 on its own modified data.
      - high
      - A layer's first write waits until every write of earlier layers is acknowledged, so N+1 has written nothing when N fails and reruns cleanly.
-     - ``dma_random_s1`` layer write gate; ``top_err_late_write``, which fails: the late error response is lost
+     - ``dma_random_s1`` layer write gate; ``top_err_late_write`` (SLVERR returned 2,000 cycles after the last beat of layer N's last output burst)

@@ -270,9 +270,9 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
      - output, record, counters; prints the cycles and the fraction of 2,048
        MACs per cycle
 
-``top_conv_perf`` and ``top_dw_perf`` fail below their targets and are listed
-as known failures while the targets are missed. The depthwise one cannot be
-met through the port, which bounds that layer at about 6.8% of peak.
+``top_conv_perf`` and ``top_dw_perf`` fail below their targets. The
+depthwise target cannot be met through the port, which bounds that layer at
+about 6.8% of peak, so ``top_dw_perf`` is listed as a known failure.
 
 A run in which neither an AXI beat nor the ring head moves for 200,000 cycles
 has hung and fails there, well before the cycle watchdog.
@@ -323,17 +323,16 @@ this tree, with the six predicted counters compared at every idle point.
    * - ``top_residual``
      - passes, 21 layers
    * - ``top_conv_perf``
-     - fails as expected on the target, listed as a known failure. Output
-       and counters are correct. 35,089 cycles from the descriptor fetch to
-       the interrupt, 80.4% of 1,024 MACs per cycle against 85%
+     - passes with the mapper's folding. 31,377 cycles from the descriptor
+       fetch to the interrupt, 90.0% of 1,024 MACs per cycle against 85%
    * - ``top_w4_perf``
-     - passes. 25,568 cycles, 55.2% of 2,048 MACs per cycle
+     - passes. 21,833 cycles, 64.6% of 2,048 MACs per cycle
    * - ``top_dw_perf``
-     - fails as expected, listed as a known failure. 27,380 cycles, 1.6% of
+     - fails as expected, listed as a known failure. 14,546 cycles, 3.0% of
        1,024 MACs per cycle against the target of 45% (980 cycles). The port
-       alone allows about 6.8%, and the layer is also about four times slower
-       than the port: 48 PEs are in use and ``STALL_PE`` reaches 634,560
-       PE-cycles
+       alone allows about 6.8%, and the layer runs at about half the port's
+       rate because every channel group of a pass is sent the row set of the
+       whole pass
    * - ``top_smoke``
      - passes
 
@@ -489,13 +488,12 @@ Counters are compared with the model for the layers that run after each
        ``top_err_output``, ``top_err_record``
      - pass
    * - ``top_err_param``
-     - fails, known: in the DECERR round two tensor reads of the failing
-       layer are presented 18 and 23 cycles after the last beat of the
-       failing burst. The SLVERR round passes
+     - passes. No tensor read of the failing layer is presented later than
+       the cycle after the error beat
    * - ``top_err_late_write``
-     - fails, known: the delayed SLVERR response is lost. No halt, layer N
-       gets an ``OK`` record 2,777 cycles after its fetch, and N+1 and N+2
-       complete
+     - passes. Layer N gets ``WRITE_ERROR`` for a response returned 2,000
+       cycles late, and the stopped layers' 9 started beats have zero
+       strobes
    * - ``top_abort_random``
      - passes. The aborts fell with up to 31 reads, or 1 read and 8 writes,
        outstanding

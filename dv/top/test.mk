@@ -58,8 +58,7 @@ $(eval $(call BZ_TOP_TEST,top_pool_d2,top_build_full,+watchdog=1000000))
 $(eval $(call BZ_TOP_TEST,top_residual,top_build_full,+watchdog=4000000))
 $(eval $(call BZ_TOP_TEST,top_dw_perf,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_w4_perf,top_build_full,+watchdog=400000))
-$(eval $(call BZ_KNOWN_FAIL,top_conv_perf,the 3x3 convolution target of 85 percent of peak is missed and this test gives the best figure))
-$(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 1.6 percent))
+$(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
 include dv/top/err.mk
 

@@ -67,77 +67,98 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 - One layer at a time from a descriptor ring: fetch with two-deep prefetch,
   legality check with the failing rule reported, barrier and fence,
   completion records in ring order, level interrupt with W1C status.
-- INT8 stride-1 convolution checked end to end with kernels up to 5x5, zero
-  padding, channel counts that are not a multiple of four, and folding
-  over input and output channels: several vertical passes with psum
-  read-modify-write through the buffer, several horizontal passes, passes
-  that wrap over two output-channel blocks and output-row tiles. Kernels up
-  to 11x11, strides up to 4 and 4-bit weights are exercised in the PE unit
-  tests only.
+- Convolution from descriptor to interrupt with INT8 or 4-bit weights,
+  strides 1 to 4, kernels from 1x1 to 11x11 (R and S independent), zero
+  padding on each side, pointwise and depthwise (`DWCONV`) layers and
+  channel counts that are not a multiple of four. Folding over input and
+  output channels: several vertical passes with psum read-modify-write
+  through the buffer, several horizontal passes, passes that wrap over two
+  output-channel blocks or several depthwise channel groups, and output-row
+  tiles. With `ce` of 2 or more each stored ifmap word is read once per row
+  sent, within the limit given under known issues.
 - Post-processing with bias, per-channel multiplier and shift with round half
-  to even, saturation, clamp (ReLU, ReLU6, clip).
+  to even, saturation, residual add, clamp (ReLU, ReLU6, clip), and pooling
+  (2x2 and 3x3, max and average, stride 1 or 2, padding 0 or 1) in its own
+  pipeline over tiles defined in pooled rows, with the shared rows computed
+  twice.
 - 256-bit AXI4 DMA with 4-D strided transfers, unaligned bases, merged
   16-beat bursts, 32 reads in flight and in-order write completion.
-- Illegal descriptors and AXI read errors halt the engine with a record, and
-  `RESUME` continues with the next descriptor.
-- 64-bit access and stall counters behind the APB registers.
+- Illegal descriptors, SLVERR and DECERR on descriptor, tensor, parameter,
+  output and record transfers, and abort under traffic, each with the
+  specified records and registers, and `RESUME` with the next descriptor.
+- 64-bit access and stall counters behind the APB registers. Every top-level
+  test compares `DRAM_RD`, `DRAM_WR`, `GLB`, `ARRAY`, `RF` and `MACS` with the
+  reference model after every layer or batch of layers.
+- The reference model in C maps convolution, depthwise, pooled, residual and
+  fully connected layers with the cost model and predicts those counters.
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 3x3 stride-1 conv, 28x28x64 to 64, 200-cycle read latency, 10% backpressure | 35,166 cycles, 80.3% of 1,024 MACs per cycle | 85% | `make test-top_conv_perf` |
-| Reference model against onnxruntime `ConvInteger` (exact) and `QLinearConv` (1 LSB) | 20 of 20 shapes agree | 20 | `make test-model_onnx` |
-| The same 20 shapes through the RTL, descriptor to interrupt | every output byte matches the model | all | `make test-top_conv_shapes` |
+| 3x3 stride-1 conv, 28x28x64 to 64, 200-cycle read latency, 10% backpressure, mapper's folding | 31,377 cycles, 90.0% of 1,024 MACs per cycle | 85% | `make test-top_conv_perf` |
+| The same layer with 4-bit weights | 21,833 cycles, 64.6% of 2,048 MACs per cycle | none | `make test-top_w4_perf` |
+| 3x3 stride-2 pad-1 depthwise on 56x56x64, same traffic | 14,546 cycles, 3.0% of 1,024 MACs per cycle | 45% | `make test-top_dw_perf` (known failure) |
+| Reference model against onnxruntime: `ConvInteger` and `MatMulInteger` exact, `QLinearConv`, `QLinearMatMul`, `MaxPool`, `AveragePool` and `QLinearAdd` within 1 LSB | 190 of 190 shapes agree | all | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc` |
+| Convolution, strided, large-kernel, pointwise, 4-bit, depthwise, pooled and residual layers through the RTL, descriptor to interrupt (about 20 shapes each plus directed cases) | every output byte, record and predicted counter matches the model | all | `make test-top_conv_shapes` and the other `top_*` mode tests |
 | DMA R channel busy on a long contiguous read, 200-cycle latency | 100% (4,096 beats in 4,096 cycles) | 95% | `make test-dma_random_s1` |
 | PE rate with data present | one MAC per lane per cycle, no bubbles between pixels or passes | T cycles per pixel | `make test-pe_rate` |
 | Filter and ifmap global stages | 1 word per cycle | 1 | `make test-noc_mcast` |
 | Psum-in and psum-out | 1.99 column words per cycle | 2 | `make test-noc_psum` |
+| PPU element path with every column ending a row together | one psum word per cycle (12,864 in 12,864 cycles) | psum-out rate | `make test-ppu_random` |
 | Sequencer pass change | 17.9 cycles per pass on average | 20 | `make test-seq_rate` |
-| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 27 of 30 killed, 2 equivalent by reading and waived, 1 known survivor | every one killed or proved equivalent | `make mutants` |
+| Full-size synthesis, unit by unit, slow corner before placement | 7,340,739 cells, worst slack -436.8 ps | no negative slack | `make synth` |
+| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 28 of 30 killed, 1 equivalent by reading and waived, 1 known survivor | every one killed or proved equivalent | `make mutants` |
 
 ## Known issues
 
-- The 3x3 convolution target is missed: 80.3% of peak against 85%
-  (`make test-top_conv_perf`).
-- The depthwise target (45%) cannot be met through a 256-bit port. The ifmap
-  alone needs 6,272 beats against 441 cycles at peak, a bound of about 6.8%.
-  Depthwise layers are not built yet, so it is not measured.
-- The fully connected targets (90% of read bandwidth at batch 16, 80% of
-  peak at batch 256) are not measured, because `FC` is not built yet.
-- Not built yet: `DWCONV`, `FC` and batched matrix multiply, 4-bit weights
-  end to end, residual add, pooling, streamed weight regions (`WSTREAM`).
-  The legality check refuses `POOL` and `WSTREAM`.
-- Convolutions with `ce` of 2 or more read each stored ifmap word `ce` times,
-  so the ifmap stream runs at one word per `ce` cycles on those layers.
-- Abort and recovery are built in `bz_cmd` and the units' flush paths, but
-  no top-level test aborts under traffic yet. Write, descriptor-fetch and
-  record-write errors and DECERR have unit tests only.
-- The row stages of the array report no idle state, so `bz_arr`'s `o_idle`
-  covers the PEs only.
-- `GLB`, `ARRAY` and `RF` counters are not yet compared with the model.
-  `DRAM_RD`, `DRAM_WR` and `MACS` are compared in `top_conv_one`.
-- Coverage and formal targets do not exist yet.
-- Mutant M13 survives: no test checks that a completion record enters the
-  AXI write stream only between two store commands, as `doc/dma.rst` says.
-  A first check in the DMA testbench also fired on the unmutated RTL in two
-  of three seeds. Whether the check or the RTL is at fault was not found, so
-  the check was not kept. The two waived mutants (M09, M17)
-  are equivalent by reading and have no `eqy` proof yet.
-- `ppu_random` fails its strict rate check: when every column ends an output
-  row in the same cycles, the single PPU write port loses 19 cycles in a run
-  of 10,516. It is listed as a known failure of `make test`.
+- Not built yet: `FC` and batched matrix multiply in the RTL (the reference
+  model maps and computes them, but their GLB regions are not specified),
+  streamed weight regions (`WSTREAM`, refused by the legality check), and
+  the fully connected targets, which are therefore not measured. Design
+  review cases R1, R5 and D1 have no test.
+- The depthwise target is missed: 3.0% of peak (`make test-top_dw_perf`,
+  a known failure of `make test`). The 256-bit port bounds the layer at
+  about 6.8%. The layer also runs at about half the port's rate, because
+  every channel group of a depthwise pass is sent the row set of the whole
+  pass. Per-group row sets are not built.
+- Convolution passes with `ce` of 2 or more and `p4 (S + 7 - 16 / ce) > 16`
+  keep word order and read each stored ifmap word `ce` times, at one bus word
+  per `ce` cycles. Deadlock freedom of the block order used otherwise rests
+  on analysis and the top-level runs, with no formal proof.
+- `make synth` at full size misses timing: worst slack -436.8 ps before
+  placement, 18 failing endpoints, every one through the combinational ready
+  of `bz_glb` into its requesters, the worst a chain through `bz_ppu`
+  `o_done` into `bz_seq`. Alone, `bz_ppu` fails by -538.6 ps and `bz_seq` by
+  -51.6 ps at full size. These figures predate the last changes to `bz_cmd`,
+  `bz_seq`, `bz_ppu` and `bz_dma` (`doc/implementation.rst`).
+- In the reduced build `bz_ppu` (138,331 cells, -51.4 ps from the GLB read
+  data through the residual add, `make synth BZ_DESIGN=bz_ppu BZ_SIZE=small`),
+  `bz_feed` (84,415) and `bz_dma` (70,400) are over the 40,000-cell limit of
+  a unit-by-unit layout. `bz_dma` and `bz_feed` have no size parameter, so
+  their reduced netlists are the full ones. `make pnr` has laid out `bz_csr`
+  only (WC setup +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold
+  +47.6 ps, no DRC violation).
+- `i_flush` reaches the command and data readies of `bz_feed` and `bz_noc`
+  through one gate, and the row-stage tag compare to each PE's `i_if_valid`
+  has +202.5 ps before wires (`make syn-bz_arr BZ_SIZE=full`).
+- `bz_seq_load` and `bz_seq_pass` each run their own tile walker and
+  multiplier over the same tile sequence.
+- The first pass waits for the whole weight load and the whole first ifmap
+  tile unless the tensors are 32-byte aligned, and the DMA load realigner
+  takes one piece per cycle, so rows that share a beat load at about 0.75
+  beats per cycle.
+- Zero-strobe completion of a started write burst after an abort or an error
+  is not exercised at the top level, and residual-read errors are not
+  tested. The top-level tests allow 8 cycles for "stops issuing bursts"
+  after an abort, a bound that the specification does not give.
+- The DMA unit testbench does not force a write error on a layer's last
+  response, so only `top_err_late_write` catches a lost late write error.
+- Mutant M02 survives (no test offers a psum word to `bz_ppu` in the first
+  cycle after a reset or flush). Mutant M17 is waived as equivalent by
+  reading and has no `eqy` proof yet.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
-  check now refuses. It is listed as a known failure of `make test`.
-- `make synth` at full size fails the flow's memory check: the command
-  slots and parameter store of `bz_ppu` are arrays over 4,096 bits that are
-  not macros. A run with the limit raised did not finish.
-- `make pnr` has laid out `bz_csr` only (WC setup +581.7 ps, hold +19.4 ps,
-  BC setup +670.9 ps, hold +47.6 ps, no DRC violation). In the reduced build
-  `bz_dma`, `bz_feed`, `bz_ppu` and `bz_seq` are over the 40,000-cell limit
-  and must shrink or split before their layout.
-- Before placement `bz_ppu` has the least slack, +82 ps (`make synth
-  BZ_DESIGN=bz_ppu BZ_SIZE=small`), on the column counters updated from
-  `i_psum` in its arrival cycle. Several units have combinational paths from
-  inputs to outputs that add up at the top level, for example a filter valid
-  of `bz_noc` that depends on the row ready.
+  check refuses. It is listed as a known failure of `make test`.
+- `bz_ppu.sv` is about 720 lines with its declarations and assertions,
+  above the size at which a module is split.
+- Coverage and formal targets do not exist yet.
