@@ -110,6 +110,16 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 | Full-size synthesis, unit by unit, slow corner before placement | 7,340,739 cells, worst slack -436.8 ps | no negative slack | `make synth` |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 28 of 30 killed, 1 equivalent by reading and waived, 1 known survivor | every one killed or proved equivalent | `make mutants` |
 
+The convolution target was first missed with a single output-row tile
+(35,166 cycles). A probe of that run put 4,254 of the 6,956 cycles above the
+ideal 28,224 before the first MAC (descriptor fetch and check 289, layer setup
+119, then the weight load and the whole ifmap tile), 200 in pass changes and
+ifmap waits, and 2,503 after the last MAC (one store of the whole output at
+0.77 beats per cycle, its last response and the record). The layer setup was
+removed, and the mapper of the reference model now adds the first tile's load
+and the last tile's store to its time estimate, so it chooses four-row tiles
+whose loads and stores overlap compute.
+
 ## Known issues
 
 - Not built yet: `FC` and batched matrix multiply in the RTL (the reference
