@@ -231,6 +231,30 @@ def scales(rng, m, terms, weight_max):
     return x_scale, w_scale, y_scale, mult, shift
 
 
+def draw_layer(rng, shape):
+    """Random input, weights, bias and scales of one convolution layer."""
+    c, m, h, w = shape["c"], shape["m"], shape["h"], shape["w"]
+    r_size, s_size = shape["r"], shape["s"]
+    depthwise = bool(shape.get("depthwise"))
+    weight_max = 8 if shape.get("w4") else 128
+    x = rng.integers(-128, 128, size=(1, c, h, w), dtype=np.int8)
+    wt = rng.integers(-weight_max, weight_max, size=(m, 1 if depthwise else c, r_size, s_size),
+                      dtype=np.int8)
+    terms = r_size * s_size * (1 if depthwise else c)
+    # Bias within the spread of the sums, so that 4-bit layers do not saturate
+    bias_bound = int(min(20000, 128 * weight_max * np.sqrt(terms) / 3))
+    bias = rng.integers(-bias_bound, bias_bound, size=m, dtype=np.int32)
+    return x, wt, bias, scales(rng, m, terms, weight_max)
+
+
+def pack_layer_weights(wt, depthwise, w4, p4, ce):
+    if depthwise:
+        return pack_weights_dw(wt)
+    if w4:
+        return pack_weights_w4(wt, p4, ce)
+    return pack_weights(wt, p4, ce)
+
+
 def read_output(lib, m, e, f):
     """The model's output tensor as [4 M4][E][F]."""
     m4 = -(-m // 4)
@@ -250,17 +274,7 @@ def check_shape(lib, label, shape, rng):
     r_size, s_size = shape["r"], shape["s"]
     depthwise = bool(shape.get("depthwise"))
     w4 = bool(shape.get("w4"))
-    weight_max = 8 if w4 else 128
-
-    # Tensors and scales
-    x = rng.integers(-128, 128, size=(1, c, h, w), dtype=np.int8)
-    wt = rng.integers(-weight_max, weight_max, size=(m, 1 if depthwise else c, r_size, s_size),
-                      dtype=np.int8)
-    terms = r_size * s_size * (1 if depthwise else c)
-    # Bias within the spread of the sums, so that 4-bit layers do not saturate
-    bias_bound = int(min(20000, 128 * weight_max * np.sqrt(terms) / 3))
-    bias = rng.integers(-bias_bound, bias_bound, size=m, dtype=np.int32)
-    x_scale, w_scale, y_scale, mult, shift = scales(rng, m, terms, weight_max)
+    x, wt, bias, (x_scale, w_scale, y_scale, mult, shift) = draw_layer(rng, shape)
 
     # Descriptor from the mapper
     op = OP_DWCONV if depthwise else OP_CONV
@@ -275,12 +289,7 @@ def check_shape(lib, label, shape, rng):
     y_onnx = qlinear_conv(x, wt, bias, x_scale, w_scale, y_scale, shape, [1, m, e, f])
 
     # Memory image and run
-    if depthwise:
-        weights = pack_weights_dw(wt)
-    elif w4:
-        weights = pack_weights_w4(wt, p4, ce)
-    else:
-        weights = pack_weights(wt, p4, ce)
+    weights = pack_layer_weights(wt, depthwise, w4, p4, ce)
     lib.bz_model_reset()
     for addr, image in ((IFMAP_ADDR, pack_ifmap(x[0])), (WEIGHT_ADDR, weights),
                         (PARAM_ADDR, pack_params(bias, mult, shift))):

@@ -10,9 +10,8 @@ from onnx import TensorProto, helper, numpy_helper
 
 import check_conv
 from check_conv import (BUILDS, DATA_SEED, FLAG_W4, IFMAP_ADDR, OP_CONV, OP_DWCONV, PARAM_ADDR,
-                        WEIGHT_ADDR, folding_text, layer_descriptor, pack_ifmap, pack_params,
-                        pack_weights, pack_weights_dw, pack_weights_w4, qlinear_conv, read_output,
-                        run, scales)
+                        WEIGHT_ADDR, draw_layer, folding_text, layer_descriptor, pack_ifmap,
+                        pack_layer_weights, pack_params, qlinear_conv, read_output, run)
 
 FLAG_RESIDUAL = 1 << 19
 FLAG_POOL = 1 << 20
@@ -91,17 +90,7 @@ def check_shape(lib, label, shape, rng, kind):
     r_size, s_size = shape["r"], shape["s"]
     depthwise = bool(shape.get("depthwise"))
     w4 = bool(shape.get("w4"))
-    weight_max = 8 if w4 else 128
-
-    # Tensors and scales
-    x = rng.integers(-128, 128, size=(1, c, h, w), dtype=np.int8)
-    wt = rng.integers(-weight_max, weight_max, size=(m, 1 if depthwise else c, r_size, s_size),
-                      dtype=np.int8)
-    terms = r_size * s_size * (1 if depthwise else c)
-    # Bias within the spread of the sums, so that 4-bit layers do not saturate
-    bias_bound = int(min(20000, 128 * weight_max * np.sqrt(terms) / 3))
-    bias = rng.integers(-bias_bound, bias_bound, size=m, dtype=np.int32)
-    x_scale, w_scale, y_scale, mult, shift = scales(rng, m, terms, weight_max)
+    x, wt, bias, (x_scale, w_scale, y_scale, mult, shift) = draw_layer(rng, shape)
 
     # Descriptor from the mapper
     flags = (FLAG_W4 if w4 else 0) | (FLAG_POOL if kind == "pool" else FLAG_RESIDUAL)
@@ -134,12 +123,7 @@ def check_shape(lib, label, shape, rng, kind):
         reference = qlinear_add(y_onnx, residual)[0]
 
     # Memory image and run
-    if depthwise:
-        weights = pack_weights_dw(wt)
-    elif w4:
-        weights = pack_weights_w4(wt, p4, ce)
-    else:
-        weights = pack_weights(wt, p4, ce)
+    weights = pack_layer_weights(wt, depthwise, w4, p4, ce)
     lib.bz_model_reset()
     images = [(IFMAP_ADDR, pack_ifmap(x[0])), (WEIGHT_ADDR, weights),
               (PARAM_ADDR, pack_params(bias, mult, shift))]
