@@ -58,6 +58,12 @@ the returning beats into pieces.
 * Finished words go through a two-entry queue to the GLB load port. Words
   are written at consecutive addresses from ``glb_addr``. ``o_load_done``
   follows the handshake of the command's last word.
+* A load with a non-zero ``ring_size`` fills a ring of ``ring_size`` words at
+  ``ring_base``, which is how streamed weights reach their slots. The word
+  after ``ring_base + ring_size - 1`` is written at ``ring_base``. The
+  command's ``glb_addr`` must lie inside the ring (the RTL asserts it), and
+  ring bounds travel with every chunk, so the walker can start the next
+  command while the realigner still wraps the last one.
 
 Descriptor requests take priority on AR. A descriptor is one 4-beat burst on
 ID 0. Its beats are collected apart from the tensor path, and the descriptor
@@ -185,7 +191,9 @@ Expected GLB words and DRAM bytes are built byte by byte in the testbench from
 the command. The testbench checks the following.
 
 * Every GLB word a load writes, its order, and that each load writes exactly
-  its words.
+  its words. A quarter of the loads use a ring inside their GLB slot, some of
+  whole banks and most of them starting close enough to the ring end to
+  wrap, and every write of such a load must fall inside its ring.
 * The whole store and record area of DRAM after each phase, so a stray strobe
   is found.
 * The number of tensor R beats and of W beats against the beats that the

@@ -297,6 +297,7 @@ module tb_bz_dma
   logic load_slot_busy[LOAD_SLOTS];
   logic store_slot_busy[4];
   int loads_done;
+  int ring_loads;
   int store_reads_done;
   transfer_t store_history[$];
   int stores_done;
@@ -729,6 +730,14 @@ module tb_bz_dma
     `BZ_CHECK(load_active.size() > 0, $sformatf("GLB write to %0d with no load active", addr))
     if (load_active.size() == 0) return;
     index = addr - int'(load_active[0].cmd.glb_addr);
+    if (load_active[0].cmd.ring_size != 0) begin
+      int ring_base = int'(load_active[0].cmd.ring_base);
+      int ring_size = int'(load_active[0].cmd.ring_size);
+      `BZ_CHECK(addr >= ring_base && addr < ring_base + ring_size,
+                $sformatf("GLB write to %0d outside the ring of %0d words at %0d", addr, ring_size,
+                          ring_base))
+      if (index < 0) index += ring_size;
+    end
     `BZ_CHECK(index >= 0 && index < load_expect[0].size(), $sformatf(
               "GLB write to %0d outside the load region at %0d", addr, load_active[0].cmd.glb_addr))
     if (index >= 0 && index < load_expect[0].size()) begin
@@ -958,6 +967,23 @@ module tb_bz_dma
       glb_word_t words[$];
       expect_load(t.cmd, words);
       t.words = words.size();
+    end
+    // Some loads fill a ring inside the slot and wrap past its end
+    if ($urandom_range(0, 3) == 0) begin
+      int size;
+      int offset;
+      if ($urandom_range(0, 1) == 0) begin
+        size = GLB_BANK_WORDS * $urandom_range((t.words + GLB_BANK_WORDS - 1) / GLB_BANK_WORDS,
+                                               SLOT_WORDS / GLB_BANK_WORDS);
+      end else begin
+        size = $urandom_range(t.words, SLOT_WORDS);
+      end
+      offset = ($urandom_range(0, 2) == 0) ? $urandom_range(0, size - 1) :
+          size - $urandom_range(1, t.words);
+      t.cmd.ring_base = glb_addr_t'(slot * SLOT_WORDS + $urandom_range(0, SLOT_WORDS - size));
+      t.cmd.ring_size = glb_size_t'(size);
+      t.cmd.glb_addr = glb_addr_t'(int'(t.cmd.ring_base) + offset);
+      if (offset + t.words > size) ring_loads++;
     end
     t.beats = count_beats(t.cmd);
     t.fails = touches(t.cmd, rd_err_lo, rd_err_hi);
@@ -1219,6 +1245,7 @@ module tb_bz_dma
     wr_err_lo = 0;
     wr_err_hi = 0;
     loads_done = 0;
+    ring_loads = 0;
     store_reads_done = 0;
     count_valid = 1'b0;
     stores_done = 0;
@@ -1372,6 +1399,8 @@ module tb_bz_dma
         "%0d cycles, loads %0d, stores %0d, layers %0d, descriptors %0d, records %0d, W beats %0d",
         cycle, loads_done, stores_done, layers_done, descs_done, recs_done, w_beats_total);
     `BZ_CHECK(loads_done + stores_done > TRANSFERS, "too few transfers")
+    $display("%0d loads wrapped at the end of their ring", ring_loads);
+    `BZ_CHECK(ring_loads > 10, "too few loads wrapped at a ring end")
     `BZ_CHECK(descs_done > 0 && recs_done > 0 && layers_done > 0, "side traffic missing")
     `BZ_FINISH("tb_bz_dma")
   end

@@ -80,7 +80,9 @@ module bz_dma_agen
 
   // Consumers carry these fields in their own user bits
   logic unused_cmd_fields;
+  logic unused_ring_fields;
   assign unused_cmd_fields   = ^{i_cmd.tag, i_cmd.last, i_cmd.glb_addr, i_cmd.glb_offset};
+  assign unused_ring_fields  = ^{i_cmd.ring_base, i_cmd.ring_size};
 
   // The chunk leaves only once the next one is known, so that next_contig is exact.
   assign o_chunk_valid       = out_valid_r && (out_cmd_last_r || walk_valid_r);

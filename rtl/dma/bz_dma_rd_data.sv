@@ -30,6 +30,9 @@ module bz_dma_rd_data
   typedef struct packed {
     glb_addr_t  glb_addr;
     logic [4:0] glb_offset;
+    logic       ring;
+    glb_addr_t  ring_base;
+    glb_addr_t  ring_last;
   } row_user_t;
 
   typedef struct packed {
@@ -66,6 +69,18 @@ module bz_dma_rd_data
   logic                                 piece_cmd_last;
   row_user_t                            piece_user;
 
+  // Ring bounds travel with every chunk, so the realigner wraps the words
+  // of a command while the walker already runs the next one.
+  row_user_t                            cmd_user;
+
+  always_comb begin
+    cmd_user.glb_addr   = i_cmd.glb_addr;
+    cmd_user.glb_offset = i_cmd.glb_offset;
+    cmd_user.ring       = i_cmd.ring_size != '0;
+    cmd_user.ring_base  = i_cmd.ring_base;
+    cmd_user.ring_last  = GLB_ADDR_W'(i_cmd.ring_base + i_cmd.ring_size - 1'b1);
+  end
+
   bz_dma_agen #(
       .USER_W($bits(row_user_t))
   ) u_agen_row (
@@ -75,7 +90,7 @@ module bz_dma_rd_data
       .i_cmd_valid        (i_cmd_valid),
       .o_cmd_ready        (o_cmd_ready),
       .i_cmd              (i_cmd),
-      .i_user             ({i_cmd.glb_addr, i_cmd.glb_offset}),
+      .i_user             (cmd_user),
       .o_chunk_valid      (row_chunk_valid),
       .i_chunk_ready      (row_chunk_ready),
       .o_chunk_addr       (row_chunk_addr),
@@ -151,20 +166,28 @@ module bz_dma_rd_data
   glb_word_t               word;
   logic                    overflow;
   logic                    emit;
+  glb_addr_t               next_addr;
+  glb_addr_t               after_carry;
 
-  assign take_piece   = !i_flush && piece_valid && i_beat_valid && !carry_valid_r && outq_ready;
-  assign piece_ready  = take_piece;
+  function automatic glb_addr_t step(glb_addr_t addr, logic ring, glb_addr_t base, glb_addr_t last);
+    return (ring && addr == last) ? base : addr + 1'b1;
+  endfunction
+
+  assign take_piece = !i_flush && piece_valid && i_beat_valid && !carry_valid_r && outq_ready;
+  assign piece_ready = take_piece;
   assign o_beat_ready = i_beat_valid && (i_flush || (take_piece && piece_beat_end));
 
-  assign start        = piece_row_first ? piece_user.glb_offset : fill_r;
-  assign acc_in       = piece_row_first ? '0 : acc_r;
-  assign word_addr    = piece_cmd_first ? piece_user.glb_addr : glb_ptr_r;
-  assign failed       = (failed_r && !piece_cmd_first) || i_beat_err;
-  assign rotate       = start - piece_lo;
-  assign piece_end    = (BEAT_W + 1)'(piece_lo) + piece_count;
-  assign fill_end     = (BEAT_W + 1)'(start) + piece_count;
-  assign overflow     = fill_end > (BEAT_W + 1)'(AXI_STRB_W);
-  assign emit         = fill_end >= (BEAT_W + 1)'(AXI_STRB_W) || piece_row_last;
+  assign start = piece_row_first ? piece_user.glb_offset : fill_r;
+  assign acc_in = piece_row_first ? '0 : acc_r;
+  assign word_addr = piece_cmd_first ? piece_user.glb_addr : glb_ptr_r;
+  assign failed = (failed_r && !piece_cmd_first) || i_beat_err;
+  assign rotate = start - piece_lo;
+  assign piece_end = (BEAT_W + 1)'(piece_lo) + piece_count;
+  assign fill_end = (BEAT_W + 1)'(start) + piece_count;
+  assign overflow = fill_end > (BEAT_W + 1)'(AXI_STRB_W);
+  assign emit = fill_end >= (BEAT_W + 1)'(AXI_STRB_W) || piece_row_last;
+  assign next_addr = step(word_addr, piece_user.ring, piece_user.ring_base, piece_user.ring_last);
+  assign after_carry = step(next_addr, piece_user.ring, piece_user.ring_base, piece_user.ring_last);
 
   always_comb begin
     for (int b = 0; b < AXI_STRB_W; b++) begin
@@ -192,8 +215,14 @@ module bz_dma_rd_data
 
   always_ff @(posedge clk) begin
     if (take_piece) begin
-      fill_r    <= fill_end[BEAT_W-1:0];
-      glb_ptr_r <= word_addr + glb_addr_t'(emit) + glb_addr_t'(piece_row_last && overflow);
+      fill_r <= fill_end[BEAT_W-1:0];
+      if (piece_row_last && overflow) begin
+        glb_ptr_r <= after_carry;
+      end else if (emit) begin
+        glb_ptr_r <= next_addr;
+      end else begin
+        glb_ptr_r <= word_addr;
+      end
       if (overflow) begin
         acc_r <= next_part;
       end else if (emit) begin
@@ -203,7 +232,7 @@ module bz_dma_rd_data
       end
       carry_r.write <= !failed;
       carry_r.done  <= piece_cmd_last;
-      carry_r.addr  <= word_addr + 1'b1;
+      carry_r.addr  <= next_addr;
       carry_r.data  <= next_part;
     end
   end
@@ -263,6 +292,12 @@ module bz_dma_rd_data
 `ifndef SYNTHESIS
   a_piece_has_data :
   assert property (@(posedge clk) disable iff (!rst_n) take_piece |-> i_beat_valid && piece_valid);
+
+  a_ring_start_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_cmd_valid && i_cmd.ring_size != '0 |->
+      i_cmd.glb_addr >= i_cmd.ring_base &&
+      32'(i_cmd.glb_addr) < 32'(i_cmd.ring_base) + 32'(i_cmd.ring_size));
 `endif
 
 endmodule
