@@ -386,7 +386,14 @@ An AXI address already presented stays valid until it is accepted. Reads in
 flight are drained and discarded, write bursts already started complete with
 ``WSTRB`` zero, except that a record write already started completes with its
 data. Every queue, buffer pointer and PE is flushed. When nothing is
-outstanding, ``ABORT_DONE`` and ``HALTED`` are set. No record is written for
+outstanding, ``ABORT_DONE`` and ``HALTED`` are set.
+
+Let cycle ``a`` be the cycle in which ``PREADY`` completes the write of
+``CTRL.ABORT``. No tensor burst is presented on AR or AW for the first time
+after cycle ``a + 3``, and no W beat with a non-zero strobe of a tensor burst
+is presented for the first time after cycle ``a + 3``. A descriptor fetch or
+record write that the engine had started by then can still be presented
+later, once the address ahead of it on its channel is accepted. No record is written for
 aborted descriptors and head stays at the oldest descriptor not completed.
 Software then reprograms the ring and writes ``RESUME``.
 
