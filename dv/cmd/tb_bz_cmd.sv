@@ -41,7 +41,7 @@ module tb_bz_cmd #(
   axi_resp_e                       rec_resp;
   logic                            layer_valid;
   logic                            layer_ready;
-  // The derived quantities of a layer are checked in tb_bz_seq.
+  // Convolution quantities of the hand-off are checked in tb_bz_seq.
   /* verilator lint_off UNUSEDSIGNAL */
   bz_layer_t                       layer;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -117,9 +117,9 @@ module tb_bz_cmd #(
   // Rule number of the first failing legality rule, zero for a legal descriptor.
   function automatic int expected_detail(words_t w);
     int op, c, m, h, wd, e, f, n, r, s, u, pt, pb, pl, pr, p4, ce, rows, cols, tile_h, tile_w;
-    int pool_window, pool_stride, pool_pad, ep, fp, crows;
+    int pool_window, pool_stride, pool_pad, ep, fp, crows, b1;
     bit w4, residual, pool, wstream;
-    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, ppitch, kbytes;
+    longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, ppitch, kbytes, slots;
     longint base[7], size[7], minimum[7];
     bit used[7];
     bit ok;
@@ -152,6 +152,7 @@ module tb_bz_cmd #(
     cols = int'(w[6][20:16]);
     tile_h = int'(w[7][15:0]);
     tile_w = int'(w[7][31:16]);
+    b1 = int'(w[8][27:16]);
 
     // 1 opcode
     if (!(op inside {1, 2, 3, 15})) return 1;
@@ -159,9 +160,9 @@ module tb_bz_cmd #(
     // 2 reserved
     if ((w[0] & ~32'h003f_00ff) != 0 || (w[4] & 32'hf800_0000) != 0
         || (w[5] & 32'hff00_0000) != 0 || (w[6] & ~32'h001f_1ff7) != 0
-        || (w[8] & 32'hffff_0000) != 0 || (w[15] & 32'hffff_ff00) != 0
-        || w[29] != 0 || w[30] != 0 || w[31] != 0)
+        || (w[8] & 32'hf000_0000) != 0 || (w[15] & 32'hffff_ff00) != 0)
       return 2;
+    if (op != 3 && (w[29] != 0 || w[30] != 0 || w[31] != 0)) return 2;
     if (op == 15) begin
       if ((w[0] & ~32'h0001_00ff) != 0) return 2;
       for (int k = 1; k < 32; k++) if (w[k] != 0) return 2;
@@ -170,9 +171,10 @@ module tb_bz_cmd #(
 
     // 3 dimensions
     ok = c >= 1 && c <= 4096 && m >= 1 && m <= 4096 && h >= 1 && h <= 2048 && wd >= 1
-        && wd <= 2048 && n >= 1 && n <= 2048 && r >= 1 && r <= 11 && s >= 1 && s <= 11
+        && wd <= 2048 && n >= 1 && r >= 1 && r <= 11 && s >= 1 && s <= 11
         && u >= 1 && u <= 4 && pt <= 7 && pb <= 7 && pl <= 7 && pr <= 7 && pt < r && pb < r
-        && pl < s && pr < s && !wstream;
+        && pl < s && pr < s;
+    if (op != 3 && (b1 != 0 || wstream)) ok = 0;
     if ((op == 1 || op == 2) && n != 1) ok = 0;
     if (pool && !((op == 1 || op == 2) && !residual && pool_window inside {2, 3}
         && pool_stride inside {1, 2}))
@@ -198,9 +200,11 @@ module tb_bz_cmd #(
     if (ok && (c4 % ce) != 0) ok = 0;
     if (op == 2 && (p4 != 1 || ce != 1)) ok = 0;
     if (op == 3) begin
-      if (tile_w < 1 || tile_w > n) ok = 0;
+      if (tile_h != 1 || tile_w < 1 || tile_w > n) ok = 0;
     end else if (tile_w != f) ok = 0;
     if (!ok) return 5;
+    mb = ceil_div(m4, p4);
+    if (op == 3 && (cols * p4) % 8 != 0 && mb > cols) return 5;
 
     // 6 scratchpads
     kbytes = w4 ? 2 : 4;
@@ -209,7 +213,6 @@ module tb_bz_cmd #(
     // 7 regions
     g = c4 / ce;
     p = (op == 2) ? r : g * r;
-    mb = ceil_div(m4, p4);
     bw = (op == 2) ? ceil_div(4 * s, 32) : ceil_div(4 * p4 * s * ce * kbytes, 32);
     ipitch = ceil_div(pl + wd, 8);
     crows = pool ? (tile_h - 1) * pool_stride + pool_window : tile_h;
@@ -228,9 +231,23 @@ module tb_bz_cmd #(
     minimum[4] = m4;
     minimum[5] = m4 * tile_h * opitch;
     minimum[6] = pool ? m4 * (crows * opitch + tile_h * ppitch) : minimum[5];
+    if (op == 3) begin
+      minimum[0] = tile_w * ceil_div(c4, 8);
+      minimum[5] = tile_w * ceil_div(m4, 8);
+      minimum[6] = minimum[5];
+    end
     used = '{1, 1, p > rows, p > rows, 1, residual, 1};
     for (int k = 0; k < 7; k++) begin
-      if (used[k] && (base[k] + size[k] > GLB_WORDS || size[k] < minimum[k])) return 7;
+      if (!used[k]) continue;
+      if (base[k] + size[k] > GLB_WORDS) return 7;
+      if (k == 1 && wstream) begin
+        // a ring of whole banks, at least three and one more than the largest pass
+        slots = size[1] / 256;
+        if (base[1] % 256 != 0 || size[1] % 256 != 0 || slots < 3 || slots < ceil_div(
+                pass_words(w), 256
+            ) + 1)
+          return 7;
+      end else if (size[k] < minimum[k]) return 7;
     end
 
     // 8 overlap
@@ -243,11 +260,90 @@ module tb_bz_cmd #(
     return 0;
   endfunction
 
+  // Weight words of the largest FC pass, min(cols, MB) min(rows, P) Bw.
+  function automatic longint pass_words(words_t w);
+    longint c4, m4, p4, ce, g, mb, bw, rows, cols, kbytes;
+    c4 = ceil_div(w[1][15:0], 4);
+    m4 = ceil_div(w[1][31:16], 4);
+    p4 = w[6][2:0];
+    ce = w[6][7:4];
+    rows = w[6][12:8];
+    cols = w[6][20:16];
+    kbytes = w[0][18] ? 2 : 4;
+    g = c4 / ce;
+    mb = ceil_div(m4, p4);
+    bw = ceil_div(4 * p4 * ce * kbytes, 32);
+    return ((cols < mb) ? cols : mb) * ((rows < g) ? rows : g) * bw;
+  endfunction
+
+  int fc_checked;
+  int fc_stream_checked;
+  int fc_batched_checked;
+
+  // FC quantities of the layer hand-off, worked out from the descriptor words.
+  // The convolution and pooling fields are left to tb_bz_seq.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void check_fc_derived(words_t w, bz_layer_derived_t d);
+    longint c4, m4, p4, ce, rows, g, mb, bw, tile_w, ipitch, opitch, words;
+    longint ifmap_size, out_size;
+    logic [AXI_ADDR_W-1:0] if_stride, out_stride;
+    int slots;
+    bit ok;
+
+    c4 = ceil_div(w[1][15:0], 4);
+    m4 = ceil_div(w[1][31:16], 4);
+    p4 = w[6][2:0];
+    ce = w[6][7:4];
+    rows = w[6][12:8];
+    tile_w = w[7][31:16];
+    g = c4 / ce;
+    mb = ceil_div(m4, p4);
+    bw = ceil_div(4 * p4 * ce * (w[0][18] ? 2 : 4), 32);
+    ipitch = ceil_div(c4, 8);
+    opitch = ceil_div(m4, 8);
+    words = pass_words(w);
+    ifmap_size = w[22][31:16];
+    out_size = w[28][31:16];
+    slots = w[0][21] ? int'(w[23][31:16] / 256) : 0;
+    if_stride = AXI_ADDR_W'(longint'(w[18]) * tile_w);
+    out_stride = AXI_ADDR_W'(longint'(w[21]) * tile_w);
+
+    // loop bounds and weight blocks
+    ok = d.c4 == LAYER_GROUPS_W'(c4) && d.m4 == LAYER_GROUPS_W'(m4);
+    ok &= d.groups == LAYER_GROUPS_W'(g) && d.blocks == LAYER_GROUPS_W'(mb);
+    ok &= d.pairs == LAYER_PAIRS_W'(g) && d.vpasses == LAYER_PAIRS_W'(ceil_div(g, rows));
+    ok &= d.block_words == WBLK_WORDS_W'(bw) && d.block_stride == GLB_SIZE_W'(g * bw);
+    ok &= d.vpass_stride == GLB_SIZE_W'(rows * bw);
+    ok &= d.products == PRODUCTS_W'(w[8][27:16] + 1);
+
+    // positions and buffers
+    ok &= d.ipitch == IMG_W'(ipitch) && d.opitch == IMG_W'(opitch);
+    ok &= d.npos == IMG_W'(tile_w) && d.if_words == IMG_W'(ceil_div(tile_w * ce, 8));
+    ok &= d.ibuf_size == GLB_SIZE_W'(tile_w * ipitch);
+    ok &= d.obuf_size == GLB_SIZE_W'(tile_w * opitch);
+    ok &= d.conv_size == GLB_SIZE_W'(tile_w * opitch);
+    ok &= d.idouble == (ifmap_size >= 2 * tile_w * ipitch);
+    ok &= d.odouble == (out_size >= 2 * tile_w * opitch);
+    ok &= d.if_tile_stride == if_stride && d.out_tile_stride == out_stride;
+
+    // weight ring
+    ok &= d.pass_words == GLB_SIZE_W'(words);
+    ok &= d.pass_slots == SLOT_W'(ceil_div(words, 256));
+    ok &= d.ring_slots == SLOT_W'(slots);
+
+    `BZ_CHECK(ok, $sformatf("FC hand-off %p, pass words %0d, ring slots %0d", d, words, slots))
+    fc_checked++;
+    if (w[0][21]) fc_stream_checked++;
+    if (w[8][27:16] != 0) fc_batched_checked++;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // DESCRIPTOR GENERATION
-  function automatic void put_regions(ref words_t w, input longint minimum[7], input bit used[7]);
+  function automatic void put_regions(ref words_t w, input longint minimum[7], input bit used[7],
+                                      input longint low);
     longint next;
     int order[7];
-    next  = $urandom_range(0, 40);
+    next  = low + $urandom_range(0, 40);
     order = '{0, 1, 2, 3, 4, 5, 6};
     order.shuffle();
     foreach (order[k]) begin
@@ -265,12 +361,13 @@ module tb_bz_cmd #(
     end
   endfunction
 
-  // A convolution is pooled one time in four.
+  // A convolution is pooled one time in four, and an FC layer streams its
+  // weights one time in three.
   function automatic words_t random_layer(int op);
     words_t w;
     int c, m, h, wd, e, f, n, r, s, u, pt, pb, pl, pr, p4, ce, rows, cols, tile_h, tile_w;
-    int pool_window, pool_stride, pool_pad, ep, fp, crows;
-    bit w4, residual, pool;
+    int pool_window, pool_stride, pool_pad, ep, fp, crows, slots;
+    bit w4, residual, pool, wstream, ring_low;
     longint c4, m4, g, p, mb, bw, ipitch, rows_in, opitch, ppitch, kbytes;
     longint minimum[7];
     bit used[7];
@@ -360,16 +457,47 @@ module tb_bz_cmd #(
       minimum[4] = m4;
       minimum[5] = m4 * tile_h * opitch;
       minimum[6] = pool ? m4 * (crows * opitch + tile_h * ppitch) : minimum[5];
+      wstream = 1'b0;
+      slots = 0;
+      if (op == 3) begin
+        minimum[0] = tile_w * ceil_div(c4, 8);
+        minimum[5] = tile_w * ceil_div(m4, 8);
+        minimum[6] = minimum[5];
+        if ((cols * p4) % 8 != 0 && mb > cols) begin
+          if (mb > ARRAY_COLS) continue;
+          cols = $urandom_range(int'(mb), ARRAY_COLS);
+          minimum[2] = cols * ceil_div(tile_w * p4, 2);
+          minimum[3] = minimum[2];
+        end
+        wstream = $urandom_range(0, 2) == 0;
+      end
       used = '{1, 1, p > rows, p > rows, 1, residual, 1};
       begin
         longint total;
         total = 0;
         foreach (used[k]) if (used[k]) total += minimum[k] + 12;
+        if (wstream) begin
+          longint words;
+          words = ((cols < mb) ? cols : mb) * ((rows < p) ? rows : p) * bw;
+          slots = int'(ceil_div(words, 256)) + 1;
+          if (slots < 3) slots = 3;
+          if (total - minimum[1] + 40 + (slots + 1) * 256 <= GLB_WORDS)
+            slots += $urandom_range(0, 1);
+          total += slots * 256 - minimum[1];
+        end
         if (total + 40 > GLB_WORDS) continue;
       end
 
       w[0] = {
-        10'd0, 1'b0, pool, residual, w4, 1'($urandom_range(0, 3) == 0), 1'($urandom), 8'd0, 8'(op)
+        10'd0,
+        wstream,
+        pool,
+        residual,
+        w4,
+        1'($urandom_range(0, 3) == 0),
+        1'($urandom),
+        8'd0,
+        8'(op)
       };
       w[1] = {16'(m), 16'(c)};
       w[2] = {16'(wd), 16'(h)};
@@ -386,11 +514,24 @@ module tb_bz_cmd #(
       w[6] = {11'd0, 5'(cols), 3'd0, 5'(rows), 4'(ce), 1'b0, 3'(p4)};
       w[7] = {16'(tile_w), 16'(tile_h)};
       w[8] = {16'd0, 8'($urandom), 8'($urandom)};
+      if (op == 3) begin
+        // batched products with their own strides one time in two
+        if ($urandom_range(0, 1) == 1) w[8][27:16] = 12'($urandom);
+        for (int k = 29; k <= 31; k++) w[k] = $urandom;
+      end
       for (int k = 9; k <= 13; k++) w[k] = $urandom;
       w[14] = $urandom;
       w[15] = {24'd0, 8'($urandom)};
       for (int k = 16; k <= 21; k++) w[k] = $urandom;
-      put_regions(w, minimum, used);
+      if (wstream) begin
+        // the ring takes whole banks at the bottom or the top of the buffer
+        ring_low = 1'($urandom);
+        used[1]  = 1'b0;
+        put_regions(w, minimum, used, ring_low ? slots * 256 : 0);
+        w[23] = {16'(slots * 256), 16'(ring_low ? 0 : GLB_WORDS - slots * 256)};
+      end else begin
+        put_regions(w, minimum, used, 0);
+      end
       if (expected_detail(w) == 0) return w;
     end
     $display("FAIL no legal layer generated for opcode %0d", op);
@@ -463,19 +604,96 @@ module tb_bz_cmd #(
     return w;
   endfunction
 
+  function automatic words_t streamed_layer();
+    words_t w;
+    do w = random_layer(3); while (!w[0][21]);
+    return w;
+  endfunction
+
+  // The largest pass of a full-width FC layer against a ring of exactly the
+  // slots it needs, or one slot fewer. With 16 rows and columns and 16-word
+  // blocks a pass is 16 banks, so 17 slots pass and 16 fail. In the reduced
+  // build the three-slot minimum decides instead.
+  function automatic words_t ring_limit_layer(bit refused);
+    words_t w;
+    longint words, slots;
+    foreach (w[k]) w[k] = '0;
+    w[0]  = {10'd0, 1'b1, 3'd0, 1'b0, 1'b1, 8'd0, 8'h03};
+    w[1]  = {16'(16 * ARRAY_COLS), 16'(32 * ARRAY_ROWS)};  // M4 = 4 cols, C4 = 8 rows
+    w[2]  = {16'd1, 16'd1};
+    w[3]  = {16'd1, 16'd1};
+    w[4]  = {5'd0, 3'd1, 4'd1, 4'd1, 16'd8};
+    w[6]  = {11'd0, 5'(ARRAY_COLS), 3'd0, 5'(ARRAY_ROWS), 4'd8, 1'b0, 3'd4};
+    w[7]  = {16'd8, 16'd1};
+    words = pass_words(w);
+    slots = ceil_div(words, 256) + 1;
+    if (slots < 3) slots = 3;
+    if (refused) slots--;
+    w[23] = {16'(slots * 256), 16'(GLB_WORDS - slots * 256)};
+    w[22] = {16'(8 * ARRAY_ROWS), 16'd0};
+    w[26] = {16'(4 * ARRAY_COLS), 16'(8 * ARRAY_ROWS)};
+    w[28] = {16'(4 * ARRAY_COLS), 16'(8 * ARRAY_ROWS + 4 * ARRAY_COLS)};
+    return w;
+  endfunction
+
+  // Breaks an FC or streamed-weight rule of a legal layer.
+  function automatic words_t illegal_fc_words(int rule);
+    words_t w;
+    int m4, cols;
+    unique case (rule)
+      2: begin
+        w = random_layer($urandom_range(1, 2));
+        w[29+$urandom_range(0, 2)][$urandom_range(0, 31)] = 1'b1;
+      end
+      3: begin
+        w = random_layer($urandom_range(1, 2));
+        if ($urandom_range(0, 1) == 1) w[8][27:16] = 12'($urandom_range(1, 4095));
+        else w[0][21] = 1'b1;
+      end
+      5: begin
+        w = random_layer(3);
+        if ($urandom_range(0, 2) == 0) begin
+          w[7][15:0] = 16'd2;
+        end else begin
+          // an odd column count that holds fewer blocks than the layer has
+          cols = 2 * $urandom_range(0, (ARRAY_COLS - 2) / 2) + 1;
+          m4 = cols + $urandom_range(1, 8);
+          w[1][31:16] = 16'(4 * m4);
+          w[6][2:0] = 3'd1;
+          w[6][20:16] = 5'(cols);
+        end
+      end
+      default: begin
+        w = streamed_layer();
+        unique case ($urandom_range(
+            0, 2
+        ))
+          0: w[23][15:0] = w[23][15:0] + 16'(($urandom_range(0, 1) == 1) ? 1 : -1);
+          1: w[23][31:16] = w[23][31:16] - 16'($urandom_range(1, 255));
+          default: w[23][31:16] = 16'd512;
+        endcase
+      end
+    endcase
+    return w;
+  endfunction
+
   // Breaks one rule of a legal descriptor. The expected detail is still
   // computed in full, since a change can also break an earlier rule.
   function automatic words_t illegal_words(int rule);
     words_t w;
     int which;
     if (rule inside {3, 4, 5, 7} && $urandom_range(0, 2) == 0) return illegal_pool_words(rule);
+    if (rule inside {2, 3, 5, 7} && $urandom_range(0, 2) == 0) return illegal_fc_words(rule);
     w = random_layer((rule == 4 || rule == 6) ? $urandom_range(1, 2) : $urandom_range(1, 3));
     which = $urandom_range(0, 7);
     unique case (rule)
       1: w[0][7:0] = 8'($urandom_range(4, 14)) | (($urandom_range(0, 1) == 1) ? 8'h10 : 8'h00);
       2: begin
         unique case (which % 4)
-          0: w[29+$urandom_range(0, 2)][$urandom_range(0, 31)] = 1'b1;
+          0: begin
+            if (w[0][7:0] == 8'h03) w[8][$urandom_range(28, 31)] = 1'b1;
+            else w[29+$urandom_range(0, 2)][$urandom_range(0, 31)] = 1'b1;
+          end
           1: w[0][$urandom_range(22, 31)] = 1'b1;
           2: w[6][3] = 1'b1;
           default: begin
@@ -707,6 +925,8 @@ module tb_bz_cmd #(
                 $sformatf("layer of slot %0d dispatched, expected slot %0d", layer.index,
                           expect_slot))
       `BZ_CHECK(layer.desc == pack(ring[expect_slot].w), "dispatched descriptor differs")
+      if (ring[expect_slot].w[0][7:0] == 8'h03)
+        check_fc_derived(ring[expect_slot].w, layer.derived);
       if (tag_known) begin
         `BZ_CHECK(layer.tag == layer_tag_t'(last_tag + 1), $sformatf("tag %0d after %0d",
                                                                      layer.tag, last_tag))
@@ -1313,6 +1533,9 @@ module tb_bz_cmd #(
     foreach (detail_seen[k]) detail_seen[k] = 0;
     pooled_ok = 0;
     pooled_illegal = 0;
+    fc_checked = 0;
+    fc_stream_checked = 0;
+    fc_batched_checked = 0;
     foreach (halts[k]) halts[k] = 0;
     repeat (4) @(negedge clk);
     reset_block();
@@ -1339,6 +1562,16 @@ module tb_bz_cmd #(
       plan.delete();
       plan.push_back(plain_slot(illegal_words(rule)));
       plan.push_back(plain_slot(random_layer(1)));
+      run_plan(0, 20000);
+    end
+
+    // the largest streamed pass that the ring takes, and one slot fewer
+    for (int refused = 0; refused <= 1; refused++) begin
+      `BZ_CHECK(expected_detail(ring_limit_layer(1'(refused))) == 7 * refused,
+                "ring limit layer does not sit on the limit")
+      plan.delete();
+      plan.push_back(plain_slot(ring_limit_layer(1'(refused))));
+      plan.push_back(plain_slot(random_layer(3)));
       run_plan(0, 20000);
     end
 
@@ -1390,6 +1623,10 @@ module tb_bz_cmd #(
     end
     $display("pooled layers: %0d records OK, %0d ILLEGAL", pooled_ok, pooled_illegal);
     `BZ_CHECK(pooled_ok > 0 && pooled_illegal > 0, "pooled layers not covered")
+    $display("FC layers checked at hand-off: %0d, streamed %0d, batched %0d", fc_checked,
+             fc_stream_checked, fc_batched_checked);
+    `BZ_CHECK(fc_checked > 0 && fc_stream_checked > 0 && fc_batched_checked > 0,
+              "FC layers not covered")
     `BZ_CHECK(halts[2] > 0 && halts[3] > 0, "error halts not covered")
     `BZ_CHECK(error_aborts > 0, "no abort met an AXI error report")
     `BZ_CHECK(aborts_done > 0 && wraps > 0 && resets_mid > 0 && barriers_checked > 0,

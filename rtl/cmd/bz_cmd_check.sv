@@ -28,6 +28,7 @@ module bz_cmd_check
   localparam int DIV_W = LAYER_PAIRS_W;
   localparam int PRODUCT_W = A_W + B_W;
   localparam int NUM_REGIONS = 7;
+  localparam int SLOT_RANGE_W = SIZE_W + 1 - GLB_BANK_ADDR_W;
 
   typedef enum logic [4:0] {
     CHK_IDLE,
@@ -50,6 +51,9 @@ module bz_cmd_check
     CHK_MUL_POOL_ROWS,
     CHK_MUL_POOL,
     CHK_MUL_TSTRIDE,
+    CHK_MUL_ISTRIDE,
+    CHK_MUL_PASS_ROWS,
+    CHK_MUL_PASS,
     CHK_ENDS,
     CHK_REGION,
     CHK_OVERLAP
@@ -106,18 +110,23 @@ module bz_cmd_check
   logic        [         7:0] a_ce_s;
   logic        [         8:0] a_ipitch;
   logic        [         8:0] a_opitch;
+  logic                       a_is_fc;
+  logic                       a_cols_p4_whole;  // cols p4 is a multiple of 8
 
   logic                       opcode_known;
   logic                       fence_clean;
   logic                       reserved_zero;
   logic                       dim_ok;
   logic                       fold_ok;
+  logic        [         2:0] cols_p4_low;
 
+  assign cols_p4_low = 3'(shift_add(17'(d.cols), 4'(d.p4)));
   assign opcode_known = d.opcode inside {OP_CONV, OP_DWCONV, OP_FC, OP_FENCE};
-  assign reserved_zero = (d.reserved_w29 == '0) && (d.reserved_w15 == '0)
-      && (d.reserved_w8 == '0) && (d.reserved_w6b == '0) && (d.reserved_w6a == '0)
+  assign reserved_zero = (d.reserved_w15 == '0) && (d.reserved_w8 == '0) && (d.reserved_w6b == '0) && (d.reserved_w6a == '0)
       && (d.reserved_w6p == 1'b0) && (d.reserved_w5 == '0) && (d.reserved_w4 == '0)
-      && (d.flags.reserved == '0) && (d.reserved_w0 == '0);
+      && (d.flags.reserved == '0) && (d.reserved_w0 == '0)
+      && ((d.opcode == OP_FC)
+          || ({d.out_mat_stride, d.weight_mat_stride, d.if_mat_stride} == '0));
   assign fence_clean = (d[DESC_W-1:32] == '0) && (d[31:17] == '0) && (d[15:8] == '0);
 
 
@@ -126,15 +135,19 @@ module bz_cmd_check
         && (d.m >= 16'd1) && (d.m <= 16'(MAX_CHANNELS))
         && (d.h >= 16'd1) && (d.h <= 16'(MAX_IMAGE))
         && (d.w >= 16'd1) && (d.w <= 16'(MAX_IMAGE))
-        && (d.n >= 16'd1) && (d.n <= 16'(MAX_IMAGE))
+        && (d.n >= 16'd1)
         && (d.r >= 4'd1) && (d.r <= 4'(MAX_KERNEL))
         && (d.s >= 4'd1) && (d.s <= 4'(MAX_KERNEL))
         && (d.u >= 3'd1) && (d.u <= 3'(MAX_STRIDE))
         && (d.pad_top <= 4'd7) && (d.pad_bottom <= 4'd7)
         && (d.pad_left <= 4'd7) && (d.pad_right <= 4'd7)
         && (d.pad_top < d.r) && (d.pad_bottom < d.r)
-        && (d.pad_left < d.s) && (d.pad_right < d.s)
-        && !d.flags.wstream;
+        && (d.pad_left < d.s) && (d.pad_right < d.s);
+
+    // Batched products and streamed weights belong to FC only.
+    if (d.opcode != OP_FC) begin
+      dim_ok = dim_ok && (d.b1 == '0) && !d.flags.wstream;
+    end
 
     // Pooling follows convolutions only and never a residual add.
     if (d.flags.pool) begin
@@ -168,7 +181,7 @@ module bz_cmd_check
       fold_ok = fold_ok && (d.p4 == 3'd1) && (d.ce == 4'd1);
     end
     if (d.opcode == OP_FC) begin
-      fold_ok = fold_ok && (d.tile_w >= 16'd1) && (d.tile_w <= d.n);
+      fold_ok = fold_ok && (d.tile_h == 16'd1) && (d.tile_w >= 16'd1) && (d.tile_w <= d.n);
     end else begin
       fold_ok = fold_ok && (d.tile_w == d.f);
     end
@@ -176,43 +189,53 @@ module bz_cmd_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      a_opcode_ok   <= 1'b0;
-      a_is_fence    <= 1'b0;
-      a_reserved_ok <= 1'b0;
-      a_dim_ok      <= 1'b0;
-      a_fold_ok     <= 1'b0;
-      a_num_e       <= '0;
-      a_num_f       <= '0;
-      a_e_m1        <= '0;
-      a_f_m1        <= '0;
-      a_c4          <= '0;
-      a_m4          <= '0;
-      a_tile_h_m1   <= '0;
-      a_pool_num_e  <= '0;
-      a_pool_num_f  <= '0;
-      a_p4_s        <= '0;
-      a_ce_s        <= '0;
-      a_ipitch      <= '0;
-      a_opitch      <= '0;
+      a_opcode_ok     <= 1'b0;
+      a_is_fence      <= 1'b0;
+      a_reserved_ok   <= 1'b0;
+      a_dim_ok        <= 1'b0;
+      a_fold_ok       <= 1'b0;
+      a_num_e         <= '0;
+      a_num_f         <= '0;
+      a_e_m1          <= '0;
+      a_f_m1          <= '0;
+      a_c4            <= '0;
+      a_m4            <= '0;
+      a_tile_h_m1     <= '0;
+      a_pool_num_e    <= '0;
+      a_pool_num_f    <= '0;
+      a_p4_s          <= '0;
+      a_ce_s          <= '0;
+      a_ipitch        <= '0;
+      a_opitch        <= '0;
+      a_is_fc         <= 1'b0;
+      a_cols_p4_whole <= 1'b0;
     end else if (state_r == CHK_DEC_A) begin
-      a_opcode_ok   <= opcode_known;
-      a_is_fence    <= d.opcode == OP_FENCE;
-      a_reserved_ok <= reserved_zero && ((d.opcode != OP_FENCE) || fence_clean);
-      a_dim_ok      <= dim_ok;
-      a_fold_ok     <= fold_ok;
-      a_num_e       <= 18'(d.h) + 18'(d.pad_top) + 18'(d.pad_bottom) - 18'(d.r);
-      a_num_f       <= 18'(d.w) + 18'(d.pad_left) + 18'(d.pad_right) - 18'(d.s);
-      a_e_m1        <= 17'(d.e) - 17'sd1;
-      a_f_m1        <= 17'(d.f) - 17'sd1;
-      a_c4          <= GROUPS_W'((17'(d.c) + 17'd3) >> 2);
-      a_m4          <= GROUPS_W'((17'(d.m) + 17'd3) >> 2);
-      a_tile_h_m1   <= 17'(d.tile_h) - 17'd1;
-      a_pool_num_e  <= 18'(d.e) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
-      a_pool_num_f  <= 18'(d.f) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
-      a_p4_s        <= 7'(shift_add(17'(d.s), 4'(d.p4)));
-      a_ce_s        <= 8'(shift_add(17'(d.s), d.ce));
-      a_ipitch      <= 9'((17'(d.pad_left) + 17'(d.w) + 17'd7) >> 3);
-      a_opitch      <= 9'((17'(d.f) + 17'd7) >> 3);
+      a_opcode_ok     <= opcode_known;
+      a_is_fence      <= d.opcode == OP_FENCE;
+      a_reserved_ok   <= reserved_zero && ((d.opcode != OP_FENCE) || fence_clean);
+      a_dim_ok        <= dim_ok;
+      a_fold_ok       <= fold_ok;
+      a_num_e         <= 18'(d.h) + 18'(d.pad_top) + 18'(d.pad_bottom) - 18'(d.r);
+      a_num_f         <= 18'(d.w) + 18'(d.pad_left) + 18'(d.pad_right) - 18'(d.s);
+      a_e_m1          <= 17'(d.e) - 17'sd1;
+      a_f_m1          <= 17'(d.f) - 17'sd1;
+      a_c4            <= GROUPS_W'((17'(d.c) + 17'd3) >> 2);
+      a_m4            <= GROUPS_W'((17'(d.m) + 17'd3) >> 2);
+      a_tile_h_m1     <= 17'(d.tile_h) - 17'd1;
+      a_pool_num_e    <= 18'(d.e) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
+      a_pool_num_f    <= 18'(d.f) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
+      a_p4_s          <= 7'(shift_add(17'(d.s), 4'(d.p4)));
+      a_ce_s          <= 8'(shift_add(17'(d.s), d.ce));
+      a_is_fc         <= d.opcode == OP_FC;
+      a_cols_p4_whole <= cols_p4_low == 3'd0;
+      // An FC position is a row of C4 entries and an output position a row of M4.
+      if (d.opcode == OP_FC) begin
+        a_ipitch <= 9'((17'(d.c) + 17'd31) >> 5);
+        a_opitch <= 9'((17'(d.m) + 17'd31) >> 5);
+      end else begin
+        a_ipitch <= 9'((17'(d.pad_left) + 17'(d.w) + 17'd7) >> 3);
+        a_opitch <= 9'((17'(d.f) + 17'd7) >> 3);
+      end
     end
   end
 
@@ -296,7 +319,7 @@ module bz_cmd_check
       c_npos         <= '0;
       c_first_rows   <= '0;
     end else if (state_r == CHK_DEC_C) begin
-      c_npos <= 12'(b_prod_f) + 12'(d.s);
+      c_npos <= (d.opcode == OP_FC) ? 12'(d.tile_w) : 12'(b_prod_f) + 12'(d.s);
       c_first_rows <= (b_crows < 17'(d.e)) ? 12'(b_crows) : 12'(d.e);
       c_shape_ok <= shape_ok && (!d.flags.pool || b_pool_fits);
       c_pool_fold_ok <= !d.flags.pool || (17'(d.tile_h) <= b_pool_e);
@@ -342,6 +365,8 @@ module bz_cmd_check
   glb_size_t                     vpass_stride_r;  // at most 16 words by 16 rows
   logic      [       SIZE_W-1:0] conv_pitch_r;
   logic      [   AXI_ADDR_W-1:0] tile_stride_r;
+  logic      [   AXI_ADDR_W-1:0] if_tile_stride_r;
+  logic      [       SIZE_W-1:0] pass_words_r;  // Wp
   logic      [        IMG_W-1:0] if_words_r;
   logic                          idouble_r;
   logic      [              1:0] ce_log;
@@ -352,7 +377,8 @@ module bz_cmd_check
 
   assign arith_state = state_r inside {CHK_DIV_G, CHK_DIV_MB, CHK_MUL_P, CHK_DIV_VP,
       CHK_MUL_IF_ROWS, CHK_MUL_IF, CHK_MUL_BSTRIDE, CHK_MUL_W, CHK_MUL_VSTRIDE, CHK_MUL_PSUM,
-      CHK_MUL_OUT_ROWS, CHK_MUL_OUT, CHK_MUL_POOL_ROWS, CHK_MUL_POOL, CHK_MUL_TSTRIDE};
+      CHK_MUL_OUT_ROWS, CHK_MUL_OUT, CHK_MUL_POOL_ROWS, CHK_MUL_POOL, CHK_MUL_TSTRIDE,
+      CHK_MUL_ISTRIDE, CHK_MUL_PASS_ROWS, CHK_MUL_PASS};
   // A cancelled operation may still be running, so a new one waits for the
   // unit and ignores a completion it did not launch.
   assign unit_start = arith_state && !launched_r && !unit_busy;
@@ -384,8 +410,8 @@ module bz_cmd_check
         unit_b = B_W'(d.rows);
       end
       CHK_MUL_IF_ROWS: begin
-        unit_a = A_W'(c_rows_in);
-        unit_b = B_W'(a_c4);
+        unit_a = a_is_fc ? A_W'(d.tile_w) : A_W'(c_rows_in);
+        unit_b = a_is_fc ? B_W'(1) : B_W'(a_c4);
       end
       CHK_MUL_IF: begin
         unit_a = A_W'(partial_r);
@@ -413,7 +439,7 @@ module bz_cmd_check
       end
       CHK_MUL_OUT: begin
         unit_a = A_W'(conv_pitch_r);
-        unit_b = B_W'(a_m4);
+        unit_b = a_is_fc ? d.tile_w : B_W'(a_m4);
       end
       CHK_MUL_POOL_ROWS: begin
         unit_a = A_W'(d.tile_h);
@@ -424,8 +450,20 @@ module bz_cmd_check
         unit_b = B_W'(c_ppitch);
       end
       CHK_MUL_TSTRIDE: begin
-        unit_a = d.out_row_stride;
-        unit_b = d.tile_h;
+        unit_a = a_is_fc ? d.out_batch_stride : d.out_row_stride;
+        unit_b = a_is_fc ? d.tile_w : d.tile_h;
+      end
+      CHK_MUL_ISTRIDE: begin
+        unit_a = d.if_batch_stride;
+        unit_b = d.tile_w;
+      end
+      CHK_MUL_PASS_ROWS: begin
+        unit_a = (pairs_r < SIZE_W'(d.rows)) ? A_W'(pairs_r) : A_W'(d.rows);
+        unit_b = B_W'(c_bw);
+      end
+      CHK_MUL_PASS: begin
+        unit_a = A_W'(partial_r);
+        unit_b = (blocks_r < GROUPS_W'(d.cols)) ? B_W'(blocks_r) : B_W'(d.cols);
       end
       default: ;
     endcase
@@ -449,26 +487,38 @@ module bz_cmd_check
   );
 
   logic [SIZE_W-1:0] unit_sat;
+  logic              fc_cover_ok;
+
   assign unit_sat = saturate(unit_result);
+
+  // Every output word of an FC pass must be complete within the pass.
+  assign fc_cover_ok = !a_is_fc || a_cols_p4_whole || (blocks_r <= GROUPS_W'(d.cols));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      launched_r     <= 1'b0;
-      groups_r       <= '0;
-      blocks_r       <= '0;
-      pairs_r        <= '0;
-      partial_r      <= '0;
-      min_ifmap_r    <= '0;
-      min_weight_r   <= '0;
-      min_psum_r     <= '0;
-      min_out_r      <= '0;
-      min_pool_r     <= '0;
-      vpasses_r      <= '0;
-      block_stride_r <= '0;
-      vpass_stride_r <= '0;
-      conv_pitch_r   <= '0;
-      tile_stride_r  <= '0;
+      launched_r       <= 1'b0;
+      groups_r         <= '0;
+      blocks_r         <= '0;
+      pairs_r          <= '0;
+      partial_r        <= '0;
+      min_ifmap_r      <= '0;
+      min_weight_r     <= '0;
+      min_psum_r       <= '0;
+      min_out_r        <= '0;
+      min_pool_r       <= '0;
+      vpasses_r        <= '0;
+      block_stride_r   <= '0;
+      vpass_stride_r   <= '0;
+      conv_pitch_r     <= '0;
+      tile_stride_r    <= '0;
+      if_tile_stride_r <= '0;
+      pass_words_r     <= '0;
     end else begin
+      if (state_r == CHK_RULES) begin
+        if_tile_stride_r <= '0;
+        pass_words_r     <= '0;
+      end
+
       if (i_cancel || unit_finished) begin
         launched_r <= 1'b0;
       end else if (unit_start) begin
@@ -492,17 +542,36 @@ module bz_cmd_check
           CHK_MUL_POOL_ROWS: partial_r <= unit_sat;
           CHK_MUL_POOL:      min_pool_r <= d.flags.pool ? unit_sat : '0;
           CHK_MUL_TSTRIDE:   tile_stride_r <= AXI_ADDR_W'(unit_result);
+          CHK_MUL_ISTRIDE:   if_tile_stride_r <= AXI_ADDR_W'(unit_result);
+          CHK_MUL_PASS_ROWS: partial_r <= unit_sat;
+          CHK_MUL_PASS:      pass_words_r <= unit_sat;
           default:           ;
         endcase
       end
     end
   end
 
+  // WEIGHT RING
+  // A streamed weight region is whole banks, at least three, and one more
+  // than the largest pass needs.
+  logic [      SLOT_W-1:0] ring_slots;
+  logic [SLOT_RANGE_W-1:0] pass_slots;
+  logic                    ring_ok;
+
+  assign ring_slots = d.glb_weight.size[GLB_SIZE_W-1:GLB_BANK_ADDR_W];
+  assign pass_slots = SLOT_RANGE_W'(((SIZE_W + 1)'(pass_words_r) + (SIZE_W + 1)'(GLB_BANK_WORDS - 1))
+      >> GLB_BANK_ADDR_W);
+  assign ring_ok = (d.glb_weight.base[GLB_BANK_ADDR_W-1:0] == '0)
+      && (d.glb_weight.size[GLB_BANK_ADDR_W-1:0] == '0)
+      && (d.glb_weight.size[DIM_W-1:GLB_SIZE_W] == '0)
+      && (ring_slots >= SLOT_W'(3)) && (SLOT_RANGE_W'(ring_slots) > pass_slots);
+
   // REGIONS
   glb_region_t [NUM_REGIONS-1:0]             region;
   logic        [NUM_REGIONS-1:0]             region_used;
   logic        [NUM_REGIONS-1:0][SIZE_W-1:0] region_min;
   logic        [NUM_REGIONS-1:0][SIZE_W-1:0] region_end_r;
+  logic        [NUM_REGIONS-1:0]             region_short;
   logic                                      several_passes;
 
   assign region[REGION_IFMAP] = d.glb_ifmap;
@@ -530,6 +599,13 @@ module bz_cmd_check
     region_min[REGION_PARAM] = SIZE_W'(a_m4);
     region_min[REGION_RESID] = min_out_r;
     region_min[REGION_OUT] = min_out_total;
+
+    for (int i = 0; i < NUM_REGIONS; i++) begin
+      region_short[i] = SIZE_W'(region[i].size) < region_min[i];
+    end
+    if (d.flags.wstream) begin
+      region_short[REGION_WEIGHT] = !ring_ok;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -597,6 +673,11 @@ module bz_cmd_check
   assign o_derived.odouble = odouble_r;
   assign o_derived.rdouble = rdouble_r;
   assign o_derived.out_tile_stride = tile_stride_r;
+  assign o_derived.if_tile_stride = if_tile_stride_r;
+  assign o_derived.products = PRODUCTS_W'(d.b1) + PRODUCTS_W'(1);
+  assign o_derived.pass_words = GLB_SIZE_W'(pass_words_r);
+  assign o_derived.pass_slots = SLOT_W'(pass_slots);
+  assign o_derived.ring_slots = d.flags.wstream ? SLOT_W'(ring_slots) : '0;
 
   logic region_ok;
   logic overlap_free;
@@ -604,8 +685,7 @@ module bz_cmd_check
   always_comb begin
     region_ok = 1'b1;
     for (int i = 0; i < NUM_REGIONS; i++) begin
-      if (region_used[i] && ((region_end_r[i] > GLB_LIMIT)
-          || (SIZE_W'(region[i].size) < region_min[i]))) begin
+      if (region_used[i] && ((region_end_r[i] > GLB_LIMIT) || region_short[i])) begin
         region_ok = 1'b0;
       end
     end
@@ -657,23 +737,23 @@ module bz_cmd_check
           finish = 1'b1;
           finish_detail = ILL_FOLD;
         end else begin
-          state_nxt = CHK_DIV_G;
+          state_nxt = CHK_DIV_MB;
         end
       end
+      CHK_DIV_MB:        if (unit_finished) state_nxt = CHK_DIV_G;
       CHK_DIV_G: begin
         if (unit_finished) begin
-          if (unit_remainder != '0) begin
+          if ((unit_remainder != '0) || !fc_cover_ok) begin
             finish = 1'b1;
             finish_detail = ILL_FOLD;
           end else if (!c_spad_ok) begin
             finish = 1'b1;
             finish_detail = ILL_SPAD;
           end else begin
-            state_nxt = CHK_DIV_MB;
+            state_nxt = CHK_MUL_P;
           end
         end
       end
-      CHK_DIV_MB:        if (unit_finished) state_nxt = CHK_MUL_P;
       CHK_MUL_P:         if (unit_finished) state_nxt = CHK_DIV_VP;
       CHK_DIV_VP:        if (unit_finished) state_nxt = CHK_MUL_IF_ROWS;
       CHK_MUL_IF_ROWS:   if (unit_finished) state_nxt = CHK_MUL_IF;
@@ -686,7 +766,10 @@ module bz_cmd_check
       CHK_MUL_OUT:       if (unit_finished) state_nxt = CHK_MUL_POOL_ROWS;
       CHK_MUL_POOL_ROWS: if (unit_finished) state_nxt = CHK_MUL_POOL;
       CHK_MUL_POOL:      if (unit_finished) state_nxt = CHK_MUL_TSTRIDE;
-      CHK_MUL_TSTRIDE:   if (unit_finished) state_nxt = CHK_ENDS;
+      CHK_MUL_TSTRIDE:   if (unit_finished) state_nxt = a_is_fc ? CHK_MUL_ISTRIDE : CHK_ENDS;
+      CHK_MUL_ISTRIDE:   if (unit_finished) state_nxt = CHK_MUL_PASS_ROWS;
+      CHK_MUL_PASS_ROWS: if (unit_finished) state_nxt = CHK_MUL_PASS;
+      CHK_MUL_PASS:      if (unit_finished) state_nxt = CHK_ENDS;
       CHK_ENDS:          state_nxt = CHK_REGION;
       CHK_REGION: begin
         if (!region_ok) begin

@@ -12,6 +12,9 @@ package bz_desc_pkg;
   localparam int RING_LOG2_W = 5;
   localparam int RING_LOG2_MIN = 1;
   localparam int RING_LOG2_MAX = 15;
+  localparam int B1_W = 12;  // batched products minus one
+  localparam int PRODUCTS_W = B1_W + 1;  // 1..4096
+  localparam int SLOT_W = GLB_BANK_IDX_W + 1;  // ring slots, 0..32
 
   typedef logic [RING_INDEX_W-1:0] ring_index_t;
 
@@ -43,44 +46,47 @@ package bz_desc_pkg;
   // Word 0 sits in bits [31:0] and byte 0 of memory in bits [7:0], so fields
   // are listed from word 31 down to word 0.
   typedef struct packed {
-    logic [2:0][31:0] reserved_w29;
-    glb_region_t      glb_out;           // w28
-    glb_region_t      glb_resid;         // w27
-    glb_region_t      glb_param;         // w26
-    glb_region_t      glb_psum1;         // w25
-    glb_region_t      glb_psum0;         // w24
-    glb_region_t      glb_weight;        // w23
-    glb_region_t      glb_ifmap;         // w22
-    logic [31:0]      out_batch_stride;  // w21
-    logic [31:0]      out_group_stride;  // w20
-    logic [31:0]      out_row_stride;    // w19
-    logic [31:0]      if_batch_stride;   // w18
-    logic [31:0]      if_group_stride;   // w17
-    logic [31:0]      if_row_stride;     // w16
+    logic [31:0]      out_mat_stride;     // w31, FC product stride
+    logic [31:0]      weight_mat_stride;  // w30
+    logic [31:0]      if_mat_stride;      // w29
+    glb_region_t      glb_out;            // w28
+    glb_region_t      glb_resid;          // w27
+    glb_region_t      glb_param;          // w26
+    glb_region_t      glb_psum1;          // w25
+    glb_region_t      glb_psum0;          // w24
+    glb_region_t      glb_weight;         // w23
+    glb_region_t      glb_ifmap;          // w22
+    logic [31:0]      out_batch_stride;   // w21
+    logic [31:0]      out_group_stride;   // w20
+    logic [31:0]      out_row_stride;     // w19
+    logic [31:0]      if_batch_stride;    // w18
+    logic [31:0]      if_group_stride;    // w17
+    logic [31:0]      if_row_stride;      // w16
     logic [23:0]      reserved_w15;
-    logic [7:0]       out_addr_hi;       // w15
-    logic [7:0]       resid_addr_hi;     // w14
+    logic [7:0]       out_addr_hi;        // w15
+    logic [7:0]       resid_addr_hi;      // w14
     logic [7:0]       param_addr_hi;
     logic [7:0]       weight_addr_hi;
     logic [7:0]       ifmap_addr_hi;
-    logic [31:0]      out_addr_lo;       // w13
-    logic [31:0]      resid_addr_lo;     // w12
-    logic [31:0]      param_addr_lo;     // w11
-    logic [31:0]      weight_addr_lo;    // w10
-    logic [31:0]      ifmap_addr_lo;     // w9
-    logic [15:0]      reserved_w8;
-    logic [7:0]       clamp_hi;          // w8, signed
-    logic [7:0]       clamp_lo;          // signed
-    logic [DIM_W-1:0] tile_w;            // w7
+    logic [31:0]      out_addr_lo;        // w13
+    logic [31:0]      resid_addr_lo;      // w12
+    logic [31:0]      param_addr_lo;      // w11
+    logic [31:0]      weight_addr_lo;     // w10
+    logic [31:0]      ifmap_addr_lo;      // w9
+    logic [3:0]       reserved_w8;
+    logic [B1_W-1:0]  b1;                 // w8, FC products minus one
+    logic [7:0]       clamp_hi;           // w8, signed
+    logic [7:0]       clamp_lo;           // signed
+    logic [DIM_W-1:0] tile_w;             // w7
     logic [DIM_W-1:0] tile_h;
-    logic [10:0]      reserved_w6b;      // w6
+    logic [10:0]      reserved_w6b;       // w6
     logic [4:0]       cols;
     logic [2:0]       reserved_w6a;
     logic [4:0]       rows;
     logic [3:0]       ce;
     logic             reserved_w6p;
     logic [P4_W-1:0]  p4;
-    logic [7:0]       reserved_w5;       // w5
+    logic [7:0]       reserved_w5;        // w5
     logic             pool_avg;
     logic             pool_pad;
     logic [1:0]       pool_stride;
@@ -89,18 +95,18 @@ package bz_desc_pkg;
     logic [PAD_W-1:0] pad_left;
     logic [PAD_W-1:0] pad_bottom;
     logic [PAD_W-1:0] pad_top;
-    logic [4:0]       reserved_w4;       // w4
+    logic [4:0]       reserved_w4;        // w4
     logic [2:0]       u;
     logic [3:0]       s;
     logic [3:0]       r;
     logic [DIM_W-1:0] n;
-    logic [DIM_W-1:0] f;                 // w3
+    logic [DIM_W-1:0] f;                  // w3
     logic [DIM_W-1:0] e;
-    logic [DIM_W-1:0] w;                 // w2
+    logic [DIM_W-1:0] w;                  // w2
     logic [DIM_W-1:0] h;
-    logic [DIM_W-1:0] m;                 // w1
+    logic [DIM_W-1:0] m;                  // w1
     logic [DIM_W-1:0] c;
-    desc_flags_t      flags;             // w0
+    desc_flags_t      flags;              // w0
     logic [7:0]       reserved_w0;
     logic [7:0]       opcode;
   } bz_desc_t;
@@ -128,18 +134,18 @@ package bz_desc_pkg;
   } illegal_e;
 
   typedef struct packed {
-    logic [1:0][31:0]  reserved_w6;
-    logic [63:0]       cycles;       // w4..w5, descriptor fetch to record
-    logic [23:0]       reserved_w3;
-    logic [7:0]        err_addr_hi;  // w3
-    logic [31:0]       err_addr_lo;  // w2
-    logic [15:0]       reserved_w1;
-    logic [7:0]        detail;       // w1, illegal_e for ST_ILLEGAL
-    logic [7:0]        opcode;
-    logic [5:0]        reserved_w0;
-    logic [1:0]        resp;         // w0, AXI response of the error
-    logic [7:0]        status;
-    ring_index_t       index;        // ring slot of the descriptor
+    logic [1:0][31:0] reserved_w6;
+    logic [63:0]      cycles;       // w4..w5, descriptor fetch to record
+    logic [23:0]      reserved_w3;
+    logic [7:0]       err_addr_hi;  // w3
+    logic [31:0]      err_addr_lo;  // w2
+    logic [15:0]      reserved_w1;
+    logic [7:0]       detail;       // w1, illegal_e for ST_ILLEGAL
+    logic [7:0]       opcode;
+    logic [5:0]       reserved_w0;
+    logic [1:0]       resp;         // w0, AXI response of the error
+    logic [7:0]       status;
+    ring_index_t      index;        // ring slot of the descriptor
   } bz_record_t;
 
   // DERIVED LAYER QUANTITIES
@@ -158,9 +164,9 @@ package bz_desc_pkg;
     logic [WBLK_WORDS_W-1:0]   block_words;      // Bw
     glb_size_t                 block_stride;     // P Bw
     glb_size_t                 vpass_stride;     // rows Bw
-    logic [IMG_W-1:0]          ipitch;
-    logic [IMG_W-1:0]          opitch;
-    logic [IMG_W-1:0]          npos;             // (F - 1) U + S
+    logic [IMG_W-1:0]          ipitch;           // ceil(C4 / 8) for FC
+    logic [IMG_W-1:0]          opitch;           // ceil(M4 / 8) for FC
+    logic [IMG_W-1:0]          npos;             // (F - 1) U + S, tile_w for FC
     logic [IMG_W-1:0]          if_words;         // ceil(npos ce / 8)
     glb_size_t                 ibuf_size;
     glb_size_t                 obuf_size;
@@ -173,7 +179,12 @@ package bz_desc_pkg;
     logic                      idouble;
     logic                      odouble;
     logic                      rdouble;
-    logic [AXI_ADDR_W-1:0]     out_tile_stride;  // tile_h output rows
+    logic [AXI_ADDR_W-1:0]     out_tile_stride;  // tile_h output rows, tile_w positions for FC
+    logic [AXI_ADDR_W-1:0]     if_tile_stride;   // tile_w positions for FC, else zero
+    logic [PRODUCTS_W-1:0]     products;         // B
+    glb_size_t                 pass_words;       // largest pass of weights, FC only
+    logic [SLOT_W-1:0]         pass_slots;       // ceil(pass_words / 256)
+    logic [SLOT_W-1:0]         ring_slots;       // weight ring slots with WSTREAM
   } bz_layer_derived_t;
 
   // LAYER HANDOFF
