@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added cases D1 to D4. Each row gives the
+show. A second reading of the plan added cases D1 to D4, and the design of fully connected layers added D5. Each row gives the
 failing case, its severity, the fix that the architecture and
 ``interface.rst`` now carry, and the test or run that covers it. "Not yet"
 means that the test does not exist in this release, and the README lists it
@@ -103,3 +103,8 @@ as a known issue.
      - high
      - A layer's first write waits until every write of earlier layers is acknowledged, so N+1 has written nothing when N fails and reruns cleanly.
      - ``dma_random_s1`` layer write gate; ``top_err_late_write`` (SLVERR returned 2,000 cycles after the last beat of layer N's last output burst)
+   * - D5
+     - ``FC`` 1024 to 1024 at batch 256 with the horizontal pass outside the width tile: either each ifmap tile is loaded again for every one of the 8 horizontal passes (2 MiB of reads for a 256 KiB input), or the output is stored per horizontal pass as 128-byte pieces of each position, which cannot merge into bursts.
+     - medium
+     - For ``FC`` the width tile is the outer loop (product, width tile, horizontal pass, vertical pass), so each ifmap tile is loaded once and each output tile is stored once as whole positions. Horizontal passes must fill whole output words (``cols p4`` a multiple of 8, or a single horizontal pass).
+     - not yet

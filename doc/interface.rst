@@ -282,9 +282,9 @@ and are only reported.
      - ``STALL_PE``
      - PE-cycles in which a PE in use has both configurations of its pass and its next MAC waits for ifmap entries, a psum word or chain space. Waiting for weights alone is not counted
 
-In these rows a pass has ``f`` output positions (``F``, or the width tile for
-``FC``) and reads ``npos`` ifmap positions per row (``(F - 1) U + S``, or the
-width tile). A PE spends ``T = p4 S ce K`` MAC cycles on one position, with
+In these rows a pass has ``f`` output positions (``F``, or the ``Nt``
+positions of the width tile for ``FC``) and reads ``npos`` ifmap positions
+per row (``(F - 1) U + S``, or ``Nt``). A PE spends ``T = p4 S ce K`` MAC cycles on one position, with
 ``K`` 4 for INT8 and 2 for 4-bit weights, and ``T = S`` for ``DWCONV``.
 
 Buffer accesses
@@ -314,6 +314,20 @@ it sends are those of "Ifmap rows of a pass".
      - in the last vertical pass, per column and group below ``M4``: one parameter read, ``opitch`` output writes and, with ``RESIDUAL``, ``opitch`` residual reads
    * - pooling
      - per tile and group, ``opitch`` reads per pair of pooled row and window row that lies inside the tile's convolution rows, and ``q ppitch`` writes
+
+.. list-table:: ``FC`` accesses that differ from convolution
+   :header-rows: 1
+
+   * - Requester
+     - Accesses
+   * - DMA load
+     - parameters ``M4`` once, weights ``MB P Bw`` per product, or with ``WSTREAM`` ``rows Bw`` per block of every pass, ifmap ``Nt ipitch_fc`` per width tile, and with ``RESIDUAL`` ``Nt opitch_fc`` per width tile
+   * - DMA store
+     - ``Nt opitch_fc`` per width tile
+   * - ifmap feed
+     - ``rows Nt`` per pass, one per position and row
+   * - PPU
+     - in the last vertical pass, one parameter read per column and group below ``M4``, and ``Nt`` output writes for every output word ``w`` that holds a group of the pass below ``M4``, with as many residual reads with ``RESIDUAL``
 
 The cost model of the reference paper (section "Energy-Efficient Dataflow",
 normalized access energy) weighs DRAM, GLB, array and RF bytes at 200, 6, 2
@@ -448,6 +462,10 @@ count four-channel groups.
      - [7:0], [15:8]
      - ``clamp_lo``, ``clamp_hi``
      - signed INT8 bounds
+   * - 8
+     - [27:16]
+     - ``B1``
+     - ``B - 1``, where ``B`` is the number of products of a batched matrix multiply (1 to 4096). Zero unless the opcode is ``FC``
    * - 9 to 13
      - 
      - address [31:0] of ifmap, weights, parameters, residual, output
@@ -472,6 +490,10 @@ count four-channel groups.
      - [15:0], [31:16]
      - GLB regions ifmap, weights, psum 0, psum 1, parameters, residual, output
      - base and size in 32-byte words
+   * - 29, 30, 31
+     - 
+     - ifmap, weight and output matrix strides
+     - bytes between the products of a batched ``FC``, the output stride also used for the residual. Zero unless the opcode is ``FC``
 
 A ``FENCE`` descriptor uses only word 0 (``IRQ`` may be set) and must have
 every other field zero.
@@ -489,9 +511,13 @@ pixels outside the image are zero. ``E = (H + pad_top + pad_bottom - R) / U +
 ``DWCONV`` is ``CONV`` where output channel ``m`` uses input channel ``m``
 only. ``M = C``, ``p4 = 1``.
 
-``FC`` computes ``O[n][m] = sum over c of I[n][c] W[m][c]`` for ``n`` below
-``N``. ``H = W = E = F = R = S = U = 1``, pads zero. Batched matrix multiply
-is ``FC`` with ``N`` rows.
+``FC`` computes ``O_b[n][m] = sum over c of I_b[n][c] W_b[m][c]`` for every
+product ``b`` below ``B`` and position ``n`` below ``N``, with ``H = W = E = F
+= R = S = U = 1`` and pads zero. A plain fully connected layer has ``B = 1``
+and a batch of ``N`` positions. A batched matrix multiply runs ``B``
+independent products, each with its own ifmap, weights, output and residual
+at ``b`` times the matrix strides from the descriptor's addresses, and all of
+them share the parameters.
 
 Legality rules
 ~~~~~~~~~~~~~~
@@ -507,17 +533,17 @@ as the record's detail.
    * - 1 ``OPCODE``
      - opcode is one of the four above
    * - 2 ``RESERVED``
-     - reserved bits and words are zero, and a ``FENCE`` has no other field set
+     - reserved bits and words are zero, words 29 to 31 are zero unless the opcode is ``FC``, and a ``FENCE`` has no other field set
    * - 3 ``DIM``
-     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``WSTREAM`` clear (not built). With ``POOL`` the opcode is ``CONV`` or ``DWCONV``, ``RESIDUAL`` is clear, ``pool_window`` is 2 or 3 and ``pool_stride`` 1 or 2
+     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``B1`` zero and ``WSTREAM`` clear unless the opcode is ``FC``. With ``POOL`` the opcode is ``CONV`` or ``DWCONV``, ``RESIDUAL`` is clear, ``pool_window`` is 2 or 3 and ``pool_stride`` 1 or 2
    * - 4 ``SHAPE``
      - ``E`` and ``F`` as above, and with ``POOL`` both at least ``pool_window - 2 pool_pad``
    * - 5 ``FOLD``
-     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1, 2, 4 or 8 dividing ``C4`` (1 for ``DWCONV``), ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E`` (1 to ``Ep`` with ``POOL``), ``tile_w = F`` for convolutions and 1 to ``N`` for ``FC``
+     - ``p4`` 1 to 4 (1 for ``DWCONV``), ``ce`` 1, 2, 4 or 8 dividing ``C4`` (1 for ``DWCONV``), ``rows`` 1 to ``ARRAY_ROWS``, ``cols`` 1 to ``ARRAY_COLS``, ``tile_h`` 1 to ``E`` (1 to ``Ep`` with ``POOL``), ``tile_w = F`` for convolutions. For ``FC``: ``tile_h = 1``, ``tile_w`` 1 to ``N``, and ``cols p4`` a multiple of 8 or ``MB <= cols``, so that every output word of a horizontal pass is complete within the pass
    * - 6 ``SPAD``
      - weight block at most 512 bytes, ``ce (S - 1) + 4 <= 16`` and ``S ce <= 16``
    * - 7 ``REGION``
-     - every region the layer uses lies inside ``GLB_BANKS x 256`` words and is at least as large as given below
+     - every region the layer uses lies inside ``GLB_BANKS x 256`` words and is at least as large as given below. With ``WSTREAM`` the weights region starts and ends on a bank boundary and its ``S_ring = size / 256`` slots number at least 3 and at least ``ceil(Wp / 256) + 1``, where ``Wp = min(cols, MB) min(rows, P) Bw`` is the largest pass in words
    * - 8 ``OVERLAP``
      - no two regions that the layer uses share a word
 
@@ -564,8 +590,11 @@ lowest channel in the lowest byte. The address of entry ``(n, g, y, x)`` is
 ``base + n batch_stride + g group_stride + y row_stride + 4 x``. Channels at
 or above ``C`` in the last group are zero. Outputs use the same layout with
 ``M4`` groups and the output strides, and the block writes zero into the
-channels at or above ``M``. For ``FC`` the layout is ``[N][C]`` row-major,
-which is the same with ``H = W = 1``.
+channels at or above ``M``. For ``FC`` the layout is ``[N][C]`` row-major:
+position ``n`` of product ``b`` is a run of ``4 C4`` bytes at ``ifmap + b
+ifmap_mat_stride + n batch_stride``, and the output position a run of ``4
+M4`` bytes at ``output + b output_mat_stride + n batch_stride`` with the
+output's batch stride. Group and row strides are not used by ``FC``.
 
 Weights are INT8, or 4-bit two's complement with two weights per byte (the
 lower input channel in the low nibble). They are stored in blocks, one block
@@ -578,7 +607,8 @@ tap ``s``, entry group ``k`` and channel ``c`` of the entry is byte ``((((q S
 + s) ce + k) 4 + c) 4 + l)`` for INT8. For 4-bit weights, channels ``2 h`` and
 ``2 h + 1`` of the entry share byte ``((((q S + s) ce + k) 2 + h) 4 + l)``.
 Bytes past the end of the block, and weights of channels at or above ``M`` or
-``C``, are zero. A depthwise block ``(b, r)`` holds channel group ``b`` at
+``C``, are zero. ``FC`` uses these blocks with ``R = S = 1``, and the blocks of
+product ``b`` start at ``weights + b weight_mat_stride``. A depthwise block ``(b, r)`` holds channel group ``b`` at
 ``weights + 32 Bw (b R + r)``, with the weight of channel ``4 b + l`` and tap
 ``s`` at byte ``4 s + l`` and ``Bw = ceil(4 S / 32)``.
 
@@ -606,8 +636,8 @@ starts on a word boundary and is padded with zeros to whole words.
      - ``[C4][rows][ipitch]`` per tile buffer, each row preceded by ``pad_left`` zero entries, ``ipitch = ceil((pad_left + W) / 8)``, ``rows`` the tile's input rows clipped to the image
      - one tile buffer of ``C4 min(H, (crows - 1) U + R) ipitch``, two for double buffering, where ``crows`` is ``tile_h``, or ``(tile_h - 1) pool_stride + pool_window`` with ``POOL``
    * - weights
-     - the DRAM blocks, unchanged
-     - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``, or ``P = R`` for ``DWCONV``
+     - the DRAM blocks, unchanged, or with ``WSTREAM`` a ring of slots that holds the blocks of one pass after another (see "Streamed regions and pooled tiles")
+     - ``MB P Bw`` with ``MB = ceil(M4 / p4)`` and ``P = G R``, or ``P = R`` for ``DWCONV``. With ``WSTREAM``, the ring rule of "Legality rules"
    * - psum 0, psum 1
      - pairs of chain words, word ``k cols + j`` for column ``j``
      - ``cols ceil(tile_w p4 / 2)``, used when there are several vertical passes
@@ -620,6 +650,27 @@ starts on a word boundary and is padded with zeros to whole words.
    * - residual
      - ``[M4][rows][opitch]`` per tile buffer, the residual rows of the tile's output rows, at the same offset in the buffer as the output word they are added to
      - ``M4 tile_h opitch`` with ``RESIDUAL``, twice for double buffering
+
+An ``FC`` layer keeps its tiles by position. A width tile of ``Nt`` positions
+(``tile_w``, or fewer in the last tile of a product) is stored as follows,
+with ``ipitch_fc = ceil(C4 / 8)`` and ``opitch_fc = ceil(M4 / 8)``. As for
+convolution tiles, a region that holds two tile buffers is double buffered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - ``FC`` layout
+     - Minimum size in words
+   * - ifmap
+     - ``[tile_w][ipitch_fc]`` per tile buffer, position ``n`` of the tile at word ``n ipitch_fc`` with its ``C4`` entries in order
+     - ``tile_w ipitch_fc``
+   * - output, residual
+     - ``[tile_w][opitch_fc]`` per tile buffer, output word ``w`` of position ``n`` (groups ``8 w`` to ``8 w + 7``) at word ``n opitch_fc + w``
+     - ``tile_w opitch_fc``, the residual only with ``RESIDUAL``
+   * - psum 0, psum 1, parameters
+     - as for convolution
+     - as for convolution
 
 Mapping and passes
 ------------------
@@ -639,8 +690,8 @@ work splits into pairs and jobs.
   block ``b = q / Et`` (e-minor). A horizontal pass takes ``cols``
   consecutive jobs, the last one fewer, and can therefore hold two channel
   blocks.
-* The loop nest is: for each tile, for each horizontal pass, for each width
-  tile, for each vertical pass.
+* The loop nest is: for each tile, for each horizontal pass, for each
+  vertical pass.
 
 PE ``(i, j)`` of a pass computes, for each output pixel ``x`` of the row and
 each of its ``p`` output channels, the 1-D convolution of filter row ``r_i``
@@ -649,9 +700,16 @@ down column ``j`` add the PEs of all rows, and the vertical passes add up
 through the psum buffers: pass ``v`` reads psum buffer ``(v - 1) mod 2`` and
 writes buffer ``v mod 2``. The last vertical pass sends its sums to the PPU.
 
-For ``FC`` the positions are batch elements. A width tile takes ``tile_w``
-consecutive elements, and pair ``g`` holds entries ``g ce`` to ``g ce + ce -
-1`` of each element. For ``DWCONV`` a job is an output row and a channel group
+``FC`` works the same way with positions in place of output pixels. Pair
+``k`` is channel group pair ``g = k`` (``R = 1``) and holds entries ``g ce``
+to ``g ce + ce - 1`` of each position, and job ``q`` is output-channel block
+``q`` (``E = 1``). The positions of a product are cut into width tiles of
+``tile_w``, the last one fewer, and the loop nest is: for each product, for
+each width tile, for each horizontal pass, for each vertical pass. The width
+tile therefore takes the place of the output-row tile, so every ifmap tile is
+loaded once and every output tile is stored once as whole positions. A pass
+computes ``Nt`` positions. With ``cols p4`` a multiple of 8, the groups of a
+horizontal pass fill whole output words. For ``DWCONV`` a job is an output row and a channel group
 (``b = g``), and the rows hold filter rows ``r`` of ``ce = 1``.
 
 Ifmap rows of a pass
@@ -679,6 +737,16 @@ where ``g_a`` and ``g_b`` are the channel group pairs of its first and last
 pair. Those of a ``DWCONV`` pass are ``b_a`` to ``b_b``, the channel groups of
 its first and last job, and every one of them gets the whole set.
 
+An ``FC`` pass sends every one of its rows the ``Nt`` positions of the tile,
+``ce`` entries per position, in ``ceil(Nt ce / 8)`` bus words per row. Entry
+``e`` of bus word ``k`` is entry ``(8 k + e) mod ce`` of the pair at position
+``(8 k + e) / ce``, and the last word is padded with zero entries. The words
+go out in position-block order (word ``k`` to every row before word ``k + 1``
+to any row), with row tag ``g`` and column tag zero, because every PE column
+ID ``e U + r`` is zero. The feeder reads one word per position and row, word
+``n ipitch_fc + (g ce) / 8`` of the tile buffer, whose entries from ``(g ce)
+mod 8`` on belong to the pair.
+
 DRAM transfers
 ~~~~~~~~~~~~~~
 
@@ -700,8 +768,11 @@ beats that never cross 4 KiB.
      - once per layer
      - ``32 M4`` bytes at the parameter address
    * - weights
-     - once per layer
+     - once per layer, for ``FC`` once per product at its start
      - every block, ``32 Bw`` bytes each, contiguous
+   * - streamed weights
+     - every pass, with ``WSTREAM``
+     - for each block ``b`` of the pass's jobs, ``32 rows Bw`` bytes at ``weights + 32 Bw (b P + k0)``, where ``k0`` is the pass's first pair and ``rows`` its pairs
    * - ifmap
      - every output-row tile
      - ``4 W`` bytes per stored row of every group, rows ``e0 U - pad_top`` to ``(e0 + Et - 1) U + R - 1 - pad_top`` clipped to the image
@@ -711,6 +782,15 @@ beats that never cross 4 KiB.
    * - output
      - every tile
      - ``4 F`` bytes per output row of the tile, every group, or ``4 Fp`` bytes per pooled row with ``POOL``
+   * - ``FC`` ifmap
+     - every width tile
+     - ``4 C4`` bytes per position of the tile
+   * - ``FC`` residual
+     - every width tile, with ``RESIDUAL``
+     - ``4 M4`` bytes per position of the tile
+   * - ``FC`` output
+     - every width tile
+     - ``4 M4`` bytes per position of the tile
    * - record
      - every completed descriptor
      - 32 bytes at the record slot
@@ -718,17 +798,21 @@ beats that never cross 4 KiB.
 Streamed regions and pooled tiles
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules are part of the specification, but ``WSTREAM`` is not built in
-this release and the legality check refuses it.
-
-* A streamed region (weights with ``WSTREAM``, and ifmap or output regions
-  too large to hold a tile) is a ring of bank-sized slots, each with a full
-  flag. The writer fills a slot only when it is empty and the reader takes it
-  only when it is full. Data is stored in the order one pass consumes it, so a
-  slot is freed as soon as the pass has read it. The layer check requires
-  enough slots for everything one pass reads or writes in the region, plus one
-  slot for the other side. A ring of three slots that holds less than one pass
-  would otherwise stop both sides for good.
+* With ``WSTREAM`` (``FC`` only) the weights region is a ring of ``S_ring``
+  bank-sized slots, each with a full flag, and the weights of every pass are
+  loaded into it by their own transfer ("DRAM transfers"), in pass order. A
+  pass's blocks start on the slot after the last slot of the pass before
+  (modulo ``S_ring``, the first pass of a layer on slot 0), occupy
+  ``ceil(Wpass / 256)`` slots in the layout ``[blocks of the pass][rows][Bw]``,
+  and wrap from the end of the ring to its base. The pass's load is issued
+  only when all of its slots are empty, so every DMA write lands in a free
+  slot and the DMA and the feeder never share a bank. The slots are marked
+  full when the load's last word is written, the filter feed reads the pass
+  only when all of its slots are full, and it empties them with the pass's
+  last filter read. The ring must hold the largest pass plus one slot (rule
+  ``REGION``): a ring of three slots that holds less than one pass would stop
+  both sides for good. Weights are fetched again for every pass, so a layer
+  with several width tiles fetches them once per tile.
 * With ``POOL``, ``tile_h`` counts pooled output rows. Tile ``k`` of ``q``
   pooled rows covers convolution rows from ``k q pool_stride - pool_pad`` to
   ``(k q + q - 1) pool_stride - pool_pad + pool_window - 1``, clipped to the
