@@ -97,11 +97,12 @@ sequencer needs, so the check derives them once and ``bz_cmd`` hands them to
    * - Step
      - Quantity
      - Operation
-   * - ``G``
-     - ``C4 / ce``, the remainder decides the ``ce`` part of ``FOLD``
-     - divide
    * - ``MB``
      - ``(M4 + p4 - 1) / p4``
+     - divide
+   * - ``G``
+     - ``C4 / ce``, the remainder and the ``FC`` column rule decide the rest
+       of ``FOLD``
      - divide
    * - ``P``
      - ``G R``, or ``R`` for ``DWCONV``
@@ -110,7 +111,7 @@ sequencer needs, so the check derives them once and ``bz_cmd`` hands them to
      - ``(P + rows - 1) / rows``
      - divide
    * - ifmap minimum
-     - ``C4 rows ipitch``
+     - ``C4 rows ipitch``, or ``tile_w ipitch_fc`` for ``FC``
      - two multiplies
    * - block stride, weight minimum
      - ``P Bw``, ``MB P Bw``
@@ -123,14 +124,26 @@ sequencer needs, so the check derives them once and ``bz_cmd`` hands them to
      - multiply
    * - output minimum
      - ``crows opitch`` and ``M4 crows opitch``, plus ``M4 tile_h ppitch``
-       with ``POOL``
+       with ``POOL``, or ``tile_w opitch_fc`` for ``FC``
      - four multiplies
    * - tile stride
-     - output row stride times ``tile_h``
+     - output row stride times ``tile_h``, or output batch stride times
+       ``tile_w`` for ``FC``
      - multiply
+   * - ``FC`` ifmap tile stride
+     - ifmap batch stride times ``tile_w``
+     - multiply, ``FC`` only
+   * - largest pass ``Wp``
+     - ``min(rows, P) Bw`` and ``min(cols, MB) min(rows, P) Bw``
+     - two multiplies, ``FC`` only
 
 Products saturate at 17 bits, which is above any region size, except the
-tile stride, which keeps 40 bits. Each divide takes 16 cycles and each
+tile strides, which keep 40 bits. The ``FC`` pitches ``ceil(C4 / 8)`` and
+``ceil(M4 / 8)`` are ``ceil(C / 32)`` and ``ceil(M / 32)``, shifts of the
+channel counts, and they travel in the ``ipitch`` and ``opitch`` fields of
+the hand-off. The ring size in slots and the slots of the largest pass are
+shifts too (``size / 256`` and ``(Wp + 255) / 256``). A layer that is not
+``FC`` skips the three ``FC`` steps and hands over zero for them. Each divide takes 16 cycles and each
 multiply two cycles more than the bit length of its multiplier. The check of
 the next descriptor runs behind the running layer. The derived quantities
 hold from ``o_done`` until the next start, which comes only after the layer
@@ -143,7 +156,9 @@ The rules are read as follows where the interface leaves room.
 * The psum regions are checked only when ``P`` is larger than ``rows``, and
   the residual region only with ``RESIDUAL``. Unused regions may hold any
   value.
-* ``N`` must lie in 1 to 2048, the range of the other image dimensions.
+* A layer that breaks the ``FC`` column rule of ``FOLD`` is reported only
+  after ``MB`` is known, but still before ``SPAD``, because ``MB`` is worked
+  out ahead of ``G``.
 
 Errors and abort
 ----------------
@@ -225,7 +240,14 @@ Random rings of 2 to 16 slots carry random legal layers, fences and
 legality checker written from the interface note computes the detail of
 every descriptor, and the test generates descriptors that break each rule,
 among them pooled layers that break the pooling parts of ``DIM``,
-``SHAPE``, ``FOLD`` and ``REGION``. Each plan may contain one of
+``SHAPE``, ``FOLD`` and ``REGION``, and ``FC`` layers that break the matrix
+stride, product count, column and weight ring rules. One ``FC`` layer in
+three streams its weights and one in two has several products. Every ``FC``
+layer handed over has its derived quantities compared with values worked out
+from the descriptor words. Two directed layers sit on the ring limit of
+``REGION``: the largest pass that a ring takes (17 slots for a 16-bank pass
+in the full build, 3 slots in the reduced one) and the same layer with one
+slot fewer. Each plan may contain one of
 these failures:
 
 * an illegal descriptor, alone or followed by a fetch error that is reported

@@ -441,7 +441,7 @@ count four-channel groups.
    * - 4
      - [15:0], [19:16], [23:20], [26:24]
      - ``N``, ``R``, ``S``, ``U``
-     - batch, kernel height and width (1 to 11), stride (1 to 4)
+     - positions (1 to 65535, and 1 for convolutions), kernel height and width (1 to 11), stride (1 to 4)
    * - 5
      - [3:0], [7:4], [11:8], [15:12]
      - ``pad_top``, ``pad_bottom``, ``pad_left``, ``pad_right``

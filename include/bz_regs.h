@@ -129,9 +129,12 @@ struct bz_desc {
   (((uint32_t)(p4) & 0x7u) | (((uint32_t)(ce) & 0xFu) << 4) | \
    (((uint32_t)(rows) & 0x1Fu) << 8) | (((uint32_t)(cols) & 0x1Fu) << 16))
 
-/* Word 8 */
+/* Word 8: clamp bounds, and B - 1 for a batched FC */
 #define BZ_DESC_W_CLAMP      8u
 #define BZ_DESC_CLAMP(lo, hi) (((uint32_t)(uint8_t)(lo)) | ((uint32_t)(uint8_t)(hi) << 8))
+#define BZ_DESC_B1_MASK      0x0FFF0000u
+#define BZ_DESC_B1(b1)       (((uint32_t)(b1) & 0xFFFu) << 16)
+#define BZ_DESC_MAX_PRODUCTS 4096u
 
 /* Words 9 to 15: DRAM addresses, [39:32] of the first four in word 14 */
 #define BZ_DESC_W_IFMAP_LO   9u
@@ -162,6 +165,12 @@ struct bz_desc {
 #define BZ_DESC_W_GLB_RESID  27u
 #define BZ_DESC_W_GLB_OUT    28u
 #define BZ_DESC_REGION(base, size)  BZ_DESC_PAIR(base, size)
+#define BZ_GLB_BANK_WORDS    256u
+
+/* Words 29 to 31: FC matrix strides in bytes, zero for other opcodes */
+#define BZ_DESC_W_IF_MAT_STRIDE     29u
+#define BZ_DESC_W_WEIGHT_MAT_STRIDE 30u
+#define BZ_DESC_W_OUT_MAT_STRIDE    31u
 
 /* COMPLETION RECORD */
 #define BZ_RECORD_BYTES      32u
