@@ -174,6 +174,7 @@ void bz_model_decode(const uint32_t *desc, bz_layer_t *layer) {
   layer->tile_w = field(desc[7], 16, 16);
   layer->clamp_lo = sign8(field(desc[8], 0, 8));
   layer->clamp_hi = sign8(field(desc[8], 8, 8));
+  layer->b1 = field(desc[8], 16, 12);
   layer->ifmap_addr = desc[9] | (uint64_t)field(desc[14], 0, 8) << 32;
   layer->weight_addr = desc[10] | (uint64_t)field(desc[14], 8, 8) << 32;
   layer->param_addr = desc[11] | (uint64_t)field(desc[14], 16, 8) << 32;
@@ -185,6 +186,9 @@ void bz_model_decode(const uint32_t *desc, bz_layer_t *layer) {
   layer->out_row_stride = desc[19];
   layer->out_group_stride = desc[20];
   layer->out_batch_stride = desc[21];
+  layer->if_mat_stride = desc[29];
+  layer->weight_mat_stride = desc[30];
+  layer->out_mat_stride = desc[31];
   for (int i = 0; i < BZ_RG_COUNT; i++) {
     layer->region_base[i] = field(desc[22 + i], 0, 16);
     layer->region_size[i] = field(desc[22 + i], 16, 16);
@@ -206,7 +210,8 @@ void bz_model_encode(const bz_layer_t *layer, uint32_t *desc) {
   desc[6] = (layer->p4 & 0x7) | (layer->ce & 0xf) << 4 | (layer->rows & 0x1f) << 8 |
             (layer->cols & 0x1f) << 16;
   desc[7] = (layer->tile_h & 0xffff) | (layer->tile_w & 0xffff) << 16;
-  desc[8] = ((unsigned)layer->clamp_lo & 0xff) | ((unsigned)layer->clamp_hi & 0xff) << 8;
+  desc[8] = ((unsigned)layer->clamp_lo & 0xff) | ((unsigned)layer->clamp_hi & 0xff) << 8 |
+            (layer->b1 & 0xfff) << 16;
   desc[9] = (uint32_t)layer->ifmap_addr;
   desc[10] = (uint32_t)layer->weight_addr;
   desc[11] = (uint32_t)layer->param_addr;
@@ -225,6 +230,9 @@ void bz_model_encode(const bz_layer_t *layer, uint32_t *desc) {
   desc[21] = layer->out_batch_stride;
   for (int i = 0; i < BZ_RG_COUNT; i++)
     desc[22 + i] = (layer->region_base[i] & 0xffff) | (layer->region_size[i] & 0xffff) << 16;
+  desc[29] = layer->if_mat_stride;
+  desc[30] = layer->weight_mat_stride;
+  desc[31] = layer->out_mat_stride;
 }
 
 /* DERIVED QUANTITIES */
@@ -232,6 +240,10 @@ void bz_model_encode(const bz_layer_t *layer, uint32_t *desc) {
 typedef struct {
   unsigned c4, m4, p, groups, block_words, blocks, pairs, vertical_passes;
   unsigned ipitch, opitch, ppitch, tile_rows;
+  unsigned channel_blocks;      /* MB */
+  unsigned pass_words;          /* largest pass of filter words, Wp */
+  unsigned ring_slots;          /* slots of a streamed weight region */
+  unsigned ring_slots_min;      /* slots that the REGION rule asks for */
   unsigned min_size[BZ_RG_COUNT];
   bool used[BZ_RG_COUNT];
 } derived_t;
@@ -307,6 +319,7 @@ static void tile_span(const bz_layer_t *l, unsigned tile, unsigned *e0, unsigned
 static void derive(const bz_layer_t *layer, derived_t *d) {
   bool w4 = layer->flags & BZ_FLAG_W4;
   bool dw = layer->opcode == BZ_OP_DWCONV;
+  bool fc = layer->opcode == BZ_OP_FC;
   memset(d, 0, sizeof(*d));
   d->c4 = ceil_div(layer->c, 4);
   d->m4 = ceil_div(layer->m, 4);
@@ -317,8 +330,13 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->blocks = dw ? d->m4 * layer->r : ceil_div(d->m4, layer->p4) * d->groups * layer->r;
   d->pairs = dw ? layer->r : d->groups * layer->r;
   d->vertical_passes = ceil_div(d->pairs, layer->rows);
+  d->channel_blocks = dw ? d->m4 : ceil_div(d->m4, layer->p4);
   d->ipitch = ceil_div(layer->pad_left + layer->w, 8);
   d->opitch = ceil_div(layer->f, 8);
+  if (fc) {
+    d->ipitch = ceil_div(d->c4, 8);
+    d->opitch = ceil_div(d->m4, 8);
+  }
   d->ppitch = ceil_div(output_width(layer), 8);
   unsigned conv_rows = layer->tile_h;
   if (pooled(layer)) conv_rows = (layer->tile_h - 1) * layer->pool_stride + layer->pool_window;
@@ -333,6 +351,18 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
   d->min_size[BZ_RG_RESID] = d->min_size[BZ_RG_OUT];
   if (pooled(layer))
     d->min_size[BZ_RG_OUT] = d->m4 * (conv_rows * d->opitch + layer->tile_h * d->ppitch);
+  if (fc) {
+    d->min_size[BZ_RG_IFMAP] = layer->tile_w * d->ipitch;
+    d->min_size[BZ_RG_OUT] = layer->tile_w * d->opitch;
+    d->min_size[BZ_RG_RESID] = d->min_size[BZ_RG_OUT];
+  }
+
+  /* Streamed weights: a ring of whole banks, one pass plus one slot at least */
+  d->pass_words = min_u(layer->cols, d->channel_blocks) * min_u(layer->rows, d->pairs) *
+                  d->block_words;
+  d->ring_slots_min = max_u(3, ceil_div(d->pass_words, BANK_WORDS) + 1);
+  d->ring_slots = layer->region_size[BZ_RG_WEIGHT] / BANK_WORDS;
+  if (layer->flags & BZ_FLAG_WSTREAM) d->min_size[BZ_RG_WEIGHT] = d->ring_slots_min * BANK_WORDS;
 
   d->used[BZ_RG_IFMAP] = d->used[BZ_RG_WEIGHT] = true;
   d->used[BZ_RG_PARAM] = d->used[BZ_RG_OUT] = true;
@@ -344,9 +374,9 @@ static void derive(const bz_layer_t *layer, derived_t *d) {
 
 static const uint32_t reserved_mask[BZ_DESC_WORDS] = {
     0xffc0ff00u, 0, 0, 0, 0xf8000000u, 0xff000000u, 0xffe0e008u, 0,
-    0xffff0000u, 0, 0, 0, 0,           0,           0,           0xffffff00u,
+    0xf0000000u, 0, 0, 0, 0,           0,           0,           0xffffff00u,
     0,           0, 0, 0, 0,           0,           0,           0,
-    0,           0, 0, 0, 0,           0xffffffffu, 0xffffffffu, 0xffffffffu};
+    0,           0, 0, 0, 0,           0,           0,           0};
 
 static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
   if (!is_layer(l->opcode) && l->opcode != BZ_OP_FENCE) return BZ_ILL_OPCODE;
@@ -357,14 +387,15 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
       if (desc[i]) return BZ_ILL_RESERVED;
     return BZ_ILL_NONE;
   }
-  for (int i = 0; i < BZ_DESC_WORDS; i++)
-    if (desc[i] & reserved_mask[i]) return BZ_ILL_RESERVED;
-
   bool dw = l->opcode == BZ_OP_DWCONV;
   bool fc = l->opcode == BZ_OP_FC;
+  for (int i = 0; i < BZ_DESC_WORDS; i++)
+    if (desc[i] & reserved_mask[i]) return BZ_ILL_RESERVED;
+  if (!fc && (desc[29] || desc[30] || desc[31])) return BZ_ILL_RESERVED;
+
   if (l->c < 1 || l->c > 4096 || l->m < 1 || l->m > 4096) return BZ_ILL_DIM;
   if (l->h < 1 || l->h > 2048 || l->w < 1 || l->w > 2048) return BZ_ILL_DIM;
-  if (l->n < 1 || l->n > 2048) return BZ_ILL_DIM;
+  if (l->n < 1) return BZ_ILL_DIM;
   if (l->r < 1 || l->r > 11 || l->s < 1 || l->s > 11 || l->u < 1 || l->u > 4) return BZ_ILL_DIM;
   if (l->pad_top > 7 || l->pad_bottom > 7 || l->pad_left > 7 || l->pad_right > 7) return BZ_ILL_DIM;
   if (l->pad_top >= l->r || l->pad_bottom >= l->r) return BZ_ILL_DIM;
@@ -374,7 +405,7 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
   if (fc &&
       (l->h != 1 || l->w != 1 || l->e != 1 || l->f != 1 || l->r != 1 || l->s != 1 || l->u != 1))
     return BZ_ILL_DIM;
-  if (l->flags & BZ_FLAG_WSTREAM) return BZ_ILL_DIM;
+  if (!fc && (l->b1 || (l->flags & BZ_FLAG_WSTREAM))) return BZ_ILL_DIM;
   bool pool = l->flags & BZ_FLAG_POOL;
   if (pool && (fc || (l->flags & BZ_FLAG_RESIDUAL))) return BZ_ILL_DIM;
   if (pool && (l->pool_window < 2 || l->pool_window > 3 || l->pool_stride < 1 ||
@@ -403,6 +434,8 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
 
   derived_t d;
   derive(l, &d);
+  /* Every output word of an FC horizontal pass is complete within the pass */
+  if (fc && (l->cols * l->p4) % 8 && d.channel_blocks > l->cols) return BZ_ILL_FOLD;
   if (d.block_words * WORD_BYTES > 512) return BZ_ILL_SPAD;
   if (l->ce * (l->s - 1) + 4 > 16 || l->s * l->ce > 16) return BZ_ILL_SPAD;
 
@@ -412,6 +445,9 @@ static int check_layer(const uint32_t *desc, const bz_layer_t *l) {
     if (l->region_base[i] + l->region_size[i] > capacity) return BZ_ILL_REGION;
     if (l->region_size[i] < d.min_size[i]) return BZ_ILL_REGION;
   }
+  if ((l->flags & BZ_FLAG_WSTREAM) && ((l->region_base[BZ_RG_WEIGHT] % BANK_WORDS) ||
+                                       (l->region_size[BZ_RG_WEIGHT] % BANK_WORDS)))
+    return BZ_ILL_REGION;
 
   for (int i = 0; i < BZ_RG_COUNT; i++)
     for (int j = i + 1; j < BZ_RG_COUNT; j++) {
@@ -451,14 +487,14 @@ int bz_model_requant(int acc, int bias, int mult, int shift) {
   return (int)v;
 }
 
-static int weight_at(const bz_layer_t *l, const derived_t *d, unsigned m, unsigned c, unsigned r,
-                     unsigned s) {
+static int weight_at(const bz_layer_t *l, const derived_t *d, uint64_t weights, unsigned m,
+                     unsigned c, unsigned r, unsigned s) {
   bool w4 = l->flags & BZ_FLAG_W4;
   bool dw = l->opcode == BZ_OP_DWCONV;
   unsigned b = m / d->p, q = (m % d->p) / 4, lane = m % 4;
   unsigned group = c / 4, g = group / l->ce, k = group % l->ce, channel = c % 4;
   uint64_t block = dw ? (uint64_t)b * l->r + r : ((uint64_t)b * d->groups + g) * l->r + r;
-  uint64_t base = l->weight_addr + (uint64_t)WORD_BYTES * d->block_words * block;
+  uint64_t base = weights + (uint64_t)WORD_BYTES * d->block_words * block;
   if (dw) return (int8_t)mem_get((base + 4ull * s + lane) & ADDR_MASK);
   uint64_t index = ((uint64_t)q * l->s + s) * l->ce + k;
   if (!w4) return (int8_t)mem_get((base + (index * 4 + channel) * 4 + lane) & ADDR_MASK);
@@ -508,8 +544,88 @@ static void pool_channel(const bz_layer_t *l, unsigned n, unsigned m, const int8
     }
 }
 
+static void keep_sums(unsigned n, unsigned m, unsigned e, unsigned f) {
+  size_t size = (size_t)n * m * e * f;
+  if (size > acc_capacity) {
+    free(acc_buffer);
+    acc_buffer = (int32_t *)checked_alloc(size * sizeof(int32_t));
+    acc_capacity = size;
+  }
+  acc_n = n;
+  acc_m = m;
+  acc_e = e;
+  acc_f = f;
+}
+
+/* PPU steps of one sum of channel m, with the parameters at params */
+static int post_process(const bz_layer_t *l, uint64_t params, unsigned m, int32_t acc,
+                        uint64_t residual_byte) {
+  int32_t bias = (int32_t)mem_get32((params + 8ull * m) & ADDR_MASK);
+  unsigned mult = mem_get((params + 8ull * m + 4) & ADDR_MASK) |
+                  mem_get((params + 8ull * m + 5) & ADDR_MASK) << 8;
+  unsigned shift = mem_get((params + 8ull * m + 6) & ADDR_MASK);
+  int value = bz_model_requant(acc, bias, (int)mult, (int)shift);
+  if (l->flags & BZ_FLAG_RESIDUAL) {
+    value += (int8_t)mem_get(residual_byte & ADDR_MASK);
+    value = value > 127 ? 127 : value < -128 ? -128 : value;
+  }
+  if (value < l->clamp_lo) value = l->clamp_lo;
+  if (value > l->clamp_hi) value = l->clamp_hi;
+  return value;
+}
+
+/* Product b of a batched FC: position n is a run of 4 C4 bytes at ifmap + b
+   if_mat_stride + n if_batch_stride, and the output and residual runs follow
+   the output strides. The sums of product b, row n are kept as row b N + n. */
+static void compute_fc(const bz_layer_t *l) {
+  derived_t d;
+  derive(l, &d);
+  unsigned products = l->b1 + 1;
+  unsigned channels_in = 4 * d.c4, channels_out = 4 * d.m4;
+  keep_sums(products * l->n, l->m, 1, 1);
+  int8_t *input = (int8_t *)checked_alloc((size_t)l->n * channels_in);
+  int8_t *weight = (int8_t *)checked_alloc((size_t)channels_out * channels_in);
+
+  for (unsigned b = 0; b < products; b++) {
+    uint64_t ifmap = l->ifmap_addr + (uint64_t)b * l->if_mat_stride;
+    uint64_t weights = l->weight_addr + (uint64_t)b * l->weight_mat_stride;
+    uint64_t out = l->out_addr + (uint64_t)b * l->out_mat_stride;
+    uint64_t resid = l->resid_addr + (uint64_t)b * l->out_mat_stride;
+    for (unsigned n = 0; n < l->n; n++)
+      for (unsigned c = 0; c < channels_in; c++)
+        input[(size_t)n * channels_in + c] =
+            (int8_t)mem_get((ifmap + (uint64_t)n * l->if_batch_stride + c) & ADDR_MASK);
+    for (unsigned m = 0; m < channels_out; m++)
+      for (unsigned c = 0; c < channels_in; c++)
+        weight[(size_t)m * channels_in + c] = (int8_t)weight_at(l, &d, weights, m, c, 0, 0);
+
+    for (unsigned n = 0; n < l->n; n++) {
+      const int8_t *row = input + (size_t)n * channels_in;
+      uint64_t out_row = out + (uint64_t)n * l->out_batch_stride;
+      uint64_t resid_row = resid + (uint64_t)n * l->out_batch_stride;
+      for (unsigned m = 0; m < channels_out; m++) {
+        int value = 0;
+        if (m < l->m) {
+          const int8_t *filter = weight + (size_t)m * channels_in;
+          uint32_t acc = 0;
+          for (unsigned c = 0; c < channels_in; c++) acc += (uint32_t)(row[c] * filter[c]);
+          acc_buffer[((size_t)b * l->n + n) * l->m + m] = (int32_t)acc;
+          value = post_process(l, l->param_addr, m, (int32_t)acc, resid_row + m);
+        }
+        mem_set((out_row + m) & ADDR_MASK, (uint8_t)value);
+      }
+    }
+  }
+  free(input);
+  free(weight);
+}
+
 static void compute_layer(const bz_layer_t *l) {
   derived_t d;
+  if (l->opcode == BZ_OP_FC) {
+    compute_fc(l);
+    return;
+  }
   derive(l, &d);
   bool dw = l->opcode == BZ_OP_DWCONV;
   unsigned channels_in = 4 * d.c4, channels_out = 4 * d.m4;
@@ -535,28 +651,14 @@ static void compute_layer(const bz_layer_t *l) {
       for (unsigned r = 0; r < l->r; r++)
         for (unsigned s = 0; s < l->s; s++)
           weight[(((size_t)m * weight_channels + c) * l->r + r) * l->s + s] =
-              (int8_t)weight_at(l, &d, m, dw ? m : c, r, s);
+              (int8_t)weight_at(l, &d, l->weight_addr, m, dw ? m : c, r, s);
 
-  size_t acc_size = (size_t)l->n * l->m * l->e * l->f;
-  if (acc_size > acc_capacity) {
-    free(acc_buffer);
-    acc_buffer = (int32_t *)checked_alloc(acc_size * sizeof(int32_t));
-    acc_capacity = acc_size;
-  }
-  acc_n = l->n;
-  acc_m = l->m;
-  acc_e = l->e;
-  acc_f = l->f;
+  keep_sums(l->n, l->m, l->e, l->f);
 
-  bool residual = l->flags & BZ_FLAG_RESIDUAL;
   bool pool = pooled(l);
   int8_t *element = pool ? (int8_t *)checked_alloc((size_t)channels_out * l->e * l->f) : NULL;
   for (unsigned n = 0; n < l->n; n++)
     for (unsigned m = 0; m < channels_out; m++) {
-      int32_t bias = (int32_t)mem_get32((l->param_addr + 8ull * m) & ADDR_MASK);
-      unsigned mult = mem_get((l->param_addr + 8ull * m + 4) & ADDR_MASK) |
-                      mem_get((l->param_addr + 8ull * m + 5) & ADDR_MASK) << 8;
-      unsigned shift = mem_get((l->param_addr + 8ull * m + 6) & ADDR_MASK);
       for (unsigned e = 0; e < l->e; e++)
         for (unsigned x = 0; x < l->f; x++) {
           uint32_t acc = 0;
@@ -578,16 +680,10 @@ static void compute_layer(const bz_layer_t *l) {
           int value = 0;
           if (m < l->m) {
             acc_buffer[(((size_t)n * l->m + m) * l->e + e) * l->f + x] = (int32_t)acc;
-            value = bz_model_requant((int32_t)acc, bias, (int)mult, (int)shift);
-            if (residual) {
-              uint64_t ra = entry_addr(l->resid_addr, l->out_batch_stride, l->out_group_stride,
-                                       l->out_row_stride, n, m / 4, e, x) +
-                            m % 4;
-              value += (int8_t)mem_get(ra & ADDR_MASK);
-              value = value > 127 ? 127 : value < -128 ? -128 : value;
-            }
-            if (value < l->clamp_lo) value = l->clamp_lo;
-            if (value > l->clamp_hi) value = l->clamp_hi;
+            uint64_t ra = entry_addr(l->resid_addr, l->out_batch_stride, l->out_group_stride,
+                                     l->out_row_stride, n, m / 4, e, x) +
+                          m % 4;
+            value = post_process(l, l->param_addr, m, (int32_t)acc, ra);
           }
           if (pool) {
             element[((size_t)m * l->e + e) * l->f + x] = (int8_t)value;
@@ -705,11 +801,152 @@ static unsigned sent_data_rows(const bz_layer_t *l, unsigned e0, unsigned et, un
    and everything inside the block. */
 enum { COUNT_TILES = 1, COUNT_ONCE = 2, COUNT_ONCHIP = 4, COUNT_ALL = 7 };
 
-static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
+/* On-chip words and bytes of one FC width tile of nt positions over every
+   horizontal and vertical pass of one product. The GLB term is in words. */
+static void count_fc_tile(const bz_layer_t *l, const derived_t *d, unsigned nt,
+                          layer_count_t *count) {
+  bool w4 = l->flags & BZ_FLAG_W4;
+  bool residual = l->flags & BZ_FLAG_RESIDUAL;
+  bool stream = l->flags & BZ_FLAG_WSTREAM;
+  unsigned p4 = l->p4, ce = l->ce;
+  unsigned period = p4 * ce * (w4 ? 2 : 4);
+  unsigned mac_lanes = w4 ? 8 : 4, ifmap_bytes = w4 ? 2 : 1;
+  unsigned long long chain_words = (unsigned long long)nt * p4;
+  unsigned long long bus_words = ceil_div(nt * ce, 8);
+  unsigned long long mac_cycles = (unsigned long long)nt * period;
+
+  memset(count, 0, sizeof(*count));
+
+  /* DMA loads and store of the tile */
+  count->glb += (unsigned long long)nt * (d->ipitch + d->opitch * (residual ? 2 : 1));
+
+  for (unsigned b_a = 0; b_a < d->channel_blocks; b_a += l->cols) {
+    unsigned cols = min_u(l->cols, d->channel_blocks - b_a);
+    unsigned g_first = b_a * p4, g_last = min_u(d->m4, (b_a + cols) * p4) - 1;
+    unsigned live_groups = g_last - g_first + 1;
+    unsigned out_words = g_last / 8 - g_first / 8 + 1;
+    for (unsigned k0 = 0; k0 < d->pairs; k0 += l->rows) {
+      unsigned rows = min_u(l->rows, d->pairs - k0);
+      bool first = k0 == 0, last = k0 + rows == d->pairs;
+      unsigned long long pes = (unsigned long long)rows * cols;
+      unsigned long long filter_words = pes * d->block_words;
+      unsigned long long psum_words = cols * ((chain_words + 1) / 2);
+
+      count->macs += pes * mac_cycles * mac_lanes;
+      count->cycles += mac_cycles + 20;
+      count->array += pes * (32ull * d->block_words + 32ull * bus_words);
+      count->array += 16ull * cols * chain_words * (rows + !first);
+      count->rf += pes * (mac_cycles * (ifmap_bytes + 4) + 32ull * d->block_words +
+                          4ull * nt * ce + 32ull * chain_words);
+
+      count->glb += (unsigned long long)rows * nt + filter_words;
+      if (stream) count->glb += filter_words;
+      if (!first) count->glb += psum_words;
+      if (!last) count->glb += psum_words;
+      if (last) count->glb += live_groups + (unsigned long long)nt * out_words * (residual ? 2 : 1);
+    }
+  }
+}
+
+/* DRAM bytes of the streamed weight loads of one product, one per pass of
+   one width tile: block b of the pass is 32 rows Bw bytes at weights +
+   32 Bw (b P + k0). */
+static uint64_t fc_stream_bytes(const bz_layer_t *l, const derived_t *d, uint64_t weights) {
+  uint64_t bytes = 0, block_bytes = (uint64_t)WORD_BYTES * d->block_words;
+  for (unsigned b_a = 0; b_a < d->channel_blocks; b_a += l->cols) {
+    unsigned cols = min_u(l->cols, d->channel_blocks - b_a);
+    for (unsigned k0 = 0; k0 < d->pairs; k0 += l->rows) {
+      unsigned rows = min_u(l->rows, d->pairs - k0);
+      bytes += transfer_bytes(weights + block_bytes * ((uint64_t)b_a * d->pairs + k0),
+                              block_bytes * rows, cols, block_bytes * d->pairs, 1, 0, 1, 0);
+    }
+  }
+  return bytes;
+}
+
+/* DRAM bytes of one product: resident weights at its start, then per width
+   tile the ifmap and residual loads, streamed weights and the output store */
+static void count_fc_dram(const bz_layer_t *l, const derived_t *d, unsigned b, int parts,
+                          layer_count_t *count) {
+  bool residual = l->flags & BZ_FLAG_RESIDUAL;
+  bool stream = l->flags & BZ_FLAG_WSTREAM;
+  uint64_t ifmap = l->ifmap_addr + (uint64_t)b * l->if_mat_stride;
+  uint64_t weights = l->weight_addr + (uint64_t)b * l->weight_mat_stride;
+  uint64_t out = l->out_addr + (uint64_t)b * l->out_mat_stride;
+  uint64_t resid = l->resid_addr + (uint64_t)b * l->out_mat_stride;
+  unsigned tiles = ceil_div(l->n, l->tile_w);
+
+  memset(count, 0, sizeof(*count));
+  if ((parts & COUNT_ONCE) && !stream)
+    count->dram_rd +=
+        transfer_bytes(weights, 32ull * d->blocks * d->block_words, 1, 0, 1, 0, 1, 0);
+  if (!(parts & COUNT_TILES)) return;
+  if (stream) count->dram_rd += tiles * fc_stream_bytes(l, d, weights);
+  for (unsigned n0 = 0; n0 < l->n; n0 += l->tile_w) {
+    unsigned nt = min_u(l->tile_w, l->n - n0);
+    count->dram_rd += transfer_bytes(ifmap + (uint64_t)n0 * l->if_batch_stride, 4ull * d->c4, nt,
+                                     l->if_batch_stride, 1, 0, 1, 0);
+    if (residual)
+      count->dram_rd += transfer_bytes(resid + (uint64_t)n0 * l->out_batch_stride, 4ull * d->m4,
+                                       nt, l->out_batch_stride, 1, 0, 1, 0);
+    count->dram_wr += transfer_bytes(out + (uint64_t)n0 * l->out_batch_stride, 4ull * d->m4, nt,
+                                     l->out_batch_stride, 1, 0, 1, 0);
+  }
+}
+
+/* FC and batched matrix multiply: for each product, width tile, horizontal
+   pass and vertical pass. Products and width tiles of one size count alike
+   on chip, and products whose strides keep the 32-byte alignment alike in
+   DRAM. */
+static void count_fc(const bz_layer_t *l, layer_count_t *count, int parts) {
   derived_t d;
   derive(l, &d);
+  bool stream = l->flags & BZ_FLAG_WSTREAM;
+  unsigned products = l->b1 + 1;
+  unsigned full_tiles = l->n / l->tile_w, last = l->n % l->tile_w;
+
+  memset(count, 0, sizeof(*count));
+  if (parts & COUNT_ONCE)
+    count->dram_rd += transfer_bytes(l->param_addr, 32ull * d.m4, 1, 0, 1, 0, 1, 0);
+  unsigned long long glb_words = d.m4;
+  if (!stream) glb_words += (unsigned long long)products * d.blocks * d.block_words;
+
+  if (parts & COUNT_ONCHIP) {
+    layer_count_t tile;
+    for (int size = 0; size < 2; size++) {
+      unsigned nt = size ? last : l->tile_w;
+      unsigned long long times = (unsigned long long)products * (size ? 1 : full_tiles);
+      if (!nt || !times) continue;
+      count_fc_tile(l, &d, nt, &tile);
+      glb_words += times * tile.glb;
+      count->array += times * tile.array;
+      count->rf += times * tile.rf;
+      count->macs += times * tile.macs;
+      count->cycles += times * tile.cycles;
+    }
+  }
+  count->glb = 32ull * glb_words;
+
+  bool aligned = products == 1 || (l->if_mat_stride % WORD_BYTES == 0 &&
+                                   l->weight_mat_stride % WORD_BYTES == 0 &&
+                                   l->out_mat_stride % WORD_BYTES == 0);
+  for (unsigned b = 0; b < (aligned ? 1 : products); b++) {
+    layer_count_t dram;
+    count_fc_dram(l, &d, b, parts, &dram);
+    unsigned times = aligned ? products : 1;
+    count->dram_rd += times * dram.dram_rd;
+    count->dram_wr += times * dram.dram_wr;
+  }
+}
+
+static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
+  derived_t d;
+  if (l->opcode == BZ_OP_FC) {
+    count_fc(l, count, parts);
+    return;
+  }
+  derive(l, &d);
   bool dw = l->opcode == BZ_OP_DWCONV;
-  bool fc = l->opcode == BZ_OP_FC;
   bool w4 = l->flags & BZ_FLAG_W4;
   bool residual = l->flags & BZ_FLAG_RESIDUAL;
   unsigned mb = dw ? d.m4 : ceil_div(d.m4, l->p4);
@@ -717,8 +954,6 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
   unsigned tiles = tile_count(l);
   unsigned out_w = output_width(l);
   unsigned full_et = 0;
-  unsigned width = fc ? l->tile_w : l->f;
-  unsigned width_tiles = fc ? ceil_div(l->n, width) : 1;
   unsigned mac_lanes = (w4 && !dw) ? 8 : 4;
   unsigned ifmap_bytes = dw ? 4 : w4 ? 2 : 1;
   unsigned period_k = w4 ? 2 : 4;
@@ -737,25 +972,13 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
       transfer_if(once_part, l->weight_addr, 32ull * d.blocks * d.block_words, 1, 0, 1, 0, 1, 0);
   count->glb += 32ull * (d.m4 + (uint64_t)d.blocks * d.block_words);
 
-  if (fc) {
-    count->dram_rd += transfer_if(tile_part, l->ifmap_addr, 4, d.c4, l->if_group_stride, l->n,
-                                  l->if_batch_stride, 1, 0);
-    count->dram_wr += transfer_if(tile_part, l->out_addr, 4, d.m4, l->out_group_stride, l->n,
-                                  l->out_batch_stride, 1, 0);
-    if (residual)
-      count->dram_rd += transfer_if(tile_part, l->resid_addr, 4, d.m4, l->out_group_stride, l->n,
-                                    l->out_batch_stride, 1, 0);
-    count->glb +=
-        32ull * (ceil_div(l->n * d.c4, 8) + ceil_div(l->n * d.m4, 8) * (residual ? 3 : 2));
-  }
-
   for (unsigned tile = 0; tile < tiles; tile++) {
     unsigned e0, et, o0, ot;
     tile_span(l, tile, &e0, &et);
     tile_output(l, tile, &o0, &ot);
     if (!tile) full_et = et;
 
-    if (!fc) {
+    {
       int y_lo = (int)(e0 * l->u) - (int)l->pad_top;
       int y_hi = (int)((e0 + et - 1) * l->u + l->r - 1) - (int)l->pad_top;
       y_lo = y_lo < 0 ? 0 : y_lo;
@@ -790,7 +1013,7 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
     }
 
     /* Full tiles whose rows all lie inside the image count alike */
-    bool interior = !fc && !pooled(l) && et == full_et && e0 * l->u >= l->pad_top &&
+    bool interior = !pooled(l) && et == full_et && e0 * l->u >= l->pad_top &&
                     (e0 + et - 1) * l->u + l->r - 1 - l->pad_top < l->h;
     if (interior && have_interior) {
       count->glb += interior_count.glb;
@@ -817,44 +1040,37 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
         live_groups += first_group < d.m4 ? min_u(p4, d.m4 - first_group) : 0;
       }
 
-      for (unsigned wt = 0; wt < width_tiles; wt++) {
-        unsigned pixels = fc ? min_u(width, l->n - wt * width) : width;
-        unsigned npos = fc ? pixels : (pixels - 1) * l->u + l->s;
-        unsigned chain_words = pixels * p4;
+      unsigned pixels = l->f;
+      unsigned npos = (pixels - 1) * l->u + l->s;
+      unsigned chain_words = pixels * p4;
 
-        for (unsigned vp = 0; vp < d.vertical_passes; vp++) {
-          unsigned k0 = vp * l->rows;
-          unsigned rows = min_u(l->rows, d.pairs - k0);
-          unsigned long long pes = (unsigned long long)rows * cols;
-          unsigned long long mac_cycles = (unsigned long long)pixels * period;
+      for (unsigned vp = 0; vp < d.vertical_passes; vp++) {
+        unsigned k0 = vp * l->rows;
+        unsigned rows = min_u(l->rows, d.pairs - k0);
+        unsigned long long pes = (unsigned long long)rows * cols;
+        unsigned long long mac_cycles = (unsigned long long)pixels * period;
 
-          count->macs += pes * mac_cycles * mac_lanes;
-          count->cycles += mac_cycles + 20;
-          count->array += pes * (32ull * d.block_words + 32ull * ceil_div(npos * l->ce, 8));
-          count->array += 16ull * cols * chain_words * (rows + (vp > 0));
-          count->rf += pes * (mac_cycles * (ifmap_bytes + 4) + 32ull * d.block_words +
-                              4ull * npos * l->ce + 32ull * chain_words);
+        count->macs += pes * mac_cycles * mac_lanes;
+        count->cycles += mac_cycles + 20;
+        count->array += pes * (32ull * d.block_words + 32ull * ceil_div(npos * l->ce, 8));
+        count->array += 16ull * cols * chain_words * (rows + (vp > 0));
+        count->rf += pes * (mac_cycles * (ifmap_bytes + 4) + 32ull * d.block_words +
+                            4ull * npos * l->ce + 32ull * chain_words);
 
-          /* Ifmap rows sent with data, each read by every pair group of the pass */
-          unsigned long long ifmap_words;
-          if (fc) {
-            ifmap_words = (unsigned long long)rows * min_u(ceil_div(pixels * l->ce, 8), d.ipitch);
-          } else {
-            unsigned g_lo = dw ? b_first : k0 / l->r;
-            unsigned g_hi = dw ? b_last : (k0 + rows - 1) / l->r;
-            unsigned data_rows = sent_data_rows(l, e0, et, j0, cols, k0, rows);
-            ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows *
-                          ifmap_row_words(l, p4, npos, d.ipitch);
-          }
-          count->glb += 32ull * ifmap_words;
-          count->glb += 32ull * rows * blocks_in_pass * d.block_words;
+        /* Ifmap rows sent with data, each read by every pair group of the pass */
+        unsigned g_lo = dw ? b_first : k0 / l->r;
+        unsigned g_hi = dw ? b_last : (k0 + rows - 1) / l->r;
+        unsigned data_rows = sent_data_rows(l, e0, et, j0, cols, k0, rows);
+        unsigned long long ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows *
+                                         ifmap_row_words(l, p4, npos, d.ipitch);
+        count->glb += 32ull * ifmap_words;
+        count->glb += 32ull * rows * blocks_in_pass * d.block_words;
 
-          unsigned long long psum_words = (unsigned long long)cols * ceil_div(chain_words, 2);
-          if (vp > 0) count->glb += 32ull * psum_words;
-          if (vp + 1 < d.vertical_passes) count->glb += 32ull * psum_words;
-          if (vp + 1 == d.vertical_passes && !fc)
-            count->glb += 32ull * live_groups * (1 + d.opitch * (residual ? 2 : 1));
-        }
+        unsigned long long psum_words = (unsigned long long)cols * ceil_div(chain_words, 2);
+        if (vp > 0) count->glb += 32ull * psum_words;
+        if (vp + 1 < d.vertical_passes) count->glb += 32ull * psum_words;
+        if (vp + 1 == d.vertical_passes)
+          count->glb += 32ull * live_groups * (1 + d.opitch * (residual ? 2 : 1));
       }
     }
 
@@ -964,6 +1180,68 @@ static bool place_regions(bz_layer_t *l, const derived_t *d, unsigned copies, bo
   return true;
 }
 
+/* Cycles of one FC width tile of nt positions. Every pass computes for
+   Nt T cycles plus twenty. Streamed weights of a pass load while the
+   previous pass computes when the ring holds two passes and a slot, and
+   between the passes otherwise. */
+static unsigned long long fc_tile_cycles(const bz_layer_t *l, const derived_t *d, unsigned nt,
+                                         bool overlap) {
+  bool stream = l->flags & BZ_FLAG_WSTREAM;
+  unsigned period = l->p4 * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
+  unsigned long long cycles = 0, previous = 0;
+  for (unsigned b_a = 0; b_a < d->channel_blocks; b_a += l->cols)
+    for (unsigned k0 = 0; k0 < d->pairs; k0 += l->rows) {
+      unsigned long long compute = (unsigned long long)nt * period + 20;
+      unsigned long long load = (unsigned long long)min_u(l->cols, d->channel_blocks - b_a) *
+                                min_u(l->rows, d->pairs - k0) * d->block_words;
+      if (!stream)
+        cycles += compute;
+      else if (!overlap)
+        cycles += load + compute;
+      else
+        cycles += max_ull(previous, load);
+      previous = compute;
+    }
+  return cycles + (stream && overlap ? previous : 0);
+}
+
+/* FC time: the passes of every tile and product in turn. Resident weights
+   load before each product, and single tile buffers put each tile's load
+   and store between its passes. The first tile's load and the last store
+   cannot overlap compute, and nothing is faster than the busier AXI
+   channel. */
+static unsigned long long fc_cycles(const bz_layer_t *l) {
+  derived_t d;
+  derive(l, &d);
+  bool stream = l->flags & BZ_FLAG_WSTREAM;
+  bool residual = l->flags & BZ_FLAG_RESIDUAL;
+  unsigned products = l->b1 + 1;
+  unsigned full_tiles = l->n / l->tile_w, last = l->n % l->tile_w;
+  bool overlap = d.ring_slots >= 2 * ceil_div(d.pass_words, BANK_WORDS) + 1;
+  bool double_buffered = l->region_size[BZ_RG_IFMAP] >= 2 * d.min_size[BZ_RG_IFMAP] &&
+                         l->region_size[BZ_RG_OUT] >= 2 * d.min_size[BZ_RG_OUT];
+  unsigned long long product = stream ? 0 : (unsigned long long)d.blocks * d.block_words;
+
+  for (int size = 0; size < 2; size++) {
+    unsigned nt = size ? last : l->tile_w;
+    unsigned times = size ? 1 : full_tiles;
+    if (!nt || !times) continue;
+    unsigned long long tile = fc_tile_cycles(l, &d, nt, overlap);
+    if (!double_buffered)
+      tile += ceil_div(nt * 4 * d.c4, WORD_BYTES) +
+              ceil_div(nt * 4 * d.m4, WORD_BYTES) * (residual ? 2 : 1);
+    product += times * tile;
+  }
+
+  unsigned first = min_u(l->tile_w, l->n), final = last ? last : first;
+  unsigned long long cycles = products * product;
+  if (double_buffered)
+    cycles += ceil_div(first * 4 * d.c4, WORD_BYTES) + ceil_div(final * 4 * d.m4, WORD_BYTES);
+  layer_count_t dram;
+  count_fc(l, &dram, COUNT_TILES | COUNT_ONCE);
+  return max_ull(cycles, max_ull(dram.dram_rd, dram.dram_wr) / WORD_BYTES);
+}
+
 /* Every pass takes F T cycles plus twenty for the change, and the layer
    takes at least one cycle per DRAM beat on each AXI channel. The first
    tile's ifmap load and the last tile's store cannot overlap compute, so
@@ -976,12 +1254,7 @@ static unsigned long long layer_cycles(const bz_layer_t *l) {
   unsigned mb = dw ? d.m4 : ceil_div(d.m4, l->p4);
   unsigned period = dw ? l->s * l->ce : l->p4 * l->s * l->ce * ((l->flags & BZ_FLAG_W4) ? 2 : 4);
   unsigned long long cycles = 0;
-  if (fc) {
-    unsigned long long passes = (unsigned long long)ceil_div(mb, l->cols) * d.vertical_passes;
-    for (unsigned n0 = 0; n0 < l->n; n0 += l->tile_w)
-      cycles += passes * ((unsigned long long)min_u(l->tile_w, l->n - n0) * period + 20);
-    return cycles;
-  }
+  if (fc) return fc_cycles(l);
   unsigned tiles = tile_count(l);
   for (unsigned tile = 0; tile < tiles; tile++) {
     unsigned e0, et;
@@ -1056,6 +1329,140 @@ static unsigned split_sizes(unsigned total, unsigned *sizes) {
   return count;
 }
 
+/* FC FOLDING */
+
+typedef struct {
+  unsigned p4, ce, rows, cols, tile_w, copies, ring_slots;
+  double cost;
+  unsigned long long cycles;
+} fc_candidate_t;
+
+/* Sizes every region of an FC folding, the tile buffers copies times and a
+   streamed weight region as ring_slots banks, and returns the words used */
+static unsigned fc_regions(bz_layer_t *l, unsigned copies, unsigned ring_slots) {
+  derived_t d;
+  unsigned total = 0;
+  derive(l, &d);
+  for (int i = 0; i < BZ_RG_COUNT; i++) {
+    unsigned size = d.used[i] ? d.min_size[i] : 0;
+    if (i == BZ_RG_IFMAP || i == BZ_RG_OUT || i == BZ_RG_RESID) size *= copies;
+    if (i == BZ_RG_WEIGHT && (l->flags & BZ_FLAG_WSTREAM)) size = ring_slots * BANK_WORDS;
+    l->region_base[i] = 0;
+    l->region_size[i] = size;
+    total += size;
+  }
+  return total;
+}
+
+/* Searches p4, ce, rows, cols, tile_w, one or two tile buffers and, for
+   streamed weights, a ring of one pass or two passes plus one slot. Weights
+   stream only when no resident folding fits or the caller asks for it. */
+static int map_fc(bz_layer_t *l, bool force_stream, const bz_layer_t *costed_in) {
+  unsigned c4 = ceil_div(l->c, 4), m4 = ceil_div(l->m, 4);
+  unsigned capacity = (unsigned)glb_banks * BANK_WORDS;
+  unsigned widths[MAX_TILE_CANDIDATES];
+  unsigned width_count = split_sizes(l->n, widths);
+  if (l->tile_w) {
+    widths[0] = l->tile_w;
+    width_count = 1;
+  }
+  bz_layer_t costed = *costed_in;
+  fc_candidate_t *list = NULL;
+  size_t listed = 0, room = 0;
+
+  for (int stream = force_stream; stream < 2 && !listed; stream++) {
+    unsigned long long fastest = ~0ull;
+    costed.flags = stream ? costed.flags | BZ_FLAG_WSTREAM : costed.flags & ~BZ_FLAG_WSTREAM;
+    for (int round = 0; round < 2; round++)
+      for (unsigned p4 = 1; p4 <= 4 && p4 <= m4; p4++)
+        for (unsigned ce = 1; ce <= 8; ce *= 2) {
+          if (c4 % ce) continue;
+          costed.p4 = p4;
+          costed.ce = ce;
+          costed.rows = costed.cols = costed.tile_w = 1;
+          derived_t shape_d;
+          derive(&costed, &shape_d);
+          if (shape_d.block_words * WORD_BYTES > 512) continue;
+          unsigned pairs = shape_d.pairs, mb = shape_d.channel_blocks;
+          for (unsigned rows = 1; rows <= (unsigned)array_rows && rows <= pairs; rows++) {
+            /* The smallest rows for a count of vertical passes does the same work */
+            if (rows != ceil_div(pairs, ceil_div(pairs, rows))) continue;
+            for (unsigned cols = 1; cols <= (unsigned)array_cols && cols <= mb; cols++) {
+              if ((cols * p4) % 8 && mb > cols) continue;
+              costed.rows = rows;
+              costed.cols = cols;
+              for (unsigned k = 0; k < width_count; k++)
+                for (unsigned copies = 2; copies >= 1; copies--)
+                  for (int variant = 0; variant < (stream ? 2 : 1); variant++) {
+                    costed.tile_w = widths[k];
+                    derived_t d;
+                    derive(&costed, &d);
+                    unsigned pass_slots = ceil_div(d.pass_words, BANK_WORDS);
+                    unsigned slots = max_u(3, variant ? pass_slots + 1 : 2 * pass_slots + 1);
+                    if (variant && slots == max_u(3, 2 * pass_slots + 1)) continue;
+                    if (fc_regions(&costed, copies, slots) > capacity) continue;
+                    unsigned long long cycles = fc_cycles(&costed);
+                    if (round == 0) {
+                      if (cycles < fastest) fastest = cycles;
+                      continue;
+                    }
+                    if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
+                    layer_count_t count;
+                    count_layer(&costed, &count, COUNT_ALL);
+                    if (listed == room) {
+                      room = room ? 2 * room : 256;
+                      fc_candidate_t *grown =
+                          (fc_candidate_t *)checked_alloc(room * sizeof(fc_candidate_t));
+                      if (listed) memcpy(grown, list, listed * sizeof(fc_candidate_t));
+                      free(list);
+                      list = grown;
+                    }
+                    fc_candidate_t *c = &list[listed++];
+                    c->p4 = p4;
+                    c->ce = ce;
+                    c->rows = rows;
+                    c->cols = cols;
+                    c->tile_w = widths[k];
+                    c->copies = copies;
+                    c->ring_slots = slots;
+                    c->cost = cost_of(&count);
+                    c->cycles = cycles;
+                  }
+            }
+          }
+        }
+    if (listed) l->flags = costed.flags;
+  }
+  if (!listed) return -1;
+
+  const fc_candidate_t *best = NULL;
+  for (size_t i = 0; i < listed; i++)
+    if (!best || list[i].cost < best->cost ||
+        (list[i].cost == best->cost && list[i].cycles < best->cycles))
+      best = &list[i];
+  l->p4 = best->p4;
+  l->ce = best->ce;
+  l->rows = best->rows;
+  l->cols = best->cols;
+  l->tile_h = 1;
+  l->tile_w = best->tile_w;
+  unsigned copies = best->copies, ring_slots = best->ring_slots;
+  free(list);
+
+  /* Weights first, so a ring starts on bank 0, then the others packed */
+  static const int order[BZ_RG_COUNT] = {BZ_RG_WEIGHT, BZ_RG_PARAM, BZ_RG_IFMAP, BZ_RG_OUT,
+                                         BZ_RG_RESID,  BZ_RG_PSUM0, BZ_RG_PSUM1};
+  fc_regions(l, copies, ring_slots);
+  unsigned next = 0;
+  for (int n = 0; n < BZ_RG_COUNT; n++) {
+    int i = order[n];
+    if (!l->region_size[i]) continue;
+    l->region_base[i] = next;
+    next += l->region_size[i];
+  }
+  return 0;
+}
+
 int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   bz_layer_t l;
   layer_count_t count;
@@ -1088,6 +1495,16 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   l.e = (l.h + l.pad_top + l.pad_bottom - l.r) / l.u + 1;
   l.f = (l.w + l.pad_left + l.pad_right - l.s) / l.u + 1;
   l.tile_w = fc ? l.n : l.f;
+  if (fc) {
+    bz_layer_t costed = l;
+    if (!costed.if_batch_stride) costed.if_batch_stride = 4 * ceil_div(l.c, 4);
+    if (!costed.out_batch_stride) costed.out_batch_stride = 4 * ceil_div(l.m, 4);
+    l.tile_w = costed.tile_w = shape->tile_w;
+    l.flags = costed.flags = shape->flags;
+    if (map_fc(&l, shape->flags & BZ_FLAG_WSTREAM, &costed)) return -1;
+    bz_model_encode(&l, desc);
+    return bz_model_check_desc(desc) == BZ_ILL_NONE ? 0 : -1;
+  }
 
   /* Dense strides stand in for missing ones in the DRAM cost */
   bz_layer_t costed = l;

@@ -74,9 +74,11 @@ typedef struct {
   unsigned pool_window, pool_stride, pool_pad, pool_avg;
   unsigned p4, ce, rows, cols, tile_h, tile_w;
   int clamp_lo, clamp_hi;
+  unsigned b1; /* products of a batched FC minus one */
   uint64_t ifmap_addr, weight_addr, param_addr, resid_addr, out_addr;
   uint32_t if_row_stride, if_group_stride, if_batch_stride;
   uint32_t out_row_stride, out_group_stride, out_batch_stride;
+  uint32_t if_mat_stride, weight_mat_stride, out_mat_stride;
   unsigned region_base[BZ_RG_COUNT];
   unsigned region_size[BZ_RG_COUNT];
 } bz_layer_t;

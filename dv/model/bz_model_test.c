@@ -437,7 +437,7 @@ static void test_layers(int count) {
   int run = 0;
   for (int i = 0; i < count && i < WATCHDOG_CASES; i++) {
     case_t k;
-    random_case(&k, i % 4);
+    random_case(&k, i % 3);
     if (!random_fold(&k)) continue;
     run_case(&k, i);
     run++;
@@ -781,6 +781,514 @@ static void test_counts(int count) {
   expect(compared > count / 4, "counter layers compared", compared, count / 4);
 }
 
+/* FULLY CONNECTED AND BATCHED CASES */
+
+typedef struct {
+  bool w4, residual, stream;
+  unsigned c, m, n, products;
+  unsigned p4, ce, rows, cols, tile_w, copies, extra_slots;
+  int clamp_lo, clamp_hi;
+} fc_case_t;
+
+static void random_fc(fc_case_t *k) {
+  memset(k, 0, sizeof(*k));
+  k->c = (unsigned)rng_range(1, 70);
+  k->m = (unsigned)rng_range(1, 44);
+  k->n = rng_range(0, 4) ? (unsigned)rng_range(1, 12) : 1;
+  k->products = rng_range(0, 1) ? 1 : (unsigned)rng_range(2, 3);
+  k->w4 = rng_range(0, 2) == 0;
+  k->residual = rng_range(0, 2) == 0;
+  k->stream = rng_range(0, 1);
+  k->clamp_lo = rng_range(0, 1) ? -128 : rng_range(-128, 20);
+  k->clamp_hi = rng_range(0, 1) ? 127 : rng_range(0, 127);
+}
+
+/* Folding within the FOLD and SPAD rules, horizontal passes of whole words */
+static bool random_fc_fold(fc_case_t *k) {
+  unsigned c4 = cdiv(k->c, 4), m4 = cdiv(k->m, 4);
+  for (int attempt = 0; attempt < 100; attempt++) {
+    k->p4 = (unsigned)rng_range(1, 4);
+    k->ce = 1u << rng_range(0, 3);
+    if (c4 % k->ce || 4 * k->p4 * k->ce * (k->w4 ? 2 : 4) > 512) continue;
+    k->rows = (unsigned)rng_range(1, 16);
+    k->cols = (unsigned)rng_range(1, 16);
+    if ((k->cols * k->p4) % 8 && cdiv(m4, k->p4) > k->cols) continue;
+    k->tile_w = (unsigned)rng_range(1, (int)k->n);
+    k->copies = (unsigned)rng_range(1, 2);
+    k->extra_slots = (unsigned)rng_range(0, 2);
+    return true;
+  }
+  return false;
+}
+
+static unsigned fc_block_words(const fc_case_t *k) {
+  return cdiv(4 * k->p4 * k->ce * (k->w4 ? 2 : 4), 32);
+}
+
+/* Regions from the FC table: weights first (a ring of whole banks with
+   WSTREAM), then the others packed with a gap of up to three words. Returns
+   false when they do not fit 32 banks. */
+static bool place_fc_glb(const fc_case_t *k, bz_layer_t *l) {
+  unsigned c4 = cdiv(k->c, 4), m4 = cdiv(k->m, 4), mb = cdiv(m4, k->p4);
+  unsigned pairs = c4 / k->ce, bw = fc_block_words(k);
+  unsigned size[BZ_RG_COUNT] = {0};
+  size[BZ_RG_IFMAP] = k->copies * k->tile_w * cdiv(c4, 8);
+  size[BZ_RG_OUT] = k->copies * k->tile_w * cdiv(m4, 8);
+  if (k->residual) size[BZ_RG_RESID] = size[BZ_RG_OUT];
+  if (cdiv(pairs, k->rows) > 1)
+    size[BZ_RG_PSUM0] = size[BZ_RG_PSUM1] = k->cols * cdiv(k->tile_w * k->p4, 2);
+  size[BZ_RG_PARAM] = m4;
+  size[BZ_RG_WEIGHT] = mb * pairs * bw;
+  if (k->stream) {
+    unsigned pass = umin(k->cols, mb) * umin(k->rows, pairs) * bw;
+    unsigned slots = cdiv(pass, 256) + 1 < 3 ? 3 : cdiv(pass, 256) + 1;
+    size[BZ_RG_WEIGHT] = 256 * (slots + k->extra_slots);
+  }
+  static const int order[BZ_RG_COUNT] = {BZ_RG_WEIGHT, BZ_RG_PARAM, BZ_RG_IFMAP, BZ_RG_OUT,
+                                         BZ_RG_RESID,  BZ_RG_PSUM0, BZ_RG_PSUM1};
+  unsigned next = 0;
+  for (int n = 0; n < BZ_RG_COUNT; n++) {
+    int i = order[n];
+    l->region_base[i] = size[i] ? next : 0;
+    l->region_size[i] = size[i];
+    next += size[i] + (size[i] ? (unsigned)rng_range(0, 3) : 0);
+  }
+  return next <= 32 * 256;
+}
+
+/* Beats of one transfer: chunks that continue the last one extend its run,
+   and every run costs the 32-byte blocks it touches */
+typedef struct {
+  unsigned long long bytes;
+  uint64_t start, end;
+  bool open;
+} runs_t;
+
+static void runs_add(runs_t *r, uint64_t addr, uint64_t len) {
+  if (r->open && addr == r->end) {
+    r->end += len;
+    return;
+  }
+  if (r->open) r->bytes += 32 * ((r->end - 1) / 32 - r->start / 32 + 1);
+  r->start = addr;
+  r->end = addr + len;
+  r->open = true;
+}
+
+static unsigned long long runs_close(runs_t *r) {
+  if (r->open) r->bytes += 32 * ((r->end - 1) / 32 - r->start / 32 + 1);
+  unsigned long long bytes = r->bytes;
+  memset(r, 0, sizeof(*r));
+  return bytes;
+}
+
+typedef struct {
+  unsigned long long dram_rd, dram_wr, glb, array, rf, macs;
+} fc_count_t;
+
+/* Every transfer, pass, PE and buffer word of an FC layer, one by one */
+static void brute_fc(const bz_layer_t *l, fc_count_t *out) {
+  bool w4 = l->flags & BZ_FLAG_W4, residual = l->flags & BZ_FLAG_RESIDUAL;
+  bool stream = l->flags & BZ_FLAG_WSTREAM;
+  unsigned c4 = cdiv(l->c, 4), m4 = cdiv(l->m, 4), p4 = l->p4, ce = l->ce;
+  unsigned bw = cdiv(4 * p4 * ce * (w4 ? 2 : 4), 32);
+  unsigned mb = cdiv(m4, p4), pairs = c4 / ce;
+  unsigned ipitch = cdiv(c4, 8), opitch = cdiv(m4, 8);
+  unsigned t = p4 * ce * (w4 ? 2 : 4);
+  runs_t runs;
+  memset(&runs, 0, sizeof(runs));
+  memset(out, 0, sizeof(*out));
+
+  /* Descriptor and record, then the parameters */
+  out->dram_rd = 128;
+  out->dram_wr = 32;
+  runs_add(&runs, l->param_addr, 32ull * m4);
+  out->dram_rd += runs_close(&runs);
+  out->glb += m4;
+
+  for (unsigned b = 0; b <= l->b1; b++) {
+    uint64_t ifmap = l->ifmap_addr + (uint64_t)b * l->if_mat_stride;
+    uint64_t weights = l->weight_addr + (uint64_t)b * l->weight_mat_stride;
+    uint64_t output = l->out_addr + (uint64_t)b * l->out_mat_stride;
+    uint64_t resid = l->resid_addr + (uint64_t)b * l->out_mat_stride;
+    if (!stream) {
+      for (unsigned blk = 0; blk < mb * pairs; blk++) runs_add(&runs, weights + 32ull * bw * blk, 32ull * bw);
+      out->dram_rd += runs_close(&runs);
+      out->glb += (unsigned long long)mb * pairs * bw;
+    }
+    for (unsigned n0 = 0; n0 < l->n; n0 += l->tile_w) {
+      unsigned nt = umin(l->tile_w, l->n - n0);
+      for (unsigned n = n0; n < n0 + nt; n++) runs_add(&runs, ifmap + (uint64_t)n * l->if_batch_stride, 4ull * c4);
+      out->dram_rd += runs_close(&runs);
+      out->glb += (unsigned long long)nt * ipitch;
+      if (residual) {
+        for (unsigned n = n0; n < n0 + nt; n++)
+          runs_add(&runs, resid + (uint64_t)n * l->out_batch_stride, 4ull * m4);
+        out->dram_rd += runs_close(&runs);
+        out->glb += (unsigned long long)nt * opitch;
+      }
+
+      for (unsigned j0 = 0; j0 < mb; j0 += l->cols) {
+        unsigned cols = umin(l->cols, mb - j0);
+        for (unsigned k0 = 0; k0 < pairs; k0 += l->rows) {
+          unsigned rows = umin(l->rows, pairs - k0);
+          bool first = k0 == 0, last = k0 + rows == pairs;
+          if (stream) {
+            for (unsigned blk = j0; blk < j0 + cols; blk++)
+              runs_add(&runs, weights + 32ull * bw * ((uint64_t)blk * pairs + k0), 32ull * rows * bw);
+            out->dram_rd += runs_close(&runs);
+            out->glb += (unsigned long long)cols * rows * bw;
+          }
+          for (unsigned i = 0; i < rows; i++)
+            for (unsigned j = 0; j < cols; j++) {
+              unsigned long long cycles = (unsigned long long)nt * t;
+              out->macs += cycles * (w4 ? 8 : 4);
+              out->array += 8ull * 4 * bw + 16ull * 2 * cdiv(nt * ce, 8);
+              if (i > 0 || !first) out->array += 16ull * nt * p4;
+              if (i == rows - 1) out->array += 16ull * nt * p4;
+              out->rf += cycles * ((w4 ? 2 : 1) + 4) + 8ull * 4 * bw + 4ull * nt * ce +
+                         32ull * nt * p4;
+            }
+          out->glb += (unsigned long long)rows * cols * bw;
+          out->glb += (unsigned long long)rows * nt;
+          if (!first) out->glb += (unsigned long long)cols * cdiv(nt * p4, 2);
+          if (!last) out->glb += (unsigned long long)cols * cdiv(nt * p4, 2);
+          if (last) {
+            unsigned g_lo = j0 * p4, g_hi = (j0 + cols) * p4;
+            for (unsigned g = g_lo; g < g_hi; g++) out->glb += g < m4;
+            for (unsigned w = 0; w < opitch; w++) {
+              bool holds = false;
+              for (unsigned g = 8 * w; g < 8 * w + 8; g++) holds |= g >= g_lo && g < g_hi && g < m4;
+              if (holds) out->glb += (unsigned long long)nt * (residual ? 2 : 1);
+            }
+          }
+        }
+      }
+
+      for (unsigned n = n0; n < n0 + nt; n++)
+        runs_add(&runs, output + (uint64_t)n * l->out_batch_stride, 4ull * m4);
+      out->dram_wr += runs_close(&runs);
+      out->glb += (unsigned long long)nt * opitch;
+    }
+  }
+  out->glb *= 32;
+}
+
+/* One random FC or batched layer: outputs and raw sums against a direct
+   product, and every predicted counter against the walk above */
+static bool run_fc_case(const fc_case_t *k, int case_index) {
+  unsigned c4 = cdiv(k->c, 4), m4 = cdiv(k->m, 4);
+  unsigned p = 4 * k->p4, bw = fc_block_words(k), groups = c4 / k->ce;
+  int start_failures = failures;
+  bz_layer_t l;
+  memset(&l, 0, sizeof(l));
+  if (!place_fc_glb(k, &l)) return true;
+
+  /* Strides with gaps and unaligned bases; row and group strides are noise */
+  bool gaps = rng_range(0, 1);
+  uint32_t if_batch = 4 * c4 + (gaps ? (unsigned)rng_range(0, 40) : 0);
+  uint32_t out_batch = 4 * m4 + (gaps ? (unsigned)rng_range(0, 40) : 0);
+  uint32_t if_mat = if_batch * k->n + (unsigned)rng_range(0, 50);
+  uint32_t out_mat = out_batch * k->n + (unsigned)rng_range(0, 50);
+  uint32_t w_mat = 32 * bw * cdiv(m4, k->p4) * groups + 32 * (unsigned)rng_range(0, 3) +
+                   (rng_range(0, 1) ? (unsigned)rng_range(0, 31) : 0);
+  uint64_t jitter = rng_range(0, 2) ? (uint64_t)rng_range(0, 31) : 0;
+  uint64_t ifmap = 0x1000000000ull + jitter, weights = 0x2000000000ull + jitter;
+  uint64_t params = 0x3000000000ull, resid = 0x4000000000ull + jitter;
+  uint64_t output = 0x5000000000ull + jitter;
+
+  size_t in_size = (size_t)k->products * k->n * k->c;
+  size_t w_size = (size_t)k->products * k->m * k->c;
+  size_t out_size = (size_t)k->products * k->n * k->m;
+  int *in = malloc(in_size * sizeof(int)), *wt = malloc(w_size * sizeof(int));
+  int *res = malloc(out_size * sizeof(int));
+  int bias[64], mult[64], shift[64];
+  for (size_t i = 0; i < in_size; i++) in[i] = rng_range(-128, 127);
+  for (size_t i = 0; i < w_size; i++) wt[i] = k->w4 ? rng_range(-8, 7) : rng_range(-128, 127);
+  for (size_t i = 0; i < out_size; i++) res[i] = rng_range(-128, 127);
+  for (unsigned m = 0; m < k->m; m++) {
+    bias[m] = rng_range(-5000, 5000);
+    mult[m] = rng_range(0, 65535);
+    shift[m] = rng_range(8, 24);
+  }
+
+  bz_model_reset();
+  uint64_t out_span = (uint64_t)out_mat * k->products;
+  for (uint64_t i = 0; i < out_span; i++) bz_model_mem_write((long long)(output + i), FILL_BYTE);
+  for (unsigned b = 0; b < k->products; b++)
+    for (unsigned n = 0; n < k->n; n++) {
+      for (unsigned c = 0; c < k->c; c++)
+        bz_model_mem_write((long long)(ifmap + (uint64_t)b * if_mat + (uint64_t)n * if_batch + c),
+                           in[((size_t)b * k->n + n) * k->c + c]);
+      if (k->residual)
+        for (unsigned m = 0; m < k->m; m++)
+          bz_model_mem_write((long long)(resid + (uint64_t)b * out_mat + (uint64_t)n * out_batch + m),
+                             res[((size_t)b * k->n + n) * k->m + m]);
+    }
+
+  /* Weight blocks of every product, R = S = 1 */
+  for (unsigned b = 0; b < k->products; b++)
+    for (unsigned m = 0; m < k->m; m++)
+      for (unsigned c = 0; c < k->c; c++) {
+        int value = wt[((size_t)b * k->m + m) * k->c + c];
+        unsigned blk = m / p, q = (m % p) / 4, lane = m % 4;
+        unsigned g = (c / 4) / k->ce, kk = (c / 4) % k->ce, cc = c % 4;
+        uint64_t base = weights + (uint64_t)b * w_mat + 32ull * bw * ((uint64_t)blk * groups + g);
+        uint64_t index = (uint64_t)q * k->ce + kk;
+        if (!k->w4) {
+          bz_model_mem_write((long long)(base + (index * 4 + cc) * 4 + lane), value);
+        } else {
+          uint64_t a = base + (index * 2 + cc / 2) * 4 + lane;
+          int byte = bz_model_mem_read((long long)a);
+          byte = (cc & 1) ? (byte & 0x0f) | (value & 0xf) << 4 : (byte & 0xf0) | (value & 0xf);
+          bz_model_mem_write((long long)a, byte);
+        }
+      }
+  for (unsigned m = 0; m < k->m; m++) {
+    uint64_t a = params + 8ull * m;
+    for (int i = 0; i < 4; i++) bz_model_mem_write((long long)(a + i), (bias[m] >> (8 * i)) & 0xff);
+    bz_model_mem_write((long long)(a + 4), mult[m] & 0xff);
+    bz_model_mem_write((long long)(a + 5), mult[m] >> 8);
+    bz_model_mem_write((long long)(a + 6), shift[m]);
+  }
+
+  l.opcode = BZ_OP_FC;
+  l.flags = (k->w4 ? BZ_FLAG_W4 : 0) | (k->residual ? BZ_FLAG_RESIDUAL : 0) |
+            (k->stream ? BZ_FLAG_WSTREAM : 0);
+  l.c = k->c;
+  l.m = k->m;
+  l.h = l.w = l.e = l.f = l.r = l.s = l.u = 1;
+  l.n = k->n;
+  l.b1 = k->products - 1;
+  l.p4 = k->p4;
+  l.ce = k->ce;
+  l.rows = k->rows;
+  l.cols = k->cols;
+  l.tile_h = 1;
+  l.tile_w = k->tile_w;
+  l.clamp_lo = k->clamp_lo;
+  l.clamp_hi = k->clamp_hi;
+  l.ifmap_addr = ifmap;
+  l.weight_addr = weights;
+  l.param_addr = params;
+  l.resid_addr = resid;
+  l.out_addr = output;
+  l.if_row_stride = (unsigned)rng_range(0, 999);
+  l.if_group_stride = (unsigned)rng_range(0, 999);
+  l.if_batch_stride = if_batch;
+  l.out_row_stride = (unsigned)rng_range(0, 999);
+  l.out_group_stride = (unsigned)rng_range(0, 999);
+  l.out_batch_stride = out_batch;
+  l.if_mat_stride = if_mat;
+  l.weight_mat_stride = w_mat;
+  l.out_mat_stride = out_mat;
+  uint32_t desc[BZ_DESC_WORDS], record[BZ_RECORD_WORDS];
+  bz_model_encode(&l, desc);
+  int detail = bz_model_check_desc(desc);
+  expect(detail == 0, "legal FC detail", detail, 0);
+  int status = bz_model_run_desc(desc, case_index & 0xffff, record);
+  expect(status == BZ_ST_OK, "FC status", status, BZ_ST_OK);
+
+  /* Direct product */
+  uint8_t *expected = malloc(out_span ? out_span : 1);
+  memset(expected, FILL_BYTE, out_span);
+  for (unsigned b = 0; b < k->products; b++)
+    for (unsigned n = 0; n < k->n; n++)
+      for (unsigned m = 0; m < 4 * m4; m++) {
+        uint64_t offset = (uint64_t)b * out_mat + (uint64_t)n * out_batch + m;
+        if (m >= k->m) {
+          expected[offset] = 0;
+          continue;
+        }
+        long long sum = 0;
+        for (unsigned c = 0; c < k->c; c++)
+          sum += (long long)in[((size_t)b * k->n + n) * k->c + c] *
+                 wt[((size_t)b * k->m + m) * k->c + c];
+        int acc = (int)(unsigned)(sum & 0xffffffffll);
+        int got_acc = bz_model_acc((int)(b * k->n + n), (int)m, 0, 0);
+        expect(got_acc == acc, "FC raw sum", got_acc, acc);
+        int v = naive_requant(acc, bias[m], mult[m], shift[m]);
+        if (k->residual) {
+          v += res[((size_t)b * k->n + n) * k->m + m];
+          v = v > 127 ? 127 : v < -128 ? -128 : v;
+        }
+        v = v < k->clamp_lo ? k->clamp_lo : v;
+        v = v > k->clamp_hi ? k->clamp_hi : v;
+        expected[offset] = (uint8_t)v;
+      }
+  for (uint64_t i = 0; i < out_span; i++) {
+    int got = bz_model_mem_read((long long)(output + i));
+    expect(got == expected[i], "FC output byte", got, expected[i]);
+  }
+
+  /* Counters against the walk, and MACS in closed form */
+  unsigned long long counts[BZ_CNT_COUNT];
+  fc_count_t want;
+  bz_model_predict(desc, counts);
+  brute_fc(&l, &want);
+  unsigned long long macs = 16ull * k->products * k->n * c4 * cdiv(m4, k->p4) * k->p4;
+  expect(counts[BZ_CNT_MACS] == macs, "FC MACS closed form", (long long)counts[BZ_CNT_MACS],
+         (long long)macs);
+  expect(counts[BZ_CNT_DRAM_RD] == want.dram_rd, "FC DRAM_RD", (long long)counts[BZ_CNT_DRAM_RD],
+         (long long)want.dram_rd);
+  expect(counts[BZ_CNT_DRAM_WR] == want.dram_wr, "FC DRAM_WR", (long long)counts[BZ_CNT_DRAM_WR],
+         (long long)want.dram_wr);
+  expect(counts[BZ_CNT_GLB] == want.glb, "FC GLB", (long long)counts[BZ_CNT_GLB],
+         (long long)want.glb);
+  expect(counts[BZ_CNT_ARRAY] == want.array, "FC ARRAY", (long long)counts[BZ_CNT_ARRAY],
+         (long long)want.array);
+  expect(counts[BZ_CNT_RF] == want.rf, "FC RF", (long long)counts[BZ_CNT_RF], (long long)want.rf);
+  expect(counts[BZ_CNT_MACS] == want.macs, "FC MACS", (long long)counts[BZ_CNT_MACS],
+         (long long)want.macs);
+
+  free(in);
+  free(wt);
+  free(res);
+  free(expected);
+  if (failures != start_failures)
+    printf("  FC case %d: C %u M %u N %u B %u w4 %d res %d stream %d p4 %u ce %u rows %u cols %u "
+           "tile_w %u\n",
+           case_index, k->c, k->m, k->n, k->products, k->w4, k->residual, k->stream, k->p4, k->ce,
+           k->rows, k->cols, k->tile_w);
+  return failures == start_failures;
+}
+
+static void test_fc(int count) {
+  int run = 0, streamed = 0, batched = 0, tiled = 0;
+  bz_model_config(16, 16, 32);
+  for (int i = 0; i < count; i++) {
+    fc_case_t k;
+    random_fc(&k);
+    if (!random_fc_fold(&k)) continue;
+    run_fc_case(&k, i);
+    run++;
+    streamed += k.stream;
+    batched += k.products > 1;
+    tiled += k.tile_w < k.n;
+  }
+  printf("  %d FC layers, %d streamed, %d batched, %d with several width tiles\n", run, streamed,
+         batched, tiled);
+  expect(run > count / 2 && streamed > run / 4 && batched > run / 4 && tiled > run / 4,
+         "FC coverage", run, count / 2);
+}
+
+/* An FC layer of C to M channels and N positions with its regions packed
+   from word 0 and the weights region of the given size */
+static void fc_descriptor(uint32_t *desc, unsigned c, unsigned m, unsigned n, unsigned p4,
+                          unsigned ce, unsigned rows, unsigned cols, unsigned tile_w,
+                          unsigned weight_words, uint32_t flags) {
+  bz_layer_t l;
+  memset(&l, 0, sizeof(l));
+  l.opcode = BZ_OP_FC;
+  l.flags = flags;
+  l.c = c;
+  l.m = m;
+  l.n = n;
+  l.h = l.w = l.e = l.f = l.r = l.s = l.u = 1;
+  l.p4 = p4;
+  l.ce = ce;
+  l.rows = rows;
+  l.cols = cols;
+  l.tile_h = 1;
+  l.tile_w = tile_w;
+  l.clamp_lo = -128;
+  l.clamp_hi = 127;
+  l.if_batch_stride = 4 * cdiv(c, 4);
+  l.out_batch_stride = 4 * cdiv(m, 4);
+  unsigned c4 = cdiv(c, 4), m4 = cdiv(m, 4);
+  unsigned size[BZ_RG_COUNT] = {0};
+  size[BZ_RG_WEIGHT] = weight_words;
+  size[BZ_RG_PARAM] = m4;
+  size[BZ_RG_IFMAP] = tile_w * cdiv(c4, 8);
+  size[BZ_RG_OUT] = tile_w * cdiv(m4, 8);
+  if (flags & BZ_FLAG_RESIDUAL) size[BZ_RG_RESID] = size[BZ_RG_OUT];
+  if (cdiv(c4 / ce, rows) > 1)
+    size[BZ_RG_PSUM0] = size[BZ_RG_PSUM1] = cols * cdiv(tile_w * p4, 2);
+  static const int order[BZ_RG_COUNT] = {BZ_RG_WEIGHT, BZ_RG_PARAM, BZ_RG_IFMAP, BZ_RG_OUT,
+                                         BZ_RG_RESID,  BZ_RG_PSUM0, BZ_RG_PSUM1};
+  unsigned next = 0;
+  for (int k = 0; k < BZ_RG_COUNT; k++) {
+    int i = order[k];
+    l.region_base[i] = size[i] ? next : 0;
+    l.region_size[i] = size[i];
+    next += size[i];
+  }
+  bz_model_encode(&l, desc);
+}
+
+static void test_fc_legality(void) {
+  uint32_t d[BZ_DESC_WORDS];
+  bz_layer_t l;
+
+  /* 64 to 64, p4 2, ce 2: C4 16, P 8 pairs, MB 8 blocks, Bw 2, resident 128 words */
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 128, 0);
+  expect(bz_model_check_desc(d) == 0, "FC resident legal", bz_model_check_desc(d), 0);
+  bz_model_decode(d, &l);
+  l.tile_h = 2;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == BZ_ILL_FOLD, "FC tile_h 2", bz_model_check_desc(d), BZ_ILL_FOLD);
+
+  /* cols p4 not a multiple of 8 with several horizontal passes, then a single pass */
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 3, 10, 128, 0);
+  expect(bz_model_check_desc(d) == BZ_ILL_FOLD, "FC cols p4 of 6", bz_model_check_desc(d),
+         BZ_ILL_FOLD);
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 8, 10, 128, 0);
+  expect(bz_model_check_desc(d) == 0, "FC one horizontal pass", bz_model_check_desc(d), 0);
+  fc_descriptor(d, 64, 40, 10, 3, 2, 8, 4, 10, 4 * 8 * 3, 0);
+  expect(bz_model_check_desc(d) == 0, "FC MB 4 in 4 columns of p4 3", bz_model_check_desc(d), 0);
+  fc_descriptor(d, 64, 64, 10, 3, 2, 8, 4, 10, 6 * 8 * 3, 0);
+  expect(bz_model_check_desc(d) == BZ_ILL_FOLD, "FC MB 6 in 4 columns of p4 3",
+         bz_model_check_desc(d), BZ_ILL_FOLD);
+
+  /* Batched products, B1 at its limit, strides only with FC */
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 128, 0);
+  d[8] |= 0xfffu << 16;
+  d[29] = 0x1000;
+  d[30] = 0x2000;
+  d[31] = 0x3000;
+  expect(bz_model_check_desc(d) == 0, "FC 4096 products", bz_model_check_desc(d), 0);
+  d[0] = (d[0] & ~0xffu) | BZ_OP_CONV;
+  expect(bz_model_check_desc(d) == BZ_ILL_RESERVED, "CONV with matrix strides",
+         bz_model_check_desc(d), BZ_ILL_RESERVED);
+
+  /* Streamed ring: 64 to 64 with p4 2, ce 2, 8 rows and 4 columns has
+     passes of 4 blocks of 8 rows of 2 words, 64 words, so 3 slots */
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 768, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == 0, "FC ring of 3", bz_model_check_desc(d), 0);
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 512, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == BZ_ILL_REGION, "FC ring of 2", bz_model_check_desc(d),
+         BZ_ILL_REGION);
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 800, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == BZ_ILL_REGION, "FC ring of part of a bank",
+         bz_model_check_desc(d), BZ_ILL_REGION);
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 768, BZ_FLAG_WSTREAM);
+  bz_model_decode(d, &l);
+  for (int i = 0; i < BZ_RG_COUNT; i++)
+    if (l.region_size[i]) l.region_base[i] += 16;
+  bz_model_encode(&l, d);
+  expect(bz_model_check_desc(d) == BZ_ILL_REGION, "FC ring off a bank boundary",
+         bz_model_check_desc(d), BZ_ILL_REGION);
+
+  /* Case D1 on three slots: 1024 channels with p4 4 and ce 8 give 32 pairs
+   and Bw 16, and with every block in one horizontal pass a pass is MB rows
+   16 words. MB 2 on 16 rows (512 words, two slots plus one) is the largest
+   pass that three slots accept, and MB 3 on 11 rows (528 words) is the
+   smallest that they refuse. */
+  fc_descriptor(d, 1024, 32, 4, 4, 8, 16, 2, 4, 768, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == 0, "D1 largest pass on 3 slots", bz_model_check_desc(d), 0);
+  fc_descriptor(d, 1024, 48, 4, 4, 8, 11, 3, 4, 768, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == BZ_ILL_REGION, "D1 first refused pass on 3 slots",
+         bz_model_check_desc(d), BZ_ILL_REGION);
+  fc_descriptor(d, 1024, 48, 4, 4, 8, 11, 3, 4, 1024, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == 0, "D1 that pass on 4 slots", bz_model_check_desc(d), 0);
+
+  /* WSTREAM and B1 are FC fields */
+  fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 768, BZ_FLAG_WSTREAM);
+  d[0] = (d[0] & ~0xffu) | BZ_OP_CONV;
+  expect(bz_model_check_desc(d) == BZ_ILL_DIM, "CONV with WSTREAM", bz_model_check_desc(d),
+         BZ_ILL_DIM);
+}
+
 /* LEGALITY */
 
 static void test_legality(void) {
@@ -807,7 +1315,10 @@ static void test_legality(void) {
   BREAK(0, base[0] | (1u << 22), BZ_ILL_RESERVED);
   BREAK(31, 1, BZ_ILL_RESERVED);
   BREAK(6, base[6] | 0x8, BZ_ILL_RESERVED);
-  BREAK(8, base[8] | 0x10000, BZ_ILL_RESERVED);
+  BREAK(8, base[8] | 0x10000000u, BZ_ILL_RESERVED);
+  BREAK(8, base[8] | 0x10000, BZ_ILL_DIM);
+  BREAK(29, 64, BZ_ILL_RESERVED);
+  BREAK(30, 64, BZ_ILL_RESERVED);
   BREAK(1, (base[1] & 0xffff0000u) | 0, BZ_ILL_DIM);
   BREAK(1, (base[1] & 0xffffu) | 4097u << 16, BZ_ILL_DIM);
   BREAK(2, (base[2] & 0xffffu) | 2049u << 16, BZ_ILL_DIM);
@@ -889,6 +1400,9 @@ static void test_legality(void) {
   bz_model_encode(&l, d);
   expect(bz_model_check_desc(d) == BZ_ILL_DIM, "FC not unit", bz_model_check_desc(d), BZ_ILL_DIM);
 
+  /* FC folding, batched products and streamed weights */
+  test_fc_legality();
+
   /* Several vertical passes need both psum buffers */
   bz_model_decode(base, &l);
   if ((l.c + 3) / 4 / l.ce * l.r > l.rows) {
@@ -962,6 +1476,113 @@ static void test_legality(void) {
 }
 
 /* MAPPER */
+
+/* Maps an FC layer with dense strides, returning the mapper's status */
+static int map_fc_shape(uint32_t *desc, unsigned c, unsigned m, unsigned n, unsigned products,
+                        uint32_t flags, unsigned tile_w) {
+  unsigned c4 = cdiv(c, 4), m4 = cdiv(m, 4);
+  memset(desc, 0, BZ_DESC_WORDS * sizeof(uint32_t));
+  desc[0] = BZ_OP_FC | flags;
+  desc[1] = c | m << 16;
+  desc[2] = 1 | 1u << 16;
+  desc[4] = n | 1u << 16 | 1u << 20 | 1u << 24;
+  desc[7] = tile_w << 16;
+  desc[8] = 0x7f80 | (products - 1) << 16;
+  desc[9] = 0x100000;
+  desc[10] = 0x4000000;
+  desc[11] = 0x200000;
+  desc[12] = 0x2000000;
+  desc[13] = 0x3000000;
+  desc[18] = 4 * c4;
+  desc[21] = 4 * m4;
+  desc[29] = products > 1 ? 4 * c4 * n : 0;
+  desc[30] = products > 1 ? 32 * 16 * c4 * m4 : 0;
+  desc[31] = products > 1 ? 4 * m4 * n : 0;
+  return bz_model_map_desc(desc);
+}
+
+static void test_fc_mapper(int shapes) {
+  uint32_t d[BZ_DESC_WORDS];
+  bz_layer_t l;
+  bz_model_config(16, 16, 32);
+
+  /* Batch 16, 1024 to 1024: weight-bound, so streamed through a ring of two
+     passes plus one slot with the table's p = 8 and ce = 8 */
+  expect(map_fc_shape(d, 1024, 1024, 16, 1, 0, 0) == 0, "map FC batch 16", 1, 0);
+  bz_model_decode(d, &l);
+  expect(bz_model_check_desc(d) == 0, "FC batch 16 legal", bz_model_check_desc(d), 0);
+  expect((l.flags & BZ_FLAG_WSTREAM) && l.p4 == 2 && l.ce == 8 && l.rows == 16 && l.cols == 16 &&
+             l.tile_w == 16,
+         "FC batch 16 folding", (long long)(l.p4 * 1000 + l.ce * 100 + l.rows),
+         2000 + 800 + 16);
+  expect(l.region_size[BZ_RG_WEIGHT] == 17 * 256, "FC batch 16 ring of 17 slots",
+         l.region_size[BZ_RG_WEIGHT], 17 * 256);
+  printf("  FC 1024 to 1024 batch 16: p4 %u ce %u rows %u cols %u tile_w %u, %u-slot ring, "
+         "%llu cycles estimated\n",
+         l.p4, l.ce, l.rows, l.cols, l.tile_w, l.region_size[BZ_RG_WEIGHT] / 256,
+         bz_model_cycles(d));
+
+  /* Batch 256, 512 to 512: the 8,192 words of weights fill the buffer, so
+     they stream, and the positions need width tiles */
+  expect(map_fc_shape(d, 512, 512, 256, 1, 0, 0) == 0, "map FC batch 256", 1, 0);
+  bz_model_decode(d, &l);
+  expect(bz_model_check_desc(d) == 0, "FC batch 256 legal", bz_model_check_desc(d), 0);
+  expect((l.flags & BZ_FLAG_WSTREAM) && l.tile_w < 256, "FC batch 256 streamed in width tiles",
+         l.tile_w, 255);
+  printf("  FC 512 to 512 batch 256: p4 %u ce %u rows %u cols %u tile_w %u, %u-slot ring, "
+         "%llu cycles estimated\n",
+         l.p4, l.ce, l.rows, l.cols, l.tile_w, l.region_size[BZ_RG_WEIGHT] / 256,
+         bz_model_cycles(d));
+  expect(bz_model_cycles(d) <= 81920, "FC batch 256 estimate within the target",
+         (long long)bz_model_cycles(d), 81920);
+
+  /* The architecture's folding of that layer (p = 8, ce = 8, 16 pairs in
+     one vertical pass, 64 jobs in 4 horizontal passes) with tiles of 64
+     positions, single buffers and a ring of one pass plus one slot */
+  fc_descriptor(d, 512, 512, 256, 2, 8, 16, 16, 64, 9 * 256, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == 0, "table folding of FC batch 256 legal",
+         bz_model_check_desc(d), 0);
+
+  /* Batch 256, 1024 to 1024 needs width tiles and streamed weights */
+  expect(map_fc_shape(d, 1024, 1024, 256, 1, 0, 0) == 0, "map FC 1024 batch 256", 1, 0);
+  bz_model_decode(d, &l);
+  expect(bz_model_check_desc(d) == 0, "FC 1024 batch 256 legal", bz_model_check_desc(d), 0);
+  expect((l.flags & BZ_FLAG_WSTREAM) && l.tile_w < 256, "FC 1024 batch 256 width tiles", l.tile_w,
+         255);
+  printf("  FC 1024 to 1024 batch 256: p4 %u ce %u rows %u cols %u tile_w %u, %u-slot ring\n",
+         l.p4, l.ce, l.rows, l.cols, l.tile_w, l.region_size[BZ_RG_WEIGHT] / 256);
+
+  /* Random layers on both builds: legal, preset tile_w and WSTREAM kept,
+     weights resident when they fit a quarter of the buffer */
+  static const int configs[2][3] = {{16, 16, 32}, {4, 4, 4}};
+  int mapped = 0, streamed = 0;
+  for (int cfg = 0; cfg < 2; cfg++) {
+    bz_model_config(configs[cfg][0], configs[cfg][1], configs[cfg][2]);
+    for (int i = 0; i < shapes; i++) {
+      unsigned c = (unsigned)rng_range(1, 300), m = (unsigned)rng_range(1, 300);
+      unsigned n = (unsigned)rng_range(1, 40), products = (unsigned)rng_range(1, 3);
+      uint32_t flags = (rng_range(0, 2) ? 0 : BZ_FLAG_W4) | (rng_range(0, 2) ? 0 : BZ_FLAG_RESIDUAL);
+      bool force = rng_range(0, 3) == 0;
+      unsigned preset = rng_range(0, 3) == 0 ? (unsigned)rng_range(1, (int)n) : 0;
+      if (map_fc_shape(d, c, m, n, products, flags | (force ? BZ_FLAG_WSTREAM : 0), preset)) continue;
+      mapped++;
+      bz_model_decode(d, &l);
+      streamed += (l.flags & BZ_FLAG_WSTREAM) != 0;
+      expect(bz_model_check_desc(d) == 0, "FC mapping legal", bz_model_check_desc(d), 0);
+      expect(!preset || l.tile_w == preset, "FC preset tile_w kept", l.tile_w, preset);
+      expect(!force || (l.flags & BZ_FLAG_WSTREAM), "FC WSTREAM kept", 0, 1);
+      unsigned resident = cdiv(cdiv(m, 4), l.p4) * (cdiv(c, 4) / l.ce) *
+                          cdiv(4 * l.p4 * l.ce * ((flags & BZ_FLAG_W4) ? 2 : 4), 32);
+      bool small = resident * 4 <= 256u * (unsigned)configs[cfg][2];
+      expect(force || !small || !(l.flags & BZ_FLAG_WSTREAM), "FC resident when small", resident,
+             0);
+    }
+  }
+  bz_model_config(16, 16, 32);
+  printf("  FC mapper: %d random layers mapped, %d streamed\n", mapped, streamed);
+  expect(mapped > shapes && streamed > shapes / 4, "FC mapper coverage", mapped, shapes);
+}
+
 
 /* Compute cycles of a convolution folding: every pass takes F T cycles plus
    twenty for the pass change. */
@@ -1137,10 +1758,13 @@ int main(int argc, char **argv) {
   printf("on-chip counters\n");
   test_onchip();
   test_counts(layers);
+  printf("fully connected and batched layers\n");
+  test_fc(layers / 2);
   printf("legality\n");
   test_legality();
   printf("mapper\n");
   test_mapper(shapes);
+  test_fc_mapper(shapes);
   if (failures) {
     printf("FAIL bz_model self-test: %d of %d checks failed\n", failures, checks);
     return 1;
