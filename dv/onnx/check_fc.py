@@ -17,7 +17,7 @@ OP_FC = 0x03
 
 def matmul_integer(x, w_t):
     node = helper.make_node("MatMulInteger", ["x", "w", "x_zero_point", "w_zero_point"], ["y"])
-    out_shape = list(x.shape[:-1]) + [w_t.shape[1]]
+    out_shape = list(x.shape[:-1]) + [w_t.shape[-1]]
     graph = helper.make_graph(
         [node], "matmul_integer",
         [helper.make_tensor_value_info("x", TensorProto.INT8, list(x.shape))],
@@ -33,7 +33,7 @@ def matmul_integer(x, w_t):
 
 
 def qlinear_matmul(x, w_t, x_scale, w_scale, y_scale):
-    out_shape = list(x.shape[:-1]) + [w_t.shape[1]]
+    out_shape = list(x.shape[:-1]) + [w_t.shape[-1]]
     node = helper.make_node(
         "QLinearMatMul",
         ["x", "x_scale", "x_zero_point", "w", "w_scale", "w_zero_point", "y_scale", "y_zero_point"],
@@ -54,75 +54,95 @@ def qlinear_matmul(x, w_t, x_scale, w_scale, y_scale):
     return run(graph, {"x": x})
 
 
+FLAG_WSTREAM = 1 << 21
+RESID_ADDR = 0x50_0000_0000
+
+
 def check_shape(lib, label, shape, rng):
-    c, m, batch, rows = shape["c"], shape["m"], shape["batch"], shape["n"]
-    n = batch * rows
+    c, m, products, rows = shape["c"], shape["m"], shape["batch"], shape["n"]
     w4 = bool(shape["w4"])
     weight_max = 8 if w4 else 128
     c4, m4 = -(-c // 4), -(-m // 4)
 
-    # Tensors and one scale for the layer, as QLinearMatMul has no bias
-    x = rng.integers(-128, 128, size=(batch, rows, c), dtype=np.int8)
-    wt = rng.integers(-weight_max, weight_max, size=(m, c), dtype=np.int8)
+    # Tensors of every product and one scale for the layer, as QLinearMatMul has no bias
+    x = rng.integers(-128, 128, size=(products, rows, c), dtype=np.int8)
+    wt = rng.integers(-weight_max, weight_max, size=(products, m, c), dtype=np.int8)
     x_scale = np.float32(rng.uniform(0.01, 0.05))
     w_scale = np.float32(rng.uniform(0.002, 0.02))
     y_scale = np.float32(x_scale * w_scale * 128.0 * weight_max * np.sqrt(c) / 3.0 / 60.0)
     real = np.float64(x_scale) * np.float64(w_scale) / np.float64(y_scale)
     mult, shift = fixed_point(float(real))
 
-    # Descriptor: [N][C] input and [N][M] output, dense
+    # Descriptor: positions with a gap on some layers, products apart by the
+    # matrix strides, and row and group strides that FC must ignore
+    gap = int(rng.integers(0, 3)) * 4
+    if_batch, out_batch = 4 * c4 + gap, 4 * m4 + gap
     desc = (ctypes.c_uint32 * 32)()
-    desc[0] = OP_FC | (FLAG_W4 if w4 else 0)
+    desc[0] = OP_FC | (FLAG_W4 if w4 else 0) | (FLAG_WSTREAM if shape["wstream"] else 0)
     desc[1] = c | m << 16
     desc[2] = 1 | 1 << 16
-    desc[4] = n | 1 << 16 | 1 << 20 | 1 << 24
-    desc[8] = 0x7f80
+    desc[4] = rows | 1 << 16 | 1 << 20 | 1 << 24
+    desc[7] = shape["tile_w"] << 16
+    desc[8] = 0x7f80 | (products - 1) << 16
     desc[9] = IFMAP_ADDR & 0xffffffff
     desc[10] = WEIGHT_ADDR & 0xffffffff
     desc[11] = PARAM_ADDR & 0xffffffff
     desc[13] = OUT_ADDR & 0xffffffff
     desc[14] = (IFMAP_ADDR >> 32) | (WEIGHT_ADDR >> 32) << 8 | (PARAM_ADDR >> 32) << 16
     desc[15] = OUT_ADDR >> 32
-    desc[16], desc[17], desc[18] = 4, 4, 4 * c4
-    desc[19], desc[20], desc[21] = 4, 4, 4 * m4
+    desc[16], desc[17], desc[18] = 12, 36, if_batch
+    desc[19], desc[20], desc[21] = 20, 44, out_batch
     if lib.bz_model_map_desc(desc) != 0:
         print(f"{label}: mapper found no folding")
         return False
     p4, ce = desc[6] & 0x7, (desc[6] >> 4) & 0xf
+    pack = pack_weights_w4 if w4 else pack_weights
+    weights = [pack(wt[b].reshape(m, c, 1, 1), p4, ce) for b in range(products)]
+    if_mat = if_batch * rows + 32
+    weight_mat = -(-len(weights[0]) // 32) * 32 + 64
+    out_mat = out_batch * rows + 96
+    desc[29], desc[30], desc[31] = if_mat, weight_mat, out_mat
 
-    # Reference results on [batch][rows][C] inputs
-    w_t = np.ascontiguousarray(wt.T)
-    acc_onnx = matmul_integer(x, w_t)
-    y_onnx = qlinear_matmul(x, w_t, x_scale, w_scale, y_scale)
+    # onnxruntime on [B][N][C] and [B][C][M], or 2-D for a single product
+    w_t = np.ascontiguousarray(np.transpose(wt, (0, 2, 1)))
+    x_in, w_in = (x, w_t) if products > 1 else (x[0], w_t[0])
+    acc_onnx = matmul_integer(x_in, w_in).reshape(products, rows, m)
+    y_onnx = qlinear_matmul(x_in, w_in, x_scale, w_scale, y_scale).reshape(products, rows, m)
 
     # Memory image and run
-    x_image = np.zeros((n, c4 * 4), dtype=np.int8)
-    x_image[:, :c] = x.reshape(n, c)
-    w4d = wt.reshape(m, c, 1, 1)
-    weights = pack_weights_w4(w4d, p4, ce) if w4 else pack_weights(w4d, p4, ce)
-    params = pack_params(np.zeros(m, dtype=np.int32), [mult] * m, [shift] * m)
     lib.bz_model_reset()
-    for addr, image in ((IFMAP_ADDR, x_image), (WEIGHT_ADDR, weights), (PARAM_ADDR, params)):
-        data = image.tobytes()
-        lib.bz_model_mem_write_block(addr, data, len(data))
+    for b in range(products):
+        for n in range(rows):
+            entry = np.zeros(4 * c4, dtype=np.int8)
+            entry[:c] = x[b, n]
+            data = entry.tobytes()
+            lib.bz_model_mem_write_block(IFMAP_ADDR + b * if_mat + n * if_batch, data, len(data))
+        data = weights[b].tobytes()
+        lib.bz_model_mem_write_block(WEIGHT_ADDR + b * weight_mat, data, len(data))
+    data = pack_params(np.zeros(m, dtype=np.int32), [mult] * m, [shift] * m).tobytes()
+    lib.bz_model_mem_write_block(PARAM_ADDR, data, len(data))
     record = (ctypes.c_uint32 * 8)()
     status = lib.bz_model_run_desc(desc, 0, record)
-    out_bytes = ctypes.create_string_buffer(n * m4 * 4)
-    lib.bz_model_mem_read_block(OUT_ADDR, out_bytes, len(out_bytes))
-    y_all = np.frombuffer(out_bytes.raw, dtype=np.int8).reshape(n, m4 * 4)
-    y_model = y_all[:, :m].reshape(batch, rows, m)
-    acc_model = np.array([[lib.bz_model_acc(row, mo, 0, 0) for mo in range(m)] for row in range(n)],
-                         dtype=np.int32).reshape(batch, rows, m)
+    y_all = np.zeros((products, rows, 4 * m4), dtype=np.int8)
+    for b in range(products):
+        for n in range(rows):
+            out_bytes = ctypes.create_string_buffer(4 * m4)
+            lib.bz_model_mem_read_block(OUT_ADDR + b * out_mat + n * out_batch, out_bytes,
+                                        len(out_bytes))
+            y_all[b, n] = np.frombuffer(out_bytes.raw, dtype=np.int8)
+    y_model = y_all[:, :, :m]
+    acc_model = np.array([[[lib.bz_model_acc(b * rows + n, mo, 0, 0) for mo in range(m)]
+                           for n in range(rows)] for b in range(products)], dtype=np.int32)
 
     # Comparison
-    acc_exact = status == 0 and acc_onnx.shape == (batch, rows, m) and np.array_equal(
-        acc_model, acc_onnx)
+    acc_exact = status == 0 and np.array_equal(acc_model, acc_onnx)
     diff = np.abs(y_model.astype(np.int32) - y_onnx.astype(np.int32))
     worst = int(diff.max())
-    padding_zero = not np.any(y_all[:, m:])
+    padding_zero = not np.any(y_all[:, :, m:])
     ok = acc_exact and worst <= 1 and padding_zero
-    print(f"{label}: C {c:2d} M {m:2d} batch {batch} x {rows:2d} rows{' w4' if w4 else ''} | "
-          f"{folding_text(desc)} tile_w {desc[7] >> 16:2d} | status {status} acc "
+    stream = "stream" if desc[0] & FLAG_WSTREAM else "resident"
+    print(f"{label}: C {c:3d} M {m:3d} B {products} N {rows:2d}{' w4' if w4 else '   '} | "
+          f"{folding_text(desc)} tile_w {desc[7] >> 16:2d} {stream:8s} | status {status} acc "
           f"{'exact' if acc_exact else 'MISMATCH'} requant max diff {worst} "
           f"{'' if padding_zero else 'padded channels not zero '}{'ok' if ok else 'BAD'}")
     return ok

@@ -122,20 +122,28 @@ def pool_shapes(rng):
 
 
 def fc_shape(rng, index):
-    """A fully connected layer; batch products of n rows each share the weights."""
-    batch = 1 if index < 8 else rng.randint(2, 4)
-    rows = 1 if index % 4 == 0 else rng.randint(1, 12)
+    """A fully connected layer of n positions, or a batched product of that shape.
+
+    Every fifth shape has a single position. Some ask for streamed weights or
+    a width tile, where zero leaves the choice to the mapper.
+    """
+    products = 1 if index < 8 else rng.randint(2, 4)
+    rows = 1 if index % 5 == 0 else rng.randint(2, 40)
+    c = odd_count(rng, 1, 300) if rng.random() < 0.6 else rng.choice([32, 64, 128, 256])
+    m = odd_count(rng, 1, 200) if rng.random() < 0.6 else rng.choice([16, 32, 64, 128])
     return {
-        "c": odd_count(rng, 1, 96) if rng.random() < 0.6 else rng.choice([32, 64, 96]),
-        "m": odd_count(rng, 1, 48) if rng.random() < 0.6 else rng.choice([16, 32, 48]),
+        "c": c,
+        "m": m,
         "h": 1,
         "w": 1,
         "r": 1,
         "s": 1,
         "u": 1,
-        "batch": batch,
+        "batch": products,
         "n": rows,
         "w4": int(rng.random() < 0.3),
+        "wstream": int(rng.random() < 0.3),
+        "tile_w": rng.randint(1, min(rows, 8)) if rows > 1 and rng.random() < 0.3 else 0,
         "pad_top": 0,
         "pad_bottom": 0,
         "pad_left": 0,
