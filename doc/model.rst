@@ -33,6 +33,15 @@ The raw sums of the last layer stay available through ``bz_model_acc`` for
 every channel below ``M``. Rounding is done with an arithmetic shift and an
 explicit remainder test, so shifts 0 to 47 and every tie are exact.
 
+An ``FC`` layer runs its ``B = B1 + 1`` products one after another. Product
+``b`` reads position ``n`` as ``4 C4`` bytes at ``ifmap + b if_mat_stride + n
+batch_stride``, takes its weight blocks from ``weights + b weight_mat_stride``
+and writes ``4 M4`` bytes at ``output + b out_mat_stride + n batch_stride``,
+with the residual at the same offsets from its own address. Row and group
+strides are never read. All products share the parameters. The raw sums of
+product ``b`` are kept as rows ``b N`` to ``b N + N - 1``, so
+``bz_model_acc(b N + n, m, 0, 0)`` returns sum ``m`` of position ``n``.
+
 With ``POOL`` the INT8 results of a channel are kept as an ``E`` by ``F``
 plane and pooled into ``Ep`` by ``Fp`` elements, which are written to the
 output tensor with the output strides. Elements of a window outside the plane
@@ -45,9 +54,13 @@ Legality and records
 
 ``bz_model_check_desc`` applies the eight rules of ``interface.rst`` in their
 order and returns the detail code of the first one that fails, or zero.
-This includes the ``POOL`` rules. ``WSTREAM`` is refused. The
-reserved bits it checks are every bit outside a named field of words 0 to 28,
-and all of words 29 to 31. ``bz_model_run_desc`` builds the record from the
+This includes the ``POOL`` rules and the ``FC`` rules: words 29 to 31 are
+reserved unless the opcode is ``FC``, ``B1`` and ``WSTREAM`` need ``FC``, an
+``FC`` folding has ``tile_h = 1`` and horizontal passes of whole output words,
+and a streamed weights region is a ring of whole banks with at least
+``max(3, ceil(Wp / 256) + 1)`` slots. The other reserved bits it checks are
+every bit outside a named field of words 0 to 28. ``N`` may take any value
+of its field from 1. ``bz_model_run_desc`` builds the record from the
 same result. Words 4 and 5 (cycles) are returned as zero because the model has
 no timing, so the testbench must mask them. Read and write errors come from
 the testbench memory, which therefore writes those records' expected values
@@ -79,11 +92,34 @@ Full tiles whose input rows all lie inside the image give the same on-chip
 counts, so the model counts the first one and reuses it. This keeps the
 mapper's search fast on large layers.
 
+An ``FC`` layer is walked in its own loop nest (product, width tile,
+horizontal pass, vertical pass) with ``f = npos = Nt``. Its terms differ from
+a convolution in these places, all taken from ``interface.rst``:
+
+* DRAM: the parameters once, resident weights once per product as one run,
+  and per width tile the ``Nt`` ifmap runs, the residual runs and the output
+  runs. With ``WSTREAM`` every pass of every width tile loads its blocks
+  (``32 rows Bw`` bytes each, at ``32 Bw (b P + k0)``) as one transfer, so
+  the weights are read again for every width tile.
+* GLB: the DMA writes ``Nt ipitch_fc`` ifmap words and ``Nt opitch_fc``
+  residual words per tile, and the store reads ``Nt opitch_fc``. The ifmap
+  feed reads ``rows Nt`` words per pass. A streamed pass adds its own filter
+  words once more as DMA writes into the ring. In the last vertical pass the
+  PPU reads one parameter word per column and group below ``M4`` and writes
+  ``Nt`` words for every output word that holds one of those groups.
+* ARRAY, RF and MACS follow the convolution rules with ``ceil(Nt ce / 8)``
+  ifmap bus words per row.
+
+Width tiles of one size and products count alike on chip, so the model
+counts one tile of each size. DRAM is counted per product unless every
+matrix stride is a multiple of 32 bytes, because the alignment of a run
+changes its beats.
+
 Mapper
 ------
 
-``bz_model_map_desc`` chooses the folding of a ``CONV`` or ``DWCONV`` layer,
-with or without 4-bit weights, ``RESIDUAL`` or ``POOL``, for the array and
+``bz_model_map_desc`` chooses the folding of a ``CONV``, ``DWCONV`` or ``FC``
+layer, with or without 4-bit weights, ``RESIDUAL`` or ``POOL``, for the array and
 buffer sizes given to ``bz_model_config``. It reads the opcode, flags and
 shape from the descriptor, keeps the addresses, strides and clamp, and writes
 ``E``, ``F``, the folding and the GLB regions. A non-zero ``tile_h`` in the
@@ -123,6 +159,52 @@ chooses ``p4 = 4``, ``ce = 1``, 16 rows, 16 columns and tiles of 4 rows, so
 each tile is one horizontal pass of 16 jobs, and predicts ``DRAM_RD``
 112,256, ``DRAM_WR`` 50,208 and ``MACS`` 28,901,376.
 
+Fully connected mapping
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For ``FC`` the mapper searches ``p4`` up to ``min(4, M4)``, every ``ce`` that
+divides ``C4`` with a block of at most 512 bytes, the smallest ``rows`` for
+each count of vertical passes, every ``cols`` that keeps horizontal passes on
+whole output words, the width tiles ``ceil(N / k)``, one or two tile buffers
+and, for streamed weights, a ring of two passes plus one slot or of one pass
+plus one slot. Weights stream only when no resident folding fits, or when
+the descriptor handed to the mapper already has ``WSTREAM``. A non-zero
+``tile_w`` in that descriptor is kept. The weights region is placed at word
+0, so a ring starts on a bank, and the other regions are packed after it.
+
+The time of an ``FC`` folding is the sum over its passes of ``Nt T + 20``
+cycles. A streamed pass loads while the previous pass computes when the ring
+holds two passes and a slot, and between passes otherwise. Resident weights
+load before each product, single tile buffers put each tile's load and store
+between its passes, and the first tile's load and the last store are added.
+The layer takes at least one cycle per beat of the busier AXI channel. As
+for convolution, the cheapest folding within 3% of the fastest is chosen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer (full build, dense strides)
+     - Mapper's folding
+     - Estimate
+   * - ``FC`` 1024 to 1024, batch 16
+     - ``WSTREAM``, ``p4 = 2``, ``ce = 8``, 16 rows, 16 columns, ``tile_w = 16``, ring of 17 slots
+     - 34,836 cycles, bound by 32,768 beats of weights
+   * - ``FC`` 512 to 512, batch 256
+     - ``WSTREAM``, ``p4 = 1``, ``ce = 8``, 16 rows, 16 columns, ``tile_w = 86``, ring of 9 slots, two tile buffers
+     - 71,808 cycles
+   * - ``FC`` 1024 to 1024, batch 256
+     - ``WSTREAM``, ``p4 = 1``, ``ce = 4``, 16 rows, 16 columns, ``tile_w = 43``, ring of 5 slots
+     - 275,584 cycles
+
+The batch-16 layer gets the folding of the architecture's table. For the
+batch-256 layer the table's ``p4 = 2`` needs a ring of 17 slots for full
+overlap, which leaves room for tiles of at most 58 positions, so five
+tiles and five fetches of the weights. The mapper prefers three tiles of 86
+with ``p4 = 1``, which read 16,384 fewer weight beats. The table's folding (``p4 = 2``,
+``ce = 8``, 16 by 16, tiles of 64, a ring of 9 slots) is also legal. These
+rows are printed by ``make test-model_selftest``, and the estimates are the
+model's, not measurements.
+
 DPI-C entry points
 ------------------
 
@@ -148,11 +230,11 @@ prototypes. Descriptors are ``int unsigned [32]`` with word 0 first, records
    * - ``int bz_model_run_desc(const unsigned int *desc, int index, unsigned int *record)``
      - runs one descriptor from ring slot ``index``, returns the record status
    * - ``int bz_model_map_desc(unsigned int *desc)``
-     - fills ``E``, ``F``, the folding and the regions of the layer in ``desc`` (inout), 0 on success
+     - fills ``E``, ``F``, the folding and the regions of the layer in ``desc`` (inout), and for ``FC`` also ``WSTREAM``, 0 on success
    * - ``int bz_model_map_conv(int c, int m, int h, int w, int r, int s, int u, int pad_top, int pad_bottom, int pad_left, int pad_right, int flags, unsigned int *desc)``
      - fills the folding of a ``CONV`` layer into ``desc`` (inout), 0 on success
    * - ``int bz_model_acc(int n, int m, int e, int x)``
-     - raw sum of the last layer
+     - raw sum of the last layer, for ``FC`` with ``n = b N + position`` and ``e = x = 0``
    * - ``int bz_model_requant(int acc, int bias, int mult, int shift)``
      - PPU steps 1 to 4 of one sum
    * - ``unsigned long long bz_model_counter(int index)``
@@ -175,7 +257,7 @@ Tests
      - Checks
      - Result
    * - ``model_selftest``
-     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, ``FC`` with batch, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term, and of about 1,900 random ``CONV`` and ``DWCONV`` layers (with 4-bit weights, residual or pooling) against a second count that visits every pass, PE, sent row and pooling window; legality of ``POOL`` rule by rule; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
+     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; 1,000 random ``FC`` layers (1 to 3 products with their own weights and unaligned matrix strides, resident and streamed weights with rings of the minimum to two slots more, one or several width tiles, 4-bit weights, residual, random row and group strides) against a direct product, every output byte and raw sum, and all six predicted counters against a second count that walks every transfer chunk, pass, PE and output word; ``FC`` legality (``tile_h``, whole output words per horizontal pass, ``B1`` and matrix strides only with ``FC``, ring size, alignment and the three-slot case of D1 on both sides of its limit); the ``FC`` mapper on the three layers above, the table's batch-256 folding, and random layers on both builds; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term, and of about 1,900 random ``CONV`` and ``DWCONV`` layers (with 4-bit weights, residual or pooling) against a second count that visits every pass, PE, sent row and pooling window; legality of ``POOL`` rule by rule; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
      - passes
    * - ``model_onnx``
      - the twenty shapes of ``conv_shapes.json``: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero
@@ -187,7 +269,7 @@ Tests
      - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
      - passes, 40 shapes
    * - ``onnx_fc``
-     - ``fc_shapes.json``: ``FC`` layers of ``N`` rows, eight of one product and twelve of two to four products of 1 to 12 rows that share the weights, some with 4-bit weights. Raw sums equal ``MatMulInteger`` with 3-D inputs exactly, outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB
+     - ``fc_shapes.json``: eight ``FC`` layers of one product and twelve batched layers of two to four products, each product with its own weights, 1 to 40 positions (four layers of one), ``C`` up to 300 and ``M`` up to 200, mostly not multiples of four, four with 4-bit weights, six with ``WSTREAM`` set before mapping and three with a preset ``tile_w``, mapped by the model with gapped position strides and unaligned matrix strides. Raw sums equal ``MatMulInteger`` exactly (3-D inputs for the batched layers), outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB, channels from ``M`` up are zero
      - passes, 20 shapes
    * - ``model_dpi``
      - the DPI imports under Verilator: twelve mapped layers against a direct convolution written in SystemVerilog, counter accumulation and an illegal ``FENCE``
@@ -214,14 +296,8 @@ under the build folder when present, else ``python3``) and fail without them.
 Open points
 -----------
 
-These are places where ``interface.rst`` does not yet fix what the model
-needs.
-
-* ``FC`` regions. The minimum ifmap and output sizes of the region table give
-  ``C4`` and ``M4`` words for ``H = W = 1``, which cannot hold ``tile_w``
-  positions. The ``FC`` counters and the ``FC`` mapping are therefore not
-  verified, although ``bz_model_map_desc`` returns a folding that the
-  present rules accept.
-* Batched products. Until the descriptor has a product count and strides of
-  its own, the model treats ``B`` products that share one weight matrix as
-  one ``FC`` layer of ``B N`` rows, as "Layer shapes" allows.
+* The ``FC`` time estimate of the mapper has not been compared with the
+  block. It decides between foldings, and the cycle figures above are
+  estimates only.
+* The mapper streams weights only when no resident folding fits, so a layer
+  whose resident weights fit gets ``WSTREAM`` only when the caller sets it.
