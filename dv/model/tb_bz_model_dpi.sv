@@ -1,4 +1,4 @@
-// Checks the reference model through its DPI-C imports against a direct convolution.
+// Checks the reference model through its DPI-C imports against a direct convolution and product.
 `include "bz_tb_util.svh"
 
 module tb_bz_model_dpi;
@@ -193,6 +193,147 @@ module tb_bz_model_dpi;
         end
   endtask
 
+  // BATCHED FULLY CONNECTED LAYER
+  // B products with their own weights, gapped position strides, unaligned
+  // matrix strides and row and group strides that FC must not read.
+  task automatic run_fc_layer(int index);
+    int c, m, n, products, c4, m4, p4, ce, p, groups, block_words, stream;
+    int if_batch, out_batch;
+    int unsigned if_mat, weight_mat, out_mat;
+    int status;
+    int unsigned desc[32];
+    int unsigned record[8];
+    byte ifmap[];
+    byte weight[];
+    int bias[], mult[], shift[];
+
+    c = $urandom_range(1, 40);
+    m = $urandom_range(1, 30);
+    n = $urandom_range(1, 6);
+    products = $urandom_range(1, 3);
+    stream = $urandom_range(0, 1);
+    c4 = ceil_div(c, 4);
+    m4 = ceil_div(m, 4);
+    if_batch = 4 * c4 + 8;
+    out_batch = 4 * m4 + 4;
+
+    // Map
+    foreach (desc[i]) desc[i] = 0;
+    desc[0]  = 32'h03 | (32'(stream) << 21);
+    desc[1]  = {16'(m), 16'(c)};
+    desc[2]  = {16'd1, 16'd1};
+    desc[4]  = {5'd0, 3'd1, 4'd1, 4'd1, 16'(n)};
+    desc[8]  = 32'h7f80 | (32'(products - 1) << 16);
+    desc[9]  = IFMAP_ADDR[31:0];
+    desc[10] = WEIGHT_ADDR[31:0];
+    desc[11] = PARAM_ADDR[31:0];
+    desc[13] = OUT_ADDR[31:0];
+    desc[14] = {8'h00, PARAM_ADDR[39:32], WEIGHT_ADDR[39:32], IFMAP_ADDR[39:32]};
+    desc[15] = {24'h0, OUT_ADDR[39:32]};
+    desc[16] = 32'd100;
+    desc[17] = 32'd300;
+    desc[18] = 32'(if_batch);
+    desc[19] = 32'd500;
+    desc[20] = 32'd700;
+    desc[21] = 32'(out_batch);
+    status   = bz_model_map_desc(desc);
+    `BZ_CHECK(status == 0, $sformatf("FC layer %0d: mapper refused", index))
+    `BZ_CHECK(desc[0][21] || stream == 0, $sformatf("FC layer %0d: WSTREAM not kept", index))
+    p4 = int'(desc[6][2:0]);
+    ce = int'(desc[6][7:4]);
+    p = 4 * p4;
+    groups = c4 / ce;
+    block_words = ceil_div(p * ce * 4, 32);
+    if_mat = 32'(if_batch * n + 5);
+    weight_mat = 32'(32 * block_words * ceil_div(m4, p4) * groups + 7);
+    out_mat = 32'(out_batch * n + 3);
+    desc[29] = if_mat;
+    desc[30] = weight_mat;
+    desc[31] = out_mat;
+    `BZ_CHECK(bz_model_check_desc(desc) == 0, $sformatf("FC layer %0d: mapping illegal", index))
+
+    // Tensors
+    ifmap  = new[products * n * c];
+    weight = new[products * m * c];
+    bias   = new[m];
+    mult   = new[m];
+    shift  = new[m];
+    foreach (ifmap[i]) ifmap[i] = byte'($urandom);
+    foreach (weight[i]) weight[i] = byte'($urandom);
+    foreach (bias[i]) begin
+      bias[i]  = int'($urandom_range(0, 40000)) - 20000;
+      mult[i]  = int'($urandom_range(0, 65535));
+      shift[i] = int'($urandom_range(10, 22));
+    end
+
+    // Memory image
+    bz_model_reset();
+    for (int b = 0; b < products; b++) begin
+      for (int pos = 0; pos < n; pos++)
+      for (int ci = 0; ci < c; ci++) begin
+        int offset;
+        offset = pos * if_batch + ci;
+        bz_model_mem_write(IFMAP_ADDR + longint'(b) * if_mat + longint'(offset),
+                           int'(ifmap[(b*n+pos)*c+ci]));
+      end
+      for (int mo = 0; mo < m; mo++)
+      for (int ci = 0; ci < c; ci++) begin
+        int block;
+        int offset;
+        block = (mo / p) * groups + (ci / 4) / ce;
+        offset = 32 * block_words * block + (((mo % p) / 4 * ce + (ci / 4) % ce) * 4 + ci % 4) *
+              4 + mo % 4;
+        bz_model_mem_write(WEIGHT_ADDR + longint'(b) * weight_mat + longint'(offset),
+                           int'(weight[(b*m+mo)*c+ci]));
+      end
+    end
+    for (int mo = 0; mo < m; mo++) begin
+      longint record_addr;
+      record_addr = PARAM_ADDR + longint'(8 * mo);
+      for (int k = 0; k < 4; k++)
+      bz_model_mem_write(record_addr + longint'(k), (bias[mo] >> (8 * k)) & 255);
+      bz_model_mem_write(record_addr + 4, mult[mo] & 255);
+      bz_model_mem_write(record_addr + 5, mult[mo] >> 8);
+      bz_model_mem_write(record_addr + 6, shift[mo]);
+    end
+
+    // Run
+    status = bz_model_run_desc(desc, index, record);
+    `BZ_CHECK(status == 0, $sformatf("FC layer %0d: status %0d", index, status))
+    `BZ_CHECK(record[1] == 32'h3, $sformatf("FC layer %0d: record word 1 %h", index, record[1]))
+
+    // Outputs
+    for (int b = 0; b < products; b++)
+      for (int pos = 0; pos < n; pos++)
+        for (int mo = 0; mo < 4 * m4; mo++) begin
+          int acc;
+          int expected;
+          int got;
+          int offset;
+          offset = pos * out_batch + mo;
+          got = bz_model_mem_read(OUT_ADDR + longint'(b) * out_mat + longint'(offset));
+          expected = 0;
+          if (mo < m) begin
+            acc = 0;
+            for (int ci = 0; ci < c; ci++)
+            acc += int'(ifmap[(b*n+pos)*c+ci]) * int'(weight[(b*m+mo)*c+ci]);
+            `BZ_CHECK(bz_model_acc(b * n + pos, mo, 0, 0) == acc,
+                          $sformatf("FC layer %0d: sum of b %0d n %0d m %0d is %0d, expected %0d",
+                                    index, b, pos, mo, bz_model_acc(b * n + pos, mo, 0, 0), acc))
+            expected = requant(acc, bias[mo], mult[mo], shift[mo]) & 255;
+          end
+          `BZ_CHECK(got == expected, $sformatf(
+                    "FC layer %0d: output b %0d n %0d m %0d is %0d, expected %0d",
+                    index,
+                    b,
+                    pos,
+                    mo,
+                    got,
+                    expected
+                    ))
+        end
+  endtask
+
   // ILLEGAL DESCRIPTOR
   task automatic run_illegal();
     int unsigned desc[32];
@@ -242,6 +383,7 @@ module tb_bz_model_dpi;
     `BZ_SEED
     bz_model_config(16, 16, 32);
     for (int i = 0; i < LAYERS; i++) run_layer(i);
+    for (int i = 0; i < LAYERS; i++) run_fc_layer(i);
     run_illegal();
     run_map_desc();
     `BZ_FINISH("tb_bz_model_dpi")
