@@ -1494,7 +1494,6 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   if (l.h + l.pad_top + l.pad_bottom < l.r || l.w + l.pad_left + l.pad_right < l.s) return -1;
   l.e = (l.h + l.pad_top + l.pad_bottom - l.r) / l.u + 1;
   l.f = (l.w + l.pad_left + l.pad_right - l.s) / l.u + 1;
-  l.tile_w = fc ? l.n : l.f;
   if (fc) {
     bz_layer_t costed = l;
     if (!costed.if_batch_stride) costed.if_batch_stride = 4 * ceil_div(l.c, 4);
@@ -1505,6 +1504,7 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
     bz_model_encode(&l, desc);
     return bz_model_check_desc(desc) == BZ_ILL_NONE ? 0 : -1;
   }
+  l.tile_w = l.f;
 
   /* Dense strides stand in for missing ones in the DRAM cost */
   bz_layer_t costed = l;
@@ -1516,26 +1516,19 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
   if (!costed.out_group_stride) costed.out_group_stride = 4 * output_width(&l) * output_height(&l);
   if (!costed.out_batch_stride) costed.out_batch_stride = costed.out_group_stride * m4;
 
-  /* Tile heights (or FC width tiles), and the DRAM bytes of their tiles,
-     which no other choice changes */
+  /* Tile heights, and the DRAM bytes of their tiles, which no other choice
+     changes */
   unsigned heights[MAX_TILE_CANDIDATES];
-  unsigned widths[MAX_TILE_CANDIDATES];
   unsigned long long dram[MAX_TILE_CANDIDATES];
-  unsigned height_count = split_sizes(fc ? 1 : output_tile_rows(&l), heights);
-  unsigned width_count = split_sizes(fc ? l.n : 1, widths);
-  if (!fc) widths[0] = l.f;
-  if (shape->tile_h && !fc) {
+  unsigned height_count = split_sizes(output_tile_rows(&l), heights);
+  if (shape->tile_h) {
     heights[0] = shape->tile_h;
     height_count = 1;
-  }
-  if (shape->tile_w && fc) {
-    widths[0] = shape->tile_w;
-    width_count = 1;
   }
   for (unsigned i = 0; i < height_count; i++) {
     costed.p4 = costed.ce = costed.rows = costed.cols = 1;
     costed.tile_h = heights[i];
-    costed.tile_w = widths[0];
+    costed.tile_w = l.f;
     count_layer(&costed, &count, COUNT_TILES);
     dram[i] = count.dram_rd + count.dram_wr;
   }
@@ -1561,31 +1554,25 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
         unsigned mb = dw ? m4 : ceil_div(m4, p4);
         for (unsigned rows = 1; rows <= (unsigned)array_rows && rows <= shape_d.pairs; rows++)
           for (unsigned cols = 1; cols <= (unsigned)array_cols; cols++) {
-            if (cols > (fc ? 1 : l.e) * mb) break;
+            if (cols > l.e * mb) break;
             costed.rows = rows;
             costed.cols = cols;
-            for (unsigned i = 0; i < height_count; i++)
-              for (unsigned k = 0; k < width_count; k++) {
-                costed.tile_h = heights[i];
-                costed.tile_w = widths[k];
-                derived_t d;
-                derive(&costed, &d);
-                if (total_words(&d, 1, 1) > capacity) continue;
-                unsigned long long cycles = layer_cycles(&costed);
-                if (round == 0) {
-                  if (cycles < fastest) fastest = cycles;
-                  continue;
-                }
-                if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
-                count_layer(&costed, &count, COUNT_ONCHIP | COUNT_ONCE);
-                count.dram_rd += fc ? 0 : dram[i];
-                if (fc) {
-                  layer_count_t tiles;
-                  count_layer(&costed, &tiles, COUNT_TILES);
-                  count.dram_rd += tiles.dram_rd + tiles.dram_wr;
-                }
-                consider(&list, &listed, &capacity_listed, &costed, cost_of(&count), cycles);
+            for (unsigned i = 0; i < height_count; i++) {
+              costed.tile_h = heights[i];
+              costed.tile_w = l.f;
+              derived_t d;
+              derive(&costed, &d);
+              if (total_words(&d, 1, 1) > capacity) continue;
+              unsigned long long cycles = layer_cycles(&costed);
+              if (round == 0) {
+                if (cycles < fastest) fastest = cycles;
+                continue;
               }
+              if ((double)cycles > CYCLE_SLACK * (double)fastest) continue;
+              count_layer(&costed, &count, COUNT_ONCHIP | COUNT_ONCE);
+              count.dram_rd += dram[i];
+              consider(&list, &listed, &capacity_listed, &costed, cost_of(&count), cycles);
+            }
           }
       }
   if (!listed) return -1;
