@@ -257,7 +257,7 @@ Tests
      - Checks
      - Result
    * - ``model_selftest``
-     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; 1,000 random ``FC`` layers (1 to 3 products with their own weights and unaligned matrix strides, resident and streamed weights with rings of the minimum to two slots more, one or several width tiles, 4-bit weights, residual, random row and group strides) against a direct product, every output byte and raw sum, and all six predicted counters against a second count that walks every transfer chunk, pass, PE and output word; ``FC`` legality (``tile_h``, whole output words per horizontal pass, ``B1`` and matrix strides only with ``FC``, ring size, alignment and the three-slot case of D1 on both sides of its limit); the ``FC`` mapper on the three layers above, the table's batch-256 folding, and random layers on both builds; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term, and of about 1,900 random ``CONV`` and ``DWCONV`` layers (with 4-bit weights, residual or pooling) against a second count that visits every pass, PE, sent row and pooling window; legality of ``POOL`` rule by rule; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
+     - 2,000 random layers (``CONV`` with strides 1 to 4, padding, 1x1 and 11x11, ``DWCONV``, 4-bit weights, residual, clamps, unaligned bases and gapped strides) against a direct nested-loop implementation, every output byte and raw sum; 1,000 random ``FC`` layers (1 to 3 products with their own weights and matrix strides that need not be multiples of 32 bytes, resident and streamed weights with rings of the minimum to two slots more, one or several width tiles, 4-bit weights, residual, random row and group strides) against a direct product, every output byte and raw sum, and all six predicted counters against a second count that walks every transfer chunk, pass, PE and output word; ``FC`` legality (``tile_h``, whole output words per horizontal pass, ``B1`` and matrix strides only with ``FC``, ring size, alignment and the three-slot case of D1 on both sides of its limit); the ``FC`` mapper on the three layers above, the table's batch-256 folding, and random layers on both builds; requantization on every shift with ties; legality of every rule and their order; DRAM beats of a dense and an unaligned layer; ``MACS`` in closed form; ``MACS``, ``ARRAY``, ``RF`` and ``GLB`` of three hand-folded layers (one pass, two vertical passes, a depthwise pass over two groups) written out term by term, and of about 1,900 random ``CONV`` and ``DWCONV`` layers (with 4-bit weights, residual or pooling) against a second count that visits every pass, PE, sent row and pooling window; legality of ``POOL`` rule by rule; the planned mapping of the 28x28x64 convolution (28,224 ideal cycles); mapper legality at 16x16 with 32 banks and 4x4 with 4 banks, that no neighbouring folding as fast is cheaper, and random depthwise and pooled layers with a preset tile height
      - passes
    * - ``model_onnx``
      - the twenty shapes of ``conv_shapes.json``: raw sums equal onnxruntime ``ConvInteger`` exactly, outputs agree with ``QLinearConv`` within one LSB, channels from ``M`` up are zero
@@ -269,7 +269,7 @@ Tests
      - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
      - passes, 40 shapes
    * - ``onnx_fc``
-     - ``fc_shapes.json``: eight ``FC`` layers of one product and twelve batched layers of two to four products, each product with its own weights, 1 to 40 positions (four layers of one), ``C`` up to 300 and ``M`` up to 200, mostly not multiples of four, four with 4-bit weights, six with ``WSTREAM`` set before mapping and three with a preset ``tile_w``, mapped by the model with gapped position strides and unaligned matrix strides. Raw sums equal ``MatMulInteger`` exactly (3-D inputs for the batched layers), outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB, channels from ``M`` up are zero
+     - ``fc_shapes.json``: eight ``FC`` layers of one product and twelve batched layers of two to four products, each product with its own weights, 1 to 40 positions (four layers of one), ``C`` up to 300 and ``M`` up to 200, mostly not multiples of four, four with 4-bit weights, six with ``WSTREAM`` set before mapping and three with a preset ``tile_w``, mapped by the model with gapped position strides and ifmap and output matrix strides that need not be multiples of 32 bytes. Raw sums equal ``MatMulInteger`` exactly (3-D inputs for the batched layers), outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB, channels from ``M`` up are zero
      - passes, 20 shapes
    * - ``model_dpi``
      - the DPI imports under Verilator: twelve mapped layers against a direct convolution written in SystemVerilog, counter accumulation and an illegal ``FENCE``
