@@ -240,10 +240,10 @@ void bz_model_encode(const bz_layer_t *layer, uint32_t *desc) {
 typedef struct {
   unsigned c4, m4, p, groups, block_words, blocks, pairs, vertical_passes;
   unsigned ipitch, opitch, ppitch, tile_rows;
-  unsigned channel_blocks;      /* MB */
-  unsigned pass_words;          /* largest pass of filter words, Wp */
-  unsigned ring_slots;          /* slots of a streamed weight region */
-  unsigned ring_slots_min;      /* slots that the REGION rule asks for */
+  unsigned channel_blocks; /* MB */
+  unsigned pass_words;     /* largest pass in filter words, Wp */
+  unsigned ring_slots;     /* slots of a streamed weights region */
+  unsigned ring_slots_min; /* slots that the REGION rule asks for */
   unsigned min_size[BZ_RG_COUNT];
   bool used[BZ_RG_COUNT];
 } derived_t;
@@ -1435,6 +1435,7 @@ static int map_fc(bz_layer_t *l, bool force_stream, const bz_layer_t *costed_in)
   }
   if (!listed) return -1;
 
+  /* Least energy among the foldings within three percent of the fastest */
   const fc_candidate_t *best = NULL;
   for (size_t i = 0; i < listed; i++)
     if (!best || list[i].cost < best->cost ||
@@ -1577,7 +1578,7 @@ int bz_model_map(const bz_shape_t *shape, uint32_t *desc) {
       }
   if (!listed) return -1;
 
-  /* Least energy among the foldings within ten percent of the fastest */
+  /* Least energy among the foldings within three percent of the fastest */
   const candidate_t *best = NULL;
   for (size_t i = 0; i < listed; i++)
     if (!best || list[i].cost < best->cost ||
