@@ -992,6 +992,11 @@ static bool run_fc_case(const fc_case_t *k, int case_index) {
   uint32_t out_mat = out_batch * k->n + (unsigned)rng_range(0, 50);
   uint32_t w_mat = 32 * bw * cdiv(m4, k->p4) * groups + 32 * (unsigned)rng_range(0, 3) +
                    (rng_range(0, 1) ? (unsigned)rng_range(0, 31) : 0);
+  if (rng_range(0, 2) == 0) {
+    if_mat = (if_mat + 31) / 32 * 32;
+    out_mat = (out_mat + 31) / 32 * 32;
+    w_mat = (w_mat + 31) / 32 * 32;
+  }
   uint64_t jitter = rng_range(0, 2) ? (uint64_t)rng_range(0, 31) : 0;
   uint64_t ifmap = 0x1000000000ull + jitter, weights = 0x2000000000ull + jitter;
   uint64_t params = 0x3000000000ull, resid = 0x4000000000ull + jitter;
