@@ -55,6 +55,26 @@ def qlinear_matmul(x, w_t, x_scale, w_scale, y_scale):
 
 
 FLAG_WSTREAM = 1 << 21
+
+
+def pack_fc_weights(wt, p4, ce, w4):
+    """Blocks (b, g) of W[M][C] with R = S = 1, built with array indexing."""
+    m, c = wt.shape
+    p, c4, m4 = 4 * p4, -(-c // 4), -(-m // 4)
+    groups, blocks = c4 // ce, -(-m4 // p4)
+    block_words = -(-(p * ce * (2 if w4 else 4)) // 32)
+    mo, ci = np.meshgrid(np.arange(m), np.arange(c), indexing="ij")
+    q, lane = (mo % p) // 4, mo % 4
+    k, channel = (ci // 4) % ce, ci % 4
+    base = 32 * block_words * ((mo // p) * groups + (ci // 4) // ce)
+    image = np.zeros(blocks * groups * block_words * 32, dtype=np.uint8)
+    if not w4:
+        image[base + ((q * ce + k) * 4 + channel) * 4 + lane] = wt.astype(np.uint8)
+        return image.view(np.int8)
+    nibbles = (wt.astype(np.uint8) & 0xF) << (4 * (channel & 1))
+    np.bitwise_or.at(image, base + ((q * ce + k) * 2 + channel // 2) * 4 + lane,
+                     nibbles.astype(np.uint8))
+    return image
 RESID_ADDR = 0x50_0000_0000
 
 
@@ -96,8 +116,12 @@ def check_shape(lib, label, shape, rng):
         print(f"{label}: mapper found no folding")
         return False
     p4, ce = desc[6] & 0x7, (desc[6] >> 4) & 0xf
-    pack = pack_weights_w4 if w4 else pack_weights
-    weights = [pack(wt[b].reshape(m, c, 1, 1), p4, ce) for b in range(products)]
+    weights = [pack_fc_weights(wt[b], p4, ce, w4) for b in range(products)]
+    reference = pack_weights_w4 if w4 else pack_weights
+    if products * m * c <= 4096 and not np.array_equal(
+            weights[0].view(np.uint8), reference(wt[0].reshape(m, c, 1, 1), p4, ce).view(np.uint8)):
+        print(f"{label}: FC weight packing differs from the convolution packing")
+        return False
     if_mat = if_batch * rows + 32
     weight_mat = -(-len(weights[0]) // 32) * 32 + 64
     out_mat = out_batch * rows + 96
@@ -151,17 +175,24 @@ def check_shape(lib, label, shape, rng):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--model", required=True, help="shared library of the reference model")
-    parser.add_argument("--cases", required=True)
+    parser.add_argument("--cases", required=True, help="shapes alternating full and reduced build")
+    parser.add_argument("--directed", help="shapes for the full build only")
     args = parser.parse_args()
 
     lib = check_conv.load_model(args.model)
+    runs = []
     with open(args.cases) as handle:
-        shapes = json.load(handle)["shapes"]
-    failed = 0 if shapes else 1
-    for index, shape in enumerate(shapes):
-        rng = np.random.default_rng(DATA_SEED + index)
-        lib.bz_model_config(*BUILDS[index % 2])
-        label = f"fc {index:2d} {'full ' if index % 2 == 0 else 'small'}"
+        for index, shape in enumerate(json.load(handle)["shapes"]):
+            runs.append((f"fc {index:2d} {'full ' if index % 2 == 0 else 'small'}", shape,
+                         BUILDS[index % 2], DATA_SEED + index))
+    if args.directed:
+        with open(args.directed) as handle:
+            for index, shape in enumerate(json.load(handle)["shapes"]):
+                runs.append((f"fc directed {index} full", shape, BUILDS[0], DATA_SEED + 100 + index))
+    failed = 0 if runs else 1
+    for label, shape, build, seed in runs:
+        rng = np.random.default_rng(seed)
+        lib.bz_model_config(*build)
         try:
             good = check_shape(lib, label, shape, rng)
         except Exception as error:  # a crash of one shape counts as a failure
@@ -169,9 +200,9 @@ def main():
             good = False
         failed += not good
     if failed:
-        print(f"FAIL onnxruntime matrix multiply agreement: {failed} of {len(shapes)} shapes")
+        print(f"FAIL onnxruntime matrix multiply agreement: {failed} of {len(runs)} shapes")
         return 1
-    print(f"PASS onnxruntime matrix multiply agreement: {len(shapes)} shapes")
+    print(f"PASS onnxruntime matrix multiply agreement: {len(runs)} shapes")
     return 0
 
 

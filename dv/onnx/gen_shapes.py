@@ -151,6 +151,41 @@ def fc_shape(rng, index):
     }
 
 
+def fc_directed(c, m, products, rows, w4=0, wstream=0, tile_w=0):
+    return {
+        "c": c,
+        "m": m,
+        "h": 1,
+        "w": 1,
+        "r": 1,
+        "s": 1,
+        "u": 1,
+        "batch": products,
+        "n": rows,
+        "w4": w4,
+        "wstream": wstream,
+        "tile_w": tile_w,
+        "pad_top": 0,
+        "pad_bottom": 0,
+        "pad_left": 0,
+        "pad_right": 0,
+    }
+
+
+# The two fully connected targets, the batch-256 layer that needs width tiles
+# and streamed weights, a single position, odd channel counts at size, 4-bit
+# weights with streaming forced, and eight small products
+FC_DIRECTED = [
+    fc_directed(1024, 1024, 1, 16),
+    fc_directed(512, 512, 1, 256),
+    fc_directed(1024, 1024, 1, 256),
+    fc_directed(1024, 1000, 1, 1),
+    fc_directed(1001, 999, 1, 7),
+    fc_directed(512, 512, 1, 64, w4=1, wstream=1),
+    fc_directed(64, 64, 8, 16),
+]
+
+
 def directed(c, m, h, w, r, s, u, pads, depthwise=0, w4=0):
     return {
         "c": c,
@@ -231,6 +266,7 @@ def main():
     rng = random.Random(seed)
     write(os.path.join(args.directory, "fc_shapes.json"), seed,
           [fc_shape(rng, index) for index in range(COUNT)])
+    write(os.path.join(args.directory, "fc_directed.json"), 0, FC_DIRECTED)
 
 
 if __name__ == "__main__":
