@@ -269,8 +269,8 @@ Tests
      - ``pool_shapes.json``: the convolution through ``QLinearConv``, then ``MaxPool``, or ``AveragePool`` with ``count_include_pad = 0``, within one LSB of the model, and the model's pooling equal to an independent pooling in the check applied to the model's own sums; every window, stride, pad and mode combination. ``residual_shapes.json``: ``QLinearConv`` then ``QLinearAdd`` with unit scales, within one LSB
      - passes, 40 shapes
    * - ``onnx_fc``
-     - ``fc_shapes.json``: eight ``FC`` layers of one product and twelve batched layers of two to four products, each product with its own weights, 1 to 40 positions (four layers of one), ``C`` up to 300 and ``M`` up to 200, mostly not multiples of four, four with 4-bit weights, six with ``WSTREAM`` set before mapping and three with a preset ``tile_w``, mapped by the model with gapped position strides and ifmap and output matrix strides that need not be multiples of 32 bytes. Raw sums equal ``MatMulInteger`` exactly (3-D inputs for the batched layers), outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB, channels from ``M`` up are zero
-     - passes, 20 shapes
+     - ``fc_shapes.json``: eight ``FC`` layers of one product and twelve batched layers of two to four products, each product with its own weights, 1 to 40 positions (four layers of one), ``C`` up to 300 and ``M`` up to 200, mostly not multiples of four, four with 4-bit weights, six with ``WSTREAM`` set before mapping and three with a preset ``tile_w``, mapped by the model with gapped position strides and ifmap and output matrix strides that need not be multiples of 32 bytes. Raw sums equal ``MatMulInteger`` exactly (3-D inputs for the batched layers), outputs agree with ``QLinearMatMul`` (one scale per layer, zero bias) within one LSB, channels from ``M`` up are zero. The same checks on the seven layers of ``fc_directed.json`` on the full build: both ``FC`` targets, 1024 to 1024 at batch 256, 1024 to 1000 at one position, 1001 to 999 at 7 positions, 512 to 512 with 4-bit weights and ``WSTREAM`` set, and eight products of 64 to 64
+     - passes, 27 shapes
    * - ``model_dpi``
      - the DPI imports under Verilator: twelve mapped layers against a direct convolution written in SystemVerilog, counter accumulation and an illegal ``FENCE``
      - passes
