@@ -6,7 +6,7 @@ The reference model is a transaction-level C model of the block, written from
 takes one 128-byte descriptor at a time and does what the block must do with
 it: check it, compute the layer bit-exactly into the memory image, predict the
 access counters and return the completion record. It also contains the mapper
-that software would use to choose the folding of a convolution.
+that software would use to choose the folding of a layer.
 
 The model is one C file (``dv/model/bz_model.c``) with one global state, so the
 same object serves the SystemVerilog testbench over DPI-C, the C self-test and
@@ -77,9 +77,8 @@ predicted and read as zero.
 The seven predicted counters follow ``interface.rst``: ``DRAM_RD`` and
 ``DRAM_WR`` from "DRAM transfers", ``GLB`` from "Buffer accesses" with the row
 sets of "Ifmap rows of a pass", and ``ARRAY``, ``RF`` and ``MACS`` from the
-counting points of "Counters". The model walks the tiles, horizontal passes,
-width tiles and vertical passes of "Mapping and passes" and adds each pass's
-terms. With ``POOL`` each tile computes the convolution rows its windows need,
+counting points of "Counters". The model walks the tiles, horizontal passes
+and vertical passes of "Mapping and passes" and adds each pass's terms. With ``POOL`` each tile computes the convolution rows its windows need,
 so rows shared by two tiles count twice.
 
 A DRAM transfer is a 4-D list of chunks. Chunks that continue the previous one
@@ -101,8 +100,9 @@ a convolution in these places, all taken from ``interface.rst``:
   runs. With ``WSTREAM`` every pass of every width tile loads its blocks
   (``32 rows Bw`` bytes each, at ``32 Bw (b P + k0)``) as one transfer, so
   the weights are read again for every width tile.
-* GLB: the DMA writes ``Nt ipitch_fc`` ifmap words and ``Nt opitch_fc``
-  residual words per tile, and the store reads ``Nt opitch_fc``. The ifmap
+* GLB: the DMA writes the resident weights (``MB P Bw`` words) once per
+  product, and ``Nt ipitch_fc`` ifmap words and ``Nt opitch_fc`` residual
+  words per tile, and the store reads ``Nt opitch_fc``. The ifmap
   feed reads ``rows Nt`` words per pass. A streamed pass adds its own filter
   words once more as DMA writes into the ring. In the last vertical pass the
   PPU reads one parameter word per column and group below ``M4`` and writes
