@@ -9,6 +9,8 @@ rtl/ram/bz_ram_rf_64x64_mask.sv
 rtl/ram/model/fakeregfile_64x64.sv
 rtl/ppu/bz_ppu_queue.sv
 rtl/ppu/bz_ppu_pack.sv
+rtl/ppu/bz_ppu_fc.sv
+rtl/ppu/bz_ppu_intake.sv
 rtl/ppu/bz_ppu_finish.sv
 rtl/ppu/bz_ppu_pool_window.sv
 rtl/ppu/bz_ppu_pool.sv

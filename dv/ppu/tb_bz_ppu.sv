@@ -109,6 +109,13 @@ module tb_bz_ppu #(
     HIT_POOL_AVG_TIE_UP,
     HIT_POOL_AVG_NEGATIVE,
     HIT_POOL_AFTER_PASSES,
+    HIT_FC_PASSES,
+    HIT_FC_ONE_PASS,
+    HIT_FC_EDGE_WORD,
+    HIT_FC_ZERO_LANES,
+    HIT_FC_LEAD,
+    HIT_FC_RESIDUAL,
+    HIT_FC_AFTER_CONV,
     HIT_COUNT
   } hit_e;
 
@@ -421,11 +428,13 @@ module tb_bz_ppu #(
   int            pools_made;
   int            sum_mode;  // 0 random, 1 long rows for the rate check
   int            force_mode;  // pooling mode of every tile, or -1
+  bit            last_tile_conv;
 
   localparam int MAX_SUMS = 80 * MAX_P4 * LANES;
   localparam int MAX_TILE_GROUPS = 16;
   localparam int MAX_TILE_ROWS = 16;
   localparam int MAX_TILE_F = 80;
+  localparam int FC_LEAD = 6;  // positions a column runs ahead of the slowest
 
   logic [31:0] sums[MAX_COLS][MAX_SUMS];
   logic [7:0] tile[MAX_TILE_GROUPS][MAX_TILE_ROWS][MAX_TILE_F][LANES];
@@ -573,6 +582,178 @@ module tb_bz_ppu #(
     cmd_queue.push_back(c);
   endfunction
 
+  // One FC pass: column j holds output-channel block first_block + j, and
+  // output word w of position n holds groups 8 w to 8 w + 7.
+  function automatic void make_fc_pass(layer_t layer, int first_block, int cols);
+    bz_ppu_cmd_t c;
+    int group_first;
+    int group_end;
+    int total_words;
+    int sum_count;
+    int sent[MAX_COLS];
+    int open_cols;
+    int slowest;
+    int lead;
+    logic [COL_IDX_W-1:0] j;
+    bz_psum_word_t word;
+    expect_t item;
+
+    group_first = first_block * layer.p4;
+    group_end   = group_first + cols * layer.p4;
+    if (group_end > layer.m4) group_end = layer.m4;
+    c = '0;
+    c.kind = PPU_PASS;
+    c.pass.fc = 1'b1;
+    c.pass.cols = COL_CNT_W'(cols);
+    c.pass.p4 = P4_W'(layer.p4);
+    c.pass.f = IMG_W'(layer.f);
+    c.pass.e_first = '0;
+    c.pass.rows = IMG_W'(1);
+    c.pass.group_first = GROUP_W'(group_first);
+    c.pass.row_pitch = IMG_W'(layer.row_pitch);
+    c.pass.group_pitch = '0;
+    c.pass.out_addr = GLB_ADDR_W'(layer.out_base + group_first / 8);
+    c.pass.out_block = c.pass.out_addr;
+    c.pass.param_base = GLB_ADDR_W'(layer.param_base);
+    c.pass.residual = layer.residual;
+    c.pass.res_offset = GLB_ADDR_W'(layer.res_offset);
+    c.pass.m = DIM_W'(layer.m);
+    c.pass.clamp_lo = layer.clamp_lo;
+    c.pass.clamp_hi = layer.clamp_hi;
+
+    loading.push_back(commands_made);
+    sum_count = layer.f * layer.p4 * LANES;
+    for (int col = 0; col < cols; col++) begin
+      for (int w = 0; w < sum_count; w++) begin
+        sums[col][w] = random_sum();
+      end
+      for (int q = 0; q < layer.p4; q++) begin
+        if (group_first + col * layer.p4 + q < layer.m4) begin
+          param_reads[commands_made][layer.param_base+group_first+col*layer.p4+q]++;
+        end
+      end
+    end
+
+    total_words = 0;
+    for (int n = 0; n < layer.f; n++) begin
+      for (int w = group_first / 8; w <= (group_end - 1) / 8; w++) begin
+        int addr;
+        addr = layer.out_base + n * layer.row_pitch + w;
+        item.command = commands_made;
+        item.pooled = 1'b0;
+        item.data = '0;
+        if (layer.residual) other_reads[addr+layer.res_offset]++;
+        for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+          int g;
+          logic [COL_IDX_W-1:0] col;
+          int q;
+          glb_word_t params;
+          g = 8 * w + e;
+          if (g >= layer.m4) begin
+            hits[HIT_FC_EDGE_WORD]++;
+            continue;
+          end
+          col = COL_IDX_W'((g - group_first) / layer.p4);
+          q = (g - group_first) % layer.p4;
+          params = mem[layer.param_base+g];
+          for (int l = 0; l < LANES; l++) begin
+            int y;
+            y = requantize(
+                sums[col][(n*layer.p4+q)*LANES+l],
+                params[l*64+:32],
+                params[l*64+32+:16],
+                int'(params[l*64+48+:8])
+            );
+            if (4 * g + l >= layer.m) hits[HIT_FC_ZERO_LANES]++;
+            item.data[(e*LANES+l)*8+:8] = finish_element(
+                y,
+                layer.residual,
+                mem[addr+layer.res_offset][(e*LANES+l)*8+:8],
+                layer.clamp_lo,
+                layer.clamp_hi,
+                4 * g + l >= layer.m
+            );
+          end
+        end
+        expected[addr].push_back(item);
+        total_words++;
+      end
+    end
+    remaining.push_back(total_words);
+    pass_res_area.push_back(layer.residual ? layer.res_area : -1);
+    if (layer.residual) res_area_users[layer.res_area]++;
+    hits[HIT_FC_PASSES]++;
+    if (layer.residual) hits[HIT_FC_RESIDUAL]++;
+    if (last_tile_conv) hits[HIT_FC_AFTER_CONV]++;
+
+    // Columns stay within FC_LEAD positions of the slowest open column, as
+    // the array keeps them.
+    open_cols = cols;
+    for (int col = 0; col < MAX_COLS; col++) sent[col] = 0;
+    while (open_cols > 0) begin
+      slowest = layer.f;
+      for (int col = 0; col < cols; col++) begin
+        if (sent[col] < sum_count / LANES && sent[col] / layer.p4 < slowest) begin
+          slowest = sent[col] / layer.p4;
+        end
+      end
+      lead = $urandom_range(FC_LEAD);
+      do
+      j = COL_IDX_W'($urandom_range(cols - 1));
+      while (sent[j] == sum_count / LANES || sent[j] / layer.p4 > slowest + lead);
+      if (sent[j] / layer.p4 >= slowest + 3) hits[HIT_FC_LEAD]++;
+      word = '0;
+      word.col = j;
+      word.pair = sent[j] + 1 < sum_count / LANES;
+      for (int half = 0; half < (word.pair ? 2 : 1); half++) begin
+        for (int l = 0; l < LANES; l++) begin
+          word.data[(half*LANES+l)*32+:32] = sums[j][(sent[j]+half)*LANES+l];
+        end
+      end
+      if (!word.pair) word.data[255:128] = {4{32'hdead_beef}};
+      sent[j] += word.pair ? 2 : 1;
+      if (sent[j] == sum_count / LANES) open_cols--;
+      psum_queue.push_back(word);
+    end
+    commands_made++;
+    cmd_queue.push_back(c);
+  endfunction
+
+  // An FC width tile: the horizontal passes over every output-channel block.
+  // Either cols p4 is a multiple of 8, or one pass holds every block.
+  function automatic void make_fc_tile(layer_t layer);
+    int blocks;
+    int cols;
+    int choices[$];
+
+    layer.p4 = $urandom_range(MAX_P4, 1);
+    for (int k = 1; k <= ARRAY_COLS; k++) begin
+      if (k * layer.p4 % 8 == 0) choices.push_back(k);
+    end
+    if (choices.size() != 0 && $urandom_range(2) != 0) begin
+      cols = choices[$urandom_range(choices.size()-1)];
+      layer.m = $urandom_range(4 * 40, 1);
+    end else begin
+      cols = ARRAY_COLS;
+      layer.m = $urandom_range(4 * ARRAY_COLS * layer.p4, 1);
+      hits[HIT_FC_ONE_PASS]++;
+    end
+    layer.m4 = (layer.m + 3) / 4;
+    layer.f = $urandom_range(($urandom_range(3) == 0) ? 40 : 12, 1);
+    layer.row_pitch = (layer.m4 + 7) / 8;
+    if (layer.residual) begin
+      for (int a = 0; a < RES_AREA; a++) begin
+        for (int b = 0; b < GLB_WORD_BYTES; b++) begin
+          mem[layer.out_base+layer.res_offset+a][b*8+:8] = random_activation();
+        end
+      end
+    end
+    blocks = (layer.m4 + layer.p4 - 1) / layer.p4;
+    for (int b = 0; b < blocks; b += cols) begin
+      make_fc_pass(layer, b, (blocks - b < cols) ? blocks - b : cols);
+    end
+  endfunction
+
   // Pooling of the tile in the layer's buffer into the words after it.
   function automatic void make_pool(layer_t layer, int window, int stride, int pad, bit avg,
                                     bit top_pad, int out_rows, bit after_passes);
@@ -718,6 +899,16 @@ module tb_bz_ppu #(
     layer.clamp_lo = ($urandom_range(3) == 0) ? 8'($urandom) : 8'h80;
     layer.clamp_hi = ($urandom_range(3) == 0) ? 8'($urandom) : 8'h7f;
 
+    if (sum_mode == 0 && force_mode < 0 && $urandom_range(3) == 0) begin
+      layer.residual   = $urandom_range(2) == 0;
+      layer.res_offset = RES_BASE + layer.res_area * RES_AREA - layer.out_base;
+      make_fc_tile(layer);
+      last_tile_conv = 1'b0;
+      tiles_made++;
+      return;
+    end
+    last_tile_conv = 1'b1;
+
     if (sum_mode == 1) begin
       // every column ends a long row in the same cycles
       layer.p4 = MAX_P4;
@@ -822,7 +1013,7 @@ module tb_bz_ppu #(
   int   tiles_left;
   int   psum_gap_percent;
   int   cmd_gap_percent;
-  logic prime;  // present a command in the first cycle after reset
+  logic prime;  // present a command and its first sums in the first cycle after reset or flush
 
   initial begin
     forever begin
@@ -830,9 +1021,13 @@ module tb_bz_ppu #(
       if (!rst_n || flush) begin
         cmd_valid  <= 1'b0;
         psum_valid <= 1'b0;
-        if (!rst_n && prime) begin
+        if (prime) begin
           cmd_valid <= 1'b1;
           cmd       <= next_command();
+          if (psum_queue.size() != 0) begin
+            psum_valid <= 1'b1;
+            psum       <= psum_queue.pop_front();
+          end
         end
       end else begin
         if (!cmd_valid || cmd_ready) begin
@@ -965,18 +1160,24 @@ module tb_bz_ppu #(
     $display("sweep: %0d passes, %0d pooled tiles, %0d pooled words", dones, pool_dones,
              pooled_writes);
 
-    // flush in mid-traffic, then clean traffic
+    // flush in mid-traffic, a command and its first sums in the first cycle
+    // after the flush, then clean traffic
     tiles_left = FLUSH_TILES;
     repeat (400) @(negedge clk);
     flush = 1'b1;
     tiles_left = 0;
-    #0.1;
-    `BZ_CHECK(!cmd_ready && !psum_ready, "PPU ready during flush")
     @(negedge clk);
-    flush = 1'b0;
     forget_traffic();
-    `BZ_CHECK(idle && !glb_wr_valid && !glb_rd_valid, "PPU busy after flush")
+    `BZ_CHECK(idle && !glb_wr_valid && !glb_rd_valid && !done && !pool_done, "PPU busy after flush")
     tiles_left = FLUSH_TILES;
+    prime = 1'b1;
+    @(negedge clk);
+    prime = 1'b0;
+    flush = 1'b0;
+    #0.1;
+    `BZ_CHECK(cmd_valid && cmd_ready, "command not taken in the first cycle after flush")
+    `BZ_CHECK(!psum_valid || !psum_ready,
+              "sums taken before the parameters of their command are loaded")
     drain("after flush");
 
     // reset in mid-traffic, a command in the first cycle after reset
@@ -995,7 +1196,8 @@ module tb_bz_ppu #(
     rst_n = 1'b1;
     #0.1;
     `BZ_CHECK(cmd_valid && cmd_ready, "command not taken in the first cycle after reset")
-    `BZ_CHECK(!psum_ready, "sums taken before the parameters of their command are loaded")
+    `BZ_CHECK(!psum_valid || !psum_ready,
+              "sums taken before the parameters of their command are loaded")
     drain("after reset");
 
     // two chain words per cycle with long rows and no backpressure

@@ -18,6 +18,9 @@ package bz_ppu_pkg;
   // group_first, and each further column takes the next tile row, or row 0
   // of the next block (group + p4) after row rows - 1. The PPU expands the
   // per-column addresses from these bases with one adder per step.
+  // An FC pass has rows = 1, so column j holds groups group_first + j p4
+  // onwards. Its output word w of position n is at out_addr + n row_pitch +
+  // w - group_first / 8, and out_block and group_pitch are not used.
   typedef struct packed {
     logic [COL_CNT_W-1:0] cols;
     logic [P4_W-1:0]      p4;
@@ -35,6 +38,7 @@ package bz_ppu_pkg;
     logic [DIM_W-1:0]     m;            // output channels, later ones are zero
     logic [7:0]           clamp_lo;
     logic [7:0]           clamp_hi;
+    logic                 fc;           // output words hold eight groups of one position
   } bz_ppu_pass_t;
 
   // POOLED TILE
@@ -66,14 +70,17 @@ package bz_ppu_pkg;
   // OUTPUT WORD
   // One finished output word between the staging registers and the write
   // port, before the residual add and the clamp. A done marker has write
-  // clear and last set.
+  // clear and last set. The channel mask applies to every entry of a
+  // convolution word and only to entry fill of an FC word, which holds the
+  // groups of one position.
   typedef struct packed {
     logic                                write;
-    logic                                last;      // last word of its command
-    logic                                slot;      // command slot, for the clamp bounds
+    logic                                last;       // last word of its command
+    logic                                slot;       // command slot, for the clamp bounds
     logic                                residual;
-    logic [LANES-1:0]                    zero;      // channels at or above M
-    logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;      // last entry written, later ones are zero
+    logic [LANES-1:0]                    zero;       // channels at or above M
+    logic                                zero_fill;  // mask entry fill only
+    logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;       // last entry written, later ones are zero
     glb_addr_t                           addr;
     glb_addr_t                           res_addr;
     glb_word_t                           data;

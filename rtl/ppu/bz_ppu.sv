@@ -39,122 +39,51 @@ module bz_ppu
   localparam int Q_W = $clog2(MAX_P4);
   localparam int POS_W = $clog2(ENTRIES_PER_WORD);
   localparam int COUNT_W = $clog2(WRITE_DEPTH + 1);
-  localparam logic [COUNT_W-1:0] ACCEPT_LIMIT = COUNT_W'(WRITE_DEPTH - 2);
+  localparam int STAGE_ADDR_W = 6;
+  localparam int FC_WORDS = ARRAY_COLS * MAX_P4 / ENTRIES_PER_WORD;  // words of one position
+  localparam int WORD_INDEX_W = (FC_WORDS > 1) ? $clog2(FC_WORDS) : 1;
+  localparam int FC_SLOT_W = STAGE_ADDR_W + 1 - WORD_INDEX_W;  // staged positions, log2
+  localparam int FC_POSITIONS = 1 << FC_SLOT_W;
 
   logic clear_n;
 
   assign clear_n = rst_n && !i_flush;
 
-  // COMMAND SLOTS
-  // Two slots alternate, so the parameters of one pass load while the sums
-  // of the other are processed. A slot is released by its o_done. Pooling
-  // commands go to the pooling engine in command order.
-  bz_ppu_pass_t       cmd_r                                                   [2];
-  logic         [1:0] slot_valid_r;
-  logic         [1:0] slot_valid_nxt;
-  logic         [1:0] slot_loaded_r;
-  logic         [1:0] slot_loaded_nxt;
-  logic         [1:0] slot_summed_r;  // every sum taken, words still draining
-  logic         [1:0] slot_summed_nxt;
-  logic               fill_slot_r;
-  logic               load_slot_r;
-  logic               sum_slot_r;
-  logic               sum_slot_nxt;
-  logic               free_slot_r;
-  logic               cmd_take;
-  logic               pool_take;
+  // COMMANDS
+  // Passes go to the two slots of the intake and pooling commands to the
+  // pooling engine, in command order. The readies come from flops and
+  // rst_n, and a command offered in the cycle of i_flush is dropped.
+  logic               pass_ready;
   logic               pool_ready;
+  logic               pool_take;
+  bz_ppu_pass_t [1:0] pass;
+  logic         [1:0] slot_valid;
+  logic               load_valid;
+  logic               load_slot;
   logic               load_done;
-  logic               sum_end;
-  logic               accept;  // psum word taken
 
-  assign o_cmd_ready = clear_n && (i_cmd.kind == PPU_POOL ? pool_ready : !slot_valid_r[fill_slot_r]);
-  assign cmd_take = i_cmd_valid && o_cmd_ready && i_cmd.kind == PPU_PASS;
-  assign pool_take = i_cmd_valid && i_cmd.kind == PPU_POOL;
-
-  always_comb begin
-    slot_valid_nxt  = slot_valid_r;
-    slot_loaded_nxt = slot_loaded_r;
-    slot_summed_nxt = slot_summed_r;
-    if (cmd_take) begin
-      slot_valid_nxt[fill_slot_r]  = 1'b1;
-      slot_loaded_nxt[fill_slot_r] = 1'b0;
-      slot_summed_nxt[fill_slot_r] = 1'b0;
-    end
-    if (sum_end) begin
-      slot_summed_nxt[sum_slot_r] = 1'b1;
-    end
-    if (load_done) begin
-      slot_loaded_nxt[load_slot_r] = 1'b1;
-    end
-    if (o_done) begin
-      slot_valid_nxt[free_slot_r]  = 1'b0;
-      slot_loaded_nxt[free_slot_r] = 1'b0;
-    end
-    sum_slot_nxt = sum_slot_r ^ sum_end;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      slot_valid_r  <= '0;
-      slot_loaded_r <= '0;
-      slot_summed_r <= '0;
-      fill_slot_r   <= 1'b0;
-      load_slot_r   <= 1'b0;
-      sum_slot_r    <= 1'b0;
-      free_slot_r   <= 1'b0;
-    end else begin
-      slot_valid_r  <= slot_valid_nxt;
-      slot_loaded_r <= slot_loaded_nxt;
-      slot_summed_r <= slot_summed_nxt;
-      fill_slot_r   <= fill_slot_r ^ cmd_take;
-      load_slot_r   <= load_slot_r ^ load_done;
-      sum_slot_r    <= sum_slot_nxt;
-      free_slot_r   <= free_slot_r ^ o_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmd_take) begin
-      cmd_r[fill_slot_r] <= i_cmd.pass;
-    end
-  end
-
-  // COLUMN TABLE
-  // The loader walks the columns of a pass and stores each column's output
-  // and residual word, first group and number of groups below M4. Groups at
-  // or above M4 are summed and dropped.
-  glb_addr_t               col_addr_r         [2][ARRAY_COLS];
-  glb_addr_t               col_res_addr_r     [2][ARRAY_COLS];
-  logic      [GROUP_W-1:0] col_group_r        [2][ARRAY_COLS];
-  logic      [   P4_W-1:0] real_groups_r      [2][ARRAY_COLS];
-  logic                    col_write;
-  logic                    col_write_slot;
-  logic      [  COL_W-1:0] col_write_index;
-  glb_addr_t               col_write_addr;
-  glb_addr_t               col_write_res_addr;
-  logic      [GROUP_W-1:0] col_write_group;
-  logic      [   P4_W-1:0] col_write_groups;
-
-  always_ff @(posedge clk) begin
-    if (col_write) begin
-      col_addr_r[col_write_slot][col_write_index]     <= col_write_addr;
-      col_res_addr_r[col_write_slot][col_write_index] <= col_write_res_addr;
-      col_group_r[col_write_slot][col_write_index]    <= col_write_group;
-      real_groups_r[col_write_slot][col_write_index]  <= col_write_groups;
-    end
-  end
+  assign o_cmd_ready = rst_n && (i_cmd.kind == PPU_POOL ? pool_ready : pass_ready);
+  assign pool_take   = i_cmd_valid && i_cmd.kind == PPU_POOL;
 
   // PARAMETERS
-  logic                                          param_idle;
-  logic                                          param_rd_valid;
-  logic                                          param_rd_ready;
-  glb_addr_t                                     param_rd_addr;
-  logic      [COL_W-1:0]                         read_col;
-  logic      [      1:0][  Q_W-1:0]              read_group;
-  logic      [      1:0][LANES-1:0][ PSUM_W-1:0] bias;
-  logic      [      1:0][LANES-1:0][ MULT_W-1:0] mult;
-  logic      [      1:0][LANES-1:0][SHIFT_W-1:0] shift;
+  logic                                            col_write;
+  logic                                            col_write_slot;
+  logic      [  COL_W-1:0]                         col_write_index;
+  glb_addr_t                                       col_write_addr;
+  glb_addr_t                                       col_write_res_addr;
+  logic      [GROUP_W-1:0]                         col_write_group;
+  logic      [   P4_W-1:0]                         col_write_groups;
+  logic                                            param_idle;
+  logic                                            param_rd_valid;
+  logic                                            param_rd_ready;
+  glb_addr_t                                       param_rd_addr;
+  logic                                            accept;
+  logic                                            read_slot;
+  logic      [  COL_W-1:0]                         read_col;
+  logic      [        1:0][  Q_W-1:0]              read_group;
+  logic      [        1:0][LANES-1:0][ PSUM_W-1:0] bias;
+  logic      [        1:0][LANES-1:0][ MULT_W-1:0] mult;
+  logic      [        1:0][LANES-1:0][SHIFT_W-1:0] shift;
 
   bz_ppu_param #(
       .ARRAY_COLS(ARRAY_COLS),
@@ -164,9 +93,9 @@ module bz_ppu
       .clk           (clk),
       .rst_n         (rst_n),
       .i_flush       (i_flush),
-      .i_load_valid  (slot_valid_r[load_slot_r] && !slot_loaded_r[load_slot_r]),
-      .i_load_slot   (load_slot_r),
-      .i_load        (cmd_r[load_slot_r]),
+      .i_load_valid  (load_valid),
+      .i_load_slot   (load_slot),
+      .i_load        (pass[load_slot]),
       .o_load_done   (load_done),
       .o_col_valid   (col_write),
       .o_col_slot    (col_write_slot),
@@ -180,7 +109,7 @@ module bz_ppu
       .o_glb_addr    (param_rd_addr),
       .i_glb_rdata   (i_glb_rd_rdata),
       .i_rd_valid    (accept),
-      .i_rd_slot     (sum_slot_r),
+      .i_rd_slot     (read_slot),
       .i_rd_col      (read_col),
       .i_rd_group    (read_group),
       .o_bias        (bias),
@@ -190,215 +119,87 @@ module bz_ppu
   );
 
   // SUM INTAKE
-  // The psum words pass a register slice first, so that the column counter
-  // lookup starts from flops and not from the psum-out engine's outputs. The
-  // slice takes words only while the current pass has its parameters, so no
-  // sum waits in it for a parameter load.
-  logic          psum_valid;
-  logic          psum_slice_ready;
-  logic          ready_r;  // the intake takes a psum word this cycle
-  bz_psum_word_t psum;
+  logic                                      write_pop;
+  logic                                      fc_read;
+  logic                                      fc_done;
+  logic                                      fc_hold;
+  logic                                      emit_room;
+  logic      [COUNT_W-1:0]                   reserved;
+  logic                                      s1_valid;
+  logic                                      s1_pair;
+  logic                                      s1_last;
+  logic                                      s1_slot;
+  logic                                      s1_fc;
+  logic                                      s1_residual;
+  logic      [        1:0]                   s1_in_range;
+  logic      [        1:0]                   s1_complete;
+  logic      [        1:0]                   s1_finish;
+  logic      [        1:0][       IMG_W-1:0] s1_position;
+  logic      [        1:0]                   s1_bank;
+  logic      [        1:0][STAGE_ADDR_W-1:0] s1_stage_addr;
+  logic      [        1:0][         Q_W-1:0] s1_rotate;
+  logic      [        1:0][       POS_W-1:0] s1_entry;
+  logic      [        1:0][  GLB_ADDR_W-1:0] s1_addr;
+  logic      [        1:0][  GLB_ADDR_W-1:0] s1_res_addr;
+  logic      [        1:0][       LANES-1:0] s1_zero;
+  glb_word_t                                 s1_data;
 
-  bz_skid #(
-      .WIDTH($bits(bz_psum_word_t))
-  ) u_psum_slice (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(i_psum_valid && slot_loaded_r[sum_slot_r]),
-      .o_ready(psum_slice_ready),
-      .i_data (i_psum),
-      .o_valid(psum_valid),
-      .i_ready(ready_r),
-      .o_data (psum)
+  bz_ppu_intake #(
+      .ARRAY_COLS (ARRAY_COLS),
+      .WRITE_DEPTH(WRITE_DEPTH),
+      .FC_SLOT_W  (FC_SLOT_W)
+  ) u_intake (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_flush        (i_flush),
+      .i_cmd_valid    (i_cmd_valid && i_cmd.kind == PPU_PASS),
+      .o_cmd_ready    (pass_ready),
+      .i_cmd          (i_cmd.pass),
+      .o_pass         (pass),
+      .o_slot_valid   (slot_valid),
+      .i_done         (o_done),
+      .o_load_valid   (load_valid),
+      .o_load_slot    (load_slot),
+      .i_load_done    (load_done),
+      .i_col_valid    (col_write),
+      .i_col_slot     (col_write_slot),
+      .i_col_index    (col_write_index),
+      .i_col_addr     (col_write_addr),
+      .i_col_res_addr (col_write_res_addr),
+      .i_col_group    (col_write_group),
+      .i_col_groups   (col_write_groups),
+      .i_psum_valid   (i_psum_valid),
+      .o_psum_ready   (o_psum_ready),
+      .i_psum         (i_psum),
+      .o_accept       (accept),
+      .o_rd_slot      (read_slot),
+      .o_rd_col       (read_col),
+      .o_rd_group     (read_group),
+      .i_pop          (write_pop),
+      .i_emit         (fc_read),
+      .i_fc_done      (fc_done),
+      .i_fc_hold      (fc_hold),
+      .o_emit_room    (emit_room),
+      .o_reserved     (reserved),
+      .o_s1_valid     (s1_valid),
+      .o_s1_pair      (s1_pair),
+      .o_s1_last      (s1_last),
+      .o_s1_slot      (s1_slot),
+      .o_s1_fc        (s1_fc),
+      .o_s1_residual  (s1_residual),
+      .o_s1_in_range  (s1_in_range),
+      .o_s1_complete  (s1_complete),
+      .o_s1_finish    (s1_finish),
+      .o_s1_position  (s1_position),
+      .o_s1_bank      (s1_bank),
+      .o_s1_stage_addr(s1_stage_addr),
+      .o_s1_rotate    (s1_rotate),
+      .o_s1_entry     (s1_entry),
+      .o_s1_addr      (s1_addr),
+      .o_s1_res_addr  (s1_res_addr),
+      .o_s1_zero      (s1_zero),
+      .o_s1_data      (s1_data)
   );
-
-  assign o_psum_ready = psum_slice_ready && slot_loaded_r[sum_slot_r] && clear_n;
-
-  // Each column keeps its own (pixel, group) position because the columns'
-  // words arrive interleaved in any order.
-  logic [     IMG_W-1:0]            col_x_r                                    [ARRAY_COLS];
-  logic [       Q_W-1:0]            col_q_r                                    [ARRAY_COLS];
-  logic [ARRAY_COLS-1:0]            col_done_r;
-  logic [ARRAY_COLS-1:0]            col_done_nxt;
-  logic [ARRAY_COLS-1:0]            cols_used;
-  logic [     COL_W-1:0]            col;
-  logic [           1:0][IMG_W-1:0] pixel;
-  logic [           1:0][  Q_W-1:0] group;
-  logic [     IMG_W-1:0]            next_x;
-  logic [       Q_W-1:0]            next_q;
-  logic [           1:0]            row_end;
-  logic [           1:0]            complete;
-  logic                             col_end;
-  logic [   COUNT_W-1:0]            completions;
-  logic [       Q_W-1:0]            last_q;
-  logic [     IMG_W-1:0]            last_x;
-  logic [     IMG_W-1:0]            before_last_x;
-  logic [           1:0]            step;  // pixel advances after chain word c
-  logic [           1:0]            at_last;
-  logic [           1:0]            at_seven;
-  logic [      P4_W-1:0]            col_groups;
-  logic [           1:0]            in_range;  // output group below M4
-  logic [           1:0]            writes;
-  logic                             marker;  // column end without a write
-
-  assign last_q = Q_W'(cmd_r[sum_slot_r].p4 - 1'b1);
-  assign last_x = cmd_r[sum_slot_r].f - 1'b1;
-  assign before_last_x = cmd_r[sum_slot_r].f - IMG_W'(2);
-  assign accept = psum_valid && ready_r;
-  assign col    = COL_W'(psum.col);
-
-  // The second chain word and the next position are derived from the first
-  // without chained increments, to keep this stage to one 12-bit adder.
-  always_comb begin
-    pixel[0] = col_x_r[col];
-    group[0] = col_q_r[col];
-    step[0]  = group[0] == last_q;
-    group[1] = step[0] ? '0 : group[0] + 1'b1;
-    step[1]  = psum.pair && group[1] == last_q;
-    pixel[1] = pixel[0] + IMG_W'(step[0]);
-    next_x   = pixel[0] + IMG_W'(step[0]) + IMG_W'(step[1]);
-    next_q   = group[1];
-    if (psum.pair) begin
-      next_q = step[1] ? '0 : group[1] + 1'b1;
-    end
-
-    at_last[0]  = pixel[0] == last_x;
-    at_last[1]  = step[0] ? pixel[0] == before_last_x : at_last[0];
-    at_seven[0] = pixel[0][POS_W-1:0] == '1;
-    at_seven[1] = step[0] ? pixel[0][POS_W-1:0] == POS_W'(ENTRIES_PER_WORD - 2) : at_seven[0];
-    for (int c = 0; c < 2; c++) begin
-      row_end[c]  = at_last[c] && group[c] == last_q;
-      complete[c] = at_seven[c] || at_last[c];
-    end
-    col_end = psum.pair ? row_end[1] : row_end[0];
-
-    col_groups = real_groups_r[sum_slot_r][col];
-    for (int c = 0; c < 2; c++) begin
-      in_range[c] = P4_W'(group[c]) < col_groups;
-    end
-    writes[0] = complete[0] && in_range[0];
-    writes[1] = psum.pair && complete[1] && in_range[1];
-    marker = col_end && writes == '0;
-    completions = COUNT_W'(writes[0]) + COUNT_W'(writes[1]) + COUNT_W'(marker);
-
-    for (int j = 0; j < ARRAY_COLS; j++) begin
-      cols_used[j] = COL_CNT_W'(j) < cmd_r[sum_slot_r].cols;
-    end
-    col_done_nxt = col_done_r;
-    if (accept && col_end) begin
-      col_done_nxt[col] = 1'b1;
-    end
-  end
-
-  assign sum_end = accept && ((col_done_nxt | ~cols_used) == '1);
-
-  always_ff @(posedge clk) begin
-    if (!clear_n || sum_end) begin
-      for (int j = 0; j < ARRAY_COLS; j++) begin
-        col_x_r[j] <= '0;
-        col_q_r[j] <= '0;
-      end
-      col_done_r <= '0;
-    end else begin
-      if (accept) begin
-        col_x_r[col] <= next_x;
-        col_q_r[col] <= next_q;
-      end
-      col_done_r <= col_done_nxt;
-    end
-  end
-
-  assign read_col   = col;
-  assign read_group = group;
-
-  // WRITE CREDITS
-  // Room in the write queue is reserved for every word a sum word can
-  // finish before the sum word is accepted, so the pipeline never stalls.
-  // A column's last sum word that writes nothing also reserves an entry,
-  // because the command's done marker takes one when that word ends the
-  // command. Whether it does is known a cycle later, and the entry is
-  // returned then if not. This keeps the column reduction of sum_end out of
-  // the credit adder.
-  logic [COUNT_W-1:0] reserved_r;
-  logic [COUNT_W-1:0] reserved_nxt;
-  logic               write_pop;
-  logic               unused_marker;
-
-  assign reserved_nxt = reserved_r + (accept ? completions : '0) - COUNT_W'(write_pop) -
-      COUNT_W'(unused_marker);
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      reserved_r <= '0;
-      ready_r    <= 1'b0;
-    end else begin
-      reserved_r <= reserved_nxt;
-      ready_r    <= slot_valid_nxt[sum_slot_nxt] && slot_loaded_nxt[sum_slot_nxt] &&
-          !slot_summed_nxt[sum_slot_nxt] && reserved_nxt <= ACCEPT_LIMIT;
-    end
-  end
-
-
-  // PARAMETER READ STAGE
-  logic                             s1_valid_r;
-  logic                             s1_slot_r;
-  logic                             s1_pair_r;
-  logic                             s1_last_r;
-  logic      [COL_W-1:0]            s1_col_r;
-  logic      [      1:0][IMG_W-1:0] s1_pixel_r;
-  logic      [      1:0][  Q_W-1:0] s1_group_r;
-  logic      [      1:0]            s1_complete_r;
-  logic      [      1:0]            s1_in_range_r;
-  logic                             s1_marker_r;
-  glb_word_t                        s1_data_r;
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      s1_slot_r     <= sum_slot_r;
-      s1_pair_r     <= psum.pair;
-      s1_last_r     <= sum_end;
-      s1_col_r      <= col;
-      s1_pixel_r    <= pixel;
-      s1_group_r    <= group;
-      s1_complete_r <= complete;
-      s1_in_range_r <= in_range;
-      s1_marker_r   <= marker;
-      s1_data_r     <= psum.data;
-    end
-  end
-
-  assign unused_marker = s1_valid_r && s1_marker_r && !s1_last_r;
-
-  // Output and residual address and channel mask of each chain word.
-  glb_addr_t                       group_pitch;
-  logic      [1:0][GLB_ADDR_W-1:0] s1_addr;
-  logic      [1:0][GLB_ADDR_W-1:0] s1_res_addr;
-  logic      [1:0][     LANES-1:0] s1_zero;
-  logic      [1:0][   GROUP_W-1:0] out_group;
-  glb_addr_t                       word_offset [2];
-
-  assign group_pitch = GLB_ADDR_W'(cmd_r[s1_slot_r].group_pitch);
-
-  always_comb begin
-    for (int c = 0; c < 2; c++) begin
-      word_offset[c] = (s1_group_r[c][1] ? group_pitch << 1 : '0) +
-          (s1_group_r[c][0] ? group_pitch : '0) + GLB_ADDR_W'(s1_pixel_r[c][IMG_W-1:POS_W]);
-      s1_addr[c] = col_addr_r[s1_slot_r][s1_col_r] + word_offset[c];
-      s1_res_addr[c] = col_res_addr_r[s1_slot_r][s1_col_r] + word_offset[c];
-      out_group[c] = col_group_r[s1_slot_r][s1_col_r] + GROUP_W'(s1_group_r[c]);
-      for (int l = 0; l < LANES; l++) begin
-        s1_zero[c][l] = DIM_W'({out_group[c], 2'(l)}) >= cmd_r[s1_slot_r].m;
-      end
-    end
-  end
 
   // ELEMENT LANES
   logic [ELEMENT_LANES-1:0]      lane_valid;
@@ -415,8 +216,8 @@ module bz_ppu
         .clk    (clk),
         .rst_n  (rst_n),
         .i_flush(i_flush),
-        .i_valid(s1_valid_r && (C == 0 || s1_pair_r) && s1_in_range_r[C]),
-        .i_acc  (s1_data_r[e*PSUM_W+:PSUM_W]),
+        .i_valid(s1_valid && (C == 0 || s1_pair) && s1_in_range[C]),
+        .i_acc  (s1_data[e*PSUM_W+:PSUM_W]),
         .i_bias (bias[C][L]),
         .i_mult (mult[C][L]),
         .i_shift(shift[C][L]),
@@ -426,41 +227,48 @@ module bz_ppu
   end
 
   // SIDEBAND
+  // The staging place and output fields of each chain word travel beside
+  // the lanes.
   typedef struct packed {
-    logic [1:0]                 valid;
-    logic                       last;
-    logic [1:0]                 in_range;
-    logic [COL_W-1:0]           col;
-    logic [1:0][Q_W-1:0]        group;
-    logic [1:0][POS_W-1:0]      pos;
-    logic [1:0]                 half;
-    logic [1:0]                 complete;
-    logic [1:0][GLB_ADDR_W-1:0] addr;
-    logic [1:0][GLB_ADDR_W-1:0] res_addr;
-    logic [1:0][LANES-1:0]      zero;
-    logic                       slot;
-    logic                       residual;
+    logic [1:0]                   valid;
+    logic                         last;
+    logic [1:0]                   in_range;
+    logic [1:0]                   complete;
+    logic [1:0]                   finish;
+    logic [1:0][FC_SLOT_W-1:0]    position;
+    logic [1:0]                   bank;
+    logic [1:0][STAGE_ADDR_W-1:0] stage_addr;
+    logic [1:0][Q_W-1:0]          rotate;
+    logic [1:0][POS_W-1:0]        entry;
+    logic [1:0][GLB_ADDR_W-1:0]   addr;
+    logic [1:0][GLB_ADDR_W-1:0]   res_addr;
+    logic [1:0][LANES-1:0]        zero;
+    logic                         slot;
+    logic                         residual;
+    logic                         fc;
   } side_t;
 
   side_t side_in;
   side_t side_r  [LANE_STAGES];
 
   always_comb begin
-    side_in.valid    = {s1_valid_r && s1_pair_r, s1_valid_r};
-    side_in.last     = s1_valid_r && s1_last_r;
-    side_in.in_range = s1_in_range_r;
-    side_in.col      = s1_col_r;
-    side_in.group    = s1_group_r;
-    side_in.pos[0]   = s1_pixel_r[0][POS_W-1:0];
-    side_in.pos[1]   = s1_pixel_r[1][POS_W-1:0];
-    side_in.half[0]  = s1_pixel_r[0][POS_W];
-    side_in.half[1]  = s1_pixel_r[1][POS_W];
-    side_in.complete = s1_complete_r;
-    side_in.addr     = s1_addr;
-    side_in.res_addr = s1_res_addr;
-    side_in.zero     = s1_zero;
-    side_in.slot     = s1_slot_r;
-    side_in.residual = cmd_r[s1_slot_r].residual;
+    side_in.valid       = {s1_valid && s1_pair, s1_valid};
+    side_in.last        = s1_valid && s1_last;
+    side_in.in_range    = s1_in_range;
+    side_in.complete    = s1_complete;
+    side_in.finish      = s1_finish;
+    side_in.position[0] = s1_position[0][FC_SLOT_W-1:0];
+    side_in.position[1] = s1_position[1][FC_SLOT_W-1:0];
+    side_in.bank        = s1_bank;
+    side_in.stage_addr  = s1_stage_addr;
+    side_in.rotate      = s1_rotate;
+    side_in.entry       = s1_entry;
+    side_in.addr        = s1_addr;
+    side_in.res_addr    = s1_res_addr;
+    side_in.zero        = s1_zero;
+    side_in.slot        = s1_slot;
+    side_in.residual    = s1_residual;
+    side_in.fc          = s1_fc;
   end
 
   always_ff @(posedge clk) begin
@@ -480,68 +288,109 @@ module bz_ppu
   end
 
   always_ff @(posedge clk) begin
-    side_r[0].col      <= side_in.col;
-    side_r[0].group    <= side_in.group;
-    side_r[0].pos      <= side_in.pos;
-    side_r[0].half     <= side_in.half;
-    side_r[0].complete <= side_in.complete;
-    side_r[0].in_range <= side_in.in_range;
-    side_r[0].addr     <= side_in.addr;
-    side_r[0].res_addr <= side_in.res_addr;
-    side_r[0].zero     <= side_in.zero;
-    side_r[0].slot     <= side_in.slot;
-    side_r[0].residual <= side_in.residual;
+    side_r[0].in_range   <= side_in.in_range;
+    side_r[0].complete   <= side_in.complete;
+    side_r[0].finish     <= side_in.finish;
+    side_r[0].position   <= side_in.position;
+    side_r[0].bank       <= side_in.bank;
+    side_r[0].stage_addr <= side_in.stage_addr;
+    side_r[0].rotate     <= side_in.rotate;
+    side_r[0].entry      <= side_in.entry;
+    side_r[0].addr       <= side_in.addr;
+    side_r[0].res_addr   <= side_in.res_addr;
+    side_r[0].zero       <= side_in.zero;
+    side_r[0].slot       <= side_in.slot;
+    side_r[0].residual   <= side_in.residual;
+    side_r[0].fc         <= side_in.fc;
     for (int s = 1; s < LANE_STAGES; s++) begin
-      side_r[s].col      <= side_r[s-1].col;
-      side_r[s].group    <= side_r[s-1].group;
-      side_r[s].pos      <= side_r[s-1].pos;
-      side_r[s].half     <= side_r[s-1].half;
-      side_r[s].complete <= side_r[s-1].complete;
-      side_r[s].in_range <= side_r[s-1].in_range;
-      side_r[s].addr     <= side_r[s-1].addr;
-      side_r[s].res_addr <= side_r[s-1].res_addr;
-      side_r[s].zero     <= side_r[s-1].zero;
-      side_r[s].slot     <= side_r[s-1].slot;
-      side_r[s].residual <= side_r[s-1].residual;
+      side_r[s].in_range   <= side_r[s-1].in_range;
+      side_r[s].complete   <= side_r[s-1].complete;
+      side_r[s].finish     <= side_r[s-1].finish;
+      side_r[s].position   <= side_r[s-1].position;
+      side_r[s].bank       <= side_r[s-1].bank;
+      side_r[s].stage_addr <= side_r[s-1].stage_addr;
+      side_r[s].rotate     <= side_r[s-1].rotate;
+      side_r[s].entry      <= side_r[s-1].entry;
+      side_r[s].addr       <= side_r[s-1].addr;
+      side_r[s].res_addr   <= side_r[s-1].res_addr;
+      side_r[s].zero       <= side_r[s-1].zero;
+      side_r[s].slot       <= side_r[s-1].slot;
+      side_r[s].residual   <= side_r[s-1].residual;
+      side_r[s].fc         <= side_r[s-1].fc;
     end
   end
 
+  // FC POSITIONS
+  side_t                           side_out;
+  logic                            fc_bank;
+  logic         [STAGE_ADDR_W-1:0] fc_addr;
+  bz_ppu_word_t                    fc_word;
+  logic         [       IMG_W-1:0] emit_position;
+  logic                            fc_idle;
+
+  assign side_out = side_r[LANE_STAGES-1];
+
+  bz_ppu_fc #(
+      .FC_SLOT_W(FC_SLOT_W)
+  ) u_fc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .i_flush   (i_flush),
+      .i_valid   (side_out.valid),
+      .i_fc      (side_out.fc),
+      .i_finish  (side_out.finish),
+      .i_position(side_out.position),
+      .i_slot    (side_out.slot),
+      .i_pass    (pass),
+      .i_room    (emit_room),
+      .o_read    (fc_read),
+      .o_bank    (fc_bank),
+      .o_addr    (fc_addr),
+      .o_word    (fc_word),
+      .o_done    (fc_done),
+      .o_hold    (fc_hold),
+      .o_position(emit_position),
+      .o_idle    (fc_idle)
+  );
+
   // OUTPUT WORDS
-  side_t                                   side_out;
   logic         [        1:0][ENTRY_W-1:0] entry;
   logic         [COUNT_W-1:0]              queue_count;
   logic                                    word_valid;
   logic                                    word_ready;
   bz_ppu_word_t                            word;
 
-  assign side_out = side_r[LANE_STAGES-1];
   assign entry = lane_y;
 
   bz_ppu_pack #(
-      .ARRAY_COLS (ARRAY_COLS),
       .QUEUE_DEPTH(WRITE_DEPTH)
   ) u_pack (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .i_flush   (i_flush),
-      .i_valid   (side_out.valid & side_out.in_range),
-      .i_col     (side_out.col),
-      .i_group   (side_out.group),
-      .i_pos     (side_out.pos),
-      .i_half    (side_out.half),
-      .i_complete(side_out.complete),
-      .i_addr    (side_out.addr),
-      .i_res_addr(side_out.res_addr),
-      .i_zero    (side_out.zero),
-      .i_slot    (side_out.slot),
-      .i_residual(side_out.residual),
-      .i_last    (side_out.last),
-      .i_entry   (entry),
-      .o_valid   (word_valid),
-      .i_ready   (word_ready),
-      .o_word    (word),
-      .o_pop     (write_pop),
-      .o_count   (queue_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_flush     (i_flush),
+      .i_valid     (side_out.valid & side_out.in_range),
+      .i_fc        (side_out.fc),
+      .i_bank      (side_out.bank),
+      .i_stage_addr(side_out.stage_addr),
+      .i_rotate    (side_out.rotate),
+      .i_entry     (side_out.entry),
+      .i_complete  (side_out.complete),
+      .i_addr      (side_out.addr),
+      .i_res_addr  (side_out.res_addr),
+      .i_zero      (side_out.zero),
+      .i_slot      (side_out.slot),
+      .i_residual  (side_out.residual),
+      .i_last      (side_out.last),
+      .i_entry_data(entry),
+      .i_fc_read   (fc_read),
+      .i_fc_bank   (fc_bank),
+      .i_fc_addr   (fc_addr),
+      .i_fc_word   (fc_word),
+      .o_valid     (word_valid),
+      .i_ready     (word_ready),
+      .o_word      (word),
+      .o_pop       (write_pop),
+      .o_count     (queue_count)
   );
 
   // RESIDUAL AND CLAMP
@@ -558,8 +407,8 @@ module bz_ppu
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      clamp_lo[k] = cmd_r[k].clamp_lo;
-      clamp_hi[k] = cmd_r[k].clamp_hi;
+      clamp_lo[k] = pass[k].clamp_lo;
+      clamp_hi[k] = pass[k].clamp_hi;
     end
   end
 
@@ -601,7 +450,7 @@ module bz_ppu
       .i_cmd_valid  (pool_take),
       .o_cmd_ready  (pool_ready),
       .i_cmd        (i_cmd.pool),
-      .i_passes_open(2'(slot_valid_r[0]) + 2'(slot_valid_r[1])),
+      .i_passes_open(2'(slot_valid[0]) + 2'(slot_valid[1])),
       .i_pass_done  (o_done),
       .o_rd_valid   (pool_rd_valid),
       .i_rd_ready   (pool_rd_ready),
@@ -663,7 +512,7 @@ module bz_ppu
   assign elem_wr_ready      = i_glb_wr_ready;
   assign pool_wr_ready      = i_glb_wr_ready && !elem_wr_valid;
 
-  assign o_idle             = slot_valid_r == '0 && param_idle && finish_idle && pool_idle;
+  assign o_idle             = slot_valid == '0 && param_idle && finish_idle && pool_idle && fc_idle;
 
   // ASSERTIONS
   if (PPU_LANES < ELEMENT_LANES) begin : gen_lanes_check
@@ -671,41 +520,22 @@ module bz_ppu
   end
 
 `ifndef SYNTHESIS
-  a_psum_for_used_column :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      accept |-> 32'(psum.col) < ARRAY_COLS && cols_used[col] && !col_done_r[col]);
-
-  a_sums_after_parameters :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      accept |-> slot_valid_r[sum_slot_r] && slot_loaded_r[sum_slot_r] &&
-      !slot_summed_r[sum_slot_r]);
-
   a_reserved_covers_queue :
-  assert property (@(posedge clk) disable iff (!clear_n) queue_count <= reserved_r);
+  assert property (@(posedge clk) disable iff (!clear_n) queue_count <= reserved);
 
   a_lanes_aligned :
   assert property (@(posedge clk) disable iff (!clear_n)
       lane_valid == {{LANES{side_out.valid[1] && side_out.in_range[1]}},
                      {LANES{side_out.valid[0] && side_out.in_range[0]}}});
 
-  a_marker_credit_kept :
-  assert property (@(posedge clk) disable iff (!clear_n) unused_marker |-> reserved_r != '0);
-
-  for (genvar c = 0; c < 2; c++) begin : gen_range_check
-    a_in_range_below_m4 :
+  // Columns of an FC pass run nearly in step. A column may lead the
+  // emitter by fewer positions than the staging holds.
+  for (genvar c = 0; c < 2; c++) begin : gen_lead_check
+    a_fc_lead_within_staging :
     assert property (@(posedge clk) disable iff (!clear_n)
-        s1_valid_r && (c == 0 || s1_pair_r) |->
-        s1_in_range_r[c] == (DIM_W'({out_group[c], 2'b00}) < cmd_r[s1_slot_r].m));
+        s1_valid && s1_fc && (c == 0 || s1_pair) |->
+        32'(s1_position[c] - emit_position) < FC_POSITIONS);
   end
-
-  a_done_frees_valid_slot :
-  assert property (@(posedge clk) disable iff (!clear_n) o_done |-> slot_valid_r[free_slot_r]);
-
-  a_command_shape :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      cmd_take |-> i_cmd.pass.cols != '0 && i_cmd.pass.cols <= COL_CNT_W'(ARRAY_COLS) &&
-      i_cmd.pass.p4 != '0 && i_cmd.pass.p4 <= P4_W'(MAX_P4) && i_cmd.pass.f != '0 &&
-      i_cmd.pass.rows != '0);
 
   logic [GLB_RD_LATENCY-1:0] reads_in_flight_r;
 

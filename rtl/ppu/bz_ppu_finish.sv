@@ -107,47 +107,74 @@ module bz_ppu_finish
   assign head_ready = res_valid_r[read_ptr_r] || (returned && tag_r[GLB_RD_LATENCY-1] == read_ptr_r);
   assign head_res = res_valid_r[read_ptr_r] ? res_r[read_ptr_r] : i_rd_rdata;
 
-  // OUTPUT STAGE
+  // RESIDUAL STAGE
+  // The saturating add and the clamp take a register stage each, because
+  // the residual word arrives straight from the GLB return path.
+  typedef struct packed {
+    logic                                write;
+    logic                                last;
+    logic                                slot;
+    logic [LANES-1:0]                    zero;
+    logic                                zero_fill;
+    logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;
+    glb_addr_t                           addr;
+  } side_t;
+
+  logic              mid_valid_r;
+  side_t             mid_r;
+  glb_word_t         mid_data_r;
+  logic              mid_load;
+  glb_word_t         sum;
+  logic signed [8:0] total;
+
+  always_comb begin
+    for (int b = 0; b < GLB_WORD_BYTES; b++) begin
+      total = 9'($signed(head.data[b*8+:8]));
+      if (head.residual) begin
+        total = total + 9'($signed(head_res[b*8+:8]));
+      end
+      if (total > INT8_MAX) begin
+        sum[b*8+:8] = 8'(INT8_MAX);
+      end else if (total < INT8_MIN) begin
+        sum[b*8+:8] = 8'(INT8_MIN);
+      end else begin
+        sum[b*8+:8] = total[7:0];
+      end
+    end
+  end
+
+  // CLAMP STAGE
   logic              out_valid_r;
   logic              out_write_r;
   logic              out_last_r;
   glb_addr_t         out_addr_r;
   glb_word_t         out_data_r;
   logic              out_taken;
-  logic              load;
+  logic              done_r;
   glb_word_t         finished;
-  logic signed [8:0] total;
   logic signed [7:0] bounded;
   logic signed [7:0] low;
   logic signed [7:0] high;
+  logic              masked;
 
-  assign out_taken = !out_write_r || i_wr_ready;
-  assign pop       = head_valid && head_ready && (!out_valid_r || out_taken);
-  assign load      = pop;
+  assign out_taken = !out_valid_r || !out_write_r || i_wr_ready;
+  assign mid_load  = mid_valid_r && out_taken;
+  assign pop       = head_valid && head_ready && (!mid_valid_r || mid_load);
 
   always_comb begin
-    low  = $signed(i_clamp_lo[head.slot]);
-    high = $signed(i_clamp_hi[head.slot]);
+    low  = $signed(i_clamp_lo[mid_r.slot]);
+    high = $signed(i_clamp_hi[mid_r.slot]);
     for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
       for (int l = 0; l < LANES; l++) begin
-        total = 9'($signed(head.data[(e*LANES+l)*8+:8]));
-        if (head.residual) begin
-          total = total + 9'($signed(head_res[(e*LANES+l)*8+:8]));
-        end
-        if (total > INT8_MAX) begin
-          bounded = 8'(INT8_MAX);
-        end else if (total < INT8_MIN) begin
-          bounded = 8'(INT8_MIN);
-        end else begin
-          bounded = total[7:0];
-        end
+        bounded = $signed(mid_data_r[(e*LANES+l)*8+:8]);
         if (bounded < low) begin
           bounded = low;
         end
         if (bounded > high) begin
           bounded = high;
         end
-        if (head.zero[l] || POS_W'(e) > head.fill) begin
+        masked = mid_r.zero[l] && (!mid_r.zero_fill || POS_W'(e) == mid_r.fill);
+        if (masked || POS_W'(e) > mid_r.fill) begin
           bounded = '0;
         end
         finished[(e*LANES+l)*8+:8] = bounded;
@@ -157,28 +184,50 @@ module bz_ppu_finish
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
+      mid_valid_r <= 1'b0;
       out_valid_r <= 1'b0;
-    end else if (load) begin
-      out_valid_r <= 1'b1;
-    end else if (out_taken) begin
-      out_valid_r <= 1'b0;
+      done_r      <= 1'b0;
+    end else begin
+      if (pop) begin
+        mid_valid_r <= 1'b1;
+      end else if (mid_load) begin
+        mid_valid_r <= 1'b0;
+      end
+      if (mid_load) begin
+        out_valid_r <= 1'b1;
+      end else if (out_taken) begin
+        out_valid_r <= 1'b0;
+      end
+      done_r <= out_valid_r && out_last_r && (!out_write_r || i_wr_ready);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      out_write_r <= head.write;
-      out_last_r  <= head.last;
-      out_addr_r  <= head.addr;
+    if (pop) begin
+      mid_r.write     <= head.write;
+      mid_r.last      <= head.last;
+      mid_r.slot      <= head.slot;
+      mid_r.zero      <= head.zero;
+      mid_r.zero_fill <= head.zero_fill;
+      mid_r.fill      <= head.fill;
+      mid_r.addr      <= head.addr;
+      mid_data_r      <= sum;
+    end
+    if (mid_load) begin
+      out_write_r <= mid_r.write;
+      out_last_r  <= mid_r.last;
+      out_addr_r  <= mid_r.addr;
       out_data_r  <= finished;
     end
   end
 
+  // The done pulse follows the last write by a cycle, so the GLB ready does
+  // not reach the sequencer through this unit.
   assign o_wr_valid = out_valid_r && out_write_r;
   assign o_wr_addr  = out_addr_r;
   assign o_wr_data  = out_data_r;
-  assign o_done     = out_valid_r && out_taken && out_last_r;
-  assign o_idle     = !out_valid_r && count_r == '0 && pending_r == '0;
+  assign o_done     = done_r;
+  assign o_idle     = !out_valid_r && !mid_valid_r && count_r == '0 && pending_r == '0;
 
   // ASSERTIONS
   if ((1 << PTR_W) != HOLD_DEPTH) begin : gen_depth_check
@@ -207,6 +256,11 @@ module bz_ppu_finish
   a_marker_is_last :
   assert property (@(posedge clk) disable iff (!clear_n)
       out_valid_r && !out_write_r |-> out_last_r);
+
+  a_done_after_last :
+  assert property (@(posedge clk) disable iff (!clear_n) done_r |-> $past(
+      out_valid_r && out_last_r
+  ));
 `endif
 
 endmodule

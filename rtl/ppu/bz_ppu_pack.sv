@@ -3,10 +3,9 @@ module bz_ppu_pack
   import bz_pkg::*;
   import bz_ppu_pkg::*;
 #(
-    parameter int ARRAY_COLS = MAX_COLS,
     parameter int QUEUE_DEPTH = 8,
-    localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1,
     localparam int Q_W = $clog2(MAX_P4),
+    localparam int STAGE_ADDR_W = 6,
     localparam int POS_W = $clog2(ENTRIES_PER_WORD),
     localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -14,10 +13,11 @@ module bz_ppu_pack
     input logic rst_n,
     input logic i_flush,
     input logic [1:0] i_valid,  // chain word 0, chain word 1, output group below M4
-    input logic [COL_W-1:0] i_col,
-    input logic [1:0][Q_W-1:0] i_group,
-    input logic [1:0][POS_W-1:0] i_pos,  // pixel within the output word
-    input logic [1:0] i_half,  // parity of the output word in the row
+    input logic i_fc,
+    input logic [1:0] i_bank,
+    input logic [1:0][STAGE_ADDR_W-1:0] i_stage_addr,
+    input logic [1:0][Q_W-1:0] i_rotate,  // macro of entry 0
+    input logic [1:0][POS_W-1:0] i_entry,  // entry of the chain word in its output word
     input logic [1:0] i_complete,  // last pixel of the word or the row
     input logic [1:0][GLB_ADDR_W-1:0] i_addr,
     input logic [1:0][GLB_ADDR_W-1:0] i_res_addr,
@@ -25,7 +25,11 @@ module bz_ppu_pack
     input logic i_slot,
     input logic i_residual,
     input logic i_last,  // last chain word of the command
-    input logic [1:0][ENTRY_W-1:0] i_entry,
+    input logic [1:0][ENTRY_W-1:0] i_entry_data,
+    input logic i_fc_read,  // FC emitter reads a whole staged word
+    input logic i_fc_bank,
+    input logic [STAGE_ADDR_W-1:0] i_fc_addr,
+    input bz_ppu_word_t i_fc_word,  // every field but the data
     output logic o_valid,
     input logic i_ready,
     output bz_ppu_word_t o_word,
@@ -34,24 +38,24 @@ module bz_ppu_pack
 );
 
   // STAGING
-  // The GLB macros have no write mask, so each (column, group) collects its
-  // eight entries here and leaves as one whole word. Group parity picks one
-  // of two banks, so the chain words of one psum word, which have
-  // consecutive groups unless p4 is odd, use different banks. The macro of
-  // an entry is rotated by the group, which keeps the groups p4 - 1 and 0 of
-  // p4 = 3 in different macros of their shared bank. Each (column, group)
-  // has two buffers, for even and odd words of its row, so a finished word
-  // is read while the next one starts.
+  // The GLB macros have no write mask, so each output word collects its
+  // eight entries here and leaves as one whole word. A convolution word is
+  // staged per (column, group), in the bank of the group's parity, so the
+  // chain words of one psum word, which have consecutive groups unless p4 is
+  // odd, use different banks. The macro of an entry is rotated by the group,
+  // which keeps the groups p4 - 1 and 0 of p4 = 3 in different macros of
+  // their shared bank. Each (column, group) has two buffers, for even and
+  // odd words of its row, so a finished word is read while the next one
+  // starts. An FC word is staged per position, in the bank of the position's
+  // parity, and leaves through the emitter's read.
   localparam int RF_W = 64;
-  localparam int RF_ADDR_W = 6;
+  localparam int RF_ADDR_W = STAGE_ADDR_W;
   localparam int MACROS = ENTRIES_PER_WORD / 2;
   localparam int MACRO_W = $clog2(MACROS);
 
   logic                                     chained;
   logic [1:0]                               stores;  // entry is kept for a later pixel
   logic [1:0]                               reads;  // finished word has entries in the macros
-  logic [1:0]                               bank;
-  logic [1:0][RF_ADDR_W-1:0]                stage_addr;
   logic [1:0][  MACRO_W-1:0]                macro;
   logic [1:0][   MACROS-1:0]                bank_wen;
   logic [1:0][   MACROS-1:0][RF_ADDR_W-1:0] bank_waddr;
@@ -64,14 +68,13 @@ module bz_ppu_pack
   // The second chain word can close a word whose earlier pixel came with the
   // first chain word in the same cycle. Entries of a word that finishes in
   // this cycle are not stored but forwarded.
-  assign chained = i_valid[0] && !i_complete[0] && i_group[1] == i_group[0];
+  assign chained = !i_fc && i_valid == 2'b11 && !i_complete[0] && i_bank[1] == i_bank[0] &&
+      i_stage_addr[1] == i_stage_addr[0];
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      bank[c]       = i_group[c][0];
-      stage_addr[c] = RF_ADDR_W'({i_col, i_group[c][Q_W-1:1], i_half[c]});
-      macro[c]      = MACRO_W'(i_pos[c][POS_W-1:1]) + MACRO_W'(i_group[c]);
-      reads[c]      = i_valid[c] && i_complete[c] && i_pos[c] != '0;
+      macro[c] = MACRO_W'(i_entry[c][POS_W-1:1]) + MACRO_W'(i_rotate[c]);
+      reads[c] = i_valid[c] && i_complete[c] && i_entry[c] != '0;
     end
     stores[0]  = i_valid[0] && !i_complete[0] && !(chained && i_complete[1]);
     stores[1]  = i_valid[1] && !i_complete[1];
@@ -82,10 +85,10 @@ module bz_ppu_pack
     bank_wmask = '0;
     for (int c = 0; c < 2; c++) begin
       if (stores[c]) begin
-        bank_wen[bank[c]][macro[c]]                                 = 1'b1;
-        bank_waddr[bank[c]][macro[c]]                               = stage_addr[c];
-        bank_wdata[bank[c]][macro[c]][i_pos[c][0]*ENTRY_W+:ENTRY_W] = i_entry[c];
-        bank_wmask[bank[c]][macro[c]][i_pos[c][0]*ENTRY_W+:ENTRY_W] = '1;
+        bank_wen[i_bank[c]][macro[c]]                                   = 1'b1;
+        bank_waddr[i_bank[c]][macro[c]]                                 = i_stage_addr[c];
+        bank_wdata[i_bank[c]][macro[c]][i_entry[c][0]*ENTRY_W+:ENTRY_W] = i_entry_data[c];
+        bank_wmask[i_bank[c]][macro[c]][i_entry[c][0]*ENTRY_W+:ENTRY_W] = '1;
       end
     end
 
@@ -93,9 +96,13 @@ module bz_ppu_pack
     bank_raddr = '0;
     for (int c = 0; c < 2; c++) begin
       if (reads[c]) begin
-        bank_ren[bank[c]]   = 1'b1;
-        bank_raddr[bank[c]] = stage_addr[c];
+        bank_ren[i_bank[c]]   = 1'b1;
+        bank_raddr[i_bank[c]] = i_stage_addr[c];
       end
+    end
+    if (i_fc_read) begin
+      bank_ren[i_fc_bank]   = 1'b1;
+      bank_raddr[i_fc_bank] = i_fc_addr;
     end
   end
 
@@ -118,33 +125,39 @@ module bz_ppu_pack
   // FINISHED WORDS
   // The macros return the stored entries a cycle later, where they meet the
   // entries that arrived with the finishing chain word.
-  logic [        1:0]                                    done_r;
-  logic [        1:0]                                    read_r;
-  logic [        1:0]                                    bank_r;
-  logic [        1:0][             Q_W-1:0]              rotate_r;
-  logic [        1:0][           POS_W-1:0]              pos_r;
-  logic [        1:0][         ENTRY_W-1:0]              entry_r;
-  logic                                                  chained_r;
-  logic [ENTRY_W-1:0]                                    chained_entry_r;
-  logic [        1:0][ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] finished;
+  logic [                 1:0]                                    done_r;
+  logic [                 1:0]                                    read_r;
+  logic [                 1:0]                                    bank_r;
+  logic [                 1:0][             Q_W-1:0]              rotate_r;
+  logic [                 1:0][           POS_W-1:0]              pos_r;
+  logic [                 1:0][         ENTRY_W-1:0]              entry_r;
+  logic                                                           chained_r;
+  logic [         ENTRY_W-1:0]                                    chained_entry_r;
+  logic                                                           fc_read_r;
+  logic                                                           fc_bank_r;
+  logic [                 1:0][ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] finished;
+  logic [ENTRIES_PER_WORD-1:0][         ENTRY_W-1:0]              fc_finished;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
-      done_r <= '0;
+      done_r    <= '0;
+      fc_read_r <= 1'b0;
     end else begin
-      done_r <= i_valid & i_complete;
+      done_r    <= i_valid & i_complete;
+      fc_read_r <= i_fc_read;
     end
   end
 
   always_ff @(posedge clk) begin
     read_r          <= reads;
-    bank_r          <= bank;
+    bank_r          <= i_bank;
     chained_r       <= chained;
-    chained_entry_r <= i_entry[0];
+    chained_entry_r <= i_entry_data[0];
+    fc_bank_r       <= i_fc_bank;
     for (int c = 0; c < 2; c++) begin
-      rotate_r[c] <= i_group[c];
-      pos_r[c]    <= i_pos[c];
-      entry_r[c]  <= i_entry[c];
+      rotate_r[c] <= i_rotate[c];
+      pos_r[c]    <= i_entry[c];
+      entry_r[c]  <= i_entry_data[c];
     end
   end
 
@@ -163,17 +176,22 @@ module bz_ppu_pack
         end
       end
     end
+    for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+      fc_finished[e] = bank_rdata[fc_bank_r][e/2][(e%2)*ENTRY_W+:ENTRY_W];
+    end
   end
 
   // WRITE QUEUE
   // Two words can finish in one cycle and one leaves, so the queue takes two
   // pushes. The caller reserves room before it accepts the sums. When the
   // last chain word of a command writes nothing, a done marker is queued in
-  // its place, so o_done still follows the command's last write.
+  // its place, so o_done still follows the command's last write. An FC word
+  // takes the first push.
   logic         [1:0] push;
   logic               marker_r;
   bz_ppu_word_t [1:0] pushed;
   bz_ppu_word_t [1:0] pushed_r;  // every field but the data
+  bz_ppu_word_t       fc_word_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
@@ -185,26 +203,32 @@ module bz_ppu_pack
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      pushed_r[c].write    <= 1'b1;
-      pushed_r[c].last     <= i_last;
-      pushed_r[c].slot     <= i_slot;
-      pushed_r[c].residual <= i_residual;
-      pushed_r[c].zero     <= i_zero[c];
-      pushed_r[c].fill     <= i_pos[c];
-      pushed_r[c].addr     <= i_addr[c];
-      pushed_r[c].res_addr <= i_res_addr[c];
-      pushed_r[c].data     <= '0;
+      pushed_r[c].write     <= 1'b1;
+      pushed_r[c].last      <= i_last;
+      pushed_r[c].slot      <= i_slot;
+      pushed_r[c].residual  <= i_residual;
+      pushed_r[c].zero      <= i_zero[c];
+      pushed_r[c].zero_fill <= 1'b0;
+      pushed_r[c].fill      <= i_entry[c];
+      pushed_r[c].addr      <= i_addr[c];
+      pushed_r[c].res_addr  <= i_res_addr[c];
+      pushed_r[c].data      <= '0;
     end
     pushed_r[0].write <= i_valid[0] && i_complete[0];
     pushed_r[0].last  <= i_last && !(i_valid[1] && i_complete[1]);
+    fc_word_r         <= i_fc_word;
   end
 
-  assign push = done_r;
+  assign push = {done_r[1], done_r[0] || marker_r || fc_read_r};
 
   always_comb begin
     pushed = pushed_r;
     for (int c = 0; c < 2; c++) begin
       pushed[c].data = finished[c];
+    end
+    if (fc_read_r) begin
+      pushed[0]      = fc_word_r;
+      pushed[0].data = fc_finished;
     end
   end
 
@@ -214,7 +238,7 @@ module bz_ppu_pack
       .clk    (clk),
       .rst_n  (rst_n),
       .i_flush(i_flush),
-      .i_push ({push[1], push[0] || marker_r}),
+      .i_push (push),
       .i_word (pushed),
       .o_valid(o_valid),
       .i_ready(i_ready),
@@ -227,12 +251,20 @@ module bz_ppu_pack
 `ifndef SYNTHESIS
   a_store_ports_free :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)
-      stores == 2'b11 && bank[0] == bank[1] |-> macro[0] != macro[1] ||
-      (stage_addr[0] == stage_addr[1] && i_pos[0][0] != i_pos[1][0]));
+      stores == 2'b11 && i_bank[0] == i_bank[1] |-> macro[0] != macro[1] ||
+      (i_stage_addr[0] == i_stage_addr[1] && i_entry[0][0] != i_entry[1][0]));
 
   a_read_banks_differ :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)
-      reads == 2'b11 |-> bank[0] != bank[1]);
+      reads == 2'b11 |-> i_bank[0] != i_bank[1]);
+
+  a_fc_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush)
+      i_fc_read |-> reads == '0 && !i_last && (i_valid & i_complete) == '0 && !marker_r);
+
+  a_fc_push_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush)
+      fc_read_r |-> done_r == '0 && !marker_r);
 
   a_marker_is_last :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush) o_valid && !o_word.write |-> o_word.last);

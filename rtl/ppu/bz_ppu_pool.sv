@@ -47,7 +47,7 @@ module bz_ppu_pool
   logic               finish;
   logic         [1:0] passes_left;
 
-  assign o_cmd_ready = !pending_valid_r && clear_n;
+  assign o_cmd_ready = !pending_valid_r;
   assign passes_left = pending_wait_r - 2'(i_pass_done);
   assign start = pending_valid_r && pending_wait_r == '0 && !active_r;
 
@@ -334,8 +334,20 @@ module bz_ppu_pool
       .o_done           (finish)
   );
 
-  assign o_done = finish;
-  assign o_idle = !pending_valid_r && !active_r;
+  // The done pulse follows the last pooled write by a cycle, so the GLB
+  // ready does not reach the sequencer through this unit.
+  logic done_r;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= finish;
+    end
+  end
+
+  assign o_done = done_r;
+  assign o_idle = !pending_valid_r && !active_r && !done_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
