@@ -36,8 +36,7 @@ module bz_ppu_pool_window
   localparam int SUM_W = 12;  // sum of up to nine INT8 elements
   localparam int SLOTS = 4;
   localparam int SLOT_COLS = SLOTS * ENTRIES_PER_WORD;
-  localparam int RECIP_SHIFT = 13;
-  localparam int RECIP_W = RECIP_SHIFT + 1;
+  localparam int REM_W = 4;  // remainder of a division by up to 9
   localparam int MAG_W = SUM_W - 1;
 
   logic clear_n;
@@ -185,8 +184,9 @@ module bz_ppu_pool_window
   end
 
   // OUTPUT PIPELINE
-  // Stage 1 holds the window results, stage 2 the reciprocal products,
-  // stage 3 the rounded quotients, and the last stage drives the write port.
+  // Stage 1 holds the window results, stage 2 the first division step of
+  // the average, stage 3 the rounded quotients, and the last stage drives
+  // the write port.
   // Every stage moves only when the write stage can move.
   logic                                                     s1_valid_r;
   logic                                                     s1_last_r;
@@ -219,35 +219,66 @@ module bz_ppu_pool_window
     end
   end
 
-  // Average: the magnitude times a reciprocal of the count gives the exact
-  // floor quotient for every magnitude up to 9 * 128.
-  function automatic logic [RECIP_W-1:0] reciprocal(logic [3:0] count);
-    unique case (count)
-      4'd1: return RECIP_W'(8192);
-      4'd2: return RECIP_W'(4096);
-      4'd3: return RECIP_W'(2731);
-      4'd4: return RECIP_W'(2048);
-      4'd6: return RECIP_W'(1366);
-      default: return RECIP_W'(911);
-    endcase
+  // Average: the counts are 1, 2, 3, 4, 6 and 9, so the quotient takes at
+  // most a shift and two divisions by three, each a chain of 2-bit
+  // remainders. Stage 2 takes the first step and stage 3 the second one,
+  // which only a count of 9 needs.
+  function automatic logic [MAG_W+1:0] divide_by_three(logic [MAG_W-1:0] value);
+    logic [MAG_W-1:0] quotient;
+    logic [      2:0] partial;
+    logic [      1:0] remainder;
+    remainder = '0;
+    for (int b = MAG_W - 1; b >= 0; b--) begin
+      partial = {remainder, value[b]};
+      quotient[b] = partial >= 3'd3;
+      remainder = quotient[b] ? 2'(partial - 3'd3) : partial[1:0];
+    end
+    return {quotient, remainder};
   endfunction
 
-  logic                                                           s2_valid_r;
-  logic                                                           s2_last_r;
-  glb_addr_t                                                      s2_addr_r;
-  logic                                                           s2_avg_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+RECIP_W-1:0] s2_product_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][        MAG_W-1:0] s2_mag_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0]                    s2_negative_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][              7:0] s2_max_r;
-  logic      [ENTRIES_PER_WORD-1:0][      3:0]                    s2_count_r;
-  logic      [ENTRIES_PER_WORD-1:0]                               s2_valid_entry_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][        MAG_W-1:0] magnitude;
+  logic                                                   s2_valid_r;
+  logic                                                   s2_last_r;
+  glb_addr_t                                              s2_addr_r;
+  logic                                                   s2_avg_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] s2_part_r;  // quotient so far
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][REM_W-1:0] s2_rem_r;  // remainder so far
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0]            s2_negative_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][      7:0] s2_max_r;
+  logic      [ENTRIES_PER_WORD-1:0][      3:0]            s2_count_r;
+  logic      [ENTRIES_PER_WORD-1:0]                       s2_valid_entry_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] magnitude;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] part;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][REM_W-1:0] rem;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+1:0] third;
 
   always_comb begin
     for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
       for (int l = 0; l < LANES; l++) begin
         magnitude[k][l] = s1_sum_r[k][l][SUM_W-1] ? MAG_W'(-s1_sum_r[k][l]) : MAG_W'(s1_sum_r[k][l]);
+        third[k][l] =
+            divide_by_three(s1_count_r[k] == 4'd6 ? magnitude[k][l] >> 1 : magnitude[k][l]);
+        unique case (s1_count_r[k])
+          4'd2: begin
+            part[k][l] = magnitude[k][l] >> 1;
+            rem[k][l]  = REM_W'(magnitude[k][l][0]);
+          end
+          4'd3, 4'd9: begin
+            part[k][l] = third[k][l][MAG_W+1:2];
+            rem[k][l]  = REM_W'(third[k][l][1:0]);
+          end
+          4'd4: begin
+            part[k][l] = magnitude[k][l] >> 2;
+            rem[k][l]  = REM_W'(magnitude[k][l][1:0]);
+          end
+          4'd6: begin
+            part[k][l] = third[k][l][MAG_W+1:2];
+            rem[k][l]  = REM_W'({third[k][l][1:0], magnitude[k][l][0]});
+          end
+          default: begin
+            part[k][l] = magnitude[k][l];
+            rem[k][l]  = '0;
+          end
+        endcase
       end
     end
   end
@@ -270,11 +301,9 @@ module bz_ppu_pool_window
       s2_valid_entry_r <= s1_valid_entry_r;
       for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
         for (int l = 0; l < LANES; l++) begin
-          s2_mag_r[k][l] <= magnitude[k][l];
+          s2_part_r[k][l]     <= part[k][l];
+          s2_rem_r[k][l]      <= rem[k][l];
           s2_negative_r[k][l] <= s1_sum_r[k][l][SUM_W-1];
-          s2_product_r[k][l] <= (MAG_W + RECIP_W)'(magnitude[k][l]) * (MAG_W + RECIP_W)'(reciprocal(
-              s1_count_r[k]
-          ));
         end
       end
     end
@@ -285,20 +314,27 @@ module bz_ppu_pool_window
   logic                                                   s3_last_r;
   glb_addr_t                                              s3_addr_r;
   glb_word_t                                              s3_data_r;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+1:0] ninth;
   logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] quotient;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+3:0] twice_remainder;
+  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][  REM_W:0] twice_remainder;
   logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] rounded;
   glb_word_t                                              pooled;
 
   always_comb begin
     for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
       for (int l = 0; l < LANES; l++) begin
-        quotient[k][l] = MAG_W'(s2_product_r[k][l] >> RECIP_SHIFT);
-        twice_remainder[k][l] = ((MAG_W + 4)'(s2_mag_r[k][l]) -
-            (MAG_W + 4)'(quotient[k][l]) * (MAG_W + 4)'(s2_count_r[k])) << 1;
+        ninth[k][l] = divide_by_three(s2_part_r[k][l]);
+        quotient[k][l] = s2_part_r[k][l];
+        twice_remainder[k][l] = {s2_rem_r[k][l], 1'b0};
+        if (s2_count_r[k] == 4'd9) begin
+          quotient[k][l] = ninth[k][l][MAG_W+1:2];
+          twice_remainder[k][l] = {
+            REM_W'({ninth[k][l][1:0], 1'b0}) + REM_W'(ninth[k][l][1:0]) + s2_rem_r[k][l], 1'b0
+          };
+        end
         rounded[k][l] = quotient[k][l];
-        if (twice_remainder[k][l] > (MAG_W + 4)'(s2_count_r[k]) ||
-            (twice_remainder[k][l] == (MAG_W + 4)'(s2_count_r[k]) && quotient[k][l][0])) begin
+        if (twice_remainder[k][l] > (REM_W + 1)'(s2_count_r[k]) ||
+            (twice_remainder[k][l] == (REM_W + 1)'(s2_count_r[k]) && quotient[k][l][0])) begin
           rounded[k][l] = quotient[k][l] + 1'b1;
         end
         if (!s2_valid_entry_r[k]) begin
