@@ -2,7 +2,8 @@
 `include "bz_tb_util.svh"
 
 module tb_bz_ppu #(
-    parameter int ARRAY_COLS = 16
+    parameter int ARRAY_COLS = 16,
+    parameter int PPU_LANES  = 32
 );
 
   import bz_pkg::*;
@@ -10,7 +11,6 @@ module tb_bz_ppu #(
   import bz_noc_pkg::*;
   import bz_ppu_pkg::*;
 
-  localparam int PPU_LANES = 8;
   localparam int GLB_WORDS = 1 << GLB_ADDR_W;
   localparam int OUT_AREA = 1024;  // tile buffers at 0, 1024, 2048 and 3072
   localparam int OUT_AREAS = 4;

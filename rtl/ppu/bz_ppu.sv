@@ -443,7 +443,9 @@ module bz_ppu
   glb_word_t pool_wr_data;
   logic      pool_idle;
 
-  bz_ppu_pool u_pool (
+  bz_ppu_pool #(
+      .PPU_LANES(PPU_LANES)
+  ) u_pool (
       .clk          (clk),
       .rst_n        (rst_n),
       .i_flush      (i_flush),

@@ -2,7 +2,9 @@
 module bz_ppu_pool
   import bz_pkg::*;
   import bz_ppu_pkg::*;
-(
+#(
+    parameter int PPU_LANES = MAX_PPU_LANES
+) (
     input  logic               clk,
     input  logic               rst_n,
     input  logic               i_flush,
@@ -306,7 +308,9 @@ module bz_ppu_pool
   assign vhead_valid = vfifo_count_r != '0;
 
   // WINDOW AND WRITE STAGES
-  bz_ppu_pool_window u_window (
+  bz_ppu_pool_window #(
+      .PPU_LANES(PPU_LANES)
+  ) u_window (
       .clk              (clk),
       .rst_n            (rst_n),
       .i_flush          (i_flush),

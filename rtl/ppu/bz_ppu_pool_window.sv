@@ -2,7 +2,9 @@
 module bz_ppu_pool_window
   import bz_pkg::*;
   import bz_ppu_pkg::*;
-(
+#(
+    parameter int PPU_LANES = MAX_PPU_LANES
+) (
     input logic clk,
     input logic rst_n,
     input logic i_flush,
@@ -37,6 +39,10 @@ module bz_ppu_pool_window
   localparam int SLOTS = 4;
   localparam int SLOT_COLS = SLOTS * ENTRIES_PER_WORD;
   localparam int REM_W = 4;  // remainder of a division by up to 9
+  localparam int CHUNK = (PPU_LANES / LANES < ENTRIES_PER_WORD) ? PPU_LANES / LANES :
+      ENTRIES_PER_WORD;  // output entries per cycle
+  localparam int CHUNKS = ENTRIES_PER_WORD / CHUNK;
+  localparam int CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
   localparam int MAG_W = SUM_W - 1;
 
   logic clear_n;
@@ -63,21 +69,36 @@ module bz_ppu_pool_window
   logic [2:0] needed;
   logic fill_pad;
   logic fill;
-  logic produce;
+  logic step;  // one chunk of entries leaves the window stage
+  logic produce;  // the last chunk of an output word leaves
   logic flow;
+  logic [CHUNK_W-1:0] chunk_r;
+  logic last_chunk;
   logic row_done;
   logic [ENTRIES_PER_WORD-1:0] fill_inside;
 
-  assign needed   = i_two ? 3'd4 : 3'd3;
-  assign fill_pad = fill_index_r < 0 || fill_index_r >= $signed({1'b0, i_src_words});
-  assign fill     = producing_r && filled_r < needed && (fill_pad || i_vvalid);
-  assign o_vpop   = fill && !fill_pad;
-  assign produce  = producing_r && filled_r == needed && flow;
-  assign row_done = out_word_r == i_dst_words - 1'b1;
+  assign needed     = i_two ? 3'd4 : 3'd3;
+  assign fill_pad   = fill_index_r < 0 || fill_index_r >= $signed({1'b0, i_src_words});
+  assign fill       = producing_r && filled_r < needed && (fill_pad || i_vvalid);
+  assign o_vpop     = fill && !fill_pad;
+  assign step       = producing_r && filled_r == needed && flow;
+  assign last_chunk = chunk_r == CHUNK_W'(CHUNKS - 1);
+  assign produce    = step && last_chunk;
+  assign row_done   = out_word_r == i_dst_words - 1'b1;
 
   always_comb begin
     for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
       fill_inside[e] = !fill_pad && fill_left_r > (IMG_W + 2)'(e);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      chunk_r <= '0;
+    end else if (i_init || produce) begin
+      chunk_r <= '0;
+    end else if (step) begin
+      chunk_r <= chunk_r + 1'b1;
     end
   end
 
@@ -145,14 +166,15 @@ module bz_ppu_pool_window
   end
 
   // Window of output entry k: slot columns k * stride - pad + 8 to
-  // k * stride - pad + 7 + window.
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][  SUM_W-1:0] win_sum;
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][        7:0] win_max;
-  logic        [ENTRIES_PER_WORD-1:0][      1:0]              win_cols;
-  logic        [ENTRIES_PER_WORD-1:0]                         win_valid;
-  logic        [       SLOT_COLS-1:0][LANES-1:0][VALUE_W-1:0] flat_value;
-  logic        [       SLOT_COLS-1:0]                         flat_inside;
-  int                                                         first_col;
+  // k * stride - pad + 7 + window. A cycle takes the entries of one chunk.
+  logic signed [    CHUNK-1:0][LANES-1:0][  SUM_W-1:0] win_sum;
+  logic signed [    CHUNK-1:0][LANES-1:0][        7:0] win_max;
+  logic        [    CHUNK-1:0][      1:0]              win_cols;
+  logic        [    CHUNK-1:0]                         win_valid;
+  logic        [SLOT_COLS-1:0][LANES-1:0][VALUE_W-1:0] flat_value;
+  logic        [SLOT_COLS-1:0]                         flat_inside;
+  int                                                  entry;
+  int                                                  first_col;
 
   always_comb begin
     for (int r = 0; r < SLOTS; r++) begin
@@ -161,10 +183,11 @@ module bz_ppu_pool_window
         flat_inside[r*ENTRIES_PER_WORD+e] = slot_inside_r[r][e];
       end
     end
-    for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
-      first_col = k * (i_two ? 2 : 1) - (i_pad ? 1 : 0) + ENTRIES_PER_WORD;
+    for (int k = 0; k < CHUNK; k++) begin
+      entry = int'(chunk_r) * CHUNK + k;
+      first_col = entry * (i_two ? 2 : 1) - (i_pad ? 1 : 0) + ENTRIES_PER_WORD;
       win_cols[k] = '0;
-      win_valid[k] = out_left_r > IMG_W'(k);
+      win_valid[k] = out_left_r > IMG_W'(entry);
       for (int l = 0; l < LANES; l++) begin
         win_sum[k][l] = '0;
         win_max[k][l] = -8'sd128;
@@ -188,32 +211,35 @@ module bz_ppu_pool_window
   // the average, stage 3 the rounded quotients, and the last stage drives
   // the write port.
   // Every stage moves only when the write stage can move.
-  logic                                                     s1_valid_r;
-  logic                                                     s1_last_r;
-  glb_addr_t                                                s1_addr_r;
-  logic                                                     s1_avg_r;
-  logic signed [ENTRIES_PER_WORD-1:0][LANES-1:0][SUM_W-1:0] s1_sum_r;
-  logic        [ENTRIES_PER_WORD-1:0][LANES-1:0][      7:0] s1_max_r;
-  logic        [ENTRIES_PER_WORD-1:0][      3:0]            s1_count_r;
-  logic        [ENTRIES_PER_WORD-1:0]                       s1_valid_entry_r;
+  logic                                            s1_valid_r;
+  logic                                            s1_last_r;
+  logic        [CHUNK_W-1:0]                       s1_chunk_r;
+  glb_addr_t                                       s1_addr_r;
+  logic                                            s1_avg_r;
+  logic signed [  CHUNK-1:0][LANES-1:0][SUM_W-1:0] s1_sum_r;
+  logic        [  CHUNK-1:0][LANES-1:0][      7:0] s1_max_r;
+  logic        [  CHUNK-1:0][      3:0]            s1_count_r;
+  logic        [  CHUNK-1:0]                       s1_valid_entry_r;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
       s1_valid_r <= 1'b0;
     end else if (flow) begin
-      s1_valid_r <= produce;
+      s1_valid_r <= step;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (produce) begin
-      s1_last_r <= row_done && pool_row_r == i_dst_rows - 1'b1 && pool_group_r == i_groups - 1'b1;
+    if (step) begin
+      s1_last_r <= last_chunk && row_done && pool_row_r == i_dst_rows - 1'b1 &&
+          pool_group_r == i_groups - 1'b1;
+      s1_chunk_r <= chunk_r;
       s1_addr_r <= out_row_addr_r + GLB_ADDR_W'(out_word_r);
       s1_avg_r <= i_avg;
       s1_sum_r <= win_sum;
       s1_max_r <= win_max;
       s1_valid_entry_r <= win_valid;
-      for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
+      for (int k = 0; k < CHUNK; k++) begin
         s1_count_r[k] <= 4'(win_cols[k]) * 4'(window_rows_r);
       end
     end
@@ -236,23 +262,24 @@ module bz_ppu_pool_window
     return {quotient, remainder};
   endfunction
 
-  logic                                                   s2_valid_r;
-  logic                                                   s2_last_r;
-  glb_addr_t                                              s2_addr_r;
-  logic                                                   s2_avg_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] s2_part_r;  // quotient so far
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][REM_W-1:0] s2_rem_r;  // remainder so far
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0]            s2_negative_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][      7:0] s2_max_r;
-  logic      [ENTRIES_PER_WORD-1:0][      3:0]            s2_count_r;
-  logic      [ENTRIES_PER_WORD-1:0]                       s2_valid_entry_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] magnitude;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] part;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][REM_W-1:0] rem;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+1:0] third;
+  logic                                          s2_valid_r;
+  logic                                          s2_last_r;
+  glb_addr_t                                     s2_addr_r;
+  logic                                          s2_avg_r;
+  logic      [CHUNK_W-1:0]                       s2_chunk_r;
+  logic      [  CHUNK-1:0][LANES-1:0][MAG_W-1:0] s2_part_r;  // quotient so far
+  logic      [  CHUNK-1:0][LANES-1:0][REM_W-1:0] s2_rem_r;  // remainder so far
+  logic      [  CHUNK-1:0][LANES-1:0]            s2_negative_r;
+  logic      [  CHUNK-1:0][LANES-1:0][      7:0] s2_max_r;
+  logic      [  CHUNK-1:0][      3:0]            s2_count_r;
+  logic      [  CHUNK-1:0]                       s2_valid_entry_r;
+  logic      [  CHUNK-1:0][LANES-1:0][MAG_W-1:0] magnitude;
+  logic      [  CHUNK-1:0][LANES-1:0][MAG_W-1:0] part;
+  logic      [  CHUNK-1:0][LANES-1:0][REM_W-1:0] rem;
+  logic      [  CHUNK-1:0][LANES-1:0][MAG_W+1:0] third;
 
   always_comb begin
-    for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
+    for (int k = 0; k < CHUNK; k++) begin
       for (int l = 0; l < LANES; l++) begin
         magnitude[k][l] = s1_sum_r[k][l][SUM_W-1] ? MAG_W'(-s1_sum_r[k][l]) : MAG_W'(s1_sum_r[k][l]);
         third[k][l] =
@@ -296,10 +323,11 @@ module bz_ppu_pool_window
       s2_last_r        <= s1_last_r;
       s2_addr_r        <= s1_addr_r;
       s2_avg_r         <= s1_avg_r;
+      s2_chunk_r       <= s1_chunk_r;
       s2_max_r         <= s1_max_r;
       s2_count_r       <= s1_count_r;
       s2_valid_entry_r <= s1_valid_entry_r;
-      for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
+      for (int k = 0; k < CHUNK; k++) begin
         for (int l = 0; l < LANES; l++) begin
           s2_part_r[k][l]     <= part[k][l];
           s2_rem_r[k][l]      <= rem[k][l];
@@ -310,18 +338,18 @@ module bz_ppu_pool_window
   end
 
   // Round half to even from the remainder, then restore the sign.
-  logic                                                   s3_valid_r;
-  logic                                                   s3_last_r;
-  glb_addr_t                                              s3_addr_r;
-  glb_word_t                                              s3_data_r;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W+1:0] ninth;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] quotient;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][  REM_W:0] twice_remainder;
-  logic      [ENTRIES_PER_WORD-1:0][LANES-1:0][MAG_W-1:0] rounded;
-  glb_word_t                                              pooled;
+  logic                                        s3_valid_r;
+  logic                                        s3_last_r;
+  glb_addr_t                                   s3_addr_r;
+  glb_word_t                                   s3_data_r;
+  logic      [CHUNK-1:0][LANES-1:0][MAG_W+1:0] ninth;
+  logic      [CHUNK-1:0][LANES-1:0][MAG_W-1:0] quotient;
+  logic      [CHUNK-1:0][LANES-1:0][  REM_W:0] twice_remainder;
+  logic      [CHUNK-1:0][LANES-1:0][MAG_W-1:0] rounded;
+  logic      [CHUNK-1:0][LANES-1:0][      7:0] pooled;
 
   always_comb begin
-    for (int k = 0; k < ENTRIES_PER_WORD; k++) begin
+    for (int k = 0; k < CHUNK; k++) begin
       for (int l = 0; l < LANES; l++) begin
         ninth[k][l] = divide_by_three(s2_part_r[k][l]);
         quotient[k][l] = s2_part_r[k][l];
@@ -338,13 +366,13 @@ module bz_ppu_pool_window
           rounded[k][l] = quotient[k][l] + 1'b1;
         end
         if (!s2_valid_entry_r[k]) begin
-          pooled[(k*LANES+l)*8+:8] = '0;
+          pooled[k][l] = '0;
         end else if (!s2_avg_r) begin
-          pooled[(k*LANES+l)*8+:8] = s2_max_r[k][l];
+          pooled[k][l] = s2_max_r[k][l];
         end else if (s2_negative_r[k][l]) begin
-          pooled[(k*LANES+l)*8+:8] = 8'(-rounded[k][l]);
+          pooled[k][l] = 8'(-rounded[k][l]);
         end else begin
-          pooled[(k*LANES+l)*8+:8] = 8'(rounded[k][l]);
+          pooled[k][l] = 8'(rounded[k][l]);
         end
       end
     end
@@ -354,15 +382,20 @@ module bz_ppu_pool_window
     if (!clear_n) begin
       s3_valid_r <= 1'b0;
     end else if (flow) begin
-      s3_valid_r <= s2_valid_r;
+      s3_valid_r <= s2_valid_r && s2_chunk_r == CHUNK_W'(CHUNKS - 1);
     end
   end
 
+  // The word register collects the chunks of one output word.
   always_ff @(posedge clk) begin
     if (flow && s2_valid_r) begin
       s3_last_r <= s2_last_r;
       s3_addr_r <= s2_addr_r;
-      s3_data_r <= pooled;
+      for (int k = 0; k < CHUNK; k++) begin
+        for (int l = 0; l < LANES; l++) begin
+          s3_data_r[((int'(s2_chunk_r)*CHUNK+k)*LANES+l)*8+:8] <= pooled[k][l];
+        end
+      end
     end
   end
 
