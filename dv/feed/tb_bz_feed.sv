@@ -42,6 +42,7 @@ module tb_bz_feed;
   bz_ifmap_word_t  ifmap_word;
   logic            flush;
   logic            idle;
+  logic            filter_pass_read;
 
   bz_feed u_dut (
       .clk               (clk),
@@ -68,6 +69,7 @@ module tb_bz_feed;
       .o_ifmap_valid     (ifmap_valid),
       .i_ifmap_ready     (ifmap_ready),
       .o_ifmap           (ifmap_word),
+      .o_filter_pass_read(filter_pass_read),
       .i_flush           (flush),
       .o_idle            (idle)
   );
@@ -119,6 +121,7 @@ module tb_bz_feed;
         `BZ_CHECK(!glb_flt_valid || (!glb_flt_req.we && glb_flt_req.wdata == '0),
                   "write on the filter read port")
         if (glb_if_valid && glb_if_ready) ifmap_reads++;
+        check_pass_read();
         if_pipe_valid[0]  <= glb_if_valid && glb_if_ready;
         if_pipe_addr[0]   <= glb_if_req.addr;
         flt_pipe_valid[0] <= glb_flt_valid && glb_flt_ready;
@@ -148,6 +151,7 @@ module tb_bz_feed;
   // COMMAND GENERATION
   function automatic bz_filter_cmd_t random_filter_cmd();
     bz_filter_cmd_t cmd;
+    int ring_words;
     cmd = '0;
     for (int j = 0; j < MAX_COLS; j++) begin
       cmd.cfg.mb[j] = MBLK_W'($urandom);
@@ -162,8 +166,24 @@ module tb_bz_feed;
     cmd.mb_lo = MBLK_W'($urandom);
     cmd.addr = GLB_ADDR_W'($urandom);
     cmd.block_stride = glb_size_t'($urandom_range(600, 1));
+
+    // streamed weights, some rings ending at the top of the buffer
+    if ($urandom_range(2) == 0) begin
+      cmd.ring = 1'b1;
+      cmd.ring_slots = RING_SLOTS_W'($urandom_range(8, 3));
+      cmd.ring_base = GLB_ADDR_W'(($urandom_range(3) == 0) ? GLB_MAX_BANKS - int'(cmd.ring_slots) :
+                                  $urandom_range(GLB_MAX_BANKS - int'(cmd.ring_slots))) <<
+          GLB_BANK_ADDR_W;
+      ring_words = int'(cmd.ring_slots) * GLB_BANK_WORDS;
+      cmd.addr = cmd.ring_base + GLB_ADDR_W'(($urandom_range(1) == 0) ? ring_words - $urandom_range(
+                                             40, 1) : $urandom_range(ring_words - 1));
+      cmd.block_stride = glb_size_t'(int'(cmd.rows) * int'(cmd.words));
+    end
     return cmd;
   endfunction
+
+  // A nonzero fc_ce draws only fully connected passes with that ce.
+  int fc_ce;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic bz_ifmap_cmd_t random_ifmap_cmd();
@@ -180,11 +200,11 @@ module tb_bz_feed;
     cmd.cols_hi = random_word();
 
     // convolution with one or woven groups, depthwise, or fully connected
-    kind = $urandom_range(3);
+    kind = (fc_ce != 0) ? 3 : $urandom_range(3);
     cmd.interleaved = kind == 3;
     cmd.pass.mode = (kind == 2) ? PE_MODE_DW : PE_MODE_CONV;
-    cmd.pass.ce = CE_W
-        '((kind == 1) ? 1 << $urandom_range(3, 1) : (kind == 3) ? $urandom_range(MAX_CE, 1) : 1);
+    cmd.pass.ce =
+        CE_W'((kind == 1) ? 1 << $urandom_range(3, 1) : (kind == 3) ? 1 << $urandom_range(3) : 1);
 
     cmd.base = GLB_ADDR_W'($urandom);
     cmd.pitch = IMG_W'($urandom_range(4, 1));
@@ -201,6 +221,18 @@ module tb_bz_feed;
           cmd.h_lo[n] + IMG_W'($urandom_range(5));
     end
     cmd.words = IMG_W'($urandom_range(((kind == 1) ? int'(cmd.pass.ce) : 2) * cmd.pitch + 1, 1));
+
+    // a fully connected row holds the pass's entries of every position
+    if (kind == 3) begin
+      if (fc_ce != 0) begin
+        cmd.pass.ce = CE_W'(fc_ce);
+        cmd.g_hi = cmd.g_lo + GROUP_W'($urandom_range(MAX_ROWS - 1));
+      end
+      cmd.pass.npos =
+          IMG_W'(($urandom_range(3) == 0) ? $urandom_range(3, 1) : $urandom_range(40, 1));
+      cmd.words = IMG_W'((int'(cmd.pass.npos) * int'(cmd.pass.ce) + 7) / 8);
+      cmd.pitch = IMG_W'(((int'(cmd.g_hi) + 1) * int'(cmd.pass.ce) + 7) / 8 + $urandom_range(1));
+    end
 
     // woven passes draw a legal window and channel-group count, because the
     // order they are sent in depends on both
@@ -223,6 +255,10 @@ module tb_bz_feed;
     HIT_BLOCK_WORD,
     HIT_PARTIAL_BLOCK,
     HIT_FC_ROW,
+    HIT_FC_PARTIAL_WORD,
+    HIT_FC_PAIR_INSIDE_WORD,
+    HIT_RING_WRAP,
+    HIT_PASS_READ,
     HIT_DEPTHWISE_ROW,
     HIT_PADDING_ROW,
     HIT_PAST_ROW_END,
@@ -263,14 +299,26 @@ module tb_bz_feed;
     filter_expect.push_back(word);
     filter_cost += 2;
     if (cmd.blocks > 1) hits[HIT_SEVERAL_BLOCKS]++;
+    filter_pass_reads.push_back(int'(cmd.words) * int'(cmd.blocks) * int'(cmd.rows));
     for (int k = 0; k < int'(cmd.words); k++) begin
       for (int b = 0; b < int'(cmd.blocks); b++) begin
         for (int i = 0; i < int'(cmd.rows); i++) begin
+          int offset;
+          int ring_words;
+          glb_addr_t addr;
+          offset = int'(cmd.addr) + b * int'(cmd.block_stride) + i * int'(cmd.words) + k;
+          addr   = GLB_ADDR_W'(offset);
+          if (cmd.ring) begin
+            ring_words = int'(cmd.ring_slots) * GLB_BANK_WORDS;
+            offset -= int'(cmd.ring_base);
+            if (offset >= ring_words) hits[HIT_RING_WRAP]++;
+            addr = GLB_ADDR_W'(int'(cmd.ring_base) + offset % ring_words);
+          end
           word = '0;
           word.kind = NOC_DATA;
           word.row_tag = ROW_IDX_W'(i);
           word.col_tag = cmd.mb_lo + MBLK_W'(b);
-          word.data = mem[GLB_ADDR_W'(int'(cmd.addr)+b*int'(cmd.block_stride)+i*int'(cmd.words)+k)];
+          word.data = mem[addr];
           filter_expect.push_back(word);
           filter_cost++;
         end
@@ -316,6 +364,11 @@ module tb_bz_feed;
     ifmap_cost += 5;
     if (cmd.h_hi[0] < cmd.h_lo[0] || cmd.h_hi[1] < cmd.h_lo[1]) hits[HIT_EMPTY_INTERVAL]++;
 
+    if (cmd.interleaved) begin
+      expect_fc(cmd);
+      return;
+    end
+
     blocks = block_order(cmd) ? (int'(cmd.words) + ce - 1) / ce : int'(cmd.words);
     for (int j = 0; j < blocks; j++) begin
       for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
@@ -348,8 +401,6 @@ module tb_bz_feed;
                 hits[HIT_BLOCK_WORD]++;
               end else if (ce > 1) begin
                 hits[HIT_WOVEN_WORD]++;
-              end else if (cmd.interleaved) begin
-                hits[HIT_FC_ROW]++;
               end else if (cmd.pass.mode == PE_MODE_DW) begin
                 hits[HIT_DEPTHWISE_ROW]++;
               end
@@ -373,6 +424,80 @@ module tb_bz_feed;
       ifmap_cost += int'(cmd.words) - (blocks - 1) * ce - 1;
     end
   endfunction
+
+  // Every row gets the tile's positions, ce entries of its pair each, in
+  // bus words of 8 / ce positions, word k to every row before word k + 1.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic void expect_fc(bz_ifmap_cmd_t cmd);
+    bz_ifmap_word_t word;
+    int ce;
+    int npos;
+    int per_word;
+    ce = int'(cmd.pass.ce);
+    npos = int'(cmd.pass.npos);
+    per_word = ENTRIES_PER_WORD / ce;
+    for (int k = 0; k < int'(cmd.words); k++) begin
+      for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
+        int positions;
+        word         = '0;
+        word.kind    = NOC_DATA;
+        word.row_tag = GROUP_W'(g);
+        for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+          int position;
+          int entry;
+          glb_addr_t addr;
+          position = (k * ENTRIES_PER_WORD + e) / ce;
+          entry = g * ce + (k * ENTRIES_PER_WORD + e) % ce;
+          if (position < npos) begin
+            addr = GLB_ADDR_W'(int'(cmd.base) + position * int'(cmd.pitch) +
+                               entry / ENTRIES_PER_WORD);
+            word.data[e*ENTRY_W+:ENTRY_W] = mem[addr][(entry%ENTRIES_PER_WORD)*ENTRY_W+:ENTRY_W];
+          end
+        end
+        ifmap_expect.push_back(word);
+        positions = npos - k * per_word;
+        if (positions > per_word) positions = per_word;
+        ifmap_cost += positions;
+        ifmap_reads_expect += positions;
+        hits[HIT_FC_ROW]++;
+        if (positions < per_word) hits[HIT_FC_PARTIAL_WORD]++;
+        if ((g * ce) % ENTRIES_PER_WORD != 0) hits[HIT_FC_PAIR_INSIDE_WORD]++;
+      end
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // PASS READ PULSE
+  logic checking;
+
+  // The pulse of a filter command follows the GLB handshake of its last
+  // read by exactly one cycle.
+  int   filter_pass_reads [$];  // reads of every accepted command, in order
+  int   filter_reads_done;
+  logic pass_read_due;
+
+  task automatic check_pass_read();
+    if (!checking) begin
+      pass_read_due = 1'b0;
+      return;
+    end
+    `BZ_CHECK(filter_pass_read == pass_read_due, $sformatf("pass-read pulse is %0b, expected %0b",
+                                                           filter_pass_read, pass_read_due))
+    if (filter_pass_read) hits[HIT_PASS_READ]++;
+    pass_read_due = 1'b0;
+    if (glb_flt_valid && glb_flt_ready) begin
+      if (filter_pass_reads.size() == 0) begin
+        `BZ_CHECK(0, "filter read without a command")
+      end else begin
+        filter_reads_done++;
+        if (filter_reads_done == filter_pass_reads[0]) begin
+          pass_read_due = 1'b1;
+          filter_reads_done = 0;
+          void'(filter_pass_reads.pop_front());
+        end
+      end
+    end
+  endtask
 
   // COMMAND DRIVERS
   bz_filter_cmd_t filter_queue                                               [$];
@@ -416,16 +541,15 @@ module tb_bz_feed;
   end
 
   // SINK AND CHECK
-  int   errors;
-  int   sink_percent;
-  int   filter_words;
-  int   ifmap_words;
-  int   filter_first;
-  int   filter_last;
-  int   ifmap_first;
-  int   ifmap_last;
-  int   cycle;
-  logic checking;
+  int errors;
+  int sink_percent;
+  int filter_words;
+  int ifmap_words;
+  int filter_first;
+  int filter_last;
+  int ifmap_first;
+  int ifmap_last;
+  int cycle;
 
   initial begin
     forever begin
@@ -496,6 +620,8 @@ module tb_bz_feed;
     repeat (3) @(negedge clk);
     filter_expect.delete();
     ifmap_expect.delete();
+    filter_pass_reads.delete();
+    filter_reads_done = 0;
     rst_n = 1'b1;
   endtask
 
@@ -527,6 +653,9 @@ module tb_bz_feed;
     errors = 0;
     cycle = 0;
     checking = 1'b1;
+    pass_read_due = 1'b0;
+    filter_reads_done = 0;
+    fc_ce = 0;
     for (int h = 0; h < HIT_COUNT; h++) hits[h] = 0;
     for (int a = 0; a < GLB_WORDS; a++) begin
       mem[a] = random_word();
@@ -556,6 +685,8 @@ module tb_bz_feed;
     ifmap_queue.delete();
     filter_expect.delete();
     ifmap_expect.delete();
+    filter_pass_reads.delete();
+    filter_reads_done = 0;
     ifmap_reads = 0;
     ifmap_reads_expect = 0;
     `BZ_CHECK(idle && !filter_valid && !ifmap_valid, "stream still busy after flush")
@@ -575,6 +706,8 @@ module tb_bz_feed;
     ifmap_queue.delete();
     filter_expect.delete();
     ifmap_expect.delete();
+    filter_pass_reads.delete();
+    filter_reads_done = 0;
     ifmap_reads = 0;
     ifmap_reads_expect = 0;
     checking = 1'b1;
@@ -605,6 +738,21 @@ module tb_bz_feed;
     `BZ_CHECK(filter_last - filter_first + 1 <= filter_cost,
               "filter stream below one word per cycle")
     `BZ_CHECK(ifmap_last - ifmap_first + 1 <= ifmap_cost, "ifmap stream below its issue rate")
+
+    // fully connected rows with ce = 8, one bus word per cycle
+    repeat (4) @(negedge clk);
+    filter_words = 0;
+    ifmap_words  = 0;
+    filter_cost  = 0;
+    ifmap_cost   = 0;
+    fc_ce        = MAX_CE;
+    queue_commands(RATE_COMMANDS);
+    drain("fc rate");
+    fc_ce = 0;
+    $display("fc rate: ifmap %0d words in %0d cycles (%0d issue slots)", ifmap_words,
+             ifmap_last - ifmap_first + 1, ifmap_cost);
+    `BZ_CHECK(ifmap_last - ifmap_first + 1 <= ifmap_cost,
+              "fully connected ifmap stream below one word per cycle")
 
     for (int h = 0; h < HIT_COUNT; h++) begin
       $display("corner %s: %0d", hit_e'(h), hits[h]);

@@ -29,6 +29,7 @@ module bz_feed
     output logic            o_ifmap_valid,
     input  logic            i_ifmap_ready,
     output bz_ifmap_word_t  o_ifmap,
+    output logic            o_filter_pass_read,
     input  logic            i_flush,
     output logic            o_idle
 );
@@ -52,6 +53,7 @@ module bz_feed
       .o_word_valid(o_filter_valid),
       .i_word_ready(i_filter_ready),
       .o_word      (o_filter),
+      .o_pass_read (o_filter_pass_read),
       .o_idle      (filter_idle)
   );
 

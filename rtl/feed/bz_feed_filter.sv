@@ -21,6 +21,7 @@ module bz_feed_filter
     output logic            o_word_valid,
     input  logic            i_word_ready,
     output bz_filter_word_t o_word,
+    output logic            o_pass_read,
     output logic            o_idle
 );
 
@@ -60,6 +61,26 @@ module bz_feed_filter
       .o_data (cmd)
   );
 
+  // RING BOUNDS
+  // A streamed pass wraps at the end of its ring. Every step is far smaller
+  // than a ring of three banks, so one conditional subtract brings an
+  // address back inside.
+  glb_size_t ring_words;
+  glb_size_t ring_end;
+
+  assign ring_words = glb_size_t'(cmd.ring_slots) << GLB_BANK_ADDR_W;
+  assign ring_end   = glb_size_t'(cmd.ring_base) + ring_words;
+
+  function automatic glb_addr_t step_addr(glb_addr_t addr, glb_size_t step, logic ring,
+                                          glb_size_t end_addr, glb_size_t size);
+    glb_size_t sum;
+    sum = glb_size_t'(addr) + step;
+    if (ring && sum >= end_addr) begin
+      sum = sum - size;
+    end
+    return GLB_ADDR_W'(sum);
+  endfunction
+
   // SEQUENCE STATE
   flt_state_e                         state_r;
   flt_state_e                         state_nxt;
@@ -69,11 +90,15 @@ module bz_feed_filter
   logic            [   COL_CNT_W-1:0] block_nxt;
   logic            [WBLK_WORDS_W-1:0] word_r;
   logic            [WBLK_WORDS_W-1:0] word_nxt;
-  glb_addr_t                          block_base_r;  // row 0 of the current block
+  glb_addr_t                          word_base_r;  // word k of row 0, block 0
+  glb_addr_t                          word_base_nxt;
+  glb_addr_t                          block_base_r;  // word k of row 0, current block
   glb_addr_t                          block_base_nxt;
   glb_addr_t                          addr_r;
   glb_addr_t                          addr_nxt;
-  glb_addr_t                          next_block_base;
+  glb_addr_t                          row_addr;
+  glb_addr_t                          block_addr;
+  glb_addr_t                          word_addr;
   logic                               credit;
   logic            [    CREDIT_W-1:0] free;
   logic                               item_valid;
@@ -81,6 +106,7 @@ module bz_feed_filter
   logic                               last_row;
   logic                               last_block;
   logic                               last_word;
+  logic                               pass_read_r;
   bz_filter_word_t                    item;
 
   assign item_valid = cmd_valid && credit;
@@ -89,7 +115,9 @@ module bz_feed_filter
   assign last_row = row_r == cmd.rows - 1'b1;
   assign last_block = block_r == cmd.blocks - 1'b1;
   assign last_word = word_r == cmd.words - 1'b1;
-  assign next_block_base = block_base_r + GLB_ADDR_W'(cmd.block_stride);
+  assign row_addr = step_addr(addr_r, glb_size_t'(cmd.words), cmd.ring, ring_end, ring_words);
+  assign block_addr = step_addr(block_base_r, cmd.block_stride, cmd.ring, ring_end, ring_words);
+  assign word_addr = step_addr(word_base_r, glb_size_t'(1), cmd.ring, ring_end, ring_words);
   assign cmd_pop = issue && state_r == FLT_DATA && last_row && last_block && last_word;
 
   always_comb begin
@@ -97,6 +125,7 @@ module bz_feed_filter
     row_nxt        = row_r;
     block_nxt      = block_r;
     word_nxt       = word_r;
+    word_base_nxt  = word_base_r;
     block_base_nxt = block_base_r;
     addr_nxt       = addr_r;
 
@@ -109,6 +138,7 @@ module bz_feed_filter
           row_nxt        = '0;
           block_nxt      = '0;
           word_nxt       = '0;
+          word_base_nxt  = cmd.addr;
           block_base_nxt = cmd.addr;
           addr_nxt       = cmd.addr;
         end
@@ -116,18 +146,19 @@ module bz_feed_filter
         default: begin
           if (!last_row) begin
             row_nxt  = row_r + 1'b1;
-            addr_nxt = addr_r + GLB_ADDR_W'(cmd.words);
+            addr_nxt = row_addr;
           end else if (!last_block) begin
             row_nxt        = '0;
             block_nxt      = block_r + 1'b1;
-            block_base_nxt = next_block_base;
-            addr_nxt       = next_block_base + GLB_ADDR_W'(word_r);
+            block_base_nxt = block_addr;
+            addr_nxt       = block_addr;
           end else if (!last_word) begin
             row_nxt        = '0;
             block_nxt      = '0;
             word_nxt       = word_r + 1'b1;
-            block_base_nxt = cmd.addr;
-            addr_nxt       = cmd.addr + GLB_ADDR_W'(word_r) + 1'b1;
+            word_base_nxt  = word_addr;
+            block_base_nxt = word_addr;
+            addr_nxt       = word_addr;
           end else begin
             state_nxt = FLT_CFG;
           end
@@ -142,17 +173,25 @@ module bz_feed_filter
       row_r        <= '0;
       block_r      <= '0;
       word_r       <= '0;
+      word_base_r  <= '0;
       block_base_r <= '0;
       addr_r       <= '0;
+      pass_read_r  <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       row_r        <= row_nxt;
       block_r      <= block_nxt;
       word_r       <= word_nxt;
+      word_base_r  <= word_base_nxt;
       block_base_r <= block_base_nxt;
       addr_r       <= addr_nxt;
+      pass_read_r  <= cmd_pop;
     end
   end
+
+  // The sequencer frees the slots of a streamed pass on this pulse, one
+  // cycle after the GLB took the pass's last read.
+  assign o_pass_read = pass_read_r;
 
   // ITEM
   always_comb begin
@@ -198,6 +237,7 @@ module bz_feed_filter
       .i_block    (1'b0),
       .i_commit   (1'b0),
       .i_count    ('0),
+      .i_fc       (1'b0),
       .i_weave_log('0),
       .i_group    ('0),
       .i_offset   ('0),
@@ -235,6 +275,20 @@ module bz_feed_filter
       o_word_valid && !i_word_ready |=> o_word_valid && $stable(
       o_word
   ));
+
+  a_ring_shape :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      cmd_valid && cmd.ring |-> cmd.ring_slots >= RING_SLOTS_W'(3) &&
+      ring_end <= glb_size_t'(GLB_MAX_BANKS * GLB_BANK_WORDS) &&
+      cmd.addr >= cmd.ring_base && glb_size_t'(cmd.addr) < ring_end &&
+      cmd.block_stride < ring_words);
+
+  a_address_in_ring :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_glb_valid && cmd.ring |-> addr_r >= cmd.ring_base && glb_size_t'(addr_r) < ring_end);
+
+  a_pass_read_once :
+  assert property (@(posedge clk) disable iff (!clear_n) pass_read_r |-> state_r == FLT_CFG);
 
   a_read_only :
   assert property (@(posedge clk) disable iff (!clear_n) o_glb_valid |-> !o_glb_req.we);

@@ -73,6 +73,9 @@ module bz_feed_ifmap
   logic      [1:0] weave_log;  // log2 of the channel groups woven by position
   logic      [2:0] weave_mask;
   logic            depthwise;
+  logic            fc;
+  logic      [1:0] ce_log;
+  logic      [2:0] slot_mask;  // positions per fully connected bus word, minus one
   logic      [1:0] empty;
   logic            first_interval;
   logic            no_data;
@@ -92,12 +95,23 @@ module bz_feed_ifmap
     end
   end
 
+  always_comb begin
+    unique case (cmd.pass.ce)
+      CE_W'(2): ce_log = 2'd1;
+      CE_W'(4): ce_log = 2'd2;
+      CE_W'(8): ce_log = 2'd3;
+      default:  ce_log = 2'd0;
+    endcase
+  end
+
   assign weave_mask = 3'((1 << weave_log) - 1);
   assign depthwise = cmd.pass.mode == PE_MODE_DW;
+  assign fc = cmd.interleaved;
+  assign slot_mask = 3'(7) >> ce_log;
   assign empty[0] = cmd.h_hi[0] < cmd.h_lo[0];
   assign empty[1] = cmd.h_hi[1] < cmd.h_lo[1];
   assign first_interval = empty[0];
-  assign no_data = (&empty) || cmd.words == '0 || cmd.g_hi < cmd.g_lo;
+  assign no_data = (!fc && &empty) || cmd.words == '0 || cmd.g_hi < cmd.g_lo;
   assign pitch = GLB_ADDR_W'(cmd.pitch);
   assign group_step = GLB_ADDR_W'(cmd.group_pitch);
   assign pair_step = group_step << weave_log;
@@ -186,6 +200,25 @@ module bz_feed_ifmap
     end
   end
 
+  // FULLY CONNECTED START
+  // Pair g takes entries g ce onwards of every position, which start in
+  // stored word (g ce) / 8 at entry (g ce) mod 8.
+  logic      [GROUP_W+2:0] first_entry;
+  glb_addr_t               fc_base_r;
+  logic      [        2:0] fc_lane_r;
+
+  assign first_entry = (GROUP_W + 3)'(cmd.g_lo) << ce_log;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || cmd_pop) begin
+      fc_base_r <= '0;
+      fc_lane_r <= '0;
+    end else if (setup_step) begin
+      fc_base_r <= cmd.base + GLB_ADDR_W'(first_entry >> 3);
+      fc_lane_r <= first_entry[2:0];
+    end
+  end
+
   // SEQUENCE STATE
   if_state_e                state_r;
   logic      [HEADER_W-1:0] header_r;
@@ -199,6 +232,9 @@ module bz_feed_ifmap
   logic      [         2:0] sub_r;  // woven group of the current read
   glb_addr_t                sub_off_r;
   glb_addr_t                addr_r;
+  logic      [         2:0] lane_r;  // first entry of the pair in its stored word
+  logic      [   IMG_W-1:0] word_pos_r;  // first position of bus word k
+  glb_addr_t                word_off_r;
 
   // Position after the current data item, whether or not it issues.
   logic                     last_item;
@@ -211,6 +247,12 @@ module bz_feed_ifmap
   glb_addr_t                row_off_adv;
   logic      [         2:0] sub_adv;
   glb_addr_t                sub_off_adv;
+  logic      [         2:0] lane_adv;
+  logic      [   IMG_W-1:0] word_pos_adv;
+  glb_addr_t                word_off_adv;
+  logic      [         3:0] lane_sum;
+  logic                     last_slot;
+  logic                     fc_hold;
   glb_addr_t                addr_adv;
   glb_addr_t                addr_start;
 
@@ -236,12 +278,14 @@ module bz_feed_ifmap
   logic                     data_issue;
 
   assign in_data = row_r >= cmd.h_data_lo && row_r <= cmd.h_data_hi;
-  assign is_read = in_data && stored_r < cmd.pitch;
+  assign is_read = fc || (in_data && stored_r < cmd.pitch);
   assign woven_read = weave_log != '0 && is_read;
   assign block_item = state_r == IF_DATA && block_mode_r;
   assign more_groups = (block_item || woven_read) && sub_r != weave_mask;
   assign commit = block_item && sub_r == weave_mask;
-  assign hold = !block_mode_r && state_r == IF_DATA && woven_read && more_groups;
+  assign last_slot = sub_r == slot_mask || row_r == cmd.pass.npos - 1'b1;
+  assign fc_hold = fc && state_r == IF_DATA && !last_slot;
+  assign hold = fc_hold || (!block_mode_r && state_r == IF_DATA && woven_read && more_groups);
   assign last_row = row_r == cmd.h_hi[interval_r];
   assign last_pair = pair_r == cmd.g_hi;
   assign last_word = word_r == (block_mode_r ? blocks_r : cmd.words) - 1'b1;
@@ -265,6 +309,8 @@ module bz_feed_ifmap
   assign mark_issue = issue && state_r == IF_HEAD && header_r == MARK_SLOT;
   assign data_issue = issue && state_r == IF_DATA;
 
+  assign lane_sum = 4'(lane_r) + 4'(cmd.pass.ce);
+
   always_comb begin
     word_adv      = word_r;
     stored_adv    = stored_r;
@@ -275,9 +321,35 @@ module bz_feed_ifmap
     row_off_adv   = row_off_r;
     sub_adv       = '0;
     sub_off_adv   = '0;
+    lane_adv      = lane_r;
+    word_pos_adv  = word_pos_r;
+    word_off_adv  = word_off_r;
     last_item     = 1'b0;
 
-    if (more_groups) begin
+    if (fc) begin
+      // position slot, then pair, then bus word
+      if (!last_slot) begin
+        sub_adv     = sub_r + 1'b1;
+        row_adv     = row_r + 1'b1;
+        row_off_adv = row_off_r + pitch;
+      end else if (!last_pair) begin
+        pair_adv      = pair_r + 1'b1;
+        pair_base_adv = pair_base_r + GLB_ADDR_W'(lane_sum[3]);
+        lane_adv      = lane_sum[2:0];
+        row_adv       = word_pos_r;
+        row_off_adv   = word_off_r;
+      end else begin
+        pair_adv      = cmd.g_lo;
+        pair_base_adv = fc_base_r;
+        lane_adv      = fc_lane_r;
+        word_adv      = word_r + 1'b1;
+        word_pos_adv  = word_pos_r + IMG_W'(slot_mask) + 1'b1;
+        word_off_adv  = word_off_r + (pitch << (2'd3 - ce_log));
+        row_adv       = word_pos_adv;
+        row_off_adv   = word_off_adv;
+        last_item     = last_word;
+      end
+    end else if (more_groups) begin
       sub_adv     = sub_r + 1'b1;
       sub_off_adv = sub_off_r + group_step;
     end else if (!last_row) begin
@@ -305,8 +377,9 @@ module bz_feed_ifmap
     end
   end
 
-  assign addr_adv = pair_base_adv + sub_off_adv + row_off_adv + GLB_ADDR_W'(stored_adv);
-  assign addr_start = cmd.base + start_off_r[first_interval];
+  assign addr_adv = fc ? pair_base_adv + row_off_adv :
+      pair_base_adv + sub_off_adv + row_off_adv + GLB_ADDR_W'(stored_adv);
+  assign addr_start = fc ? fc_base_r : cmd.base + start_off_r[first_interval];
   assign cmd_pop = (mark_issue && no_data) || (data_issue && last_item);
 
   always_ff @(posedge clk) begin
@@ -323,19 +396,25 @@ module bz_feed_ifmap
       sub_r       <= '0;
       sub_off_r   <= '0;
       addr_r      <= '0;
+      lane_r      <= '0;
+      word_pos_r  <= '0;
+      word_off_r  <= '0;
     end else if (mark_issue) begin
       state_r     <= no_data ? IF_HEAD : IF_DATA;
       header_r    <= '0;
       word_r      <= '0;
       stored_r    <= '0;
       pair_r      <= cmd.g_lo;
-      pair_base_r <= cmd.base;
+      pair_base_r <= fc ? fc_base_r : cmd.base;
       interval_r  <= first_interval;
-      row_r       <= cmd.h_lo[first_interval];
-      row_off_r   <= start_off_r[first_interval];
+      row_r       <= fc ? '0 : cmd.h_lo[first_interval];
+      row_off_r   <= fc ? '0 : start_off_r[first_interval];
       sub_r       <= '0;
       sub_off_r   <= '0;
       addr_r      <= addr_start;
+      lane_r      <= fc_lane_r;
+      word_pos_r  <= '0;
+      word_off_r  <= '0;
     end else if (issue && state_r == IF_HEAD) begin
       header_r <= header_r + 1'b1;
     end else if (data_issue) begin
@@ -350,6 +429,9 @@ module bz_feed_ifmap
       sub_r       <= sub_adv;
       sub_off_r   <= sub_off_adv;
       addr_r      <= addr_adv;
+      lane_r      <= lane_adv;
+      word_pos_r  <= word_pos_adv;
+      word_off_r  <= word_off_adv;
     end
   end
 
@@ -385,7 +467,7 @@ module bz_feed_ifmap
       item.kind    = NOC_DATA;
       item.row_tag = pair_r;
       item.col_grp = depthwise ? pair_r : '0;
-      item.col_row = row_r;
+      item.col_row = fc ? '0 : row_r;
     end
   end
 
@@ -405,29 +487,31 @@ module bz_feed_ifmap
       .META_W(META_W),
       .DEPTH (QUEUE_DEPTH)
   ) u_pipe (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .i_flush    (i_flush),
-      .o_free     (free),
-      .i_issue    (issue),
-      .i_take     (take),
-      .i_read     (data_read),
-      .i_hold     (hold),
-      .i_weave    (!block_mode_r && data_read && woven_read && !more_groups),
-      .i_block    (block_item),
-      .i_commit   (commit),
-      .i_count    (block_count),
-      .i_weave_log(weave_log),
-      .i_group    (sub_r),
-      .i_offset   (3'((3'(word_r) & weave_mask) << (2'd3 - weave_log))),
-      .i_meta     (item[WORD_W-1:GLB_WORD_W]),
-      .i_imm      (item.data),
-      .i_rvalid   (i_glb_rvalid),
-      .i_rdata    (i_glb_rdata),
-      .o_valid    (o_word_valid),
-      .i_ready    (i_word_ready),
-      .o_word     (out_word),
-      .o_empty    (pipe_empty)
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_flush(i_flush),
+      .o_free(free),
+      .i_issue(issue),
+      .i_take(take),
+      .i_read(data_read),
+      .i_hold(hold),
+      .i_weave    (fc ? data_read && last_slot :
+                    !block_mode_r && data_read && woven_read && !more_groups),
+      .i_block(block_item),
+      .i_commit(commit),
+      .i_count(block_count),
+      .i_fc(fc),
+      .i_weave_log(fc ? ce_log : weave_log),
+      .i_group(sub_r),
+      .i_offset(fc ? lane_r : 3'((3'(word_r) & weave_mask) << (2'd3 - weave_log))),
+      .i_meta(item[WORD_W-1:GLB_WORD_W]),
+      .i_imm(item.data),
+      .i_rvalid(i_glb_rvalid),
+      .i_rdata(i_glb_rdata),
+      .o_valid(o_word_valid),
+      .i_ready(i_word_ready),
+      .o_word(out_word),
+      .o_empty(pipe_empty)
   );
 
   assign o_word = bz_ifmap_word_t'(out_word);
@@ -435,10 +519,18 @@ module bz_feed_ifmap
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Convolution passes weave a power of two of groups, fully connected rows arrive woven.
   a_supported_ce :
   assert property (@(posedge clk) disable iff (!clear_n)
-      cmd_valid && !cmd.interleaved && !depthwise |-> cmd.pass.ce inside {1, 2, 4, 8});
+      cmd_valid && !depthwise |-> cmd.pass.ce inside {1, 2, 4, 8});
+
+  a_fc_words :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      cmd_valid && fc |-> !depthwise && cmd.pass.npos != '0 &&
+      32'(cmd.words) == (32'(cmd.pass.npos) * 32'(cmd.pass.ce) + 7) / 8);
+
+  a_fc_pair_in_word :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      state_r == IF_DATA && fc |-> (32'(lane_r) & (32'(cmd.pass.ce) - 1)) == 0);
 
   a_depthwise_single_group :
   assert property (@(posedge clk) disable iff (!clear_n)
@@ -458,7 +550,7 @@ module bz_feed_ifmap
 
   a_woven_reads_follow :
   assert property (@(posedge clk) disable iff (!clear_n)
-      sub_r != '0 |-> state_r == IF_DATA && (block_mode_r || woven_read));
+      sub_r != '0 |-> state_r == IF_DATA && (block_mode_r || woven_read || fc));
 
   a_block_only_woven :
   assert property (@(posedge clk) disable iff (!clear_n) block_mode_r |-> weave_log != '0);

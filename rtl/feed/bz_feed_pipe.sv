@@ -19,6 +19,7 @@ module bz_feed_pipe
     input  logic                     i_block,      // part of a block of ce bus words
     input  logic                     i_commit,     // last read of its block
     input  logic      [         3:0] i_count,      // bus words of the block
+    input  logic                     i_fc,         // fully connected position gather
     input  logic      [         1:0] i_weave_log,  // log2 of the woven groups
     input  logic      [         2:0] i_group,      // woven group of this read
     input  logic      [         2:0] i_offset,     // first stored entry it supplies
@@ -44,6 +45,7 @@ module bz_feed_pipe
     logic                block;
     logic                commit;
     logic [3:0]          count;
+    logic                fc;
     logic [1:0]          weave_log;
     logic [2:0]          group;
     logic [2:0]          offset;
@@ -92,6 +94,7 @@ module bz_feed_pipe
           block: i_block,
           commit: i_commit,
           count: i_count,
+          fc: i_fc,
           weave_log: i_weave_log,
           group: i_group,
           offset: i_offset,
@@ -110,7 +113,10 @@ module bz_feed_pipe
   // MERGE
   // A woven word takes one read per channel group. Read c fills the entries
   // whose index is c modulo the group count, from consecutive positions of
-  // its stored word, and the last read pushes the finished word.
+  // its stored word, and the last read pushes the finished word. A fully
+  // connected word takes one read per position instead, and read j fills
+  // entries j ce to j ce + ce - 1. Its first read clears the rest, because
+  // the last word of a row can hold fewer positions.
   entries_t read_entries;
   logic [2:0] group_mask;
   logic tail_valid;
@@ -121,9 +127,13 @@ module bz_feed_pipe
   assign group_mask = 3'((1 << tail.weave_log) - 1);
 
   always_comb begin
-    gathered = gather_r;
+    gathered = (tail.fc && tail.group == '0) ? '0 : gather_r;
     for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-      if ((3'(e) & group_mask) == tail.group) begin
+      if (tail.fc) begin
+        if ((3'(e) >> tail.weave_log) == tail.group) begin
+          gathered[e] = read_entries[tail.offset+(3'(e)&group_mask)];
+        end
+      end else if ((3'(e) & group_mask) == tail.group) begin
         gathered[e] = read_entries[tail.offset+3'(e>>tail.weave_log)];
       end
     end
@@ -326,7 +336,11 @@ module bz_feed_pipe
 
   a_group_in_range :
   assert property (@(posedge clk) disable iff (!clear_n)
-      i_issue && (i_hold || i_weave || i_block) |-> 32'(i_group) < (1 << i_weave_log));
+      i_issue && (i_hold || i_weave || i_block) |->
+      32'(i_group) < (i_fc ? 8 >> i_weave_log : 1 << i_weave_log));
+
+  a_fc_not_block :
+  assert property (@(posedge clk) disable iff (!clear_n) i_issue && i_fc |-> !i_block);
 `endif
 
 endmodule

@@ -392,6 +392,10 @@ module bz_top
     .o_ifmap_valid     (feed_ifmap_valid),
     .i_ifmap_ready     (feed_ifmap_ready),
     .o_ifmap           (feed_ifmap),
+    // Resident weights need no slot release, and bz_seq does not take the pulse yet.
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_filter_pass_read(),
+    /* verilator lint_on PINCONNECTEMPTY */
     .i_flush           (flush),
     .o_idle            (idle_feed)
   );
