@@ -83,16 +83,32 @@ module tb_bz_feed;
   `BZ_WATCHDOG("tb_bz_feed", 400000)
 
   // BEHAVIOURAL GLB
-  glb_word_t mem            [     GLB_WORDS];
+  glb_word_t mem                                                                  [GLB_WORDS];
   int        ready_percent;
   int        if_low_run;
   int        flt_low_run;
   logic      if_ready_draw;
   logic      flt_ready_draw;
-  logic      if_pipe_valid  [GLB_RD_LATENCY];
-  glb_addr_t if_pipe_addr   [GLB_RD_LATENCY];
-  logic      flt_pipe_valid [GLB_RD_LATENCY];
-  glb_addr_t flt_pipe_addr  [GLB_RD_LATENCY];
+  int        extra_latency;  // reads return up to this many cycles late, in order
+
+  // A read taken at clock edge k is returned for the edge given by due,
+  // at least GLB_RD_LATENCY later and after the read before it.
+  typedef struct {
+    glb_addr_t addr;
+    int        due;
+  } glb_read_t;
+
+  glb_read_t if_reads [$];
+  glb_read_t flt_reads[$];
+  int        glb_edge;
+
+  function automatic void take_read(ref glb_read_t reads[$], input glb_addr_t addr);
+    glb_read_t read;
+    read.addr = addr;
+    read.due  = glb_edge + GLB_RD_LATENCY + $urandom_range(extra_latency);
+    if (reads.size() != 0 && read.due <= reads[$].due) read.due = reads[$].due + 1;
+    reads.push_back(read);
+  endfunction
 
   function automatic glb_word_t random_word();
     glb_word_t word;
@@ -106,13 +122,14 @@ module tb_bz_feed;
   initial begin
     forever begin
       @(posedge clk);
+      glb_edge++;
       if (!rst_n) begin
-        for (int s = 0; s < GLB_RD_LATENCY; s++) begin
-          if_pipe_valid[s]  <= 1'b0;
-          flt_pipe_valid[s] <= 1'b0;
-        end
-        glb_if_ready  <= 1'b0;
-        glb_flt_ready <= 1'b0;
+        if_reads.delete();
+        flt_reads.delete();
+        glb_if_rvalid  <= 1'b0;
+        glb_flt_rvalid <= 1'b0;
+        glb_if_ready   <= 1'b0;
+        glb_flt_ready  <= 1'b0;
         if_low_run  = 0;
         flt_low_run = 0;
       end else begin
@@ -122,15 +139,17 @@ module tb_bz_feed;
                   "write on the filter read port")
         if (glb_if_valid && glb_if_ready) ifmap_reads++;
         check_pass_read();
-        if_pipe_valid[0]  <= glb_if_valid && glb_if_ready;
-        if_pipe_addr[0]   <= glb_if_req.addr;
-        flt_pipe_valid[0] <= glb_flt_valid && glb_flt_ready;
-        flt_pipe_addr[0]  <= glb_flt_req.addr;
-        for (int s = 1; s < GLB_RD_LATENCY; s++) begin
-          if_pipe_valid[s]  <= if_pipe_valid[s-1];
-          if_pipe_addr[s]   <= if_pipe_addr[s-1];
-          flt_pipe_valid[s] <= flt_pipe_valid[s-1];
-          flt_pipe_addr[s]  <= flt_pipe_addr[s-1];
+        if (glb_if_valid && glb_if_ready) take_read(if_reads, glb_if_req.addr);
+        if (glb_flt_valid && glb_flt_ready) take_read(flt_reads, glb_flt_req.addr);
+        glb_if_rvalid  <= 1'b0;
+        glb_flt_rvalid <= 1'b0;
+        if (if_reads.size() != 0 && if_reads[0].due == glb_edge + 1) begin
+          glb_if_rvalid <= 1'b1;
+          glb_if_rdata  <= mem[if_reads.pop_front().addr];
+        end
+        if (flt_reads.size() != 0 && flt_reads[0].due == glb_edge + 1) begin
+          glb_flt_rvalid <= 1'b1;
+          glb_flt_rdata  <= mem[flt_reads.pop_front().addr];
         end
         // a port is never refused for more than eight cycles
         if_ready_draw  = ($urandom_range(99) < ready_percent) || if_low_run >= MAX_READY_LOW;
@@ -143,10 +162,6 @@ module tb_bz_feed;
     end
   end
 
-  assign glb_if_rvalid  = if_pipe_valid[GLB_RD_LATENCY-1];
-  assign glb_if_rdata   = mem[if_pipe_addr[GLB_RD_LATENCY-1]];
-  assign glb_flt_rvalid = flt_pipe_valid[GLB_RD_LATENCY-1];
-  assign glb_flt_rdata  = mem[flt_pipe_addr[GLB_RD_LATENCY-1]];
 
   // COMMAND GENERATION
   function automatic bz_filter_cmd_t random_filter_cmd();
@@ -297,7 +312,7 @@ module tb_bz_feed;
     word = '0;
     word.kind = NOC_MARK;
     filter_expect.push_back(word);
-    filter_cost += 2;
+    filter_cost += 2 + GLB_RD_LATENCY;
     if (cmd.blocks > 1) hits[HIT_SEVERAL_BLOCKS]++;
     filter_pass_reads.push_back(int'(cmd.words) * int'(cmd.blocks) * int'(cmd.rows));
     for (int k = 0; k < int'(cmd.words); k++) begin
@@ -361,7 +376,7 @@ module tb_bz_feed;
     word = '0;
     word.kind = NOC_MARK;
     ifmap_expect.push_back(word);
-    ifmap_cost += 5;
+    ifmap_cost += 5 + GLB_RD_LATENCY;
     if (cmd.h_hi[0] < cmd.h_lo[0] || cmd.h_hi[1] < cmd.h_lo[1]) hits[HIT_EMPTY_INTERVAL]++;
 
     if (cmd.interleaved) begin
@@ -656,6 +671,8 @@ module tb_bz_feed;
     pass_read_due = 1'b0;
     filter_reads_done = 0;
     fc_ce = 0;
+    glb_edge = 0;
+    extra_latency = 4;
     for (int h = 0; h < HIT_COUNT; h++) hits[h] = 0;
     for (int a = 0; a < GLB_WORDS; a++) begin
       mem[a] = random_word();
@@ -723,6 +740,7 @@ module tb_bz_feed;
 
     // rate with an always-ready GLB and sink and queued commands
     ready_percent = 100;
+    extra_latency = 0;
     sink_percent  = 100;
     repeat (4) @(negedge clk);
     filter_words = 0;

@@ -5,7 +5,7 @@ module bz_feed_filter
   import bz_noc_pkg::*;
   import bz_seq_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 8
+    parameter int QUEUE_DEPTH = 16
 ) (
     input  logic            clk,
     input  logic            rst_n,
@@ -218,8 +218,13 @@ module bz_feed_filter
   // RETURN PATH
   logic [WORD_W-1:0] out_word;
 
-  assign credit = free != '0;
+  // Configuration words go straight into the output queue, so they wait
+  // until the last pass has left the return path.
   logic pipe_empty;
+  logic room;
+  logic quiet;
+
+  assign credit = free != '0 && (state_r == FLT_DATA ? room : quiet);
 
   bz_feed_pipe #(
       .META_W(META_W),
@@ -229,7 +234,10 @@ module bz_feed_filter
       .rst_n      (rst_n),
       .i_flush    (i_flush),
       .o_free     (free),
+      .o_room     (room),
+      .o_quiet    (quiet),
       .i_issue    (issue),
+      .i_direct   (state_r != FLT_DATA),
       .i_take     (CREDIT_W'(1)),
       .i_read     (state_r == FLT_DATA),
       .i_hold     (1'b0),

@@ -5,7 +5,7 @@ module bz_feed_ifmap
   import bz_noc_pkg::*;
   import bz_seq_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 12
+    parameter int QUEUE_DEPTH = 16
 ) (
     input  logic           clk,
     input  logic           rst_n,
@@ -259,7 +259,8 @@ module bz_feed_ifmap
   logic      [CREDIT_W-1:0] free;
   logic      [CREDIT_W-1:0] take;
   logic      [ COUNT_W-1:0] block_count;
-  logic      [ COUNT_W-1:0] gap_r;
+  logic                     room;
+  logic                     quiet;
   logic                     block_item;
   logic                     commit;
   logic                     hold;
@@ -293,8 +294,9 @@ module bz_feed_ifmap
   assign block_count = last_word ? last_count_r : COUNT_W'(1) << weave_log;
 
   // Read c of a block reserves the queue entry of bus word c, and a row with
-  // fewer bus words than groups reserves only those. Items that push on
-  // arrival wait until the drain of the last block is done.
+  // fewer bus words than groups reserves only those. The header goes straight
+  // into the output queue, so it waits until the last pass has left the
+  // return path.
   always_comb begin
     if (block_item) begin
       take = CREDIT_W'(COUNT_W'(sub_r) < block_count);
@@ -303,7 +305,7 @@ module bz_feed_ifmap
     end
   end
 
-  assign credit = take <= free && (block_item || gap_r == '0);
+  assign credit = take <= free && (state_r == IF_HEAD ? quiet : room);
   assign item_valid = cmd_valid && credit && (state_r == IF_DATA || header_ok);
   assign issue = (state_r == IF_DATA && is_read) ? item_valid && i_glb_ready : item_valid;
   assign mark_issue = issue && state_r == IF_HEAD && header_r == MARK_SLOT;
@@ -435,16 +437,6 @@ module bz_feed_ifmap
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      gap_r <= '0;
-    end else if (issue && commit) begin
-      gap_r <= block_count - 1'b1;
-    end else if (gap_r != '0) begin
-      gap_r <= gap_r - 1'b1;
-    end
-  end
-
   // ITEM
   bz_ifmap_word_t item;
 
@@ -480,8 +472,11 @@ module bz_feed_ifmap
   logic [WORD_W-1:0] out_word;
   logic              pipe_empty;
   logic              data_read;
+  logic              push_word;
 
   assign data_read = state_r == IF_DATA && is_read;
+  assign push_word = fc ? data_read && last_slot :
+      !block_mode_r && data_read && woven_read && !more_groups;
 
   bz_feed_pipe #(
       .META_W(META_W),
@@ -491,12 +486,14 @@ module bz_feed_ifmap
       .rst_n(rst_n),
       .i_flush(i_flush),
       .o_free(free),
+      .o_room(room),
+      .o_quiet(quiet),
       .i_issue(issue),
+      .i_direct(state_r == IF_HEAD),
       .i_take(take),
       .i_read(data_read),
       .i_hold(hold),
-      .i_weave    (fc ? data_read && last_slot :
-                    !block_mode_r && data_read && woven_read && !more_groups),
+      .i_weave(push_word),
       .i_block(block_item),
       .i_commit(commit),
       .i_count(block_count),

@@ -3,7 +3,8 @@ module bz_feed_pipe
   import bz_pkg::*;
 #(
     parameter int META_W = 16,
-    parameter int DEPTH = 8,
+    parameter int DEPTH = 16,
+    parameter int ORDER_DEPTH = 8,
     localparam int WORD_W = META_W + GLB_WORD_W,
     localparam int CREDIT_W = $clog2(DEPTH + 1)
 ) (
@@ -11,7 +12,10 @@ module bz_feed_pipe
     input  logic                     rst_n,
     input  logic                     i_flush,
     output logic      [CREDIT_W-1:0] o_free,       // queue entries not yet reserved
+    output logic                     o_room,       // the order queue takes an item
+    output logic                     o_quiet,      // nothing in flight, direct items may issue
     input  logic                     i_issue,
+    input  logic                     i_direct,     // pushes i_imm at issue
     input  logic      [CREDIT_W-1:0] i_take,       // entries the item reserves
     input  logic                     i_read,
     input  logic                     i_hold,
@@ -34,6 +38,8 @@ module bz_feed_pipe
 );
 
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(DEPTH);
+  localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int FLIGHT_W = ORDER_COUNT_W + 2;
 
   typedef logic [ENTRIES_PER_WORD-1:0][ENTRY_W-1:0] entries_t;
 
@@ -52,41 +58,22 @@ module bz_feed_pipe
     logic [META_W-1:0]   meta;
   } stage_t;
 
-  logic                     valid_r     [GLB_RD_LATENCY];
-  stage_t                   stage_r     [GLB_RD_LATENCY];
-  glb_word_t                imm_r       [GLB_RD_LATENCY];
-  entries_t                 gather_r;
-  logic      [CREDIT_W-1:0] credit_r;
-  logic                     clear_n;
-  logic                     push;
-  logic                     pop;
-  logic                     fifo_ready;
-  logic      [CREDIT_W-1:0] queue_count;
-  stage_t                   tail;
-  entries_t                 gathered;
-  glb_word_t                push_data;
+  logic clear_n;
 
   assign clear_n = rst_n && !i_flush;
 
-  // DELAY LINE
-  // Every item waits exactly the read latency, so immediates stay in order
-  // with the reads around them.
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      for (int s = 0; s < GLB_RD_LATENCY; s++) begin
-        valid_r[s] <= 1'b0;
-      end
-    end else begin
-      valid_r[0] <= i_issue;
-      for (int s = 1; s < GLB_RD_LATENCY; s++) begin
-        valid_r[s] <= valid_r[s-1];
-      end
-    end
-  end
+  // ORDER QUEUE
+  // Every item that is not pushed at issue waits here in issue order. Reads
+  // leave with their GLB data, which returns in order but after a varying
+  // delay, and items without a read leave as soon as they reach the head.
+  stage_t                     order_in;
+  stage_t                     tail;
+  logic                       order_push;
+  logic                       order_valid;
+  logic                       order_pop;
+  logic   [ORDER_COUNT_W-1:0] order_count;
 
-  always_ff @(posedge clk) begin
-    if (i_issue) begin
-      stage_r[0] <= '{
+  assign order_in = '{
           take: i_take,
           read: i_read,
           hold: i_hold,
@@ -100,15 +87,86 @@ module bz_feed_pipe
           offset: i_offset,
           meta: i_meta
       };
-      imm_r[0] <= i_imm;
-    end
-    for (int s = 1; s < GLB_RD_LATENCY; s++) begin
-      if (valid_r[s-1]) begin
-        stage_r[s] <= stage_r[s-1];
-        imm_r[s]   <= imm_r[s-1];
-      end
+  assign order_push = i_issue && !i_direct;
+
+  bz_fifo #(
+      .WIDTH($bits(stage_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(order_push),
+      .o_ready(o_room),
+      .i_data (order_in),
+      .o_valid(order_valid),
+      .i_ready(order_pop),
+      .o_data (tail),
+      .o_count(order_count)
+  );
+
+  // RETURNED DATA
+  // Reads issued before a flush still return, so their data is dropped by
+  // count. A return that finds its read at the head is used at once, and
+  // one that arrives behind items still waiting is kept in the return queue.
+  // At most ORDER_DEPTH reads are queued, so the return queue never fills.
+  logic      [             FLIGHT_W-1:0] pending_r;  // reads since the last flush, not returned
+  logic      [             FLIGHT_W-1:0] stale_r;  // reads from before the last flush, not returned
+  logic                                  fresh;
+  logic                                  issued_read;
+  logic                                  return_valid;
+  glb_word_t                             return_data;
+  logic                                  return_push;
+  logic                                  return_pop;
+  logic                                  return_ready;
+  logic      [$clog2(ORDER_DEPTH+1)-1:0] return_count;
+  logic                                  data_valid;
+  glb_word_t                             data;
+  logic                                  head_push;
+  logic                                  drain_push;
+  logic                                  tail_valid;
+
+  assign fresh = i_rvalid && stale_r == '0;
+  assign issued_read = i_issue && i_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_r <= '0;
+      stale_r   <= '0;
+    end else if (i_flush) begin
+      pending_r <= '0;
+      stale_r   <= stale_r + pending_r + FLIGHT_W'(issued_read) - FLIGHT_W'(i_rvalid);
+    end else begin
+      pending_r <= pending_r + FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);
+      stale_r   <= stale_r - FLIGHT_W'(i_rvalid && !fresh);
     end
   end
+
+  assign data_valid = return_valid || fresh;
+  assign data = return_valid ? return_data : i_rdata;
+  assign return_push = fresh && !(return_pop && !return_valid);
+
+  bz_fifo_rf #(
+      .WIDTH(GLB_WORD_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_return (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(return_push),
+      .o_ready(return_ready),
+      .i_data (i_rdata),
+      .o_valid(return_valid),
+      .i_ready(return_pop && return_valid),
+      .o_data (return_data),
+      .o_count(return_count)
+  );
+
+  // HEAD
+  // An item that pushes on its own waits while the drain of a block still
+  // pushes, because the queue takes one word per cycle.
+  assign head_push  = !tail.block && !tail.hold;
+  assign tail_valid = order_valid && (!tail.read || data_valid) && !(head_push && drain_push);
+  assign order_pop  = tail_valid;
+  assign return_pop = tail_valid && tail.read;
 
   // MERGE
   // A woven word takes one read per channel group. Read c fills the entries
@@ -117,14 +175,13 @@ module bz_feed_pipe
   // connected word takes one read per position instead, and read j fills
   // entries j ce to j ce + ce - 1. Its first read clears the rest, because
   // the last word of a row can hold fewer positions.
-  entries_t read_entries;
-  logic [2:0] group_mask;
-  logic tail_valid;
+  entries_t       read_entries;
+  entries_t       gather_r;
+  entries_t       gathered;
+  logic     [2:0] group_mask;
 
-  assign tail = stage_r[GLB_RD_LATENCY-1];
-  assign tail_valid = valid_r[GLB_RD_LATENCY-1];
-  assign read_entries = i_rdata;
-  assign group_mask = 3'((1 << tail.weave_log) - 1);
+  assign read_entries = data;
+  assign group_mask   = 3'((1 << tail.weave_log) - 1);
 
   always_comb begin
     gathered = (tail.fc && tail.group == '0) ? '0 : gather_r;
@@ -159,7 +216,6 @@ module bz_feed_pipe
   entries_t [        BLOCK_WORDS-2:0] drain_r;
   logic     [$clog2(BLOCK_WORDS)-1:0] drain_left_r;
   logic     [             META_W-1:0] drain_meta_r;
-  logic                               drain_push;
   logic                               commit;
 
   assign block_source = tail.read ? read_entries : '0;
@@ -205,31 +261,43 @@ module bz_feed_pipe
     end
   end
 
-  assign push = drain_push || commit || (tail_valid && !tail.block && !tail.hold);
+  // OUTPUT QUEUE
+  // Direct items issue only while nothing is in flight, so at most one of
+  // the three sources pushes in a cycle.
+  logic                push;
+  logic                pop;
+  logic                queue_ready;
+  logic [  WORD_W-1:0] push_word;
+  logic [CREDIT_W-1:0] queue_count;
+  logic [CREDIT_W-1:0] credit_r;
+
+  assign push = (i_issue && i_direct) || drain_push || commit || (tail_valid && head_push);
 
   always_comb begin
-    push_data = imm_r[GLB_RD_LATENCY-1];
-    if (drain_push) begin
-      push_data = drain_r[0];
+    if (i_issue && i_direct) begin
+      push_word = {i_meta, i_imm};
+    end else if (drain_push) begin
+      push_word = {drain_meta_r, drain_r[0]};
     end else if (commit) begin
-      push_data = block_words[0];
+      push_word = {tail.meta, block_words[0]};
     end else if (tail.weave) begin
-      push_data = gathered;
+      push_word = {tail.meta, gathered};
     end else if (tail.read) begin
-      push_data = i_rdata;
+      push_word = {tail.meta, data};
+    end else begin
+      push_word = {tail.meta, GLB_WORD_W'(0)};
     end
   end
 
-  // OUTPUT QUEUE
-  bz_fifo #(
+  bz_fifo_rf #(
       .WIDTH(WORD_W),
       .DEPTH(DEPTH)
   ) u_queue (
       .clk    (clk),
       .rst_n  (clear_n),
       .i_valid(push),
-      .o_ready(fifo_ready),
-      .i_data ({drain_push ? drain_meta_r : tail.meta, push_data}),
+      .o_ready(queue_ready),
+      .i_data (push_word),
       .o_valid(o_valid),
       .i_ready(i_ready),
       .o_data (o_word),
@@ -250,27 +318,27 @@ module bz_feed_pipe
     end
   end
 
-  assign o_free = FULL_CREDIT - credit_r;
-  always_comb begin
-    o_empty = credit_r == '0;
-    for (int s = 0; s < GLB_RD_LATENCY; s++) begin
-      o_empty &= !valid_r[s];
-    end
-  end
+  assign o_free  = FULL_CREDIT - credit_r;
+  assign o_quiet = order_count == '0 && !drain_push;
+  assign o_empty = credit_r == '0 && order_count == '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_issue_with_credit :
   assert property (@(posedge clk) disable iff (!clear_n) i_issue |-> i_take <= o_free);
 
+  a_issue_with_room :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      i_issue |-> (i_direct ? o_quiet && i_take == CREDIT_W'(1) && !i_read : o_room));
+
   a_credit_range :
   assert property (@(posedge clk) disable iff (!clear_n) credit_r <= FULL_CREDIT);
 
-  // Credits cover the queue, every reserving item still in the delay line,
+  // Credits cover the queue, every reserving item still in the order queue,
   // the block items waiting for their last read and the words left in the
   // drain.
-  logic [CREDIT_W-1:0] in_flight;
   logic [CREDIT_W-1:0] gathered_r;
+  logic [CREDIT_W-1:0] queued_takes;
 
   always_ff @(posedge clk) begin
     if (!clear_n || commit) begin
@@ -280,21 +348,22 @@ module bz_feed_pipe
     end
   end
 
-  always_comb begin
-    in_flight = queue_count + CREDIT_W'(drain_left_r) + gathered_r;
-    for (int s = 0; s < GLB_RD_LATENCY; s++) begin
-      in_flight += valid_r[s] ? stage_r[s].take : '0;
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      queued_takes <= '0;
+    end else begin
+      queued_takes <= queued_takes + (order_push ? i_take : '0) - (order_pop ? tail.take : '0);
     end
   end
 
   a_credit_count :
-  assert property (@(posedge clk) disable iff (!clear_n) credit_r == in_flight);
-
-  // A block spaces its rows by ce issue slots and the next pass waits for
-  // the drain, so the drain never meets another push.
-  a_drain_alone :
   assert property (@(posedge clk) disable iff (!clear_n)
-      drain_push |-> !(tail_valid && (tail.commit || (!tail.block && !tail.hold))));
+      credit_r == queue_count + CREDIT_W'(drain_left_r) + gathered_r + queued_takes);
+
+  // A block spaces its rows by ce items, so the drain never meets the next
+  // commit.
+  a_drain_alone :
+  assert property (@(posedge clk) disable iff (!clear_n) drain_push |-> !commit);
 
   a_take_matches_push :
   assert property (@(posedge clk) disable iff (!clear_n)
@@ -309,25 +378,16 @@ module bz_feed_pipe
       commit |-> tail.count != '0 && 32'(tail.count) <= (1 << tail.weave_log));
 
   a_push_has_room :
-  assert property (@(posedge clk) disable iff (!clear_n) push |-> fifo_ready);
+  assert property (@(posedge clk) disable iff (!clear_n) push |-> queue_ready);
 
-  a_read_returns :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      valid_r[GLB_RD_LATENCY-1] && tail.read |-> i_rvalid);
+  a_return_has_room :
+  assert property (@(posedge clk) disable iff (!clear_n) return_push |-> return_ready);
 
-  // Reads issued before a flush still return, so the check waits them out.
-  logic [GLB_RD_LATENCY-1:0] flush_history_r;
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      flush_history_r <= '1;
-    end else begin
-      flush_history_r <= {flush_history_r[GLB_RD_LATENCY-2:0], i_flush};
-    end
-  end
+  a_return_bound :
+  assert property (@(posedge clk) disable iff (!clear_n) return_count <= order_count);
 
-  a_no_stray_return :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      i_rvalid && flush_history_r == '0 |-> valid_r[GLB_RD_LATENCY-1] && tail.read);
+  a_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) i_rvalid |-> pending_r + stale_r != '0);
 
   a_one_data_source :
   assert property (@(posedge clk) disable iff (!clear_n)
