@@ -528,6 +528,7 @@ class bz_tb_top_base;
     int group, row, column, channel, rest;
     offset = longint'(addr) - longint'(layer.out_addr);
     if (offset < 0) return $sformatf("%0d bytes below the tensor", -offset);
+    if (layer.fc) return fc_position(layer, offset);
     group = int'(offset / layer.out_group_stride);
     rest = int'(offset % layer.out_group_stride);
     row = rest / layer.out_row_stride;
@@ -537,6 +538,18 @@ class bz_tb_top_base;
     if (group >= layer.m4 || row >= layer.e || column >= layer.f)
       return $sformatf("outside the tensor at offset %0d", offset);
     return $sformatf("group %0d row %0d column %0d channel %0d", group, row, column, channel);
+  endfunction
+
+  // Product, position and channel of an FC output byte
+  function string fc_position(bz_tb_layer layer, longint offset);
+    int product, row, rest;
+    product = int'(offset / longint'(layer.out_mat_stride));
+    rest = int'(offset % longint'(layer.out_mat_stride));
+    row = rest / layer.out_row_stride;
+    rest = rest % layer.out_row_stride;
+    if (product >= layer.e || row >= layer.f || rest >= 4 * layer.m4)
+      return $sformatf("outside the tensor at offset %0d", offset);
+    return $sformatf("product %0d position %0d channel %0d", product, row, rest);
   endfunction
 
   function void check_output(bz_tb_layer layer);
@@ -666,6 +679,34 @@ class bz_tb_top_base;
     check_counts(what, expected, refetch);
   endtask
 
+  // MEASURED RUNS
+  // Runs one layer alone and returns the cycles from the first descriptor
+  // ARVALID to o_irq and the R beats in between.
+  task run_measured(bz_tb_layer layer, output longint unsigned cycles,
+                    output longint unsigned r_beats);
+    ring_put(layer);
+    vif.desc_fetch_cycle = 0;
+    vif.irq_cycle = 0;
+    vif.measured_r_beats = 0;
+    vif.measure = 1'b1;
+    doorbell();
+    progress_restart();
+    while (vif.irq_cycle == 0) begin
+      repeat (POLL_CYCLES) @(posedge vif.clk);
+      if (hung(0)) begin
+        `BZ_CHECK(0, $sformatf("%s: no interrupt and no AXI beat for %0d cycles", layer.name,
+                               QUIET_CYCLES))
+        break;
+      end
+    end
+    vif.measure = 1'b0;
+    expect_irq(32'h1 << IRQ_DONE, layer.name);
+    check_queued();
+    check_counters(layer.name);
+    cycles  = vif.irq_cycle - vif.desc_fetch_cycle;
+    r_beats = vif.measured_r_beats;
+  endtask
+
   // SHAPE FILE
   // Reads the "key": value lines of a case list written by the model's
   // generator. A shape ends at its closing brace, and keys that are not
@@ -709,10 +750,20 @@ class bz_tb_top_base;
         "depthwise\":": if (value != 0) shape.opcode = OP_DWCONV;
         "w4\":": shape.w4 = value != 0;
         "residual\":": shape.residual = value != 0;
+        "n\":": shape.n = value;
+        "batch\":": shape.batch = value;
         default: ;
       endcase
     end
     $fclose(fd);
+  endtask
+
+  // Reads a case file of the model, twenty shapes unless told otherwise
+  task read_cases(string default_path, int unsigned opcode, output shape_t shapes[$]);
+    string path;
+    if (!$value$plusargs("cases=%s", path)) path = default_path;
+    read_shapes(path, opcode, shapes);
+    `BZ_CHECK(shapes.size() == 20, $sformatf("%0d shapes in %s, expected 20", shapes.size(), path))
   endtask
 
   function bit has_brace(string line);
@@ -724,6 +775,8 @@ class bz_tb_top_base;
     shape_t shape;
     shape = '{default: 0};
     shape.u = 1;
+    shape.n = 1;
+    shape.batch = 1;
     shape.opcode = opcode;
     return shape;
   endfunction

@@ -1,5 +1,5 @@
 // Mode, counter and performance tests of the top-level testbench.
-class bz_tb_top_env extends bz_tb_top_base;
+class bz_tb_top_env extends bz_tb_top_fc;
 
   // TOP_REGS
   task test_regs();
@@ -241,14 +241,6 @@ class bz_tb_top_env extends bz_tb_top_base;
         hits.odd_channels);
   endfunction
 
-  // Reads a case file of the model, twenty shapes unless told otherwise
-  task read_cases(string default_path, int unsigned opcode, output shape_t shapes[$]);
-    string path;
-    if (!$value$plusargs("cases=%s", path)) path = default_path;
-    read_shapes(path, opcode, shapes);
-    `BZ_CHECK(shapes.size() == 20, $sformatf("%0d shapes in %s, expected 20", shapes.size(), path))
-  endtask
-
   // TOP_CONV_SHAPES
   task test_conv_shapes();
     shape_t shapes[$];
@@ -442,32 +434,14 @@ class bz_tb_top_env extends bz_tb_top_base;
   task measure_layer(string what, shape_t shape, int unsigned flags, longint unsigned macs,
                      int peak, output longint unsigned cycles, output real fraction);
     bz_tb_layer layer;
+    longint unsigned r_beats;
 
     dense = 1'b1;
     store.set_traffic(200, 200, 10, 0, 1'b1);
     ring_program(1);
     layer = make_layer(what, shape, flags | FLAG_IRQ, 0);
     show_layer(layer, shape, passes_of(layer.desc));
-    ring_put(layer);
-    vif.desc_fetch_cycle = 0;
-    vif.irq_cycle = 0;
-    vif.measure = 1'b1;
-    doorbell();
-    progress_restart();
-    while (vif.irq_cycle == 0) begin
-      repeat (POLL_CYCLES) @(posedge vif.clk);
-      if (hung(0)) begin
-        `BZ_CHECK(0, $sformatf("%s: no interrupt and no AXI beat for %0d cycles", what,
-                               QUIET_CYCLES))
-        break;
-      end
-    end
-    vif.measure = 1'b0;
-    expect_irq(32'h1 << IRQ_DONE, what);
-    check_queued();
-    check_counters(what);
-
-    cycles   = vif.irq_cycle - vif.desc_fetch_cycle;
+    run_measured(layer, cycles, r_beats);
     fraction = real'(macs) / (real'(cycles) * real'(peak));
     $display("%s: %0d cycles from descriptor fetch to interrupt, %0.1f%% of %0d MACs per cycle",
              what, cycles, 100.0 * fraction, peak);
@@ -748,7 +722,8 @@ class bz_tb_top_env extends bz_tb_top_base;
     super.new(top_if, axi_store, apb_port, rows, cols, banks, lanes);
   endfunction
 
-  // The error tests of a derived environment are dispatched by overriding this task.
+  // The error tests of a derived environment are dispatched by overriding
+  // this task, and the FC tests of the parent class by its own.
   virtual task run_test(string name);
     case (name)
       "top_regs": test_regs();
@@ -770,7 +745,7 @@ class bz_tb_top_env extends bz_tb_top_base;
       "top_residual": test_residual();
       "top_dw_perf": test_dw_perf();
       "top_w4_perf": test_w4_perf();
-      default: `BZ_CHECK(0, $sformatf("unknown test %s", name))
+      default: super.run_test(name);
     endcase
   endtask
 

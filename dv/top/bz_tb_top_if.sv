@@ -25,6 +25,7 @@ interface bz_tb_top_if
   bit measure;
   longint unsigned desc_fetch_cycle;
   longint unsigned irq_cycle;
+  longint unsigned measured_r_beats;  // R handshakes from the first fetch to o_irq
   bit first_setup_seen;
   logic rst_n_r;
 
@@ -36,6 +37,7 @@ interface bz_tb_top_if
     measure = 1'b0;
     desc_fetch_cycle = 0;
     irq_cycle = 0;
+    measured_r_beats = 0;
     first_setup_seen = 1'b0;
     rst_n_r = 1'b0;
   end
@@ -53,6 +55,8 @@ interface bz_tb_top_if
     if (measure && desc_fetch_cycle == 0 && arvalid && arid == AXI_ID_DESC)
       desc_fetch_cycle <= cycle;
     if (measure && irq_cycle == 0 && irq) irq_cycle <= cycle;
+    if (measure && desc_fetch_cycle != 0 && irq_cycle == 0 && rvalid && rready)
+      measured_r_beats <= measured_r_beats + 1;
   end
 
 endinterface

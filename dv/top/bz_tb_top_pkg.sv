@@ -36,9 +36,14 @@ package bz_tb_top_pkg;
   localparam int W_OUT_ADDR_HI = 15;
   localparam int W_IF_ROW_STRIDE = 16;
   localparam int W_IF_GROUP_STRIDE = 17;
+  localparam int W_IF_BATCH_STRIDE = 18;
   localparam int W_OUT_ROW_STRIDE = 19;
   localparam int W_OUT_GROUP_STRIDE = 20;
+  localparam int W_OUT_BATCH_STRIDE = 21;
   localparam int W_REGION = 22;
+  localparam int W_IF_MAT_STRIDE = 29;
+  localparam int W_WEIGHT_MAT_STRIDE = 30;
+  localparam int W_OUT_MAT_STRIDE = 31;
 
   // Region slots from word 22 on
   localparam int RG_IFMAP = 0;
@@ -52,6 +57,7 @@ package bz_tb_top_pkg;
 
   localparam int unsigned OP_CONV = 32'h01;
   localparam int unsigned OP_DWCONV = 32'h02;
+  localparam int unsigned OP_FC = 32'h03;
   localparam int unsigned OP_FENCE = 32'h0f;
 
   localparam int unsigned FLAG_IRQ = 32'h1 << 16;
@@ -59,6 +65,7 @@ package bz_tb_top_pkg;
   localparam int unsigned FLAG_W4 = 32'h1 << 18;
   localparam int unsigned FLAG_RESIDUAL = 32'h1 << 19;
   localparam int unsigned FLAG_POOL = 32'h1 << 20;
+  localparam int unsigned FLAG_WSTREAM = 32'h1 << 21;
 
   // Clamp words
   localparam int unsigned CLAMP_NONE = 32'h0000_7f80;
@@ -82,25 +89,27 @@ package bz_tb_top_pkg;
   typedef int unsigned record_t[RECORD_WORDS];
 
   typedef struct {
-    int c;
-    int m;
-    int h;
-    int w;
-    int r;
-    int s;
-    int u;
-    int pad_top;
-    int pad_bottom;
-    int pad_left;
-    int pad_right;
-    int unsigned opcode;  // OP_CONV or OP_DWCONV
-    int pool_window;  // zero without pooling
-    int pool_stride;
-    int pool_pad;
-    int pool_avg;
-    int tile_h;  // zero for the mapper's choice
-    bit w4;
-    bit residual;
+    int          c;
+    int          m;
+    int          h;
+    int          w;
+    int          r;
+    int          s;
+    int          u;
+    int          pad_top;
+    int          pad_bottom;
+    int          pad_left;
+    int          pad_right;
+    int unsigned opcode;       // OP_CONV, OP_DWCONV or OP_FC
+    int          pool_window;  // zero without pooling
+    int          pool_stride;
+    int          pool_pad;
+    int          pool_avg;
+    int          tile_h;       // zero for the mapper's choice
+    bit          w4;
+    bit          residual;
+    int          n;            // FC positions
+    int          batch;        // FC products
   } shape_t;
 
   // Shape of the passes of one folding
@@ -112,6 +121,28 @@ package bz_tb_top_pkg;
   } passes_t;
 
 
+  // Folding of an FC layer. In a preset, zero keeps the mapper's choice.
+  typedef struct {
+    int p4;
+    int ce;
+    int rows;
+    int cols;
+    int tile_w;
+    int slots;   // weight ring slots, zero without WSTREAM
+  } fc_fold_t;
+
+  // Passes of an FC folding
+  typedef struct {
+    int pairs;
+    int blocks;
+    int block_words;
+    int vertical;
+    int horizontal;
+    int width_tiles;
+    int pass_words;   // the largest pass, min(cols, MB) min(rows, P) Bw
+    int slots;
+  } fc_passes_t;
+
   // Folding cases hit by a list of layers
   typedef struct {
     int layers;
@@ -121,6 +152,17 @@ package bz_tb_top_pkg;
     int tiled;
     int odd_channels;
   } cover_t;
+
+  typedef struct {
+    int layers;
+    int vertical;
+    int horizontal;
+    int width_tiles;
+    int streamed;
+    int batched;
+    int nibbles;
+    int odd_channels;
+  } fc_cover_t;
 
 
   // AXI MEMORY CONTENTS AND KNOBS
@@ -291,6 +333,8 @@ package bz_tb_top_pkg;
     int              m4;
     int              e;
     int              f;
+    bit              fc;
+    longint unsigned out_mat_stride;  // FC products, with out_row_stride between positions
     bit              has_output;
     longint unsigned weight_addr;
     longint unsigned weight_bytes;
@@ -405,15 +449,50 @@ package bz_tb_top_pkg;
   endfunction
 
   // GLB REGIONS
-  // Minimum sizes of the region table, placed weights first and psum last,
-  // starting at a given word. Double ifmap and output buffers on bank
-  // boundaries are tried first.
+  // Places regions of the given sizes, weights first and psum last, from a
+  // given word. Double ifmap and output buffers on bank boundaries are tried
+  // first. A weight ring always starts on a bank boundary.
+  function automatic bit place_sizes(inout desc_t desc, input int size[REGIONS], input int banks,
+                                     input int start, input bit ring);
+    /* verilator no_inline_task */
+    int placement[REGIONS];
+    placement = '{RG_WEIGHT, RG_PARAM, RG_IFMAP, RG_OUT, RG_RESID, RG_PSUM0, RG_PSUM1};
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      int copies;
+      bit aligned;
+      int next;
+      bit fits;
+      copies = attempt < 2 ? 2 : 1;
+      aligned = attempt % 2 == 0;
+      next = start;
+      fits = 1'b1;
+      for (int n = 0; n < REGIONS; n++) begin
+        int region;
+        int words;
+        region = placement[n];
+        words  = size[region];
+        if (region == RG_IFMAP || region == RG_OUT) words *= copies;
+        if (words == 0) begin
+          desc[W_REGION+region] = 0;
+          continue;
+        end
+        if (aligned || (ring && region == RG_WEIGHT))
+          next = ceil_div(next, BANK_WORDS) * BANK_WORDS;
+        if (next + words > banks * BANK_WORDS) fits = 1'b0;
+        desc[W_REGION+region] = {16'(words), 16'(next)};
+        next += words;
+      end
+      if (fits) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Minimum sizes of a convolution's regions
   function automatic bit place_regions(inout desc_t desc, input int banks, input int start);
     /* verilator no_inline_task */
     int c4, m4, h, w, f, r, u, pad_left, p4, rows, cols, tile_h, tile_w;
     int blocks, block_words, vertical;
     int size[REGIONS];
-    int placement[REGIONS];
     c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
     m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
     h = int'(field(desc[W_IMAGE], 0, 16));
@@ -438,35 +517,58 @@ package bz_tb_top_pkg;
     size[RG_PARAM] = m4;
     size[RG_OUT] = m4 * tile_h * ceil_div(f, 8);
     size[RG_RESID] = (desc[W_OPCODE] & FLAG_RESIDUAL) != 0 ? size[RG_OUT] : 0;
-    placement = '{RG_WEIGHT, RG_PARAM, RG_IFMAP, RG_OUT, RG_RESID, RG_PSUM0, RG_PSUM1};
+    return place_sizes(desc, size, banks, start, 1'b0);
+  endfunction
 
-    for (int attempt = 0; attempt < 4; attempt++) begin
-      int copies;
-      bit aligned;
-      int next;
-      bit fits;
-      copies = attempt < 2 ? 2 : 1;
-      aligned = attempt % 2 == 0;
-      next = start;
-      fits = 1'b1;
-      for (int n = 0; n < REGIONS; n++) begin
-        int region;
-        int words;
-        region = placement[n];
-        words  = size[region];
-        if (region == RG_IFMAP || region == RG_OUT) words *= copies;
-        if (words == 0) begin
-          desc[W_REGION+region] = 0;
-          continue;
-        end
-        if (aligned) next = ceil_div(next, BANK_WORDS) * BANK_WORDS;
-        if (next + words > banks * BANK_WORDS) fits = 1'b0;
-        desc[W_REGION+region] = {16'(words), 16'(next)};
-        next += words;
-      end
-      if (fits) return 1'b1;
-    end
-    return 1'b0;
+  // FC LAYERS
+  function automatic fc_passes_t fc_passes_of(input desc_t desc);
+    fc_passes_t result;
+    int m4, n, p4, rows, cols, tile_w;
+    m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
+    n = int'(field(desc[W_KERNEL], 0, 16));
+    p4 = int'(field(desc[W_FOLD], 0, 3));
+    rows = int'(field(desc[W_FOLD], 8, 5));
+    cols = int'(field(desc[W_FOLD], 16, 5));
+    tile_w = int'(field(desc[W_TILE], 16, 16));
+    result.pairs = pairs_of(desc);
+    result.blocks = ceil_div(m4, p4);
+    result.block_words = weight_block_words(desc);
+    result.vertical = ceil_div(result.pairs, rows);
+    result.horizontal = ceil_div(result.blocks, cols);
+    result.width_tiles = ceil_div(n, tile_w);
+    result.pass_words = min_int(cols, result.blocks) * min_int(rows, result.pairs) *
+        result.block_words;
+    result.slots = (desc[W_OPCODE] & FLAG_WSTREAM) != 0 ?
+        region_size(desc, RG_WEIGHT) / BANK_WORDS : 0;
+    return result;
+  endfunction
+
+  // Minimum sizes of an FC layer's regions: positions of ceil(C4 / 8) and
+  // ceil(M4 / 8) words, and the weights resident or as a ring of slots.
+  function automatic bit place_fc_regions(inout desc_t desc, input int banks, input int start,
+                                          input int slots);
+    /* verilator no_inline_task */
+    fc_passes_t passes;
+    int c4, m4, p4, cols, tile_w;
+    int size[REGIONS];
+    passes = fc_passes_of(desc);
+    c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
+    m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
+    p4 = int'(field(desc[W_FOLD], 0, 3));
+    cols = int'(field(desc[W_FOLD], 16, 5));
+    tile_w = int'(field(desc[W_TILE], 16, 16));
+    if (slots > 0) desc[W_OPCODE] |= FLAG_WSTREAM;
+    else desc[W_OPCODE] &= ~FLAG_WSTREAM;
+
+    size[RG_IFMAP] = tile_w * ceil_div(c4, 8);
+    size[RG_WEIGHT] = slots > 0 ? slots * BANK_WORDS : passes.blocks * passes.pairs *
+        passes.block_words;
+    size[RG_PSUM0] = passes.vertical > 1 ? cols * ceil_div(tile_w * p4, 2) : 0;
+    size[RG_PSUM1] = size[RG_PSUM0];
+    size[RG_PARAM] = m4;
+    size[RG_OUT] = tile_w * ceil_div(m4, 8);
+    size[RG_RESID] = (desc[W_OPCODE] & FLAG_RESIDUAL) != 0 ? size[RG_OUT] : 0;
+    return place_sizes(desc, size, banks, start, slots > 0);
   endfunction
 
   function automatic bit regions_overlap(input desc_t desc, int base, int size);
@@ -482,6 +584,7 @@ package bz_tb_top_pkg;
   endfunction
 
   `include "bz_tb_top_base.svh"
+  `include "bz_tb_top_fc.svh"
   `include "bz_tb_top_env.svh"
   `include "bz_tb_top_err.svh"
 

@@ -58,6 +58,13 @@ $(eval $(call BZ_TOP_TEST,top_pool_d2,top_build_full,+watchdog=1000000))
 $(eval $(call BZ_TOP_TEST,top_residual,top_build_full,+watchdog=4000000))
 $(eval $(call BZ_TOP_TEST,top_dw_perf,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_w4_perf,top_build_full,+watchdog=400000))
+$(eval $(call BZ_TOP_TEST,top_fc_shapes,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_fc_directed,top_build_full,+watchdog=4000000))
+$(eval $(call BZ_TOP_TEST,top_fc_wide,top_build_full,+watchdog=3000000))
+$(eval $(call BZ_TOP_TEST,top_fc_ring,top_build_full,+watchdog=2000000))
+$(eval $(call BZ_TOP_TEST,top_fc_b2b,top_build_full,+watchdog=2000000))
+$(eval $(call BZ_TOP_TEST,top_fc_bw,top_build_full,+watchdog=400000))
+$(eval $(call BZ_TOP_TEST,top_fc_perf,top_build_full,+watchdog=400000))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
 include dv/top/err.mk
@@ -65,7 +72,7 @@ include dv/top/err.mk
 # The top-level builds are the longest jobs of make test, so their tests go
 # first in the list and the builds start while the unit tests run. The
 # longest top-level runs, by their CPU time, start first among them.
-TOP_LONG_TESTS := top_conv_large top_conv_pointwise top_conv_perf top_residual top_conv_w4 \
+TOP_LONG_TESTS := top_fc_wide top_conv_large top_conv_pointwise top_conv_perf top_residual top_conv_w4 \
 	top_conv_strided top_conv_shapes top_w4_perf top_dw_perf top_dwconv top_conv_pool
 BZ_TESTS := $(foreach t,$(TOP_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
 	$(filter-out $(TOP_LONG_TESTS),$(filter top_%,$(BZ_TESTS))) \
