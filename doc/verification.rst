@@ -269,10 +269,101 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
        the traffic of ``top_conv_perf``
      - output, record, counters; prints the cycles and the fraction of 2,048
        MACs per cycle
+   * - ``top_fc_shapes``
+     - full
+     - the twenty shapes of ``fc_shapes.json`` (twelve of two to four
+       products, four with ``N = 1``, six with ``WSTREAM`` forced) in batches
+       of one to four, every fifth with the mapper's folding and the others
+       bent as below, random traffic per batch
+     - outputs, records, interrupts, counters. Several vertical passes,
+       several horizontal passes, several width tiles, ``WSTREAM``, ``B > 1``,
+       ``W4`` and channel counts that are not a multiple of four must each be
+       hit at least once
+   * - ``top_fc_directed``
+     - full
+     - ``N = 1`` (200 to 100, 1024 to 64 and 3 to 1 channels); odd channel
+       counts (37 to 53, 5 to 7 over width tiles, 70 to 35 over vertical
+       passes); ``W4`` (96 to 40, and 61 to 30 with three products); ``B`` of
+       6 with ``RESIDUAL`` and its own weights per product, and ``B`` of 5
+       sharing one weight matrix; then the layers of ``fc_directed.json``
+       below 256 positions other than 1024 to 1024 (1024 to 1000 at
+       ``N = 1``, 1001 to 999 at ``N = 7``, 512 to 512 at ``N = 64`` with
+       ``W4`` and ``WSTREAM``, eight products of 64 to 64 at ``N = 16``)
+     - outputs, records, interrupts, counters, a single width tile for
+       ``N = 1``, non-zero matrix strides
+   * - ``top_fc_wide``
+     - full
+     - 1024 to 1024 at ``N = 256`` with the mapper's folding
+     - output, record, counters; the mapper must choose ``WSTREAM`` and
+       several width tiles (review case R1)
+   * - ``top_fc_ring``
+     - full
+     - review case D1 on a three-slot ring: 512 to 64 at ``N = 8`` with
+       ``p4 = 1``, ``ce = 8``, 16 columns, 8 rows and two width tiles, a pass
+       of 512 words that wraps the ring; the same layer with 9 rows (576
+       words); then a small streamed layer
+     - the first layer's output; the second gets ``ILLEGAL`` with detail 7
+       ``REGION`` from the model and from the record, ``ERR_INFO``,
+       ``ERR_INDEX``, ``HALTED`` and ``ERROR``; after ``RESUME`` the third
+       layer's output; counters
+   * - ``top_fc_b2b``
+     - full
+     - without barriers: a convolution, a streamed ``FC`` layer (256 to 96,
+       ``N = 12``, ``B = 2``, twelve passes per product through three slots)
+       whose ring covers the convolution's output region, and a convolution
+       whose regions cover the ring
+     - every output, record and counter, the interrupt
+   * - ``top_fc_bw``
+     - full
+     - 1024 to 1024 at ``N = 16`` with the mapper's folding and the traffic of
+       ``top_conv_perf``
+     - output, record, counters; prints the R beats over the cycles from the
+       first descriptor ``ARVALID`` to ``o_irq`` and fails below 90%
+   * - ``top_fc_perf``
+     - full
+     - 512 to 512 at ``N = 256`` with the mapper's folding and the traffic of
+       ``top_conv_perf``
+     - output, record, counters; prints the cycles and the fraction of 1,024
+       MACs per cycle and fails below 80% (more than 81,920 cycles)
 
-``top_conv_perf`` and ``top_dw_perf`` fail below their targets. The
-depthwise target cannot be met through the port, which bounds that layer at
-about 6.8% of peak, so ``top_dw_perf`` is listed as a known failure.
+``top_conv_perf``, ``top_dw_perf``, ``top_fc_bw`` and ``top_fc_perf`` fail
+below their targets. The depthwise target cannot be met through the port,
+which bounds that layer at about 6.8% of peak, so ``top_dw_perf`` is listed
+as a known failure.
+
+FC layers
+~~~~~~~~~
+
+The FC builder follows "Tensor layouts" for ``FC``. Each of the ``B``
+products has its own ifmap, weights, output and residual at the matrix
+strides of words 29 to 31. Positions are runs of ``4 C4`` and ``4 M4`` bytes
+at the batch strides, with random gaps of 4 to 36 bytes between positions and
+up to 64 bytes between products. The bytes in the gaps are random and the
+channels from ``C`` up are zero. Row and group strides, which ``FC`` does not
+use, are set to non-zero values on about half of the layers. Every product
+has its own weights except in one directed layer, whose weight matrix stride
+is zero. Output mismatches are reported by product, position and channel.
+
+Before a layer of at most 2^20 MACs runs, the testbench sums its products
+from the AXI memory with its own reading of the layouts and compares every
+raw sum with the model's (``bz_model_acc``). A layout that the testbench and
+the model read differently therefore fails before the block is involved.
+
+Bent foldings are computed from the legality rules and region table of
+``interface.rst`` by the testbench, which places the regions at their minimum
+sizes and keeps the folding only if ``bz_model_check_desc`` accepts it:
+
+* ``ce = 1`` and half the pairs per vertical pass, for several vertical
+  passes;
+* ``p4 = 1`` and 8 columns when ``M4`` is above 8, for several horizontal
+  passes (``cols p4`` must be a multiple of 8);
+* width tiles of a third of ``N``, unless the layer has several already;
+* ``WSTREAM`` with half the pairs per pass, width tiles of half of ``N``
+  unless there are several already, and a ring of the largest pass plus one
+  slot, at least three.
+
+A bent layer that streams its weights keeps the mapper's ring when the bent
+pass still fits it.
 
 A run in which neither an AXI beat nor the ring head moves for 200,000 cycles
 has hung and fails there, well before the cycle watchdog.
@@ -352,27 +443,9 @@ Not covered yet
 ---------------
 
 * Error responses on residual reads.
-* ``FC`` and batched matrix multiply at the top level.
 * The counters of a layer that fails with an AXI error or is aborted, which
   depend on timing. The stall counters and ``CYCLES`` are printed and not
   compared.
-
-Planned tests
--------------
-
-These cases come from the design review (``design_review.rst``). They wait
-for features that are not built yet, or for a test that does not exist yet.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Planned test
-   * - R1
-     - fully connected 1024 to 1024 at batch 256, which needs width tiles
-   * - D1
-     - a streamed weight region of three slots whose pass needs more than
-       three slots, which the legality check must refuse, and one that fits
 
 Errors, abort, ring and reset
 -----------------------------

@@ -752,6 +752,8 @@ class bz_tb_top_base;
         "residual\":": shape.residual = value != 0;
         "n\":": shape.n = value;
         "batch\":": shape.batch = value;
+        "wstream\":": shape.wstream = value != 0;
+        "tile_w\":": shape.tile_w = value;
         default: ;
       endcase
     end

@@ -36,12 +36,12 @@ class bz_tb_top_fc extends bz_tb_top_base;
     out_mat = longint'(shape.n * out_batch + (dense ? 0 : 32 * $urandom_range(0, 1)));
 
     foreach (desc[i]) desc[i] = 0;
-    desc[W_OPCODE] = OP_FC | (flags & ~FLAG_WSTREAM);
+    desc[W_OPCODE] = OP_FC | flags | (shape.wstream ? FLAG_WSTREAM : 0);
     desc[W_CHANNELS] = {16'(shape.m), 16'(shape.c)};
     desc[W_IMAGE] = {16'd1, 16'd1};
     desc[W_OUTPUT] = {16'd1, 16'd1};
     desc[W_KERNEL] = {5'h00, 3'd1, 4'd1, 4'd1, 16'(shape.n)};
-    desc[W_TILE] = {16'(preset.tile_w), 16'd0};
+    desc[W_TILE] = {16'(preset.tile_w != 0 ? preset.tile_w : shape.tile_w), 16'd0};
     desc[W_CLAMP] = clamp != 0 ? clamp : $urandom_range(0, 3) == 0 ? CLAMP_RELU : CLAMP_NONE;
     desc[W_CLAMP] = with_field(desc[W_CLAMP], 16, 12, shape.batch - 1);
     desc[W_IF_BATCH_STRIDE] = if_batch;
@@ -170,8 +170,9 @@ class bz_tb_top_fc extends bz_tb_top_base;
   //   1: at least two vertical passes
   //   2: at least two horizontal passes
   //   3: at least two width tiles
-  //   4: streamed weights in a three-slot ring, with several passes and
-  //      width tiles where the shape allows
+  //   4: streamed weights in a ring of the largest pass plus one slot, at
+  //      least three, with several passes and width tiles where the shape
+  //      allows
   function bit bend_fc(inout desc_t desc, input int mode);
     int c4, m4, n, p4, ce, rows, cols, tile_w, slots;
     fc_passes_t passes;
@@ -198,11 +199,11 @@ class bz_tb_top_fc extends bz_tb_top_base;
       end
       3: begin
         if (n < 2) return 1'b0;
-        tile_w = n >= 3 ? ceil_div(n, 3) : 1;
+        if (ceil_div(n, tile_w) == 1) tile_w = n >= 3 ? ceil_div(n, 3) : 1;
       end
       4: begin
         if (c4 / ce >= 2) rows = ceil_div(c4 / ce, 2);
-        if (n >= 2) tile_w = ceil_div(n, 2);
+        if (n >= 2 && ceil_div(n, tile_w) == 1) tile_w = ceil_div(n, 2);
         slots = 3;
       end
       default: ;
@@ -212,15 +213,98 @@ class bz_tb_top_fc extends bz_tb_top_base;
     desc[W_FOLD] = with_field(desc[W_FOLD], 8, 5, rows);
     desc[W_FOLD] = with_field(desc[W_FOLD], 16, 5, cols);
     desc[W_TILE] = with_field(desc[W_TILE], 16, 16, tile_w);
-    if (mode == 4) begin
-      passes = fc_passes_of(desc);
-      slots  = ceil_div(passes.pass_words, BANK_WORDS) + 1;
+    // A ring keeps its size when the bent pass still fits it
+    passes = fc_passes_of(desc);
+    if (mode == 4 || passes.slots > 0) begin
+      slots = ceil_div(passes.pass_words, BANK_WORDS) + 1;
       if (slots < 3) slots = 3;
-    end else begin
-      slots = fc_passes_of(desc).slots;
+      if (passes.slots > slots) slots = passes.slots;
     end
     return place_fc_regions(desc, glb_banks, 0, slots);
   endfunction
+
+  // RAW SUMS
+  // Recomputes the sums of a small FC layer from the AXI memory with the
+  // layouts of the specification and compares them with the model's sums of
+  // the layer it ran last, so a layout that the testbench and the model read
+  // differently is caught before the block runs.
+  localparam longint unsigned SUM_CHECK_MACS = 64'd1 << 20;
+
+  function int signed_byte(byte unsigned value);
+    return value >= 128 ? int'(value) - 256 : int'(value);
+  endfunction
+
+  function int weight_of(input desc_t desc, int product, int m, int c);
+    longint unsigned base, block;
+    int p4, ce, pairs, block_words, group, byte_index, value;
+    bit nibbles;
+    p4 = int'(field(desc[W_FOLD], 0, 3));
+    ce = int'(field(desc[W_FOLD], 4, 4));
+    pairs = pairs_of(desc);
+    block_words = weight_block_words(desc);
+    nibbles = (desc[W_OPCODE] & FLAG_W4) != 0;
+    base = {field(desc[W_ADDR_HI], 8, 8), desc[W_WEIGHT_ADDR]};
+    base += longint'(product) * longint'(desc[W_WEIGHT_MAT_STRIDE]);
+    group = c / 4;
+    block = base + longint'(32 * block_words * ((m / (4 * p4)) * pairs + group / ce));
+    if (nibbles) begin
+      byte_index = ((((m % (4 * p4)) / 4) * ce + group % ce) * 2 + (c % 4) / 2) * 4 + m % 4;
+      value = int'(store.read_byte(block + longint'(byte_index)));
+      value = c % 2 == 0 ? value & 15 : value >> 4;
+      return value >= 8 ? value - 16 : value;
+    end
+    byte_index = ((((m % (4 * p4)) / 4) * ce + group % ce) * 4 + c % 4) * 4 + m % 4;
+    return signed_byte(store.read_byte(block + longint'(byte_index)));
+  endfunction
+
+  function void check_fc_sums(bz_tb_layer layer);
+    desc_t desc;
+    longint unsigned ifmap;
+    int c, m, n, batch, mismatches;
+    desc = layer.desc;
+    c = int'(field(desc[W_CHANNELS], 0, 16));
+    m = int'(field(desc[W_CHANNELS], 16, 16));
+    n = int'(field(desc[W_KERNEL], 0, 16));
+    batch = int'(field(desc[W_CLAMP], 16, 12)) + 1;
+    if (longint'(c) * longint'(m) * longint'(n) * longint'(batch) > SUM_CHECK_MACS) return;
+    ifmap = {field(desc[W_ADDR_HI], 0, 8), desc[W_IFMAP_ADDR]};
+    mismatches = 0;
+    for (int b = 0; b < batch; b++)
+    for (int position = 0; position < n; position++) begin
+      longint unsigned row;
+      int inputs[];
+      row = ifmap + longint'(b) * longint'(desc[W_IF_MAT_STRIDE]) +
+          longint'(position) * longint'(desc[W_IF_BATCH_STRIDE]);
+      inputs = new[c];
+      foreach (inputs[k]) inputs[k] = signed_byte(store.read_byte(row + longint'(k)));
+      for (int channel = 0; channel < m; channel++) begin
+        int sum;
+        int expected;
+        sum = 0;
+        for (int k = 0; k < c; k++) sum += inputs[k] * weight_of(desc, b, channel, k);
+        expected = bz_model_acc(b * n + position, channel, 0, 0);
+        if (sum != expected && mismatches++ < MAX_REPORTED)
+          $display(
+              "FAIL %s: product %0d position %0d channel %0d sums to %0d, model %0d",
+              layer.name,
+              b,
+              position,
+              channel,
+              sum,
+              expected
+          );
+      end
+    end
+    `BZ_CHECK(mismatches == 0, $sformatf(
+              "%s: %0d raw sums differ from the model", layer.name, mismatches))
+  endfunction
+
+  // Writes the layer into the ring, which runs the model on it, and checks
+  // the model's sums of a small layer.
+  task ring_put_fc(bz_tb_layer layer);
+    ring_put(layer);
+    if (layer.has_output) check_fc_sums(layer);
+  endtask
 
   function shape_t fc_shape(int c, int m, int n, int batch);
     shape_t shape;
@@ -266,9 +350,8 @@ class bz_tb_top_fc extends bz_tb_top_base;
 
   // TOP_FC_SHAPES
   // The model's FC shapes in batches of one to four under random traffic.
-  // Every fifth keeps the mapper's folding and the others are bent. Products
-  // of every other batched shape share their weights, as in the onnxruntime
-  // check of the same file.
+  // Every fifth keeps the mapper's folding and the others are bent. Shapes
+  // marked wstream or with a tile_w keep those before the bend.
   task test_fc_shapes();
     shape_t shapes[$];
     fc_cover_t hits;
@@ -299,7 +382,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
         );
         show_fc(layer, shapes[index]);
         count_fc(hits, layer, shapes[index]);
-        ring_put(layer);
+        ring_put_fc(layer);
         index++;
       end
       run_queued(watchdog_cycles, "fc_shapes");
@@ -322,7 +405,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
   task run_fc_list(string what, bz_tb_layer layers[$], shape_t shapes[$]);
     foreach (layers[i]) begin
       show_fc(layers[i], shapes[i]);
-      ring_put(layers[i]);
+      ring_put_fc(layers[i]);
     end
     run_queued(watchdog_cycles, what);
     expect_irq(32'h1 << IRQ_DONE, what);
@@ -330,7 +413,8 @@ class bz_tb_top_fc extends bz_tb_top_base;
 
   // TOP_FC_DIRECTED
   // Batch 1, channel counts that are not multiples of four, 4-bit weights,
-  // and batched products with their own strides and weights.
+  // and batched products with their own strides and weights, first small,
+  // then at the sizes of the model's directed case file.
   task test_fc_directed();
     bz_tb_layer layers[$];
     shape_t shapes[$];
@@ -387,6 +471,18 @@ class bz_tb_top_fc extends bz_tb_top_base;
                 layers[i].desc[W_WEIGHT_MAT_STRIDE] != 0),
           $sformatf("%s: a matrix stride is zero", layers[i].name))
     run_fc_list("fc batched", layers, shapes);
+
+    // The model's directed layers at size, apart from the target and wide
+    // layers that have tests of their own
+    layers.delete();
+    read_shapes("dv/tests/cases/fc_directed.json", OP_FC, shapes);
+    `BZ_CHECK(shapes.size() > 0, "no shapes in fc_directed.json")
+    shapes = shapes.find(x) with (x.n < 256 && !(x.c == 1024 && x.m == 1024));
+    foreach (shapes[i])
+      layers.push_back(
+          make_fc(
+          $sformatf("fc model case %0d", i), shapes[i], i == shapes.size() - 1 ? FLAG_IRQ : 0, 0));
+    run_fc_list("fc model cases", layers, shapes);
   endtask
 
   // TOP_FC_WIDE
@@ -440,9 +536,9 @@ class bz_tb_top_fc extends bz_tb_top_base;
     show_fc(largest, shape);
     show_fc(refused, shape);
 
-    ring_put(largest);
-    ring_put(refused);
-    ring_put(after);
+    ring_put_fc(largest);
+    ring_put_fc(refused);
+    ring_put_fc(after);
     doorbell();
 
     wait_head((refused.slot + 1) % ring_slots(), watchdog_cycles, halted);
@@ -494,7 +590,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
                   "fc b2b: the last convolution's regions miss the ring")
 
     ring_put(first);
-    ring_put(streamed);
+    ring_put_fc(streamed);
     ring_put(third);
     doorbell();
     wait_head(ring_tail % ring_slots(), watchdog_cycles, halted);

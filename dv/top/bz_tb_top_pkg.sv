@@ -110,6 +110,8 @@ package bz_tb_top_pkg;
     bit          residual;
     int          n;            // FC positions
     int          batch;        // FC products
+    bit          wstream;      // FC weights streamed whatever the mapper prefers
+    int          tile_w;       // FC width tile, zero for the mapper's choice
   } shape_t;
 
   // Shape of the passes of one folding
