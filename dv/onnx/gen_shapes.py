@@ -122,25 +122,68 @@ def pool_shapes(rng):
 
 
 def fc_shape(rng, index):
-    """A fully connected layer; batch products of n rows each share the weights."""
-    batch = 1 if index < 8 else rng.randint(2, 4)
-    rows = 1 if index % 4 == 0 else rng.randint(1, 12)
+    """A fully connected layer of n positions, or a batched product of that shape.
+
+    Every fifth shape has a single position. Some ask for streamed weights or
+    a width tile, where zero leaves the choice to the mapper.
+    """
+    products = 1 if index < 8 else rng.randint(2, 4)
+    rows = 1 if index % 5 == 0 else rng.randint(2, 40)
+    c = odd_count(rng, 1, 300) if rng.random() < 0.6 else rng.choice([32, 64, 128, 256])
+    m = odd_count(rng, 1, 200) if rng.random() < 0.6 else rng.choice([16, 32, 64, 128])
     return {
-        "c": odd_count(rng, 1, 96) if rng.random() < 0.6 else rng.choice([32, 64, 96]),
-        "m": odd_count(rng, 1, 48) if rng.random() < 0.6 else rng.choice([16, 32, 48]),
+        "c": c,
+        "m": m,
         "h": 1,
         "w": 1,
         "r": 1,
         "s": 1,
         "u": 1,
-        "batch": batch,
+        "batch": products,
         "n": rows,
         "w4": int(rng.random() < 0.3),
+        "wstream": int(rng.random() < 0.3),
+        "tile_w": rng.randint(1, min(rows, 8)) if rows > 1 and rng.random() < 0.3 else 0,
         "pad_top": 0,
         "pad_bottom": 0,
         "pad_left": 0,
         "pad_right": 0,
     }
+
+
+def fc_directed(c, m, products, rows, w4=0, wstream=0, tile_w=0):
+    return {
+        "c": c,
+        "m": m,
+        "h": 1,
+        "w": 1,
+        "r": 1,
+        "s": 1,
+        "u": 1,
+        "batch": products,
+        "n": rows,
+        "w4": w4,
+        "wstream": wstream,
+        "tile_w": tile_w,
+        "pad_top": 0,
+        "pad_bottom": 0,
+        "pad_left": 0,
+        "pad_right": 0,
+    }
+
+
+# The two fully connected targets, the batch-256 layer that needs width tiles
+# and streamed weights, a single position, odd channel counts at size, 4-bit
+# weights with streaming forced, and eight small products
+FC_DIRECTED = [
+    fc_directed(1024, 1024, 1, 16),
+    fc_directed(512, 512, 1, 256),
+    fc_directed(1024, 1024, 1, 256),
+    fc_directed(1024, 1000, 1, 1),
+    fc_directed(1001, 999, 1, 7),
+    fc_directed(512, 512, 1, 64, w4=1, wstream=1),
+    fc_directed(64, 64, 8, 16),
+]
 
 
 def directed(c, m, h, w, r, s, u, pads, depthwise=0, w4=0):
@@ -223,6 +266,7 @@ def main():
     rng = random.Random(seed)
     write(os.path.join(args.directory, "fc_shapes.json"), seed,
           [fc_shape(rng, index) for index in range(COUNT)])
+    write(os.path.join(args.directory, "fc_directed.json"), 0, FC_DIRECTED)
 
 
 if __name__ == "__main__":
