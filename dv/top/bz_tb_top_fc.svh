@@ -322,17 +322,23 @@ class bz_tb_top_fc extends bz_tb_top_base;
 
   function void show_fc(bz_tb_layer layer, shape_t shape);
     fc_passes_t passes;
+    string modes;
+    string ring;
     passes = fc_passes_of(layer.desc);
+    modes  = "";
+    ring   = "";
+    if ((layer.desc[W_OPCODE] & FLAG_W4) != 0) modes = {modes, ", W4"};
+    if ((layer.desc[W_OPCODE] & FLAG_RESIDUAL) != 0) modes = {modes, ", residual"};
+    if (passes.slots != 0)
+      ring = $sformatf(
+          ", WSTREAM ring of %0d slots, largest pass %0d words", passes.slots, passes.pass_words
+      );
     $display(
-        "%s: FC C %0d M %0d N %0d B %0d%s%s, p4 %0d ce %0d rows %0d cols %0d tile_w %0d, passes %0d x %0d x %0d width tiles%s",
-        layer.name, shape.c, shape.m, shape.n, shape.batch,
-        (layer.desc[W_OPCODE] & FLAG_W4) != 0 ? ", W4" : "",
-        (layer.desc[W_OPCODE] & FLAG_RESIDUAL) != 0 ? ", residual" : "", field(
-        layer.desc[W_FOLD], 0, 3), field(layer.desc[W_FOLD], 4, 4), field(layer.desc[W_FOLD], 8, 5
-        ), field(layer.desc[W_FOLD], 16, 5), field(layer.desc[W_TILE], 16, 16), passes.vertical,
-        passes.horizontal, passes.width_tiles, passes.slots != 0 ? $sformatf
-        (", WSTREAM ring of %0d slots, largest pass %0d words", passes.slots, passes.pass_words)
-        : "");
+        "%s: FC C %0d M %0d N %0d B %0d%s, p4 %0d ce %0d rows %0d cols %0d tile_w %0d, passes %0d x %0d x %0d width tiles%s",
+        layer.name, shape.c, shape.m, shape.n, shape.batch, modes, field(layer.desc[W_FOLD], 0, 3),
+        field(layer.desc[W_FOLD], 4, 4), field(layer.desc[W_FOLD], 8, 5), field(layer.desc[W_FOLD],
+                                                                                16, 5), field(
+        layer.desc[W_TILE], 16, 16), passes.vertical, passes.horizontal, passes.width_tiles, ring);
   endfunction
 
   function void count_fc(inout fc_cover_t hits, input bz_tb_layer layer, input shape_t shape);
