@@ -45,6 +45,12 @@ class SeqLayer;
   bit rdouble;
   longint ifmap_addr, weight_addr, param_addr, out_addr, resid_addr;
 
+  // FC: products, width tiles per product, and each tile's product. For FC
+  // e0 and rows_out hold the first position and Nt of a width tile.
+  int products, product_tiles;
+  int tile_product[$];
+  longint if_mat_stride, weight_mat_stride, out_mat_stride;
+
   // Bookkeeping of the run.
   int param_load;
   int block_load[int];  // weight load of each block (b P + k)
@@ -64,6 +70,27 @@ class SeqLayer;
 
   function bit depthwise();
     return d.opcode == OP_DWCONV;
+  endfunction
+
+  function bit fc();
+    return d.opcode == OP_FC;
+  endfunction
+
+  // Output positions of a pass and jobs of a tile.
+  function int tile_f(int t);
+    return fc() ? rows_out[t] : int'(d.f);
+  endfunction
+
+  function int tile_jobs(int t);
+    return fc() ? blocks : rows_out[t] * blocks;
+  endfunction
+
+  function int weight_words();
+    return blocks * pairs * block_words;
+  endfunction
+
+  function longint product_weights(int b);
+    return weight_addr + longint'(b) * weight_mat_stride;
   endfunction
 
   function new(int layer_index);
@@ -92,6 +119,11 @@ class SeqLayer;
     int rows;
     int e0_value;
     int p0, q, start, stop;
+    if (fc()) begin
+      derive_fc();
+      return;
+    end
+    products = 1;
     c4 = ceil_div(d.c, 4);
     m4 = ceil_div(d.m, 4);
     // Depthwise pairs are filter rows only, and a block holds 4 bytes per tap.
@@ -322,6 +354,177 @@ class SeqLayer;
     d.out_batch_stride = d.out_group_stride * 32'(m4);
     return 1;
   endfunction
+  // FC mapping of "Mapping and passes": R = S = 1, pair g, job = block,
+  // positions cut into width tiles per product.
+  function void derive_fc();
+    c4 = ceil_div(d.c, 4);
+    m4 = ceil_div(d.m, 4);
+    groups = c4 / d.ce;
+    pairs = groups;
+    blocks = ceil_div(m4, d.p4);
+    block_words = ceil_div(4 * d.p4 * d.ce * (d.flags.w4 ? 2 : 4), 32);
+    ipitch = ceil_div(c4, 8);
+    opitch = ceil_div(m4, 8);
+    npos = d.tile_w;
+    if_words = ceil_div(d.tile_w * d.ce, 8);
+    vpasses = ceil_div(pairs, d.rows);
+    crows = 1;
+    total_rows = d.n;
+    products = int'(d.reserved_w8[11:0]) + 1;
+    product_tiles = ceil_div(d.n, d.tile_w);
+    tiles = products * product_tiles;
+    ibuf_size = d.tile_w * ipitch;
+    conv_size = d.tile_w * opitch;
+    obuf_size = conv_size;
+    e0.delete();
+    rows_out.delete();
+    y_lo.delete();
+    y_hi.delete();
+    hpasses.delete();
+    ppu_done.delete();
+    pool_done.delete();
+    pool_rows.delete();
+    top_pad.delete();
+    tile_product.delete();
+    for (int b = 0; b < products; b++) begin
+      for (int k = 0; k < product_tiles; k++) begin
+        int p0 = k * d.tile_w;
+        int nt = min2(d.tile_w, d.n - p0);
+        tile_product.push_back(b);
+        e0.push_back(p0);
+        rows_out.push_back(nt);
+        pool_rows.push_back(nt);
+        y_lo.push_back(p0);
+        y_hi.push_back(p0 + nt - 1);
+        top_pad.push_back(0);
+        pool_done.push_back(0);
+        hpasses.push_back(ceil_div(blocks, d.cols));
+        ppu_done.push_back(0);
+      end
+    end
+  endfunction
+
+  // A random legal FC layer or batched matrix multiply. Returns 0 when the
+  // draw does not fit and must be repeated.
+  function bit draw_fc(int glb_words, int array_rows, int array_cols, bit big, int resid_percent);
+    int c, m, n, b;
+    int ce_choices[$];
+    int col_choices[$];
+    int sizes[7];
+    int order[7];
+    int cursor, total, slack;
+    c = 1 + $urandom % (big ? 600 : 160);
+    m = 1 + $urandom % (big ? 600 : 160);
+    n = ($urandom % 5 == 0) ? 1 : 1 + $urandom % (big ? 300 : 80);
+    b = ($urandom % 3 == 0) ? 2 + $urandom % 3 : 1;
+
+    d = '0;
+    d.opcode = OP_FC;
+    d.flags.irq = $urandom % 2;
+    d.flags.w4 = ($urandom % 4 == 0);
+    d.flags.residual = ($urandom % 100 < resid_percent);
+    d.c = 16'(c);
+    d.m = 16'(m);
+    d.h = 16'd1;
+    d.w = 16'd1;
+    d.e = 16'd1;
+    d.f = 16'd1;
+    d.n = 16'(n);
+    d.r = 4'd1;
+    d.s = 4'd1;
+    d.u = 3'd1;
+    d.reserved_w8 = 16'(b - 1);
+    c4 = ceil_div(c, 4);
+    m4 = ceil_div(m, 4);
+    for (int ce = 1; ce <= 8; ce *= 2) begin
+      if (c4 % ce == 0) ce_choices.push_back(ce);
+    end
+    d.ce   = 4'(ce_choices[$urandom%ce_choices.size()]);
+    d.p4   = 3'(1 + $urandom % 4);
+    d.rows = 5'(1 + $urandom % array_rows);
+    // Every output word of a horizontal pass is complete within the pass.
+    blocks = ceil_div(m4, d.p4);
+    for (int cols = 1; cols <= array_cols; cols++) begin
+      if ((cols * d.p4) % 8 == 0 || blocks <= cols) col_choices.push_back(cols);
+    end
+    if (col_choices.size() == 0) return 0;
+    d.cols = 5'(col_choices[$urandom%col_choices.size()]);
+    d.tile_h = 16'd1;
+    d.tile_w = 16'(1 + $urandom % n);
+    d.clamp_lo = 8'($urandom);
+    d.clamp_hi = 8'($urandom);
+    derive();
+
+    sizes[0] = ($urandom % 3 != 0) ? 2 * ibuf_size : ibuf_size;
+    sizes[1] = weight_words();
+    sizes[2] = (vpasses > 1) ? d.cols * ceil_div(d.tile_w * d.p4, 2) : 0;
+    sizes[3] = sizes[2];
+    sizes[4] = m4;
+    sizes[5] = ($urandom % 3 != 0) ? 2 * obuf_size : obuf_size;
+    sizes[6] = !residual() ? 0 : ($urandom % 3 != 0) ? 2 * conv_size : conv_size;
+    total = 0;
+    for (int i = 0; i < 7; i++) total += sizes[i];
+    if (total > glb_words) return 0;
+    for (int i = 0; i < 7; i++) order[i] = i;
+    for (int i = 6; i > 0; i--) begin
+      int j = $urandom % (i + 1);
+      int keep = order[i];
+      order[i] = order[j];
+      order[j] = keep;
+    end
+    slack  = glb_words - total;
+    cursor = $urandom % (slack / 2 + 1);
+    slack -= cursor;
+    for (int i = 0; i < 7; i++) begin
+      int region = order[i];
+      glb_region_t placed;
+      int gap = (slack > 0) ? $urandom % min2(8, slack + 1) : 0;
+      cursor += gap;
+      slack -= gap;
+      placed.base = (sizes[region] == 0) ? '0 : 16'(cursor);
+      placed.size = 16'(sizes[region]);
+      cursor += sizes[region];
+      case (region)
+        0: d.glb_ifmap = placed;
+        1: d.glb_weight = placed;
+        2: d.glb_psum0 = placed;
+        3: d.glb_psum1 = placed;
+        4: d.glb_param = placed;
+        5: d.glb_out = placed;
+        default: d.glb_resid = placed;
+      endcase
+    end
+    idouble = (d.glb_ifmap.size >= 2 * ibuf_size);
+    odouble = (d.glb_out.size >= 2 * obuf_size);
+    rdouble = residual() && (d.glb_resid.size >= 2 * conv_size);
+
+    ifmap_addr = {8'($urandom % 4), $urandom} & ~40'h3;
+    weight_addr = {8'($urandom % 4), $urandom} & (($urandom % 2) ? ~40'h1f : ~40'h0);
+    param_addr = {8'($urandom % 4), $urandom};
+    out_addr = {8'($urandom % 4), $urandom} & ~40'h3;
+    resid_addr = residual() ? {8'($urandom % 4), $urandom} & ~40'h3 : 0;
+    d.resid_addr_lo = resid_addr[31:0];
+    d.resid_addr_hi = resid_addr[39:32];
+    d.ifmap_addr_lo = ifmap_addr[31:0];
+    d.ifmap_addr_hi = ifmap_addr[39:32];
+    d.weight_addr_lo = weight_addr[31:0];
+    d.weight_addr_hi = weight_addr[39:32];
+    d.param_addr_lo = param_addr[31:0];
+    d.param_addr_hi = param_addr[39:32];
+    d.out_addr_lo = out_addr[31:0];
+    d.out_addr_hi = out_addr[39:32];
+    // Positions are often packed back to back, so runs merge.
+    d.if_batch_stride = 32'(4 * c4 + (($urandom % 2) ? 0 : 4 * ($urandom % 9)));
+    d.out_batch_stride = 32'(4 * m4 + (($urandom % 2) ? 0 : 4 * ($urandom % 9)));
+    if_mat_stride = (b > 1) ? longint'(d.if_batch_stride) * n + 64 * ($urandom % 3) : 0;
+    weight_mat_stride = (b > 1) ? 32 * longint'(weight_words()) + 32 * ($urandom % 3) : 0;
+    out_mat_stride = (b > 1) ? longint'(d.out_batch_stride) * n + 64 * ($urandom % 3) : 0;
+    d.reserved_w29[0] = 32'(if_mat_stride);
+    d.reserved_w29[1] = 32'(weight_mat_stride);
+    d.reserved_w29[2] = 32'(out_mat_stride);
+    return 1;
+  endfunction
+
   // The 3x3 layer of the conv target, 28x28x64 to 64 with padding 1, folded
   // as in the architecture's mapping table: p = 16, ce = 1, 16 rows, 16
   // columns and one tile.
@@ -415,10 +618,46 @@ class SeqPass;
   int b[MAX_COLS];
 endclass
 
+// FC passes: product, width tile, horizontal pass, vertical pass. Pair k is
+// channel group pair g = k and job q is output-channel block q.
+function automatic void enumerate_fc(SeqLayer l, ref SeqPass passes[$], ref int seq);
+  int hpass = 0;
+  for (int t = 0; t < l.tiles; t++) begin
+    for (int q0 = 0; q0 < l.blocks; q0 += l.d.cols) begin
+      for (int v = 0; v < l.vpasses; v++) begin
+        SeqPass p = new();
+        int k0 = v * l.d.rows;
+        p.layer = l;
+        p.seq   = seq++;
+        p.tile  = t;
+        p.hpass = hpass;
+        p.vpass = v;
+        p.last  = (v == l.vpasses - 1);
+        p.pairs = min2(l.d.rows, l.pairs - k0);
+        p.jobs  = min2(l.d.cols, l.blocks - q0);
+        for (int i = 0; i < p.pairs; i++) begin
+          p.g[i] = k0 + i;
+          p.r[i] = 0;
+        end
+        for (int j = 0; j < p.jobs; j++) begin
+          p.e[j] = 0;
+          p.b[j] = q0 + j;
+        end
+        passes.push_back(p);
+      end
+      hpass++;
+    end
+  end
+endfunction
+
 // Passes of a layer in loop-nest order: tile, horizontal pass, width tile
 // (one for CONV), vertical pass. Pairs are r-minor and jobs e-minor.
 function automatic void enumerate_passes(SeqLayer l, ref SeqPass passes[$], ref int seq);
   int hpass = 0;
+  if (l.fc()) begin
+    enumerate_fc(l, passes, seq);
+    return;
+  end
   for (int t = 0; t < l.tiles; t++) begin
     int jobs_total = l.rows_out[t] * l.blocks;
     for (int q0 = 0; q0 < jobs_total; q0 += l.d.cols) begin

@@ -38,6 +38,7 @@ module tb_bz_seq
     SeqLayer layer;
     load_kind_e kind;
     int tile;
+    int product;
     bz_dma_cmd_t cmd;
     bit done;
   endclass
@@ -154,11 +155,22 @@ module tb_bz_seq
     @(posedge clk);
     check_start <= 1'b0;
     while (!check_done) @(posedge clk);
+    l.derive();
+    // With +fc_own_derived FC layers take the bench's own derivation instead
+    // of the check's.
+    if (l.fc() && fc_own_derived) begin
+      l.derived = fc_derived(l);
+      fc_self_derived++;
+      return;
+    end
     `BZ_CHECK(check_legal, $sformatf("%s finds the drawn layer illegal, detail %0d", where,
                                      check_detail))
     q = check_derived;
     l.derived = q;
-    l.derive();
+    if (l.fc()) begin
+      compare_fc_derived(l, q, where);
+      return;
+    end
     `BZ_CHECK(
         int'(q.c4) == l.c4 && int'(q.m4) == l.m4 && int'(q.groups) == l.groups && int'(q.blocks) == l.blocks && int'(q.pairs) == l.pairs && int'(q.vpasses) == l.vpasses && int'(q.block_words) == l.block_words,
         {where, " folding counts"})
@@ -198,6 +210,9 @@ module tb_bz_seq
   int resid_percent;  // share of layers with RESIDUAL
   int pool_cmds;
   int disturb_cycle;
+  int fc_percent;  // share of FC layers
+  bit fc_own_derived;
+  int fc_self_derived;
 
   // LAYERS AND EXPECTED PASSES
   SeqLayer layers[$];
@@ -339,11 +354,10 @@ module tb_bz_seq
   function automatic longint layer_load_beats(SeqLayer l);
     bz_dma_cmd_t rows;
     longint weight_bytes = 32 * longint'(l.block_words) * longint'(l.blocks) * longint'(l.pairs);
-    longint beats = run_beats(
-        l.param_addr, l.param_addr + 32 * l.m4
-    ) + run_beats(
-        l.weight_addr, l.weight_addr + weight_bytes
-    );
+    longint beats;
+    if (l.fc()) return fc_load_beats(l);
+    beats = run_beats(l.param_addr, l.param_addr + 32 * l.m4) +
+        run_beats(l.weight_addr, l.weight_addr + weight_bytes);
     for (int t = 0; t < l.tiles; t++) begin
       rows = '0;
       rows.addr = l.ifmap_addr + longint'(l.y_lo[t]) * longint'(l.d.if_row_stride);
@@ -416,7 +430,9 @@ module tb_bz_seq
     end
 
     weight_bytes = 32 * longint'(l.block_words) * longint'(l.blocks) * longint'(l.pairs);
-    if (longint'(cmd.addr) == l.param_addr && l.param_load < 0) begin
+    if (l.fc()) begin
+      classify_fc_load(l, ld, cmd, id, region);
+    end else if (longint'(cmd.addr) == l.param_addr && l.param_load < 0) begin
       ld.kind = LOAD_PARAM;
       l.param_load = id;
       region = l.d.glb_param;
@@ -523,6 +539,9 @@ module tb_bz_seq
                 `BZ_CHECK(tile_finished(l, old.tile),
                               $sformatf("load %0d overwrites word %0d of tile %0d in use", id,
                                         word, old.tile))
+              end else if (old.kind == LOAD_WEIGHT && old.layer == l && l.fc()) begin
+                `BZ_CHECK(ld.kind == LOAD_WEIGHT && ld.product > old.product,
+                          $sformatf("load %0d overwrites weight word %0d in use", id, word))
               end else if (old.layer != l) begin
                 `BZ_CHECK(layer_finished(old.layer),
                               $sformatf("load %0d overwrites word %0d of running layer %0d", id,
@@ -538,8 +557,10 @@ module tb_bz_seq
         end
       end
     end
-    if (l.param_load >= 0 && l.block_load.num() == l.blocks * l.pairs && l.tiles_loaded == l.tiles
-        && (!l.residual() || l.resid_loaded == l.tiles)) begin
+    if (l.fc() ? fc_loads_complete(
+            l
+        ) : (l.param_load >= 0 && l.block_load.num() == l.blocks * l.pairs &&
+             l.tiles_loaded == l.tiles && (!l.residual() || l.resid_loaded == l.tiles))) begin
       load_layer++;
     end
   endtask
@@ -549,6 +570,10 @@ module tb_bz_seq
     SeqLayer l = p.layer;
     string where = $sformatf("layer %0d pass %0d filter", l.index, p.seq);
     int blocks_used = p.b[p.jobs-1] - p.b[0] + 1;
+    if (l.fc()) begin
+      check_filter_fc(p, cmd);
+      return;
+    end
     `BZ_CHECK(int'(cmd.rows) == p.pairs, {where, " rows"})
     `BZ_CHECK(cmd.cfg.rows == MAX_ROWS'((1 << p.pairs) - 1), {where, " row mask"})
     `BZ_CHECK(cmd.cfg.cols == MAX_COLS'((1 << p.jobs) - 1), {where, " column mask"})
@@ -593,6 +618,10 @@ module tb_bz_seq
     int load_id;
     bit two;
     bz_col_cfg_t col;
+    if (l.fc()) begin
+      check_ifmap_fc(p, cmd);
+      return;
+    end
 
     `BZ_CHECK(
         cmd.pass.mode == (l.depthwise() ? PE_MODE_DW : PE_MODE_CONV) && cmd.pass.w4 == l.d.flags.w4,
@@ -743,12 +772,12 @@ module tb_bz_seq
   task automatic check_psum(SeqPass p, bz_psum_cmd_t cmd);
     SeqLayer l = p.layer;
     string where = $sformatf("layer %0d pass %0d psum", l.index, p.seq);
-    int pair_words = ceil_div(l.d.f * l.d.p4, 2);
+    int pair_words = ceil_div(l.tile_f(p.tile) * l.d.p4, 2);
     `BZ_CHECK(cmd.rd_en == (p.vpass > 0), {where, " rd_en"})
     `BZ_CHECK(cmd.wr_en == !p.last, {where, " wr_en"})
     `BZ_CHECK(cmd.to_ppu == p.last, {where, " to_ppu"})
     `BZ_CHECK(int'(cmd.cols) == p.jobs, {where, " cols"})
-    `BZ_CHECK(int'(cmd.words) == l.d.f * l.d.p4, {where, " words"})
+    `BZ_CHECK(int'(cmd.words) == l.tile_f(p.tile) * l.d.p4, {where, " words"})
     if (cmd.rd_en) begin
       glb_region_t region = (p.vpass % 2 == 1) ? l.d.glb_psum0 : l.d.glb_psum1;
       `BZ_CHECK(cmd.rd_base == region.base[GLB_ADDR_W-1:0], {where, " read buffer"})
@@ -769,6 +798,10 @@ module tb_bz_seq
     int t = p.tile;
     longint key = tile_key(l, t);
     int row, group, col_addr, block_addr;
+    if (l.fc()) begin
+      check_ppu_fc(p, cmd);
+      return;
+    end
     `BZ_CHECK(cmd.kind == PPU_PASS && cmd.pool == '0, {where, " kind"})
     `BZ_CHECK(int'(pc.cols) == p.jobs && pc.p4 == l.d.p4 && int'(pc.f) == l.d.f, {where, " shape"})
     `BZ_CHECK(
@@ -914,6 +947,38 @@ module tb_bz_seq
     `BZ_CHECK(tile_complete(l, t), {where, " before the PPU finished the tile"})
     `BZ_CHECK(cmd.tag == layer_tag_t'(l.index), {where, " tag"})
     `BZ_CHECK(cmd.last == (t == l.tiles - 1), {where, " last"})
+    if (l.fc()) begin
+      check_store_fc(l, t, cmd);
+    end else begin
+      check_store_rows(l, t, cmd, key, where);
+    end
+    key = tile_key(l, t);
+
+    // every pair and job of the tile exactly once
+    for (int k = 0; k < l.pairs; k++) begin
+      for (int q = 0; q < l.tile_jobs(t); q++) begin
+        longint ck = (key * 65536 + longint'(k)) * 65536 + longint'(q);
+        `BZ_CHECK(covered.exists(ck), $sformatf("%s pair %0d job %0d never computed", where, k, q))
+        covered.delete(ck);
+      end
+    end
+
+    l.stores++;
+    if (cmd.last) begin
+      `BZ_CHECK(l.load_beats == layer_load_beats(l),
+                    $sformatf("layer %0d loads %0d DRAM beats, the transfer list gives %0d",
+                              l.index, l.load_beats, layer_load_beats(l)))
+      l.final_store_cycle = cycle;
+      store_layer++;
+    end
+    store_cmds.push_back(cmd);
+    store_layers.push_back(l);
+    store_tiles.push_back(t);
+  endtask
+
+  // Output rows of a convolution tile, read where the PPU or the pooling
+  // command wrote them.
+  task automatic check_store_rows(SeqLayer l, int t, bz_dma_cmd_t cmd, longint key, string where);
     `BZ_CHECK(
         longint'(cmd.addr) == l.out_addr + longint'(t * l.d.tile_h) * longint'(l.d.out_row_stride),
         {where, " address"})
@@ -945,28 +1010,6 @@ module tb_bz_seq
         end
       end
     end
-    key = tile_key(l, t);
-
-    // every pair and job of the tile exactly once
-    for (int k = 0; k < l.pairs; k++) begin
-      for (int q = 0; q < l.rows_out[t] * l.blocks; q++) begin
-        longint ck = (key * 65536 + longint'(k)) * 65536 + longint'(q);
-        `BZ_CHECK(covered.exists(ck), $sformatf("%s pair %0d job %0d never computed", where, k, q))
-        covered.delete(ck);
-      end
-    end
-
-    l.stores++;
-    if (cmd.last) begin
-      `BZ_CHECK(l.load_beats == layer_load_beats(l),
-                    $sformatf("layer %0d loads %0d DRAM beats, the transfer list gives %0d",
-                              l.index, l.load_beats, layer_load_beats(l)))
-      l.final_store_cycle = cycle;
-      store_layer++;
-    end
-    store_cmds.push_back(cmd);
-    store_layers.push_back(l);
-    store_tiles.push_back(t);
   endtask
 
   task automatic finish_store_read();
@@ -980,6 +1023,8 @@ module tb_bz_seq
     end
     l.store_reads++;
   endtask
+
+  `include "bz_seq_fc_check.svh"
 
   // DROP EVERYTHING IN FLIGHT
   task automatic abandon_all();
@@ -1042,6 +1087,9 @@ module tb_bz_seq
     reset_mode = $test$plusargs("reset");
     disturb_cycle = -1;
     if (!$value$plusargs("dw=%d", dw_percent)) dw_percent = 0;
+    if (!$value$plusargs("fc=%d", fc_percent)) fc_percent = 0;
+    fc_own_derived  = $test$plusargs("fc_own_derived");
+    fc_self_derived = 0;
     if (!$value$plusargs("pool=%d", pool_percent)) pool_percent = 0;
     if (!$value$plusargs("resid=%d", resid_percent)) resid_percent = 0;
 
@@ -1051,6 +1099,14 @@ module tb_bz_seq
     end
     for (int i = 0; i < num_layers && i < MAX_LAYERS; i++) begin
       automatic SeqLayer l = new(i);
+      if (!target_mode && !rate_mode && $urandom % 100 < fc_percent) begin
+        while (!l.draw_fc(
+            GLB_WORDS, ARRAY_ROWS, ARRAY_COLS, $urandom % 4 == 0, resid_percent
+        )) begin
+        end
+        layers.push_back(l);
+        continue;
+      end
       while (!l.draw(
           GLB_WORDS,
           ARRAY_ROWS,
@@ -1136,6 +1192,8 @@ module tb_bz_seq
              split_weight_loads, split_ifmap_loads, wide_passes);
     $display("depthwise layers %0d, pooled layers %0d (%0d pooling commands), residual layers %0d",
              dw_layers(), count_layers(1), pool_cmds, count_layers(2));
+    $display("FC layers %0d (%0d batched), derived by the bench %0d", count_layers(3),
+             count_layers(4), fc_self_derived);
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
@@ -1154,7 +1212,14 @@ module tb_bz_seq
 
   function automatic int count_layers(int kind);
     int count = 0;
-    foreach (layers[i]) count += (kind == 1) ? layers[i].pool() : layers[i].residual();
+    foreach (layers[i]) begin
+      case (kind)
+        1: count += layers[i].pool();
+        2: count += layers[i].residual();
+        3: count += layers[i].fc();
+        default: count += layers[i].fc() && layers[i].products > 1;
+      endcase
+    end
     return count;
   endfunction
 

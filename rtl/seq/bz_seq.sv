@@ -53,14 +53,15 @@ module bz_seq
 
   localparam int COUNT_WIDTH = 12;
   localparam int PAIR_WIDTH = 14;
-  localparam int ROW_WIDTH = 14;
+  localparam int ROW_WIDTH = 16;
   localparam int PASS_WIDTH = 22;
   localparam int TILE_WIDTH = 16;
   localparam int LOAD_WIDTH = 24;
   localparam int PENDING_WIDTH = 8;
   localparam int CMD_DEPTH = 2;
   localparam int MARK_DEPTH = 4;
-  localparam int MARK_WIDTH = PASS_WIDTH + ROW_WIDTH + GLB_ADDR_W + 1;
+  localparam int PROD_WIDTH = 12;
+  localparam int MARK_WIDTH = PASS_WIDTH + ROW_WIDTH + GLB_ADDR_W + 2;
   localparam logic [LOAD_WIDTH-1:0] LOADS_PARAM = LOAD_WIDTH'(1);
 
   typedef enum logic [1:0] {
@@ -90,6 +91,7 @@ module bz_seq
     logic [ROW_WIDTH-1:0]  rows;
     glb_addr_t             obuf;
     logic                  last;
+    logic                  product_end;  // last tile of an FC product
   } mark_t;
 
   logic                                      clear_n;
@@ -127,6 +129,11 @@ module bz_seq
   logic           [         COUNT_WIDTH-1:0] early_blocks;
   logic                                      weight_split;
   logic                                      ifmap_split;
+  logic                                      fc;
+  logic           [          PROD_WIDTH-1:0] products_m1;
+  logic           [        DMA_STRIDE_W-1:0] if_mat_stride;
+  logic           [        DMA_STRIDE_W-1:0] weight_mat_stride;
+  logic           [        DMA_STRIDE_W-1:0] out_mat_stride;
 
   // PASS GENERATOR
   logic                                      push;
@@ -250,9 +257,19 @@ module bz_seq
   // every piece starts on such a boundary.
   assign early_blocks = (blocks > COUNT_WIDTH'(1) && IMG_W'(layer_r.desc.cols) > derived_q.first_rows) ?
       COUNT_WIDTH'(2) : COUNT_WIDTH'(1);
-  assign weight_split = (layer_r.desc.weight_addr_lo[4:0] == '0) && (blocks > COUNT_WIDTH'(1));
-  assign ifmap_split = (layer_r.desc.ifmap_addr_lo[4:0] == '0)
+  assign weight_split = !fc && (layer_r.desc.weight_addr_lo[4:0] == '0)
+                     && (blocks > COUNT_WIDTH'(1));
+  assign ifmap_split = !fc && (layer_r.desc.ifmap_addr_lo[4:0] == '0)
                     && (layer_r.desc.if_group_stride[4:0] == '0) && (c4 > COUNT_WIDTH'(1));
+
+  // PRODUCTS
+  // A batched FC layer runs B products with their own tensors, each at b
+  // times the matrix strides.
+  assign fc = (layer_r.desc.opcode == OP_FC);
+  assign products_m1 = fc ? layer_r.desc.reserved_w8[PROD_WIDTH-1:0] : '0;
+  assign if_mat_stride = layer_r.desc.reserved_w29[0];
+  assign weight_mat_stride = layer_r.desc.reserved_w29[1];
+  assign out_mat_stride = layer_r.desc.reserved_w29[2];
 
   // PASSES
   bz_seq_pass #(
@@ -261,58 +278,61 @@ module bz_seq
       .ROW_WIDTH  (ROW_WIDTH),
       .PASS_WIDTH (PASS_WIDTH),
       .TILE_WIDTH (TILE_WIDTH),
-      .LOAD_WIDTH (LOAD_WIDTH)
+      .LOAD_WIDTH (LOAD_WIDTH),
+      .PROD_WIDTH (PROD_WIDTH)
   ) u_pass (
-      .clk           (clk),
-      .rst_n         (clear_n),
-      .i_start       (run_start),
-      .i_layer       (layer_r),
-      .i_c4          (c4),
-      .i_m4          (m4),
-      .i_groups      (groups),
-      .i_blocks      (blocks),
-      .i_block_words (block_words),
-      .i_block_stride(block_stride),
-      .i_vpass_stride(vpass_stride),
-      .i_ipitch      (ipitch),
-      .i_opitch      (opitch),
-      .i_npos        (npos),
-      .i_if_words    (if_words),
-      .i_ibuf_size   (ibuf_size),
-      .i_obuf_size   (obuf_size),
-      .i_idouble     (idouble),
-      .i_odouble     (odouble),
-      .i_total_rows  (total_rows),
-      .i_pool_f      (pool_f),
-      .i_pool_pitch  (pool_pitch),
-      .i_conv_size   (conv_size),
-      .i_conv_pitch  (conv_pitch),
-      .i_rdouble     (rdouble),
-      .i_early_blocks(early_blocks),
-      .i_weight_split(weight_split),
-      .i_ifmap_split (ifmap_split),
-      .o_push        (push),
-      .i_filter_ready(filter_space),
-      .i_ifmap_ready (ifmap_space),
-      .i_psum_ready  (psum_space),
-      .i_ppu_ready   (ppu_space),
-      .o_push_ppu    (push_ppu),
-      .o_filter_cmd  (gen_filter),
-      .o_ifmap_cmd   (gen_ifmap),
-      .o_psum_cmd    (gen_psum),
-      .o_ppu_cmd     (gen_ppu),
-      .o_tile        (gen_tile),
-      .o_filter_need (gen_filter_need),
-      .o_ifmap_need  (gen_ifmap_need),
-      .o_ppu_need    (gen_ppu_need),
-      .o_vpass       (gen_vpass),
-      .o_mark_valid  (gen_mark_valid),
-      .i_mark_ready  (gen_mark_ready),
-      .o_mark_passes (gen_mark.passes),
-      .o_mark_rows   (gen_mark.rows),
-      .o_mark_obuf   (gen_mark.obuf),
-      .o_mark_last   (gen_mark.last),
-      .o_done        (gen_done)
+      .clk               (clk),
+      .rst_n             (clear_n),
+      .i_start           (run_start),
+      .i_layer           (layer_r),
+      .i_c4              (c4),
+      .i_m4              (m4),
+      .i_groups          (groups),
+      .i_blocks          (blocks),
+      .i_block_words     (block_words),
+      .i_block_stride    (block_stride),
+      .i_vpass_stride    (vpass_stride),
+      .i_ipitch          (ipitch),
+      .i_opitch          (opitch),
+      .i_npos            (npos),
+      .i_if_words        (if_words),
+      .i_ibuf_size       (ibuf_size),
+      .i_obuf_size       (obuf_size),
+      .i_idouble         (idouble),
+      .i_odouble         (odouble),
+      .i_total_rows      (total_rows),
+      .i_pool_f          (pool_f),
+      .i_pool_pitch      (pool_pitch),
+      .i_conv_size       (conv_size),
+      .i_conv_pitch      (conv_pitch),
+      .i_rdouble         (rdouble),
+      .i_early_blocks    (early_blocks),
+      .i_weight_split    (weight_split),
+      .i_ifmap_split     (ifmap_split),
+      .i_products_m1     (products_m1),
+      .o_push            (push),
+      .i_filter_ready    (filter_space),
+      .i_ifmap_ready     (ifmap_space),
+      .i_psum_ready      (psum_space),
+      .i_ppu_ready       (ppu_space),
+      .o_push_ppu        (push_ppu),
+      .o_filter_cmd      (gen_filter),
+      .o_ifmap_cmd       (gen_ifmap),
+      .o_psum_cmd        (gen_psum),
+      .o_ppu_cmd         (gen_ppu),
+      .o_tile            (gen_tile),
+      .o_filter_need     (gen_filter_need),
+      .o_ifmap_need      (gen_ifmap_need),
+      .o_ppu_need        (gen_ppu_need),
+      .o_vpass           (gen_vpass),
+      .o_mark_valid      (gen_mark_valid),
+      .i_mark_ready      (gen_mark_ready),
+      .o_mark_passes     (gen_mark.passes),
+      .o_mark_rows       (gen_mark.rows),
+      .o_mark_obuf       (gen_mark.obuf),
+      .o_mark_last       (gen_mark.last),
+      .o_mark_product_end(gen_mark.product_end),
+      .o_done            (gen_done)
   );
 
   // COMMAND QUEUES
@@ -423,47 +443,53 @@ module bz_seq
       .PAIR_WIDTH (PAIR_WIDTH),
       .ROW_WIDTH  (ROW_WIDTH),
       .PASS_WIDTH (PASS_WIDTH),
-      .TILE_WIDTH (TILE_WIDTH)
+      .TILE_WIDTH (TILE_WIDTH),
+      .PROD_WIDTH (PROD_WIDTH)
   ) u_load (
-      .clk               (clk),
-      .rst_n             (clear_n),
-      .i_start           (run_start),
-      .i_layer           (layer_r),
-      .i_c4              (c4),
-      .i_m4              (m4),
-      .i_blocks          (blocks),
-      .i_pairs           (pairs),
-      .i_block_words     (block_words),
-      .i_block_stride    (block_stride),
-      .i_ipitch          (ipitch),
-      .i_ibuf_size       (ibuf_size),
-      .i_idouble         (idouble),
-      .i_total_rows      (total_rows),
-      .i_pool_f          (pool_f),
-      .i_conv_size       (conv_size),
-      .i_rdouble         (rdouble),
-      .i_out_tile_stride (out_tile_stride),
-      .i_early_blocks    (early_blocks),
-      .i_weight_split    (weight_split),
-      .i_ifmap_split     (ifmap_split),
-      .i_store_reads_idle(store_reads_pending_r == '0),
-      .o_handover        (handover),
-      .o_load_valid      (o_load_valid),
-      .i_load_ready      (i_load_ready),
-      .o_load_cmd        (o_load_cmd),
-      .i_mark_valid      (mark_valid),
-      .o_mark_ready      (mark_ready),
-      .i_mark_passes     (mark_head.passes),
-      .i_mark_rows       (mark_head.rows),
-      .i_mark_obuf       (mark_head.obuf),
-      .i_mark_last       (mark_head.last),
-      .i_ppu_done_count  (ppu_done_r),
-      .i_pool_done_count (pool_done_r),
-      .o_store_valid     (o_store_valid),
-      .i_store_ready     (i_store_ready),
-      .o_store_cmd       (o_store_cmd),
-      .o_tiles_done      (tiles_done),
-      .o_layer_end       (layer_end)
+      .clk                (clk),
+      .rst_n              (clear_n),
+      .i_start            (run_start),
+      .i_layer            (layer_r),
+      .i_c4               (c4),
+      .i_m4               (m4),
+      .i_blocks           (blocks),
+      .i_pairs            (pairs),
+      .i_block_words      (block_words),
+      .i_block_stride     (block_stride),
+      .i_ipitch           (ipitch),
+      .i_ibuf_size        (ibuf_size),
+      .i_idouble          (idouble),
+      .i_total_rows       (total_rows),
+      .i_pool_f           (pool_f),
+      .i_conv_size        (conv_size),
+      .i_rdouble          (rdouble),
+      .i_out_tile_stride  (out_tile_stride),
+      .i_early_blocks     (early_blocks),
+      .i_weight_split     (weight_split),
+      .i_ifmap_split      (ifmap_split),
+      .i_products_m1      (products_m1),
+      .i_if_mat_stride    (if_mat_stride),
+      .i_weight_mat_stride(weight_mat_stride),
+      .i_out_mat_stride   (out_mat_stride),
+      .i_store_reads_idle (store_reads_pending_r == '0),
+      .o_handover         (handover),
+      .o_load_valid       (o_load_valid),
+      .i_load_ready       (i_load_ready),
+      .o_load_cmd         (o_load_cmd),
+      .i_mark_valid       (mark_valid),
+      .o_mark_ready       (mark_ready),
+      .i_mark_passes      (mark_head.passes),
+      .i_mark_rows        (mark_head.rows),
+      .i_mark_obuf        (mark_head.obuf),
+      .i_mark_last        (mark_head.last),
+      .i_mark_product_end (mark_head.product_end),
+      .i_ppu_done_count   (ppu_done_r),
+      .i_pool_done_count  (pool_done_r),
+      .o_store_valid      (o_store_valid),
+      .i_store_ready      (i_store_ready),
+      .o_store_cmd        (o_store_cmd),
+      .o_tiles_done       (tiles_done),
+      .o_layer_end        (layer_end)
   );
 
   // COMPLETION COUNTERS

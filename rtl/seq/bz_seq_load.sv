@@ -8,7 +8,8 @@ module bz_seq_load
     parameter int PAIR_WIDTH  = 14,
     parameter int ROW_WIDTH   = 14,
     parameter int PASS_WIDTH  = 22,
-    parameter int TILE_WIDTH  = 16
+    parameter int TILE_WIDTH  = 16,
+    parameter int PROD_WIDTH  = 12
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -34,6 +35,10 @@ module bz_seq_load
     input logic      [ COUNT_WIDTH-1:0] i_early_blocks,
     input logic                         i_weight_split,
     input logic                         i_ifmap_split,
+    input logic      [  PROD_WIDTH-1:0] i_products_m1,
+    input logic      [DMA_STRIDE_W-1:0] i_if_mat_stride,
+    input logic      [DMA_STRIDE_W-1:0] i_weight_mat_stride,
+    input logic      [DMA_STRIDE_W-1:0] i_out_mat_stride,
 
     // GLB HANDOVER
     input  logic i_store_reads_idle,
@@ -51,6 +56,7 @@ module bz_seq_load
     input  logic        [ ROW_WIDTH-1:0] i_mark_rows,
     input  glb_addr_t                    i_mark_obuf,
     input  logic                         i_mark_last,
+    input  logic                         i_mark_product_end,
     input  logic        [PASS_WIDTH-1:0] i_ppu_done_count,
     input  logic        [TILE_WIDTH-1:0] i_pool_done_count,
     output logic                         o_store_valid,
@@ -135,8 +141,26 @@ module bz_seq_load
   logic        [ PASS_WIDTH-1:0] store_passes_r;
   logic                          store_take;
 
+  // PRODUCTS
+  logic                          fc;
+  logic        [ PROD_WIDTH-1:0] product_r;
+  logic                          last_product;
+  logic                          weight_gate;
+  logic        [  ROW_WIDTH-1:0] tile_step;
+  logic        [ AXI_ADDR_W-1:0] product_if_r;
+  logic        [ AXI_ADDR_W-1:0] product_weight_r;
+  logic        [ AXI_ADDR_W-1:0] product_resid_r;
+  logic        [ AXI_ADDR_W-1:0] product_out_r;
+
   assign desc = i_layer.desc;
   assign tag = i_layer.tag;
+  assign fc = (desc.opcode == OP_FC);
+  assign last_product = !fc || (product_r == i_products_m1);
+  assign tile_step = fc ? ROW_WIDTH'(desc.tile_w) : ROW_WIDTH'(desc.tile_h);
+
+  // Every product of an FC layer reuses the weight region, so its weights
+  // load once every tile of the products before it has been stored.
+  assign weight_gate = !fc || (tiles_done_r == tile_r);
 
   // LOAD SEQUENCE
   // Loads go in the order passes consume them: parameters, the weights of
@@ -159,8 +183,8 @@ module bz_seq_load
         LD_HANDOVER:   if (i_store_reads_idle) load_state_r <= LD_PARAM;
         LD_PARAM:      if (i_load_ready) load_state_r <= LD_WEIGHT;
         LD_WEIGHT: begin
-          if (i_load_ready && wblock_end) begin
-            if (tile_r == '0 || !tile_last) begin
+          if (i_load_ready && weight_gate && wblock_end) begin
+            if (tile_r == '0 || !tile_last || fc) begin
               load_state_r <= LD_TILE;
             end else begin
               load_state_r <= LD_IDLE;
@@ -193,7 +217,9 @@ module bz_seq_load
   assign tile_end = i_load_ready && ((load_state_r == LD_RESID)
                  || (load_state_r == LD_IFMAP && group_end && !desc.flags.residual));
   always_comb begin
-    if (tile_r == '0 && wblock_r != i_blocks) begin
+    if (fc && tile_last && !last_product) begin
+      next_tile = LD_WEIGHT;
+    end else if (tile_r == '0 && wblock_r != i_blocks) begin
       next_tile = LD_WEIGHT;
     end else if (tile_last) begin
       next_tile = LD_IDLE;
@@ -202,16 +228,30 @@ module bz_seq_load
     end
   end
 
-  // TILE COUNTERS
+  // TILE AND PRODUCT COUNTERS
+  // Product b of a batched FC layer has its tensors at b times the matrix
+  // strides, and its width tiles start again from position 0.
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
-      tile_r       <= '0;
-      p0_r         <= '0;
-      resid_addr_r <= {desc.resid_addr_hi, desc.resid_addr_lo};
+      tile_r           <= '0;
+      p0_r             <= '0;
+      product_r        <= '0;
+      product_if_r     <= {desc.ifmap_addr_hi, desc.ifmap_addr_lo};
+      product_weight_r <= {desc.weight_addr_hi, desc.weight_addr_lo};
+      product_resid_r  <= {desc.resid_addr_hi, desc.resid_addr_lo};
+      resid_addr_r     <= {desc.resid_addr_hi, desc.resid_addr_lo};
     end else if (tile_end) begin
       tile_r       <= tile_r + 1'b1;
-      p0_r         <= p0_r + ROW_WIDTH'(desc.tile_h);
+      p0_r         <= p0_r + tile_step;
       resid_addr_r <= resid_addr_r + i_out_tile_stride;
+      if (fc && tile_last) begin
+        p0_r             <= '0;
+        product_r        <= product_r + 1'b1;
+        product_if_r     <= product_if_r + AXI_ADDR_W'(i_if_mat_stride);
+        product_weight_r <= product_weight_r + AXI_ADDR_W'(i_weight_mat_stride);
+        product_resid_r  <= product_resid_r + AXI_ADDR_W'(i_out_mat_stride);
+        resid_addr_r     <= product_resid_r + AXI_ADDR_W'(i_out_mat_stride);
+      end
     end
   end
 
@@ -221,7 +261,9 @@ module bz_seq_load
       wblock_r      <= '0;
       wblock_addr_r <= {desc.weight_addr_hi, desc.weight_addr_lo};
       wblock_glb_r  <= desc.glb_weight.base[GLB_ADDR_W-1:0];
-    end else if (load_state_r == LD_WEIGHT && i_load_ready) begin
+    end else if (fc && tile_end && tile_last) begin
+      wblock_r <= '0;
+    end else if (load_state_r == LD_WEIGHT && i_load_ready && weight_gate) begin
       wblock_r      <= i_weight_split ? wblock_r + 1'b1 : i_blocks;
       wblock_addr_r <= wblock_addr_r + AXI_ADDR_W'({i_block_stride, 5'd0});
       wblock_glb_r  <= GLB_ADDR_W'(wblock_glb_r + i_block_stride);
@@ -231,7 +273,7 @@ module bz_seq_load
   always_ff @(posedge clk) begin
     if (load_state_r == LD_ADDR_WAIT && !mul_busy) begin
       group_r <= '0;
-      group_addr_r <= {desc.ifmap_addr_hi, desc.ifmap_addr_lo} + product;
+      group_addr_r <= product_if_r + product;
       group_glb_r  <= (i_idouble && tile_r[0]) ?
           GLB_ADDR_W'(desc.glb_ifmap.base + DIM_W'(i_ibuf_size)) :
           desc.glb_ifmap.base[GLB_ADDR_W-1:0];
@@ -251,10 +293,10 @@ module bz_seq_load
       .rst_n        (rst_n),
       .i_start      (load_state_r == LD_TILE),
       .i_p0         (p0_r),
-      .i_total      (ROW_WIDTH'(i_total_rows)),
-      .i_e          (ROW_WIDTH'(desc.e)),
-      .i_h          (ROW_WIDTH'(desc.h)),
-      .i_tile_h     (ROW_WIDTH'(desc.tile_h)),
+      .i_total      (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(i_total_rows)),
+      .i_e          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.e)),
+      .i_h          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.h)),
+      .i_tile_h     (tile_step),
       .i_u          (desc.u),
       .i_r          (desc.r),
       .i_pad_top    (desc.pad_top),
@@ -282,7 +324,7 @@ module bz_seq_load
     mul_b     = '0;
     if (load_state_r == LD_ADDR) begin
       mul_start = 1'b1;
-      mul_a     = MUL_A_WIDTH'(desc.if_row_stride);
+      mul_a     = MUL_A_WIDTH'(fc ? desc.if_batch_stride : desc.if_row_stride);
       mul_b     = y_lo;
     end else if (load_state_r == LD_PITCH) begin
       mul_start = 1'b1;
@@ -315,7 +357,7 @@ module bz_seq_load
       GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size)) : desc.glb_resid.base[GLB_ADDR_W-1:0];
 
   // LOAD COMMAND
-  assign o_load_valid = (load_state_r == LD_PARAM) || (load_state_r == LD_WEIGHT)
+  assign o_load_valid = (load_state_r == LD_PARAM) || (load_state_r == LD_WEIGHT && weight_gate)
                      || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID);
 
   always_comb begin
@@ -340,6 +382,10 @@ module bz_seq_load
           o_load_cmd.cnt2    = DMA_CNT_W'(i_blocks);
           o_load_cmd.stride2 = DMA_STRIDE_W'({i_block_stride, 5'd0});
         end
+        if (fc) begin
+          o_load_cmd.addr     = product_weight_r;
+          o_load_cmd.glb_addr = desc.glb_weight.base[GLB_ADDR_W-1:0];
+        end
       end
       LD_IFMAP: begin
         o_load_cmd.addr       = group_addr_r;
@@ -352,6 +398,13 @@ module bz_seq_load
           o_load_cmd.cnt2    = DMA_CNT_W'(i_c4);
           o_load_cmd.stride2 = desc.if_group_stride;
         end
+        // One run of 4 C4 bytes per position.
+        if (fc) begin
+          o_load_cmd.len0    = DMA_LEN_W'({i_c4, 2'd0});
+          o_load_cmd.stride1 = desc.if_batch_stride;
+          o_load_cmd.cnt2    = DMA_CNT_W'(1);
+          o_load_cmd.stride2 = '0;
+        end
       end
       LD_RESID: begin
         o_load_cmd.addr     = resid_addr_r;
@@ -361,6 +414,12 @@ module bz_seq_load
         o_load_cmd.cnt2     = DMA_CNT_W'(i_m4);
         o_load_cmd.stride2  = desc.out_group_stride;
         o_load_cmd.glb_addr = resid_glb;
+        if (fc) begin
+          o_load_cmd.len0    = DMA_LEN_W'({i_m4, 2'd0});
+          o_load_cmd.stride1 = desc.out_batch_stride;
+          o_load_cmd.cnt2    = DMA_CNT_W'(1);
+          o_load_cmd.stride2 = '0;
+        end
       end
       default: ;
     endcase
@@ -379,11 +438,16 @@ module bz_seq_load
       store_valid_r <= 1'b0;
       tiles_done_r  <= '0;
       store_addr_r  <= {desc.out_addr_hi, desc.out_addr_lo};
+      product_out_r <= {desc.out_addr_hi, desc.out_addr_lo};
     end else begin
       if (store_take) begin
         store_valid_r <= 1'b1;
         tiles_done_r  <= tiles_done_r + 1'b1;
         store_addr_r  <= store_addr_r + i_out_tile_stride;
+        if (fc && i_mark_product_end) begin
+          product_out_r <= product_out_r + AXI_ADDR_W'(i_out_mat_stride);
+          store_addr_r  <= product_out_r + AXI_ADDR_W'(i_out_mat_stride);
+        end
       end else if (i_store_ready) begin
         store_valid_r <= 1'b0;
       end
@@ -403,7 +467,13 @@ module bz_seq_load
       o_store_cmd.stride2  <= desc.out_group_stride;
       o_store_cmd.cnt3     <= DMA_CNT_W'(1);
       o_store_cmd.glb_addr <= i_mark_obuf;
-      store_passes_r       <= i_mark_passes;
+      if (fc) begin
+        o_store_cmd.len0    <= DMA_LEN_W'({i_m4, 2'd0});
+        o_store_cmd.stride1 <= desc.out_batch_stride;
+        o_store_cmd.cnt2    <= DMA_CNT_W'(1);
+        o_store_cmd.stride2 <= '0;
+      end
+      store_passes_r <= i_mark_passes;
     end
   end
 

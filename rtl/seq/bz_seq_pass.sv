@@ -1,4 +1,4 @@
-// Loop nest over tiles, horizontal passes, width tiles and vertical passes.
+// Loop nest over products, tiles, horizontal passes, width tiles and vertical passes.
 module bz_seq_pass
   import bz_pkg::*;
   import bz_desc_pkg::*;
@@ -11,7 +11,8 @@ module bz_seq_pass
     parameter int ROW_WIDTH   = 14,
     parameter int PASS_WIDTH  = 22,
     parameter int TILE_WIDTH  = 16,
-    parameter int LOAD_WIDTH  = 24
+    parameter int LOAD_WIDTH  = 24,
+    parameter int PROD_WIDTH  = 12
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -47,6 +48,7 @@ module bz_seq_pass
     input logic      [ COUNT_WIDTH-1:0] i_early_blocks,
     input logic                         i_weight_split,
     input logic                         i_ifmap_split,
+    input logic      [  PROD_WIDTH-1:0] i_products_m1,   // B - 1 of a batched FC layer
 
     // PASS COMMANDS
     output logic o_push,
@@ -68,10 +70,11 @@ module bz_seq_pass
     // TILE MARKS
     output logic                       o_mark_valid,
     input  logic                       i_mark_ready,
-    output logic      [PASS_WIDTH-1:0] o_mark_passes,  // PPU commands up to the end of the tile
+    output logic      [PASS_WIDTH-1:0] o_mark_passes,      // PPU commands up to the end of the tile
     output logic      [ ROW_WIDTH-1:0] o_mark_rows,
     output glb_addr_t                  o_mark_obuf,
     output logic                       o_mark_last,
+    output logic                       o_mark_product_end,
 
     output logic o_done
 );
@@ -110,6 +113,11 @@ module bz_seq_pass
   state_e state_r;
 
   // TILE STATE
+  logic fc;
+  logic [PROD_WIDTH-1:0] product_r;
+  logic last_product;
+  logic [ROW_WIDTH-1:0] tile_step;  // tile_h, or tile_w positions for FC
+  logic [ROW_WIDTH-1:0] job_rows;  // jobs of one block, one for FC
   logic [TILE_WIDTH-1:0] tile_r;
   logic [ROW_WIDTH-1:0] p0_r;  // first tile row, pooled with POOL
   logic [ROW_WIDTH-1:0] e0_r;
@@ -124,7 +132,10 @@ module bz_seq_pass
   logic [ROW_WIDTH-1:0] span;
   logic [ROW_WIDTH-1:0] y_lo;
   logic [ROW_WIDTH-1:0] y_hi;
+  // Only FC tiles, which have no group pitch, use the top bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ROW_WIDTH-1:0] rows_in;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic tile_last;
   glb_size_t group_pitch_r;
   glb_size_t pair_step_r;
@@ -230,9 +241,25 @@ module bz_seq_pass
   glb_addr_t psum1;
   logic [1:0] ce_log;  // ce is 1, 2, 4 or 8
   logic [F_P4_W-1:0] f_p4;
+  logic [NPOS_CE_W-1:0] fc_entries;
+  logic [IMG_W-1:0] fc_words;  // ceil(Nt ce / 8)
+
+  // FC LOAD COUNTS
+  logic [LOAD_WIDTH-1:0] fc_loads_r;  // loads up to the current tile's last
+  logic [LOAD_WIDTH-1:0] fc_loads_base;
+  logic [LOAD_WIDTH-1:0] fc_weight_need_r;
+  logic [LOAD_WIDTH-1:0] fc_ifmap_need_r;
 
   assign desc = i_layer.desc;
   assign depthwise = (desc.opcode == OP_DWCONV);
+  assign fc = (desc.opcode == OP_FC);
+  assign last_product = !fc || (product_r == i_products_m1);
+
+  // A width tile of a fully connected layer runs through the tile walker as
+  // Nt rows of one position each, so e0 is its first position and rows_out
+  // its Nt.
+  assign tile_step = fc ? ROW_WIDTH'(desc.tile_w) : ROW_WIDTH'(desc.tile_h);
+  assign job_rows = fc ? ROW_WIDTH'(1) : rows_out;
 
   // Multiplies by p4 or U, both 1 to 4.
   function automatic glb_size_t times_small(glb_size_t value, logic [2:0] factor);
@@ -252,10 +279,10 @@ module bz_seq_pass
       .rst_n        (rst_n),
       .i_start      (state_r == ST_TILE),
       .i_p0         (p0_r),
-      .i_total      (ROW_WIDTH'(i_total_rows)),
-      .i_e          (ROW_WIDTH'(desc.e)),
-      .i_h          (ROW_WIDTH'(desc.h)),
-      .i_tile_h     (ROW_WIDTH'(desc.tile_h)),
+      .i_total      (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(i_total_rows)),
+      .i_e          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.e)),
+      .i_h          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.h)),
+      .i_tile_h     (tile_step),
       .i_u          (desc.u),
       .i_r          (desc.r),
       .i_pad_top    (desc.pad_top),
@@ -362,7 +389,7 @@ module bz_seq_pass
         ST_POOL:             if (i_ppu_ready) state_r <= ST_MARK;
         ST_MARK: begin
           if (i_mark_ready) begin
-            state_r <= tile_last ? ST_DONE : ST_TILE;
+            state_r <= (tile_last && last_product) ? ST_DONE : ST_TILE;
           end
         end
         ST_DONE:             state_r <= ST_IDLE;
@@ -371,23 +398,31 @@ module bz_seq_pass
     end
   end
 
-  // TILE COUNTERS
+  // TILE AND PRODUCT COUNTERS
+  // Tiles are counted over the whole layer, so tile buffers keep alternating
+  // from one product to the next.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tile_r   <= '0;
-      p0_r     <= '0;
-      passes_r <= '0;
+      tile_r    <= '0;
+      p0_r      <= '0;
+      passes_r  <= '0;
+      product_r <= '0;
     end else if (state_r == ST_IDLE) begin
-      tile_r   <= '0;
-      p0_r     <= '0;
-      passes_r <= '0;
+      tile_r    <= '0;
+      p0_r      <= '0;
+      passes_r  <= '0;
+      product_r <= '0;
     end else begin
       if (o_push && last_vpass_r) begin
         passes_r <= passes_r + 1'b1;
       end
       if (state_r == ST_MARK && i_mark_ready) begin
         tile_r <= tile_r + 1'b1;
-        p0_r   <= p0_r + ROW_WIDTH'(desc.tile_h);
+        p0_r   <= p0_r + tile_step;
+        if (tile_last) begin
+          p0_r      <= '0;
+          product_r <= product_r + 1'b1;
+        end
       end
     end
   end
@@ -483,7 +518,7 @@ module bz_seq_pass
 
   // The walk ends on the step after which neither a pair nor a job is left.
   assign pair_next_g = (row_take && pair_r_r == desc.r - 1'b1) ? pair_g_r + 1'b1 : pair_g_r;
-  assign job_next_b = (col_take && job_e_r == rows_out - 1'b1) ? job_b_r + 1'b1 : job_b_r;
+  assign job_next_b = (col_take && job_e_r == job_rows - 1'b1) ? job_b_r + 1'b1 : job_b_r;
   assign walk_done = !((walk_r + 1'b1 < desc.rows) && (pair_next_g < i_groups))
                   && !((walk_r + 1'b1 < desc.cols) && (job_next_b < i_blocks));
 
@@ -549,7 +584,7 @@ module bz_seq_pass
       if (col_take) begin
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].mb <= MBLK_W'(job_b_r);
         cols_cfg_r[walk_r[COL_IDX_W-1:0]].dg <= depthwise ? GROUP_W'(job_b_r) : '0;
-        cols_cfg_r[walk_r[COL_IDX_W-1:0]].e <= IMG_W'(e0_r + job_e_r);
+        cols_cfg_r[walk_r[COL_IDX_W-1:0]].e <= fc ? '0 : IMG_W'(e0_r + job_e_r);
         col_block_r[walk_r[COL_IDX_W-1:0]] <= MBLK_W'(job_b_r);
         col_mask_r[walk_r[COL_IDX_W-1:0]] <= 1'b1;
         cols_used_r <= walk_r + 1'b1;
@@ -573,7 +608,7 @@ module bz_seq_pass
             g_base_r <= job_gaddr_r;
           end
         end
-        if (job_e_r == rows_out - 1'b1) begin
+        if (job_e_r == job_rows - 1'b1) begin
           job_e_r     <= '0;
           job_eu_r    <= '0;
           job_b_r     <= job_b_r + 1'b1;
@@ -632,7 +667,8 @@ module bz_seq_pass
   end
 
   // COMMANDS
-  assign width_len = (IMG_W'(desc.f) - width_pos_r < IMG_W'(desc.tile_w)) ?
+  assign width_len = fc ? IMG_W'(rows_out) :
+      (IMG_W'(desc.f) - width_pos_r < IMG_W'(desc.tile_w)) ?
       IMG_W'(desc.f) - width_pos_r : IMG_W'(desc.tile_w);
   assign weight_addr = GLB_ADDR_W'(desc.glb_weight.base + DIM_W'(w_first_r) +
                                    DIM_W'(vpass_offset_r));
@@ -652,6 +688,10 @@ module bz_seq_pass
   end
 
   assign f_p4 = F_P4_W'(times_small(GLB_SIZE_W'(width_len), desc.p4));
+  assign fc_entries = NPOS_CE_W'(width_len) << ce_log;
+  assign fc_words = IMG_W'((fc_entries + NPOS_CE_W'(ENTRIES_PER_WORD - 1)) >> $clog2(
+      ENTRIES_PER_WORD
+  ));
 
   always_comb begin
     o_ifmap_cmd                = '0;
@@ -687,6 +727,21 @@ module bz_seq_pass
     o_ifmap_cmd.h_data_lo   = IMG_W'(y_lo + ROW_WIDTH'(desc.pad_top));
     o_ifmap_cmd.h_data_hi   = IMG_W'(y_hi + ROW_WIDTH'(desc.pad_top));
     o_ifmap_cmd.words       = i_if_words;
+
+    // FC rows send the Nt positions of the tile buffer, ce entries of pair
+    // g from each, so there are no padded rows or group pitch.
+    if (fc) begin
+      o_ifmap_cmd.pass.npos    = width_len;
+      o_ifmap_cmd.pass.npos_ce = NPOS_CE_W'(width_len) << ce_log;
+      o_ifmap_cmd.base         = ibuf_r;
+      o_ifmap_cmd.group_pitch  = '0;
+      o_ifmap_cmd.h_lo         = {IMG_W'(1), IMG_W'(0)};
+      o_ifmap_cmd.h_hi         = '0;
+      o_ifmap_cmd.h_first      = '0;
+      o_ifmap_cmd.h_data_lo    = '0;
+      o_ifmap_cmd.h_data_hi    = '0;
+      o_ifmap_cmd.words        = fc_words;
+    end
   end
 
   always_comb begin
@@ -753,6 +808,33 @@ module bz_seq_pass
       o_ppu_cmd.pass.m           = desc.m;
       o_ppu_cmd.pass.clamp_lo    = desc.clamp_lo;
       o_ppu_cmd.pass.clamp_hi    = desc.clamp_hi;
+
+      // FC output word (n, w) sits at the tile buffer plus n opitch + w, and
+      // the pass starts at the word of its first group.
+      if (fc) begin
+        o_ppu_cmd.pass.rows        = IMG_W'(1);
+        o_ppu_cmd.pass.out_addr    = obuf_r + GLB_ADDR_W'(group_first_r >> 3);
+        o_ppu_cmd.pass.out_block   = obuf_r + GLB_ADDR_W'(group_first_r >> 3);
+        o_ppu_cmd.pass.group_pitch = '0;
+      end
+    end
+  end
+
+  // FC LOAD ORDER
+  // An FC layer loads the parameters, then for every product its weights
+  // followed by each width tile's ifmap and residual. The counts are kept as
+  // running sums, one step per tile.
+  assign fc_loads_base = fc_loads_r + ((p0_r == '0) ? LOAD_WIDTH'(1) : '0);
+
+  always_ff @(posedge clk) begin
+    if (state_r == ST_IDLE) begin
+      fc_loads_r <= LOAD_WIDTH'(1);
+    end else if (state_r == ST_TILE) begin
+      fc_loads_r      <= fc_loads_base + LOAD_WIDTH'(1) + LOAD_WIDTH'(desc.flags.residual);
+      fc_ifmap_need_r <= fc_loads_base + LOAD_WIDTH'(1);
+      if (p0_r == '0) begin
+        fc_weight_need_r <= fc_loads_base;
+      end
     end
   end
 
@@ -769,7 +851,9 @@ module bz_seq_pass
   assign residual_loads   = desc.flags.residual;
 
   always_comb begin
-    if (tile_r != '0) begin
+    if (fc) begin
+      o_ifmap_need = fc_ifmap_need_r;
+    end else if (tile_r != '0) begin
       o_ifmap_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads)
                    + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'(tile_r) + LOAD_WIDTH'(1)
                    + (residual_loads ? LOAD_WIDTH'(tile_r) : '0);
@@ -781,7 +865,9 @@ module bz_seq_pass
   end
 
   always_comb begin
-    if (!i_weight_split) begin
+    if (fc) begin
+      o_filter_need = fc_weight_need_r;
+    end else if (!i_weight_split) begin
       o_filter_need = LOAD_WIDTH'(2);
     end else if (last_block < i_early_blocks) begin
       o_filter_need = LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2);
@@ -792,7 +878,9 @@ module bz_seq_pass
   end
 
   always_comb begin
-    if (!residual_loads) begin
+    if (fc) begin
+      o_ppu_need = residual_loads ? fc_ifmap_need_r + LOAD_WIDTH'(1) : LOAD_WIDTH'(1);
+    end else if (!residual_loads) begin
       o_ppu_need = LOAD_WIDTH'(1);
     end else if (tile_r == '0) begin
       o_ppu_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(2);
@@ -802,12 +890,13 @@ module bz_seq_pass
     end
   end
 
-  assign o_tile        = tile_r;
-  assign o_vpass       = vpass_r;
-  assign o_mark_passes = passes_r;
-  assign o_mark_rows   = desc.flags.pool ? tile_rows : rows_out;
-  assign o_mark_obuf   = desc.flags.pool ? GLB_ADDR_W'(obuf_r + i_conv_size) : obuf_r;
-  assign o_mark_last   = tile_last;
+  assign o_tile             = tile_r;
+  assign o_vpass            = vpass_r;
+  assign o_mark_passes      = passes_r;
+  assign o_mark_rows        = desc.flags.pool ? tile_rows : rows_out;
+  assign o_mark_obuf        = desc.flags.pool ? GLB_ADDR_W'(obuf_r + i_conv_size) : obuf_r;
+  assign o_mark_last        = tile_last && last_product;
+  assign o_mark_product_end = tile_last;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
