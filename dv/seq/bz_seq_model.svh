@@ -370,7 +370,7 @@ class SeqLayer;
     vpasses = ceil_div(pairs, d.rows);
     crows = 1;
     total_rows = d.n;
-    products = int'(d.reserved_w8[11:0]) + 1;
+    products = int'(d.b1) + 1;
     product_tiles = ceil_div(d.n, d.tile_w);
     tiles = products * product_tiles;
     ibuf_size = d.tile_w * ipitch;
@@ -433,7 +433,7 @@ class SeqLayer;
     d.r = 4'd1;
     d.s = 4'd1;
     d.u = 3'd1;
-    d.reserved_w8 = 16'(b - 1);
+    d.b1 = B1_W'(b - 1);
     c4 = ceil_div(c, 4);
     m4 = ceil_div(m, 4);
     for (int ce = 1; ce <= 8; ce *= 2) begin
@@ -519,9 +519,9 @@ class SeqLayer;
     if_mat_stride = (b > 1) ? longint'(d.if_batch_stride) * n + 64 * ($urandom % 3) : 0;
     weight_mat_stride = (b > 1) ? 32 * longint'(weight_words()) + 32 * ($urandom % 3) : 0;
     out_mat_stride = (b > 1) ? longint'(d.out_batch_stride) * n + 64 * ($urandom % 3) : 0;
-    d.reserved_w29[0] = 32'(if_mat_stride);
-    d.reserved_w29[1] = 32'(weight_mat_stride);
-    d.reserved_w29[2] = 32'(out_mat_stride);
+    d.if_mat_stride = 32'(if_mat_stride);
+    d.weight_mat_stride = 32'(weight_mat_stride);
+    d.out_mat_stride = 32'(out_mat_stride);
     return 1;
   endfunction
 

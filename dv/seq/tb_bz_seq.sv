@@ -156,13 +156,6 @@ module tb_bz_seq
     check_start <= 1'b0;
     while (!check_done) @(posedge clk);
     l.derive();
-    // With +fc_own_derived FC layers take the bench's own derivation instead
-    // of the check's.
-    if (l.fc() && fc_own_derived) begin
-      l.derived = fc_derived(l);
-      fc_self_derived++;
-      return;
-    end
     `BZ_CHECK(check_legal, $sformatf("%s finds the drawn layer illegal, detail %0d", where,
                                      check_detail))
     q = check_derived;
@@ -211,8 +204,6 @@ module tb_bz_seq
   int pool_cmds;
   int disturb_cycle;
   int fc_percent;  // share of FC layers
-  bit fc_own_derived;
-  int fc_self_derived;
 
   // LAYERS AND EXPECTED PASSES
   SeqLayer layers[$];
@@ -1088,8 +1079,6 @@ module tb_bz_seq
     disturb_cycle = -1;
     if (!$value$plusargs("dw=%d", dw_percent)) dw_percent = 0;
     if (!$value$plusargs("fc=%d", fc_percent)) fc_percent = 0;
-    fc_own_derived  = $test$plusargs("fc_own_derived");
-    fc_self_derived = 0;
     if (!$value$plusargs("pool=%d", pool_percent)) pool_percent = 0;
     if (!$value$plusargs("resid=%d", resid_percent)) resid_percent = 0;
 
@@ -1192,8 +1181,7 @@ module tb_bz_seq
              split_weight_loads, split_ifmap_loads, wide_passes);
     $display("depthwise layers %0d, pooled layers %0d (%0d pooling commands), residual layers %0d",
              dw_layers(), count_layers(1), pool_cmds, count_layers(2));
-    $display("FC layers %0d (%0d batched), derived by the bench %0d", count_layers(3),
-             count_layers(4), fc_self_derived);
+    $display("FC layers %0d (%0d batched)", count_layers(3), count_layers(4));
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",

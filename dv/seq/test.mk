@@ -9,5 +9,5 @@ $(eval $(call BZ_VL_TEST,seq_dw,tb_bz_seq,dv/seq/seq.f,+layers=60 +dw=60 +seed=1
 $(eval $(call BZ_VL_TEST,seq_dw_small,tb_bz_seq,dv/seq/seq.f,+layers=40 +dw=60 +seed=12,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))
 $(eval $(call BZ_VL_TEST,seq_pool,tb_bz_seq,dv/seq/seq.f,+layers=60 +pool=60 +dw=20 +seed=13,))
 $(eval $(call BZ_VL_TEST,seq_resid,tb_bz_seq,dv/seq/seq.f,+layers=60 +resid=60 +dw=20 +seed=14,))
-$(eval $(call BZ_VL_TEST,seq_fc,tb_bz_seq,dv/seq/seq.f,+layers=60 +fc=70 +resid=30 +seed=21 +fc_own_derived,))
-$(eval $(call BZ_VL_TEST,seq_fc_small,tb_bz_seq,dv/seq/seq.f,+layers=40 +fc=70 +resid=30 +seed=22 +fc_own_derived,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))
+$(eval $(call BZ_VL_TEST,seq_fc,tb_bz_seq,dv/seq/seq.f,+layers=60 +fc=70 +resid=30 +seed=21,))
+$(eval $(call BZ_VL_TEST,seq_fc_small,tb_bz_seq,dv/seq/seq.f,+layers=40 +fc=70 +resid=30 +seed=22,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))

@@ -266,10 +266,10 @@ module bz_seq
   // A batched FC layer runs B products with their own tensors, each at b
   // times the matrix strides.
   assign fc = (layer_r.desc.opcode == OP_FC);
-  assign products_m1 = fc ? layer_r.desc.reserved_w8[PROD_WIDTH-1:0] : '0;
-  assign if_mat_stride = layer_r.desc.reserved_w29[0];
-  assign weight_mat_stride = layer_r.desc.reserved_w29[1];
-  assign out_mat_stride = layer_r.desc.reserved_w29[2];
+  assign products_m1 = fc ? layer_r.desc.b1 : '0;
+  assign if_mat_stride = layer_r.desc.if_mat_stride;
+  assign weight_mat_stride = layer_r.desc.weight_mat_stride;
+  assign out_mat_stride = layer_r.desc.out_mat_stride;
 
   // PASSES
   bz_seq_pass #(
