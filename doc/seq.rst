@@ -6,9 +6,10 @@ the command streams of the datapath: DMA loads and stores, filter and ifmap
 pass commands for ``bz_feed``, psum commands for ``bz_noc`` and PPU commands
 for ``bz_ppu``. It follows the loop nest and the pair and job order of
 "Mapping and passes" in ``interface.rst`` and never looks at tensor data. The
-port list is the ``bz_seq`` table in ``microarchitecture.rst``. This release
-runs ``CONV`` and ``DWCONV`` layers with resident weights, with ``RESIDUAL``
-or ``POOL``.
+port list is the ``bz_seq`` table in ``microarchitecture.rst``. It runs
+``CONV`` and ``DWCONV`` layers with ``RESIDUAL`` or ``POOL``, and ``FC``
+layers and batched matrix multiplies with resident or streamed weights
+(``WSTREAM``) and ``RESIDUAL``.
 
 Structure
 ---------
@@ -30,6 +31,9 @@ Structure
        pipeline stages
    * - ``bz_seq_mul``
      - shift-add multiplier for the products of a tile
+   * - ``bz_seq_ring``
+     - slot ring of streamed weights: full flags, free slots, loads in
+       flight
 
 A layer arrives with the quantities that the legality check derived from it
 (``bz_layer_derived_t``). One cycle after acceptance the pass generator and
@@ -248,6 +252,90 @@ Command fields
      - ``dst_base``, ``dst_group_pitch``, ``dst_rows``
      - output tile buffer ``+ M4 crows opitch``, ``q ppitch``, ``q``
 
+Fully connected layers
+----------------------
+
+An ``FC`` layer runs through the same generator. A width tile takes the
+place of the output-row tile, so ``bz_seq_tile`` is given ``N`` as the image
+and the output rows, ``tile_w`` as the tile height and unit stride and
+kernel. Its ``e0`` is then the first position of the tile and ``Et`` its
+``Nt`` positions. Every block has one job (``E = 1``), and pairs are the
+channel group pairs ``g`` (``R = 1``). Around the tile loop sits the product
+loop of a batched layer, ``b`` from 0 to ``B1``. Tiles are counted over the
+whole layer, so tile buffers alternate across products as they do across
+tiles.
+
+The FC commands differ from convolution as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Field
+     - Value
+   * - ifmap
+     - ``interleaved``, ``base``, ``pitch``
+     - 1, ifmap tile buffer, ``ipitch_fc``
+   * - ifmap
+     - ``pass.f``, ``pass.npos``, ``npos_ce``, ``words``
+     - ``Nt``, ``Nt``, ``Nt ce``, ``ceil(Nt ce / 8)``
+   * - ifmap
+     - ``group_pitch``, ``h_*``, column ``e``
+     - zero, interval 1 empty
+   * - psum
+     - ``words``
+     - ``Nt p4``
+   * - PPU pass
+     - ``out_addr``, ``out_block``
+     - output tile buffer ``+ group_first / 8``
+   * - PPU pass
+     - ``rows``, ``e_first``, ``row_pitch``, ``group_pitch``
+     - 1, 0, ``opitch_fc``, 0
+
+An FC layer loads its parameters, then for every product its resident
+weights (one load) and for every width tile its ifmap (``Nt`` runs of ``4
+C4`` bytes at the batch stride) and residual (``Nt`` runs of ``4 M4``
+bytes). Product ``b`` reads its tensors at ``b`` times the matrix strides,
+which the load and store units add as running sums when a product ends. The
+weights of product ``b + 1`` overwrite those of ``b``, so their load waits
+until every tile of the earlier products has been stored. The generator
+counts the loads of this order in a running sum, one step per tile, and
+gives each command the count it needs. A tile store moves ``Nt`` runs of
+``4 M4`` bytes.
+
+Streamed weights
+----------------
+
+With ``WSTREAM`` the weights region is a ring of ``S_ring`` slots of 256
+words (``ring_slots`` from the legality check). Each pass gets its own load
+of its blocks, laid out ``[blocks][rows][Bw]`` from the slot after the
+previous pass's last one. The generator forms the pass size from the walk
+with adds only (a step that takes a row adds ``c Bw``, one that takes a
+column adds ``r Bw``), and with it the pass's slot count and the next
+pass's first slot. It pushes the pass's load request into a two-entry
+queue together with the pass commands, and the filter command carries the
+ring bounds, ``block_stride = rows Bw`` and the pass's first ring word.
+
+The load unit issues, for every width tile, its ifmap, its residual and
+then the weight loads of the tile's passes in pass order. That order is
+fixed, so the generator's running load count stays exact. A pass's load is
+issued only when ``bz_seq_ring`` has all its slots free. The ring:
+
+* takes the slots when the load is issued;
+* marks them full when that load completes. Every load of a streaming
+  layer is tracked in an eight-entry queue, so the ring knows which
+  completion is a ring load, and the load unit holds a load while the
+  queue is full;
+* empties the slots of the oldest pass when the feeder reports its last
+  filter read (``i_filter_pass_read``, one pulse per filter command).
+
+A filter command of a streamed pass is released when its weight load has
+completed, which is the cycle its slots are marked full. An assertion
+checks that the pass's first slot is full at release. Full flags alone
+cannot release a pass, because its slots can still hold an older pass
+that has not been read. The weights are loaded again for every width
+tile.
+
 Loads and stores
 ----------------
 
@@ -340,9 +428,25 @@ testbench checks:
   against the transfer list of "DRAM transfers", the GLB handover, the store
   order and the next layer's acceptance within three cycles of the last store.
 
+For ``FC`` layers the same checks follow the FC rows of the specification:
+every position a row reads, every output word and residual word of a pass,
+the product strides of every load and store, and the rule that a product's
+weights replace the previous product's only after its tiles are stored.
+With ``WSTREAM`` the testbench plays the feeder's last-read pulse after a
+random delay, keeps its own ring with the pass that holds each slot, and
+checks that every ring load lands on its pass's slots while they are empty
+and that every streamed filter word, taken modulo the ring, was written by
+the completed load of its own pass. Five one-line faults in the FC and ring
+logic (the product stride of the ifmap, the jobs per block, the gate on a
+product's weights, the free-slot test and the ring wrap of the pass
+position) and two in the load counts were each run on the fixed seed of
+``seq_fc`` or ``seq_wstream`` and all failed it.
+
 The concurrent assertions cover the command handshakes, queue bounds, counter
 ranges, the pass count against ``ceil(P / rows)``, psum ping-pong parity,
-completion counts and the store after the PPU.
+completion counts, the store after the PPU, the ring's slot counts, that a
+ring load fills only empty slots and a pass read empties only full ones,
+and that a streamed filter command starts on a full slot.
 
 .. list-table::
    :header-rows: 1
@@ -387,6 +491,21 @@ completion counts and the store after the PPU.
    * - ``seq_resid``
      - 60 layers, 60% with ``RESIDUAL``, 20% ``DWCONV``
      - passes
+   * - ``seq_fc``
+     - 60 layers, 70% ``FC`` (a third batched with 2 to 4 products, ``N``
+       of 1 in a fifth, any ``C`` and ``M``, 4-bit weights in a quarter),
+       30% with ``RESIDUAL``
+     - passes
+   * - ``seq_fc_small``
+     - 40 layers as ``seq_fc`` on a 4x4 array with 4 banks
+     - passes
+   * - ``seq_wstream``
+     - 50 ``FC`` layers, 70% with ``WSTREAM`` on rings from the smallest
+       legal size to two slots more
+     - passes
+   * - ``seq_wstream_small``
+     - 40 layers as ``seq_wstream`` on a 4x4 array with 4 banks
+     - passes
 
 Beyond these, 40 seeds of each ``CONV`` mode on the full-size build and 30
 seeds on the reduced build were run by hand and passed. To check the
@@ -404,9 +523,15 @@ failed it.
 Limits
 ------
 
-* ``FC`` and ``WSTREAM`` are not run. The mode, ``interleaved`` and
-  width-tile fields are in place, but the PPU addresses do not yet step with
-  the width tile.
+* A product's resident weights load only after every earlier tile is
+  stored, so the next product does not overlap the last tile of the one
+  before.
+* With ``WSTREAM`` the next tile's ifmap load waits behind the ring loads of
+  the current tile, which wait for free slots. A ring of two passes plus a
+  slot lets the ifmap load start while the last two passes of a tile
+  compute.
+* ``bz_seq_load`` and ``bz_seq_pass`` each run their own tile walker and
+  multiplier over the same tile sequence.
 * 4-bit weights only change ``Bw`` and the ``w4`` bit of the pass, and the
   testbench draws them in a quarter of its layers.
 * The weights and tile 0 are split into one load per block and per group

@@ -63,7 +63,7 @@ function automatic longint fc_load_beats(SeqLayer l);
   bz_dma_cmd_t rows;
   longint weight_bytes = 32 * longint'(l.weight_words());
   longint beats = run_beats(l.param_addr, l.param_addr + 32 * l.m4);
-  for (int b = 0; b < l.products; b++) begin
+  for (int b = 0; b < l.products && !l.wstream(); b++) begin
     beats += run_beats(l.product_weights(b), l.product_weights(b) + weight_bytes);
   end
   for (int t = 0; t < l.tiles; t++) begin
@@ -83,6 +83,18 @@ function automatic longint fc_load_beats(SeqLayer l);
       rows.stride1 = l.d.out_batch_stride;
       beats += cmd_beats(rows);
     end
+    // streamed weights of every pass of the tile
+    for (int q0 = 0; q0 < l.blocks && l.wstream(); q0 += l.d.cols) begin
+      for (int k0 = 0; k0 < l.pairs; k0 += l.d.rows) begin
+        rows = '0;
+        rows.addr = l.product_weights(b) + 32 * longint'(l.block_words) * (q0 * l.pairs + k0);
+        rows.len0 = DMA_LEN_W'(32 * min2(l.d.rows, l.pairs - k0) * l.block_words);
+        rows.cnt1 = DMA_CNT_W'(min2(l.d.cols, l.blocks - q0));
+        rows.stride1 = 32 * l.pairs * l.block_words;
+        rows.cnt2 = DMA_CNT_W'(1);
+        beats += cmd_beats(rows);
+      end
+    end
   end
   return beats;
 endfunction
@@ -99,7 +111,9 @@ task automatic classify_fc_load(SeqLayer l, SeqLoad ld, bz_dma_cmd_t cmd, int id
     region = l.d.glb_param;
     `BZ_CHECK(int'(cmd.len0) * int'(cmd.cnt1) * int'(cmd.cnt2) == 32 * l.m4,
               "FC parameter load size")
-  end else if (!l.expect_resid && next_product < l.products
+  end else if (l.wstream() && !l.expect_resid && l.ring_loads_left > 0) begin
+    classify_ring_load(l, ld, cmd, id, region);
+  end else if (!l.wstream() && !l.expect_resid && next_product < l.products
                && (l.tiles_loaded == next_product * l.product_tiles)
                && longint'(cmd.addr) == l.product_weights(
           next_product
@@ -145,6 +159,7 @@ task automatic classify_fc_load(SeqLayer l, SeqLoad ld, bz_dma_cmd_t cmd, int id
     end
     l.resid_load[t] = id;
     l.resid_loaded++;
+    l.ring_loads_left = l.wstream() ? l.hpasses[t] * l.vpasses : 0;
   end else begin
     int t = l.tiles_loaded;
     string where = $sformatf("layer %0d tile %0d FC ifmap", l.index, t);
@@ -153,8 +168,9 @@ task automatic classify_fc_load(SeqLayer l, SeqLoad ld, bz_dma_cmd_t cmd, int id
     region  = l.d.glb_ifmap;
     `BZ_CHECK(t < l.tiles, {where, " past the last tile"})
     if (t >= l.tiles) return;
-    `BZ_CHECK(l.block_load.num() == (l.tile_product[t] + 1) * l.blocks * l.pairs, {
+    `BZ_CHECK(l.wstream() || l.block_load.num() == (l.tile_product[t] + 1) * l.blocks * l.pairs, {
               where, " before the weights of its product"})
+    `BZ_CHECK(l.ring_loads_left == 0, {where, " before the streamed weights of the tile before"})
     `BZ_CHECK(
         longint'(cmd.addr) == l.ifmap_addr + longint'(l.tile_product[t]) * l.if_mat_stride + longint'(l.e0[t]) * longint'(l.d.if_batch_stride),
         $sformatf("%s address %0h", where, cmd.addr))
@@ -172,12 +188,68 @@ task automatic classify_fc_load(SeqLayer l, SeqLoad ld, bz_dma_cmd_t cmd, int id
     l.group_load[longint'(t)*65536] = id;
     l.tiles_loaded++;
     l.expect_resid = l.residual();
+    l.ring_loads_left = (l.wstream() && !l.residual()) ? l.hpasses[t] * l.vpasses : 0;
   end
 endtask
 
+// A streamed pass's weights: one run per block of the pass, written from
+// the pass's first slot on, into slots that no pass holds.
+task automatic classify_ring_load(SeqLayer l, SeqLoad ld, bz_dma_cmd_t cmd, int id,
+                                  ref glb_region_t region);
+  SeqPass p;
+  string where;
+  int product;
+  `BZ_CHECK(l.ring_passes.size() > 0, $sformatf("layer %0d ring load with no pass left", l.index))
+  if (l.ring_passes.size() == 0) return;
+  p = l.ring_passes.pop_front();
+  product = l.tile_product[p.tile];
+  where = $sformatf("layer %0d pass %0d ring load", l.index, p.seq);
+  ld.kind = LOAD_WEIGHT;
+  ld.pass = p;
+  ld.product = product;
+  ld.tile = p.tile;
+  region = l.d.glb_weight;
+  l.ring_loads_left--;
+  p.ring_load = id;
+  `BZ_CHECK(longint'(cmd.addr) == l.product_weights(product
+                ) + 32 * longint'(l.block_words) * (p.b[0] * l.pairs + p.g[0]),
+                $sformatf("%s address %0h", where, cmd.addr))
+  `BZ_CHECK(
+      int'(cmd.len0) == 32 * p.pairs * l.block_words && int'(cmd.cnt1) == p.jobs && int'(cmd.stride1) == 32 * l.pairs * l.block_words && cmd.cnt2 == 1 && cmd.glb_offset == '0,
+      {where, " shape"})
+  `BZ_CHECK(
+      int'(cmd.glb_addr) == int'(l.d.glb_weight.base) + GLB_BANK_WORDS * p.slot && int'(cmd.ring_base) == int'(l.d.glb_weight.base) && int'(cmd.ring_size) == int'(l.d.glb_weight.size),
+      $sformatf("%s at %0d in ring %0d+%0d, expected slot %0d", where, cmd.glb_addr, cmd.ring_base,
+                cmd.ring_size, p.slot))
+  for (int k = 0; k < p.slots; k++) begin
+    int slot = (p.slot + k) % l.ring_slots;
+    `BZ_CHECK(l.slot_pass[slot] < 0, $sformatf(
+              "%s into slot %0d held by pass %0d", where, slot, l.slot_pass[slot]))
+    l.slot_pass[slot] = p.seq;
+  end
+endtask
+
+// The feeder's last read of a streamed pass empties its slots.
+function automatic void free_ring_pass(SeqPass p);
+  SeqLayer l = p.layer;
+  for (int k = 0; k < p.slots; k++) begin
+    int slot = (p.slot + k) % l.ring_slots;
+    `BZ_CHECK(l.slot_pass[slot] == p.seq, $sformatf(
+              "layer %0d pass %0d read from slot %0d that holds pass %0d",
+              l.index,
+              p.seq,
+              slot,
+              l.slot_pass[slot]
+              ))
+    l.slot_pass[slot] = -1;
+  end
+endfunction
+
 function automatic bit fc_loads_complete(SeqLayer l);
-  return l.param_load >= 0 && l.block_load.num() == l.products * l.blocks * l.pairs
-      && l.tiles_loaded == l.tiles && (!l.residual() || l.resid_loaded == l.tiles);
+  bit weights = l.wstream() ? (l.ring_passes.size() == 0 && l.ring_loads_left == 0) :
+      (l.block_load.num() == l.products * l.blocks * l.pairs);
+  return l.param_load >= 0 && weights && l.tiles_loaded == l.tiles
+      && (!l.residual() || l.resid_loaded == l.tiles);
 endfunction
 
 // FILTER
@@ -193,6 +265,11 @@ task automatic check_filter_fc(SeqPass p, bz_filter_cmd_t cmd);
   `BZ_CHECK(int'(cmd.mb_lo) == p.b[0] && int'(cmd.blocks) == p.jobs,
             $sformatf("%s blocks %0d+%0d, expected %0d+%0d", where, cmd.mb_lo, cmd.blocks, p.b[0],
                       p.jobs))
+  `BZ_CHECK(cmd.ring == l.wstream(), {where, " ring flag"})
+  if (l.wstream()) begin
+    check_filter_ring(p, cmd);
+    return;
+  end
   for (int j = 0; j < p.jobs; j++) begin
     `BZ_CHECK(int'(cmd.cfg.mb[j]) == p.b[j], $sformatf("%s column %0d block", where, j))
     for (int i = 0; i < p.pairs; i++) begin
@@ -213,6 +290,44 @@ task automatic check_filter_fc(SeqPass p, bz_filter_cmd_t cmd);
                 "%s block %0d row %0d released before its load", where, p.b[j], i))
       for (int k = 0; k < l.block_words; k++) begin
         expect_owner(start + k, load_id, where);
+      end
+    end
+  end
+endtask
+
+// Every word a streamed pass reads, taken modulo the ring, holds its own
+// weights from a completed ring load.
+task automatic check_filter_ring(SeqPass p, bz_filter_cmd_t cmd);
+  SeqLayer l = p.layer;
+  string where = $sformatf("layer %0d pass %0d ring filter", l.index, p.seq);
+  int ring_words = l.ring_slots * GLB_BANK_WORDS;
+  int base = int'(l.d.glb_weight.base);
+  for (int j = 0; j < p.jobs; j++) begin
+    `BZ_CHECK(int'(cmd.cfg.mb[j]) == p.b[j], $sformatf("%s column %0d block", where, j))
+  end
+  `BZ_CHECK(int'(cmd.ring_base) == base && int'(cmd.ring_slots) == l.ring_slots, {where,
+                                                                                  " ring bounds"})
+  `BZ_CHECK(int'(cmd.addr) == base + GLB_BANK_WORDS * p.slot,
+            $sformatf("%s starts at %0d, expected slot %0d", where, cmd.addr, p.slot))
+  `BZ_CHECK(int'(cmd.block_stride) == p.pairs * l.block_words, {where, " block stride"})
+  `BZ_CHECK(p.ring_load >= 0, {where, " released before its ring load was issued"})
+  if (p.ring_load < 0) return;
+  for (int j = 0; j < p.jobs; j++) begin
+    for (int i = 0; i < p.pairs; i++) begin
+      for (int k = 0; k < l.block_words; k++) begin
+        int offset = int'(cmd.addr) - base + j * int'(cmd.block_stride) + i * int'(cmd.words) + k;
+        int expected = (GLB_BANK_WORDS * p.slot + (j * p.pairs + i) * l.block_words + k)
+                     % ring_words;
+        `BZ_CHECK(offset % ring_words == expected, $sformatf(
+                  "%s block %0d row %0d word %0d at ring word %0d, expected %0d",
+                  where,
+                  p.b[j],
+                  i,
+                  k,
+                  offset % ring_words,
+                  expected
+                  ))
+        expect_owner(base + offset % ring_words, p.ring_load, where);
       end
     end
   end

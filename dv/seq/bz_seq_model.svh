@@ -27,6 +27,8 @@ function automatic int pick_kernel();
   endcase
 endfunction
 
+typedef class SeqPass;
+
 // One CONV layer with a legal folding and the quantities the mapping rules
 // derive from it.
 class SeqLayer;
@@ -75,6 +77,18 @@ class SeqLayer;
   function bit fc();
     return d.opcode == OP_FC;
   endfunction
+
+  function bit wstream();
+    return fc() && d.flags.wstream;
+  endfunction
+
+  // Streamed weights: the ring of slots, the pass whose weights hold each
+  // slot, and the passes of each width tile in load order.
+  int ring_slots;
+  int ring_next;  // first slot of the next pass
+  int slot_pass[32];
+  SeqPass ring_passes[$];
+  int ring_loads_left;  // ring loads still due for the tile last loaded
 
   // Output positions of a pass and jobs of a tile.
   function int tile_f(int t);
@@ -371,6 +385,11 @@ class SeqLayer;
     crows = 1;
     total_rows = d.n;
     products = int'(d.b1) + 1;
+    ring_slots = wstream() ? int'(d.glb_weight.size) / GLB_BANK_WORDS : 0;
+    ring_next = 0;
+    ring_loads_left = 0;
+    ring_passes.delete();
+    foreach (slot_pass[s]) slot_pass[s] = -1;
     product_tiles = ceil_div(d.n, d.tile_w);
     tiles = products * product_tiles;
     ibuf_size = d.tile_w * ipitch;
@@ -406,8 +425,10 @@ class SeqLayer;
 
   // A random legal FC layer or batched matrix multiply. Returns 0 when the
   // draw does not fit and must be repeated.
-  function bit draw_fc(int glb_words, int array_rows, int array_cols, bit big, int resid_percent);
+  function bit draw_fc(int glb_words, int array_rows, int array_cols, bit big, int resid_percent,
+                       bit stream);
     int c, m, n, b;
+    int ring_base, free_lo, free_hi, pass_words;
     int ce_choices[$];
     int col_choices[$];
     int sizes[7];
@@ -423,6 +444,7 @@ class SeqLayer;
     d.flags.irq = $urandom % 2;
     d.flags.w4 = ($urandom % 4 == 0);
     d.flags.residual = ($urandom % 100 < resid_percent);
+    d.flags.wstream = stream;
     d.c = 16'(c);
     d.m = 16'(m);
     d.h = 16'd1;
@@ -455,8 +477,23 @@ class SeqLayer;
     d.clamp_hi = 8'($urandom);
     derive();
 
+    // A streamed layer gets a ring of whole banks that holds its largest
+    // pass plus at least one slot, at the bottom or the top of the buffer.
+    ring_slots = 0;
+    free_lo = 0;
+    free_hi = glb_words;
+    if (stream) begin
+      pass_words = min2(d.cols, blocks) * min2(d.rows, pairs) * block_words;
+      ring_slots = max2(3, ceil_div(pass_words, GLB_BANK_WORDS) + 1) + $urandom % 3;
+      if (ring_slots * GLB_BANK_WORDS >= glb_words) return 0;
+      ring_base = ($urandom % 2) ? 0 : glb_words - ring_slots * GLB_BANK_WORDS;
+      d.glb_weight.base = 16'(ring_base);
+      d.glb_weight.size = 16'(ring_slots * GLB_BANK_WORDS);
+      if (ring_base == 0) free_lo = ring_slots * GLB_BANK_WORDS;
+      else free_hi = ring_base;
+    end
     sizes[0] = ($urandom % 3 != 0) ? 2 * ibuf_size : ibuf_size;
-    sizes[1] = weight_words();
+    sizes[1] = stream ? 0 : weight_words();
     sizes[2] = (vpasses > 1) ? d.cols * ceil_div(d.tile_w * d.p4, 2) : 0;
     sizes[3] = sizes[2];
     sizes[4] = m4;
@@ -464,7 +501,7 @@ class SeqLayer;
     sizes[6] = !residual() ? 0 : ($urandom % 3 != 0) ? 2 * conv_size : conv_size;
     total = 0;
     for (int i = 0; i < 7; i++) total += sizes[i];
-    if (total > glb_words) return 0;
+    if (total > free_hi - free_lo) return 0;
     for (int i = 0; i < 7; i++) order[i] = i;
     for (int i = 6; i > 0; i--) begin
       int j = $urandom % (i + 1);
@@ -472,13 +509,14 @@ class SeqLayer;
       order[i] = order[j];
       order[j] = keep;
     end
-    slack  = glb_words - total;
-    cursor = $urandom % (slack / 2 + 1);
-    slack -= cursor;
+    slack  = free_hi - free_lo - total;
+    cursor = free_lo + $urandom % (slack / 2 + 1);
+    slack -= cursor - free_lo;
     for (int i = 0; i < 7; i++) begin
       int region = order[i];
       glb_region_t placed;
       int gap = (slack > 0) ? $urandom % min2(8, slack + 1) : 0;
+      if (stream && region == 1) continue;
       cursor += gap;
       slack -= gap;
       placed.base = (sizes[region] == 0) ? '0 : 16'(cursor);
@@ -607,6 +645,10 @@ class SeqPass;
   int seq;  // order among every pass of the run
   bit pool_cmd;  // the pooling command after the tile's last pass
   int tile;
+  bit read_done;  // the feeder has read its weights
+  int slot;  // first ring slot of a streamed pass
+  int slots;
+  int ring_load;  // the load of its streamed weights
   int hpass;  // horizontal pass within the layer
   int vpass;
   bit last;
@@ -642,6 +684,13 @@ function automatic void enumerate_fc(SeqLayer l, ref SeqPass passes[$], ref int 
         for (int j = 0; j < p.jobs; j++) begin
           p.e[j] = 0;
           p.b[j] = q0 + j;
+        end
+        p.ring_load = -1;
+        if (l.wstream()) begin
+          p.slots = ceil_div(p.jobs * p.pairs * l.block_words, GLB_BANK_WORDS);
+          p.slot = l.ring_next;
+          l.ring_next = (l.ring_next + p.slots) % l.ring_slots;
+          l.ring_passes.push_back(p);
         end
         passes.push_back(p);
       end

@@ -6,6 +6,7 @@ rtl/lib/bz_fifo.sv
 rtl/cmd/bz_cmd_muldiv.sv
 rtl/cmd/bz_cmd_check.sv
 rtl/seq/bz_seq_mul.sv
+rtl/seq/bz_seq_ring.sv
 rtl/seq/bz_seq_tile.sv
 rtl/seq/bz_seq_pass.sv
 rtl/seq/bz_seq_load.sv

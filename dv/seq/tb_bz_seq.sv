@@ -39,6 +39,7 @@ module tb_bz_seq
     load_kind_e kind;
     int tile;
     int product;
+    SeqPass pass;  // streamed weights of this pass
     bz_dma_cmd_t cmd;
     bit done;
   endclass
@@ -76,6 +77,7 @@ module tb_bz_seq
   bz_ppu_cmd_t    ppu_cmd;
   logic           ppu_done;
   logic           pool_done;
+  logic           pass_read;
   logic           flush;
   logic           idle;
 
@@ -112,6 +114,7 @@ module tb_bz_seq
       .o_ppu_cmd         (ppu_cmd),
       .i_ppu_done        (ppu_done),
       .i_ppu_pool_done   (pool_done),
+      .i_filter_pass_read(pass_read),
       .i_flush           (flush),
       .o_idle            (idle)
   );
@@ -204,6 +207,7 @@ module tb_bz_seq
   int pool_cmds;
   int disturb_cycle;
   int fc_percent;  // share of FC layers
+  int wstream_percent;  // share of FC layers with streamed weights
 
   // LAYERS AND EXPECTED PASSES
   SeqLayer layers[$];
@@ -238,6 +242,9 @@ module tb_bz_seq
   event_t read_events[$];
   event_t store_events[$];
   SeqPass ppu_pending[$];
+  SeqPass read_pending[$];  // filter commands whose last read is still due
+  int read_due[$];
+  int passes_read;
   int ppu_due[$];
   bz_dma_cmd_t store_cmds[$];
   SeqLayer store_layers[$];
@@ -264,6 +271,12 @@ module tb_bz_seq
 
   function automatic bit in_region(glb_region_t region, int word);
     return word >= int'(region.base) && word < int'(region.base) + int'(region.size);
+  endfunction
+
+  // A ring load wraps from the end of its ring to its base.
+  function automatic int glb_wrap(bz_dma_cmd_t cmd, int word);
+    if (cmd.ring_size == '0) return word;
+    return int'(cmd.ring_base) + (word - int'(cmd.ring_base)) % int'(cmd.ring_size);
   endfunction
 
   function automatic int row_words(bz_dma_cmd_t cmd);
@@ -517,7 +530,7 @@ module tb_bz_seq
     for (int i2 = 0; i2 < int'(cmd.cnt2); i2++) begin
       for (int i1 = 0; i1 < int'(cmd.cnt1); i1++) begin
         for (int k = 0; k < words; k++) begin
-          int word = int'(cmd.glb_addr) + (i2 * int'(cmd.cnt1) + i1) * words + k;
+          int word = glb_wrap(cmd, int'(cmd.glb_addr) + (i2 * int'(cmd.cnt1) + i1) * words + k);
           int prev;
           `BZ_CHECK(in_region(region, word), $sformatf(
                     "load %0d writes word %0d outside its region", id, word))
@@ -530,6 +543,9 @@ module tb_bz_seq
                 `BZ_CHECK(tile_finished(l, old.tile),
                               $sformatf("load %0d overwrites word %0d of tile %0d in use", id,
                                         word, old.tile))
+              end else if (old.kind == LOAD_WEIGHT && old.layer == l && l.wstream()) begin
+                `BZ_CHECK(old.pass != null && old.pass.read_done,
+                          $sformatf("load %0d overwrites ring word %0d not yet read", id, word))
               end else if (old.kind == LOAD_WEIGHT && old.layer == l && l.fc()) begin
                 `BZ_CHECK(ld.kind == LOAD_WEIGHT && ld.product > old.product,
                           $sformatf("load %0d overwrites weight word %0d in use", id, word))
@@ -1028,6 +1044,9 @@ module tb_bz_seq
     psum_expect.delete();
     ppu_expect.delete();
     ppu_pending.delete();
+    read_pending.delete();
+    read_due.delete();
+    passes_read = pass_seq;
     ppu_due.delete();
     load_events.delete();
     read_events.delete();
@@ -1079,6 +1098,7 @@ module tb_bz_seq
     disturb_cycle = -1;
     if (!$value$plusargs("dw=%d", dw_percent)) dw_percent = 0;
     if (!$value$plusargs("fc=%d", fc_percent)) fc_percent = 0;
+    if (!$value$plusargs("wstream=%d", wstream_percent)) wstream_percent = 0;
     if (!$value$plusargs("pool=%d", pool_percent)) pool_percent = 0;
     if (!$value$plusargs("resid=%d", resid_percent)) resid_percent = 0;
 
@@ -1089,8 +1109,9 @@ module tb_bz_seq
     for (int i = 0; i < num_layers && i < MAX_LAYERS; i++) begin
       automatic SeqLayer l = new(i);
       if (!target_mode && !rate_mode && $urandom % 100 < fc_percent) begin
+        automatic bit stream = $urandom % 100 < wstream_percent;
         while (!l.draw_fc(
-            GLB_WORDS, ARRAY_ROWS, ARRAY_COLS, $urandom % 4 == 0, resid_percent
+            GLB_WORDS, ARRAY_ROWS, ARRAY_COLS, $urandom % 4 == 0, resid_percent, stream
         )) begin
         end
         layers.push_back(l);
@@ -1132,6 +1153,8 @@ module tb_bz_seq
     psum_ready = 1'b0;
     ppu_ready = 1'b0;
     ppu_done = 1'b0;
+    pass_read = 1'b0;
+    passes_read = 0;
     pool_done = 1'b0;
     next_layer = 0;
     load_layer = 0;
@@ -1181,7 +1204,8 @@ module tb_bz_seq
              split_weight_loads, split_ifmap_loads, wide_passes);
     $display("depthwise layers %0d, pooled layers %0d (%0d pooling commands), residual layers %0d",
              dw_layers(), count_layers(1), pool_cmds, count_layers(2));
-    $display("FC layers %0d (%0d batched)", count_layers(3), count_layers(4));
+    $display("FC layers %0d (%0d batched, %0d streamed)", count_layers(3), count_layers(4),
+             count_layers(5));
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
@@ -1205,7 +1229,8 @@ module tb_bz_seq
         1: count += layers[i].pool();
         2: count += layers[i].residual();
         3: count += layers[i].fc();
-        default: count += layers[i].fc() && layers[i].products > 1;
+        4: count += layers[i].fc() && layers[i].products > 1;
+        default: count += layers[i].wstream();
       endcase
     end
     return count;
@@ -1258,6 +1283,7 @@ module tb_bz_seq
       store_done <= 1'b0;
       ppu_done <= 1'b0;
       pool_done <= 1'b0;
+      pass_read <= 1'b0;
       return;
     end
 
@@ -1323,7 +1349,10 @@ module tb_bz_seq
       if (filter_expect.size() == 0) begin
         `BZ_CHECK(0, "unexpected filter command")
       end else begin
-        check_filter(filter_expect.pop_front(), filter_cmd);
+        SeqPass p = filter_expect.pop_front();
+        check_filter(p, filter_cmd);
+        read_pending.push_back(p);
+        read_due.push_back(cycle + 1 + delay());
       end
       filter_accepted++;
       last_progress = cycle;
@@ -1353,6 +1382,17 @@ module tb_bz_seq
       end
       psum_accepted++;
       last_progress = cycle;
+    end
+    // The feeder reports the last weight read of every filter command, in
+    // order, and frees the slots of a streamed pass with it.
+    pass_read <= 1'b0;
+    if (read_pending.size() > 0 && read_due[0] <= cycle) begin
+      SeqPass p = read_pending.pop_front();
+      void'(read_due.pop_front());
+      p.read_done = 1;
+      if (p.layer.wstream()) free_ring_pass(p);
+      passes_read++;
+      pass_read <= 1'b1;
     end
     filter_ready <= coin();
     ifmap_ready  <= coin();
@@ -1392,7 +1432,7 @@ module tb_bz_seq
       end
       pool_done <= 1'b1;
     end else if (ppu_pending.size() > 0 && ppu_due[0] <= cycle
-                 && filter_accepted > ppu_pending[0].seq && ifmap_accepted > ppu_pending[0].seq
+                 && passes_read > ppu_pending[0].seq && ifmap_accepted > ppu_pending[0].seq
                  && psum_accepted > ppu_pending[0].seq) begin
       SeqPass p = ppu_pending.pop_front();
       void'(ppu_due.pop_front());

@@ -13,6 +13,8 @@ package bz_dma_pkg;
   // other. Without pack1 every chunk starts a row. With pack1 the cnt1 chunks
   // of one (i2, i3) share a row back to back. A load row begins with
   // glb_offset zero bytes and ends with zero bytes up to the word boundary.
+  // A load with ring_size other than zero writes a ring of ring_size words at
+  // ring_base, so the word after ring_base + ring_size - 1 is ring_base.
   typedef struct packed {
     layer_tag_t              tag;
     logic                    last;        // last command of the layer
@@ -27,6 +29,8 @@ package bz_dma_pkg;
     glb_addr_t               glb_addr;
     logic [4:0]              glb_offset;  // loads only, stores use zero
     logic                    pack1;
+    glb_addr_t               ring_base;   // loads only
+    glb_size_t               ring_size;   // words, zero for no ring
   } bz_dma_cmd_t;
 
   // Error seen on a tensor transfer, reported once per failing command.
@@ -34,7 +38,7 @@ package bz_dma_pkg;
     layer_tag_t            tag;
     logic                  write;
     axi_resp_e             resp;
-    logic [AXI_ADDR_W-1:0] addr;  // address of the failing burst
+    logic [AXI_ADDR_W-1:0] addr;   // address of the failing burst
   } bz_dma_err_t;
 
 endpackage

@@ -14,19 +14,25 @@ package bz_seq_pkg;
   export bz_ppu_pkg::bz_ppu_cmd_t;
 
   // FILTER PASS
+  localparam int RING_SLOTS_W = GLB_BANK_IDX_W + 1;
+
   // Weights of one vertical pass. The jobs of a pass use the consecutive
   // output-channel blocks mb_lo to mb_lo + blocks - 1 (two for a pass that
   // wraps in a convolution, up to one per column in a fully connected layer).
   // The block of array row i for block mb_lo + b sits at
-  // addr + b * block_stride + i * words.
+  // addr + b * block_stride + i * words. Streamed weights take every
+  // address modulo the ring of ring_slots banks at ring_base.
   typedef struct packed {
     bz_filter_cfg_t          cfg;           // sent as the filter configuration word
     logic [MBLK_W-1:0]       mb_lo;
     logic [COL_CNT_W-1:0]    blocks;        // 1..16
     glb_addr_t               addr;          // block of row 0 for mb_lo
-    glb_size_t               block_stride;  // P * words
+    glb_size_t               block_stride;  // P * words, or rows * words in a ring
     logic [ROW_CNT_W-1:0]    rows;
     logic [WBLK_WORDS_W-1:0] words;
+    logic                    ring;          // streamed weights
+    glb_addr_t               ring_base;
+    logic [RING_SLOTS_W-1:0] ring_slots;    // bank-sized slots, 3..32
   } bz_filter_cmd_t;
 
   // IFMAP PASS
@@ -35,34 +41,49 @@ package bz_seq_pkg;
   // two padded-row intervals. Rows outside [h_data_lo, h_data_hi] and words
   // past the stored row are zero.
   typedef struct packed {
-    bz_pass_cfg_t                 pass;
-    bz_rows_cfg_t                 rows_cfg;
-    bz_cols_half_t                cols_hi;
-    bz_cols_half_t                cols_lo;
-    logic                         interleaved; // GLB row already holds ce entries per position
-    glb_addr_t                    base;        // buffer start, first stored row of group g_lo
-    logic [IMG_W-1:0]             pitch;       // GLB words per stored row
-    glb_size_t                    group_pitch; // GLB words per stored group
-    logic [GROUP_W-1:0]           g_lo;
-    logic [GROUP_W-1:0]           g_hi;
-    logic [1:0][IMG_W-1:0]        h_lo;
-    logic [1:0][IMG_W-1:0]        h_hi;        // empty interval when h_hi < h_lo
-    logic [IMG_W-1:0]             h_first;     // padded row of the first stored row
-    logic [IMG_W-1:0]             h_data_lo;
-    logic [IMG_W-1:0]             h_data_hi;
-    logic [IMG_W-1:0]             words;       // bus words per row
+    bz_pass_cfg_t          pass;
+    bz_rows_cfg_t          rows_cfg;
+    bz_cols_half_t         cols_hi;
+    bz_cols_half_t         cols_lo;
+    logic                  interleaved;  // fully connected [tile_w][pitch] layout
+    glb_addr_t             base;         // buffer start, first stored row of group g_lo
+    logic [IMG_W-1:0]      pitch;        // GLB words per stored row
+    glb_size_t             group_pitch;  // GLB words per stored group
+    logic [GROUP_W-1:0]    g_lo;
+    logic [GROUP_W-1:0]    g_hi;
+    logic [1:0][IMG_W-1:0] h_lo;
+    logic [1:0][IMG_W-1:0] h_hi;         // empty interval when h_hi < h_lo
+    logic [IMG_W-1:0]      h_first;      // padded row of the first stored row
+    logic [IMG_W-1:0]      h_data_lo;
+    logic [IMG_W-1:0]      h_data_hi;
+    logic [IMG_W-1:0]      words;        // bus words per row
   } bz_ifmap_cmd_t;
 
   // PSUM PASS
   // Chain word pairs of column j sit at base + k * cols + j.
   typedef struct packed {
-    logic                   rd_en;    // psum-in from rd_base
-    glb_addr_t              rd_base;
-    logic                   wr_en;    // psum-out to wr_base
-    glb_addr_t              wr_base;
-    logic                   to_ppu;   // final vertical pass
-    logic [COL_CNT_W-1:0]   cols;
-    logic [IMG_W+P4_W-1:0]  words;    // chain words per column, f * p4
+    logic                  rd_en;    // psum-in from rd_base
+    glb_addr_t             rd_base;
+    logic                  wr_en;    // psum-out to wr_base
+    glb_addr_t             wr_base;
+    logic                  to_ppu;   // final vertical pass
+    logic [COL_CNT_W-1:0]  cols;
+    logic [IMG_W+P4_W-1:0] words;    // chain words per column, f * p4
   } bz_psum_cmd_t;
+
+  // STREAMED WEIGHTS
+  // One pass's weight load into the slot ring: for each of its blocks a run
+  // of rows_words words at the weights plus offset + b * P * Bw words.
+  localparam int WEIGHT_OFFSET_W = 24;  // words, MB P Bw of a streamed layer
+  localparam int SLOT_INDEX_W = GLB_BANK_IDX_W;
+
+  typedef struct packed {
+    logic [WEIGHT_OFFSET_W-1:0] offset;      // b_a P Bw + k0 Bw
+    glb_size_t                  rows_words;  // rows Bw
+    logic [COL_CNT_W-1:0]       blocks;
+    logic [SLOT_INDEX_W-1:0]    slot;        // first slot of the pass
+    logic [RING_SLOTS_W-1:0]    slots;       // ceil(blocks rows Bw / 256)
+    logic                       tile_last;   // last pass of the width tile
+  } bz_ring_load_t;
 
 endpackage

@@ -46,6 +46,7 @@ module bz_seq
     output bz_ppu_cmd_t  o_ppu_cmd,
     input  logic         i_ppu_done,
     input  logic         i_ppu_pool_done,
+    input  logic         i_filter_pass_read,
 
     input  logic i_flush,
     output logic o_idle
@@ -130,6 +131,7 @@ module bz_seq
   logic                                      weight_split;
   logic                                      ifmap_split;
   logic                                      fc;
+  logic           [              SLOT_W-1:0] ring_slots;
   logic           [          PROD_WIDTH-1:0] products_m1;
   logic           [        DMA_STRIDE_W-1:0] if_mat_stride;
   logic           [        DMA_STRIDE_W-1:0] weight_mat_stride;
@@ -270,6 +272,23 @@ module bz_seq
   assign if_mat_stride = layer_r.desc.if_mat_stride;
   assign weight_mat_stride = layer_r.desc.weight_mat_stride;
   assign out_mat_stride = layer_r.desc.out_mat_stride;
+  assign ring_slots = fc && layer_r.desc.flags.wstream ? derived_q.ring_slots : '0;
+
+  // STREAMED WEIGHTS
+  logic                              push_ring;
+  logic                              ring_space;
+  bz_ring_load_t                     gen_ring;
+  logic                              ring_pending;
+  logic                              ring_take;
+  bz_ring_load_t                     ring_head;
+  logic          [              1:0] ring_count;
+  logic                              issue_ready;
+  logic                              alloc_ready;
+  logic                              load_issue;
+  logic                              load_issue_ring;
+  logic          [GLB_MAX_BANKS-1:0] ring_full;
+  logic                              ring_idle;
+  logic          [       SLOT_W-1:0] alloc_slot;
 
   // PASSES
   bz_seq_pass #(
@@ -310,6 +329,7 @@ module bz_seq
       .i_weight_split    (weight_split),
       .i_ifmap_split     (ifmap_split),
       .i_products_m1     (products_m1),
+      .i_ring_slots      (ring_slots),
       .o_push            (push),
       .i_filter_ready    (filter_space),
       .i_ifmap_ready     (ifmap_space),
@@ -325,6 +345,9 @@ module bz_seq
       .o_ifmap_need      (gen_ifmap_need),
       .o_ppu_need        (gen_ppu_need),
       .o_vpass           (gen_vpass),
+      .i_ring_ready      (ring_space),
+      .o_push_ring       (push_ring),
+      .o_ring_load       (gen_ring),
       .o_mark_valid      (gen_mark_valid),
       .i_mark_ready      (gen_mark_ready),
       .o_mark_passes     (gen_mark.passes),
@@ -419,6 +442,39 @@ module bz_seq
       .o_count(mark_count)
   );
 
+  // One pass's weight load waits here until the load unit reaches it.
+  bz_fifo #(
+      .WIDTH($bits(bz_ring_load_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_ring_q (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(push_ring),
+      .o_ready(ring_space),
+      .i_data (gen_ring),
+      .o_valid(ring_pending),
+      .i_ready(ring_take),
+      .o_data (ring_head),
+      .o_count(ring_count)
+  );
+
+  bz_seq_ring u_ring (
+      .clk          (clk),
+      .rst_n        (clear_n),
+      .i_start      (run_start),
+      .i_slots      (ring_slots),
+      .o_issue_ready(issue_ready),
+      .i_issue      (load_issue),
+      .i_issue_ring (load_issue_ring),
+      .i_issue_slots(ring_head.slots),
+      .o_alloc_ready(alloc_ready),
+      .o_alloc_slot (alloc_slot),
+      .i_load_done  (i_load_done),
+      .i_pass_read  (i_filter_pass_read),
+      .o_full       (ring_full),
+      .o_idle       (ring_idle)
+  );
+
   // RELEASE GATES
   // A filter command waits for the loads of its weight blocks and an ifmap
   // command for the groups of its tile that it reads. A PPU command waits
@@ -471,6 +527,14 @@ module bz_seq
       .i_if_mat_stride    (if_mat_stride),
       .i_weight_mat_stride(weight_mat_stride),
       .i_out_mat_stride   (out_mat_stride),
+      .i_ring_slots       (ring_slots),
+      .i_ring_valid       (ring_pending),
+      .o_ring_ready       (ring_take),
+      .i_ring_load        (ring_head),
+      .i_issue_ready      (issue_ready),
+      .i_alloc_ready      (alloc_ready),
+      .o_issue            (load_issue),
+      .o_issue_ring       (load_issue_ring),
       .i_store_reads_idle (store_reads_pending_r == '0),
       .o_handover         (handover),
       .o_load_valid       (o_load_valid),
@@ -538,7 +602,8 @@ module bz_seq
   end
 
   assign o_idle = (state_r == S_IDLE) && !filter_pending && !ifmap_pending && !psum_pending
-               && !ppu_pending && !mark_valid && (store_reads_pending_r == '0)
+               && !ppu_pending && !mark_valid && !ring_pending && ring_idle
+               && (store_reads_pending_r == '0)
                && (stores_pending_r == '0);
 
   // ASSERTIONS
@@ -591,9 +656,11 @@ module bz_seq
   a_loads_done_issued :
   assert property (@(posedge clk) disable iff (!clear_n) loads_done_r <= loads_issued_r);
 
+  // A streamed layer loads no weights ahead of its first tile.
   a_needs_in_range :
   assert property (@(posedge clk) disable iff (!clear_n)
-      push |-> gen_filter_need >= LOAD_WIDTH'(2) && gen_ifmap_need >= LOAD_WIDTH'(3));
+      push |-> gen_filter_need >= LOAD_WIDTH'(2)
+               && gen_ifmap_need >= ((ring_slots != '0) ? LOAD_WIDTH'(2) : LOAD_WIDTH'(3)));
 
   a_tiles_stored_after_ppu :
   assert property (@(posedge clk) disable iff (!clear_n)
@@ -605,6 +672,19 @@ module bz_seq
 
   a_stores_bounded :
   assert property (@(posedge clk) disable iff (!clear_n) i_store_done |-> stores_pending_r != '0);
+
+  // A ring load lands on the slot its pass was built for, and a streamed
+  // pass is read only from full slots.
+  logic [SLOT_INDEX_W-1:0] filter_slot;
+  assign filter_slot = SLOT_INDEX_W'((o_filter_cmd.addr - o_filter_cmd.ring_base) >> GLB_BANK_ADDR_W);
+
+  a_ring_slot_agrees :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      load_issue && load_issue_ring |-> alloc_slot == SLOT_W'(ring_head.slot));
+
+  a_ring_pass_full :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_filter_cmd_valid && o_filter_cmd.ring |-> ring_full[filter_slot]);
 
   a_layer_stable :
   assert property (@(posedge clk) disable iff (!clear_n)
@@ -636,7 +716,7 @@ module bz_seq
 
   a_queue_counts :
   assert property (@(posedge clk) disable iff (!clear_n)
-      32'(filter_count) <= CMD_DEPTH && 32'(ifmap_count) <= CMD_DEPTH
+      32'(filter_count) <= CMD_DEPTH && 32'(ifmap_count) <= CMD_DEPTH && 32'(ring_count) <= CMD_DEPTH
       && 32'(psum_count) <= CMD_DEPTH && 32'(ppu_count) <= CMD_DEPTH
       && 32'(mark_count) <= MARK_DEPTH);
 

@@ -3,6 +3,7 @@ module bz_seq_load
   import bz_pkg::*;
   import bz_desc_pkg::*;
   import bz_dma_pkg::*;
+  import bz_seq_pkg::*;
 #(
     parameter int COUNT_WIDTH = 12,
     parameter int PAIR_WIDTH  = 14,
@@ -39,6 +40,16 @@ module bz_seq_load
     input logic      [DMA_STRIDE_W-1:0] i_if_mat_stride,
     input logic      [DMA_STRIDE_W-1:0] i_weight_mat_stride,
     input logic      [DMA_STRIDE_W-1:0] i_out_mat_stride,
+    input logic      [      SLOT_W-1:0] i_ring_slots,
+
+    // STREAMED WEIGHTS
+    input  logic          i_ring_valid,
+    output logic          o_ring_ready,
+    input  bz_ring_load_t i_ring_load,
+    input  logic          i_issue_ready,  // the ring can track one more load
+    input  logic          i_alloc_ready,  // the ring has the pass's slots free
+    output logic          o_issue,
+    output logic          o_issue_ring,
 
     // GLB HANDOVER
     input  logic i_store_reads_idle,
@@ -79,7 +90,8 @@ module bz_seq_load
     LD_PITCH_WAIT,
     LD_GATE,
     LD_IFMAP,
-    LD_RESID
+    LD_RESID,
+    LD_RING
   } load_state_e;
 
   localparam int MUL_A_WIDTH = AXI_ADDR_W;
@@ -152,9 +164,16 @@ module bz_seq_load
   logic        [ AXI_ADDR_W-1:0] product_resid_r;
   logic        [ AXI_ADDR_W-1:0] product_out_r;
 
+  // STREAMED WEIGHTS
+  logic                          wstream;
+  logic                          load_fire;
+  load_state_e                   ring_next_r;  // state after the tile's ring loads
+  logic        [ AXI_ADDR_W-1:0] ring_weight_r;  // weights of the tile's product
+
   assign desc = i_layer.desc;
   assign tag = i_layer.tag;
   assign fc = (desc.opcode == OP_FC);
+  assign wstream = fc && desc.flags.wstream;
   assign last_product = !fc || (product_r == i_products_m1);
   assign tile_step = fc ? ROW_WIDTH'(desc.tile_w) : ROW_WIDTH'(desc.tile_h);
 
@@ -181,9 +200,9 @@ module bz_seq_load
       case (load_state_r)
         LD_IDLE:       if (i_start) load_state_r <= LD_HANDOVER;
         LD_HANDOVER:   if (i_store_reads_idle) load_state_r <= LD_PARAM;
-        LD_PARAM:      if (i_load_ready) load_state_r <= LD_WEIGHT;
+        LD_PARAM:      if (load_fire) load_state_r <= wstream ? LD_TILE : LD_WEIGHT;
         LD_WEIGHT: begin
-          if (i_load_ready && weight_gate && wblock_end) begin
+          if (load_fire && wblock_end) begin
             if (tile_r == '0 || !tile_last || fc) begin
               load_state_r <= LD_TILE;
             end else begin
@@ -199,11 +218,12 @@ module bz_seq_load
         LD_PITCH_WAIT: if (!mul_busy) load_state_r <= LD_GATE;
         LD_GATE:       if (tile_fits && resid_fits) load_state_r <= LD_IFMAP;
         LD_IFMAP: begin
-          if (i_load_ready && group_end) begin
-            load_state_r <= desc.flags.residual ? LD_RESID : next_tile;
+          if (load_fire && group_end) begin
+            load_state_r <= desc.flags.residual ? LD_RESID : wstream ? LD_RING : next_tile;
           end
         end
-        LD_RESID:      if (i_load_ready) load_state_r <= next_tile;
+        LD_RESID:      if (load_fire) load_state_r <= wstream ? LD_RING : next_tile;
+        LD_RING:       if (load_fire && i_ring_load.tile_last) load_state_r <= ring_next_r;
         default:       load_state_r <= LD_IDLE;
       endcase
     end
@@ -214,12 +234,12 @@ module bz_seq_load
   // A tile's loads end with its ifmap, or with its residual under RESIDUAL.
   // Tile 0 is followed by the weight blocks that the first pass did not
   // need.
-  assign tile_end = i_load_ready && ((load_state_r == LD_RESID)
+  assign tile_end = load_fire && ((load_state_r == LD_RESID)
                  || (load_state_r == LD_IFMAP && group_end && !desc.flags.residual));
   always_comb begin
     if (fc && tile_last && !last_product) begin
-      next_tile = LD_WEIGHT;
-    end else if (tile_r == '0 && wblock_r != i_blocks) begin
+      next_tile = wstream ? LD_TILE : LD_WEIGHT;
+    end else if (!wstream && tile_r == '0 && wblock_r != i_blocks) begin
       next_tile = LD_WEIGHT;
     end else if (tile_last) begin
       next_tile = LD_IDLE;
@@ -263,7 +283,7 @@ module bz_seq_load
       wblock_glb_r  <= desc.glb_weight.base[GLB_ADDR_W-1:0];
     end else if (fc && tile_end && tile_last) begin
       wblock_r <= '0;
-    end else if (load_state_r == LD_WEIGHT && i_load_ready && weight_gate) begin
+    end else if (load_state_r == LD_WEIGHT && load_fire) begin
       wblock_r      <= i_weight_split ? wblock_r + 1'b1 : i_blocks;
       wblock_addr_r <= wblock_addr_r + AXI_ADDR_W'({i_block_stride, 5'd0});
       wblock_glb_r  <= GLB_ADDR_W'(wblock_glb_r + i_block_stride);
@@ -279,7 +299,7 @@ module bz_seq_load
           desc.glb_ifmap.base[GLB_ADDR_W-1:0];
     end else if (load_state_r == LD_PITCH_WAIT && !mul_busy) begin
       group_pitch_r <= GLB_SIZE_W'(product);
-    end else if (load_state_r == LD_IFMAP && i_load_ready) begin
+    end else if (load_state_r == LD_IFMAP && load_fire) begin
       group_r      <= group_r + 1'b1;
       group_addr_r <= group_addr_r + AXI_ADDR_W'(desc.if_group_stride);
       group_glb_r  <= GLB_ADDR_W'(group_glb_r + group_pitch_r);
@@ -357,8 +377,27 @@ module bz_seq_load
       GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size)) : desc.glb_resid.base[GLB_ADDR_W-1:0];
 
   // LOAD COMMAND
-  assign o_load_valid = (load_state_r == LD_PARAM) || (load_state_r == LD_WEIGHT && weight_gate)
-                     || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID);
+  // A streaming layer keeps at most the ring's count of loads in flight,
+  // and a pass's weight load waits for its slots.
+  assign o_load_valid = i_issue_ready && ((load_state_r == LD_PARAM)
+                     || (load_state_r == LD_WEIGHT && weight_gate)
+                     || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID)
+                     || (load_state_r == LD_RING && i_ring_valid && i_alloc_ready));
+  assign load_fire = o_load_valid && i_load_ready;
+  assign o_issue = load_fire;
+  assign o_issue_ring = (load_state_r == LD_RING);
+  assign o_ring_ready = load_fire && (load_state_r == LD_RING);
+
+  // The tile counters move on before its ring loads, so they keep the state
+  // that follows and the weights of the tile's product.
+  always_ff @(posedge clk) begin
+    if (tile_end) begin
+      ring_next_r <= next_tile;
+    end
+    if (load_state_r == LD_TILE) begin
+      ring_weight_r <= product_weight_r;
+    end
+  end
 
   always_comb begin
     o_load_cmd      = '0;
@@ -405,6 +444,16 @@ module bz_seq_load
           o_load_cmd.cnt2    = DMA_CNT_W'(1);
           o_load_cmd.stride2 = '0;
         end
+      end
+      LD_RING: begin
+        o_load_cmd.addr = ring_weight_r + AXI_ADDR_W'({i_ring_load.offset, 5'd0});
+        o_load_cmd.len0 = DMA_LEN_W'({i_ring_load.rows_words, 5'd0});
+        o_load_cmd.cnt1 = DMA_CNT_W'(i_ring_load.blocks);
+        o_load_cmd.stride1 = DMA_STRIDE_W'({i_block_stride, 5'd0});
+        o_load_cmd.glb_addr   = GLB_ADDR_W'(desc.glb_weight.base
+                                          + {i_ring_load.slot, GLB_BANK_ADDR_W'(0)});
+        o_load_cmd.ring_base = desc.glb_weight.base[GLB_ADDR_W-1:0];
+        o_load_cmd.ring_size = GLB_SIZE_W'({i_ring_slots, GLB_BANK_ADDR_W'(0)});
       end
       LD_RESID: begin
         o_load_cmd.addr     = resid_addr_r;
@@ -510,6 +559,10 @@ module bz_seq_load
   a_tile_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_state_r == LD_GATE |-> rows_in == y_hi - y_lo + 1'b1 && rows_out != '0);
+
+  a_ring_load_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_state_r == LD_RING && i_ring_valid |-> i_ring_load.slots != '0 && wstream);
 
   a_store_after_ppu :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -49,6 +49,7 @@ module bz_seq_pass
     input logic                         i_weight_split,
     input logic                         i_ifmap_split,
     input logic      [  PROD_WIDTH-1:0] i_products_m1,   // B - 1 of a batched FC layer
+    input logic      [      SLOT_W-1:0] i_ring_slots,    // S_ring with WSTREAM, else zero
 
     // PASS COMMANDS
     output logic o_push,
@@ -66,6 +67,9 @@ module bz_seq_pass
     output logic [LOAD_WIDTH-1:0] o_ifmap_need,  // and before the ifmap rows are in
     output logic [LOAD_WIDTH-1:0] o_ppu_need,  // and before the parameters and residual are in
     output logic [PAIR_WIDTH-1:0] o_vpass,
+    input logic i_ring_ready,
+    output logic o_push_ring,
+    output bz_ring_load_t o_ring_load,
 
     // TILE MARKS
     output logic                       o_mark_valid,
@@ -158,7 +162,7 @@ module bz_seq_pass
 
   // LOOP COUNTERS
   logic [PAIR_WIDTH-1:0] vpass_r;
-  glb_size_t vpass_offset_r;
+  logic [WEIGHT_OFFSET_W-1:0] vpass_offset_r;
   logic [IMG_W-1:0] width_pos_r;
 
   // PAIR ITERATOR
@@ -171,7 +175,7 @@ module bz_seq_pass
   logic [ROW_WIDTH-1:0] job_e_r;
   logic [ROW_WIDTH-1:0] job_eu_r;
   logic [COUNT_WIDTH-1:0] job_b_r;
-  glb_size_t job_waddr_r;
+  logic [WEIGHT_OFFSET_W-1:0] job_waddr_r;
   glb_size_t job_gaddr_r;  // depthwise group in the tile buffer
   glb_size_t job_obase_r;
   glb_size_t job_oaddr_r;
@@ -179,7 +183,7 @@ module bz_seq_pass
   logic [ROW_WIDTH-1:0] start_e_r;
   logic [ROW_WIDTH-1:0] start_eu_r;
   logic [COUNT_WIDTH-1:0] start_b_r;
-  glb_size_t start_waddr_r;
+  logic [WEIGHT_OFFSET_W-1:0] start_waddr_r;
   glb_size_t start_gaddr_r;
   glb_size_t start_obase_r;
   glb_size_t start_oaddr_r;
@@ -218,7 +222,7 @@ module bz_seq_pass
   logic [ROW_WIDTH-1:0] eu_first_r;
   logic [ROW_WIDTH-1:0] eu_last_r;
   logic [COUNT_WIDTH-1:0] b_first_r;
-  glb_size_t w_first_r;
+  logic [WEIGHT_OFFSET_W-1:0] w_first_r;
   logic [COUNT_WIDTH-1:0] b_last_r;
   logic wrapped;
   logic last_vpass_r;
@@ -239,6 +243,18 @@ module bz_seq_pass
   glb_addr_t weight_addr;
   glb_addr_t psum0;
   glb_addr_t psum1;
+  // STREAMED WEIGHTS
+  logic wstream;
+  glb_size_t rows_words_r;  // rows Bw of the pass so far
+  glb_size_t cols_words_r;  // columns Bw
+  glb_size_t pass_words_r;  // rows cols Bw
+  glb_size_t pass_words_nxt;
+  logic [RING_SLOTS_W-1:0] pass_slots;
+  logic [GLB_SIZE_W:0] ring_words;
+  logic [GLB_SIZE_W:0] ring_pos_r;  // first word of the next pass in the ring
+  logic [GLB_SIZE_W:0] ring_pos_nxt;
+  logic tile_last_pass;
+
   logic [1:0] ce_log;  // ce is 1, 2, 4 or 8
   logic [F_P4_W-1:0] f_p4;
   logic [NPOS_CE_W-1:0] fc_entries;
@@ -253,6 +269,7 @@ module bz_seq_pass
   assign desc = i_layer.desc;
   assign depthwise = (desc.opcode == OP_DWCONV);
   assign fc = (desc.opcode == OP_FC);
+  assign wstream = fc && desc.flags.wstream;
   assign last_product = !fc || (product_r == i_products_m1);
 
   // A width tile of a fully connected layer runs through the tile walker as
@@ -351,7 +368,7 @@ module bz_seq_pass
 
   // CONTROL
   assign push_ready = i_filter_ready && i_ifmap_ready && i_psum_ready
-                   && (!last_vpass_r || i_ppu_ready);
+                   && (!last_vpass_r || i_ppu_ready) && (!wstream || i_ring_ready);
   assign o_push = (state_r == ST_PUSH) && push_ready;
   assign o_push_ppu = (o_push && last_vpass_r) || (state_r == ST_POOL && i_ppu_ready);
   assign o_mark_valid = (state_r == ST_MARK);
@@ -468,7 +485,7 @@ module bz_seq_pass
     end else if (state_r == ST_NEXT) begin
       if (!last_vpass_r) begin
         vpass_r        <= vpass_r + 1'b1;
-        vpass_offset_r <= vpass_offset_r + i_vpass_stride;
+        vpass_offset_r <= vpass_offset_r + WEIGHT_OFFSET_W'(i_vpass_stride);
       end else begin
         vpass_r        <= '0;
         vpass_offset_r <= '0;
@@ -524,12 +541,15 @@ module bz_seq_pass
 
   always_ff @(posedge clk) begin
     if (begin_pass) begin
-      walk_r      <= '0;
-      rows_cfg_r  <= '0;
-      cols_cfg_r  <= '0;
-      col_block_r <= '0;
-      row_mask_r  <= '0;
-      col_mask_r  <= '0;
+      rows_words_r <= '0;
+      cols_words_r <= '0;
+      pass_words_r <= '0;
+      walk_r       <= '0;
+      rows_cfg_r   <= '0;
+      cols_cfg_r   <= '0;
+      col_block_r  <= '0;
+      row_mask_r   <= '0;
+      col_mask_r   <= '0;
       if (rewind_jobs) begin
         job_e_r     <= start_e_r;
         job_eu_r    <= start_eu_r;
@@ -548,6 +568,13 @@ module bz_seq_pass
       end
     end else if (state_r == ST_WALK) begin
       walk_r <= walk_r + 1'b1;
+      pass_words_r <= pass_words_nxt;
+      if (row_take) begin
+        rows_words_r <= rows_words_r + GLB_SIZE_W'(i_block_words);
+      end
+      if (col_take) begin
+        cols_words_r <= cols_words_r + GLB_SIZE_W'(i_block_words);
+      end
 
       // pairs, r-minor
       if (row_take) begin
@@ -612,7 +639,7 @@ module bz_seq_pass
           job_e_r     <= '0;
           job_eu_r    <= '0;
           job_b_r     <= job_b_r + 1'b1;
-          job_waddr_r <= job_waddr_r + i_block_stride;
+          job_waddr_r <= job_waddr_r + WEIGHT_OFFSET_W'(i_block_stride);
           job_gaddr_r <= job_gaddr_r + pair_step_r;
           job_obase_r <= job_obase_r + out_block_r;
           job_oaddr_r <= job_obase_r + out_block_r;
@@ -756,6 +783,15 @@ module bz_seq_pass
     o_filter_cmd.block_stride = i_block_stride;
     o_filter_cmd.rows         = rows_used_r;
     o_filter_cmd.words        = i_block_words;
+
+    // A streamed pass sits in the ring as [blocks][rows][Bw] from its slot.
+    if (wstream) begin
+      o_filter_cmd.addr         = GLB_ADDR_W'(desc.glb_weight.base + DIM_W'(ring_pos_r));
+      o_filter_cmd.block_stride = rows_words_r;
+      o_filter_cmd.ring         = 1'b1;
+      o_filter_cmd.ring_base    = desc.glb_weight.base[GLB_ADDR_W-1:0];
+      o_filter_cmd.ring_slots   = i_ring_slots;
+    end
   end
 
   always_comb begin
@@ -820,15 +856,62 @@ module bz_seq_pass
     end
   end
 
+  // RING POSITIONS
+  // The pass size grows by a row, a column or both per walk step, so
+  // (r + 1) (c + 1) Bw is formed from r Bw and c Bw by adds. A pass starts
+  // on the slot after the previous pass's last one, the first on slot 0.
+  always_comb begin
+    pass_words_nxt = pass_words_r;
+    if (row_take) begin
+      pass_words_nxt = pass_words_nxt + cols_words_r;
+    end
+    if (col_take) begin
+      pass_words_nxt = pass_words_nxt + rows_words_r;
+    end
+    if (row_take && col_take) begin
+      pass_words_nxt = pass_words_nxt + GLB_SIZE_W'(i_block_words);
+    end
+  end
+
+  assign pass_slots = RING_SLOTS_W'((pass_words_r + GLB_SIZE_W'(GLB_BANK_WORDS - 1))
+                                    >> GLB_BANK_ADDR_W);
+  assign ring_words = (GLB_SIZE_W + 1)'(i_ring_slots) << GLB_BANK_ADDR_W;
+  assign ring_pos_nxt = ring_pos_r + ((GLB_SIZE_W + 1)'(pass_slots) << GLB_BANK_ADDR_W);
+  assign tile_last_pass = last_vpass_r && !(job_b_r < i_blocks);
+
+  always_ff @(posedge clk) begin
+    if (state_r == ST_IDLE) begin
+      ring_pos_r <= '0;
+    end else if (o_push && wstream) begin
+      ring_pos_r <= (ring_pos_nxt >= ring_words) ? ring_pos_nxt - ring_words : ring_pos_nxt;
+    end
+  end
+
+  assign o_push_ring = o_push && wstream;
+
+  always_comb begin
+    o_ring_load            = '0;
+    o_ring_load.offset     = w_first_r + vpass_offset_r;
+    o_ring_load.rows_words = rows_words_r;
+    o_ring_load.blocks     = cols_used_r;
+    o_ring_load.slot       = SLOT_INDEX_W'(ring_pos_r >> GLB_BANK_ADDR_W);
+    o_ring_load.slots      = pass_slots;
+    o_ring_load.tile_last  = tile_last_pass;
+  end
+
   // FC LOAD ORDER
   // An FC layer loads the parameters, then for every product its weights
   // followed by each width tile's ifmap and residual. The counts are kept as
   // running sums, one step per tile.
-  assign fc_loads_base = fc_loads_r + ((p0_r == '0) ? LOAD_WIDTH'(1) : '0);
+  // With WSTREAM every pass loads its own weights after the loads of its
+  // tile, and no product loads resident weights.
+  assign fc_loads_base = fc_loads_r + ((p0_r == '0 && !wstream) ? LOAD_WIDTH'(1) : '0);
 
   always_ff @(posedge clk) begin
     if (state_r == ST_IDLE) begin
       fc_loads_r <= LOAD_WIDTH'(1);
+    end else if (o_push && wstream) begin
+      fc_loads_r <= fc_loads_r + 1'b1;
     end else if (state_r == ST_TILE) begin
       fc_loads_r      <= fc_loads_base + LOAD_WIDTH'(1) + LOAD_WIDTH'(desc.flags.residual);
       fc_ifmap_need_r <= fc_loads_base + LOAD_WIDTH'(1);
@@ -865,7 +948,9 @@ module bz_seq_pass
   end
 
   always_comb begin
-    if (fc) begin
+    if (wstream) begin
+      o_filter_need = fc_loads_r + 1'b1;
+    end else if (fc) begin
       o_filter_need = fc_weight_need_r;
     end else if (!i_weight_split) begin
       o_filter_need = LOAD_WIDTH'(2);

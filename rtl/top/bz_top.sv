@@ -362,6 +362,7 @@ module bz_top
     .o_ppu_cmd         (ppu_cmd),
     .i_ppu_done        (ppu_done),
     .i_ppu_pool_done   (ppu_pool_done),
+    .i_filter_pass_read(1'b0),
     .i_flush           (flush),
     .o_idle            (idle_seq)
   );
