@@ -38,6 +38,8 @@ module tb_bz_seq
     SeqLayer layer;
     load_kind_e kind;
     int tile;
+    int product;
+    SeqPass pass;  // streamed weights of this pass
     bz_dma_cmd_t cmd;
     bit done;
   endclass
@@ -75,6 +77,7 @@ module tb_bz_seq
   bz_ppu_cmd_t    ppu_cmd;
   logic           ppu_done;
   logic           pool_done;
+  logic           pass_read;
   logic           flush;
   logic           idle;
 
@@ -111,6 +114,7 @@ module tb_bz_seq
       .o_ppu_cmd         (ppu_cmd),
       .i_ppu_done        (ppu_done),
       .i_ppu_pool_done   (pool_done),
+      .i_filter_pass_read(pass_read),
       .i_flush           (flush),
       .o_idle            (idle)
   );
@@ -154,11 +158,15 @@ module tb_bz_seq
     @(posedge clk);
     check_start <= 1'b0;
     while (!check_done) @(posedge clk);
+    l.derive();
     `BZ_CHECK(check_legal, $sformatf("%s finds the drawn layer illegal, detail %0d", where,
                                      check_detail))
     q = check_derived;
     l.derived = q;
-    l.derive();
+    if (l.fc()) begin
+      compare_fc_derived(l, q, where);
+      return;
+    end
     `BZ_CHECK(
         int'(q.c4) == l.c4 && int'(q.m4) == l.m4 && int'(q.groups) == l.groups && int'(q.blocks) == l.blocks && int'(q.pairs) == l.pairs && int'(q.vpasses) == l.vpasses && int'(q.block_words) == l.block_words,
         {where, " folding counts"})
@@ -198,6 +206,8 @@ module tb_bz_seq
   int resid_percent;  // share of layers with RESIDUAL
   int pool_cmds;
   int disturb_cycle;
+  int fc_percent;  // share of FC layers
+  int wstream_percent;  // share of FC layers with streamed weights
 
   // LAYERS AND EXPECTED PASSES
   SeqLayer layers[$];
@@ -232,6 +242,9 @@ module tb_bz_seq
   event_t read_events[$];
   event_t store_events[$];
   SeqPass ppu_pending[$];
+  SeqPass read_pending[$];  // filter commands whose last read is still due
+  int read_due[$];
+  int passes_read;
   int ppu_due[$];
   bz_dma_cmd_t store_cmds[$];
   SeqLayer store_layers[$];
@@ -258,6 +271,12 @@ module tb_bz_seq
 
   function automatic bit in_region(glb_region_t region, int word);
     return word >= int'(region.base) && word < int'(region.base) + int'(region.size);
+  endfunction
+
+  // A ring load wraps from the end of its ring to its base.
+  function automatic int glb_wrap(bz_dma_cmd_t cmd, int word);
+    if (cmd.ring_size == '0) return word;
+    return int'(cmd.ring_base) + (word - int'(cmd.ring_base)) % int'(cmd.ring_size);
   endfunction
 
   function automatic int row_words(bz_dma_cmd_t cmd);
@@ -339,11 +358,10 @@ module tb_bz_seq
   function automatic longint layer_load_beats(SeqLayer l);
     bz_dma_cmd_t rows;
     longint weight_bytes = 32 * longint'(l.block_words) * longint'(l.blocks) * longint'(l.pairs);
-    longint beats = run_beats(
-        l.param_addr, l.param_addr + 32 * l.m4
-    ) + run_beats(
-        l.weight_addr, l.weight_addr + weight_bytes
-    );
+    longint beats;
+    if (l.fc()) return fc_load_beats(l);
+    beats = run_beats(l.param_addr, l.param_addr + 32 * l.m4) +
+        run_beats(l.weight_addr, l.weight_addr + weight_bytes);
     for (int t = 0; t < l.tiles; t++) begin
       rows = '0;
       rows.addr = l.ifmap_addr + longint'(l.y_lo[t]) * longint'(l.d.if_row_stride);
@@ -416,7 +434,9 @@ module tb_bz_seq
     end
 
     weight_bytes = 32 * longint'(l.block_words) * longint'(l.blocks) * longint'(l.pairs);
-    if (longint'(cmd.addr) == l.param_addr && l.param_load < 0) begin
+    if (l.fc()) begin
+      classify_fc_load(l, ld, cmd, id, region);
+    end else if (longint'(cmd.addr) == l.param_addr && l.param_load < 0) begin
       ld.kind = LOAD_PARAM;
       l.param_load = id;
       region = l.d.glb_param;
@@ -510,7 +530,7 @@ module tb_bz_seq
     for (int i2 = 0; i2 < int'(cmd.cnt2); i2++) begin
       for (int i1 = 0; i1 < int'(cmd.cnt1); i1++) begin
         for (int k = 0; k < words; k++) begin
-          int word = int'(cmd.glb_addr) + (i2 * int'(cmd.cnt1) + i1) * words + k;
+          int word = glb_wrap(cmd, int'(cmd.glb_addr) + (i2 * int'(cmd.cnt1) + i1) * words + k);
           int prev;
           `BZ_CHECK(in_region(region, word), $sformatf(
                     "load %0d writes word %0d outside its region", id, word))
@@ -523,6 +543,12 @@ module tb_bz_seq
                 `BZ_CHECK(tile_finished(l, old.tile),
                               $sformatf("load %0d overwrites word %0d of tile %0d in use", id,
                                         word, old.tile))
+              end else if (old.kind == LOAD_WEIGHT && old.layer == l && l.wstream()) begin
+                `BZ_CHECK(old.pass != null && old.pass.read_done,
+                          $sformatf("load %0d overwrites ring word %0d not yet read", id, word))
+              end else if (old.kind == LOAD_WEIGHT && old.layer == l && l.fc()) begin
+                `BZ_CHECK(ld.kind == LOAD_WEIGHT && ld.product > old.product,
+                          $sformatf("load %0d overwrites weight word %0d in use", id, word))
               end else if (old.layer != l) begin
                 `BZ_CHECK(layer_finished(old.layer),
                               $sformatf("load %0d overwrites word %0d of running layer %0d", id,
@@ -538,8 +564,10 @@ module tb_bz_seq
         end
       end
     end
-    if (l.param_load >= 0 && l.block_load.num() == l.blocks * l.pairs && l.tiles_loaded == l.tiles
-        && (!l.residual() || l.resid_loaded == l.tiles)) begin
+    if (l.fc() ? fc_loads_complete(
+            l
+        ) : (l.param_load >= 0 && l.block_load.num() == l.blocks * l.pairs &&
+             l.tiles_loaded == l.tiles && (!l.residual() || l.resid_loaded == l.tiles))) begin
       load_layer++;
     end
   endtask
@@ -549,6 +577,10 @@ module tb_bz_seq
     SeqLayer l = p.layer;
     string where = $sformatf("layer %0d pass %0d filter", l.index, p.seq);
     int blocks_used = p.b[p.jobs-1] - p.b[0] + 1;
+    if (l.fc()) begin
+      check_filter_fc(p, cmd);
+      return;
+    end
     `BZ_CHECK(int'(cmd.rows) == p.pairs, {where, " rows"})
     `BZ_CHECK(cmd.cfg.rows == MAX_ROWS'((1 << p.pairs) - 1), {where, " row mask"})
     `BZ_CHECK(cmd.cfg.cols == MAX_COLS'((1 << p.jobs) - 1), {where, " column mask"})
@@ -593,6 +625,10 @@ module tb_bz_seq
     int load_id;
     bit two;
     bz_col_cfg_t col;
+    if (l.fc()) begin
+      check_ifmap_fc(p, cmd);
+      return;
+    end
 
     `BZ_CHECK(
         cmd.pass.mode == (l.depthwise() ? PE_MODE_DW : PE_MODE_CONV) && cmd.pass.w4 == l.d.flags.w4,
@@ -743,12 +779,12 @@ module tb_bz_seq
   task automatic check_psum(SeqPass p, bz_psum_cmd_t cmd);
     SeqLayer l = p.layer;
     string where = $sformatf("layer %0d pass %0d psum", l.index, p.seq);
-    int pair_words = ceil_div(l.d.f * l.d.p4, 2);
+    int pair_words = ceil_div(l.tile_f(p.tile) * l.d.p4, 2);
     `BZ_CHECK(cmd.rd_en == (p.vpass > 0), {where, " rd_en"})
     `BZ_CHECK(cmd.wr_en == !p.last, {where, " wr_en"})
     `BZ_CHECK(cmd.to_ppu == p.last, {where, " to_ppu"})
     `BZ_CHECK(int'(cmd.cols) == p.jobs, {where, " cols"})
-    `BZ_CHECK(int'(cmd.words) == l.d.f * l.d.p4, {where, " words"})
+    `BZ_CHECK(int'(cmd.words) == l.tile_f(p.tile) * l.d.p4, {where, " words"})
     if (cmd.rd_en) begin
       glb_region_t region = (p.vpass % 2 == 1) ? l.d.glb_psum0 : l.d.glb_psum1;
       `BZ_CHECK(cmd.rd_base == region.base[GLB_ADDR_W-1:0], {where, " read buffer"})
@@ -769,6 +805,10 @@ module tb_bz_seq
     int t = p.tile;
     longint key = tile_key(l, t);
     int row, group, col_addr, block_addr;
+    if (l.fc()) begin
+      check_ppu_fc(p, cmd);
+      return;
+    end
     `BZ_CHECK(cmd.kind == PPU_PASS && cmd.pool == '0, {where, " kind"})
     `BZ_CHECK(int'(pc.cols) == p.jobs && pc.p4 == l.d.p4 && int'(pc.f) == l.d.f, {where, " shape"})
     `BZ_CHECK(
@@ -914,6 +954,38 @@ module tb_bz_seq
     `BZ_CHECK(tile_complete(l, t), {where, " before the PPU finished the tile"})
     `BZ_CHECK(cmd.tag == layer_tag_t'(l.index), {where, " tag"})
     `BZ_CHECK(cmd.last == (t == l.tiles - 1), {where, " last"})
+    if (l.fc()) begin
+      check_store_fc(l, t, cmd);
+    end else begin
+      check_store_rows(l, t, cmd, key, where);
+    end
+    key = tile_key(l, t);
+
+    // every pair and job of the tile exactly once
+    for (int k = 0; k < l.pairs; k++) begin
+      for (int q = 0; q < l.tile_jobs(t); q++) begin
+        longint ck = (key * 65536 + longint'(k)) * 65536 + longint'(q);
+        `BZ_CHECK(covered.exists(ck), $sformatf("%s pair %0d job %0d never computed", where, k, q))
+        covered.delete(ck);
+      end
+    end
+
+    l.stores++;
+    if (cmd.last) begin
+      `BZ_CHECK(l.load_beats == layer_load_beats(l),
+                    $sformatf("layer %0d loads %0d DRAM beats, the transfer list gives %0d",
+                              l.index, l.load_beats, layer_load_beats(l)))
+      l.final_store_cycle = cycle;
+      store_layer++;
+    end
+    store_cmds.push_back(cmd);
+    store_layers.push_back(l);
+    store_tiles.push_back(t);
+  endtask
+
+  // Output rows of a convolution tile, read where the PPU or the pooling
+  // command wrote them.
+  task automatic check_store_rows(SeqLayer l, int t, bz_dma_cmd_t cmd, longint key, string where);
     `BZ_CHECK(
         longint'(cmd.addr) == l.out_addr + longint'(t * l.d.tile_h) * longint'(l.d.out_row_stride),
         {where, " address"})
@@ -945,28 +1017,6 @@ module tb_bz_seq
         end
       end
     end
-    key = tile_key(l, t);
-
-    // every pair and job of the tile exactly once
-    for (int k = 0; k < l.pairs; k++) begin
-      for (int q = 0; q < l.rows_out[t] * l.blocks; q++) begin
-        longint ck = (key * 65536 + longint'(k)) * 65536 + longint'(q);
-        `BZ_CHECK(covered.exists(ck), $sformatf("%s pair %0d job %0d never computed", where, k, q))
-        covered.delete(ck);
-      end
-    end
-
-    l.stores++;
-    if (cmd.last) begin
-      `BZ_CHECK(l.load_beats == layer_load_beats(l),
-                    $sformatf("layer %0d loads %0d DRAM beats, the transfer list gives %0d",
-                              l.index, l.load_beats, layer_load_beats(l)))
-      l.final_store_cycle = cycle;
-      store_layer++;
-    end
-    store_cmds.push_back(cmd);
-    store_layers.push_back(l);
-    store_tiles.push_back(t);
   endtask
 
   task automatic finish_store_read();
@@ -981,6 +1031,8 @@ module tb_bz_seq
     l.store_reads++;
   endtask
 
+  `include "bz_seq_fc_check.svh"
+
   // DROP EVERYTHING IN FLIGHT
   task automatic abandon_all();
     for (int i = 0; i < next_layer; i++) begin
@@ -992,6 +1044,9 @@ module tb_bz_seq
     psum_expect.delete();
     ppu_expect.delete();
     ppu_pending.delete();
+    read_pending.delete();
+    read_due.delete();
+    passes_read = pass_seq;
     ppu_due.delete();
     load_events.delete();
     read_events.delete();
@@ -1042,6 +1097,8 @@ module tb_bz_seq
     reset_mode = $test$plusargs("reset");
     disturb_cycle = -1;
     if (!$value$plusargs("dw=%d", dw_percent)) dw_percent = 0;
+    if (!$value$plusargs("fc=%d", fc_percent)) fc_percent = 0;
+    if (!$value$plusargs("wstream=%d", wstream_percent)) wstream_percent = 0;
     if (!$value$plusargs("pool=%d", pool_percent)) pool_percent = 0;
     if (!$value$plusargs("resid=%d", resid_percent)) resid_percent = 0;
 
@@ -1051,6 +1108,15 @@ module tb_bz_seq
     end
     for (int i = 0; i < num_layers && i < MAX_LAYERS; i++) begin
       automatic SeqLayer l = new(i);
+      if (!target_mode && !rate_mode && $urandom % 100 < fc_percent) begin
+        automatic bit stream = $urandom % 100 < wstream_percent;
+        while (!l.draw_fc(
+            GLB_WORDS, ARRAY_ROWS, ARRAY_COLS, $urandom % 4 == 0, resid_percent, stream
+        )) begin
+        end
+        layers.push_back(l);
+        continue;
+      end
       while (!l.draw(
           GLB_WORDS,
           ARRAY_ROWS,
@@ -1087,6 +1153,8 @@ module tb_bz_seq
     psum_ready = 1'b0;
     ppu_ready = 1'b0;
     ppu_done = 1'b0;
+    pass_read = 1'b0;
+    passes_read = 0;
     pool_done = 1'b0;
     next_layer = 0;
     load_layer = 0;
@@ -1136,6 +1204,8 @@ module tb_bz_seq
              split_weight_loads, split_ifmap_loads, wide_passes);
     $display("depthwise layers %0d, pooled layers %0d (%0d pooling commands), residual layers %0d",
              dw_layers(), count_layers(1), pool_cmds, count_layers(2));
+    $display("FC layers %0d (%0d batched, %0d streamed)", count_layers(3), count_layers(4),
+             count_layers(5));
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
@@ -1154,7 +1224,15 @@ module tb_bz_seq
 
   function automatic int count_layers(int kind);
     int count = 0;
-    foreach (layers[i]) count += (kind == 1) ? layers[i].pool() : layers[i].residual();
+    foreach (layers[i]) begin
+      case (kind)
+        1: count += layers[i].pool();
+        2: count += layers[i].residual();
+        3: count += layers[i].fc();
+        4: count += layers[i].fc() && layers[i].products > 1;
+        default: count += layers[i].wstream();
+      endcase
+    end
     return count;
   endfunction
 
@@ -1205,6 +1283,7 @@ module tb_bz_seq
       store_done <= 1'b0;
       ppu_done <= 1'b0;
       pool_done <= 1'b0;
+      pass_read <= 1'b0;
       return;
     end
 
@@ -1270,7 +1349,10 @@ module tb_bz_seq
       if (filter_expect.size() == 0) begin
         `BZ_CHECK(0, "unexpected filter command")
       end else begin
-        check_filter(filter_expect.pop_front(), filter_cmd);
+        SeqPass p = filter_expect.pop_front();
+        check_filter(p, filter_cmd);
+        read_pending.push_back(p);
+        read_due.push_back(cycle + 1 + delay());
       end
       filter_accepted++;
       last_progress = cycle;
@@ -1300,6 +1382,17 @@ module tb_bz_seq
       end
       psum_accepted++;
       last_progress = cycle;
+    end
+    // The feeder reports the last weight read of every filter command, in
+    // order, and frees the slots of a streamed pass with it.
+    pass_read <= 1'b0;
+    if (read_pending.size() > 0 && read_due[0] <= cycle) begin
+      SeqPass p = read_pending.pop_front();
+      void'(read_due.pop_front());
+      p.read_done = 1;
+      if (p.layer.wstream()) free_ring_pass(p);
+      passes_read++;
+      pass_read <= 1'b1;
     end
     filter_ready <= coin();
     ifmap_ready  <= coin();
@@ -1339,7 +1432,7 @@ module tb_bz_seq
       end
       pool_done <= 1'b1;
     end else if (ppu_pending.size() > 0 && ppu_due[0] <= cycle
-                 && filter_accepted > ppu_pending[0].seq && ifmap_accepted > ppu_pending[0].seq
+                 && passes_read > ppu_pending[0].seq && ifmap_accepted > ppu_pending[0].seq
                  && psum_accepted > ppu_pending[0].seq) begin
       SeqPass p = ppu_pending.pop_front();
       void'(ppu_due.pop_front());

@@ -62,13 +62,28 @@ package bz_seq_pkg;
   // PSUM PASS
   // Chain word pairs of column j sit at base + k * cols + j.
   typedef struct packed {
-    logic                   rd_en;    // psum-in from rd_base
-    glb_addr_t              rd_base;
-    logic                   wr_en;    // psum-out to wr_base
-    glb_addr_t              wr_base;
-    logic                   to_ppu;   // final vertical pass
-    logic [COL_CNT_W-1:0]   cols;
-    logic [IMG_W+P4_W-1:0]  words;    // chain words per column, f * p4
+    logic                  rd_en;    // psum-in from rd_base
+    glb_addr_t             rd_base;
+    logic                  wr_en;    // psum-out to wr_base
+    glb_addr_t             wr_base;
+    logic                  to_ppu;   // final vertical pass
+    logic [COL_CNT_W-1:0]  cols;
+    logic [IMG_W+P4_W-1:0] words;    // chain words per column, f * p4
   } bz_psum_cmd_t;
+
+  // STREAMED WEIGHTS
+  // One pass's weight load into the slot ring: for each of its blocks a run
+  // of rows_words words at the weights plus offset + b * P * Bw words.
+  localparam int WEIGHT_OFFSET_W = 24;  // words, MB P Bw of a streamed layer
+  localparam int SLOT_INDEX_W = GLB_BANK_IDX_W;
+
+  typedef struct packed {
+    logic [WEIGHT_OFFSET_W-1:0] offset;      // b_a P Bw + k0 Bw
+    glb_size_t                  rows_words;  // rows Bw
+    logic [COL_CNT_W-1:0]       blocks;
+    logic [SLOT_INDEX_W-1:0]    slot;        // first slot of the pass
+    logic [RING_SLOTS_W-1:0]    slots;       // ceil(blocks rows Bw / 256)
+    logic                       tile_last;   // last pass of the width tile
+  } bz_ring_load_t;
 
 endpackage
