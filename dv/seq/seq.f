@@ -4,6 +4,7 @@
 +incdir+dv/seq
 rtl/lib/bz_fifo.sv
 rtl/cmd/bz_cmd_muldiv.sv
+rtl/cmd/bz_cmd_check_decode.sv
 rtl/cmd/bz_cmd_check.sv
 rtl/seq/bz_seq_mul.sv
 rtl/seq/bz_seq_tile.sv

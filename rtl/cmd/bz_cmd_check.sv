@@ -73,13 +73,6 @@ module bz_cmd_check
     return (value > PRODUCT_W'(SIZE_SAT)) ? SIZE_SAT : value[SIZE_W-1:0];
   endfunction
 
-  // Products by a factor of at most four bits (strides, p4, ce and S).
-  function automatic logic [20:0] shift_add(input logic [16:0] value, input logic [3:0] factor);
-    logic [20:0] wide;
-    wide = 21'(value);
-    return (factor[0] ? wide : '0) + (factor[1] ? wide << 1 : '0)
-        + (factor[2] ? wide << 2 : '0) + (factor[3] ? wide << 3 : '0);
-  endfunction
 
   check_state_e state_r;
   check_state_e state_nxt;
@@ -88,256 +81,28 @@ module bz_cmd_check
   illegal_e     detail_r;
   logic         launched_r;
 
+  // Only the region, stride and folding fields are read here, the rest in
+  // the decode stages.
+  /* verilator lint_off UNUSEDSIGNAL */
   bz_desc_t     d;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign d = i_desc;
 
-  // STAGE A
-  logic                       a_opcode_ok;
-  logic                       a_is_fence;
-  logic                       a_reserved_ok;
-  logic                       a_dim_ok;
-  logic                       a_fold_ok;
-  logic signed [        17:0] a_num_e;
-  logic signed [        17:0] a_num_f;
-  logic signed [        16:0] a_e_m1;
-  logic signed [        16:0] a_f_m1;
-  logic        [GROUPS_W-1:0] a_c4;
-  logic        [GROUPS_W-1:0] a_m4;
-  logic        [        16:0] a_tile_h_m1;
-  logic signed [        17:0] a_pool_num_e;  // E + 2 pad - window
-  logic signed [        17:0] a_pool_num_f;
-  logic        [         6:0] a_p4_s;
-  logic        [         7:0] a_ce_s;
-  logic        [         8:0] a_ipitch;
-  logic        [         8:0] a_opitch;
-  logic                       a_is_fc;
-  logic                       a_cols_p4_whole;  // cols p4 is a multiple of 8
+  // DECODE
+  check_decode_t dec;
 
-  logic                       opcode_known;
-  logic                       fence_clean;
-  logic                       reserved_zero;
-  logic                       dim_ok;
-  logic                       fold_ok;
-  logic        [         2:0] cols_p4_low;
-
-  assign cols_p4_low = 3'(shift_add(17'(d.cols), 4'(d.p4)));
-  assign opcode_known = d.opcode inside {OP_CONV, OP_DWCONV, OP_FC, OP_FENCE};
-  assign reserved_zero = (d.reserved_w15 == '0) && (d.reserved_w8 == '0) && (d.reserved_w6b == '0) && (d.reserved_w6a == '0)
-      && (d.reserved_w6p == 1'b0) && (d.reserved_w5 == '0) && (d.reserved_w4 == '0)
-      && (d.flags.reserved == '0) && (d.reserved_w0 == '0)
-      && ((d.opcode == OP_FC)
-          || ({d.out_mat_stride, d.weight_mat_stride, d.if_mat_stride} == '0));
-  assign fence_clean = (d[DESC_W-1:32] == '0) && (d[31:17] == '0) && (d[15:8] == '0);
-
-
-  always_comb begin
-    dim_ok = (d.c >= 16'd1) && (d.c <= 16'(MAX_CHANNELS))
-        && (d.m >= 16'd1) && (d.m <= 16'(MAX_CHANNELS))
-        && (d.h >= 16'd1) && (d.h <= 16'(MAX_IMAGE))
-        && (d.w >= 16'd1) && (d.w <= 16'(MAX_IMAGE))
-        && (d.n >= 16'd1)
-        && (d.r >= 4'd1) && (d.r <= 4'(MAX_KERNEL))
-        && (d.s >= 4'd1) && (d.s <= 4'(MAX_KERNEL))
-        && (d.u >= 3'd1) && (d.u <= 3'(MAX_STRIDE))
-        && (d.pad_top <= 4'd7) && (d.pad_bottom <= 4'd7)
-        && (d.pad_left <= 4'd7) && (d.pad_right <= 4'd7)
-        && (d.pad_top < d.r) && (d.pad_bottom < d.r)
-        && (d.pad_left < d.s) && (d.pad_right < d.s);
-
-    // Batched products and streamed weights belong to FC only.
-    if (d.opcode != OP_FC) begin
-      dim_ok = dim_ok && (d.b1 == '0) && !d.flags.wstream;
-    end
-
-    // Pooling follows convolutions only and never a residual add.
-    if (d.flags.pool) begin
-      dim_ok = dim_ok && (d.opcode inside {OP_CONV, OP_DWCONV}) && !d.flags.residual
-          && (d.pool_window inside {4'd2, 4'd3}) && (d.pool_stride inside {2'd1, 2'd2});
-    end
-
-    if (d.opcode inside {OP_CONV, OP_DWCONV}) begin
-      dim_ok = dim_ok && (d.n == 16'd1);
-    end
-    if (d.opcode == OP_DWCONV) begin
-      dim_ok = dim_ok && (d.m == d.c) && !d.flags.w4;
-    end
-    if (d.opcode == OP_FC) begin
-      dim_ok = dim_ok && (d.h == 16'd1) && (d.w == 16'd1) && (d.e == 16'd1) && (d.f == 16'd1)
-          && (d.r == 4'd1) && (d.s == 4'd1) && (d.u == 3'd1)
-          && ({d.pad_top, d.pad_bottom, d.pad_left, d.pad_right} == '0);
-    end
-  end
-
-  always_comb begin
-    fold_ok = (d.p4 >= 3'd1) && (d.p4 <= 3'(MAX_P4))
-        && (d.ce inside {4'd1, 4'd2, 4'd4, 4'd8})
-        && (d.rows >= 5'd1) && (32'(d.rows) <= ARRAY_ROWS)
-        && (d.cols >= 5'd1) && (32'(d.cols) <= ARRAY_COLS)
-        && (d.tile_h >= 16'd1);
-    if (!d.flags.pool) begin
-      fold_ok = fold_ok && (d.tile_h <= d.e);
-    end
-    if (d.opcode == OP_DWCONV) begin
-      fold_ok = fold_ok && (d.p4 == 3'd1) && (d.ce == 4'd1);
-    end
-    if (d.opcode == OP_FC) begin
-      fold_ok = fold_ok && (d.tile_h == 16'd1) && (d.tile_w >= 16'd1) && (d.tile_w <= d.n);
-    end else begin
-      fold_ok = fold_ok && (d.tile_w == d.f);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      a_opcode_ok     <= 1'b0;
-      a_is_fence      <= 1'b0;
-      a_reserved_ok   <= 1'b0;
-      a_dim_ok        <= 1'b0;
-      a_fold_ok       <= 1'b0;
-      a_num_e         <= '0;
-      a_num_f         <= '0;
-      a_e_m1          <= '0;
-      a_f_m1          <= '0;
-      a_c4            <= '0;
-      a_m4            <= '0;
-      a_tile_h_m1     <= '0;
-      a_pool_num_e    <= '0;
-      a_pool_num_f    <= '0;
-      a_p4_s          <= '0;
-      a_ce_s          <= '0;
-      a_ipitch        <= '0;
-      a_opitch        <= '0;
-      a_is_fc         <= 1'b0;
-      a_cols_p4_whole <= 1'b0;
-    end else if (state_r == CHK_DEC_A) begin
-      a_opcode_ok     <= opcode_known;
-      a_is_fence      <= d.opcode == OP_FENCE;
-      a_reserved_ok   <= reserved_zero && ((d.opcode != OP_FENCE) || fence_clean);
-      a_dim_ok        <= dim_ok;
-      a_fold_ok       <= fold_ok;
-      a_num_e         <= 18'(d.h) + 18'(d.pad_top) + 18'(d.pad_bottom) - 18'(d.r);
-      a_num_f         <= 18'(d.w) + 18'(d.pad_left) + 18'(d.pad_right) - 18'(d.s);
-      a_e_m1          <= 17'(d.e) - 17'sd1;
-      a_f_m1          <= 17'(d.f) - 17'sd1;
-      a_c4            <= GROUPS_W'((17'(d.c) + 17'd3) >> 2);
-      a_m4            <= GROUPS_W'((17'(d.m) + 17'd3) >> 2);
-      a_tile_h_m1     <= 17'(d.tile_h) - 17'd1;
-      a_pool_num_e    <= 18'(d.e) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
-      a_pool_num_f    <= 18'(d.f) + 18'({d.pool_pad, 1'b0}) - 18'(d.pool_window);
-      a_p4_s          <= 7'(shift_add(17'(d.s), 4'(d.p4)));
-      a_ce_s          <= 8'(shift_add(17'(d.s), d.ce));
-      a_is_fc         <= d.opcode == OP_FC;
-      a_cols_p4_whole <= cols_p4_low == 3'd0;
-      // An FC position is a row of C4 entries and an output position a row of M4.
-      if (d.opcode == OP_FC) begin
-        a_ipitch <= 9'((17'(d.c) + 17'd31) >> 5);
-        a_opitch <= 9'((17'(d.m) + 17'd31) >> 5);
-      end else begin
-        a_ipitch <= 9'((17'(d.pad_left) + 17'(d.w) + 17'd7) >> 3);
-        a_opitch <= 9'((17'(d.f) + 17'd7) >> 3);
-      end
-    end
-  end
-
-  // STAGE B
-  logic [17:0] b_prod_e;
-  logic [17:0] b_prod_f;
-  logic [19:0] b_rows_raw;
-  logic [10:0] b_p4_s_ce;
-  logic [ 7:0] b_ce_s_m1;
-  logic [19:0] b_tile_w_p4;
-  logic [16:0] b_pool_e;  // Ep
-  logic [16:0] b_pool_f;  // Fp
-  logic        b_pool_fits;  // E and F cover one window
-  logic [16:0] b_crows;  // convolution rows of a tile buffer
-  logic [16:0] pool_crows;
-
-  // With POOL a tile of tile_h pooled rows holds (tile_h - 1) stride + window
-  // convolution rows.
-  assign pool_crows = d.flags.pool ?
-      ((d.pool_stride == 2'd2) ? a_tile_h_m1 << 1 : a_tile_h_m1) + 17'(d.pool_window) :
-      a_tile_h_m1 + 17'd1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_prod_e    <= '0;
-      b_prod_f    <= '0;
-      b_rows_raw  <= '0;
-      b_p4_s_ce   <= '0;
-      b_ce_s_m1   <= '0;
-      b_tile_w_p4 <= '0;
-      b_pool_e    <= '0;
-      b_pool_f    <= '0;
-      b_pool_fits <= 1'b0;
-      b_crows     <= '0;
-    end else if (state_r == CHK_DEC_B) begin
-      b_prod_e <= 18'(shift_add(a_e_m1[16:0], 4'(d.u)));
-      b_prod_f <= 18'(shift_add(a_f_m1[16:0], 4'(d.u)));
-      b_rows_raw <= 20'(shift_add(pool_crows - 17'd1, 4'(d.u))) + 20'(d.r);
-      b_p4_s_ce <= 11'(shift_add(17'(a_p4_s), d.ce));
-      b_ce_s_m1 <= a_ce_s - 8'(d.ce);
-      b_tile_w_p4 <= 20'(shift_add(17'(d.tile_w), 4'(d.p4)));
-      b_pool_e <= ((d.pool_stride == 2'd2) ? 17'(a_pool_num_e >>> 1) : 17'(a_pool_num_e)) + 17'd1;
-      b_pool_f <= ((d.pool_stride == 2'd2) ? 17'(a_pool_num_f >>> 1) : 17'(a_pool_num_f)) + 17'd1;
-      b_pool_fits <= !a_pool_num_e[17] && !a_pool_num_f[17];
-      b_crows <= pool_crows;
-    end
-  end
-
-  // STAGE C
-  logic               c_shape_ok;
-  logic               c_spad_ok;
-  logic        [11:0] c_rows_in;
-  logic        [ 4:0] c_bw;
-  logic        [12:0] c_psum_per_col;
-  logic               c_pool_fold_ok;
-  logic        [ 8:0] c_ppitch;
-  logic        [11:0] c_npos;  // (F - 1) U + S
-  logic        [11:0] c_first_rows;
-
-  logic signed [18:0] rest_e;
-  logic signed [18:0] rest_f;
-  logic               shape_ok;
-  logic        [11:0] rows_in;
-
-  // E - 1 is the floor of num_e / U exactly when num_e - (E - 1) U lies in [0, U).
-  assign rest_e = 19'(a_num_e) - $signed({1'b0, b_prod_e});
-  assign rest_f = 19'(a_num_f) - $signed({1'b0, b_prod_f});
-  assign shape_ok = !a_num_e[17] && !a_num_f[17] && !a_e_m1[16] && !a_f_m1[16]
-      && !rest_e[18] && !rest_f[18] && (rest_e[17:0] < 18'(d.u)) && (rest_f[17:0] < 18'(d.u));
-  assign rows_in = (b_rows_raw < 20'(d.h)) ? 12'(b_rows_raw) : 12'(d.h);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c_shape_ok     <= 1'b0;
-      c_spad_ok      <= 1'b0;
-      c_rows_in      <= '0;
-      c_bw           <= '0;
-      c_psum_per_col <= '0;
-      c_pool_fold_ok <= 1'b0;
-      c_ppitch       <= '0;
-      c_npos         <= '0;
-      c_first_rows   <= '0;
-    end else if (state_r == CHK_DEC_C) begin
-      c_npos <= (d.opcode == OP_FC) ? 12'(d.tile_w) : 12'(b_prod_f) + 12'(d.s);
-      c_first_rows <= (b_crows < 17'(d.e)) ? 12'(b_crows) : 12'(d.e);
-      c_shape_ok <= shape_ok && (!d.flags.pool || b_pool_fits);
-      c_pool_fold_ok <= !d.flags.pool || (17'(d.tile_h) <= b_pool_e);
-      c_ppitch <= 9'((b_pool_f + 17'd7) >> 3);
-      c_spad_ok <= (b_p4_s_ce <= (d.flags.w4 ? 11'd64 : 11'd32)) && (b_ce_s_m1 <= 8'd12)
-          && (a_ce_s <= 8'd16);
-      c_rows_in <= rows_in;
-      // A depthwise block holds four bytes per tap.
-      if (d.opcode == OP_DWCONV) begin
-        c_bw <= 5'((b_p4_s_ce + 11'd7) >> 3);
-      end else if (d.flags.w4) begin
-        c_bw <= 5'((b_p4_s_ce + 11'd3) >> 2);
-      end else begin
-        c_bw <= 5'((b_p4_s_ce + 11'd1) >> 1);
-      end
-      c_psum_per_col <= 13'((b_tile_w_p4 + 20'd1) >> 1);
-    end
-  end
+  bz_cmd_check_decode #(
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .ARRAY_COLS(ARRAY_COLS)
+  ) u_decode (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .i_step_a(state_r == CHK_DEC_A),
+      .i_step_b(state_r == CHK_DEC_B),
+      .i_step_c(state_r == CHK_DEC_C),
+      .i_desc  (i_desc),
+      .o_decode(dec)
+  );
 
   // ITERATIVE ARITHMETIC
   logic                          unit_start;
@@ -391,12 +156,12 @@ module bz_cmd_check
     unique case (state_r)
       CHK_DIV_G: begin
         unit_divide = 1'b1;
-        unit_a = A_W'(a_c4);
+        unit_a = A_W'(dec.c4);
         unit_b = B_W'(d.ce);
       end
       CHK_DIV_MB: begin
         unit_divide = 1'b1;
-        unit_a = A_W'(a_m4) + A_W'(d.p4) - A_W'(1);
+        unit_a = A_W'(dec.m4) + A_W'(d.p4) - A_W'(1);
         unit_b = B_W'(d.p4);
       end
       // Depthwise pairs are filter rows only.
@@ -410,48 +175,48 @@ module bz_cmd_check
         unit_b = B_W'(d.rows);
       end
       CHK_MUL_IF_ROWS: begin
-        unit_a = a_is_fc ? A_W'(d.tile_w) : A_W'(c_rows_in);
-        unit_b = a_is_fc ? B_W'(1) : B_W'(a_c4);
+        unit_a = dec.is_fc ? A_W'(d.tile_w) : A_W'(dec.rows_in);
+        unit_b = dec.is_fc ? B_W'(1) : B_W'(dec.c4);
       end
       CHK_MUL_IF: begin
         unit_a = A_W'(partial_r);
-        unit_b = B_W'(a_ipitch);
+        unit_b = B_W'(dec.ipitch);
       end
       CHK_MUL_BSTRIDE: begin
         unit_a = A_W'(pairs_r);
-        unit_b = B_W'(c_bw);
+        unit_b = B_W'(dec.bw);
       end
       CHK_MUL_W: begin
         unit_a = A_W'(block_stride_r);
         unit_b = B_W'(blocks_r);
       end
       CHK_MUL_VSTRIDE: begin
-        unit_a = A_W'(c_bw);
+        unit_a = A_W'(dec.bw);
         unit_b = B_W'(d.rows);
       end
       CHK_MUL_PSUM: begin
-        unit_a = A_W'(c_psum_per_col);
+        unit_a = A_W'(dec.psum_per_col);
         unit_b = B_W'(d.cols);
       end
       CHK_MUL_OUT_ROWS: begin
-        unit_a = A_W'(b_crows);
-        unit_b = B_W'(a_opitch);
+        unit_a = A_W'(dec.crows);
+        unit_b = B_W'(dec.opitch);
       end
       CHK_MUL_OUT: begin
         unit_a = A_W'(conv_pitch_r);
-        unit_b = a_is_fc ? d.tile_w : B_W'(a_m4);
+        unit_b = dec.is_fc ? d.tile_w : B_W'(dec.m4);
       end
       CHK_MUL_POOL_ROWS: begin
         unit_a = A_W'(d.tile_h);
-        unit_b = B_W'(a_m4);
+        unit_b = B_W'(dec.m4);
       end
       CHK_MUL_POOL: begin
         unit_a = A_W'(partial_r);
-        unit_b = B_W'(c_ppitch);
+        unit_b = B_W'(dec.ppitch);
       end
       CHK_MUL_TSTRIDE: begin
-        unit_a = a_is_fc ? d.out_batch_stride : d.out_row_stride;
-        unit_b = a_is_fc ? d.tile_w : d.tile_h;
+        unit_a = dec.is_fc ? d.out_batch_stride : d.out_row_stride;
+        unit_b = dec.is_fc ? d.tile_w : d.tile_h;
       end
       CHK_MUL_ISTRIDE: begin
         unit_a = d.if_batch_stride;
@@ -459,7 +224,7 @@ module bz_cmd_check
       end
       CHK_MUL_PASS_ROWS: begin
         unit_a = (pairs_r < SIZE_W'(d.rows)) ? A_W'(pairs_r) : A_W'(d.rows);
-        unit_b = B_W'(c_bw);
+        unit_b = B_W'(dec.bw);
       end
       CHK_MUL_PASS: begin
         unit_a = A_W'(partial_r);
@@ -492,7 +257,7 @@ module bz_cmd_check
   assign unit_sat = saturate(unit_result);
 
   // Every output word of an FC pass must be complete within the pass.
-  assign fc_cover_ok = !a_is_fc || a_cols_p4_whole || (blocks_r <= GROUPS_W'(d.cols));
+  assign fc_cover_ok = !dec.is_fc || dec.cols_p4_whole || (blocks_r <= GROUPS_W'(d.cols));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -596,7 +361,7 @@ module bz_cmd_check
     region_min[REGION_WEIGHT] = min_weight_r;
     region_min[REGION_PSUM0] = min_psum_r;
     region_min[REGION_PSUM1] = min_psum_r;
-    region_min[REGION_PARAM] = SIZE_W'(a_m4);
+    region_min[REGION_PARAM] = SIZE_W'(dec.m4);
     region_min[REGION_RESID] = min_out_r;
     region_min[REGION_OUT] = min_out_total;
 
@@ -629,7 +394,7 @@ module bz_cmd_check
       rdouble_r  <= 1'b0;
     end else begin
       if (state_r == CHK_RULES) begin
-        if_words_r <= IMG_W'(((15'(c_npos) << ce_log) + 15'd7) >> 3);
+        if_words_r <= IMG_W'(((15'(dec.npos) << ce_log) + 15'd7) >> 3);
       end
       if (state_r == CHK_ENDS) begin
         idouble_r <= (SIZE_W + 1)'(d.glb_ifmap.size) >= {min_ifmap_r, 1'b0};
@@ -648,27 +413,27 @@ module bz_cmd_check
     endcase
   end
 
-  assign o_derived.c4 = LAYER_GROUPS_W'(a_c4);
-  assign o_derived.m4 = LAYER_GROUPS_W'(a_m4);
+  assign o_derived.c4 = LAYER_GROUPS_W'(dec.c4);
+  assign o_derived.m4 = LAYER_GROUPS_W'(dec.m4);
   assign o_derived.groups          = (d.opcode == OP_DWCONV) ? LAYER_GROUPS_W'(1) : LAYER_GROUPS_W'(groups_r);
   assign o_derived.blocks = LAYER_GROUPS_W'(blocks_r);
   assign o_derived.pairs = LAYER_PAIRS_W'(pairs_r);
   assign o_derived.vpasses = vpasses_r;
-  assign o_derived.block_words = WBLK_WORDS_W'(c_bw);
+  assign o_derived.block_words = WBLK_WORDS_W'(dec.bw);
   assign o_derived.block_stride = GLB_SIZE_W'(block_stride_r);
   assign o_derived.vpass_stride = vpass_stride_r;
-  assign o_derived.ipitch = IMG_W'(a_ipitch);
-  assign o_derived.opitch = IMG_W'(a_opitch);
-  assign o_derived.npos = c_npos;
+  assign o_derived.ipitch = IMG_W'(dec.ipitch);
+  assign o_derived.opitch = IMG_W'(dec.opitch);
+  assign o_derived.npos = dec.npos;
   assign o_derived.if_words = if_words_r;
   assign o_derived.ibuf_size = GLB_SIZE_W'(min_ifmap_r);
   assign o_derived.obuf_size = GLB_SIZE_W'(min_out_total);
   assign o_derived.conv_size = GLB_SIZE_W'(min_out_r);
   assign o_derived.conv_pitch = GLB_SIZE_W'(conv_pitch_r);
-  assign o_derived.total_rows = d.flags.pool ? IMG_W'(b_pool_e) : IMG_W'(d.e);
-  assign o_derived.pool_f = IMG_W'(b_pool_f);
-  assign o_derived.pool_pitch = IMG_W'(c_ppitch);
-  assign o_derived.first_rows = c_first_rows;
+  assign o_derived.total_rows = d.flags.pool ? IMG_W'(dec.pool_e) : IMG_W'(d.e);
+  assign o_derived.pool_f = IMG_W'(dec.pool_f);
+  assign o_derived.pool_pitch = IMG_W'(dec.ppitch);
+  assign o_derived.first_rows = dec.first_rows;
   assign o_derived.idouble = idouble_r;
   assign o_derived.odouble = odouble_r;
   assign o_derived.rdouble = rdouble_r;
@@ -719,21 +484,21 @@ module bz_cmd_check
       CHK_DEC_B:         state_nxt = CHK_DEC_C;
       CHK_DEC_C:         state_nxt = CHK_RULES;
       CHK_RULES: begin
-        if (!a_opcode_ok) begin
+        if (!dec.opcode_ok) begin
           finish = 1'b1;
           finish_detail = ILL_OPCODE;
-        end else if (!a_reserved_ok) begin
+        end else if (!dec.reserved_ok) begin
           finish = 1'b1;
           finish_detail = ILL_RESERVED;
-        end else if (a_is_fence) begin
+        end else if (dec.is_fence) begin
           finish = 1'b1;
-        end else if (!a_dim_ok) begin
+        end else if (!dec.dim_ok) begin
           finish = 1'b1;
           finish_detail = ILL_DIM;
-        end else if (!c_shape_ok) begin
+        end else if (!dec.shape_ok) begin
           finish = 1'b1;
           finish_detail = ILL_SHAPE;
-        end else if (!a_fold_ok || !c_pool_fold_ok) begin
+        end else if (!dec.fold_ok || !dec.pool_fold_ok) begin
           finish = 1'b1;
           finish_detail = ILL_FOLD;
         end else begin
@@ -746,7 +511,7 @@ module bz_cmd_check
           if ((unit_remainder != '0) || !fc_cover_ok) begin
             finish = 1'b1;
             finish_detail = ILL_FOLD;
-          end else if (!c_spad_ok) begin
+          end else if (!dec.spad_ok) begin
             finish = 1'b1;
             finish_detail = ILL_SPAD;
           end else begin
@@ -766,7 +531,7 @@ module bz_cmd_check
       CHK_MUL_OUT:       if (unit_finished) state_nxt = CHK_MUL_POOL_ROWS;
       CHK_MUL_POOL_ROWS: if (unit_finished) state_nxt = CHK_MUL_POOL;
       CHK_MUL_POOL:      if (unit_finished) state_nxt = CHK_MUL_TSTRIDE;
-      CHK_MUL_TSTRIDE:   if (unit_finished) state_nxt = a_is_fc ? CHK_MUL_ISTRIDE : CHK_ENDS;
+      CHK_MUL_TSTRIDE:   if (unit_finished) state_nxt = dec.is_fc ? CHK_MUL_ISTRIDE : CHK_ENDS;
       CHK_MUL_ISTRIDE:   if (unit_finished) state_nxt = CHK_MUL_PASS_ROWS;
       CHK_MUL_PASS_ROWS: if (unit_finished) state_nxt = CHK_MUL_PASS;
       CHK_MUL_PASS:      if (unit_finished) state_nxt = CHK_ENDS;
@@ -832,7 +597,7 @@ module bz_cmd_check
 
   a_bw_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_r == CHK_MUL_W |-> c_bw >= 5'd1 && c_bw <= 5'd16);
+      state_r == CHK_MUL_W |-> dec.bw >= 5'd1 && dec.bw <= 5'd16);
 `endif
 
 endmodule

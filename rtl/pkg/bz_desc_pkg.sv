@@ -187,6 +187,35 @@ package bz_desc_pkg;
     logic [SLOT_W-1:0]         ring_slots;       // weight ring slots with WSTREAM
   } bz_layer_derived_t;
 
+  // CHECK DECODE
+  // Field rules and small products of the legality check, one descriptor at
+  // a time.
+  typedef struct packed {
+    logic                      opcode_ok;
+    logic                      is_fence;
+    logic                      reserved_ok;
+    logic                      dim_ok;
+    logic                      fold_ok;
+    logic                      is_fc;
+    logic                      cols_p4_whole;  // cols p4 is a multiple of 8
+    logic [LAYER_GROUPS_W-1:0] c4;
+    logic [LAYER_GROUPS_W-1:0] m4;
+    logic [8:0]                ipitch;
+    logic [8:0]                opitch;
+    logic [16:0]               crows;          // convolution rows of a tile buffer
+    logic [16:0]               pool_e;         // Ep
+    logic [16:0]               pool_f;         // Fp
+    logic                      shape_ok;
+    logic                      spad_ok;
+    logic [IMG_W-1:0]          rows_in;        // input rows of a tile, clipped
+    logic [WBLK_WORDS_W-1:0]   bw;
+    logic [12:0]               psum_per_col;   // ceil(tile_w p4 / 2)
+    logic                      pool_fold_ok;
+    logic [8:0]                ppitch;
+    logic [IMG_W-1:0]          npos;
+    logic [IMG_W-1:0]          first_rows;
+  } check_decode_t;
+
   // LAYER HANDOFF
   // bz_cmd hands a checked layer descriptor to bz_seq with its tag.
   typedef struct packed {
