@@ -36,30 +36,33 @@ module bz_feed_filter
     FLT_DATA
   } flt_state_e;
 
-  // COMMAND QUEUE
+  // COMMAND REGISTER
+  // One command is held at a time. The next one is taken in the cycle after
+  // the last item of a pass issues, which the wait for the return path at
+  // the start of every pass covers.
   logic           clear_n;
-  logic           cmd_push_ready;
   logic           cmd_valid;
   logic           cmd_pop;
   bz_filter_cmd_t cmd;
 
   assign clear_n     = rst_n && !i_flush;
-  assign o_cmd_ready = cmd_push_ready && clear_n;
+  assign o_cmd_ready = !cmd_valid && clear_n;
 
-  // The queue keeps the head in a fixed register, so the command fields
-  // feed the sequence logic without a read multiplexer.
-  bz_skid #(
-      .WIDTH($bits(bz_filter_cmd_t))
-  ) u_cmd_queue (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(i_cmd_valid),
-      .o_ready(cmd_push_ready),
-      .i_data (i_cmd),
-      .o_valid(cmd_valid),
-      .i_ready(cmd_pop),
-      .o_data (cmd)
-  );
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      cmd_valid <= 1'b0;
+    end else if (o_cmd_ready) begin
+      cmd_valid <= i_cmd_valid;
+    end else if (cmd_pop) begin
+      cmd_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (o_cmd_ready && i_cmd_valid) begin
+      cmd <= i_cmd;
+    end
+  end
 
   // RING BOUNDS
   // A streamed pass wraps at the end of its ring. Every step is far smaller
