@@ -209,6 +209,10 @@ seed 3).
    * - Filter bus, words rotating over four rows
      - 1 word per cycle
      - 256 words in 256 cycles
+   * - Filter bus in fully connected order (word, block, row), one block per
+       column, every row in use
+     - 1 word per cycle
+     - 1,024 words in 1,024 cycles
    * - Ifmap bus, words alternating over two rows
      - 1 word per cycle
      - 256 words in 256 cycles

@@ -72,6 +72,14 @@ consecutive entries of the row, so the entry read is ``s ce + g`` past the
 window start. When a pixel ends, the window start moves by ``U ce`` entries.
 When the pass ends, it moves to the end of the pass's ``npos ce`` entries.
 
+A fully connected pass is the same loop with ``S = U = 1`` and ``f = npos``,
+the positions of the width tile. Its ``ce`` entries per position (up to 8)
+fill half of the ifmap scratchpad, so the next position arrives while one
+computes. With ``p4 = 2``, ``ce = 8`` and INT8 weights a position takes ``T =
+64`` cycles and the block is 256 bytes, so the next pass's weights load into
+the other half. ``p4`` of 3 and 4 with ``ce = 8`` fill both halves, and their
+passes wait a few cycles at a change for the weights.
+
 Pipeline
 --------
 
@@ -263,6 +271,14 @@ and array events with the reference.
    * - ``pe_straddle``
      - the three shapes above that straddle positions, expected to fail until
        the legality rule excludes them
+   * - ``pe_fc_head``, ``pe_fc_row``
+     - fully connected passes at row 0 and at row 6: 48 passes with random
+       gaps and stalls (``S = U = 1``, ``f`` 1 to 40, ``p4`` 1 to 4, half of
+       them ``ce = 8`` and the rest ``ce`` 1, 2 or 4, INT8 and 4-bit
+       weights), then 11 passes with every input present, in which each pass
+       must take exactly ``f T`` cycles with ``T = p4 ce K`` and chain words
+       must be ``ce K`` cycles apart, also across a pass change between
+       blocks of at most 256 bytes
 
 One pass in ten of the random lists is five times as long as the others.
 Random shapes cover ``ce`` 1 to 8, ``S`` 1 to 11, ``U`` 1 to 4, ``p4`` 1 to
@@ -304,3 +320,10 @@ The last run with ``BZ_SEED`` 1 gave these results.
    * - ``pe_straddle``
      - known failure, the PE stops on all three shapes
      - 4 of 18
+   * - ``pe_fc_head``
+     - pass, no pass off ``f T``, no word off the ``ce K`` spacing, 8 cycles
+       in total at changes to or from 384- and 512-byte blocks
+     - 3,134
+   * - ``pe_fc_row``
+     - pass, the same figures
+     - 2,590

@@ -701,6 +701,53 @@ module tb_bz_noc_mcast
     end
   endtask
 
+  // Fully connected filter order: every column holds its own output-channel
+  // block, and the words go word k outermost, then block, then row, so each
+  // word reaches one PE and consecutive words go to different rows.
+  task automatic filter_rate_fc();
+    bz_pass_cfg_t   pass;
+    bz_rows_cfg_t   rows_cfg;
+    bz_col_cfg_t    cols_cfg  [MAX_COLS];
+    bz_filter_cfg_t fcfg_word;
+    real            rate;
+    int             words;
+
+    reset_counters();
+    pass = random_pass(0);
+    pass.rows = ROW_CNT_W'(ARRAY_ROWS);
+    pass.cols = COL_CNT_W'(ARRAY_COLS);
+    rows_cfg = '0;
+    fcfg_word = '0;
+    fcfg_word.rows = '1;
+    fcfg_word.words = 5'd16;
+    for (int col = 0; col < MAX_COLS; col++) begin
+      cols_cfg[col] = '0;
+      cols_cfg[col].mb = MBLK_W'(col);
+      fcfg_word.mb[col] = MBLK_W'(col);
+      fcfg_word.cols[col] = col < ARRAY_COLS;
+    end
+    send_config(pass, rows_cfg, cols_cfg, fcfg_word);
+    words = 0;
+    for (int word = 0; word < 4; word++) begin
+      for (int block = 0; block < ARRAY_COLS; block++) begin
+        for (int row = 0; row < ARRAY_ROWS; row++) begin
+          send_filter(fcfg_word, pass_count, row, block);
+          words++;
+        end
+      end
+    end
+    pass_count++;
+    wait_drained("fc filter rate");
+    rate = real'(flt_data_words) / real'(flt_last_cycle - flt_first_cycle + 1);
+    $display(
+        "fc filter bus: %0d words in %0d cycles, %.3f words per cycle over %0d rows and %0d blocks",
+        flt_data_words, flt_last_cycle - flt_first_cycle + 1, rate, ARRAY_ROWS, ARRAY_COLS);
+    `BZ_CHECK(flt_data_words == longint'(words), "fc filter rate: words lost")
+    if (ARRAY_ROWS >= 4) begin
+      `BZ_CHECK(rate >= 0.98, $sformatf("fc filter bus rate %.3f below one word per cycle", rate))
+    end
+  endtask
+
   // Ifmap words alternating over two rows, each for one PE that is always ready.
   task automatic ifmap_rate();
     bz_pass_cfg_t   pass;
@@ -784,6 +831,7 @@ module tb_bz_noc_mcast
     feed_percent  = 100;
     repeat (4) @(posedge clk);
     filter_rate();
+    filter_rate_fc();
     ifmap_rate();
 
     `BZ_FINISH("tb_bz_noc_mcast")

@@ -572,6 +572,86 @@ module tb_bz_pe;
     check_events("shape list");
   endtask
 
+  // Fully connected passes (S = U = 1, f = npos = Nt) with every p4 and ce,
+  // INT8 and 4-bit weights. The first list runs with gaps and stalls, the
+  // second with every input present, where each position must take exactly
+  // T = p4 ce K cycles and chain words leave every ce K cycles.
+  task automatic run_fc();
+    bz_pe_pass list[$];
+    int ces[4] = '{1, 2, 4, 8};
+    int gaps;
+    int bubbles;
+    int words;
+    for (int i = 0; i < 48; i++) begin
+      int ce;
+      ce = (i % 2 == 0) ? 8 : ces[$urandom_range(3)];
+      list.push_back(
+          directed_pass(
+          0, 1'($urandom_range(1)), $urandom_range(MAX_P4, 1), ce, 1, 1, $urandom_range(40, 1)));
+    end
+    load(list);
+    wait_done(400_000, "fc list");
+    check_events("fc list");
+
+    gap_percent   = 0;
+    stall_percent = 0;
+    hold_percent  = 0;
+    list.delete();
+    for (int p4 = 1; p4 <= MAX_P4; p4++) begin
+      list.push_back(directed_pass(0, 0, p4, 8, 1, 1, 16));
+      list.push_back(directed_pass(0, 1, p4, 8, 1, 1, 16));
+    end
+    list.push_back(directed_pass(0, 0, 2, 4, 1, 1, 9));
+    list.push_back(directed_pass(0, 1, 3, 2, 1, 1, 7));
+    list.push_back(directed_pass(0, 0, 4, 1, 1, 1, 1));
+    load(list);
+    wait_done(100_000, "fc rate list");
+    check_events("fc rate list");
+    // A block above 256 bytes loads only after the pass before it has read
+    // its weights, so a pass change next to one may take a few cycles more.
+    gaps = 0;
+    bubbles = 0;
+    for (int w = 1; w < out_cycle.size(); w++) begin
+      bz_pe_pass p;
+      bz_pe_pass previous;
+      p = list[expected_pass[w]];
+      previous = list[expected_pass[w-1]];
+      if (out_cycle[w] - out_cycle[w-1] != p.ce * p.k_steps()) begin
+        if (p != previous && (p.words > 8 || previous.words > 8)) begin
+          bubbles += out_cycle[w] - out_cycle[w-1] - p.ce * p.k_steps();
+        end else begin
+          gaps++;
+          `BZ_CHECK(0, $sformatf(
+                    "chain word %0d of pass %0d came %0d cycles after the last, expected %0d",
+                    w,
+                    expected_pass[w],
+                    out_cycle[w] - out_cycle[w-1],
+                    p.ce * p.k_steps()
+                    ))
+        end
+      end
+    end
+    words = 0;
+    foreach (list[i]) begin
+      int first;
+      int last;
+      first = out_cycle[words];
+      last  = out_cycle[words+list[i].chain_words()-1];
+      `BZ_CHECK(last - first + list[i].ce * list[i].k_steps() == list[i].f * list[i].pixel_cycles(),
+                $sformatf(
+                "fc pass %0d took %0d cycles for %0d positions of T = %0d",
+                i,
+                last - first + list[i].ce * list[i].k_steps(),
+                list[i].f,
+                list[i].pixel_cycles()
+                ))
+      words += list[i].chain_words();
+    end
+    $display(
+        "fc rate at row %0d: %0d chain words, %0d off-rate gaps, %0d cycles at changes to or from blocks above 256 bytes",
+        row, out_cycle.size(), gaps, bubbles);
+  endtask
+
   // Shapes that the interface's scratchpad rule admits although a half can
   // straddle two positions (ce of 3, 5 or 7 with S ce above 13). Each list
   // must finish like any other.
@@ -622,6 +702,7 @@ module tb_bz_pe;
       "interrupt": run_interrupted(count);
       "straddle": run_straddle();
       "shapes": run_shapes();
+      "fc": run_fc();
       "rate": begin
         run_rate();
         rst_n = 1'b0;

@@ -7,6 +7,11 @@ $(eval $(call BZ_VL_TEST,pe_random_row,tb_bz_pe,dv/pe/pe_tb.f,+mode=random +pass
 $(eval $(call BZ_VL_TEST,pe_shapes_head,tb_bz_pe,dv/pe/pe_tb.f,+mode=shapes +row=0 +seed=5,))
 $(eval $(call BZ_VL_TEST,pe_shapes_row,tb_bz_pe,dv/pe/pe_tb.f,+mode=shapes +row=9 +seed=6,))
 
+# Fully connected passes, S = 1 with ce up to 8, every p4, INT8 and 4-bit
+# weights, then T = p4 ce K cycles per position with every input present
+$(eval $(call BZ_VL_TEST,pe_fc_head,tb_bz_pe,dv/pe/pe_tb.f,+mode=fc +row=0 +seed=11,))
+$(eval $(call BZ_VL_TEST,pe_fc_row,tb_bz_pe,dv/pe/pe_tb.f,+mode=fc +row=6 +seed=12,))
+
 # Flush and reset in mid-traffic, alternating
 $(eval $(call BZ_VL_TEST,pe_interrupt,tb_bz_pe,dv/pe/pe_tb.f,+mode=interrupt +passes=40 +row=3 +seed=4,))
 
