@@ -17,34 +17,42 @@ Structure
    * - ``bz_feed``
      - wiring of the two streams, ``o_idle``
    * - ``bz_feed_filter``
-     - command queue and word sequence of the filter stream
+     - command register and word sequence of the filter stream
    * - ``bz_feed_ifmap``
-     - command queue, interval offsets and word sequence of the ifmap stream
+     - command register, interval offsets and word sequence of the ifmap stream
    * - ``bz_feed_pipe``
-     - read-latency delay line, output queue and credits, shared by both streams
+     - order queue, return queue, gather and block registers, output queue and
+       credits, one instance per stream
 
 A generator issues one item per cycle. An item is a configuration word, a
-marker, a zero word or a GLB read. Every item enters a delay line of exactly
-``GLB_RD_LATENCY`` stages, whether it reads or not, so immediate words stay in
-order with the reads around them and no reorder buffer is needed. At the end of
-the delay line the read data or the immediate word is pushed into an output
-queue that drives the NoC port. The queue has 8 entries on the filter stream
-and 12 on the ifmap stream.
+marker, a zero word or a GLB read. The configuration words and the marker of
+a pass are pushed straight into the output queue when they issue. Every other
+item enters an order queue of 8 entries, in issue order, and leaves it at the
+head: a read together with its GLB data, any other item at once. The GLB
+returns the reads of one port in order, one per cycle at most, but after a
+delay that depends on the bank traffic. A return that finds its read at the
+head is used in the same cycle. One that arrives while a zero word or marker
+still waits ahead of its read goes into a return queue, which never holds
+more returns than the order queue holds reads. The output queue drives the
+NoC port and has 16 entries on both streams.
 
-The GLB returns data with no backpressure, so we reserve a queue entry when an
-item is issued. The credit counter holds the number of entries reserved
-between issue and pop, and an item is issued only while enough are free. An
-item holds its credit for five cycles with an always-ready NoC, so eight
-entries sustain one word per cycle and leave room for short NoC stalls. In
-block order (below) the first read of a block holds its credit until the
-block's last read returns, up to ``ce + 4`` cycles, which is why the ifmap
-queue has 12 entries.
+We reserve an output queue entry when an item is issued, because the GLB
+data cannot be held back. The credit counter holds the number of entries
+reserved between issue and pop, and an item is issued only while enough are
+free and the order queue has room. The header of a pass issues only while the
+order queue and the drain of block order (below) are empty, so the three
+sources of the output queue never push in the same cycle. This costs one GLB
+read latency at every pass change, which the header words and the
+interval-offset setup of the next pass overlap in part.
 
-Each generator reads its command directly from a two-entry register slice
-(``bz_skid``), whose head sits in a fixed register, so no read multiplexer lies
-between the command and the sequence logic. The head is popped by the last
-item of the pass, so the next command's first configuration word issues in the
-following cycle and passes run back to back.
+The output queue and the return queue are ``bz_fifo_rf`` instances, which
+keep their entries in ``fakeregfile_64x64`` macros behind ``bz_ram_rf_64x64``
+and only their two output entries in flops.
+
+Each generator holds one command in a register, so no read multiplexer lies
+between the command and the sequence logic. The register is emptied by the
+last item of the pass and takes the next command in the following cycle,
+while the header still waits for the return path.
 
 Filter stream
 -------------
@@ -54,9 +62,24 @@ low bits, a ``NOC_MARK`` word, then the weight words. The loops are word ``k``
 outermost, then block ``b`` from 0 to ``blocks - 1``, then array row ``i``, so
 consecutive words go to different rows. Word ``(k, b, i)`` is read at ``addr +
 b * block_stride + i * words + k`` and tagged ``row_tag = i``, ``col_tag =
-mb_lo + b``. We keep the base of the current block and the read address in
-registers. The address steps by ``words`` per row, a new block adds
-``block_stride`` to the block base, and a new word restarts from ``addr + k``.
+mb_lo + b``. We keep three addresses in registers: word ``k`` of row 0 and
+block 0, word ``k`` of row 0 in the current block, and the read address. The
+read address steps by ``words`` per row, a new block adds ``block_stride`` to
+the block address, and a new word adds one to the first of them, so every
+step is a single add.
+
+Streamed weights (``ring`` set) live in a ring of ``ring_slots`` banks at
+``ring_base``, and every address is taken modulo the ring. The sequencer
+gives ``addr`` inside the ring and ``block_stride = rows words``. A step is at
+most 256 words while the ring holds at least 768, so when a sum reaches the
+ring end one subtraction of the ring size brings it back. Without ``ring``
+addresses wrap at the top of the buffer as before.
+
+``o_filter_pass_read`` pulses for one cycle in the cycle after the GLB takes
+the last read of a command, one pulse per command and in command order. The
+sequencer frees the slots of a streamed pass on it and ignores it for
+resident weights. Reads of one port are served in order, so a DMA write that
+the sequencer lets into a freed slot cannot overtake the read.
 
 Ifmap stream
 ------------
@@ -125,8 +148,10 @@ drain of one row is always empty before the next row completes.
 
 Each stored word is read once per row of the pass, and the stream sustains
 one bus word per issue slot. The block reserves its queue entries with its
-last read, and the first item of the next pass that pushes on arrival waits
-until the drain is empty, which costs at most ``ce - 1`` cycles per pass.
+reads. An item that pushes on its own waits at the head of the order queue
+while the drain still pushes, and the header of the next pass waits until
+the drain is empty. Rows of a block are ``ce`` items apart at the head, so
+the drain never meets the next block's last read.
 
 Block order changes what the array sees. A PE now takes all ``8 ce`` entries
 of a block before the PE below it in the same column gets any of them, where
@@ -168,31 +193,68 @@ words and ``pitch`` stored words per row:
 
    * - Pass
      - GLB reads per row
-   * - ``ce = 1``, depthwise, fully connected
+   * - ``ce = 1``, depthwise
      - ``min(words, pitch)``
+   * - fully connected
+     - ``npos``
    * - woven, block order
      - ``ce min(ceil(npos / 8), pitch)``
    * - woven, word order
      - ``ce min(words, ce pitch)``
 
-With ``interleaved = 1`` (fully connected) the stored row is already in bus
-order and is read one word per word. Because ``ce`` is a power of two, the
-positions of a bus word never straddle two stored words of a group. An
-assertion flags any other ``ce`` in a convolution pass.
+Because ``ce`` is a power of two, the positions of a bus word never straddle
+two stored words of a group. An assertion flags any other ``ce``.
+
+Fully connected rows
+~~~~~~~~~~~~~~~~~~~~
+
+With ``interleaved = 1`` the tile buffer holds positions, ``[tile_w][pitch]``
+with ``pitch = ipitch_fc``, and ``g_lo`` to ``g_hi`` are the pairs of the
+pass's rows. Row ``g`` gets ``ce`` entries of every one of the ``npos``
+positions of the tile, so bus word ``k`` holds positions ``k 8 / ce`` to ``k 8
+/ ce + 8 / ce - 1`` and the last word is padded with zero entries. The loops
+are:
+
+* bus word ``k`` from 0 to ``words - 1``, outermost;
+* pair ``g`` from ``g_lo`` to ``g_hi``;
+* position slot ``j`` of the word, up to ``8 / ce`` reads, stopping at the
+  last position of the tile.
+
+Read ``(k, g, j)`` goes to word ``base + n pitch + (g ce) / 8`` for position
+``n = k 8 / ce + j``, and its entries from ``(g ce) mod 8`` onwards belong to
+the pair. Since ``ce`` divides 8 and the pair's entries start on a multiple
+of ``ce``, they never straddle two stored words. The return path puts read
+``j`` into entries ``j ce`` to ``j ce + ce - 1`` of a gather register and
+pushes the word with the last read. The first read of a word clears the
+other entries, which pads the last word. Data words carry ``row_tag = g`` and
+zero column tags.
+
+The address is again built from registers stepped by adders: the position
+offset ``n pitch`` steps by ``pitch`` per read and restarts from the first
+position of the word for the next pair, the pair base steps by one word when
+the pair's first entry ``(g ce) mod 8`` wraps past 8, and a new bus word adds
+``pitch 8 / ce`` to the word's position offset. ``(g_lo ce) / 8`` and
+``(g_lo ce) mod 8`` are shifts, registered while the configuration words go
+out.
+
+A pass reads exactly ``npos`` words per row. With ``ce = 8`` every read is a
+bus word and the stream runs at one word per cycle, and with smaller ``ce``
+at one word per ``8 / ce`` cycles.
 
 Flush and reset
 ---------------
 
 ``i_flush`` acts as a synchronous clear of both streams. It empties the command
-queues, the delay lines, the output queues and the credits in one cycle, and
-both command ports show ready low while it is high and while ``rst_n`` is low.
-The slices raise ready one cycle after reset or flush ends, so a command
-offered in the first cycle after reset is taken in the second.
-GLB data of reads issued before the flush still arrives and is ignored. A GLB
-request that was waiting for a grant is withdrawn by the flush, so ``bz_glb``
-must tolerate a request that drops without a handshake in that case. ``o_idle``
-is high when both command queues are empty and no item is in the delay lines
-or output queues.
+registers, the order, return and output queues and the credits in one cycle,
+and both command ports show ready low while it is high and while ``rst_n`` is
+low. A command offered in the first cycle after reset or flush is taken in
+that cycle. GLB data of reads issued before the flush, including a read
+accepted in the flush cycle, still arrives. Each stream counts the reads
+that have not returned, turns that count into a count of stale returns at
+the flush and drops that many returns. A GLB request that was waiting for a
+grant is withdrawn by the flush, so ``bz_glb`` must tolerate a request that
+drops without a handshake in that case. ``o_idle`` is high when both command
+registers are empty and no item is in the order or output queues.
 
 Size and timing
 ---------------
@@ -213,15 +275,20 @@ Verification
 ------------
 
 ``tb_bz_feed`` drives random filter and ifmap commands into the unit, with a
-behavioural GLB that holds random data, returns reads after exactly three
-cycles and refuses a port on random cycles, never more than eight in a row.
-The testbench builds the expected word sequence of every command on its own
-from the command fields, including tags, zero words, woven entries and the
-choice between block and word order, and compares every word taken by a
-randomly stalling sink. It also counts the reads on the ifmap port and
-compares them, after each phase, with the read table above. Woven commands
-draw ``p4`` from 1 to 4 and ``S`` within the scratchpad rules, so both orders
-occur.
+behavioural GLB that holds random data and refuses a port on random cycles,
+never more than eight in a row. It returns the reads of each port in order,
+each 3 to 7 cycles after its handshake (exactly 3 in the rate phases), so
+returns come in bursts and behind waiting zero words. The testbench builds
+the expected word sequence of every command on its own from the command
+fields, including tags, zero words, woven entries, the choice between block
+and word order, fully connected rows and ring addresses, and compares every
+word taken by a randomly stalling sink. It also counts the reads on the ifmap
+port and compares them, after each phase, with the read table above, and it
+requires ``o_filter_pass_read`` exactly in the cycle after the last filter
+read of every command and in no other cycle. Woven commands draw ``p4`` from
+1 to 4 and ``S`` within the scratchpad rules, so both orders occur. A third
+of the filter commands use a ring of 3 to 8 banks, some ending at the top of
+the buffer, with start addresses close to the ring end.
 
 .. list-table::
    :header-rows: 1
@@ -232,16 +299,22 @@ occur.
    * - ``feed_random``
      - 1
      - 400 random pass pairs, flush in traffic, reset in traffic with a
-       command in the first cycle after reset, rate check
+       command in the first cycle after reset, rate check, fully connected
+       rate check
    * - ``feed_random_s7``
      - 7
      - the same sequence on another seed
 
 The rate check queues 40 pass pairs with an always-ready GLB and sink. It
-requires the filter stream to deliver one word per cycle from its first word
-to its last, and the ifmap stream one word per issue slot, where a woven word
-in word order takes ``ce`` slots, a row of a block takes ``ce`` slots, and a
-pass in block order adds the drain of its last block.
+requires the filter stream to deliver one word per issue slot, and the ifmap
+stream one word per issue slot, where a woven word in word order takes ``ce``
+slots, a row of a block takes ``ce`` slots, a fully connected word takes one
+slot per position, and a pass in block order adds the drain of its last
+block. Every pass adds ``GLB_RD_LATENCY`` slots for the header's wait on the
+return path. The fully connected rate check then queues 40 ifmap commands
+with ``ce = 8`` and up to 16 rows, where every bus word is one read. Its
+figures include the five header words and the three-cycle header wait of
+each pass, so the data words leave at one per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -250,17 +323,22 @@ pass in block order adds the drain of its last block.
      - Result
      - Filter rate
      - Ifmap rate
+     - Fully connected ifmap rate, ``ce = 8``
    * - ``feed_random``
      - pass
-     - 10,402 words in 10,402 cycles
-     - 2,918 words in 3,075 cycles, 3,075 issue slots
+     - 9,583 words in 9,703 cycles, 9,703 issue slots
+     - 2,542 words in 3,658 cycles, 3,676 issue slots
+     - 6,631 words in 6,751 cycles, 6,751 issue slots
    * - ``feed_random_s7``
      - pass
-     - 6,406 words in 6,406 cycles
-     - 3,517 words in 5,895 cycles, 5,895 issue slots
+     - 12,760 words in 12,880 cycles, 12,880 issue slots
+     - 1,975 words in 3,239 cycles, 3,271 issue slots
+     - 4,955 words in 5,075 cycles, 5,075 issue slots
 
 Each test also fails if one of its corner cases is never reached: several
 blocks in a filter pass, woven words in word order, words sent in block
-order, a block shorter than ``ce`` words, fully connected and depthwise rows,
-padding rows, words past the stored row and empty intervals. Run a test with
-``make test-<name>``.
+order, a block shorter than ``ce`` words, fully connected words, fully
+connected words with fewer positions than the bus word holds, pairs that
+start inside a stored word, ring addresses that wrap, pass-read pulses,
+depthwise rows, padding rows, words past the stored row and empty intervals.
+Run a test with ``make test-<name>``.

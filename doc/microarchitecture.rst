@@ -347,6 +347,9 @@ packed, index 0 lowest.
    * - ``o_ifmap_valid``, ``i_ifmap_ready``, ``o_ifmap``
      - 
      - ``bz_ifmap_word_t``
+   * - ``o_filter_pass_read``
+     - out
+     - pulse in the cycle after the GLB takes the last read of a filter command
    * - ``i_flush``, ``o_idle``
      - 
      - 
