@@ -5,6 +5,7 @@ module bz_feed_pipe
     parameter int META_W = 16,
     parameter int DEPTH = 16,
     parameter int ORDER_DEPTH = 8,
+    parameter bit RETURN_QUEUE = 1'b1,  // items without a read can wait ahead of a read
     localparam int WORD_W = META_W + GLB_WORD_W,
     localparam int CREDIT_W = $clog2(DEPTH + 1)
 ) (
@@ -108,22 +109,22 @@ module bz_feed_pipe
   // Reads issued before a flush still return, so their data is dropped by
   // count. A return that finds its read at the head is used at once, and
   // one that arrives behind items still waiting is kept in the return queue.
-  // At most ORDER_DEPTH reads are queued, so the return queue never fills.
-  logic      [             FLIGHT_W-1:0] pending_r;  // reads since the last flush, not returned
-  logic      [             FLIGHT_W-1:0] stale_r;  // reads from before the last flush, not returned
-  logic                                  fresh;
-  logic                                  issued_read;
-  logic                                  return_valid;
-  glb_word_t                             return_data;
-  logic                                  return_push;
-  logic                                  return_pop;
-  logic                                  return_ready;
-  logic      [$clog2(ORDER_DEPTH+1)-1:0] return_count;
-  logic                                  data_valid;
-  glb_word_t                             data;
-  logic                                  head_push;
-  logic                                  drain_push;
-  logic                                  tail_valid;
+  // At most ORDER_DEPTH reads are queued, so the return queue never fills. A
+  // stream whose queued items are all reads needs no return queue.
+  logic      [FLIGHT_W-1:0] pending_r;  // reads since the last flush, not returned
+  logic      [FLIGHT_W-1:0] stale_r;  // reads from before the last flush, not returned
+  logic                     fresh;
+  logic                     issued_read;
+  logic                     return_valid;
+  glb_word_t                return_data;
+  logic                     return_push;
+  logic                     return_pop;
+  logic                     return_ready;
+  logic                     data_valid;
+  glb_word_t                data;
+  logic                     head_push;
+  logic                     drain_push;
+  logic                     tail_valid;
 
   assign fresh = i_rvalid && stale_r == '0;
   assign issued_read = i_issue && i_read;
@@ -145,20 +146,28 @@ module bz_feed_pipe
   assign data = return_valid ? return_data : i_rdata;
   assign return_push = fresh && !(return_pop && !return_valid);
 
-  bz_fifo_rf #(
-      .WIDTH(GLB_WORD_W),
-      .DEPTH(ORDER_DEPTH)
-  ) u_return (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(return_push),
-      .o_ready(return_ready),
-      .i_data (i_rdata),
-      .o_valid(return_valid),
-      .i_ready(return_pop && return_valid),
-      .o_data (return_data),
-      .o_count(return_count)
-  );
+  if (RETURN_QUEUE) begin : gen_return_queue
+    logic [ORDER_COUNT_W-1:0] return_count;
+
+    bz_fifo_rf #(
+        .WIDTH(GLB_WORD_W),
+        .DEPTH(ORDER_DEPTH)
+    ) u_return (
+        .clk    (clk),
+        .rst_n  (clear_n),
+        .i_valid(return_push),
+        .o_ready(return_ready),
+        .i_data (i_rdata),
+        .o_valid(return_valid),
+        .i_ready(return_pop && return_valid),
+        .o_data (return_data),
+        .o_count(return_count)
+    );
+  end else begin : gen_no_return_queue
+    assign return_ready = 1'b0;
+    assign return_valid = 1'b0;
+    assign return_data  = '0;
+  end
 
   // HEAD
   // An item that pushes on its own waits while the drain of a block still
@@ -383,8 +392,13 @@ module bz_feed_pipe
   a_return_has_room :
   assert property (@(posedge clk) disable iff (!clear_n) return_push |-> return_ready);
 
-  a_return_bound :
-  assert property (@(posedge clk) disable iff (!clear_n) return_count <= order_count);
+  a_queued_items_read :
+  assert property (@(posedge clk) disable iff (!clear_n) order_push && !RETURN_QUEUE |-> i_read);
+
+  if (RETURN_QUEUE) begin : gen_return_check
+    a_return_bound :
+    assert property (@(posedge clk) disable iff (!clear_n) gen_return_queue.return_count <= order_count);
+  end
 
   a_return_expected :
   assert property (@(posedge clk) disable iff (!rst_n) i_rvalid |-> pending_r + stale_r != '0);
