@@ -64,7 +64,8 @@ module bz_feed_pipe
   assign clear_n = rst_n && !i_flush;
 
   // ORDER QUEUE
-  // Every item that is not pushed at issue waits here in issue order. Reads
+  // Every item that is not pushed at issue waits here in issue order, in one
+  // register-file macro. Reads
   // leave with their GLB data, which returns in order but after a varying
   // delay, and items without a read leave as soon as they reach the head.
   stage_t                     order_in;
@@ -90,7 +91,7 @@ module bz_feed_pipe
       };
   assign order_push = i_issue && !i_direct;
 
-  bz_fifo #(
+  bz_fifo_rf #(
       .WIDTH($bits(stage_t)),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
