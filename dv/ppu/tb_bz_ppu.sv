@@ -199,14 +199,24 @@ module tb_bz_ppu #(
   endfunction
 
   // BEHAVIOURAL GLB
-  glb_word_t mem           [     GLB_WORDS];
+  glb_word_t mem                                                                 [GLB_WORDS];
   int        ready_percent;
   int        rd_low_run;
   int        wr_low_run;
   logic      rd_ready_draw;
   logic      wr_ready_draw;
-  logic      rd_pipe_valid [GLB_RD_LATENCY];
-  glb_addr_t rd_pipe_addr  [GLB_RD_LATENCY];
+  int        rd_extra_max;  // read latency beyond GLB_RD_LATENCY, drawn per read
+  int        glb_cycle;
+  int        last_due;
+
+  // Reads return in order, each GLB_RD_LATENCY to GLB_RD_LATENCY +
+  // rd_extra_max edges after its handshake, with the data of that edge.
+  typedef struct {
+    glb_word_t data;
+    int        due;
+  } read_t;
+
+  read_t rd_pending[$];
 
   typedef struct {
     int        command;
@@ -235,10 +245,11 @@ module tb_bz_ppu #(
   initial begin
     forever begin
       @(posedge clk);
+      glb_cycle++;
       if (!rst_n) begin
-        for (int s = 0; s < GLB_RD_LATENCY; s++) begin
-          rd_pipe_valid[s] <= 1'b0;
-        end
+        rd_pending.delete();
+        glb_rd_rvalid <= 1'b0;
+        last_due = 0;
         glb_rd_ready <= 1'b0;
         glb_wr_ready <= 1'b0;
         rd_low_run = 0;
@@ -246,12 +257,20 @@ module tb_bz_ppu #(
       end else begin
         `BZ_CHECK(!glb_rd_valid || (!glb_rd_req.we && glb_rd_req.wdata == '0),
                   "write on the read port")
-        if (glb_rd_valid && glb_rd_ready) check_read(int'(glb_rd_req.addr));
-        rd_pipe_valid[0] <= glb_rd_valid && glb_rd_ready;
-        rd_pipe_addr[0]  <= glb_rd_req.addr;
-        for (int s = 1; s < GLB_RD_LATENCY; s++) begin
-          rd_pipe_valid[s] <= rd_pipe_valid[s-1];
-          rd_pipe_addr[s]  <= rd_pipe_addr[s-1];
+        if (glb_rd_valid && glb_rd_ready) begin
+          read_t item;
+          check_read(int'(glb_rd_req.addr));
+          item.data = mem[glb_rd_req.addr];
+          item.due  = glb_cycle + GLB_RD_LATENCY + $urandom_range(rd_extra_max);
+          if (item.due <= last_due) item.due = last_due + 1;
+          last_due = item.due;
+          rd_pending.push_back(item);
+        end
+        glb_rd_rvalid <= 1'b0;
+        if (rd_pending.size() != 0 && rd_pending[0].due == glb_cycle + 1) begin
+          glb_rd_rvalid <= 1'b1;
+          glb_rd_rdata  <= rd_pending[0].data;
+          void'(rd_pending.pop_front());
         end
 
         if (glb_wr_valid && glb_wr_ready) begin
@@ -344,8 +363,6 @@ module tb_bz_ppu #(
     end
   endfunction
 
-  assign glb_rd_rvalid = rd_pipe_valid[GLB_RD_LATENCY-1];
-  assign glb_rd_rdata  = mem[rd_pipe_addr[GLB_RD_LATENCY-1]];
 
   // STIMULUS VALUES
   function automatic logic [31:0] random_sum();
@@ -1136,6 +1153,9 @@ module tb_bz_ppu #(
     prime = 1'b0;
     tiles_left = 0;
     ready_percent = 75;
+    rd_extra_max = 2;
+    glb_cycle = 0;
+    last_due = 0;
     psum_gap_percent = 20;
     cmd_gap_percent = 30;
     rst_n = 1'b0;

@@ -63,7 +63,12 @@ module bz_ppu
   logic               load_done;
 
   assign o_cmd_ready = rst_n && (i_cmd.kind == PPU_POOL ? pool_ready : pass_ready);
-  assign pool_take   = i_cmd_valid && i_cmd.kind == PPU_POOL;
+
+  // Read data of each reader, routed in READ PORT below
+  logic param_return;
+  logic res_return;
+  logic pool_return;
+  assign pool_take = i_cmd_valid && i_cmd.kind == PPU_POOL;
 
   // PARAMETERS
   logic                                            col_write;
@@ -107,6 +112,7 @@ module bz_ppu
       .o_glb_valid   (param_rd_valid),
       .i_glb_ready   (param_rd_ready),
       .o_glb_addr    (param_rd_addr),
+      .i_return      (param_return),
       .i_glb_rdata   (i_glb_rd_rdata),
       .i_rd_valid    (accept),
       .i_rd_slot     (read_slot),
@@ -413,24 +419,25 @@ module bz_ppu
   end
 
   bz_ppu_finish u_finish (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .i_flush   (i_flush),
-      .i_valid   (word_valid),
-      .o_ready   (word_ready),
-      .i_word    (word),
-      .i_clamp_lo(clamp_lo),
-      .i_clamp_hi(clamp_hi),
-      .o_rd_valid(res_rd_valid),
-      .i_rd_ready(res_rd_ready),
-      .o_rd_addr (res_rd_addr),
-      .i_rd_rdata(i_glb_rd_rdata),
-      .o_wr_valid(elem_wr_valid),
-      .i_wr_ready(elem_wr_ready),
-      .o_wr_addr (elem_wr_addr),
-      .o_wr_data (elem_wr_data),
-      .o_done    (o_done),
-      .o_idle    (finish_idle)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_flush    (i_flush),
+      .i_valid    (word_valid),
+      .o_ready    (word_ready),
+      .i_word     (word),
+      .i_clamp_lo (clamp_lo),
+      .i_clamp_hi (clamp_hi),
+      .o_rd_valid (res_rd_valid),
+      .i_rd_ready (res_rd_ready),
+      .o_rd_addr  (res_rd_addr),
+      .i_rd_return(res_return),
+      .i_rd_rdata (i_glb_rd_rdata),
+      .o_wr_valid (elem_wr_valid),
+      .i_wr_ready (elem_wr_ready),
+      .o_wr_addr  (elem_wr_addr),
+      .o_wr_data  (elem_wr_data),
+      .o_done     (o_done),
+      .o_idle     (finish_idle)
   );
 
   // POOLING
@@ -457,6 +464,7 @@ module bz_ppu
       .o_rd_valid   (pool_rd_valid),
       .i_rd_ready   (pool_rd_ready),
       .o_rd_addr    (pool_rd_addr),
+      .i_rd_return  (pool_return),
       .i_rd_rdata   (i_glb_rd_rdata),
       .o_wr_valid   (pool_wr_valid),
       .i_wr_ready   (pool_wr_ready),
@@ -468,7 +476,7 @@ module bz_ppu
 
   // READ PORT
   // Parameter, residual and pooling reads share the port in round-robin
-  // order. Each reader tracks its own returns through the fixed latency.
+  // order. Each reader queues the tags of its own reads.
   localparam int READERS = 3;
 
   logic      [READERS-1:0] rd_request;
@@ -505,6 +513,61 @@ module bz_ppu
   assign res_rd_ready       = i_glb_rd_ready && rd_grant[1];
   assign pool_rd_ready      = i_glb_rd_ready && rd_grant[2];
 
+  // Reads return in request order, at least GLB_RD_LATENCY cycles after the
+  // handshake, so a queue of reader numbers routes the data. Reads still in
+  // flight at a flush return after it and are dropped by count.
+  localparam int RETURN_DEPTH = 8;
+  localparam int INFLIGHT_W = $clog2(RETURN_DEPTH + 1);
+
+  logic [INFLIGHT_W-1:0] inflight_r;
+  logic [INFLIGHT_W-1:0] inflight_nxt;
+  logic [INFLIGHT_W-1:0] drop_r;
+  logic                  rd_issue;
+  logic                  live_return;
+  logic                  reader_valid;
+  logic                  reader_ready;
+  logic [           1:0] return_reader;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INFLIGHT_W-1:0] reader_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_issue     = o_glb_rd_valid && i_glb_rd_ready;
+  assign inflight_nxt = inflight_r + INFLIGHT_W'(rd_issue) - INFLIGHT_W'(i_glb_rd_rvalid);
+  assign live_return  = i_glb_rd_rvalid && drop_r == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_r <= '0;
+      drop_r     <= '0;
+    end else begin
+      inflight_r <= inflight_nxt;
+      if (i_flush) begin
+        drop_r <= inflight_nxt;
+      end else if (i_glb_rd_rvalid && drop_r != '0) begin
+        drop_r <= drop_r - 1'b1;
+      end
+    end
+  end
+
+  bz_fifo #(
+      .WIDTH(2),
+      .DEPTH(RETURN_DEPTH)
+  ) u_returns (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(rd_issue),
+      .o_ready(reader_ready),
+      .i_data (rd_grant_idx),
+      .o_valid(reader_valid),
+      .i_ready(live_return),
+      .o_data (return_reader),
+      .o_count(reader_count)
+  );
+
+  assign param_return       = live_return && return_reader == 2'd0;
+  assign res_return         = live_return && return_reader == 2'd1;
+  assign pool_return        = live_return && return_reader == 2'd2;
+
   // WRITE PORT
   // Output words go first so that the column tails never wait for pooling.
   assign o_glb_wr_valid     = elem_wr_valid || pool_wr_valid;
@@ -539,21 +602,12 @@ module bz_ppu
         32'(s1_position[c] - emit_position) < FC_POSITIONS);
   end
 
-  logic [GLB_RD_LATENCY-1:0] reads_in_flight_r;
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      reads_in_flight_r <= '0;
-    end else begin
-      reads_in_flight_r <= {
-        reads_in_flight_r[GLB_RD_LATENCY-2:0], o_glb_rd_valid && i_glb_rd_ready
-      };
-    end
-  end
-
-  a_read_returns :
+  a_return_expected :
   assert property (@(posedge clk) disable iff (!clear_n)
-      reads_in_flight_r[GLB_RD_LATENCY-1] |-> i_glb_rd_rvalid);
+      i_glb_rd_rvalid |-> inflight_r != '0 && (drop_r != '0 || reader_valid));
+
+  a_return_room :
+  assert property (@(posedge clk) disable iff (!clear_n) rd_issue |-> reader_ready);
 
   a_read_grant_one :
   assert property (@(posedge clk) disable iff (!clear_n) $onehot0(rd_grant));

@@ -9,11 +9,12 @@ module bz_ppu_finish
     input  logic                    i_valid,
     output logic                    o_ready,
     input  bz_ppu_word_t            i_word,
-    input  logic         [1:0][7:0] i_clamp_lo,  // per command slot
+    input  logic         [1:0][7:0] i_clamp_lo,   // per command slot
     input  logic         [1:0][7:0] i_clamp_hi,
     output logic                    o_rd_valid,
     input  logic                    i_rd_ready,
     output glb_addr_t               o_rd_addr,
+    input  logic                    i_rd_return,  // read data of this stage
     input  glb_word_t               i_rd_rdata,
     output logic                    o_wr_valid,
     input  logic                    i_wr_ready,
@@ -23,7 +24,7 @@ module bz_ppu_finish
     output logic                    o_idle
 );
 
-  localparam int HOLD_DEPTH = GLB_RD_LATENCY + 1;
+  localparam int HOLD_DEPTH = 4;
   localparam int PTR_W = $clog2(HOLD_DEPTH);
   localparam int COUNT_W = $clog2(HOLD_DEPTH + 1);
   localparam int POS_W = $clog2(ENTRIES_PER_WORD);
@@ -35,28 +36,32 @@ module bz_ppu_finish
   assign clear_n = rst_n && !i_flush;
 
   // HOLD QUEUE
-  // A word waits here for its residual word. Each read carries the entry of
-  // its word through the fixed GLB latency.
-  bz_ppu_word_t                      hold_r                                 [    HOLD_DEPTH];
-  glb_word_t                         res_r                                  [    HOLD_DEPTH];
-  logic         [    HOLD_DEPTH-1:0] res_valid_r;
-  logic         [         PTR_W-1:0] write_ptr_r;
-  logic         [         PTR_W-1:0] read_ptr_r;
-  logic         [         PTR_W-1:0] tag_r                                  [GLB_RD_LATENCY];
-  logic         [       COUNT_W-1:0] count_r;
-  logic         [GLB_RD_LATENCY-1:0] pending_r;  // residual reads in flight
-  logic                              needs_read;
-  logic                              room;
-  logic                              take;
-  logic                              returned;
-  logic                              head_valid;
-  logic                              head_ready;
-  logic                              pop;
+  // A word waits here for its residual word. Reads return in order, so each
+  // read queues the entry of its word and its return takes the oldest.
+  bz_ppu_word_t                  hold_r                                 [HOLD_DEPTH];
+  glb_word_t                     res_r                                  [HOLD_DEPTH];
+  logic         [HOLD_DEPTH-1:0] res_valid_r;
+  logic         [     PTR_W-1:0] write_ptr_r;
+  logic         [     PTR_W-1:0] read_ptr_r;
+  logic         [     PTR_W-1:0] tag_r                                  [HOLD_DEPTH];
+  logic         [     PTR_W-1:0] tag_write_r;
+  logic         [     PTR_W-1:0] tag_read_r;
+  logic         [   COUNT_W-1:0] count_r;
+  logic         [   COUNT_W-1:0] pending_r;  // residual reads in flight
+  logic         [     PTR_W-1:0] return_tag;
+  logic                          issued;
+  logic                          needs_read;
+  logic                          room;
+  logic                          take;
+  logic                          returned;
+  logic                          head_valid;
+  logic                          head_ready;
+  logic                          pop;
   // The residual address of the head has been used when the word came in.
   /* verilator lint_off UNUSEDSIGNAL */
-  bz_ppu_word_t                      head;
+  bz_ppu_word_t                  head;
   /* verilator lint_on UNUSEDSIGNAL */
-  glb_word_t                         head_res;
+  glb_word_t                     head_res;
 
   assign needs_read = i_word.write && i_word.residual;
   assign room       = count_r < COUNT_W'(HOLD_DEPTH);
@@ -64,7 +69,9 @@ module bz_ppu_finish
   assign o_rd_addr  = i_word.res_addr;
   assign take       = i_valid && room && (!needs_read || i_rd_ready);
   assign o_ready    = room && (!needs_read || i_rd_ready);
-  assign returned   = pending_r[GLB_RD_LATENCY-1];
+  assign issued     = o_rd_valid && i_rd_ready;
+  assign returned   = i_rd_return;
+  assign return_tag = tag_r[tag_read_r];
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
@@ -72,16 +79,20 @@ module bz_ppu_finish
       read_ptr_r  <= '0;
       count_r     <= '0;
       pending_r   <= '0;
+      tag_write_r <= '0;
+      tag_read_r  <= '0;
       res_valid_r <= '0;
     end else begin
       write_ptr_r <= write_ptr_r + PTR_W'(take);
       read_ptr_r  <= read_ptr_r + PTR_W'(pop);
       count_r     <= count_r + COUNT_W'(take) - COUNT_W'(pop);
-      pending_r   <= {pending_r[GLB_RD_LATENCY-2:0], o_rd_valid && i_rd_ready};
+      pending_r   <= pending_r + COUNT_W'(issued) - COUNT_W'(returned);
+      tag_write_r <= tag_write_r + PTR_W'(issued);
+      tag_read_r  <= tag_read_r + PTR_W'(returned);
       for (int h = 0; h < HOLD_DEPTH; h++) begin
         if (take && write_ptr_r == PTR_W'(h)) begin
           res_valid_r[h] <= !needs_read;
-        end else if (returned && tag_r[GLB_RD_LATENCY-1] == PTR_W'(h)) begin
+        end else if (returned && return_tag == PTR_W'(h)) begin
           res_valid_r[h] <= 1'b1;
         end
       end
@@ -89,22 +100,22 @@ module bz_ppu_finish
   end
 
   always_ff @(posedge clk) begin
-    tag_r[0] <= write_ptr_r;
-    for (int s = 1; s < GLB_RD_LATENCY; s++) begin
-      tag_r[s] <= tag_r[s-1];
+    if (issued) begin
+      tag_r[tag_write_r] <= write_ptr_r;
     end
     if (take) begin
       hold_r[write_ptr_r] <= i_word;
     end
     if (returned) begin
-      res_r[tag_r[GLB_RD_LATENCY-1]] <= i_rd_rdata;
+      res_r[return_tag] <= i_rd_rdata;
     end
   end
 
-  // The head can take its residual word in the cycle it returns.
+  // The head can take its residual word in the cycle it returns. Every read
+  // holds an entry, so the queue limits the reads in flight to four.
   assign head = hold_r[read_ptr_r];
   assign head_valid = count_r != '0;
-  assign head_ready = res_valid_r[read_ptr_r] || (returned && tag_r[GLB_RD_LATENCY-1] == read_ptr_r);
+  assign head_ready = res_valid_r[read_ptr_r] || (returned && return_tag == read_ptr_r);
   assign head_res = res_valid_r[read_ptr_r] ? res_r[read_ptr_r] : i_rd_rdata;
 
   // RESIDUAL STAGE
@@ -237,7 +248,7 @@ module bz_ppu_finish
 `ifndef SYNTHESIS
   a_return_has_word :
   assert property (@(posedge clk) disable iff (!clear_n)
-      returned |-> count_r != '0 && !res_valid_r[tag_r[GLB_RD_LATENCY-1]]);
+      returned |-> pending_r != '0 && count_r != '0 && !res_valid_r[return_tag]);
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!clear_n)

@@ -10,32 +10,33 @@ module bz_ppu_param
     localparam int Q_W = $clog2(MAX_P4),
     localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               i_flush,
-    input  logic                                               i_load_valid,
-    input  logic                                               i_load_slot,
-    input  bz_ppu_pass_t                                       i_load,
-    output logic                                               o_load_done,
-    output logic                                               o_col_valid,
-    output logic                                               o_col_slot,
-    output logic         [  COL_W-1:0]                         o_col_index,
-    output glb_addr_t                                          o_col_addr,
-    output glb_addr_t                                          o_col_res_addr,
-    output logic         [GROUP_W-1:0]                         o_col_group,
-    output logic         [   P4_W-1:0]                         o_col_groups,
-    output logic                                               o_glb_valid,
-    input  logic                                               i_glb_ready,
-    output glb_addr_t                                          o_glb_addr,
-    input  glb_word_t                                          i_glb_rdata,
-    input  logic                                               i_rd_valid,
-    input  logic                                               i_rd_slot,
-    input  logic         [  COL_W-1:0]                         i_rd_col,
-    input  logic         [        1:0][  Q_W-1:0]              i_rd_group,
-    output logic         [        1:0][LANES-1:0][ PSUM_W-1:0] o_bias,
-    output logic         [        1:0][LANES-1:0][ MULT_W-1:0] o_mult,
-    output logic         [        1:0][LANES-1:0][SHIFT_W-1:0] o_shift,
-    output logic                                               o_idle
+    input logic clk,
+    input logic rst_n,
+    input logic i_flush,
+    input logic i_load_valid,
+    input logic i_load_slot,
+    input bz_ppu_pass_t i_load,
+    output logic o_load_done,
+    output logic o_col_valid,
+    output logic o_col_slot,
+    output logic [COL_W-1:0] o_col_index,
+    output glb_addr_t o_col_addr,
+    output glb_addr_t o_col_res_addr,
+    output logic [GROUP_W-1:0] o_col_group,
+    output logic [P4_W-1:0] o_col_groups,
+    output logic o_glb_valid,
+    input logic i_glb_ready,
+    output glb_addr_t o_glb_addr,
+    input logic i_return,  // read data of this loader
+    input glb_word_t i_glb_rdata,
+    input logic i_rd_valid,
+    input logic i_rd_slot,
+    input logic [COL_W-1:0] i_rd_col,
+    input logic [1:0][Q_W-1:0] i_rd_group,
+    output logic [1:0][LANES-1:0][PSUM_W-1:0] o_bias,
+    output logic [1:0][LANES-1:0][MULT_W-1:0] o_mult,
+    output logic [1:0][LANES-1:0][SHIFT_W-1:0] o_shift,
+    output logic o_idle
 );
 
   localparam int RECORD_W = 64;
@@ -191,25 +192,37 @@ module bz_ppu_param
   assign o_glb_addr     = param_addr_r;
 
   // RETURN TAGS
-  logic [GLB_RD_LATENCY-1:0] tag_valid_r;
-  tag_t                      tag_r       [GLB_RD_LATENCY];
+  // Reads return in order after a latency that the GLB does not fix, so
+  // each read leaves its tag in a queue that its return pops.
+  localparam int TAG_DEPTH = 8;
 
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      tag_valid_r <= '0;
-    end else begin
-      tag_valid_r <= {tag_valid_r[GLB_RD_LATENCY-2:0], issue};
-    end
-  end
+  logic tag_ready;
+  logic tag_valid;
+  tag_t issued;
+  tag_t arriving;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(TAG_DEPTH+1)-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
-    tag_r[0] <= '{slot: i_load_slot, col: col_r, group: q_r};
-    for (int s = 1; s < GLB_RD_LATENCY; s++) begin
-      tag_r[s] <= tag_r[s-1];
-    end
-  end
+  bz_fifo #(
+      .WIDTH($bits(tag_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_tags (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(issue),
+      .o_ready(tag_ready),
+      .i_data (issued),
+      .o_valid(tag_valid),
+      .i_ready(i_return),
+      .o_data (arriving),
+      .o_count(tag_count)
+  );
 
-  assign returns_pending = |tag_valid_r;
+  assign issued.slot     = i_load_slot;
+  assign issued.col      = col_r;
+  assign issued.group    = q_r;
+  assign returns_pending = tag_valid;
 
   // STORE
   // Entry (slot, column, group) holds the four channel records of one GLB
@@ -224,13 +237,11 @@ module bz_ppu_param
   localparam int SEL_W = (DEEP > 1) ? $clog2(DEEP) : 1;
   localparam int ADDR_W = SEL_W + RF_ADDR_W;  // macro select above the macro address
 
-  tag_t                                                   arriving;
   logic [ADDR_W-1:0]                                      write_addr;
   logic [       1:0][ADDR_W-1:0]                          read_addr;
   logic [       1:0][ SEL_W-1:0]                          read_sel_r;
   logic [       1:0][  DEEP-1:0][LANES-1:0][RECORD_W-1:0] record;
 
-  assign arriving   = tag_r[GLB_RD_LATENCY-1];
   assign write_addr = ADDR_W'({arriving.slot, arriving.col, arriving.group});
 
   // Macro enables are held low in reset, because the flops that drive them
@@ -242,7 +253,7 @@ module bz_ppu_param
       for (genvar l = 0; l < LANES; l++) begin : gen_lane
         bz_ram_rf_64x64 u_ram (
             .clk(clk),
-            .i_wen(rst_n && tag_valid_r[GLB_RD_LATENCY-1] && 32'(write_addr[ADDR_W-1:RF_ADDR_W]) == d),
+            .i_wen(rst_n && i_return && 32'(write_addr[ADDR_W-1:RF_ADDR_W]) == d),
             .i_waddr(write_addr[RF_ADDR_W-1:0]),
             .i_wdata(i_glb_rdata[l*RECORD_W+:RECORD_W]),
             .i_ren(rst_n && i_rd_valid && 32'(read_addr[c][ADDR_W-1:RF_ADDR_W]) == d),
@@ -281,6 +292,12 @@ module bz_ppu_param
   ) && $stable(
       i_load_slot
   ));
+
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!clear_n) issue |-> tag_ready);
+
+  a_return_has_tag :
+  assert property (@(posedge clk) disable iff (!clear_n) i_return |-> tag_valid);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!clear_n)

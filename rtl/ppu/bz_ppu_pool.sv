@@ -16,6 +16,7 @@ module bz_ppu_pool
     output logic               o_rd_valid,
     input  logic               i_rd_ready,
     output glb_addr_t          o_rd_addr,
+    input  logic               i_rd_return,    // read data of this engine
     input  glb_word_t          i_rd_rdata,
     output logic               o_wr_valid,
     input  logic               i_wr_ready,
@@ -106,11 +107,12 @@ module bz_ppu_pool
   // READ SEQUENCE
   // For every group, pooled row and word of the row, the window rows are
   // read one per cycle. Rows above or below the tile are padding and take
-  // a cycle without a read.
+  // a cycle without a read. Every window holds a row of the tile, so a read
+  // marks the first and last row read of its word.
   typedef struct packed {
     logic read;
-    logic first;  // first window row
-    logic last;   // last window row
+    logic first;  // first window row read
+    logic last;   // last window row read
   } step_t;
 
   logic                            issuing_r;
@@ -136,9 +138,9 @@ module bz_ppu_pool
   logic                            vpop;
 
   assign step.read    = row_r >= 0 && row_r < $signed({1'b0, cmd_r.src_rows});
-  assign step.first   = tap_r == '0;
-  assign step.last    = tap_r == cmd_r.window - 1'b1;
-  assign last_tap     = step.last;
+  assign step.first   = tap_r == '0 || row_r == '0;
+  assign last_tap     = tap_r == cmd_r.window - 1'b1;
+  assign step.last    = last_tap || row_r + 1'b1 == $signed({1'b0, cmd_r.src_rows});
   assign last_word    = word_r == src_words - 1'b1;
   assign last_out_row = out_row_r == cmd_r.dst_rows - 1'b1;
   assign last_group   = group_r == cmd_r.groups - 1'b1;
@@ -212,25 +214,34 @@ module bz_ppu_pool
     end
   end
 
-  // Steps without a read go through the same latency, so the window rows
-  // of a word reach the column stage in order.
-  logic  [GLB_RD_LATENCY-1:0] step_valid_r;
-  step_t                      step_r       [GLB_RD_LATENCY];
+  // Reads return in order after a latency that the GLB does not fix, so
+  // each read queues its step and its return takes the oldest.
+  localparam int STEP_DEPTH = 8;
 
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      step_valid_r <= '0;
-    end else begin
-      step_valid_r <= {step_valid_r[GLB_RD_LATENCY-2:0], step_go};
-    end
-  end
+  step_t arrived;
+  logic arrived_valid;
+  logic step_ready;
+  logic step_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(STEP_DEPTH+1)-1:0] step_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
-    step_r[0] <= step;
-    for (int s = 1; s < GLB_RD_LATENCY; s++) begin
-      step_r[s] <= step_r[s-1];
-    end
-  end
+  bz_fifo #(
+      .WIDTH($bits(step_t)),
+      .DEPTH(STEP_DEPTH)
+  ) u_steps (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(o_rd_valid && i_rd_ready),
+      .o_ready(step_ready),
+      .i_data (step),
+      .o_valid(step_valid),
+      .i_ready(i_rd_return),
+      .o_data (arrived),
+      .o_count(step_count)
+  );
+
+  assign arrived_valid = i_rd_return;
 
   // COLUMN STAGE
   // Max keeps the largest element of the window rows, average their sum.
@@ -240,25 +251,18 @@ module bz_ppu_pool
     logic [1:0]                       rows;
   } vword_t;
 
-  step_t                                   arrived;
-  logic                                    arrived_valid;
   logic        [ELEMENTS-1:0][VALUE_W-1:0] column_r;
   logic        [         1:0]              rows_r;
   vword_t                                  column;
   logic signed [ VALUE_W-1:0]              element;
   logic signed [ VALUE_W-1:0]              previous;
 
-  assign arrived       = step_r[GLB_RD_LATENCY-1];
-  assign arrived_valid = step_valid_r[GLB_RD_LATENCY-1];
-
   always_comb begin
-    column.rows = (arrived.first ? 2'd0 : rows_r) + 2'(arrived.read);
+    column.rows = (arrived.first ? 2'd0 : rows_r) + 2'd1;
     for (int n = 0; n < ELEMENTS; n++) begin
       element  = VALUE_W'($signed(i_rd_rdata[n*8+:8]));
       previous = $signed(column_r[n]);
-      if (!arrived.read) begin
-        column.value[n] = arrived.first ? (cmd_r.avg ? '0 : -VALUE_W'(128)) : previous;
-      end else if (arrived.first) begin
+      if (arrived.first) begin
         column.value[n] = element;
       end else if (cmd_r.avg) begin
         column.value[n] = previous + element;
@@ -368,6 +372,12 @@ module bz_ppu_pool
   a_vfifo_room :
   assert property (@(posedge clk) disable iff (!clear_n)
       vpush |-> vfifo_count_r < 2'(VFIFO_DEPTH) || vpop);
+
+  a_step_room :
+  assert property (@(posedge clk) disable iff (!clear_n) o_rd_valid && i_rd_ready |-> step_ready);
+
+  a_return_has_step :
+  assert property (@(posedge clk) disable iff (!clear_n) i_rd_return |-> step_valid && arrived.read);
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!clear_n)
