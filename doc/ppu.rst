@@ -3,9 +3,11 @@ Post-processing unit
 
 ``bz_ppu`` takes the final sums of each horizontal pass from the psum-out
 engine, requantizes every element to INT8, adds the residual, clamps and
-writes whole output words to the GLB. When a layer pools, it also pools each
-finished output tile into the pooled part of the tile buffer, in a pipeline
-of its own that runs alongside the element path. The arithmetic is the one in
+writes whole output words to the GLB. A convolution word holds eight pixels
+of one output row and group, and an ``FC`` word holds eight groups of one
+position. When a layer pools, the PPU also pools each finished output tile
+into the pooled part of the tile buffer, in a pipeline of its own that runs
+alongside the element path. The arithmetic is the one in
 the "Arithmetic" section of ``interface.rst``, and the GLB layout of the
 output, residual and pooled tiles is in its "Global buffer" table.
 
@@ -18,8 +20,10 @@ Structure
    * - Module
      - Contents
    * - ``bz_ppu``
-     - command slots, column table, per-column sum counters, write credits,
-       eight element lanes and their sideband, read and write port sharing
+     - eight element lanes and their sideband, read and write port sharing
+   * - ``bz_ppu_intake``
+     - command slots, column table, psum register slice, per-column sum
+       counters, write credits, output and staging addresses
    * - ``bz_ppu_param``
      - column walk, parameter loader and the parameter store in
        ``fakeregfile_64x64`` macros
@@ -28,6 +32,8 @@ Structure
    * - ``bz_ppu_pack``
      - output word staging in masked ``fakeregfile_64x64`` macros and word
        assembly
+   * - ``bz_ppu_fc``
+     - ``FC`` position counters and the word emitter
    * - ``bz_ppu_queue``
      - write queue of 128 words in ``fakeregfile_64x64`` macros
    * - ``bz_ppu_finish``
@@ -39,14 +45,17 @@ Structure
 
 The element path is eight lanes wide, which is two chain words, so one psum
 word is taken per cycle. ``PPU_LANES`` must be at least eight. The pooling
-engine takes one GLB word (eight entries of four channels) per cycle.
-``ARRAY_COLS`` sizes the per-column state, and the reduced build sets it to 4.
+engine reads one GLB word (eight entries of four channels) per cycle and
+pools ``PPU_LANES`` elements per cycle, so a pooled word takes one cycle at
+full size and four in the reduced build. ``ARRAY_COLS`` sizes the per-column
+state, and the reduced build sets it to 4.
 
 Commands
 --------
 
 ``bz_ppu_cmd_t`` carries either a pass (``PPU_PASS``) or a pooled tile
-(``PPU_POOL``). Commands are taken in order. A pass goes into one of two
+(``PPU_POOL``). Commands are taken in order. ``o_cmd_ready`` depends only on
+flops, ``rst_n`` and the command kind. A pass goes into one of two
 slots, and a pooled tile goes to the pooling engine, which holds one waiting
 command besides the one it runs.
 
@@ -56,6 +65,11 @@ the next tile row, or row 0 of the next block after the last row of the tile:
 
 * next row: address plus ``row_pitch``,
 * next block: ``out_block`` plus ``p4 group_pitch``, group plus ``p4``.
+
+An ``FC`` pass sets ``fc`` and ``rows = 1``, so column ``j`` holds groups
+``group_first + j p4`` onwards. Its ``out_addr`` is the word of position 0
+that holds ``group_first``, and ``row_pitch`` is the number of words per
+position (``opitch_fc``). ``out_block`` and ``group_pitch`` are not used.
 
 The parameter loader walks the columns one per cycle in this way, with one
 adder per step. For every column it writes the output address, the residual
@@ -109,8 +123,10 @@ Element pipeline
      - staging write, read of a finished word
    * - pack + 1
      - word assembly, queue push
-   * - finish
-     - residual word, saturating add, clamp, channel and row-end zeros
+   * - residual
+     - residual word, saturating add
+   * - clamp
+     - clamp, channel and row-end zeros
 
 The rounding takes the floor of ``u / 2^shift`` from the arithmetic shift and
 adds one when the bit below the result is set and either a lower bit or the
@@ -175,6 +191,46 @@ finishing stage without a GLB request and pulses ``o_done``. Every column end
 that writes nothing reserves a queue entry for the marker, and the entry is
 returned a cycle later unless that psum word ended the pass.
 
+FC output words
+---------------
+
+Output word ``w`` of position ``n`` holds groups ``8 w`` to ``8 w + 7`` and is
+written at ``out_addr + n row_pitch + w - group_first / 8``. The legality
+check makes ``group_first`` a multiple of 8 or the pass the only one of the
+layer, so every word is complete within one pass. Groups at or above ``M4``
+are written as zero.
+
+FC words are staged per position in the same eight macros. We keep ``P``
+positions, 16 at full size and 64 with four columns (the macro depth divided
+by the words of one position). Position ``n`` uses bank ``n mod 2`` at
+address ``(n / 2 mod P / 2, w - group_first / 8)`` with no rotation, and
+group ``g`` is entry ``g mod 8``. The two chain words of a psum word are
+either adjacent groups of one position, so adjacent entries in different
+macros or in the two halves of one macro, or one group of two consecutive
+positions, which are in different banks.
+
+A column has finished position ``n`` when its chain word of group ``p4 - 1``
+reaches the staging. A counter per staged position counts these, and the
+position is complete when every column of the pass has finished it. Each
+column sends its positions in order, so positions complete in order, at most
+two per cycle. The emitter then reads the complete positions one word per
+cycle and queues each word while the write queue has room. The word that
+holds group ``M4 - 1`` gets the fill of that group, and its channel mask
+applies to that entry only (``zero_fill``).
+
+Columns of an ``FC`` pass run the same positions nearly in step, because
+every PE of an array row takes the same ifmap words. A column can still lead
+by a few positions through the chain staging of its PEs and the psum-out
+arbitration. The intake cannot refuse one column without blocking the
+others, so the lead is checked, not enforced: the intake stops taking sums
+while two complete positions wait for the emitter, and an assertion
+(``a_fc_lead_within_staging``) fails when a chain word is ``P`` or more
+positions ahead of the oldest position not yet emitted.
+
+A pass starts only after the ``FC`` pass before it has been emitted, so the
+staging never holds two passes. This costs the pipeline depth plus the words
+of the last position, at most 15 cycles, once per ``FC`` pass.
+
 Residual and clamp
 ------------------
 
@@ -183,10 +239,16 @@ The finishing stage takes the queue's words in order. A word of a pass with
 word waits in a four-entry hold queue for the data, which returns
 ``GLB_RD_LATENCY`` cycles after the read. Every read carries its hold entry
 through that latency. The head can take its data in the cycle it returns, so
-four entries keep one word per cycle going. The stage then adds the residual
-byte with saturation, clamps to ``[clamp_lo, clamp_hi]`` and zeroes the
-channels at or above ``m`` and the entries past the row end, and the result
-waits in a register for the write port.
+four entries keep one word per cycle going. The residual byte is added with
+saturation into a register, and the next stage clamps to ``[clamp_lo,
+clamp_hi]`` and zeroes the channels at or above ``m`` and the entries past
+the row end. The two stages keep the GLB read data apart from the clamp.
+With four hold entries a residual layer keeps one word per cycle only while
+reads return within four cycles, which is more than the element path
+produces. The
+result waits in a register for the write port, and ``o_done`` pulses in the
+cycle after the last word of a pass is written, so the GLB ready does not
+reach ``bz_seq`` through this unit.
 
 Pooling
 -------
@@ -198,7 +260,9 @@ tile in group, pooled row and word order.
 * Read sequence. For every group, pooled row ``i`` and word ``w`` of a
   convolution row, the window rows ``i stride - top_pad + t`` are read one
   per cycle. A row above the tile or at or past ``src_rows`` is padding and
-  takes its cycle without a read.
+  takes its cycle without a read. Every window holds a row of the tile, so
+  each read carries whether it is the first and the last row read of its
+  word, and padding rows leave nothing behind.
 * Column stage. The window rows of one word are combined per element, as the
   maximum or as a 10-bit sum, and the number of rows read is kept. The result
   goes into a two-entry queue, and reads are started only while it has room.
@@ -207,16 +271,29 @@ tile in group, pooled row and word order.
   output entry ``k`` is slot columns ``k stride - pad + 8`` onwards, and
   columns past ``f`` are left out. One output word of eight entries is made
   per cycle once its slots are full.
-* Average. The window sum ``s`` and count ``n`` (rows times columns) give
-  ``|s|`` times a reciprocal ``ceil(2^13 / n)``, shifted right by 13, which
-  is the exact floor quotient for every ``|s|`` up to 1,152. The remainder
-  decides the rounding, half to even, and the sign is restored.
+* Average. The window sum ``s`` and count ``n`` (rows times columns, 1, 2,
+  3, 4, 6 or 9) give the quotient of ``|s|`` by a shift and at most two
+  divisions by three, each a chain of 2-bit remainders over the 11 bits of
+  ``|s|``. The first step takes one stage and the second, needed for 9
+  only, the next one. The remainder decides the rounding, half to even, and
+  the sign is restored.
+* Lanes. The window and average stages handle ``PPU_LANES`` elements, so a
+  pooled word leaves in ``32 / PPU_LANES`` chunks and is collected in the
+  write register.
 * Write stage. The pooled word waits in a register for the write port.
 
 The element path has the write port first, so the column tails never wait
 for pooling. Parameter, residual and pooling reads share the read port in
-round-robin order. ``o_pool_done`` pulses when the last pooled word of a tile
-has been written.
+round-robin order.
+
+GLB reads return in request order, at least ``GLB_RD_LATENCY`` cycles after
+the handshake but not at a fixed time. A queue of reader numbers, pushed at
+each read handshake and popped by each return, routes the data, and every
+reader queues its own tags (parameter entry, hold entry, pooling step) the
+same way. Reads in flight at ``i_flush`` still return after it. A counter of
+reads in flight, cleared only by reset, gives the number of returns to drop
+after a flush. ``o_pool_done`` pulses in the cycle after the last pooled
+word of a tile has been written.
 
 GLB accesses
 ------------
@@ -231,6 +308,10 @@ The reference model predicts the ``GLB`` counter from this list.
    * - pass
      - for every column and group below ``M4``: one parameter read, ``ceil(f
        / 8)`` output writes, and with ``residual`` as many residual reads
+   * - ``FC`` pass
+     - for every column and group below ``M4``: one parameter read. For every
+       word ``w`` that holds a group of the pass below ``M4``: ``f`` output
+       writes, and with ``residual`` as many residual reads
    * - pooled tile
      - for every group, pooled row and window row inside ``0`` to
        ``src_rows - 1``: ``ceil(f / 8)`` reads, and ``groups dst_rows
@@ -239,9 +320,12 @@ The reference model predicts the ``GLB`` counter from this list.
 Flush and reset
 ---------------
 
-``i_flush`` clears the psum slice, slots, counters, pipeline valids, loader, queue,
-finishing stage and pooling engine in one cycle. ``o_cmd_ready`` and
-``o_psum_ready`` are low while it is high and while ``rst_n`` is low.
+``i_flush`` clears the psum slice, slots, counters, pipeline valids, loader,
+queue, ``FC`` counters, finishing stage and pooling engine in one cycle.
+``o_cmd_ready`` and ``o_psum_ready`` are low while ``rst_n`` is low. They do
+not depend on ``i_flush``, which would chain the flush through this unit
+into the readies of its neighbours, so a command or psum word offered in the
+cycle of ``i_flush`` can see its ready high and is dropped by both sides.
 The macros are not cleared, because every output word is built only from
 entries written for it. Reads issued before the flush return
 and are ignored. ``o_idle`` is high when no slot holds a pass, the loader
@@ -292,6 +376,12 @@ residual tile. One tile in ten has a pass whose groups all lie at or above
 ``M4``. Some pooled tiles are written straight into the buffer by the
 testbench, while nothing else is open, and pooled without passes before them.
 
+A quarter of the random tiles are ``FC`` width tiles: random ``p4``, either
+``cols`` with ``cols p4`` a multiple of 8 and ``M`` up to 160, or one pass
+that holds every block, 1 to 40 positions, and a residual on a third of them.
+Their columns interleave at random, each within 6 positions of the slowest
+open column, so columns lead each other as they do in the array.
+
 The testbench model is written from the arithmetic rules with 64-bit
 integers and explicit remainders, and it pools from its own copy of the
 expected tile bytes with a plain division, so no value comes from the
@@ -308,9 +398,10 @@ at random (at most eight in a row) unless stated:
 
 * 60 random tiles,
 * a sweep of every window, stride, padding and mode, six tiles each,
-* a flush in mid-traffic and 8 clean tiles,
-* a reset in mid-traffic with a command in the first cycle after reset, and
-  8 clean tiles,
+* a flush in mid-traffic, a command and its first psum word offered in the
+  first cycle after the flush, and 8 clean tiles,
+* a reset in mid-traffic, a command and its first psum word offered in the
+  first cycle after reset, and 8 clean tiles,
 * a rate check of six passes with every column in use, ``p4 = 4``, rows of 64
   to 72 pixels, every column ending its row in the same cycles, and no
   backpressure. It requires one psum word per cycle from the first accepted
@@ -322,7 +413,10 @@ channels, groups past ``M4``, a column cut by ``M4``, a pass with no real
 word, a job wrap within a pass, residual sums saturating both ways and in
 range, a padded first window, a window below the tile, a padded right
 column, average ties both ways, negative averages, a tile pooled after its
-passes, and each of the 16 pooling modes.
+passes, each of the 16 pooling modes, ``FC`` passes in both folding forms,
+an ``FC`` word cut by ``M4``, zeroed ``FC`` channels, an ``FC`` column three
+or more positions ahead, an ``FC`` residual and an ``FC`` tile after a
+convolution tile.
 
 .. list-table::
    :header-rows: 1
@@ -333,15 +427,15 @@ passes, and each of the 16 pooling modes.
      - Rate phase
    * - ``ppu_random``
      - 1
-     - 16 columns
-     - 12,864 psum words in 12,864 cycles
+     - 16 columns, 32 lanes
+     - 12,832 psum words in 12,832 cycles
    * - ``ppu_random_s5``
      - 5
-     - 16 columns
-     - 13,024 psum words in 13,024 cycles
+     - 16 columns, 32 lanes
+     - 12,800 psum words in 12,800 cycles
    * - ``ppu_small``
      - 3
-     - ``ARRAY_COLS = 4``
-     - 3,232 psum words in 3,232 cycles
+     - ``ARRAY_COLS = 4``, 8 lanes
+     - 3,312 psum words in 3,312 cycles
 
 Run a test with ``make test-<name>``.
