@@ -196,28 +196,53 @@ module bz_noc_psum_in
   assign glb_handshake   = o_glb_valid && i_glb_ready;
 
   // RETURN TAGS
-  // The GLB answers exactly GLB_RD_LATENCY cycles after the handshake. The
-  // tag line runs through a flush, and reads issued before it are discarded
-  // on return.
-  logic [GLB_RD_LATENCY-1:0]                   tag_valid_r;
-  logic [GLB_RD_LATENCY-1:0]                   tag_keep_r;
-  logic [GLB_RD_LATENCY-1:0]                   tag_pair_r;
-  logic [GLB_RD_LATENCY-1:0][COL_IDX_BITS-1:0] tag_col_r;
+  // Returns come back in request order, so the tags wait in a queue popped
+  // by i_glb_rvalid. The queue is cleared by a flush while reads issued
+  // before it can still return, and those are dropped by count.
+  localparam int INFLIGHT_W = $clog2(GLB_PORT_READS + 1);
+  localparam int TAG_W = COL_IDX_BITS + 1;
+
+  logic [  INFLIGHT_W-1:0] inflight_r;
+  logic [  INFLIGHT_W-1:0] inflight_nxt;
+  logic [  INFLIGHT_W-1:0] stale_r;
+  logic                    tag_room;
+  logic                    tag_valid;
+  logic                    tag_pair;
+  logic [COL_IDX_BITS-1:0] tag_col;
+  logic                    return_keep;
+  logic [  INFLIGHT_W-1:0] unused_tag_count;
+
+  assign inflight_nxt = inflight_r + INFLIGHT_W'(glb_handshake) - INFLIGHT_W'(i_glb_rvalid);
+  assign return_keep  = i_glb_rvalid && stale_r == '0 && !i_flush;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_valid_r <= '0;
-      tag_keep_r  <= '0;
+      inflight_r <= '0;
+      stale_r    <= '0;
     end else begin
-      tag_valid_r <= {tag_valid_r[GLB_RD_LATENCY-2:0], glb_handshake};
-      tag_keep_r  <= {tag_keep_r[GLB_RD_LATENCY-2:0], glb_handshake} & {GLB_RD_LATENCY{!i_flush}};
+      inflight_r <= inflight_nxt;
+      if (i_flush) begin
+        stale_r <= inflight_nxt;
+      end else if (i_glb_rvalid && stale_r != '0) begin
+        stale_r <= stale_r - 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    tag_pair_r <= {tag_pair_r[GLB_RD_LATENCY-2:0], req_pair};
-    tag_col_r  <= {tag_col_r[GLB_RD_LATENCY-2:0], req_col};
-  end
+  bz_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(GLB_PORT_READS)
+  ) u_tags (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(glb_handshake),
+      .o_ready(tag_room),
+      .i_data ({req_col, req_pair}),
+      .o_valid(tag_valid),
+      .i_ready(return_keep),
+      .o_data ({tag_col, tag_pair}),
+      .o_count(unused_tag_count)
+  );
 
   // COLUMN BUFFERS
   logic [ARRAY_COLS-1:0]             slot_push;
@@ -225,9 +250,6 @@ module bz_noc_psum_in
   logic [ARRAY_COLS-1:0]             slot_pop;
   logic [ARRAY_COLS-1:0]             half_r;
   logic [ARRAY_COLS-1:0][SLOT_W-1:0] slot_head;
-  logic                              return_keep;
-
-  assign return_keep = i_glb_rvalid && tag_keep_r[GLB_RD_LATENCY-1] && !i_flush;
 
   for (genvar col = 0; col < ARRAY_COLS; col++) begin : gen_col
     logic            head_pair;
@@ -235,7 +257,7 @@ module bz_noc_psum_in
     logic            col_handshake;
     logic      [1:0] unused_slot_count;
 
-    assign slot_push[col] = return_keep && tag_col_r[GLB_RD_LATENCY-1] == COL_IDX_BITS'(col);
+    assign slot_push[col] = return_keep && tag_col == COL_IDX_BITS'(col);
 
     bz_fifo #(
         .WIDTH(SLOT_W),
@@ -245,7 +267,7 @@ module bz_noc_psum_in
         .rst_n  (clear_n),
         .i_valid(slot_push[col]),
         .o_ready(slot_room[col]),
-        .i_data ({tag_pair_r[GLB_RD_LATENCY-1], i_glb_rdata}),
+        .i_data ({tag_pair, i_glb_rdata}),
         .o_valid(o_col_valid[col]),
         .i_ready(slot_pop[col]),
         .o_data (slot_head[col]),
@@ -295,9 +317,17 @@ module bz_noc_psum_in
       o_glb_req
   ));
 
-  a_return_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      i_glb_rvalid == tag_valid_r[GLB_RD_LATENCY-1]);
+  a_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) i_glb_rvalid |-> inflight_r != '0);
+
+  a_return_tagged :
+  assert property (@(posedge clk) disable iff (!clear_n) return_keep |-> tag_valid);
+
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!clear_n) glb_handshake |-> tag_room);
+
+  a_stale_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_r <= inflight_r);
 
   a_return_has_room :
   assert property (@(posedge clk) disable iff (!clear_n) (slot_push & ~slot_room) == '0);
