@@ -65,7 +65,7 @@ and new text with the new line number.
      - killed
    * - M07
      - ``rtl/dma/bz_dma_rd_data.sv``
-     - 194
+     - 218
      - ``if (take_piece) begin``
      - ``if (!(take_piece)) begin``
      - dma_random_s1
@@ -212,7 +212,7 @@ and new text with the new line number.
      - killed
    * - M33
      - ``rtl/dma/bz_dma_wr_data.sv``
-     - 172
+     - 211
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES - 1)) >> BEAT_W);``
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES + 1)) >> BEAT_W);``
      - dma_random_s1

@@ -26,6 +26,7 @@ module bz_dma_rd_data
   localparam int OUTQ_DEPTH = 2;
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [2*GLB_WORD_W-1:0] word_pair_t;
 
   typedef struct packed {
     glb_addr_t  glb_addr;
@@ -193,7 +194,7 @@ module bz_dma_rd_data
     for (int b = 0; b < AXI_STRB_W; b++) begin
       masked[b*8+:8] = ((b >= int'(piece_lo)) && (b < int'(piece_end))) ? i_beat_data[b*8+:8] : 8'h00;
     end
-    rotated = (masked << {rotate, 3'b000}) | (masked >> (GLB_WORD_W - 32'({rotate, 3'b000})));
+    rotated = GLB_WORD_W'(word_pair_t'({masked, masked} << {rotate, 3'b000}) >> GLB_WORD_W);
     for (int b = 0; b < AXI_STRB_W; b++) begin
       current_part[b*8+:8] = (b >= int'(start)) ? rotated[b*8+:8] : 8'h00;
       next_part[b*8+:8]    = (b < int'(start)) ? rotated[b*8+:8] : 8'h00;

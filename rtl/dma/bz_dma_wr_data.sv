@@ -30,8 +30,10 @@ module bz_dma_wr_data
   localparam int WORDQ_DEPTH = 8;
   localparam int WORDQ_COUNT_W = $clog2(WORDQ_DEPTH + 1);
   localparam int ROW_POS_W = 20;
+  localparam int INFLIGHT_W = $clog2(GLB_PORT_READS + 1);
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [2*GLB_WORD_W-1:0] word_pair_t;
 
   // UNUSED OUTPUTS
   logic [         AXI_ADDR_W-1:0] unused_agen_glb_chunk_addr;
@@ -59,9 +61,23 @@ module bz_dma_wr_data
     logic                 pack1;
   } shape_t;
 
+  // The W walker needs only the DRAM side
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]   addr;
+    logic [DMA_LEN_W-1:0]    len0;
+    logic [DMA_CNT_W-1:0]    cnt1;
+    logic [DMA_STRIDE_W-1:0] stride1;
+    logic [DMA_CNT_W-1:0]    cnt2;
+    logic [DMA_STRIDE_W-1:0] stride2;
+    logic [DMA_CNT_W-1:0]    cnt3;
+    logic [DMA_STRIDE_W-1:0] stride3;
+    logic                    pack1;
+  } walk_t;
+
   logic        wcmd_ready;
   logic        wcmd_valid;
   logic        wcmd_take;
+  walk_t       wwalk;
   bz_dma_cmd_t wcmd;
   logic        gcmd_ready;
   logic        gcmd_valid;
@@ -69,23 +85,33 @@ module bz_dma_wr_data
   shape_t      gshape;
   bz_dma_cmd_t gcmd;
   logic        cmd_take;
-  logic        unused_cmd_dram_side;
+  logic        unused_cmd_fields;
 
   assign o_cmd_ready = wcmd_ready && gcmd_ready;
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
 
-  bz_fifo #(
-      .WIDTH($bits(bz_dma_cmd_t)),
+  bz_fifo_rf #(
+      .WIDTH($bits(walk_t)),
       .DEPTH(CMD_DEPTH)
   ) u_wcmd_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n && !i_flush),
+      .clk(clk),
+      .rst_n(rst_n && !i_flush),
       .i_valid(cmd_take),
       .o_ready(wcmd_ready),
-      .i_data (i_cmd),
+      .i_data({
+        i_cmd.addr,
+        i_cmd.len0,
+        i_cmd.cnt1,
+        i_cmd.stride1,
+        i_cmd.cnt2,
+        i_cmd.stride2,
+        i_cmd.cnt3,
+        i_cmd.stride3,
+        i_cmd.pack1
+      }),
       .o_valid(wcmd_valid),
       .i_ready(wcmd_take),
-      .o_data (wcmd),
+      .o_data(wwalk),
       .o_count(unused_wcmd_fifo_count)
   );
 
@@ -105,6 +131,19 @@ module bz_dma_wr_data
   );
 
   always_comb begin
+    wcmd         = '0;
+    wcmd.addr    = wwalk.addr;
+    wcmd.len0    = wwalk.len0;
+    wcmd.cnt1    = wwalk.cnt1;
+    wcmd.stride1 = wwalk.stride1;
+    wcmd.cnt2    = wwalk.cnt2;
+    wcmd.stride2 = wwalk.stride2;
+    wcmd.cnt3    = wwalk.cnt3;
+    wcmd.stride3 = wwalk.stride3;
+    wcmd.pack1   = wwalk.pack1;
+  end
+
+  always_comb begin
     gcmd          = '0;
     gcmd.len0     = gshape.len0;
     gcmd.cnt1     = gshape.cnt1;
@@ -114,7 +153,7 @@ module bz_dma_wr_data
     gcmd.pack1    = gshape.pack1;
   end
 
-  assign unused_cmd_dram_side = ^{i_cmd.addr, i_cmd.stride1, i_cmd.stride2, i_cmd.stride3};
+  assign unused_cmd_fields = ^{i_cmd.tag, i_cmd.last, i_cmd.glb_offset, i_cmd.ring_base, i_cmd.ring_size};
 
   // GLB READS
   logic                      g_chunk_valid;
@@ -157,7 +196,7 @@ module bz_dma_wr_data
   glb_size_t                     row_base_r;
   logic      [    ROW_POS_W-1:0] row_pos_r;
   logic                          cmd_end_r;
-  logic      [              1:0] inflight_r;
+  logic      [   INFLIGHT_W-1:0] inflight_r;
   logic                          read_done_r;
   logic      [WORDQ_COUNT_W-1:0] wordq_count;
   glb_size_t                     base;
@@ -214,7 +253,7 @@ module bz_dma_wr_data
       inflight_r  <= '0;
       read_done_r <= 1'b0;
     end else begin
-      inflight_r  <= inflight_r + 2'(glb_hs) - 2'(i_glb_store_rvalid);
+      inflight_r  <= inflight_r + INFLIGHT_W'(glb_hs) - INFLIGHT_W'(i_glb_store_rvalid);
       read_done_r <= read_done && !i_flush;
     end
   end
@@ -344,22 +383,22 @@ module bz_dma_wr_data
 
   // REALIGNMENT
   // Byte o of the beat takes GLB byte (o - lo + fill) of the two-word window.
-  logic      [    BEAT_W-1:0] fill_r;
-  logic                       beat_open_r;
-  logic      [AXI_DATA_W-1:0] beat_data_r;
-  logic      [AXI_STRB_W-1:0] beat_strb_r;
-  logic                       wbeat_ready;
-  logic      [    BEAT_W-1:0] start;
-  logic      [      BEAT_W:0] fill_end;
-  logic      [      BEAT_W:0] piece_end;
-  logic                       needs_two;
-  logic                       take_from_next;
-  logic      [    BEAT_W-1:0] rotate;
-  glb_word_t                  cur_rotated;
-  glb_word_t                  nxt_rotated;
-  logic      [AXI_DATA_W-1:0] beat_data;
-  logic      [AXI_STRB_W-1:0] beat_strb;
-  logic                       take_piece;
+  logic       [    BEAT_W-1:0] fill_r;
+  logic                        beat_open_r;
+  logic       [AXI_DATA_W-1:0] beat_data_r;
+  logic       [AXI_STRB_W-1:0] beat_strb_r;
+  logic                        wbeat_ready;
+  logic       [    BEAT_W-1:0] start;
+  logic       [      BEAT_W:0] fill_end;
+  logic       [      BEAT_W:0] piece_end;
+  logic                        needs_two;
+  logic                        take_from_next;
+  logic       [    BEAT_W-1:0] rotate;
+  word_pair_t                  source;
+  glb_word_t                   shifted;
+  logic       [AXI_DATA_W-1:0] beat_data;
+  logic       [AXI_STRB_W-1:0] beat_strb;
+  logic                        take_piece;
 
   assign start = piece_row_first ? '0 : fill_r;
   assign fill_end = (BEAT_W + 1)'(start) + piece_count;
@@ -373,18 +412,17 @@ module bz_dma_wr_data
   assign piece_ready = take_piece;
 
   always_comb begin
-    cur_rotated = (word_cur >> {rotate, 3'b000}) | (word_cur << (GLB_WORD_W - 32'({rotate, 3'b000})));
-    nxt_rotated = (word_nxt >> {rotate, 3'b000}) | (word_nxt << (GLB_WORD_W - 32'({rotate, 3'b000})));
+    // One funnel shift serves both cases. A piece that starts behind the
+    // fill point runs into the next word, and one that starts ahead of it
+    // wraps within the current word.
+    source = take_from_next ? {word_nxt, word_cur} : {word_cur, word_cur};
+    shifted = GLB_WORD_W'(source >> {rotate, 3'b000});
     beat_data = beat_open_r ? beat_data_r : '0;
     beat_strb = beat_open_r ? beat_strb_r : '0;
     for (int b = 0; b < AXI_STRB_W; b++) begin
       if (b >= int'(piece_lo) && b < int'(piece_end)) begin
-        beat_strb[b] = 1'b1;
-        if (take_from_next && rotate != '0 && b >= AXI_STRB_W - int'(rotate)) begin
-          beat_data[b*8+:8] = nxt_rotated[b*8+:8];
-        end else begin
-          beat_data[b*8+:8] = cur_rotated[b*8+:8];
-        end
+        beat_strb[b]      = 1'b1;
+        beat_data[b*8+:8] = shifted[b*8+:8];
       end
     end
 
