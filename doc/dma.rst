@@ -83,10 +83,15 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
   ``o_store_read_done`` pulses. Reads are issued only while the eight-word
   queue has room for the data, because GLB data cannot be held back. The
   queue is a ``bz_fifo_rf`` on four ``bz_ram_rf_64x64`` macros.
+* The W walker keeps its own copy of each command's DRAM side in a four-deep
+  ``bz_fifo_rf`` on four macros, because it runs up to four commands behind
+  the GLB reader.
 * The W realigner looks at the two oldest words through a window of two
   registers filled from the queue. Byte ``o`` of a piece that starts at beat
   byte ``lo`` takes byte ``o - lo + fill`` of that two-word window, and
-  ``WSTRB`` marks exactly the bytes of the piece. A beat is complete after
+  ``WSTRB`` marks exactly the bytes of the piece. One funnel shift of the
+  window by ``fill - lo`` bytes serves every piece. A piece that starts ahead
+  of the fill point shifts the current word against itself. A beat is complete after
   its last piece. At the end of a row the rest of the row's last word is
   dropped.
 * The record port takes a record into two one-entry queues, one for its
@@ -212,9 +217,13 @@ the command. The testbench checks the following.
   testbench then flushes, as bz_cmd does, and goes on with new traffic.
 * The counters, the done pulses and their order. A layer with a failed
   write response must end without ``o_layer_wr_done``.
+* A layer of two stores whose only failing response is the last one of the
+  layer, with 200-cycle write responses, followed by a clean layer. Exactly
+  one write error is reported, and only the clean layer pulses
+  ``o_layer_wr_done``.
 
 The sequence runs random traffic, then 200-cycle latency, then error ranges,
-a flush under traffic, a reset under traffic followed by a load and a
+the error on a layer's last write response, a flush under traffic, a reset under traffic followed by a load and a
 descriptor request in the first cycle after reset, and last the bandwidth
 runs. Bandwidth is timed from the first tensor R beat to the last with
 200-cycle latency and no backpressure.

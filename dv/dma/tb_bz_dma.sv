@@ -318,6 +318,12 @@ module tb_bz_dma
   longint prev_store_end;
   layer_tag_t next_tag;
   int stores_in_layer;
+  typedef enum {
+    LAST_RANDOM,
+    LAST_ALWAYS,
+    LAST_NEVER
+  } last_mode_e;
+  last_mode_e last_mode;  // how queue_store ends layers
   layer_end_t layer_expect_q[$];
   logic layer_failing;  // a write of the layer now storing has failed
   layer_tag_t last_aw_tag;
@@ -1026,7 +1032,9 @@ module tb_bz_dma
     prev_store_end = end_of(t.cmd);
     t.cmd.tag = next_tag;
     stores_in_layer++;
-    if (stores_in_layer >= $urandom_range(1, 4)) begin
+    if (last_mode == LAST_ALWAYS || (last_mode == LAST_RANDOM && stores_in_layer >= $urandom_range(
+            1, 4
+        ))) begin
       t.cmd.last = 1'b1;
       next_tag++;
       stores_in_layer = 0;
@@ -1073,11 +1081,12 @@ module tb_bz_dma
     longint desc_pending[$];
     longint desc_expect[$];
     int start;
-    desc_pending  = desc_pending_q;
-    desc_expect   = desc_expect_q;
     flush_request = 1'b1;
     repeat (3) step();
     flush_request = 1'b0;
+    // Descriptors keep their own bookkeeping through the flush
+    desc_pending  = desc_pending_q;
+    desc_expect   = desc_expect_q;
     forget_transfers();
     desc_pending_q = desc_pending;
     desc_expect_q = desc_expect;
@@ -1246,6 +1255,7 @@ module tb_bz_dma
     wr_err_hi = 0;
     loads_done = 0;
     ring_loads = 0;
+    last_mode = LAST_RANDOM;
     store_reads_done = 0;
     count_valid = 1'b0;
     stores_done = 0;
@@ -1335,6 +1345,45 @@ module tb_bz_dma
     check_store_area();
     rd_err_lo = 0;
     rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+
+    // A layer of two stores whose very last write response fails, then a
+    // clean layer. The failed layer must end without its done pulse, which
+    // the tag check of the clean layer's pulse finds.
+    $display("phase: error on the last write response of a layer");
+    set_knobs(200, 90, 5);
+    begin
+      logic taken;
+      int   failed_before;
+      int   errors_before;
+      int   done_before;
+      failed_before = layers_failed;
+      errors_before = errors_seen_wr;
+      done_before = layers_done;
+      stores_in_layer = 0;
+      last_mode = LAST_NEVER;
+      queue_store(taken);
+      last_mode = LAST_ALWAYS;
+      queue_store(taken);
+      wr_err_lo = ((end_of(store_pending[$].cmd) - 1) >> 5) << 5;
+      wr_err_hi = wr_err_lo + 32;
+      `BZ_CHECK(!touches(store_pending[0].cmd, wr_err_lo, wr_err_hi),
+                "the first store reaches the last beat of the layer")
+      store_pending[$].fails = 1'b1;
+      errors_expected_wr++;
+      store_area_next += 4096;
+      prev_store_end = 0;
+      queue_store(taken);
+      last_mode = LAST_RANDOM;
+      run_random(0, 100000);
+      `BZ_CHECK(layers_failed == failed_before + 1, "the layer with the failed last response")
+      `BZ_CHECK(errors_seen_wr == errors_before + 1, $sformatf(
+                "%0d write errors for the failed last response", errors_seen_wr - errors_before))
+      `BZ_CHECK(layers_done == done_before + 1, $sformatf(
+                "%0d layer done pulses, expected 1 for the clean layer", layers_done - done_before))
+      check_store_area();
+    end
     wr_err_lo = 0;
     wr_err_hi = 0;
 
