@@ -1287,6 +1287,14 @@ static void test_fc_legality(void) {
   fc_descriptor(d, 1024, 48, 4, 4, 8, 11, 3, 4, 1024, BZ_FLAG_WSTREAM);
   expect(bz_model_check_desc(d) == 0, "D1 that pass on 4 slots", bz_model_check_desc(d), 0);
 
+  /* The same limit at full size: 512 to 256 with p4 4, ce 8 and 16 by 16
+     has passes of 4,096 words, so 17 slots pass and 16 do not */
+  fc_descriptor(d, 512, 256, 4, 4, 8, 16, 16, 4, 17 * 256, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == 0, "D1 full-size pass on 17 slots", bz_model_check_desc(d), 0);
+  fc_descriptor(d, 512, 256, 4, 4, 8, 16, 16, 4, 16 * 256, BZ_FLAG_WSTREAM);
+  expect(bz_model_check_desc(d) == BZ_ILL_REGION, "D1 full-size pass on 16 slots",
+         bz_model_check_desc(d), BZ_ILL_REGION);
+
   /* WSTREAM and B1 are FC fields */
   fc_descriptor(d, 64, 64, 10, 2, 2, 8, 4, 10, 768, BZ_FLAG_WSTREAM);
   d[0] = (d[0] & ~0xffu) | BZ_OP_CONV;
