@@ -1530,6 +1530,15 @@ static void test_fc_mapper(int shapes) {
          2000 + 800 + 16);
   expect(l.region_size[BZ_RG_WEIGHT] == 17 * 256, "FC batch 16 ring of 17 slots",
          l.region_size[BZ_RG_WEIGHT], 17 * 256);
+
+  /* Weight-bound: 32,768 beats of weights against 16 passes of 16 x 64 cycles */
+  unsigned long long batch16[BZ_CNT_COUNT];
+  bz_model_predict(d, batch16);
+  unsigned long long weight_bytes = batch16[BZ_CNT_DRAM_RD] - 128 - 32 * 256 - 16 * 1024;
+  expect(weight_bytes == 32768ull * 32, "FC batch 16 weight beats", (long long)weight_bytes / 32,
+         32768);
+  expect(batch16[BZ_CNT_MACS] == 1024ull * 1024 * 16, "FC batch 16 MACS",
+         (long long)batch16[BZ_CNT_MACS], 1024ll * 1024 * 16);
   printf("  FC 1024 to 1024 batch 16: p4 %u ce %u rows %u cols %u tile_w %u, %u-slot ring, "
          "%llu cycles estimated\n",
          l.p4, l.ce, l.rows, l.cols, l.tile_w, l.region_size[BZ_RG_WEIGHT] / 256,
@@ -1555,6 +1564,16 @@ static void test_fc_mapper(int shapes) {
   fc_descriptor(d, 512, 512, 256, 2, 8, 16, 16, 64, 9 * 256, BZ_FLAG_WSTREAM);
   expect(bz_model_check_desc(d) == 0, "table folding of FC batch 256 legal",
          bz_model_check_desc(d), 0);
+
+  /* Its 65,536 ideal cycles are 512 x 512 x 256 MACs at 1,024 per cycle, and
+     its four tiles each fetch the 256 KiB of weights once */
+  unsigned long long counts[BZ_CNT_COUNT];
+  bz_model_predict(d, counts);
+  expect(counts[BZ_CNT_MACS] == 512ull * 512 * 256, "table folding MACS",
+         (long long)counts[BZ_CNT_MACS], 512ll * 512 * 256);
+  unsigned long long reads = 128 + 32 * 128 + 4 * 262144ull + 256ull * 512;
+  expect(counts[BZ_CNT_DRAM_RD] == reads, "table folding DRAM_RD",
+         (long long)counts[BZ_CNT_DRAM_RD], (long long)reads);
 
   /* Batch 256, 1024 to 1024 needs width tiles and streamed weights */
   expect(map_fc_shape(d, 1024, 1024, 256, 1, 0, 0) == 0, "map FC 1024 batch 256", 1, 0);
