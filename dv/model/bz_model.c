@@ -1450,16 +1450,21 @@ static int map_fc(bz_layer_t *l, bool force_stream, const bz_layer_t *costed_in)
   unsigned copies = best->copies, ring_slots = best->ring_slots;
   free(list);
 
-  /* Weights first, so a ring starts on bank 0, then the others packed */
+  /* Weights first, so a ring starts on bank 0, then the others on bank
+     boundaries where they fit and packed otherwise */
   static const int order[BZ_RG_COUNT] = {BZ_RG_WEIGHT, BZ_RG_PARAM, BZ_RG_IFMAP, BZ_RG_OUT,
                                          BZ_RG_RESID,  BZ_RG_PSUM0, BZ_RG_PSUM1};
   fc_regions(l, copies, ring_slots);
-  unsigned next = 0;
-  for (int n = 0; n < BZ_RG_COUNT; n++) {
-    int i = order[n];
-    if (!l->region_size[i]) continue;
-    l->region_base[i] = next;
-    next += l->region_size[i];
+  for (int bank_align = 1; bank_align >= 0; bank_align--) {
+    unsigned next = 0;
+    for (int n = 0; n < BZ_RG_COUNT; n++) {
+      int i = order[n];
+      if (!l->region_size[i]) continue;
+      if (bank_align) next = ceil_div(next, BANK_WORDS) * BANK_WORDS;
+      l->region_base[i] = next;
+      next += l->region_size[i];
+    }
+    if (next <= capacity) break;
   }
   return 0;
 }
