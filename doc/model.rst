@@ -170,7 +170,8 @@ and, for streamed weights, a ring of two passes plus one slot or of one pass
 plus one slot. Weights stream only when no resident folding fits, or when
 the descriptor handed to the mapper already has ``WSTREAM``. A non-zero
 ``tile_w`` in that descriptor is kept. The weights region is placed at word
-0, so a ring starts on a bank, and the other regions are packed after it.
+0, so a ring starts on a bank, and the other regions follow it on bank
+boundaries when they fit that way, or packed otherwise.
 
 The time of an ``FC`` folding is the sum over its passes of ``Nt T + 20``
 cycles. A streamed pass loads while the previous pass computes when the ring
