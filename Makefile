@@ -84,22 +84,49 @@ elab-%: FORCE
 # folder) and <name>_TIMEOUT in seconds of wall clock.
 # A test that is expected to fail is listed, with a reason free of commas, by
 #   $(eval $(call BZ_KNOWN_FAIL,<name>,<reason>))
+#
+# Tests with the same top module, file list and Verilator flags share one
+# build in $(BUILD)/vl, linked with the C sources of the first of them, and
+# their sim is a link to it.
 
 BZ_TESTS :=
 KNOWN_FAIL :=
 
-define BZ_VL_TEST
-BZ_TESTS += $(1)
+bz_empty :=
+bz_space := $(bz_empty) $(bz_empty)
+bz_build_key = $(1)$(subst $(bz_space),,$(subst =,_,$(strip $(2))))
+bz_build_once = $(if $(BZ_VL_BUILD_LIST_$(1)),$(if $(filter-out $(4),$(BZ_VL_BUILD_LIST_$(1))),$(error $(2) shares the build of $(3) with another file list)),$(eval $(call BZ_VL_BUILD,$(1),$(3),$(4),$(5),$(2))))
 
 # Verilator is called every time and skips the work when nothing changed. A
 # failed build leaves no binary, and the run step reports it.
-$(BUILD)/test/$(1)/sim: FORCE
-	@scripts/build_test.sh $(BUILD)/test/$(1) \
-		$(VERILATOR) $(VL_SIM_FLAGS) -f $(3) --top-module $(2) $(5) \
-		-Mdir $(BUILD)/test/$(1) -o sim \
-		$$(addprefix $(CURDIR)/,$$($(1)_CSRCS)) \
-		$$(if $$($(1)_CFLAGS),-CFLAGS "$$($(1)_CFLAGS)") \
-		$$(if $$($(1)_LDLIBS),-LDFLAGS "$$($(1)_LDLIBS)")
+define BZ_VL_BUILD
+BZ_VL_BUILD_LIST_$(1) := $(3)
+
+$(BUILD)/vl/$(1)/sim: FORCE
+	@scripts/build_test.sh $(BUILD)/vl/$(1) \
+		$(VERILATOR) $(VL_SIM_FLAGS) -f $(3) --top-module $(2) $(4) \
+		-Mdir $(BUILD)/vl/$(1) -o sim \
+		$$(addprefix $(CURDIR)/,$$($(5)_CSRCS)) \
+		$$(if $$($(5)_CFLAGS),-CFLAGS "$$($(5)_CFLAGS)") \
+		$$(if $$($(5)_LDLIBS),-LDFLAGS "$$($(5)_LDLIBS)")
+endef
+
+# A test's sim is a link to its build, or is missing with the build log beside it.
+define BZ_LINK_SIM
+$(BUILD)/test/$(1)/sim: $(2) FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@ $$(@D)/build.log
+	@if [[ -x $$< ]]; then \
+		ln -s $$(abspath $$<) $$@; \
+	else \
+		cp $$(<D)/build.log $$(@D)/build.log 2> /dev/null || true; \
+	fi
+endef
+
+define BZ_VL_TEST
+BZ_TESTS += $(1)
+$(call bz_build_once,$(call bz_build_key,$(2),$(5)),$(1),$(2),$(3),$(5))
+$(call BZ_LINK_SIM,$(1),$(BUILD)/vl/$(call bz_build_key,$(2),$(5))/sim)
 
 $(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
 	@scripts/run_test.sh $(1) $(BUILD)/test $$(or $$($(1)_TIMEOUT),$(BZ_TIMEOUT)) \

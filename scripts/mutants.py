@@ -365,12 +365,26 @@ def apply_mutant(row, copy):
     return True
 
 
-def run_mutant(row, arguments):
+def copy_build(test, root, copy):
+    """Copy the test's build from the unchanged tree, times kept, so that only
+    the files that the fault changes are compiled again."""
+    link = os.path.join(root, "test", test, "sim")
+    if not os.path.islink(link):
+        return
+    build = os.path.dirname(os.path.realpath(link))
+    if not os.path.isdir(build):
+        return
+    target = os.path.join(copy, "build", os.path.relpath(build, os.path.realpath(root)))
+    shutil.copytree(build, target, symlinks=True)
+
+
+def run_mutant(row, arguments, root):
     copy = os.path.join(arguments.build, row["Id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
     if not apply_mutant(row, copy):
         return "line gone"
+    copy_build(row["Test"], root, copy)
     verdict = make_test(copy, "build", row["Test"], arguments.timeout)
     return {"PASS": "survived", "FAIL": "killed"}.get(verdict, verdict)
 
@@ -383,7 +397,10 @@ def run(arguments):
 
     listed = {row["Id"]: row["Result"] for row in rows if row["Result"].startswith(KNOWN_PREFIX)}
 
-    # A verdict that make test already wrote in this tree serves as the baseline.
+    # A verdict that make test already wrote in this tree serves as the
+    # baseline, and its builds are where the mutant builds start.
+    root = (os.path.dirname(os.path.normpath(arguments.results)) if arguments.results
+            else os.path.join(arguments.build, "baseline"))
     baseline = {}
     for test in sorted({row["Test"] for row in selected}):
         earlier = os.path.join(arguments.results, f"{test}.result")
@@ -406,7 +423,7 @@ def run(arguments):
             row["Result"] = "not yet run"
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_mutant, row, arguments): row for row in runnable}
+        futures = {pool.submit(run_mutant, row, arguments, root): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             row["Result"] = future.result()

@@ -16,15 +16,7 @@ endef
 
 define BZ_TOP_TEST
 BZ_TESTS += $(1)
-
-$(BUILD)/test/$(1)/sim: $(BUILD)/test/$(2)/sim FORCE
-	@mkdir -p $$(@D)
-	@rm -f $$@ $$(@D)/build.log
-	@if [[ -x $$< ]]; then \
-		ln -s $$(abspath $$<) $$@; \
-	else \
-		cp $(BUILD)/test/$(2)/build.log $$(@D)/build.log 2> /dev/null || true; \
-	fi
+$(call BZ_LINK_SIM,$(1),$(BUILD)/test/$(2)/sim)
 
 $(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
 	@scripts/run_test.sh $(1) $(BUILD)/test $(BZ_TIMEOUT) \
