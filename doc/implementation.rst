@@ -122,13 +122,15 @@ Results
 Slacks are in ps at the slow corner before placement, with the port budgets
 above. Cells include the macros. ``make synth`` runs
 ``make synth BZ_DESIGN=<unit>`` for every unit, so one run gives every figure
-of the full-size table.
+of the full-size table. The rows below were measured one unit at a time with
+``make synth BZ_DESIGN=<unit>``. ``bz_seq``, ``bz_feed``, ``bz_dma`` and
+``bz_ppu`` were run on the RTL that has the ``FC`` datapath, and the other
+units on the RTL just before it, which differs from it in none of their
+sources or types. ``bz_arr`` was not run again in the time available, and
+its row is from the earlier run, whose PE figures the new ``bz_pe`` run
+repeats exactly.
 
-``bz_cmd``, ``bz_seq`` and ``bz_ppu`` changed after these runs (the layer
-quantities are now derived once, in ``bz_cmd_check``), so their rows and the
-block figures below must be measured again.
-
-.. list-table:: Full size, ``make synth``
+.. list-table:: Full size, ``make synth BZ_DESIGN=<unit>``
    :header-rows: 1
 
    * - Unit
@@ -152,35 +154,35 @@ block figures below must be measured again.
      - +947
      - ``rst_n`` to ``o_req_ready``
    * - ``bz_ppu``
-     - 140,893
-     - -539
-     - +119
-     - ``i_psum`` to ``ready_r``
+     - 135,827
+     - +155
+     - +155
+     - element intake register to ``u_intake.ready_r``
    * - ``bz_dma``
-     - 70,400
-     - +447
-     - +746
-     - ``u_wr.u_agen_aw`` to ``o_store_ready``
+     - 70,592
+     - +457
+     - +686
+     - ``rst_n`` to ``o_store_ready``
    * - ``bz_noc``
      - 126,668
      - +493
      - +707
      - ``i_col_out_valid`` to ``u_psum_out`` ready
    * - ``bz_seq``
-     - 41,436
-     - -52
-     - -52
-     - ``layer_r`` to ``u_ifmap_q.slot_r``
+     - 38,865
+     - +450
+     - +591
+     - command register to ``o_ppu_cmd_valid``
    * - ``bz_feed``
-     - 84,415
-     - +550
-     - +619
-     - ``u_ifmap.u_cmd_queue`` to ``o_glb_if_valid``
+     - 67,917
+     - +333
+     - +429
+     - ``i_glb_if_rvalid`` to the read-return store of ``u_ifmap.u_pipe``
    * - ``bz_cmd``
-     - 26,926
-     - +198
-     - +568
-     - ``i_rec_done`` to ``head_desc_addr_r``
+     - 29,211
+     - +213
+     - +609
+     - ``i_rec_done`` to ``head_rec_addr_r``
    * - ``bz_csr``
      - 6,687
      - +588
@@ -199,29 +201,33 @@ requesters drive the request from registers, as the GLB note requires, but
 their own use of the ready in the same cycle does not fit at the top level
 (below).
 
-``bz_ppu`` fails at full size. 293 endpoints miss 1,876 ps, all of them on
-paths from inputs: ``ready_r``, ``reserved_r``, the column counters
-``col_x_r`` and ``col_q_r``, ``col_done_r`` and the output word of
-``u_finish``. The worst path takes 1,833 ps of logic from ``i_psum`` to
-``ready_r``, so it fails even with the input budget given back. Its
-register-to-register paths meet timing with 119 ps to spare.
+``bz_ppu`` now meets timing at full size. Its worst path is between
+registers in the element intake (+155 ps to ``u_intake.ready_r``). The
+residual add from the GLB read data, which missed by 29 ps on the RTL just
+before the ``FC`` datapath, is no longer among the failing paths.
 
-``bz_seq`` fails between registers. 12 bits of the ifmap command queue
-(``u_ifmap_q.slot_r``) are computed from ``layer_r`` in about 30 levels of
-logic and miss by up to 52 ps.
+``bz_seq`` now meets timing. The layer quantities come from the legality
+check with the layer, and the ifmap command queue that missed by 52 ps
+before is loaded with 591 ps to spare. The worst register path of
+``bz_cmd`` is in the record age counters (+609 ps), and the check adds no
+path of its own near the limit.
 
 The reduced build (``make synth BZ_SIZE=small``) was not run on this RTL.
 ``bz_dma``, ``bz_feed`` and ``bz_pe`` have no size parameter, so their
-full-size netlists are also their reduced ones. ``bz_dma`` (70,400 cells)
-and ``bz_feed`` (84,415 cells) are therefore above 40,000 cells in the
-reduced build, because neither scales with the array. The reduced figures of the other
-units are not measured.
+full-size netlists are also their reduced ones. ``bz_dma`` (70,592 cells)
+and ``bz_feed`` (67,917 cells) are therefore above 40,000 cells in the
+reduced build, because neither scales with the array. The reduced figures
+of the other units are not measured.
 
 Paths between units
 -------------------
 
-``make synth`` times ``bz_top`` against the units' models. The whole block
-is 7,340,739 cells with a worst slack of -437 ps and a total negative slack
+``make synth`` times ``bz_top`` against the units' models. This run was not
+repeated on the RTL of the table above, so the figures of this section are
+from the earlier RTL, before the changes to ``bz_cmd``, ``bz_seq``,
+``bz_ppu``, ``bz_dma`` and ``bz_feed``. ``bz_glb`` has not changed since,
+and its ready is still combinational. The whole block was
+7,340,739 cells with a worst slack of -437 ps and a total negative slack
 of -3,347 ps over 18 failing endpoints. Every failing path runs through the
 combinational ready of ``bz_glb``: a requester's register drives the
 request, the bank arbiter decides the ready, and the requester uses the
@@ -261,24 +267,24 @@ ready in the same cycle.
      - ``u_dma``
      - -32
 
-The first and third rows are chains through two units. The units alone,
-each with the 563-ps budgets on both ports, show these combinational paths
-from an input to an output:
+The first and third rows are chains through two units. The units alone, in
+the runs of the table above and each with the 563-ps budgets on both ports,
+show these combinational paths from an input to an output:
 
 - ``bz_glb``: ``rst_n``, ``i_req_valid`` and ``i_req`` to ``o_req_ready``
   (+122 ps);
-- ``bz_dma``: ``rst_n`` to the gated valid and ready outputs (+480 ps to
+- ``bz_dma``: ``rst_n`` to the gated valid and ready outputs (+457 ps to
   ``o_store_ready``), which the reset rule of the interface needs;
 - ``bz_noc``: ``i_flush`` to ``o_psum_cmd_ready`` (+597 ps),
   ``o_ifmap_ready`` (+646 ps) and ``o_filter_ready`` (+673 ps). The row
   valids do not depend on the row readies;
 - ``bz_feed``: ``i_flush`` to ``o_filter_cmd_ready`` and
-  ``o_ifmap_cmd_ready`` (+679 ps);
+  ``o_ifmap_cmd_ready`` (+597 ps);
 - ``bz_seq``: ``i_flush`` to every command valid and to ``o_layer_ready``
-  (+595 ps to ``o_ppu_cmd_valid``);
-- ``bz_ppu``: ``i_flush`` to ``o_cmd_ready`` (+541 ps) and to
-  ``o_psum_ready`` (+658 ps), ``i_glb_wr_ready`` to ``o_done`` (+654 ps) and
-  to ``o_pool_done`` (+712 ps).
+  (+591 ps to ``o_ppu_cmd_valid``);
+- ``bz_ppu``: ``rst_n`` to ``o_psum_ready`` (+628 ps) and to ``o_cmd_ready``
+  (+631 ps). ``o_done`` and ``o_pool_done`` no longer depend on
+  ``i_glb_wr_ready`` in the same cycle.
 
 Timing is before placement, so wires will take more from every path above.
 
