@@ -1,4 +1,4 @@
-// Sparse AXI4 slave memory with programmable latency, backpressure, error ranges and held addresses.
+// Sparse AXI4 slave memory with programmable latency, backpressure, error ranges and holds.
 // The model updates its queues in place at the clock edge and drives the ports with nonblocking copies.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
@@ -127,6 +127,7 @@ module bz_tb_axi_mem
   logic [AXI_ADDR_W-1:0] hold_aw_high_q;
   logic ar_held;
   logic aw_held;
+  bit w_held = 1'b0;  // WREADY of this cycle is low for a held burst
 
   // A held address keeps its ready low, which a slave may decide from the address.
   assign ar_held   = hold_ar_q && i_araddr >= hold_ar_low_q && i_araddr < hold_ar_high_q;
@@ -163,6 +164,12 @@ module bz_tb_axi_mem
     return -1;
   endfunction
 
+  // The next beat belongs to the oldest open burst once its address is in.
+  function automatic bit w_hold_next();
+    return store.hold_w && write_bursts.size() > 0 && write_bursts[0].beat >= store.hold_w_beat &&
+        write_bursts[0].addr >= store.hold_w_low && write_bursts[0].addr < store.hold_w_high;
+  endfunction
+
   function automatic bit b_held(longint unsigned addr);
     return store.hold_b && addr >= store.hold_b_low && addr < store.hold_b_high;
   endfunction
@@ -190,6 +197,7 @@ module bz_tb_axi_mem
       ar_waiting = 1'b0;
       aw_waiting = 1'b0;
       w_waiting = 1'b0;
+      w_held = 1'b0;
       store.reads_outstanding = 0;
       store.writes_outstanding = 0;
       store.desc_reads = 0;
@@ -210,6 +218,7 @@ module bz_tb_axi_mem
       w_waiting  = i_wvalid && !o_wready;
       if (i_arvalid && ar_held) store.ar_held_cycles++;
       if (i_awvalid && aw_held) store.aw_held_cycles++;
+      if (i_wvalid && w_held) store.w_held_cycles++;
 
       // Address and data handshakes
       if (i_arvalid && o_arready) begin
@@ -341,7 +350,8 @@ module bz_tb_axi_mem
       // Ready outputs
       arready_s = reads.size() < MAX_READS && !chance(store.ar_stall_pct);
       awready_s = !chance(store.aw_stall_pct);
-      wready_s  = !chance(store.w_stall_pct);
+      w_held = w_hold_next();
+      wready_s = !chance(store.w_stall_pct) && !w_held;
     end
 
     arready_q <= arready_s;

@@ -26,19 +26,25 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
   longint unsigned now = 0;  // clock edges since time zero
   bz_tb_axi_event_t events[$];
 
-  // AR or AW addresses in a range wait with ready low, and B responses of
-  // writes in a range are not returned while the hold is set.
+  // AR or AW addresses in a range wait with ready low, W beats of bursts in a
+  // range wait from a given beat on, and B responses of writes in a range are
+  // not returned while the hold is set.
   bit hold_ar = 1'b0;
   bit hold_aw = 1'b0;
+  bit hold_w = 1'b0;
   bit hold_b = 1'b0;
   longint unsigned hold_ar_low;
   longint unsigned hold_ar_high;
   longint unsigned hold_aw_low;
   longint unsigned hold_aw_high;
+  longint unsigned hold_w_low;
+  longint unsigned hold_w_high;
+  int hold_w_beat;
   longint unsigned hold_b_low;
   longint unsigned hold_b_high;
   int ar_held_cycles = 0;
   int aw_held_cycles = 0;
+  int w_held_cycles = 0;
   int b_held_cycles = 0;
 
   int error_delay = 0;  // extra cycles before an error B response
@@ -86,6 +92,14 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
     hold_aw = 1'b1;
   endfunction
 
+  function void hold_beats(longint unsigned low, longint unsigned high, int beat);
+    hold_w_low = low;
+    hold_w_high = high;
+    hold_w_beat = beat;
+    w_held_cycles = 0;
+    hold_w = 1'b1;
+  endfunction
+
   function void hold_responses(longint unsigned low, longint unsigned high);
     hold_b_low = low;
     hold_b_high = high;
@@ -96,23 +110,30 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
   function void release_holds();
     hold_ar = 1'b0;
     hold_aw = 1'b0;
+    hold_w  = 1'b0;
     hold_b  = 1'b0;
   endfunction
 endclass
 
 class bz_tb_top_err_env extends bz_tb_top_env;
 
-  localparam int ABORT_SLACK = 8;  // cycles for an abort or an error to reach the AXI engines
+  localparam int ABORT_BOUND = 3;  // from the PREADY cycle of the abort write to the last tensor request
+  // The specification gives no such bound for an error, so the tests allow
+  // this many cycles for the error report to reach the AXI engines.
+  localparam int ERROR_SLACK = 8;
   localparam int HOLD_CYCLES = 24;  // a held request waits this long after the abort
   localparam longint unsigned RECORD_END = RECORD_ADDR + 64'h1_0000;
   localparam longint unsigned BURST_BLOCK = 512;  // bursts never leave a 512-byte block
   localparam longint unsigned ERROR_LIMIT = 100_000;
+  localparam int unsigned OP_FC = 32'h03;
+  localparam int unsigned FLAG_WSTREAM = 32'h1 << 21;
 
   typedef enum int {
     ACCESS_DESC,
     ACCESS_IFMAP,
     ACCESS_WEIGHT,
     ACCESS_PARAM,
+    ACCESS_RESIDUAL,
     ACCESS_OUTPUT,
     ACCESS_RECORD
   } access_e;
@@ -123,11 +144,13 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     ABORT_AR_HELD,
     ABORT_AW_HELD,
     ABORT_RECORD_AW_HELD,
-    ABORT_RECORD_B_HELD
+    ABORT_RECORD_B_HELD,
+    ABORT_W_HELD
   } abort_e;
 
   bz_tb_axi_fault_store faults;
   int unsigned blank[int];  // record slot words before the run, by ring order
+  byte unsigned prefill[longint unsigned];  // output span bytes before the run, by address
 
   function new(virtual bz_tb_top_if top_vif, bz_tb_axi_store axi_store, bz_tb_apb_port apb_port,
                int rows, int cols, int banks, int lanes);
@@ -141,12 +164,15 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       "top_err_ifmap": test_error_kind(ACCESS_IFMAP);
       "top_err_weight": test_error_kind(ACCESS_WEIGHT);
       "top_err_param": test_error_kind(ACCESS_PARAM);
+      "top_err_residual": test_error_kind(ACCESS_RESIDUAL);
       "top_err_output": test_error_kind(ACCESS_OUTPUT);
       "top_err_record": test_error_kind(ACCESS_RECORD);
       "top_err_late_write": test_late_write();
+      "top_err_wstrb": test_error_wstrb();
       "top_abort_random": test_abort_random();
       "top_abort_drain": test_abort_drain();
       "top_abort_record": test_abort_record();
+      "top_abort_wstrb": test_abort_wstrb();
       "top_ring_wrap": test_ring_wrap();
       "top_reset_kinds": test_reset_kinds();
       "top_illegal_rules": test_illegal_rules();
@@ -174,6 +200,10 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     return {24'h0, layer.desc[W_ADDR_HI][23:16], layer.desc[W_PARAM_ADDR]};
   endfunction
 
+  function longint unsigned resid_addr_of(bz_tb_layer layer);
+    return {24'h0, layer.desc[W_ADDR_HI][31:24], layer.desc[W_RESID_ADDR]};
+  endfunction
+
   function longint unsigned record_addr_of(bz_tb_layer layer);
     return RECORD_ADDR + longint'(32 * layer.slot);
   endfunction
@@ -183,7 +213,51 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     ring_put(layer);
     for (int i = 0; i < RECORD_WORDS; i++)
       blank[RECORD_WORDS*layer.order+i] = store.read_word(record_addr_of(layer) + longint'(4 * i));
+    if (layer.has_output)
+      for (longint unsigned addr = layer.span_low; addr < layer.span_high; addr++)
+        prefill[addr] = store.read_byte(addr);
   endtask
+
+  // A stopped layer leaves in its output span only bytes of its own output,
+  // so every byte holds its value from before the run or the model's.
+  function void check_partial_output(bz_tb_layer layer, string what);
+    int written;
+    int mismatches;
+    written = 0;
+    mismatches = 0;
+    for (longint unsigned addr = layer.span_low; addr < layer.span_high; addr++) begin
+      byte unsigned got;
+      byte unsigned old;
+      int expected;
+      got = store.read_byte(addr);
+      old = prefill[addr];
+      expected = bz_model_mem_read(longint'(addr));
+      if (got != old) written++;
+      if (got != old && int'(got) != expected) begin
+        if (mismatches < MAX_REPORTED)
+          $display(
+              "FAIL %s: byte %h (%s) is %02h, neither %02h from before nor %02h",
+              what,
+              addr,
+              position(
+                  layer, addr
+              ),
+              got,
+              old,
+              expected
+          );
+        mismatches++;
+      end
+    end
+    `BZ_CHECK(mismatches == 0, $sformatf(
+              "%s: %0d bytes of %s hold neither their old value nor the output",
+              what,
+              mismatches,
+              layer.name
+              ))
+    $display("%s: %0d of %0d bytes of %s written before the stop", what, written,
+             layer.span_high - layer.span_low, layer.name);
+  endfunction
 
   function void check_no_record(bz_tb_layer layer);
     for (int i = 0; i < RECORD_WORDS; i++)
@@ -256,15 +330,15 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   // After an error response of a layer, no read is issued, only the earlier
   // layer's writes and records start, and the failing and later layers'
   // beats carry no strobe.
-  function void check_stopped(bz_tb_layer earlier, bz_tb_layer failing, bz_tb_layer later,
-                              longint unsigned error_cycle, string what);
+  function int check_stopped(bz_tb_layer earlier, bz_tb_layer failing, bz_tb_layer later,
+                             longint unsigned error_cycle, string what);
     int quiet_beats;
     quiet_beats = 0;
     foreach (faults.events[i]) begin
       bz_tb_axi_event_t entry;
       bit stopped;
       entry = faults.events[i];
-      if (entry.first_cycle <= error_cycle + ABORT_SLACK) continue;
+      if (entry.first_cycle <= error_cycle + ERROR_SLACK) continue;
       stopped = in_span(entry.addr, failing.span_low, failing.span_high) ||
           in_span(entry.addr, later.span_low, later.span_high);
       case (entry.kind)
@@ -297,6 +371,69 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     end
     $display("%s: %0d beats of stopped layers after the error, all checked for zero strobes", what,
              quiet_beats);
+    return quiet_beats;
+  endfunction
+
+  // A descriptor fetch or record write started by the abort may be presented
+  // later, behind an address that waits on its channel at the bound. Tensor
+  // requests may not.
+  function bit behind_waiting(bz_tb_axi_event_t entry, longint unsigned bound);
+    if (entry.kind == EV_AR && entry.id != AXI_ID_DESC) return 1'b0;
+    if (entry.kind == EV_AW && !in_span(entry.addr, RECORD_ADDR, RECORD_END)) return 1'b0;
+    foreach (faults.events[i])
+    if (faults.events[i].kind == entry.kind && faults.events[i].first_cycle <= bound &&
+        faults.events[i].cycle >= bound)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every write burst of a range accepted by the bound and still sending
+  // beats after it has exactly its beats, and those first presented after
+  // the bound have zero strobes. Returns the number of such bursts.
+  function int check_started_bursts(longint unsigned low, longint unsigned high,
+                                    longint unsigned bound, string what);
+    int straddling;
+    straddling = 0;
+    foreach (faults.events[i]) begin
+      bz_tb_axi_event_t burst;
+      int beats;
+      int late;
+      int strobed_late;
+      burst = faults.events[i];
+      if (burst.kind != EV_AW || !in_span(burst.addr, low, high) || burst.cycle > bound) continue;
+      beats = 0;
+      late = 0;
+      strobed_late = 0;
+      for (int k = i + 1; k < faults.events.size() && beats <= burst.len; k++) begin
+        if (faults.events[k].kind != EV_W || faults.events[k].addr != burst.addr) continue;
+        if (faults.events[k].len != beats) break;
+        beats++;
+        if (faults.events[k].first_cycle > bound) begin
+          late++;
+          strobed_late += int'(faults.events[k].strobed);
+        end
+      end
+      `BZ_CHECK(beats == burst.len + 1, $sformatf(
+                "%s: burst at %h accepted in cycle %0d has %0d of its %0d beats",
+                what,
+                burst.addr,
+                burst.cycle,
+                beats,
+                burst.len + 1
+                ))
+      if (late == 0) continue;
+      straddling++;
+      `BZ_CHECK(strobed_late == 0, $sformatf(
+                "%s: burst at %h has %0d strobed beats first presented after cycle %0d",
+                what,
+                burst.addr,
+                strobed_late,
+                bound
+                ))
+      $display("%s: burst at %h, %0d of %0d beats first presented after cycle %0d", what,
+               burst.addr, late, burst.len + 1, bound);
+    end
+    return straddling;
   endfunction
 
   // The earlier layer's record is acknowledged before the later one's is presented.
@@ -411,8 +548,11 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   // SLVERR AND DECERR ON EACH KIND OF ACCESS
   // Three layers: the middle one gets the error response, the first must
   // complete first and the third runs after RESUME. Writes are slow so that
-  // the first layer still drains while the failing one loads.
-  task error_round(access_e kind, logic [AXI_RESP_W-1:0] resp, bit whole_range);
+  // the first layer still drains while the failing one loads. With
+  // hold_started the error hits the failing layer's first output burst while
+  // a later burst of that layer waits in its data phase.
+  task error_round(access_e kind, logic [AXI_RESP_W-1:0] resp, bit whole_range,
+                   bit hold_started = 1'b0);
     bz_tb_layer first;
     bz_tb_layer failing;
     bz_tb_layer next;
@@ -425,15 +565,24 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     bit halted;
     int status;
     int head;
+    int quiet_beats;
+    shape_t failing_shape;
     string what;
 
+    quiet_beats = 0;
     what = $sformatf("%s %s", kind.name(), resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR");
+    if (hold_started) what = {what, " with a started burst"};
     random_traffic(60);
     store.write_latency = $urandom_range(150, 300);
     ring_program(2);
     faults.events.delete();
     first = make_conv({what, " first"}, conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
-    failing = make_conv({what, " failing"}, conv_shape(8, 12, 9, 9, 3, 1, 1), 0, 4);
+    failing_shape = conv_shape(8, 12, 9, 9, 3, 1, 1);
+    failing_shape.residual = kind == ACCESS_RESIDUAL;
+    // Dense rows give output bursts of several beats, so the held one has beats left
+    dense = hold_started;
+    failing = make_conv({what, " failing"}, failing_shape, 0, 4);
+    dense = 1'b0;
     next = make_conv({what, " next"}, conv_shape(12, 8, 7, 7, 3, 1, 1), FLAG_IRQ, 0);
     put(first);
     put(failing);
@@ -464,10 +613,19 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         low  = param_addr_of(failing);
         high = low + longint'(32 * failing.m4);
       end
+      ACCESS_RESIDUAL: begin
+        high = resid_addr_of(failing) + longint'(failing.m4 * failing.out_group_stride);
+        low  = whole_range ? resid_addr_of(failing) : high - longint'(failing.out_group_stride);
+      end
       ACCESS_OUTPUT: begin
         // The last output group, so the layer has stored part of its output
         high = failing.out_addr + longint'(failing.m4 * failing.out_group_stride);
         low  = whole_range ? failing.out_addr : high - longint'(failing.out_group_stride);
+        if (hold_started) begin
+          low  = failing.out_addr;
+          high = low + 4;
+          faults.hold_beats((low & ~longint'(31)) + 32, failing.span_high, 1);
+        end
       end
       default: begin
         low   = record_addr_of(failing);
@@ -484,6 +642,23 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     end
     doorbell();
 
+    // Held beats go on once the error response is in
+    if (hold_started) begin
+      longint unsigned start;
+      start = vif.cycle;
+      while ((first_error(
+          1'b1
+      ) == 0 || faults.w_held_cycles < 8) && vif.cycle - start < ERROR_LIMIT)
+      @(posedge vif.clk);
+      `BZ_CHECK(faults.w_held_cycles >= 8 && first_error(1'b1) != 0,
+                    $sformatf(
+                        "%s: no burst of the failing layer waited in its data phase at the error",
+                        what))
+      repeat (HOLD_CYCLES) @(posedge vif.clk);
+      $display("%s: a started burst held for %0d cycles", what, faults.w_held_cycles);
+      faults.release_holds();
+    end
+
     // Halt after the first layer completes
     wait_status(STATUS_HALTED, ERROR_LIMIT, what);
     repeat (8) @(posedge vif.clk);
@@ -497,7 +672,17 @@ class bz_tb_top_err_env extends bz_tb_top_env;
                 "%s: the first layer's record was not written", what))
     check_no_record(next);
     check_write_order(failing, next);
-    if (layer_error) check_stopped(first, failing, next, first_error(on_write), what);
+    if (layer_error) begin
+      quiet_beats = check_stopped(first, failing, next, first_error(on_write), what);
+      if (kind == ACCESS_RESIDUAL || hold_started) check_partial_output(failing, what);
+    end
+    if (hold_started) begin
+      int straddling;
+      straddling = check_started_bursts(failing.span_low, failing.span_high,
+                                        first_error(1'b1) + ERROR_SLACK, what);
+      `BZ_CHECK(quiet_beats > 0 && straddling > 0,
+                $sformatf("%s: no started burst sent beats after the error", what))
+    end
     expect_irq(32'h1 << IRQ_ERROR, what);
     counters_clear();
 
@@ -540,6 +725,11 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   task test_error_kind(access_e kind);
     error_round(kind, AXI_RESP_SLVERR, 1'b0);
     error_round(kind, AXI_RESP_DECERR, 1'b1);
+  endtask
+
+  task test_error_wstrb();
+    error_round(ACCESS_OUTPUT, AXI_RESP_SLVERR, 1'b0, 1'b1);
+    error_round(ACCESS_OUTPUT, AXI_RESP_DECERR, 1'b0, 1'b1);
   endtask
 
   // LATE WRITE ERROR
@@ -598,7 +788,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     `BZ_CHECK(loaded != 0 && loaded + 1000 < error_cycle,
               "late write: N+1 had not loaded 1,000 cycles before the error response")
     check_write_order(failing, waiting);
-    check_stopped(failing, failing, waiting, error_cycle, "late write");
+    void'(check_stopped(failing, failing, waiting, error_cycle, "late write"));
     expect_irq(32'h1 << IRQ_ERROR, "late write");
     counters_clear();
 
@@ -618,9 +808,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   // Every tensor beat first presented after the abort has zero strobes, no
   // burst starts after it, and nothing is outstanding when ABORT_DONE is set.
   task check_abort(bz_tb_layer layers[$], longint unsigned abort_cycle, string what,
-                   output int head);
+                   output int head, output int quiet_beats);
     logic [APB_DATA_W-1:0] value;
-    int quiet_beats;
     quiet_beats = 0;
     wait_irq_status(IRQ_ABORT_DONE, 50_000, what);
     `BZ_CHECK(
@@ -635,10 +824,10 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     foreach (faults.events[i]) begin
       bz_tb_axi_event_t entry;
       entry = faults.events[i];
-      if (entry.first_cycle <= abort_cycle + ABORT_SLACK) continue;
+      if (entry.first_cycle <= abort_cycle + ABORT_BOUND) continue;
       case (entry.kind)
         EV_AR, EV_AW:
-        `BZ_CHECK(0, $sformatf(
+        `BZ_CHECK(behind_waiting(entry, abort_cycle + ABORT_BOUND), $sformatf(
                   "%s: %s burst at %h presented in cycle %0d after the abort in %0d",
                   what,
                   entry.kind.name(),
@@ -693,6 +882,20 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     check_counters({what, " rerun"});
   endtask
 
+  // The abort write, and the cycle numbered as in the AXI trace in which its
+  // PREADY was high. The access is watched at the falling edge, after the
+  // master has taken PREADY at the rising one.
+  task abort_write(output longint unsigned pready_cycle);
+    int posted;
+    posted = apb.completed;
+    fork
+      reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_ABORT));
+    join_none
+    do @(negedge vif.clk); while (apb.completed == posted);
+    pready_cycle = faults.now;
+    wait fork;
+  endtask
+
   // One abort of two back-to-back layers, triggered by time or by a held request
   task abort_round(abort_e trigger, int offset, bz_tb_layer layers[$], string what);
     longint unsigned start;
@@ -700,6 +903,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     int head;
     int reads;
     int writes;
+    int quiet_beats;
 
     queued.delete();
     ring_program(2);
@@ -712,6 +916,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       faults.hold_writes(record_addr_of(layers[0]), record_addr_of(layers[0]) + 32);
       ABORT_RECORD_B_HELD:
       faults.hold_responses(record_addr_of(layers[0]), record_addr_of(layers[0]) + 32);
+      ABORT_W_HELD: faults.hold_beats(layers[0].span_low, layers[0].span_high, offset);
       default: ;
     endcase
     faults.events.delete();
@@ -731,20 +936,28 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         if (store.reads_outstanding > 0 && store.writes_outstanding > 0) break;
         ABORT_AR_HELD: if (faults.ar_held_cycles >= 8) break;
         ABORT_AW_HELD, ABORT_RECORD_AW_HELD: if (faults.aw_held_cycles >= 8) break;
+        ABORT_W_HELD: if (faults.w_held_cycles >= 8) break;
         default: if (faults.b_held_cycles >= 8) break;
       endcase
     end
     reads  = store.reads_outstanding;
     writes = store.writes_outstanding;
-    reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_ABORT));
-    abort_cycle = faults.now;
+    abort_write(abort_cycle);
     $display("%s: abort in cycle %0d with %0d reads and %0d writes outstanding", what,
              vif.cycle - start, reads, writes);
     if (trigger != ABORT_AT_OFFSET && trigger != ABORT_BOTH_OUTSTANDING) begin
       repeat (HOLD_CYCLES) @(posedge vif.clk);
       faults.release_holds();
     end
-    check_abort(layers, abort_cycle, what, head);
+    check_abort(layers, abort_cycle, what, head, quiet_beats);
+    if (trigger == ABORT_W_HELD) begin
+      int straddling;
+      straddling = check_started_bursts(layers[0].span_low, layers[0].span_high,
+                                        abort_cycle + ABORT_BOUND, what);
+      `BZ_CHECK(quiet_beats > 0 && straddling > 0,
+                $sformatf("%s: no started burst sent beats after the abort", what))
+      check_partial_output(layers[0], what);
+    end
     if (trigger == ABORT_RECORD_AW_HELD || trigger == ABORT_RECORD_B_HELD)
       `BZ_CHECK(head == 1, $sformatf(
                 "%s: head %0d after the record in flight, expected 1", what, head))
@@ -818,6 +1031,22 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     random_traffic(40);
     abort_layers("record response", conv_shape(8, 8, 8, 8, 3, 1, 1), 0, layers);
     abort_round(ABORT_RECORD_B_HELD, 0, layers, "abort with a held record response");
+  endtask
+
+  // Abort while a started output burst waits in its data phase, from its
+  // second beat and then from a later one. The rest of the burst must go
+  // out with zero strobes.
+  task test_abort_wstrb();
+    bz_tb_layer layers[$];
+    random_traffic(40);
+    abort_layers("held beat 1", conv_shape(16, 16, 12, 12, 3, 1, 1), 0, layers);
+    abort_round(ABORT_W_HELD, 1, layers, "abort with a held second beat");
+    // Dense rows so that a tile of one group is a burst of several beats
+    random_traffic(40);
+    dense = 1'b1;
+    abort_layers("held beat 3", conv_shape(16, 24, 12, 12, 3, 1, 1), 4, layers);
+    dense = 1'b0;
+    abort_round(ABORT_W_HELD, 3, layers, "abort with a held fourth beat");
   endtask
 
   // RING WRAP
@@ -1037,6 +1266,21 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   endtask
 
   // ILLEGAL DESCRIPTORS
+  // An FC layer of c to m channels over n positions, folded by the mapper
+  function desc_t fc_desc(int c, int m, int n);
+    desc_t d;
+    foreach (d[i]) d[i] = 0;
+    d[W_OPCODE] = OP_FC;
+    d[W_CHANNELS] = {16'(m), 16'(c)};
+    d[W_IMAGE] = 32'h0001_0001;
+    d[W_OUTPUT] = 32'h0001_0001;
+    d[W_KERNEL] = {5'h00, 3'd1, 4'd1, 4'd1, 16'(n)};
+    d[W_CLAMP] = CLAMP_NONE;
+    `BZ_CHECK(bz_model_map_desc(d) == 0, $sformatf(
+              "FC %0d to %0d: the mapper finds no folding", c, m))
+    return d;
+  endfunction
+
   // Variants of legal layers that break each rule, several conditions per
   // rule and pairs of rules for the order. The expected detail is the model's.
   function void illegal_variants(bz_tb_layer base, bz_tb_layer narrow, bz_tb_layer folded,
@@ -1046,6 +1290,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     int reserved_word[$];
     int reserved_bit[$];
     int regions[$];
+    desc_t fc;
+    desc_t fc_wide;
     int capacity;
     int e;
     int f;
@@ -1225,6 +1471,52 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     d = folded.desc;
     d[W_REGION+RG_PARAM] = with_field(d[W_REGION+RG_PARAM], 0, 16,
                                       region_base(d, RG_OUT) + region_size(d, RG_OUT) - 1);
+    variants.push_back(d);
+
+    // FC rules, on FC layers that the mapper folds and the check passes
+    fc = fc_desc(64, 64, 8);
+    fc_wide = fc_desc(512, 256, 16);
+    if (bz_model_check_desc(fc) != 0 || bz_model_check_desc(fc_wide) != 0)
+      $display(
+          "illegal: an FC base layer is refused by the model, details %0d and %0d",
+          bz_model_check_desc(
+              fc
+          ),
+          bz_model_check_desc(
+              fc_wide
+          )
+      );
+    d = fc;
+    d[W_CLAMP] |= 32'h1 << 28;
+    variants.push_back(d);
+    d = fc;
+    d[W_KERNEL] = with_field(d[W_KERNEL], 16, 4, 3);
+    variants.push_back(d);
+    d = fc;
+    d[W_TILE] = with_field(d[W_TILE], 0, 16, 2);
+    variants.push_back(d);
+    d = fc;
+    d[W_FOLD] = with_field(with_field(d[W_FOLD], 0, 3, 1), 16, 5, 3);
+    variants.push_back(d);
+    d = fc;
+    d[W_REGION+RG_IFMAP] =
+        with_field(d[W_REGION+RG_IFMAP], 16, 16, region_size(d, RG_IFMAP) / 2 - 1);
+    variants.push_back(d);
+    d = fc;
+    d[W_OPCODE] |= FLAG_WSTREAM;
+    d[W_REGION+RG_WEIGHT] = with_field(d[W_REGION+RG_WEIGHT], 16, 16, 2 * BANK_WORDS);
+    variants.push_back(d);
+
+    // A streamed ring one slot short of the largest pass plus one
+    d = fc_wide;
+    d[W_OPCODE] |= FLAG_WSTREAM;
+    d[W_FOLD] = {11'h0, 5'd16, 3'h0, 5'd16, 4'd8, 1'b0, 3'd4};
+    foreach (d[i]) if (i >= W_REGION && i < W_REGION + REGIONS) d[i] = 0;
+    d[W_TILE] = {16'd16, 16'd1};
+    d[W_REGION+RG_WEIGHT] = {16'(16 * BANK_WORDS), 16'h0};
+    d[W_REGION+RG_PARAM] = {16'd64, 16'(16 * BANK_WORDS)};
+    d[W_REGION+RG_IFMAP] = {16'd256, 16'(17 * BANK_WORDS)};
+    d[W_REGION+RG_OUT] = {16'd128, 16'(18 * BANK_WORDS)};
     variants.push_back(d);
 
     // Two rules broken at once, the earlier one reported
