@@ -125,8 +125,6 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   localparam longint unsigned RECORD_END = RECORD_ADDR + 64'h1_0000;
   localparam longint unsigned BURST_BLOCK = 512;  // bursts never leave a 512-byte block
   localparam longint unsigned ERROR_LIMIT = 100_000;
-  localparam int unsigned OP_FC = 32'h03;
-  localparam int unsigned FLAG_WSTREAM = 32'h1 << 21;
 
   typedef enum int {
     ACCESS_DESC,
