@@ -90,6 +90,7 @@ elab-%: FORCE
 # their sim is a link to it.
 
 BZ_TESTS :=
+BZ_FIRST_BUILDS :=
 KNOWN_FAIL :=
 
 bz_empty :=
@@ -98,14 +99,19 @@ bz_build_key = $(1)$(subst $(bz_space),,$(subst =,_,$(strip $(2))))
 bz_build_once = $(if $(BZ_VL_BUILD_LIST_$(1)),$(if $(filter-out $(4),$(BZ_VL_BUILD_LIST_$(1))),$(error $(2) shares the build of $(3) with another file list)),$(eval $(call BZ_VL_BUILD,$(1),$(3),$(4),$(5),$(2))))
 
 # Verilator is called every time and skips the work when nothing changed. A
-# failed build leaves no binary, and the run step reports it.
+# failed build leaves no binary, and the run step reports it. Unit benches
+# run for seconds, so their C++ is compiled without optimization, which takes
+# a small fraction of the time of Verilator's -Os (the 16x16 NoC bench took
+# 18 minutes).
+VL_UNIT_CFLAGS := -O0
+
 define BZ_VL_BUILD
 BZ_VL_BUILD_LIST_$(1) := $(3)
 
 $(BUILD)/vl/$(1)/sim: FORCE
 	@scripts/build_test.sh $(BUILD)/vl/$(1) \
 		$(VERILATOR) $(VL_SIM_FLAGS) -f $(3) --top-module $(2) $(4) \
-		-Mdir $(BUILD)/vl/$(1) -o sim \
+		-Mdir $(BUILD)/vl/$(1) -o sim -CFLAGS $(VL_UNIT_CFLAGS) \
 		$$(addprefix $(CURDIR)/,$$($(5)_CSRCS)) \
 		$$(if $$($(5)_CFLAGS),-CFLAGS "$$($(5)_CFLAGS)") \
 		$$(if $$($(5)_LDLIBS),-LDFLAGS "$$($(5)_LDLIBS)")
@@ -149,7 +155,7 @@ include $(sort $(wildcard dv/*/test.mk))
 # make synth and make pnr run outside CI.
 include syn/syn.mk
 
-test: $(foreach t,$(BZ_TESTS),$(BUILD)/test/$(t).result)
+test: $(BZ_FIRST_BUILDS) $(foreach t,$(BZ_TESTS),$(BUILD)/test/$(t).result)
 	@passed=0; failed=0; \
 	for t in $(sort $(BZ_TESTS)); do \
 		line=$$(cat $(BUILD)/test/$$t.result); \

@@ -430,19 +430,56 @@ this tree, with the six predicted counters compared at every idle point.
 Run time
 ~~~~~~~~
 
-The top-level builds compile at Verilator's own optimization levels, and
-``make test`` starts them before the unit tests. On a machine shared with
-other runs, the full build took 18 minutes of wall time (16.5 CPU minutes
-with two compile jobs) and the reduced build under four minutes. With
-``-O2``, as before, one output group of the full build alone took more than
-eight minutes. The top-level tests of this note take about 4.5 CPU minutes
-together, ``top_conv_large`` the longest at one minute. ``.ci/run`` itself
-was not run.
+In the last clean-checkout run of ``make -j4 lint test elab`` (31 minutes)
+every test result was written in the last three minutes. GNU make starts
+jobs in the order of the goal list and comes back to a goal whose build is
+still running only at the end of the list, so all 53 unit builds ran before
+any top-level test, although the full top-level build was done after 12
+minutes. The longest single job was the build of the 16x16 NoC multicast
+bench (``noc_mcast``, 18 minutes of wall time, longer than the full
+top-level build), and ``make mutants`` took another 15.5 minutes, almost all
+of it in Verilator builds. Every unit test runs for under two seconds, so the
+unit part of ``make test`` is its builds.
+
+We changed the following, and kept every test, seed, shape and check as it
+was:
+
+* Tests with the same bench, file list and Verilator flags share one build
+  under ``build/vl`` and link their ``sim`` to it. This takes the 53 unit
+  builds down to 35 (one build for the nine ``seq`` tests on the full array,
+  one for the seven ``pe`` tests, and one each for the two ``ppu``, ``feed``
+  and ``dma_random_s1``/``s2`` pairs).
+* Unit benches are compiled with ``-O0`` instead of Verilator's ``-Os``. The
+  4x4 ``noc_mcast`` bench took 7.6 CPU seconds to build instead of 329, and
+  its run took 0.23 s instead of 0.08 s. The top-level builds keep ``-Os``,
+  because their runs take minutes.
+* ``scripts/build_test.sh`` lets Verilator write into ``gen/`` and copies
+  only the files whose text changed beside the objects, so make recompiles
+  only those. A rebuild of the full top level with unchanged sources took
+  1.7 minutes instead of 18, and a change of the testbench classes about 16
+  CPU minutes, since they spread over most output groups.
+* ``make mutants`` copies the clean build of the mutant's test into the
+  mutant's tree with its times, so only the changed files compile. Three
+  ``pe`` mutants took 16.5 CPU seconds each instead of 24 at ``-Os``.
+* ``make test`` lists the two top-level builds first, then the unit tests
+  with the longest builds first, then the top-level runs with the longest
+  first, so the builds overlap and the runs start once the full build is
+  done.
+
+After these changes the 35 unit builds and 58 unit tests took 22.5 CPU
+minutes together (``make -j2`` of every unit ``test-<name>``), and every
+Verilator unit test passed except the known failure ``pe_straddle``. The
+``onnx`` tests were not run there for want of the Python packages, which
+``.ci/run`` installs. Measured on this machine while seven other build sessions ran (load 25 to
+31 on eight cores), so wall times are not comparable with a quiet run. The
+16 tests of ``dv/top/err.mk`` took 3.2 CPU minutes together
+(``make test-<name>`` each), ``top_illegal_rules`` and ``top_abort_random``
+the longest. We have not run ``.ci/run`` or the whole of ``make test`` or
+``make mutants`` after these changes.
 
 Not covered yet
 ---------------
 
-* Error responses on residual reads.
 * The counters of a layer that fails with an AXI error or is aborted, which
   depend on timing. The stall counters and ``CYCLES`` are printed and not
   compared.
@@ -457,8 +494,8 @@ deassertion and R gaps on seed 1. They are registered in ``dv/top/err.mk``.
 The AXI memory also keeps a log of every handshake (AR, last R beat, AW, each
 W beat with the address of its burst, B), with the cycle in which each
 request was first presented. It can hold ``ARREADY`` or ``AWREADY`` low for
-an address range, hold the B response of a write range, and delay an error B
-response. The tests read the log to check the order rules below, so they
+an address range, hold ``WREADY`` low from a given beat of a write burst in a
+range, hold the B response of a write range, and delay an error B response. The tests read the log to check the order rules below, so they
 see only what crosses the ports.
 
 .. list-table::
@@ -468,11 +505,13 @@ see only what crosses the ports.
      - Stimulus
      - Checks
    * - ``top_err_desc``, ``top_err_ifmap``, ``top_err_weight``,
-       ``top_err_param``, ``top_err_output``, ``top_err_record``
+       ``top_err_param``, ``top_err_residual``, ``top_err_output``,
+       ``top_err_record``
      - three layers with writes answered 150 to 300 cycles late; the middle
        layer's access of that kind gets SLVERR in the first round and DECERR
-       in the second. Weight and output errors cover part of the tensor in
-       the first round and all of it in the second
+       in the second. Weight, residual and output errors cover the last part
+       of the tensor in the first round and all of it in the second. The
+       failing layer of ``top_err_residual`` has ``RESIDUAL``
      - the first layer's record and output, and its record acknowledged
        before the failing record is presented; the failing layer's record
        (``READ_ERROR`` or ``WRITE_ERROR``, response, address), or no record
@@ -482,9 +521,21 @@ see only what crosses the ports.
        write of the third layer before the failing layer's last write
        response; after a layer error no AR, no AW other than the first
        layer's and the records, and no strobed beat of the failing or third
-       layer presented more than eight cycles after the error; ``RESUME``
+       layer presented more than eight cycles after the error (the
+       specification gives no bound here, so the eight cycles are ours);
+       ``RESUME``
        runs the rest with correct output and counters. The weight case also
        checks that the first layer was still storing when the error came
+   * - ``top_err_wstrb``
+     - as ``top_err_output`` with dense output rows, SLVERR and then DECERR
+       on the failing layer's first output burst, while its next burst waits
+       with ``WREADY`` low at its second beat until 24 cycles after the error
+       response
+     - the checks of ``top_err_output``; every write burst of the failing
+       layer accepted before the error has all its beats, those first
+       presented after the error carry zero strobes, and at least one such
+       burst exists; every byte of the failing layer's output span holds
+       its value from before the run or the model's output
    * - ``top_err_late_write``
      - layer N's last output burst gets SLVERR 2,000 cycles after its data
      - layer N+1 finished its loads at least 1,000 cycles before the error
@@ -503,6 +554,15 @@ see only what crosses the ports.
      - abort while the first layer's record address is held, then while its
        B response is held
      - the abort checks, the record written with its data and head past it
+   * - ``top_abort_wstrb``
+     - abort while an output burst of the first layer waits with ``WREADY``
+       low at its second beat, then, with dense rows and two tiles, at its
+       fourth beat; ``WREADY`` returns 24 cycles after the abort
+     - the abort checks; every burst accepted by the abort bound has all its
+       beats, those first presented after the bound carry zero strobes, at
+       least one such burst exists, and every byte of the aborted layer's
+       output span holds its value from before the run or the model's
+       output
    * - ``top_ring_wrap``
      - eleven descriptors on a four-slot ring: a chain of layers that each
        read the output of the one before with ``BARRIER``, a fence every
@@ -521,11 +581,15 @@ see only what crosses the ports.
        (the reset values of the ring registers), the first request is that
        fetch, and the record and output are correct
    * - ``top_illegal_rules``
-     - 100 descriptors made from legal layers, several per legality rule
+     - 107 descriptors made from legal layers, several per legality rule
        (every reserved field, every dimension limit, each folding limit,
        both scratchpad limits, every region too small or past the buffer,
-       overlapping pairs) and pairs of broken rules, six at a time between
-       legal layers; a legal layer whose unused psum and residual regions
+       overlapping pairs), seven ``FC`` descriptors folded by the model's
+       mapper and then broken (bits 31:28 of word 8, ``R`` of 3, ``tile_h``
+       of 2, ``p4`` 1 with three columns, a small ifmap region, a two-slot
+       ``WSTREAM`` ring, and a 512-to-256 ``WSTREAM`` layer whose ring has
+       16 slots where 17 are needed) and pairs of broken rules, six at a
+       time between legal layers; a legal layer whose unused psum and residual regions
        hold overlapping and out-of-range values
      - the detail returned by ``bz_model_check_desc`` in the record and in
        ``ERR_INFO``, the record after the earlier layers' records, head,
@@ -538,9 +602,11 @@ Abort checks, after every abort:
   has no read, write or early W beat outstanding.
 * ``STATUS`` reads ``HALTED`` only, and no AXI request follows for 100
   cycles.
-* No AR or AW is first presented more than eight cycles after the abort
-  write completes, and no tensor W beat first presented after that carries a
-  strobe. We allow the eight cycles for the abort to reach the AXI engines.
+* With ``a`` the cycle in which ``PREADY`` of the abort write is high, no
+  tensor AR or AW and no tensor W beat with a strobe is first presented
+  after ``a + 3`` (``interface.rst`` "Abort"). A descriptor fetch or record
+  write may be first presented later only while an earlier address of its
+  channel was still waiting in cycle ``a + 3``.
 * Layers behind the head have their record and output, and the others wrote
   no record. A held record write completes and advances the head.
 * The ring is reprogrammed, a doorbell while halted starts nothing for 100
@@ -563,22 +629,31 @@ Counters are compared with the model for the layers that run after each
    * - ``top_err_param``
      - passes. No tensor read of the failing layer is presented later than
        the cycle after the error beat
+   * - ``top_err_residual``
+     - passes. The failing layer gets ``READ_ERROR`` before it has written
+       any of its output (10 and 40 error beats in the two rounds)
+   * - ``top_err_wstrb``
+     - passes. In each round one burst had its data phase cut by the error
+       (2 of its 4 beats after it), and 11 and 12 beats of started bursts
+       went out after the error, all with zero strobes
    * - ``top_err_late_write``
      - passes. Layer N gets ``WRITE_ERROR`` for a response returned 2,000
        cycles late, and the stopped layers' 9 started beats have zero
        strobes
    * - ``top_abort_random``
-     - passes. The aborts fell with up to 31 reads, or 1 read and 8 writes,
-       outstanding
+     - passes. The aborts fell with up to 25 reads, or 20 writes,
+       outstanding, and the abort with both outstanding was followed by 11
+       tensor beats, all with zero strobes
+   * - ``top_abort_wstrb``
+     - passes. 26 and 36 tensor beats of five started bursts went out after
+       the abort bound, all with zero strobes, the held burst with 5 of its
+       7 and 6 of its 10 beats
    * - ``top_abort_drain``, ``top_abort_record``, ``top_ring_wrap``
      - pass
    * - ``top_reset_kinds``
      - passes. After each reset the fetch of slot 0 is presented 4 cycles
        after ``ENABLE``
    * - ``top_illegal_rules``
-     - passes, 100 descriptors with details 1 to 8 reported 7, 24, 23, 7,
-       17, 4, 14 and 4 times
-
-In none of these runs was a tensor W beat first presented after an abort or
-an error, so the zero-strobe rule was never exercised at the top level.
+     - passes, 107 descriptors with details 1 to 8 reported 7, 24, 25, 7,
+       19, 4, 17 and 4 times, seven of them ``FC`` or ``WSTREAM`` layers
 

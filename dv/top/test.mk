@@ -68,11 +68,18 @@ $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at abo
 
 include dv/top/err.mk
 
-# The top-level builds are the longest jobs of make test, so their tests go
-# first in the list and the builds start while the unit tests run. The
-# longest top-level runs, by their CPU time, start first among them.
+# Make starts the jobs of make test in the order of its list and comes back
+# to a test whose build is still running only at the end of the list. So the
+# two top-level builds start first, the unit tests follow with the longest
+# builds first, and the top-level runs come last, the longest by CPU time
+# first, when the full build is done or nearly so.
+BZ_FIRST_BUILDS += $(BUILD)/test/top_build_full/sim $(BUILD)/test/top_build_small/sim
+UNIT_LONG_TESTS := noc_mcast ppu_random ppu_small noc_mcast_4x4 dma_random_s1 dma_random_s3 \
+	cmd_small cmd_full seq_conv seq_small csr_full noc_psum pe_random_head glb_banks32 feed_random
 TOP_LONG_TESTS := top_fc_wide top_conv_large top_conv_pointwise top_conv_perf top_residual top_conv_w4 \
 	top_conv_strided top_conv_shapes top_w4_perf top_dw_perf top_dwconv top_conv_pool
-BZ_TESTS := $(foreach t,$(TOP_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
-	$(filter-out $(TOP_LONG_TESTS),$(filter top_%,$(BZ_TESTS))) \
-	$(filter-out top_%,$(BZ_TESTS))
+TOP_LONG_TESTS += top_illegal_rules top_abort_random
+BZ_TESTS := $(foreach t,$(UNIT_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
+	$(filter-out $(UNIT_LONG_TESTS) top_%,$(BZ_TESTS)) \
+	$(foreach t,$(TOP_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
+	$(filter-out $(TOP_LONG_TESTS),$(filter top_%,$(BZ_TESTS)))
