@@ -718,6 +718,15 @@ module tb_bz_ppu #(
       do
       j = COL_IDX_W'($urandom_range(cols - 1));
       while (sent[j] == sum_count / LANES || sent[j] / layer.p4 > slowest + lead);
+      if ($urandom_range(1) == 0) begin
+        // half the time the column furthest ahead within the lead goes on
+        for (int col = 0; col < cols; col++) begin
+          if (sent[col] < sum_count / LANES && sent[col] / layer.p4 <= slowest + lead &&
+              sent[col] > sent[j]) begin
+            j = COL_IDX_W'(col);
+          end
+        end
+      end
       if (sent[j] / layer.p4 >= slowest + 3) hits[HIT_FC_LEAD]++;
       word = '0;
       word.col = j;

@@ -42,7 +42,7 @@ module bz_ppu
   localparam int STAGE_ADDR_W = 6;
   localparam int FC_WORDS = ARRAY_COLS * MAX_P4 / ENTRIES_PER_WORD;  // words of one position
   localparam int WORD_INDEX_W = (FC_WORDS > 1) ? $clog2(FC_WORDS) : 1;
-  localparam int FC_SLOT_W = STAGE_ADDR_W + 1 - WORD_INDEX_W;  // staged positions, log2
+  localparam int FC_SLOT_W = 4;  // 16 staged FC positions, the macro depth at full size
   localparam int FC_POSITIONS = 1 << FC_SLOT_W;
 
   logic clear_n;
@@ -153,7 +153,8 @@ module bz_ppu
   bz_ppu_intake #(
       .ARRAY_COLS (ARRAY_COLS),
       .WRITE_DEPTH(WRITE_DEPTH),
-      .FC_SLOT_W  (FC_SLOT_W)
+      .FC_SLOT_W  (FC_SLOT_W),
+      .FC_WORD_W  (WORD_INDEX_W)
   ) u_intake (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -337,7 +338,8 @@ module bz_ppu
   assign side_out = side_r[LANE_STAGES-1];
 
   bz_ppu_fc #(
-      .FC_SLOT_W(FC_SLOT_W)
+      .FC_SLOT_W(FC_SLOT_W),
+      .FC_WORD_W(WORD_INDEX_W)
   ) u_fc (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -580,6 +582,10 @@ module bz_ppu
   assign o_idle             = slot_valid == '0 && param_idle && finish_idle && pool_idle && fc_idle;
 
   // ASSERTIONS
+  if (FC_SLOT_W - 1 + WORD_INDEX_W > STAGE_ADDR_W) begin : gen_fc_stage_check
+    $error("bz_ppu: FC positions do not fit the staging macros");
+  end
+
   if (PPU_LANES < ELEMENT_LANES) begin : gen_lanes_check
     $error("bz_ppu: PPU_LANES must be at least two chain words of lanes");
   end

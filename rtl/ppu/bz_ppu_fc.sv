@@ -5,8 +5,9 @@ module bz_ppu_fc
   import bz_ppu_pkg::*;
 #(
     parameter int FC_SLOT_W = 4,
+    parameter int FC_WORD_W = 3,
     localparam int STAGE_ADDR_W = 6,
-    localparam int WORD_INDEX_W = STAGE_ADDR_W - FC_SLOT_W + 1,
+    localparam int WORD_INDEX_W = FC_WORD_W,
     localparam int POS_W = $clog2(ENTRIES_PER_WORD)
 ) (
     input logic clk,
@@ -199,7 +200,7 @@ module bz_ppu_fc
   end
 
   assign o_bank     = emit_position_r[0];
-  assign o_addr     = {emit_position_r[FC_SLOT_W-1:1], emit_word_r};
+  assign o_addr     = STAGE_ADDR_W'({emit_position_r[FC_SLOT_W-1:1], emit_word_r});
   assign o_done     = o_read && last;
   assign o_hold     = complete_r - emit_position_r >= IMG_W'(BACKLOG);
   assign o_position = emit_position_r;
@@ -213,9 +214,11 @@ module bz_ppu_fc
       counting |-> completes[FC_SLOT_W'(complete_r)] &&
       (completions == 2'd1 || completes[FC_SLOT_W'(complete_r+1'b1)]));
 
+  // The shape registers load in the cycle of the first chain word.
   a_complete_within_pass :
   assert property (@(posedge clk) disable iff (!clear_n)
-      counting |-> 32'(complete_r) + 32'(completions) <= 32'(last_position_r) + 1);
+      counting |-> 32'(complete_r) + 32'(completions) <=
+      (take ? 32'(i_pass[i_slot].f) : 32'(last_position_r) + 1));
 
   a_emit_after_complete :
   assert property (@(posedge clk) disable iff (!clear_n) o_read |-> emit_position_r < complete_r);

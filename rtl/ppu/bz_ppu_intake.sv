@@ -8,6 +8,7 @@ module bz_ppu_intake
     parameter int ARRAY_COLS = MAX_COLS,
     parameter int WRITE_DEPTH = 128,
     parameter int FC_SLOT_W = 4,
+    parameter int FC_WORD_W = 3,
     localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1,
     localparam int Q_W = $clog2(MAX_P4),
     localparam int POS_W = $clog2(ENTRIES_PER_WORD),
@@ -66,7 +67,7 @@ module bz_ppu_intake
     output glb_word_t                                     o_s1_data
 );
 
-  localparam int WORD_INDEX_W = STAGE_ADDR_W - FC_SLOT_W + 1;
+  localparam int WORD_INDEX_W = FC_WORD_W;
   localparam logic [COUNT_W-1:0] ACCEPT_LIMIT = COUNT_W'(WRITE_DEPTH - 2);
 
   logic clear_n;
@@ -406,7 +407,7 @@ module bz_ppu_intake
 
       if (cmd_r[s1_slot_r].fc) begin
         o_s1_bank[c]       = s1_pixel_r[c][0];
-        o_s1_stage_addr[c] = {s1_pixel_r[c][FC_SLOT_W-1:1], word_index[c]};
+        o_s1_stage_addr[c] = STAGE_ADDR_W'({s1_pixel_r[c][FC_SLOT_W-1:1], word_index[c]});
         o_s1_rotate[c]     = '0;
         o_s1_entry[c]      = out_group[c][POS_W-1:0];
       end else begin
