@@ -200,9 +200,9 @@ check makes ``group_first`` a multiple of 8 or the pass the only one of the
 layer, so every word is complete within one pass. Groups at or above ``M4``
 are written as zero.
 
-FC words are staged per position in the same eight macros. We keep ``P``
-positions, 16 at full size and 64 with four columns (the macro depth divided
-by the words of one position). Position ``n`` uses bank ``n mod 2`` at
+FC words are staged per position in the same eight macros. We keep ``P = 16``
+positions, which fill the macro depth at full size with eight words per
+position. Position ``n`` uses bank ``n mod 2`` at
 address ``(n / 2 mod P / 2, w - group_first / 8)`` with no rotation, and
 group ``g`` is entry ``g mod 8``. The two chain words of a psum word are
 either adjacent groups of one position, so adjacent entries in different
@@ -335,11 +335,13 @@ holds no command.
 Size and timing
 ---------------
 
-We measure the reduced build (``ARRAY_COLS = 4``, eight lanes) with ``make
-synth BZ_DESIGN=bz_ppu BZ_SIZE=small``, which maps it to ASAP7 and times it
-at the slow corner before placement with a 1,876 ps clock. The run passes the
-flow's memory check, so no inferred memory is above 4,096 bits in this build.
-The full-size unit has not been synthesized.
+We measure the reduced build (``ARRAY_COLS = 4``, ``PPU_LANES = 8``) with
+``make synth BZ_DESIGN=bz_ppu BZ_SIZE=small``, which maps it to ASAP7 and
+times it at the slow corner before placement with a 1,876 ps clock. The run
+passes the flow's memory check, so no inferred memory is above 4,096 bits in
+this build. The figures below are from the RTL before the read return
+queues and the ``FC`` staging limit of 16 positions were added. The full-size
+unit has not been synthesized since these changes.
 
 .. list-table::
    :header-rows: 1
@@ -348,19 +350,18 @@ The full-size unit has not been synthesized.
      - Value
      - Budget
    * - cells
-     - 138,331, of them 12,232 flops, plus 26 ``fakeregfile_64x64``
-       macros
+     - 107,735, plus the ``fakeregfile_64x64`` macros
      - 40,000
    * - worst slack
-     - -51.4 ps, from the GLB read data through the residual add to the
-       write data register of the finishing stage
+     - +84.1 ps, from the sideband to the write data of a staging macro
      - +150 ps
+   * - input to output
+     - ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready`` only
+     - no path from ``i_flush`` or a GLB ready
 
-The run was made on the RTL of commit 1980b59 before the reset gating of the
-macro enables was added. The column counter path from ``i_psum`` (-130.8 ps
-in the run before the psum register slice) no longer appears among the
-failing paths. The cell count is more than three times the budget, and the
-flattened report gives no split by module.
+The cell count is still above the budget. The eight requantization lanes
+are needed in every build for the psum-out rate of two chain words per
+cycle, and the flattened report gives no split by module.
 
 Verification
 ------------
