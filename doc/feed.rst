@@ -259,17 +259,51 @@ registers are empty and no item is in the order or output queues.
 Size and timing
 ---------------
 
-We mapped ``bz_feed`` with Yosys and ABC to the ASAP7 RVT slow-corner
-libraries (about 47,600 cells, most of them the command slices, delay lines
-and output queues of 256-bit words) and ran OpenROAD global placement,
-``repair_design`` and ``repair_timing`` with a 1,876 ps ideal clock. Setup
-timing was met with 1.6 ps of slack on the worst path, which runs from the
-ifmap command register through the end-of-pass logic to the load enables of
-the command slice. The margin is small, and a layout run should check it
-again after clock tree synthesis. The unit is above the 40,000-cell budget of
-a unit-by-unit layout. These figures predate block order, which adds the
-gather and drain registers of a block (about 3,600 flops) and four entries to
-the ifmap output queue, and they have not been measured again.
+``bz_feed`` has no size parameter, so its reduced netlist is its full one.
+``make synth BZ_DESIGN=bz_feed BZ_SIZE=small`` gave these figures at the
+slow corner before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+     - ``fakeregfile_64x64``
+     - Worst slack
+   * - two-entry command slices, fixed-latency delay lines, flop output
+       queues of 8 and 12 words
+     - 87,191
+     - 14,204
+     - 0
+     - +484.6 ps
+   * - order queues, return queues and output queues of 16 words in
+       register-file macros, two-entry command slices
+     - 67,917
+     - 9,798
+     - 18
+     - not recorded
+   * - one-entry command registers, no return queue on the filter stream
+     - 57,398
+     - 8,000
+     - 14
+     - +493.5 ps
+   * - order queues in register-file macros
+     - SYN4C
+     - SYN4F
+     - SYN4M
+     - SYN4S
+
+The unit stays above the 40,000 cells of a unit-by-unit layout. Most of the
+rest is the gather, block and drain registers of block order (about 4,100 flops
+with their scatter multiplexers), which a register file cannot hold because
+every read of a block writes an entry of every bus word of the block, and
+the ifmap command register, whose configuration words alone are 829 bits.
+The macro queues use 16 of the 64 words of each macro.
+
+The worst path runs from the ifmap pair counter through the next-address
+adders to ``addr_r``. ``i_flush`` still reaches both command readies through
+one gate.
 
 Verification
 ------------
