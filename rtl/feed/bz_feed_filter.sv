@@ -230,9 +230,9 @@ module bz_feed_filter
   assign credit = free != '0 && (state_r == FLT_DATA ? room : quiet);
 
   bz_feed_pipe #(
-      .META_W      (META_W),
-      .DEPTH       (QUEUE_DEPTH),
-      .RETURN_QUEUE(1'b0)
+      .META_W(META_W),
+      .DEPTH (QUEUE_DEPTH),
+      .WOVEN (1'b0)
   ) u_pipe (
       .clk        (clk),
       .rst_n      (rst_n),

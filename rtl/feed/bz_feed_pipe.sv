@@ -5,7 +5,7 @@ module bz_feed_pipe
     parameter int META_W = 16,
     parameter int DEPTH = 16,
     parameter int ORDER_DEPTH = 8,
-    parameter bit RETURN_QUEUE = 1'b1,  // items without a read can wait ahead of a read
+    parameter bit WOVEN = 1'b1,  // gathers, blocks and items without a read
     localparam int WORD_W = META_W + GLB_WORD_W,
     localparam int CREDIT_W = $clog2(DEPTH + 1)
 ) (
@@ -69,6 +69,7 @@ module bz_feed_pipe
   // leave with their GLB data, which returns in order but after a varying
   // delay, and items without a read leave as soon as they reach the head.
   stage_t                     order_in;
+  stage_t                     queued;
   stage_t                     tail;
   logic                       order_push;
   logic                       order_valid;
@@ -102,16 +103,33 @@ module bz_feed_pipe
       .i_data (order_in),
       .o_valid(order_valid),
       .i_ready(order_pop),
-      .o_data (tail),
+      .o_data (queued),
       .o_count(order_count)
   );
+
+  // A plain stream ties the fields it never sets, so that the gather and
+  // block logic behind the macro is removed in synthesis.
+  always_comb begin
+    tail = queued;
+    if (!WOVEN) begin
+      tail.hold      = 1'b0;
+      tail.weave     = 1'b0;
+      tail.block     = 1'b0;
+      tail.commit    = 1'b0;
+      tail.count     = '0;
+      tail.fc        = 1'b0;
+      tail.weave_log = '0;
+      tail.group     = '0;
+      tail.offset    = '0;
+    end
+  end
 
   // RETURNED DATA
   // Reads issued before a flush still return, so their data is dropped by
   // count. A return that finds its read at the head is used at once, and
   // one that arrives behind items still waiting is kept in the return queue.
   // At most ORDER_DEPTH reads are queued, so the return queue never fills. A
-  // stream whose queued items are all reads needs no return queue.
+  // plain stream queues only reads and needs no return queue.
   logic      [FLIGHT_W-1:0] pending_r;  // reads since the last flush, not returned
   logic      [FLIGHT_W-1:0] stale_r;  // reads from before the last flush, not returned
   logic                     fresh;
@@ -147,7 +165,7 @@ module bz_feed_pipe
   assign data = return_valid ? return_data : i_rdata;
   assign return_push = fresh && !(return_pop && !return_valid);
 
-  if (RETURN_QUEUE) begin : gen_return_queue
+  if (WOVEN) begin : gen_return_queue
     logic [ORDER_COUNT_W-1:0] return_count;
 
     bz_fifo_rf #(
@@ -394,9 +412,13 @@ module bz_feed_pipe
   assert property (@(posedge clk) disable iff (!clear_n) return_push |-> return_ready);
 
   a_queued_items_read :
-  assert property (@(posedge clk) disable iff (!clear_n) order_push && !RETURN_QUEUE |-> i_read);
+  assert property (@(posedge clk) disable iff (!clear_n)
+      order_push && !WOVEN |-> i_read && !i_hold && !i_weave && !i_block && !i_fc);
 
-  if (RETURN_QUEUE) begin : gen_return_check
+  a_plain_queued :
+  assert property (@(posedge clk) disable iff (!clear_n) order_valid && !WOVEN |-> queued == tail);
+
+  if (WOVEN) begin : gen_return_check
     a_return_bound :
     assert property (@(posedge clk) disable iff (!clear_n) gen_return_queue.return_count <= order_count);
   end
