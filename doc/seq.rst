@@ -506,6 +506,12 @@ and that a streamed filter command starts on a full slot.
    * - ``seq_wstream_small``
      - 40 layers as ``seq_wstream`` on a 4x4 array with 4 banks
      - passes
+   * - ``seq_ring_d1``
+     - the largest pass a ring of three slots takes (two slots, 1024 to 64
+       channels, ``p4 = 4``, ``ce = 8``, 16 rows, 2 columns, 20 positions in
+       tiles of 8), four times, between convolutions whose regions overlap
+       the ring
+     - passes
 
 Beyond these, 40 seeds of each ``CONV`` mode on the full-size build and 30
 seeds on the reduced build were run by hand and passed. To check the

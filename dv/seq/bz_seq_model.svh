@@ -563,6 +563,78 @@ class SeqLayer;
     return 1;
   endfunction
 
+  // The largest pass that a ring of three slots takes (design review case
+  // D1): p4 = 4, ce = 8 and 16 rows give Bw = 16 and 256 words per block,
+  // and two columns make a pass of exactly two slots. 1024 to 64 channels
+  // give two vertical and two horizontal passes, and 20 positions three
+  // width tiles.
+  function void ring_d1();
+    glb_region_t placed;
+    int cursor;
+    d = '0;
+    d.opcode = OP_FC;
+    d.flags.wstream = 1'b1;
+    d.c = 16'd1024;
+    d.m = 16'd64;
+    d.h = 16'd1;
+    d.w = 16'd1;
+    d.e = 16'd1;
+    d.f = 16'd1;
+    d.n = 16'd20;
+    d.r = 4'd1;
+    d.s = 4'd1;
+    d.u = 3'd1;
+    d.p4 = 3'd4;
+    d.ce = 4'd8;
+    d.rows = 5'd16;
+    d.cols = 5'd2;
+    d.tile_h = 16'd1;
+    d.tile_w = 16'd8;
+    d.clamp_lo = 8'h80;
+    d.clamp_hi = 8'h7f;
+    placed.base = 16'd0;
+    placed.size = 16'(3 * GLB_BANK_WORDS);
+    d.glb_weight = placed;
+    derive();
+    cursor = 3 * GLB_BANK_WORDS;
+    placed.base = 16'(cursor);
+    placed.size = 16'(2 * ibuf_size);
+    d.glb_ifmap = placed;
+    cursor += 2 * ibuf_size;
+    placed.base = 16'(cursor);
+    placed.size = 16'(d.cols * ceil_div(d.tile_w * d.p4, 2));
+    d.glb_psum0 = placed;
+    cursor += int'(placed.size);
+    placed.base = 16'(cursor);
+    d.glb_psum1 = placed;
+    cursor += int'(placed.size);
+    placed.base = 16'(cursor);
+    placed.size = 16'(m4);
+    d.glb_param = placed;
+    cursor += m4;
+    placed.base = 16'(cursor);
+    placed.size = 16'(2 * obuf_size);
+    d.glb_out = placed;
+    derive();
+    idouble = 1;
+    odouble = 1;
+    rdouble = 0;
+    ifmap_addr = 40'h20_0000_0000;
+    weight_addr = 40'h20_1000_0000;
+    param_addr = 40'h20_2000_0000;
+    out_addr = 40'h20_3000_0000;
+    d.ifmap_addr_lo = ifmap_addr[31:0];
+    d.ifmap_addr_hi = ifmap_addr[39:32];
+    d.weight_addr_lo = weight_addr[31:0];
+    d.weight_addr_hi = weight_addr[39:32];
+    d.param_addr_lo = param_addr[31:0];
+    d.param_addr_hi = param_addr[39:32];
+    d.out_addr_lo = out_addr[31:0];
+    d.out_addr_hi = out_addr[39:32];
+    d.if_batch_stride = 32'(4 * c4);
+    d.out_batch_stride = 32'(4 * m4);
+  endfunction
+
   // The 3x3 layer of the conv target, 28x28x64 to 64 with padding 1, folded
   // as in the architecture's mapping table: p = 16, ce = 1, 16 rows, 16
   // columns and one tile.

@@ -201,6 +201,7 @@ module tb_bz_seq
   bit flush_mode;
   bit reset_mode;
   bit target_mode;
+  bit d1_mode;
   int dw_percent;  // share of DWCONV layers
   int pool_percent;  // share of layers with POOL
   int resid_percent;  // share of layers with RESIDUAL
@@ -1093,6 +1094,7 @@ module tb_bz_seq
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 40;
     rate_mode = $test$plusargs("rate");
     target_mode = $test$plusargs("target");
+    d1_mode = $test$plusargs("ring_d1");
     flush_mode = $test$plusargs("flush");
     reset_mode = $test$plusargs("reset");
     disturb_cycle = -1;
@@ -1129,6 +1131,9 @@ module tb_bz_seq
       )) begin
       end
       if (target_mode) l.target();
+      // Every other layer is the D1 ring case, the others convolutions whose
+      // regions overlap its ring.
+      if (d1_mode && i % 2 == 0) l.ring_d1();
       layers.push_back(l);
     end
 

@@ -13,3 +13,4 @@ $(eval $(call BZ_VL_TEST,seq_fc,tb_bz_seq,dv/seq/seq.f,+layers=60 +fc=70 +resid=
 $(eval $(call BZ_VL_TEST,seq_fc_small,tb_bz_seq,dv/seq/seq.f,+layers=40 +fc=70 +resid=30 +seed=22,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))
 $(eval $(call BZ_VL_TEST,seq_wstream,tb_bz_seq,dv/seq/seq.f,+layers=50 +fc=100 +wstream=70 +resid=30 +seed=23,))
 $(eval $(call BZ_VL_TEST,seq_wstream_small,tb_bz_seq,dv/seq/seq.f,+layers=40 +fc=100 +wstream=70 +resid=20 +seed=24,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))
+$(eval $(call BZ_VL_TEST,seq_ring_d1,tb_bz_seq,dv/seq/seq.f,+layers=8 +ring_d1 +seed=25,))

@@ -480,10 +480,19 @@ module bz_seq
   // command for the groups of its tile that it reads. A PPU command waits
   // for the parameters and for the store that empties its output buffer.
   assign out_buffers = odouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  assign filter_open = !i_flush && (loads_done_r >= filter_head.need);
-  assign ifmap_open = !i_flush && (loads_done_r >= ifmap_head.need);
-  assign ppu_open    = !i_flush && (loads_done_r >= ppu_head.need)
-                    && (ppu_head.tile < stores_read_r + out_buffers);
+  // Counts wrap in long batched layers, so the gates compare differences.
+  logic [LOAD_WIDTH-1:0] filter_gap;
+  logic [LOAD_WIDTH-1:0] ifmap_gap;
+  logic [LOAD_WIDTH-1:0] ppu_gap;
+  logic [TILE_WIDTH-1:0] tile_ahead;
+
+  assign filter_gap = loads_done_r - filter_head.need;
+  assign ifmap_gap = loads_done_r - ifmap_head.need;
+  assign ppu_gap = loads_done_r - ppu_head.need;
+  assign tile_ahead = ppu_head.tile - stores_read_r;
+  assign filter_open = !i_flush && !filter_gap[LOAD_WIDTH-1];
+  assign ifmap_open = !i_flush && !ifmap_gap[LOAD_WIDTH-1];
+  assign ppu_open = !i_flush && !ppu_gap[LOAD_WIDTH-1] && (tile_ahead < out_buffers);
 
   assign o_filter_cmd_valid = filter_pending && filter_open;
   assign o_filter_cmd = filter_head.cmd;

@@ -132,6 +132,9 @@ module bz_seq_load
   logic        [ TILE_WIDTH-1:0] tiles_done_r;
   logic        [ TILE_WIDTH-1:0] buffers;
   logic                          tile_fits;
+  logic        [ TILE_WIDTH-1:0] tiles_ahead;
+  logic        [ PASS_WIDTH-1:0] ppu_behind;
+  logic        [ TILE_WIDTH-1:0] pool_ahead;
 
   // WEIGHT BLOCKS
   logic        [COUNT_WIDTH-1:0] wblock_r;
@@ -368,11 +371,12 @@ module bz_seq_load
 
   // A tile buffer is reused once the PPU has finished the tile that held it.
   assign buffers = i_idouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  assign tile_fits = (tile_r < tiles_done_r + buffers);
+  assign tiles_ahead = tile_r - tiles_done_r;
+  assign tile_fits = (tiles_ahead < buffers);
 
   // The residual tile buffer follows the same rule with its own count.
   assign resid_buffers = i_rdouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  assign resid_fits = !desc.flags.residual || (tile_r < tiles_done_r + resid_buffers);
+  assign resid_fits = !desc.flags.residual || (tiles_ahead < resid_buffers);
   assign resid_glb = (i_rdouble && tile_r[0]) ?
       GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size)) : desc.glb_resid.base[GLB_ADDR_W-1:0];
 
@@ -477,8 +481,11 @@ module bz_seq_load
   // STORES
   // A tile is stored once the PPU has finished every horizontal pass up to
   // its end mark.
-  assign store_take   = i_mark_valid && (i_ppu_done_count >= i_mark_passes)
-                     && (!desc.flags.pool || i_pool_done_count > tiles_done_r)
+  // Counts wrap in long batched layers, so the gates compare differences.
+  assign ppu_behind = i_ppu_done_count - i_mark_passes;
+  assign pool_ahead = i_pool_done_count - tiles_done_r;
+  assign store_take   = i_mark_valid && !ppu_behind[PASS_WIDTH-1]
+                     && (!desc.flags.pool || (pool_ahead != '0 && !pool_ahead[TILE_WIDTH-1]))
                      && (!store_valid_r || i_store_ready);
   assign o_mark_ready = store_take;
 
@@ -546,7 +553,7 @@ module bz_seq_load
 
   a_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_state_r == LD_IFMAP |-> tile_r < tiles_done_r + buffers);
+      load_state_r == LD_IFMAP |-> tiles_ahead < buffers);
 
   a_counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
