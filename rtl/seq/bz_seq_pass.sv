@@ -848,6 +848,7 @@ module bz_seq_pass
       // FC output word (n, w) sits at the tile buffer plus n opitch + w, and
       // the pass starts at the word of its first group.
       if (fc) begin
+        o_ppu_cmd.pass.fc          = 1'b1;
         o_ppu_cmd.pass.rows        = IMG_W'(1);
         o_ppu_cmd.pass.out_addr    = obuf_r + GLB_ADDR_W'(group_first_r >> 3);
         o_ppu_cmd.pass.out_block   = obuf_r + GLB_ADDR_W'(group_first_r >> 3);

@@ -141,6 +141,7 @@ module bz_top
   bz_ppu_cmd_t    ppu_cmd;
   logic           ppu_done;
   logic           ppu_pool_done;
+  logic           filter_pass_read;
 
   // GLB PORTS
   logic        [GLB_PORTS-1:0] glb_req_valid;
@@ -362,7 +363,7 @@ module bz_top
     .o_ppu_cmd         (ppu_cmd),
     .i_ppu_done        (ppu_done),
     .i_ppu_pool_done   (ppu_pool_done),
-    .i_filter_pass_read(1'b0),
+    .i_filter_pass_read(filter_pass_read),
     .i_flush           (flush),
     .o_idle            (idle_seq)
   );
@@ -393,10 +394,7 @@ module bz_top
     .o_ifmap_valid     (feed_ifmap_valid),
     .i_ifmap_ready     (feed_ifmap_ready),
     .o_ifmap           (feed_ifmap),
-    // Resident weights need no slot release, and bz_seq does not take the pulse yet.
-    /* verilator lint_off PINCONNECTEMPTY */
-    .o_filter_pass_read(),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .o_filter_pass_read(filter_pass_read),
     .i_flush           (flush),
     .o_idle            (idle_feed)
   );
