@@ -703,8 +703,9 @@ class bz_tb_top_base;
     expect_irq(32'h1 << IRQ_DONE, layer.name);
     check_queued();
     check_counters(layer.name);
-    cycles  = vif.irq_cycle - vif.desc_fetch_cycle;
+    cycles  = vif.irq_cycle > vif.desc_fetch_cycle ? vif.irq_cycle - vif.desc_fetch_cycle : 0;
     r_beats = vif.measured_r_beats;
+    `BZ_CHECK(cycles > 0, $sformatf("%s: no interrupt, so nothing is measured", layer.name))
   endtask
 
   // SHAPE FILE

@@ -442,7 +442,7 @@ class bz_tb_top_env extends bz_tb_top_fc;
     layer = make_layer(what, shape, flags | FLAG_IRQ, 0);
     show_layer(layer, shape, passes_of(layer.desc));
     run_measured(layer, cycles, r_beats);
-    fraction = real'(macs) / (real'(cycles) * real'(peak));
+    fraction = cycles > 0 ? real'(macs) / (real'(cycles) * real'(peak)) : 0.0;
     $display("%s: %0d cycles from descriptor fetch to interrupt, %0.1f%% of %0d MACs per cycle",
              what, cycles, 100.0 * fraction, peak);
   endtask

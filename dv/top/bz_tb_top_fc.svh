@@ -625,7 +625,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
     longint unsigned r_beats;
     real busy;
     measure_fc("fc_bw", fc_shape(1024, 1024, 16, 1), cycles, r_beats);
-    busy = real'(r_beats) / real'(cycles);
+    busy = cycles > 0 ? real'(r_beats) / real'(cycles) : 0.0;
     $display("fc_bw: %0d R beats in %0d cycles from descriptor fetch to interrupt, %0.1f%% busy",
              r_beats, cycles, 100.0 * busy);
     `BZ_CHECK(busy >= 0.90,
@@ -639,7 +639,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
     longint unsigned r_beats;
     real fraction;
     measure_fc("fc_perf", fc_shape(512, 512, 256, 1), cycles, r_beats);
-    fraction = real'(512 * 512 * 256) / (real'(cycles) * 1024.0);
+    fraction = cycles > 0 ? real'(512 * 512 * 256) / (real'(cycles) * 1024.0) : 0.0;
     $display(
         "fc_perf: %0d cycles from descriptor fetch to interrupt, %0.1f%% of 1024 MACs per cycle",
         cycles, 100.0 * fraction);
