@@ -289,10 +289,19 @@ slow corner before placement.
      - 14
      - +493.5 ps
    * - order queues in register-file macros
-     - SYN4C
-     - SYN4F
-     - SYN4M
-     - SYN4S
+     - 88,958
+     - 11,752
+     - 16
+     - +497.2 ps
+   * - fields the filter stream never sets tied behind its order queue
+     - 54,275
+     - 7,608
+     - 16
+     - +534.4 ps
+
+With the order queue in a macro, synthesis no longer saw that the filter
+stream never gathers, and kept a second copy of the gather, block and drain
+registers. The filter pipe now ties those fields after the macro.
 
 The unit stays above the 40,000 cells of a unit-by-unit layout. Most of the
 rest is the gather, block and drain registers of block order (about 4,100 flops
@@ -301,9 +310,10 @@ every read of a block writes an entry of every bus word of the block, and
 the ifmap command register, whose configuration words alone are 829 bits.
 The macro queues use 16 of the 64 words of each macro.
 
-The worst path runs from the ifmap pair counter through the next-address
-adders to ``addr_r``. ``i_flush`` still reaches both command readies through
-one gate.
+In the last run the worst path runs from ``block_mode_r`` of the ifmap
+stream to ``o_glb_if_valid``, and the worst path between registers from the
+ifmap pair counter through the next-address adders to ``addr_r`` (+541.5 ps).
+``i_flush`` still reaches both command readies through one gate.
 
 Verification
 ------------
