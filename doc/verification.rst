@@ -426,6 +426,26 @@ this tree, with the six predicted counters compared at every idle point.
        whole pass
    * - ``top_smoke``
      - passes
+   * - ``top_fc_ring``
+     - passes on a build whose feeder frees the sequencer's ring slots after
+       each pass. The 512-word pass runs on three slots, and the 576-word pass
+       gets ``ILLEGAL`` with detail 7
+   * - ``top_fc_b2b``
+     - passes on the same build, three layers and their counters
+   * - ``top_fc_perf``
+     - passes on the same build with the mapper's folding (``p4 = 1``,
+       ``ce = 8``, 16 rows, 16 columns, width tiles of 86, a 9-slot ring).
+       71,801 cycles from the descriptor fetch to the interrupt, 91.3% of
+       1,024 MACs per cycle against 80%
+   * - ``top_fc_bw``
+     - fails on the same build, listed as a known failure. Output, record and
+       counters match, and the read channel is 84.8% busy (33,798 R beats in
+       39,854 cycles) against 90%, with the mapper's folding (``p4 = 2``,
+       ``ce = 8``, 16 rows, 16 columns, a 17-slot ring)
+   * - ``top_fc_shapes``, ``top_fc_directed``, ``top_fc_wide``
+     - not finished on that build when this note was written. On earlier
+       builds, without the ring slots freed and the PPU told that a pass is
+       ``FC``, outputs failed beyond one column or one position per tile
 
 Run time
 ~~~~~~~~
