@@ -442,10 +442,18 @@ this tree, with the six predicted counters compared at every idle point.
        counters match, and the read channel is 84.8% busy (33,798 R beats in
        39,854 cycles) against 90%, with the mapper's folding (``p4 = 2``,
        ``ce = 8``, 16 rows, 16 columns, a 17-slot ring)
-   * - ``top_fc_shapes``, ``top_fc_directed``, ``top_fc_wide``
+   * - ``top_fc_shapes``
+     - passes on the same build, twenty layers in nine counter comparisons.
+       Cover: 12 layers with several vertical passes, 5 with several
+       horizontal passes, 10 with several width tiles, 8 streamed, 12
+       batched, 4 with ``W4``, 17 with channel counts that are not a multiple
+       of four. 142 CPU seconds
+   * - ``top_fc_directed``
+     - passes on the same build, 139 CPU seconds
+   * - ``top_fc_wide``
      - not finished on that build when this note was written. On earlier
        builds, without the ring slots freed and the PPU told that a pass is
-       ``FC``, outputs failed beyond one column or one position per tile
+       ``FC``, FC outputs failed beyond one column or one position per tile
 
 Run time
 ~~~~~~~~
