@@ -451,9 +451,11 @@ this tree, with the six predicted counters compared at every idle point.
    * - ``top_fc_directed``
      - passes on the same build, 139 CPU seconds
    * - ``top_fc_wide``
-     - not finished on that build when this note was written. On earlier
-       builds, without the ring slots freed and the PPU told that a pass is
-       ``FC``, FC outputs failed beyond one column or one position per tile
+     - passes on the same build with the mapper's folding (``p4 = 1``,
+       ``ce = 4``, six width tiles of 43, a 5-slot ring), 274,211 cycles for
+       the layer and every counter equal to the model. On earlier builds,
+       without the ring slots freed and the PPU told that a pass is ``FC``,
+       FC outputs failed beyond one column or one position per tile
 
 Run time
 ~~~~~~~~
