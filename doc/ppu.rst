@@ -381,7 +381,9 @@ A quarter of the random tiles are ``FC`` width tiles: random ``p4``, either
 ``cols`` with ``cols p4`` a multiple of 8 and ``M`` up to 160, or one pass
 that holds every block, 1 to 40 positions, and a residual on a third of them.
 Their columns interleave at random, each within 6 positions of the slowest
-open column, so columns lead each other as they do in the array.
+open column, and half the time the column furthest ahead goes on, so
+columns lead each other as they do in the array. With a lead of 24 the
+staging assertion fires, which shows that the check can fail.
 
 The testbench model is written from the arithmetic rules with 64-bit
 integers and explicit remainders, and it pools from its own copy of the
@@ -429,14 +431,14 @@ convolution tile.
    * - ``ppu_random``
      - 1
      - 16 columns, 32 lanes
-     - 12,832 psum words in 12,832 cycles
+     - 13,024 psum words in 13,024 cycles
    * - ``ppu_random_s5``
      - 5
      - 16 columns, 32 lanes
-     - 12,800 psum words in 12,800 cycles
+     - 12,992 psum words in 12,992 cycles
    * - ``ppu_small``
      - 3
      - ``ARRAY_COLS = 4``, 8 lanes
-     - 3,312 psum words in 3,312 cycles
+     - 3,296 psum words in 3,296 cycles
 
 Run a test with ``make test-<name>``.
