@@ -22,7 +22,7 @@ as a known issue.
      - Fully connected 384 to 256 at batch 256 needs two vertical passes whose psums fill the whole buffer, so no legal folding exists.
      - high
      - An output-width (batch) tile in the loop nest, row-major ``[N][C]`` inputs and ``ce`` up to 8.
-     - not yet (``FC`` is not built)
+     - ``top_fc_wide`` (1024 to 1024 at batch 256 with streamed weights and six width tiles, every byte and counter checked) and ``top_fc_perf`` (the batch-256 target); ``seq_fc``, ``onnx_fc``
    * - R2
      - Depthwise 7x7x64: columns of different channel groups share a column ID, so one group's row reaches all of them.
      - high
@@ -42,12 +42,12 @@ as a known issue.
      - A feeder following the DMA into the same bank halves both rates, and whole-buffer handover idles the read channel.
      - high
      - Streamed regions are rings of bank-sized slots with full flags.
-     - not yet (``WSTREAM`` is not built)
+     - ``top_fc_bw`` (the batch-16 target, a known failure at 84.8% against 90%); ``seq_wstream`` (loads land only in empty slots, reads only from full ones); ``feed_random`` (filter reads wrapped in their ring); ``dma_random_s1`` to ``s3`` (load writes wrapped in their ring)
    * - R6
      - SLVERR on layer N+1's first weight read while layer N drains destroys N's output or its record.
      - high
      - An error stops only the failing layer and later ones. Bursts carry their layer, earlier layers finish first.
-     - ``top_axi_error`` (SLVERR on a middle layer's weight read, earlier layer's record first, ``RESUME`` runs the next layer); ``top_err_weight`` checks that the earlier layer is still storing when the error comes, and ``top_err_desc``, ``top_err_ifmap``, ``top_err_param``, ``top_err_output`` and ``top_err_record`` repeat the case for the other accesses with SLVERR and DECERR
+     - ``top_axi_error`` (SLVERR on a middle layer's weight read, earlier layer's record first, ``RESUME`` runs the next layer); ``top_err_weight`` checks that the earlier layer is still storing when the error comes, and ``top_err_desc``, ``top_err_ifmap``, ``top_err_param``, ``top_err_output``, ``top_err_record`` and ``top_err_residual`` repeat the case for the other accesses with SLVERR and DECERR; ``top_err_wstrb`` checks that the failing layer's started bursts complete with zero strobes
    * - R7
      - A reset with reads outstanding leaves stale R beats that are taken as the next descriptor.
      - high
@@ -57,7 +57,7 @@ as a known issue.
      - Abort while an address is presented, or during a record write, breaks AXI.
      - medium
      - A presented address stays valid until accepted, a started record completes.
-     - ``top_abort_random``, ``top_abort_drain`` (held output and weight addresses) and ``top_abort_record`` (held record address and response), with the AXI assertions on
+     - ``top_abort_random``, ``top_abort_drain`` (held output and weight addresses) and ``top_abort_record`` (held record address and response), with the AXI assertions on; ``top_abort_wstrb`` (started bursts complete with zero strobes within the bound of ``interface.rst``)
    * - R9
      - A 128-bit ifmap bus needs twice the port's cycles on the depthwise layer.
      - high
@@ -87,7 +87,7 @@ as a known issue.
      - A three-slot ring holding less than one pass's rows hangs, because position-block order advances every row together and no slot ever fills.
      - high
      - Ring data is stored in pass order and the layer check requires slots for one pass plus one.
-     - not yet (``WSTREAM`` is not built), rule in ``interface.rst``
+     - ``top_fc_ring`` (a 512-word pass runs on a three-slot ring, a 576-word pass is refused with detail 7); ``seq_ring_d1``; ``cmd_full`` and ``cmd_small`` (largest accepted ring and the first refused); ``model_selftest``
    * - D2
      - 3x3 stride-2 pad-1 pooling on 8-row tiles loses the windows that span a seam, whichever way the overlap is counted.
      - high
@@ -107,4 +107,4 @@ as a known issue.
      - ``FC`` 1024 to 1024 at batch 256 with the horizontal pass outside the width tile: either each ifmap tile is loaded again for every one of the 8 horizontal passes (2 MiB of reads for a 256 KiB input), or the output is stored per horizontal pass as 128-byte pieces of each position, which cannot merge into bursts.
      - medium
      - For ``FC`` the width tile is the outer loop (product, width tile, horizontal pass, vertical pass), so each ifmap tile is loaded once and each output tile is stored once as whole positions. Horizontal passes must fill whole output words (``cols p4`` a multiple of 8, or a single horizontal pass).
-     - not yet
+     - ``top_fc_wide`` and ``top_fc_shapes`` (DRAM counters exact with width tiles and several horizontal passes); ``seq_fc`` (one ifmap load and one store per width tile)

@@ -8,8 +8,12 @@ error or a wall-clock time-out is not a kill.
 
 Rows M09, M10, M15, M18 and M20 left the table when their lines were removed
 from the RTL (``bz_seq_layer.sv`` and ``bz_seq_div.sv`` were deleted), and
-M31 to M35 were drawn to keep 30 rows. Rows whose lines moved keep their old
-and new text with the new line number.
+M31 to M35 were drawn to keep 30 rows. Row M04 left when the weight-load
+condition of ``bz_seq_load.sv`` was rewritten, and M36 was drawn in its
+place. Rows whose lines moved keep their old and new text with the new file
+and line number (M01, M02 and M28 moved to ``bz_ppu_intake.sv`` and M17 to
+``bz_cmd_check_decode.sv`` when those modules were split out, and M17 took
+the new line's spacing).
 
 .. list-table::
    :header-rows: 1
@@ -22,32 +26,25 @@ and new text with the new line number.
      - Test
      - Result
    * - M01
-     - ``rtl/ppu/bz_ppu.sv``
-     - 303
+     - ``rtl/ppu/bz_ppu_intake.sv``
+     - 288
      - ``if (accept) begin``
      - ``if (!(accept)) begin``
      - ppu_random_s5
      - killed
    * - M02
-     - ``rtl/ppu/bz_ppu.sv``
-     - 333
+     - ``rtl/ppu/bz_ppu_intake.sv``
+     - 331
      - ``ready_r    <= 1'b0;``
      - ``ready_r    <= 1'b1;``
      - ppu_random_s5
-     - known survivor: a reset value of one lets the intake take a psum word in the first cycle after a reset or flush, and no test offers one then
+     - waived: equivalent by reading, the psum register slice in front of the intake clears its valid on the same reset and flush, and nothing else reads ready_r, so no word is accepted in the first cycle after either whatever ready_r holds
    * - M03
      - ``rtl/pe/bz_pe_chain.sv``
      - 188
      - ``if (send) begin``
      - ``if (!(send)) begin``
      - pe_random_head
-     - killed
-   * - M04
-     - ``rtl/seq/bz_seq_load.sv``
-     - 196
-     - ``if (tile_r == '0 && wblock_r != i_blocks) begin``
-     - ``if (tile_r == '0 && wblock_r == i_blocks) begin``
-     - seq_conv
      - killed
    * - M05
      - ``rtl/dma/bz_dma_wr.sv``
@@ -58,7 +55,7 @@ and new text with the new line number.
      - killed
    * - M06
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 134
+     - 151
      - ``if (!clear_n || cmd_pop) begin``
      - ``if (!(!clear_n || cmd_pop)) begin``
      - feed_random
@@ -86,7 +83,7 @@ and new text with the new line number.
      - killed
    * - M12
      - ``rtl/seq/bz_seq_pass.sv``
-     - 364
+     - 408
      - ``if (i_mark_ready) begin``
      - ``if (!(i_mark_ready)) begin``
      - seq_conv
@@ -107,21 +104,21 @@ and new text with the new line number.
      - killed
    * - M16
      - ``rtl/seq/bz_seq_pass.sv``
-     - 386
+     - 434
      - ``passes_r <= passes_r + 1'b1;``
      - ``passes_r <= passes_r + 1'b0;``
      - seq_conv
      - killed
    * - M17
-     - ``rtl/cmd/bz_cmd_check.sv``
-     - 180
-     - ``a_is_fence    <= 1'b0;``
-     - ``a_is_fence    <= 1'b1;``
+     - ``rtl/cmd/bz_cmd_check_decode.sv``
+     - 130
+     - ``a_is_fence      <= 1'b0;``
+     - ``a_is_fence      <= 1'b1;``
      - cmd_full
      - waived: equivalent by reading, a_is_fence is loaded in CHK_DEC_A before CHK_RULES reads it, so its reset value is never used
    * - M19
      - ``rtl/cmd/bz_cmd_check.sv``
-     - 621
+     - 466
      - ``overlap_free = 1'b0;``
      - ``overlap_free = 1'b1;``
      - cmd_full
@@ -142,7 +139,7 @@ and new text with the new line number.
      - killed
    * - M23
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 84
+     - 90
      - ``weave_log = 2'd0;``
      - ``weave_log = 2'd1;``
      - feed_random
@@ -156,7 +153,7 @@ and new text with the new line number.
      - killed
    * - M25
      - ``rtl/seq/bz_seq_pass.sv``
-     - 611
+     - 673
      - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
      - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
      - seq_conv
@@ -176,8 +173,8 @@ and new text with the new line number.
      - dma_random_s1
      - killed
    * - M28
-     - ``rtl/ppu/bz_ppu.sv``
-     - 85
+     - ``rtl/ppu/bz_ppu_intake.sv``
+     - 109
      - ``slot_summed_nxt[sum_slot_r] = 1'b1;``
      - ``slot_summed_nxt[sum_slot_r] = 1'b0;``
      - ppu_random_s5
@@ -191,21 +188,21 @@ and new text with the new line number.
      - killed
    * - M30
      - ``rtl/seq/bz_seq_load.sv``
-     - 241
+     - 306
      - ``group_r      <= group_r + 1'b1;``
      - ``group_r      <= group_r + 1'b0;``
      - seq_conv
      - killed
    * - M31
      - ``rtl/feed/bz_feed_pipe.sv``
-     - 208
+     - 313
      - ``end else if (tail.read) begin``
      - ``end else if (!(tail.read)) begin``
      - feed_random
      - killed
    * - M32
      - ``rtl/ppu/bz_ppu_param.sv``
-     - 99
+     - 100
      - ``if (M4_W'(group_r) >= m4_r) begin``
      - ``if (!(M4_W'(group_r) >= m4_r)) begin``
      - ppu_random_s5
@@ -230,4 +227,11 @@ and new text with the new line number.
      - ``last_r      <= 1'b0;``
      - ``last_r      <= 1'b1;``
      - seq_conv
+     - killed
+   * - M36
+     - ``rtl/cmd/bz_cmd.sv``
+     - 444
+     - ``err_pending_nxt = 1'b1;``
+     - ``err_pending_nxt = 1'b0;``
+     - cmd_full
      - killed

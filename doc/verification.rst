@@ -427,31 +427,30 @@ this tree, with the six predicted counters compared at every idle point.
    * - ``top_smoke``
      - passes
    * - ``top_fc_ring``
-     - passes on a build whose feeder frees the sequencer's ring slots after
-       each pass. The 512-word pass runs on three slots, and the 576-word pass
+     - passes. The 512-word pass runs on three slots, and the 576-word pass
        gets ``ILLEGAL`` with detail 7
    * - ``top_fc_b2b``
-     - passes on the same build, three layers and their counters
+     - passes, three layers and their counters
    * - ``top_fc_perf``
-     - passes on the same build with the mapper's folding (``p4 = 1``,
+     - passes with the mapper's folding (``p4 = 1``,
        ``ce = 8``, 16 rows, 16 columns, width tiles of 86, a 9-slot ring).
-       71,801 cycles from the descriptor fetch to the interrupt, 91.3% of
+       71,760 cycles from the descriptor fetch to the interrupt, 91.3% of
        1,024 MACs per cycle against 80%
    * - ``top_fc_bw``
-     - fails on the same build, listed as a known failure. Output, record and
+     - fails, listed as a known failure. Output, record and
        counters match, and the read channel is 84.8% busy (33,798 R beats in
        39,854 cycles) against 90%, with the mapper's folding (``p4 = 2``,
        ``ce = 8``, 16 rows, 16 columns, a 17-slot ring)
    * - ``top_fc_shapes``
-     - passes on the same build, twenty layers in nine counter comparisons.
+     - passes, twenty layers in nine counter comparisons.
        Cover: 12 layers with several vertical passes, 5 with several
        horizontal passes, 10 with several width tiles, 8 streamed, 12
        batched, 4 with ``W4``, 17 with channel counts that are not a multiple
        of four. 142 CPU seconds
    * - ``top_fc_directed``
-     - passes on the same build, 139 CPU seconds
+     - passes, 139 CPU seconds
    * - ``top_fc_wide``
-     - passes on the same build with the mapper's folding (``p4 = 1``,
+     - passes with the mapper's folding (``p4 = 1``,
        ``ce = 4``, six width tiles of 43, a 5-slot ring), 274,211 cycles for
        the layer and every counter equal to the model. On earlier builds,
        without the ring slots freed and the PPU told that a pass is ``FC``,

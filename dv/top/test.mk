@@ -57,13 +57,7 @@ $(eval $(call BZ_TOP_TEST,top_fc_ring,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_fc_b2b,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_fc_bw,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_fc_perf,top_build_full,+watchdog=400000))
-$(eval $(call BZ_KNOWN_FAIL,top_fc_shapes,streamed weights need the feeder to free the sequencer ring slots after a pass and the PPU must be told that a pass is FC))
-$(eval $(call BZ_KNOWN_FAIL,top_fc_directed,streamed weights need the feeder to free the sequencer ring slots after a pass and the PPU must be told that a pass is FC))
-$(eval $(call BZ_KNOWN_FAIL,top_fc_wide,streamed weights need the feeder to free the sequencer ring slots after a pass))
-$(eval $(call BZ_KNOWN_FAIL,top_fc_ring,streamed weights need the feeder to free the sequencer ring slots after a pass))
-$(eval $(call BZ_KNOWN_FAIL,top_fc_b2b,streamed weights need the feeder to free the sequencer ring slots after a pass))
 $(eval $(call BZ_KNOWN_FAIL,top_fc_bw,the read channel is 84.8 percent busy against the 90 percent target))
-$(eval $(call BZ_KNOWN_FAIL,top_fc_perf,streamed weights need the feeder to free the sequencer ring slots after a pass))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
 include dv/top/err.mk

@@ -76,6 +76,12 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
   output-channel blocks or several depthwise channel groups, and output-row
   tiles. With `ce` of 2 or more each stored ifmap word is read once per row
   sent, within the limit given under known issues.
+- Fully connected layers and batched matrix multiply (`FC` with up to 4,096
+  independent products, each with its own DRAM strides) with INT8 or 4-bit
+  weights, row-major `[N][C]` inputs, up to eight entries per position,
+  output-width (batch) tiles, and weights either resident in the GLB or
+  streamed per pass through a ring of bank-sized slots with full flags
+  (`WSTREAM`).
 - Post-processing with bias, per-channel multiplier and shift with round half
   to even, saturation, residual add, clamp (ReLU, ReLU6, clip), and pooling
   (2x2 and 3x3, max and average, stride 1 or 2, padding 0 or 1) in its own
@@ -89,8 +95,9 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 - 64-bit access and stall counters behind the APB registers. Every top-level
   test compares `DRAM_RD`, `DRAM_WR`, `GLB`, `ARRAY`, `RF` and `MACS` with the
   reference model after every layer or batch of layers.
-- The reference model in C maps convolution, depthwise, pooled, residual and
-  fully connected layers with the cost model and predicts those counters.
+- The reference model in C maps convolution, depthwise, pooled, residual,
+  fully connected and batched layers with the cost model, chooses resident or
+  streamed weights, and predicts those counters.
 
 ## Measured results
 
@@ -98,17 +105,20 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 |---|---|---|---|
 | 3x3 stride-1 conv, 28x28x64 to 64, 200-cycle read latency, 10% backpressure, mapper's folding | 31,377 cycles, 90.0% of 1,024 MACs per cycle | 85% | `make test-top_conv_perf` |
 | The same layer with 4-bit weights | 21,833 cycles, 64.6% of 2,048 MACs per cycle | none | `make test-top_w4_perf` |
+| FC 512 to 512 at batch 256, same traffic, mapper's folding (streamed weights) | 71,760 cycles, 91.3% of 1,024 MACs per cycle | 80% | `make test-top_fc_perf` |
+| FC 1024 to 1024 at batch 16, same traffic, mapper's folding (streamed weights, 17-slot ring) | 84.8% busy (33,798 R beats in 39,854 cycles) | 90% | `make test-top_fc_bw` (known failure) |
 | 3x3 stride-2 pad-1 depthwise on 56x56x64, same traffic | 14,546 cycles, 3.0% of 1,024 MACs per cycle | 45% | `make test-top_dw_perf` (known failure) |
-| Reference model against onnxruntime: `ConvInteger` and `MatMulInteger` exact, `QLinearConv`, `QLinearMatMul`, `MaxPool`, `AveragePool` and `QLinearAdd` within 1 LSB | 190 of 190 shapes agree | all | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc` |
-| Convolution, strided, large-kernel, pointwise, 4-bit, depthwise, pooled and residual layers through the RTL, descriptor to interrupt (about 20 shapes each plus directed cases) | every output byte, record and predicted counter matches the model | all | `make test-top_conv_shapes` and the other `top_*` mode tests |
+| Reference model against onnxruntime: `ConvInteger` and `MatMulInteger` exact, `QLinearConv`, `QLinearMatMul`, `MaxPool`, `AveragePool` and `QLinearAdd` within 1 LSB | 197 of 197 shapes agree | all | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc` |
+| Convolution, strided, large-kernel, pointwise, 4-bit, depthwise, pooled, residual, fully connected and batched layers through the RTL, descriptor to interrupt (about 20 shapes each plus directed cases) | every output byte, record and predicted counter matches the model | all | `make test-top_conv_shapes`, `make test-top_fc_shapes` and the other `top_*` mode tests |
 | DMA R channel busy on a long contiguous read, 200-cycle latency | 100% (4,096 beats in 4,096 cycles) | 95% | `make test-dma_random_s1` |
 | PE rate with data present | one MAC per lane per cycle, no bubbles between pixels or passes | T cycles per pixel | `make test-pe_rate` |
 | Filter and ifmap global stages | 1 word per cycle | 1 | `make test-noc_mcast` |
 | Psum-in and psum-out | 1.99 column words per cycle | 2 | `make test-noc_psum` |
 | PPU element path with every column ending a row together | one psum word per cycle (12,864 in 12,864 cycles) | psum-out rate | `make test-ppu_random` |
-| Sequencer pass change | 17.9 cycles per pass on average | 20 | `make test-seq_rate` |
-| Full-size synthesis, unit by unit, slow corner before placement | 7,340,739 cells, worst slack -436.8 ps | no negative slack | `make synth` |
-| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 28 of 30 killed, 1 equivalent by reading and waived, 1 known survivor | every one killed or proved equivalent | `make mutants` |
+| Sequencer pass change | 13.6 cycles per pass on average | 20 | `make test-seq_rate` |
+| Full-size synthesis of each unit alone, slow corner before placement | every unit meets timing, the worst `bz_glb` at +122 ps (`bz_ppu` 135,827 cells, +155 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
+| Full-size block timed against the unit models, on the RTL before the fully connected changes | 7,340,739 cells, worst slack -436.8 ps | no negative slack | `make synth` |
+| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 28 of 30 killed, 2 equivalent by reading and waived | every one killed or proved equivalent | `make mutants` |
 
 The convolution target was first missed with a single output-row tile
 (35,166 cycles). A probe of that run put 4,254 of the 6,956 cycles above the
@@ -122,53 +132,62 @@ whose loads and stores overlap compute.
 
 ## Known issues
 
-- Not built yet: `FC` and batched matrix multiply in the RTL (the reference
-  model maps and computes them, but their GLB regions are not specified),
-  streamed weight regions (`WSTREAM`, refused by the legality check), and
-  the fully connected targets, which are therefore not measured. Design
-  review cases R1, R5 and D1 have no test.
+- The batch-16 fully connected target is missed on the first attempt: the
+  AXI read channel is 84.8% busy against 90% (`make test-top_fc_bw`,
+  a known failure of `make test`). A pass's streamed weights are read by the
+  feeder only once all of its slots are full, and the next width tile's
+  ifmap load waits behind the current tile's weight loads. Neither loss has
+  been measured on its own.
 - The depthwise target is missed: 3.0% of peak (`make test-top_dw_perf`,
   a known failure of `make test`). The 256-bit port bounds the layer at
   about 6.8%. The layer also runs at about half the port's rate, because
   every channel group of a depthwise pass is sent the row set of the whole
   pass. Per-group row sets are not built.
+- The full-size block misses timing through the combinational ready of
+  `bz_glb` into its requesters (worst slack -436.8 ps before placement,
+  `make synth`, measured on the RTL before the fully connected changes and
+  not repeated since). Every unit alone meets timing. A GLB with registered
+  readies and per-port request skids is designed and passes its unit
+  testbench, and every requester now takes GLB read data on `rvalid` as
+  that design needs, but it is not in this release because it has not run
+  at the top level.
+- In the reduced build `bz_dma` (65,697 cells, `make synth BZ_DESIGN=bz_dma
+  BZ_SIZE=small`), `bz_feed` (54,275 cells, same target with
+  `BZ_DESIGN=bz_feed`) and, at the last reduced measurement before this
+  release, `bz_ppu` (138,331 cells) are over the 40,000-cell limit of a
+  unit-by-unit layout. `bz_dma` and `bz_feed` have no size parameter. Their
+  flops are the five DMA address walkers, the descriptor register and the
+  read buffer's error flags, and the feeder's block-order gather registers
+  and ifmap command fields. `make pnr` has laid out `bz_csr` only (WC setup
+  +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold +47.6 ps, no DRC
+  violation).
 - Convolution passes with `ce` of 2 or more and `p4 (S + 7 - 16 / ce) > 16`
   keep word order and read each stored ifmap word `ce` times, at one bus word
-  per `ce` cycles. Deadlock freedom of the block order used otherwise rests
-  on analysis and the top-level runs, with no formal proof.
-- `make synth` at full size misses timing: worst slack -436.8 ps before
-  placement, 18 failing endpoints, every one through the combinational ready
-  of `bz_glb` into its requesters, the worst a chain through `bz_ppu`
-  `o_done` into `bz_seq`. Alone, `bz_ppu` fails by -538.6 ps and `bz_seq` by
-  -51.6 ps at full size. These figures predate the last changes to `bz_cmd`,
-  `bz_seq`, `bz_ppu` and `bz_dma` (`doc/implementation.rst`).
-- In the reduced build `bz_ppu` (138,331 cells, -51.4 ps from the GLB read
-  data through the residual add, `make synth BZ_DESIGN=bz_ppu BZ_SIZE=small`),
-  `bz_feed` (84,415) and `bz_dma` (70,400) are over the 40,000-cell limit of
-  a unit-by-unit layout. `bz_dma` and `bz_feed` have no size parameter, so
-  their reduced netlists are the full ones. `make pnr` has laid out `bz_csr`
-  only (WC setup +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold
-  +47.6 ps, no DRC violation).
-- `i_flush` reaches the command and data readies of `bz_feed` and `bz_noc`
-  through one gate, and the row-stage tag compare to each PE's `i_if_valid`
-  has +202.5 ps before wires (`make syn-bz_arr BZ_SIZE=full`).
+  per `ce` cycles. Fully connected passes with `ce` below 8 send one bus word
+  per `8 / ce` cycles, because the feeder reads one word per position and
+  row. Deadlock freedom of the block order rests on analysis and the
+  top-level runs, with no formal proof.
+- `i_flush` reaches the command readies of `bz_feed` and `bz_noc` through one
+  gate, and every feeder pass change waits one GLB read latency for its
+  return path.
 - `bz_seq_load` and `bz_seq_pass` each run their own tile walker and
-  multiplier over the same tile sequence.
+  multiplier over the same tile sequence, and `bz_seq_pass.sv` is about
+  1,010 lines, above the size at which a module is split. `bz_cmd_check.sv`
+  is 599 lines.
+- A batched product's resident weights load only after every tile of the
+  earlier products is stored. The reference model's fully connected cycle
+  estimate, which its mapper uses to choose the folding and the ring size,
+  has not been compared with the block, and the mapper streams weights only
+  when no resident folding fits.
 - The first pass waits for the whole weight load and the whole first ifmap
   tile unless the tensors are 32-byte aligned, and the DMA load realigner
   takes one piece per cycle, so rows that share a beat load at about 0.75
   beats per cycle.
-- Zero-strobe completion of a started write burst after an abort or an error
-  is not exercised at the top level, and residual-read errors are not
-  tested. The top-level tests allow 8 cycles for "stops issuing bursts"
-  after an abort, a bound that the specification does not give.
-- The DMA unit testbench does not force a write error on a layer's last
-  response, so only `top_err_late_write` catches a lost late write error.
-- Mutant M02 survives (no test offers a psum word to `bz_ppu` in the first
-  cycle after a reset or flush). Mutant M17 is waived as equivalent by
-  reading and has no `eqy` proof yet.
+- The specification gives no bound from an AXI error response to the last
+  strobed write beat of the failing layer. The top-level error tests allow
+  eight cycles.
+- Mutants M02 and M17 are waived as equivalent by reading, with no `eqy`
+  proof.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
-- `bz_ppu.sv` is about 720 lines with its declarations and assertions,
-  above the size at which a module is split.
 - Coverage and formal targets do not exist yet.
