@@ -499,12 +499,16 @@ After these changes the 35 unit builds and 58 unit tests took 22.5 CPU
 minutes together (``make -j2`` of every unit ``test-<name>``), and every
 Verilator unit test passed except the known failure ``pe_straddle``. The
 ``onnx`` tests were not run there for want of the Python packages, which
-``.ci/run`` installs. Measured on this machine while seven other build sessions ran (load 25 to
-31 on eight cores), so wall times are not comparable with a quiet run. The
-16 tests of ``dv/top/err.mk`` took 3.2 CPU minutes together
-(``make test-<name>`` each), ``top_illegal_rules`` and ``top_abort_random``
-the longest. We have not run ``.ci/run`` or the whole of ``make test`` or
-``make mutants`` after these changes.
+``.ci/run`` installs. These figures were measured while seven other build
+sessions ran (load 25 to 31 on eight cores), so their wall times are not
+comparable with a quiet run. The 16 tests of ``dv/top/err.mk`` took 3.2 CPU
+minutes together (``make test-<name>`` each), ``top_illegal_rules`` and
+``top_abort_random`` the longest.
+
+A clean-checkout ``.ci/run`` of this release, with the fully connected tests
+added, took 18 minutes 23 seconds on an otherwise idle machine: about 13.5
+minutes in ``make -j4 lint test elab`` (104 passed, 0 failed, three known
+failures) and about 5 minutes in ``make mutants`` (28 run, 28 killed).
 
 Not covered yet
 ---------------

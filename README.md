@@ -90,8 +90,9 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 - 256-bit AXI4 DMA with 4-D strided transfers, unaligned bases, merged
   16-beat bursts, 32 reads in flight and in-order write completion.
 - Illegal descriptors, SLVERR and DECERR on descriptor, tensor, parameter,
-  output and record transfers, and abort under traffic, each with the
-  specified records and registers, and `RESUME` with the next descriptor.
+  residual, output and record transfers, and abort under traffic, each with
+  the specified records and registers, started write bursts completed with
+  zero strobes, and `RESUME` with the next descriptor.
 - 64-bit access and stall counters behind the APB registers. Every top-level
   test compares `DRAM_RD`, `DRAM_WR`, `GLB`, `ARRAY`, `RF` and `MACS` with the
   reference model after every layer or batch of layers.
@@ -153,12 +154,13 @@ whose loads and stores overlap compute.
   at the top level.
 - In the reduced build `bz_dma` (65,697 cells, `make synth BZ_DESIGN=bz_dma
   BZ_SIZE=small`), `bz_feed` (54,275 cells, same target with
-  `BZ_DESIGN=bz_feed`) and, at the last reduced measurement before this
-  release, `bz_ppu` (138,331 cells) are over the 40,000-cell limit of a
-  unit-by-unit layout. `bz_dma` and `bz_feed` have no size parameter. Their
-  flops are the five DMA address walkers, the descriptor register and the
-  read buffer's error flags, and the feeder's block-order gather registers
-  and ifmap command fields. `make pnr` has laid out `bz_csr` only (WC setup
+  `BZ_DESIGN=bz_feed`) and `bz_ppu` (107,735 cells, +84.1 ps, measured before
+  its GLB read-return queues and 16-position FC staging were added) are over
+  the 40,000-cell limit of a unit-by-unit layout. `bz_dma` and `bz_feed` have
+  no size parameter. Their flops are the five DMA address walkers, the
+  descriptor register and the read buffer's error flags, and the feeder's
+  block-order gather registers and ifmap command fields. The PPU keeps eight
+  requantization lanes in every build for the psum-out rate. `make pnr` has laid out `bz_csr` only (WC setup
   +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold +47.6 ps, no DRC
   violation).
 - Convolution passes with `ce` of 2 or more and `p4 (S + 7 - 16 / ce) > 16`
@@ -172,8 +174,11 @@ whose loads and stores overlap compute.
   return path.
 - `bz_seq_load` and `bz_seq_pass` each run their own tile walker and
   multiplier over the same tile sequence, and `bz_seq_pass.sv` is about
-  1,010 lines, above the size at which a module is split. `bz_cmd_check.sv`
-  is 599 lines.
+  1,010 lines and `bz_ppu.sv` 626 lines, above the size at which a module is
+  split. The two feeder streams each hold their own copy of the one-entry
+  command register.
+- The lead of one fully connected column over the others in `bz_ppu` is
+  bounded by an assertion (16 staged positions), not by flow control.
 - A batched product's resident weights load only after every tile of the
   earlier products is stored. The reference model's fully connected cycle
   estimate, which its mapper uses to choose the folding and the ring size,
