@@ -499,8 +499,8 @@ After these changes the 35 unit builds and 58 unit tests took 22.5 CPU
 minutes together (``make -j2`` of every unit ``test-<name>``), and every
 Verilator unit test passed except the known failure ``pe_straddle``. The
 ``onnx`` tests were not run there for want of the Python packages, which
-``.ci/run`` installs. These figures were measured while seven other build
-sessions ran (load 25 to 31 on eight cores), so their wall times are not
+``.ci/run`` installs. These figures were measured while seven other
+heavy builds ran (load 25 to 31 on eight cores), so their wall times are not
 comparable with a quiet run. The 16 tests of ``dv/top/err.mk`` took 3.2 CPU
 minutes together (``make test-<name>`` each), ``top_illegal_rules`` and
 ``top_abort_random`` the longest.
