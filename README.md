@@ -115,7 +115,7 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 | PE rate with data present | one MAC per lane per cycle, no bubbles between pixels or passes | T cycles per pixel | `make test-pe_rate` |
 | Filter and ifmap global stages | 1 word per cycle | 1 | `make test-noc_mcast` |
 | Psum-in and psum-out | 1.99 column words per cycle | 2 | `make test-noc_psum` |
-| PPU element path with every column ending a row together | one psum word per cycle (12,864 in 12,864 cycles) | psum-out rate | `make test-ppu_random` |
+| PPU element path with every column ending a row together | one psum word per cycle (13,024 in 13,024 cycles) | psum-out rate | `make test-ppu_random` |
 | Sequencer pass change | 13.6 cycles per pass on average | 20 | `make test-seq_rate` |
 | Full-size synthesis of each unit alone, slow corner before placement | every unit meets timing, the worst `bz_glb` at +122 ps (`bz_ppu` 135,827 cells, +155 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
 | Full-size block timed against the unit models, on the RTL before the fully connected changes | 7,340,739 cells, worst slack -436.8 ps | no negative slack | `make synth` |
