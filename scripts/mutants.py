@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 UNITS = ["csr", "cmd", "dma", "glb", "feed", "noc", "pe", "arr", "seq", "ppu"]
 
@@ -32,6 +33,7 @@ UNIT_TESTS = {
 
 DRAW_COUNT = 30
 SEED = "bozcaada-mutants"
+TREE_LOCK = threading.Lock()
 MANUAL_PREFIXES = ("equivalent", "waived")
 # A survivor that is listed as a known issue keeps its note and is run again.
 KNOWN_PREFIX = "known survivor"
@@ -381,7 +383,8 @@ def copy_build(test, root, copy):
 def run_mutant(row, arguments, root):
     copy = os.path.join(arguments.build, row["Id"])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    with TREE_LOCK:
+        shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git", "*.tmp"))
     if not apply_mutant(row, copy):
         return "line gone"
     copy_build(row["Test"], root, copy)
@@ -428,7 +431,8 @@ def run(arguments):
             row = futures[future]
             row["Result"] = future.result()
             print(f"{row['Id']} {row['File']}:{row['Line']} {row['Result']}")
-            write_table(arguments.table, preface, [table_row(row) for row in rows])
+            with TREE_LOCK:
+                write_table(arguments.table, preface, [table_row(row) for row in rows])
 
     known = [row["Id"] for row in rows if row["Result"] == "survived" and row["Id"] in listed]
     for row in rows:
