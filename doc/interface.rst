@@ -807,19 +807,29 @@ Streamed regions and pooled tiles
 
 * With ``WSTREAM`` (``FC`` only) the weights region is a ring of ``S_ring``
   bank-sized slots, each with a full flag, and the weights of every pass are
-  loaded into it by their own transfer ("DRAM transfers"), in pass order. A
-  pass's blocks start on the slot after the last slot of the pass before
-  (modulo ``S_ring``, the first pass of a layer on slot 0), occupy
-  ``ceil(Wpass / 256)`` slots in the layout ``[blocks of the pass][rows][Bw]``,
-  and wrap from the end of the ring to its base. The pass's load is issued
-  only when all of its slots are empty, so every DMA write lands in a free
-  slot and the DMA and the feeder never share a bank. The slots are marked
-  full when the load's last word is written, the filter feed reads the pass
-  only when all of its slots are full, and it empties them with the pass's
-  last filter read. The ring must hold the largest pass plus one slot (rule
-  ``REGION``): a ring of three slots that holds less than one pass would stop
-  both sides for good. Weights are fetched again for every pass, so a layer
-  with several width tiles fetches them once per tile.
+  loaded into it in pass order ("DRAM transfers"). A pass's blocks start on
+  the slot after the last slot of the pass before (modulo ``S_ring``, the
+  first pass of a layer on slot 0), occupy ``ceil(Wpass / 256)`` slots in the
+  layout ``[blocks of the pass][rows][Bw]``, and wrap from the end of the ring
+  to its base. The ring must hold the largest pass plus one slot (rule
+  ``REGION``).
+* A pass is loaded in pieces of whole blocks. A piece ends with the first
+  block that reaches past the slot in which the piece starts, or with the
+  pass's last block. A piece is issued only when the slots it starts to
+  write are empty, so every DMA write lands in a free slot and the DMA and
+  the filter feed never share a bank. A slot is marked full when the last
+  piece that writes into it has landed. When the pass's blocks follow each
+  other in DRAM (``rows = P``) and the weights address is not a multiple of
+  32 bytes, the pass is one piece, so the beats read do not depend on the
+  cut.
+* The filter feed starts a pass once the pass's first slot is full. It reads
+  a streamed pass block by block (for each block, each word, each row), and
+  every read waits for the full flag of its slot. A slot is emptied once
+  every read of the blocks that start in it or before it has been granted,
+  which is when the feed moves on to a block that starts in a later slot.
+  The pass's last filter read empties the rest of the pass. Weights are
+  fetched again for every pass, so a layer with several width tiles fetches
+  them once per tile.
 * With ``POOL``, ``tile_h`` counts pooled output rows. Tile ``k`` of ``q``
   pooled rows covers convolution rows from ``k q pool_stride - pool_pad`` to
   ``(k q + q - 1) pool_stride - pool_pad + pool_window - 1``, clipped to the

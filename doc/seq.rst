@@ -317,24 +317,53 @@ queue together with the pass commands, and the filter command carries the
 ring bounds, ``block_stride = rows Bw`` and the pass's first ring word.
 
 The load unit issues, for every width tile, its ifmap, its residual and
-then the weight loads of the tile's passes in pass order. That order is
-fixed, so the generator's running load count stays exact. A pass's load is
-issued only when ``bz_seq_ring`` has all its slots free. The ring:
+then the weight loads of the tile's passes in pass order. A pass's weights
+go out in pieces of whole blocks. A piece builder in ``bz_seq_load`` adds
+one block per cycle until the piece reaches into a slot past the one it
+starts in, or takes the pass's last block, and then issues the piece as one
+DMA transfer (``cnt1`` blocks of ``rows Bw`` words). For each piece it
+gives the ring three counts, from the piece's start and end word in the
+pass (shifts of ``floor`` and ``ceil`` by 256 only):
 
-* takes the slots when the load is issued;
-* marks them full when that load completes. Every load of a streaming
-  layer is tracked in an eight-entry queue, so the ring knows which
-  completion is a ring load, and the load unit holds a load while the
-  queue is full;
-* empties the slots of the oldest pass when the feeder reports its last
-  filter read (``i_filter_pass_read``, one pulse per filter command).
+.. list-table::
+   :header-rows: 1
 
-A filter command of a streamed pass is released when its weight load has
-completed, which is the cycle its slots are marked full. An assertion
-checks that the pass's first slot is full at release. Full flags alone
-cannot release a pass, because its slots can still hold an older pass
-that has not been read. The weights are loaded again for every width
-tile.
+   * - Count
+     - Value
+     - Use
+   * - allocated slots
+     - ``ceil(end) - ceil(start)``
+     - slots the piece starts to write, taken at issue
+   * - filled slots
+     - ``floor(end) - floor(start)``, for the last piece ``ceil(end) - floor(start)``
+     - slots marked full when the piece lands
+   * - counted
+     - set on the piece that fills the pass's first slot
+     - the completion that the load count sees for the pass
+
+Contiguous blocks (``rows = P``) from a weights address that is not a
+multiple of 32 bytes stay one piece, because a cut run would read its shared
+beat twice and the DRAM count would change.
+
+The ring (``bz_seq_ring``):
+
+* takes a piece's new slots at issue, only when that many are free. Every
+  load of a streaming layer is tracked in an eight-entry queue, so the ring
+  knows which completion fills which slots, and the load unit holds a load
+  while the queue is full;
+* marks slots full in ring order as pieces land;
+* frees, one per cycle, every slot of the oldest pass before the slot that
+  the feeder reports for the block it reads, never the pass's last one;
+* empties the rest of the oldest pass on the feeder's last-read pulse
+  (``i_filter_pass_read``).
+
+The load count sees a streamed pass when its first slot is full, so its
+filter command is released then. The feeder reads the pass block by block
+and holds each read until its slot is full, so the DMA and the feeder work
+on the same pass one slot apart. Loads complete in order, so every later
+count (the next tile's ifmap and residual) still waits for all pieces before
+it. An assertion checks that the pass's first slot is full at release. The
+weights are loaded again for every width tile.
 
 Loads and stores
 ----------------
@@ -432,11 +461,17 @@ For ``FC`` layers the same checks follow the FC rows of the specification:
 every position a row reads, every output word and residual word of a pass,
 the product strides of every load and store, and the rule that a product's
 weights replace the previous product's only after its tiles are stored.
-With ``WSTREAM`` the testbench plays the feeder's last-read pulse after a
-random delay, keeps its own ring with the pass that holds each slot, and
-checks that every ring load lands on its pass's slots while they are empty
-and that every streamed filter word, taken modulo the ring, was written by
-the completed load of its own pass. Five one-line faults in the FC and ring
+With ``WSTREAM`` the testbench plays the feeder. It reads a streamed pass
+one block per random step, only once ``o_ring_full`` shows every slot of the
+block, reports the block's slot, and sends the last-read pulse after the
+last block. It keeps its own ring with the pass that holds each slot and
+checks that every piece has the cut described above and lands on slots
+that no pass holds, that every word the feeder reads, taken modulo the
+ring, was written by a completed load of its own pass, and that the pass's
+first slot holds its weights when the filter command is released. The
+summary counts pieces, passes kept whole from an unaligned base and slots
+freed before their pass ends, and the test fails if a streamed run of ten
+or more layers never reaches one of them. Five one-line faults in the FC and ring
 logic (the product stride of the ifmap, the jobs per block, the gate on a
 product's weights, the free-slot test and the ring wrap of the pass
 position) and two in the load counts were each run on the fixed seed of
@@ -533,9 +568,7 @@ Limits
   stored, so the next product does not overlap the last tile of the one
   before.
 * With ``WSTREAM`` the next tile's ifmap load waits behind the ring loads of
-  the current tile, which wait for free slots. A ring of two passes plus a
-  slot lets the ifmap load start while the last two passes of a tile
-  compute.
+  the current tile, which wait for free slots.
 * ``bz_seq_load`` and ``bz_seq_pass`` each run their own tile walker and
   multiplier over the same tile sequence.
 * 4-bit weights only change ``Bw`` and the ``w4`` bit of the pass, and the

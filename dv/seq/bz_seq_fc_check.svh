@@ -192,47 +192,80 @@ task automatic classify_fc_load(SeqLayer l, SeqLoad ld, bz_dma_cmd_t cmd, int id
   end
 endtask
 
-// A streamed pass's weights: one run per block of the pass, written from
-// the pass's first slot on, into slots that no pass holds.
+// A streamed pass's weights: runs of whole blocks from the pass's first
+// slot on. Each piece ends in the first slot past its start or with the
+// pass's last block, and takes only slots that no pass holds.
 task automatic classify_ring_load(SeqLayer l, SeqLoad ld, bz_dma_cmd_t cmd, int id,
                                   ref glb_region_t region);
   SeqPass p;
   string where;
   int product;
+  int block_words;
+  int start;
+  int stop;
+  int blocks;
+  int ring_words = l.ring_slots * GLB_BANK_WORDS;
   `BZ_CHECK(l.ring_passes.size() > 0, $sformatf("layer %0d ring load with no pass left", l.index))
   if (l.ring_passes.size() == 0) return;
-  p = l.ring_passes.pop_front();
+  p = l.ring_passes[0];
   product = l.tile_product[p.tile];
-  where = $sformatf("layer %0d pass %0d ring load", l.index, p.seq);
+  where = $sformatf("layer %0d pass %0d ring load at block %0d", l.index, p.seq, p.ring_blocks);
   ld.kind = LOAD_WEIGHT;
   ld.pass = p;
   ld.product = product;
   ld.tile = p.tile;
   region = l.d.glb_weight;
-  l.ring_loads_left--;
-  p.ring_load = id;
+  block_words = p.pairs * l.block_words;
+  blocks = int'(cmd.cnt1);
+  start = p.ring_blocks * block_words;
+  stop = start + blocks * block_words;
+  `BZ_CHECK(blocks > 0 && p.ring_blocks + blocks <= p.jobs,
+            $sformatf("%s takes %0d blocks of %0d", where, blocks, p.jobs - p.ring_blocks))
   `BZ_CHECK(longint'(cmd.addr) == l.product_weights(product
-                ) + 32 * longint'(l.block_words) * (p.b[0] * l.pairs + p.g[0]),
+                ) + 32 * longint'(l.block_words) * ((p.b[0] + p.ring_blocks) * l.pairs + p.g[0]),
                 $sformatf("%s address %0h", where, cmd.addr))
   `BZ_CHECK(
-      int'(cmd.len0) == 32 * p.pairs * l.block_words && int'(cmd.cnt1) == p.jobs && int'(cmd.stride1) == 32 * l.pairs * l.block_words && cmd.cnt2 == 1 && cmd.glb_offset == '0,
+      int'(cmd.len0) == 32 * block_words && int'(cmd.stride1) == 32 * l.pairs * l.block_words && cmd.cnt2 == 1 && cmd.glb_offset == '0,
       {where, " shape"})
   `BZ_CHECK(
-      int'(cmd.glb_addr) == int'(l.d.glb_weight.base) + GLB_BANK_WORDS * p.slot && int'(cmd.ring_base) == int'(l.d.glb_weight.base) && int'(cmd.ring_size) == int'(l.d.glb_weight.size),
-      $sformatf("%s at %0d in ring %0d+%0d, expected slot %0d", where, cmd.glb_addr, cmd.ring_base,
-                cmd.ring_size, p.slot))
-  for (int k = 0; k < p.slots; k++) begin
+      int'(cmd.glb_addr) == int'(l.d.glb_weight.base) + (GLB_BANK_WORDS * p.slot + start) % ring_words && int'(cmd.ring_base) == int'(l.d.glb_weight.base) && int'(cmd.ring_size) == int'(l.d.glb_weight.size),
+      $sformatf("%s at %0d in ring %0d+%0d, expected slot %0d word %0d", where, cmd.glb_addr,
+                cmd.ring_base, cmd.ring_size, p.slot, start))
+  // Contiguous blocks from an unaligned base stay one piece.
+  ring_pieces++;
+  if (start == 0) ring_passes_seen++;
+  if (l.product_weights(product) % 32 != 0 && p.pairs == l.pairs) begin
+    `BZ_CHECK(start == 0 && blocks == p.jobs, {where, " splits a run from an unaligned base"})
+    ring_whole++;
+  end else begin
+    if (start == 0 && p.slots > 1) ring_split_passes++;
+    `BZ_CHECK(p.ring_blocks + blocks == p.jobs || stop / GLB_BANK_WORDS > start / GLB_BANK_WORDS, {
+              where, " ends inside its first slot"})
+    `BZ_CHECK((stop - block_words) / GLB_BANK_WORDS == start / GLB_BANK_WORDS, {
+              where, " runs past the first block that leaves its first slot"})
+  end
+  for (int k = p.slots_taken; k < ceil_div(stop, GLB_BANK_WORDS); k++) begin
     int slot = (p.slot + k) % l.ring_slots;
     `BZ_CHECK(l.slot_pass[slot] < 0, $sformatf(
               "%s into slot %0d held by pass %0d", where, slot, l.slot_pass[slot]))
     l.slot_pass[slot] = p.seq;
   end
+  p.slots_taken = ceil_div(stop, GLB_BANK_WORDS);
+  p.ring_blocks += blocks;
+  p.ring_load = id;
+  if (p.ring_blocks >= p.jobs) begin
+    `BZ_CHECK(p.slots_taken == p.slots, $sformatf("%s fills %0d slots, expected %0d", where,
+                                                  p.slots_taken, p.slots))
+    void'(l.ring_passes.pop_front());
+    l.ring_loads_left--;
+  end
 endtask
 
-// The feeder's last read of a streamed pass empties its slots.
-function automatic void free_ring_pass(SeqPass p);
+// Frees the slots of a pass that lie before slot k of the pass.
+function automatic void release_ring_slots(SeqPass p, int upto);
   SeqLayer l = p.layer;
-  for (int k = 0; k < p.slots; k++) begin
+  if (upto < p.slots) ring_early_frees += (upto > p.slots_released) ? upto - p.slots_released : 0;
+  for (int k = p.slots_released; k < upto; k++) begin
     int slot = (p.slot + k) % l.ring_slots;
     `BZ_CHECK(l.slot_pass[slot] == p.seq, $sformatf(
               "layer %0d pass %0d read from slot %0d that holds pass %0d",
@@ -243,7 +276,53 @@ function automatic void free_ring_pass(SeqPass p);
               ))
     l.slot_pass[slot] = -1;
   end
+  if (upto > p.slots_released) p.slots_released = upto;
 endfunction
+
+// The feeder's last read of a streamed pass empties the rest of its slots.
+function automatic void free_ring_pass(SeqPass p);
+  release_ring_slots(p, p.slots);
+endfunction
+
+function automatic bit ring_slot_released(SeqPass p, int word);
+  SeqLayer l = p.layer;
+  int ring_words = l.ring_slots * GLB_BANK_WORDS;
+  int offset = (word - int'(l.d.glb_weight.base) - GLB_BANK_WORDS * p.slot + ring_words)
+             % ring_words;
+  return offset / GLB_BANK_WORDS < p.slots_released;
+endfunction
+
+// The feeder model reads a streamed pass one block per step. A block is
+// read only when the sequencer shows every slot it touches as full, and
+// then every word must hold the pass's own weights from a completed load.
+// The slots before the block being read are freed. Returns 1 once the last
+// block has been read.
+task automatic read_ring_block(SeqPass p, output bit done);
+  SeqLayer l = p.layer;
+  int block_words = p.pairs * l.block_words;
+  int ring_words = l.ring_slots * GLB_BANK_WORDS;
+  int start = ring_block * block_words;
+  int stop = start + block_words;
+  int base = int'(l.d.glb_weight.base);
+  string where = $sformatf("layer %0d pass %0d ring read of block %0d", l.index, p.seq, ring_block);
+  bit ready = 1;
+  release_ring_slots(p, start / GLB_BANK_WORDS);
+  ring_read_valid <= 1'b1;
+  ring_read_slot  <= SLOT_INDEX_W'((p.slot + start / GLB_BANK_WORDS) % l.ring_slots);
+  for (int k = start / GLB_BANK_WORDS; k <= (stop - 1) / GLB_BANK_WORDS; k++) begin
+    if (!ring_full[(p.slot+k)%l.ring_slots]) ready = 0;
+  end
+  done = 0;
+  if (!ready || !coin()) return;
+  for (int w = start; w < stop; w++) begin
+    int word = base + (GLB_BANK_WORDS * p.slot + w) % ring_words;
+    int owner = glb_owner[word];
+    `BZ_CHECK(owner >= 0 && loads[owner].pass == p && loads[owner].done, $sformatf(
+              "%s finds word %0d from load %0d", where, word, owner))
+  end
+  ring_block++;
+  done = ring_block >= p.jobs;
+endtask
 
 function automatic bit fc_loads_complete(SeqLayer l);
   bit weights = l.wstream() ? (l.ring_passes.size() == 0 && l.ring_loads_left == 0) :
@@ -310,26 +389,14 @@ task automatic check_filter_ring(SeqPass p, bz_filter_cmd_t cmd);
   `BZ_CHECK(int'(cmd.addr) == base + GLB_BANK_WORDS * p.slot,
             $sformatf("%s starts at %0d, expected slot %0d", where, cmd.addr, p.slot))
   `BZ_CHECK(int'(cmd.block_stride) == p.pairs * l.block_words, {where, " block stride"})
+  // The pass's first slot must have landed. The feeder model checks the
+  // words as it reads them.
   `BZ_CHECK(p.ring_load >= 0, {where, " released before its ring load was issued"})
   if (p.ring_load < 0) return;
-  for (int j = 0; j < p.jobs; j++) begin
-    for (int i = 0; i < p.pairs; i++) begin
-      for (int k = 0; k < l.block_words; k++) begin
-        int offset = int'(cmd.addr) - base + j * int'(cmd.block_stride) + i * int'(cmd.words) + k;
-        int expected = (GLB_BANK_WORDS * p.slot + (j * p.pairs + i) * l.block_words + k)
-                     % ring_words;
-        `BZ_CHECK(offset % ring_words == expected, $sformatf(
-                  "%s block %0d row %0d word %0d at ring word %0d, expected %0d",
-                  where,
-                  p.b[j],
-                  i,
-                  k,
-                  offset % ring_words,
-                  expected
-                  ))
-        expect_owner(base + offset % ring_words, p.ring_load, where);
-      end
-    end
+  for (int w = 0; w < min2(GLB_BANK_WORDS, p.jobs * p.pairs * l.block_words); w++) begin
+    int owner = glb_owner[base+(GLB_BANK_WORDS*p.slot+w)%ring_words];
+    `BZ_CHECK(owner >= 0 && loads[owner].pass == p && loads[owner].done, $sformatf(
+              "%s released with word %0d of its first slot from load %0d", where, w, owner))
   end
 endtask
 

@@ -614,7 +614,7 @@ class SeqLayer;
     cursor += m4;
     placed.base = 16'(cursor);
     placed.size = 16'(2 * obuf_size);
-    d.glb_out = placed;
+    d.glb_out   = placed;
     derive();
     idouble = 1;
     odouble = 1;
@@ -720,7 +720,10 @@ class SeqPass;
   bit read_done;  // the feeder has read its weights
   int slot;  // first ring slot of a streamed pass
   int slots;
-  int ring_load;  // the load of its streamed weights
+  int ring_load;  // the last load of its streamed weights
+  int ring_blocks;  // blocks of its streamed weights loaded so far
+  int slots_taken;  // slots its loads have started to write
+  int slots_released;  // slots freed before its last read
   int hpass;  // horizontal pass within the layer
   int vpass;
   bit last;

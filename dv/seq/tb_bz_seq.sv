@@ -49,37 +49,40 @@ module tb_bz_seq
     int id;
   } event_t;
 
-  logic           clk;
-  logic           rst_n;
-  logic           layer_valid;
-  logic           layer_ready;
-  bz_layer_t      layer;
-  logic           load_valid;
-  logic           load_ready;
-  bz_dma_cmd_t    load_cmd;
-  logic           load_done;
-  logic           store_valid;
-  logic           store_ready;
-  bz_dma_cmd_t    store_cmd;
-  logic           store_read_done;
-  logic           store_done;
-  logic           filter_valid;
-  logic           filter_ready;
-  bz_filter_cmd_t filter_cmd;
-  logic           ifmap_valid;
-  logic           ifmap_ready;
-  bz_ifmap_cmd_t  ifmap_cmd;
-  logic           psum_valid;
-  logic           psum_ready;
-  bz_psum_cmd_t   psum_cmd;
-  logic           ppu_valid;
-  logic           ppu_ready;
-  bz_ppu_cmd_t    ppu_cmd;
-  logic           ppu_done;
-  logic           pool_done;
-  logic           pass_read;
-  logic           flush;
-  logic           idle;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               layer_valid;
+  logic                               layer_ready;
+  bz_layer_t                          layer;
+  logic                               load_valid;
+  logic                               load_ready;
+  bz_dma_cmd_t                        load_cmd;
+  logic                               load_done;
+  logic                               store_valid;
+  logic                               store_ready;
+  bz_dma_cmd_t                        store_cmd;
+  logic                               store_read_done;
+  logic                               store_done;
+  logic                               filter_valid;
+  logic                               filter_ready;
+  bz_filter_cmd_t                     filter_cmd;
+  logic                               ifmap_valid;
+  logic                               ifmap_ready;
+  bz_ifmap_cmd_t                      ifmap_cmd;
+  logic                               psum_valid;
+  logic                               psum_ready;
+  bz_psum_cmd_t                       psum_cmd;
+  logic                               ppu_valid;
+  logic                               ppu_ready;
+  bz_ppu_cmd_t                        ppu_cmd;
+  logic                               ppu_done;
+  logic                               pool_done;
+  logic                               pass_read;
+  logic           [GLB_MAX_BANKS-1:0] ring_full;
+  logic                               ring_read_valid;
+  logic           [ SLOT_INDEX_W-1:0] ring_read_slot;
+  logic                               flush;
+  logic                               idle;
 
   bz_seq #(
       .ARRAY_ROWS(ARRAY_ROWS),
@@ -115,6 +118,9 @@ module tb_bz_seq
       .i_ppu_done        (ppu_done),
       .i_ppu_pool_done   (pool_done),
       .i_filter_pass_read(pass_read),
+      .o_ring_full       (ring_full),
+      .i_ring_read_valid (ring_read_valid),
+      .i_ring_read_slot  (ring_read_slot),
       .i_flush           (flush),
       .o_idle            (idle)
   );
@@ -244,6 +250,9 @@ module tb_bz_seq
   event_t store_events[$];
   SeqPass ppu_pending[$];
   SeqPass read_pending[$];  // filter commands whose last read is still due
+  int ring_block;  // next block of the streamed pass at the head of read_pending
+  int ring_passes_seen;
+  int ring_split_passes;  // streamed passes over several slots that may be cut
   int read_due[$];
   int passes_read;
   int ppu_due[$];
@@ -255,6 +264,9 @@ module tb_bz_seq
   int split_weight_loads;
   int split_ifmap_loads;
   int wide_passes;
+  int ring_pieces;  // weight loads of streamed passes
+  int ring_whole;  // streamed passes loaded as one piece from an unaligned base
+  int ring_early_frees;  // slots freed before the last read of their pass
 
   // RATE MEASUREMENT
   int rate_passes;
@@ -545,8 +557,9 @@ module tb_bz_seq
                               $sformatf("load %0d overwrites word %0d of tile %0d in use", id,
                                         word, old.tile))
               end else if (old.kind == LOAD_WEIGHT && old.layer == l && l.wstream()) begin
-                `BZ_CHECK(old.pass != null && old.pass.read_done,
-                          $sformatf("load %0d overwrites ring word %0d not yet read", id, word))
+                `BZ_CHECK(
+                    old.pass != null && (old.pass.read_done || ring_slot_released(old.pass, word)),
+                        $sformatf("load %0d overwrites ring word %0d not yet read", id, word))
               end else if (old.kind == LOAD_WEIGHT && old.layer == l && l.fc()) begin
                 `BZ_CHECK(ld.kind == LOAD_WEIGHT && ld.product > old.product,
                           $sformatf("load %0d overwrites weight word %0d in use", id, word))
@@ -1047,6 +1060,8 @@ module tb_bz_seq
     ppu_pending.delete();
     read_pending.delete();
     read_due.delete();
+    ring_block = 0;
+    ring_read_valid = 1'b0;
     passes_read = pass_seq;
     ppu_due.delete();
     load_events.delete();
@@ -1159,6 +1174,9 @@ module tb_bz_seq
     ppu_ready = 1'b0;
     ppu_done = 1'b0;
     pass_read = 1'b0;
+    ring_read_valid = 1'b0;
+    ring_read_slot = '0;
+    ring_block = 0;
     passes_read = 0;
     pool_done = 1'b0;
     next_layer = 0;
@@ -1174,6 +1192,11 @@ module tb_bz_seq
     split_weight_loads = 0;
     split_ifmap_loads = 0;
     wide_passes = 0;
+    ring_pieces = 0;
+    ring_whole = 0;
+    ring_early_frees = 0;
+    ring_passes_seen = 0;
+    ring_split_passes = 0;
     pool_cmds = 0;
     rate_cycles = 0;
     last_ifmap_cycle = -1;
@@ -1211,6 +1234,16 @@ module tb_bz_seq
              dw_layers(), count_layers(1), pool_cmds, count_layers(2));
     $display("FC layers %0d (%0d batched, %0d streamed)", count_layers(3), count_layers(4),
              count_layers(5));
+    $display(
+        "ring pieces %0d, passes kept whole from an unaligned base %0d, slots freed before a pass ends %0d",
+        ring_pieces, ring_whole, ring_early_frees);
+    if (count_layers(5) >= 10) begin
+      `BZ_CHECK(ring_whole > 0, "no streamed pass kept whole from an unaligned base")
+    end
+    if (ring_split_passes > 0) begin
+      `BZ_CHECK(ring_pieces > ring_passes_seen && ring_early_frees > 0,
+                "streamed passes of several slots never split or freed a slot early")
+    end
     // 48 pairs in 3 vertical passes, 112 jobs in 7 horizontal passes
     if (target_mode) begin
       `BZ_CHECK(pass_seq == 21 * layers.size(), $sformatf("%0d passes for the target layers",
@@ -1289,6 +1322,7 @@ module tb_bz_seq
       ppu_done <= 1'b0;
       pool_done <= 1'b0;
       pass_read <= 1'b0;
+      ring_read_valid <= 1'b0;
       return;
     end
 
@@ -1390,12 +1424,26 @@ module tb_bz_seq
     end
     // The feeder reports the last weight read of every filter command, in
     // order, and frees the slots of a streamed pass with it.
+    // A streamed pass is read block by block from full slots, and the slot
+    // of the block being read is reported.
     pass_read <= 1'b0;
-    if (read_pending.size() > 0 && read_due[0] <= cycle) begin
+    ring_read_valid <= 1'b0;
+    if (read_pending.size() > 0 && read_pending[0].layer.wstream()) begin
+      bit done;
+      read_ring_block(read_pending[0], done);
+      if (done) begin
+        SeqPass p = read_pending.pop_front();
+        void'(read_due.pop_front());
+        p.read_done = 1;
+        free_ring_pass(p);
+        ring_block = 0;
+        passes_read++;
+        pass_read <= 1'b1;
+      end
+    end else if (read_pending.size() > 0 && read_due[0] <= cycle) begin
       SeqPass p = read_pending.pop_front();
       void'(read_due.pop_front());
       p.read_done = 1;
-      if (p.layer.wstream()) free_ring_pass(p);
       passes_read++;
       pass_read <= 1'b1;
     end

@@ -48,6 +48,11 @@ module bz_seq
     input  logic         i_ppu_pool_done,
     input  logic         i_filter_pass_read,
 
+    // STREAMED WEIGHTS
+    output logic [GLB_MAX_BANKS-1:0] o_ring_full,        // slot flags for the filter feed
+    input  logic                     i_ring_read_valid,
+    input  logic [ SLOT_INDEX_W-1:0] i_ring_read_slot,
+
     input  logic i_flush,
     output logic o_idle
 );
@@ -289,6 +294,11 @@ module bz_seq
   logic          [GLB_MAX_BANKS-1:0] ring_full;
   logic                              ring_idle;
   logic          [       SLOT_W-1:0] alloc_slot;
+  logic          [       SLOT_W-1:0] alloc_slots;
+  logic          [       SLOT_W-1:0] fill_slots;
+  logic                              pass_first;
+  logic                              issue_counted;
+  logic                              load_counted;
 
   // PASSES
   bz_seq_pass #(
@@ -459,21 +469,30 @@ module bz_seq
   );
 
   bz_seq_ring u_ring (
-      .clk          (clk),
-      .rst_n        (clear_n),
-      .i_start      (run_start),
-      .i_slots      (ring_slots),
-      .o_issue_ready(issue_ready),
-      .i_issue      (load_issue),
-      .i_issue_ring (load_issue_ring),
-      .i_issue_slots(ring_head.slots),
-      .o_alloc_ready(alloc_ready),
-      .o_alloc_slot (alloc_slot),
-      .i_load_done  (i_load_done),
-      .i_pass_read  (i_filter_pass_read),
-      .o_full       (ring_full),
-      .o_idle       (ring_idle)
+      .clk            (clk),
+      .rst_n          (clear_n),
+      .i_start        (run_start),
+      .i_slots        (ring_slots),
+      .o_issue_ready  (issue_ready),
+      .i_issue        (load_issue),
+      .i_issue_ring   (load_issue_ring),
+      .i_alloc_slots  (alloc_slots),
+      .i_fill_slots   (fill_slots),
+      .i_pass_first   (pass_first),
+      .i_pass_slots   (ring_head.slots),
+      .i_issue_counted(issue_counted),
+      .o_alloc_ready  (alloc_ready),
+      .o_alloc_slot   (alloc_slot),
+      .i_load_done    (i_load_done),
+      .o_load_counted (load_counted),
+      .i_read_valid   (i_ring_read_valid),
+      .i_read_slot    (i_ring_read_slot),
+      .i_pass_read    (i_filter_pass_read),
+      .o_full         (ring_full),
+      .o_idle         (ring_idle)
   );
+
+  assign o_ring_full = ring_full;
 
   // RELEASE GATES
   // A filter command waits for the loads of its weight blocks and an ifmap
@@ -544,6 +563,10 @@ module bz_seq
       .i_alloc_ready      (alloc_ready),
       .o_issue            (load_issue),
       .o_issue_ring       (load_issue_ring),
+      .o_alloc_slots      (alloc_slots),
+      .o_fill_slots       (fill_slots),
+      .o_pass_first       (pass_first),
+      .o_issue_counted    (issue_counted),
       .i_store_reads_idle (store_reads_pending_r == '0),
       .o_handover         (handover),
       .o_load_valid       (o_load_valid),
@@ -578,7 +601,7 @@ module bz_seq
       if (i_ppu_pool_done) begin
         pool_done_r <= pool_done_r + 1'b1;
       end
-      if (i_load_done) begin
+      if (load_counted) begin
         loads_done_r <= loads_done_r + 1'b1;
       end
       if (i_ppu_done) begin
@@ -689,7 +712,7 @@ module bz_seq
 
   a_ring_slot_agrees :
   assert property (@(posedge clk) disable iff (!clear_n)
-      load_issue && load_issue_ring |-> alloc_slot == SLOT_W'(ring_head.slot));
+      load_issue && load_issue_ring && pass_first |-> alloc_slot == SLOT_W'(ring_head.slot));
 
   a_ring_pass_full :
   assert property (@(posedge clk) disable iff (!clear_n)

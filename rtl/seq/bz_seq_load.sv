@@ -43,13 +43,17 @@ module bz_seq_load
     input logic      [      SLOT_W-1:0] i_ring_slots,
 
     // STREAMED WEIGHTS
-    input  logic          i_ring_valid,
-    output logic          o_ring_ready,
-    input  bz_ring_load_t i_ring_load,
-    input  logic          i_issue_ready,  // the ring can track one more load
-    input  logic          i_alloc_ready,  // the ring has the pass's slots free
-    output logic          o_issue,
-    output logic          o_issue_ring,
+    input  logic                       i_ring_valid,
+    output logic                       o_ring_ready,
+    input  bz_ring_load_t              i_ring_load,
+    input  logic                       i_issue_ready,   // the ring can track one more load
+    input  logic                       i_alloc_ready,   // the ring has the piece's new slots free
+    output logic                       o_issue,
+    output logic                       o_issue_ring,
+    output logic          [SLOT_W-1:0] o_alloc_slots,
+    output logic          [SLOT_W-1:0] o_fill_slots,
+    output logic                       o_pass_first,
+    output logic                       o_issue_counted,
 
     // GLB HANDOVER
     input  logic i_store_reads_idle,
@@ -173,6 +177,35 @@ module bz_seq_load
   load_state_e                   ring_next_r;  // state after the tile's ring loads
   logic        [ AXI_ADDR_W-1:0] ring_weight_r;  // weights of the tile's product
 
+  // RING PIECES
+  // A pass's weights go out in pieces of whole blocks, each ending in the
+  // first slot past the piece's start or at the end of the pass.
+  typedef enum logic {
+    PIECE_BUILD,
+    PIECE_ISSUE
+  } piece_state_e;
+
+  piece_state_e                  piece_state_r;
+  logic         [ COL_CNT_W-1:0] piece_blocks_r;
+  logic         [ COL_CNT_W-1:0] pass_blocks_r;  // blocks of the pass in pieces so far
+  glb_size_t                     piece_start_r;  // words from the pass's first slot
+  glb_size_t                     piece_end_r;
+  glb_size_t                     piece_end_nxt;
+  glb_size_t                     ring_pos_r;  // first word of the piece in the ring
+  glb_size_t                     ring_pos_nxt;
+  glb_size_t                     ring_words;
+  logic         [AXI_ADDR_W-1:0] piece_addr_r;
+  logic         [AXI_ADDR_W-1:0] next_addr_r;
+  logic         [AXI_ADDR_W-1:0] block_addr;
+  logic                          pass_end;
+  logic                          split_ok;
+  logic                          piece_take;
+  logic                          piece_fire;
+  logic         [    SLOT_W-1:0] start_floor;
+  logic         [    SLOT_W-1:0] start_ceil;
+  logic         [    SLOT_W-1:0] end_floor;
+  logic         [    SLOT_W-1:0] end_ceil;
+
   assign desc = i_layer.desc;
   assign tag = i_layer.tag;
   assign fc = (desc.opcode == OP_FC);
@@ -226,7 +259,11 @@ module bz_seq_load
           end
         end
         LD_RESID:      if (load_fire) load_state_r <= wstream ? LD_RING : next_tile;
-        LD_RING:       if (load_fire && i_ring_load.tile_last) load_state_r <= ring_next_r;
+        LD_RING: begin
+          if (piece_fire && pass_end && i_ring_load.tile_last) begin
+            load_state_r <= ring_next_r;
+          end
+        end
         default:       load_state_r <= LD_IDLE;
       endcase
     end
@@ -386,11 +423,11 @@ module bz_seq_load
   assign o_load_valid = i_issue_ready && ((load_state_r == LD_PARAM)
                      || (load_state_r == LD_WEIGHT && weight_gate)
                      || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID)
-                     || (load_state_r == LD_RING && i_ring_valid && i_alloc_ready));
+                     || (load_state_r == LD_RING && piece_state_r == PIECE_ISSUE && i_alloc_ready));
   assign load_fire = o_load_valid && i_load_ready;
   assign o_issue = load_fire;
   assign o_issue_ring = (load_state_r == LD_RING);
-  assign o_ring_ready = load_fire && (load_state_r == LD_RING);
+  assign o_ring_ready = piece_fire && pass_end;
 
   // The tile counters move on before its ring loads, so they keep the state
   // that follows and the weights of the tile's product.
@@ -402,6 +439,78 @@ module bz_seq_load
       ring_weight_r <= product_weight_r;
     end
   end
+
+  // RING PIECE BUILDER
+  // One block joins the piece per cycle until the piece reaches into a new
+  // slot or takes the pass's last block. The piece then allocates the slots
+  // it starts to write and, once landed, fills every slot it completes. The
+  // first piece that fills the pass's first slot is the one counted as the
+  // pass's load, so the feeder may start the pass then and read each later
+  // slot once its flag is set.
+  assign ring_words = glb_size_t'(i_ring_slots) << GLB_BANK_ADDR_W;
+  assign piece_take = load_state_r == LD_RING && piece_state_r == PIECE_BUILD && i_ring_valid;
+  assign piece_fire = load_fire && load_state_r == LD_RING;
+  assign piece_end_nxt = piece_end_r + i_ring_load.rows_words;
+  assign pass_end = (pass_blocks_r == i_ring_load.blocks);
+
+  // Blocks that follow each other in DRAM form one run, and a run from an
+  // unaligned base that is cut in two reads its shared beat twice. Such a
+  // pass stays one piece, so the DRAM count does not depend on the cut.
+  assign split_ok = (ring_weight_r[4:0] == '0) || (i_ring_load.rows_words != i_block_stride);
+  assign block_addr = (pass_blocks_r == '0) ? ring_weight_r + AXI_ADDR_W'({i_ring_load.offset, 5'd0})
+                                            : next_addr_r;
+  assign ring_pos_nxt = ring_pos_r + (piece_end_r - piece_start_r);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_start) begin
+      piece_state_r  <= PIECE_BUILD;
+      piece_blocks_r <= '0;
+      pass_blocks_r  <= '0;
+      piece_start_r  <= '0;
+      piece_end_r    <= '0;
+      ring_pos_r     <= '0;
+    end else if (piece_take) begin
+      piece_blocks_r <= piece_blocks_r + 1'b1;
+      pass_blocks_r  <= pass_blocks_r + 1'b1;
+      piece_end_r    <= piece_end_nxt;
+      if ((split_ok && (piece_end_nxt >> GLB_BANK_ADDR_W) != (piece_start_r >> GLB_BANK_ADDR_W))
+          || pass_blocks_r + 1'b1 == i_ring_load.blocks) begin
+        piece_state_r <= PIECE_ISSUE;
+      end
+      if (pass_blocks_r == '0) begin
+        ring_pos_r <= glb_size_t'({i_ring_load.slot, GLB_BANK_ADDR_W'(0)});
+      end
+    end else if (piece_fire) begin
+      piece_state_r  <= PIECE_BUILD;
+      piece_blocks_r <= '0;
+      piece_start_r  <= piece_end_r;
+      ring_pos_r     <= (ring_pos_nxt >= ring_words) ? ring_pos_nxt - ring_words : ring_pos_nxt;
+      if (pass_end) begin
+        pass_blocks_r <= '0;
+        piece_start_r <= '0;
+        piece_end_r   <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (piece_take) begin
+      next_addr_r <= block_addr + AXI_ADDR_W'({i_block_stride, 5'd0});
+      if (piece_blocks_r == '0) begin
+        piece_addr_r <= block_addr;
+      end
+    end
+  end
+
+  assign start_floor = SLOT_W'(piece_start_r >> GLB_BANK_ADDR_W);
+  assign start_ceil = SLOT_W'((piece_start_r + glb_size_t'(GLB_BANK_WORDS - 1)) >> GLB_BANK_ADDR_W);
+  assign end_floor = SLOT_W'(piece_end_r >> GLB_BANK_ADDR_W);
+  assign end_ceil = SLOT_W'((piece_end_r + glb_size_t'(GLB_BANK_WORDS - 1)) >> GLB_BANK_ADDR_W);
+
+  assign o_alloc_slots = end_ceil - start_ceil;
+  assign o_fill_slots = pass_end ? end_ceil - start_floor : end_floor - start_floor;
+  assign o_pass_first = (piece_start_r == '0);
+  assign o_issue_counted = (start_floor == '0) && (o_fill_slots != '0);
 
   always_comb begin
     o_load_cmd      = '0;
@@ -450,12 +559,11 @@ module bz_seq_load
         end
       end
       LD_RING: begin
-        o_load_cmd.addr = ring_weight_r + AXI_ADDR_W'({i_ring_load.offset, 5'd0});
+        o_load_cmd.addr = piece_addr_r;
         o_load_cmd.len0 = DMA_LEN_W'({i_ring_load.rows_words, 5'd0});
-        o_load_cmd.cnt1 = DMA_CNT_W'(i_ring_load.blocks);
+        o_load_cmd.cnt1 = DMA_CNT_W'(piece_blocks_r);
         o_load_cmd.stride1 = DMA_STRIDE_W'({i_block_stride, 5'd0});
-        o_load_cmd.glb_addr   = GLB_ADDR_W'(desc.glb_weight.base
-                                          + {i_ring_load.slot, GLB_BANK_ADDR_W'(0)});
+        o_load_cmd.glb_addr = GLB_ADDR_W'(desc.glb_weight.base + DIM_W'(ring_pos_r));
         o_load_cmd.ring_base = desc.glb_weight.base[GLB_ADDR_W-1:0];
         o_load_cmd.ring_size = GLB_SIZE_W'({i_ring_slots, GLB_BANK_ADDR_W'(0)});
       end
@@ -570,6 +678,15 @@ module bz_seq_load
   a_ring_load_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_state_r == LD_RING && i_ring_valid |-> i_ring_load.slots != '0 && wstream);
+
+  a_piece_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_fire |-> piece_blocks_r != '0 && piece_end_r > piece_start_r
+                     && o_fill_slots <= i_ring_load.slots && o_alloc_slots <= i_ring_load.slots);
+
+  a_pass_in_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_fire && pass_end |-> end_ceil == i_ring_load.slots);
 
   a_store_after_ppu :
   assert property (@(posedge clk) disable iff (!rst_n)

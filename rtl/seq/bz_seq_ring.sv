@@ -2,6 +2,7 @@
 module bz_seq_ring
   import bz_pkg::*;
   import bz_desc_pkg::*;
+  import bz_seq_pkg::*;
 #(
     parameter int MAX_SLOTS = GLB_MAX_BANKS,
     parameter int INFLIGHT  = 8
@@ -13,17 +14,25 @@ module bz_seq_ring
 
     // LOADS
     // Every load of a streaming layer is tracked, so the ring knows which
-    // completion is a ring load. Ring loads take their slots when issued.
+    // completion fills which slots. A piece of a pass's weights takes its
+    // new slots when it is issued.
     output logic              o_issue_ready,
     input  logic              i_issue,
     input  logic              i_issue_ring,
-    input  logic [SLOT_W-1:0] i_issue_slots,
-    output logic              o_alloc_ready,  // i_issue_slots slots are free
+    input  logic [SLOT_W-1:0] i_alloc_slots,    // slots the piece starts to write
+    input  logic [SLOT_W-1:0] i_fill_slots,     // slots full once the piece lands
+    input  logic              i_pass_first,     // first piece of a pass
+    input  logic [SLOT_W-1:0] i_pass_slots,
+    input  logic              i_issue_counted,
+    output logic              o_alloc_ready,
     output logic [SLOT_W-1:0] o_alloc_slot,
     input  logic              i_load_done,
+    output logic              o_load_counted,
 
     // FEEDER
-    input logic i_pass_read,  // last filter read of the oldest ring pass
+    input logic                    i_read_valid,
+    input logic [SLOT_INDEX_W-1:0] i_read_slot,   // slot of the block the feeder reads
+    input logic                    i_pass_read,   // last filter read of the oldest pass
 
     output logic [MAX_SLOTS-1:0] o_full,
     output logic                 o_idle
@@ -34,7 +43,8 @@ module bz_seq_ring
 
   typedef struct packed {
     logic              ring;
-    logic [SLOT_W-1:0] slots;
+    logic [SLOT_W-1:0] fill;
+    logic              counted;
   } flight_t;
 
   logic                         streaming;
@@ -43,12 +53,14 @@ module bz_seq_ring
   logic    [        SLOT_W-1:0] alloc_ptr_r;
   logic    [        SLOT_W-1:0] full_ptr_r;
   logic    [        SLOT_W-1:0] free_ptr_r;
+  logic    [        SLOT_W-1:0] freed_r;  // slots of the oldest pass already freed
   logic                         alloc;
   logic                         landed;
   logic                         release_pass;
+  logic                         release_slot;
+  logic    [        SLOT_W-1:0] release_count;
   logic    [     MAX_SLOTS-1:0] set_mask;
   logic    [     MAX_SLOTS-1:0] clear_mask;
-  logic    [        SLOT_W-1:0] free_slots;
 
   flight_t                      flight_in;
   flight_t                      flight_head;
@@ -87,7 +99,8 @@ module bz_seq_ring
 
   // LOADS IN FLIGHT
   assign flight_in.ring = i_issue_ring;
-  assign flight_in.slots = i_issue_slots;
+  assign flight_in.fill = i_issue_ring ? i_fill_slots : '0;
+  assign flight_in.counted = !i_issue_ring || i_issue_counted;
 
   bz_fifo #(
       .WIDTH($bits(flight_t)),
@@ -111,9 +124,9 @@ module bz_seq_ring
   ) u_pass_q (
       .clk    (clk),
       .rst_n  (rst_n && !i_start),
-      .i_valid(alloc),
+      .i_valid(alloc && i_pass_first),
       .o_ready(pass_space),
-      .i_data (i_issue_slots),
+      .i_data (i_pass_slots),
       .o_valid(pass_valid),
       .i_ready(release_pass),
       .o_data (pass_slots),
@@ -121,16 +134,25 @@ module bz_seq_ring
   );
 
   assign o_issue_ready = !streaming || flight_space;
-  assign o_alloc_ready = (i_issue_slots <= free_r) && pass_space && flight_space;
+  assign o_alloc_ready = (i_alloc_slots <= free_r) && (!i_pass_first || pass_space) && flight_space;
   assign o_alloc_slot = alloc_ptr_r;
 
   assign alloc = i_issue && i_issue_ring && streaming;
   assign landed = i_load_done && streaming && flight_valid && flight_head.ring;
-  assign release_pass = i_pass_read && streaming && pass_valid;
+  assign o_load_counted = i_load_done && (!streaming || flight_head.counted);
 
-  assign set_mask = landed ? span(full_ptr_r, flight_head.slots, i_slots) : '0;
-  assign clear_mask = release_pass ? span(free_ptr_r, pass_slots, i_slots) : '0;
-  assign free_slots = release_pass ? pass_slots : '0;
+  // SLOT RELEASE
+  // The feeder reads a pass block by block. Every slot before the one that
+  // holds its current block has seen its last read, so it is freed one per
+  // cycle. The pass's last read frees the rest of it, and no slot is freed
+  // in that cycle on the block rule.
+  assign release_pass = i_pass_read && streaming && pass_valid;
+  assign release_slot = !i_pass_read && streaming && pass_valid && i_read_valid
+                     && (free_ptr_r != SLOT_W'(i_read_slot)) && (freed_r + 1'b1 < pass_slots);
+  assign release_count = release_pass ? pass_slots - freed_r : SLOT_W'(release_slot);
+
+  assign set_mask = landed ? span(full_ptr_r, flight_head.fill, i_slots) : '0;
+  assign clear_mask = span(free_ptr_r, release_count, i_slots);
 
   // FLAGS AND POINTERS
   always_ff @(posedge clk) begin
@@ -140,17 +162,21 @@ module bz_seq_ring
       alloc_ptr_r <= '0;
       full_ptr_r  <= '0;
       free_ptr_r  <= '0;
+      freed_r     <= '0;
     end else begin
       full_r <= (full_r | set_mask) & ~clear_mask;
-      free_r <= free_r - (alloc ? i_issue_slots : '0) + free_slots;
+      free_r <= free_r - (alloc ? i_alloc_slots : '0) + release_count;
       if (alloc) begin
-        alloc_ptr_r <= advance(alloc_ptr_r, i_issue_slots, i_slots);
+        alloc_ptr_r <= advance(alloc_ptr_r, i_alloc_slots, i_slots);
       end
       if (landed) begin
-        full_ptr_r <= advance(full_ptr_r, flight_head.slots, i_slots);
+        full_ptr_r <= advance(full_ptr_r, flight_head.fill, i_slots);
       end
+      free_ptr_r <= advance(free_ptr_r, release_count, i_slots);
       if (release_pass) begin
-        free_ptr_r <= advance(free_ptr_r, pass_slots, i_slots);
+        freed_r <= '0;
+      end else if (release_slot) begin
+        freed_r <= freed_r + 1'b1;
       end
     end
   end
@@ -162,7 +188,11 @@ module bz_seq_ring
 `ifndef SYNTHESIS
   a_alloc_free_slots :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
-      alloc |-> i_issue_slots != '0 && i_issue_slots <= free_r && pass_space && flight_space);
+      alloc |-> i_alloc_slots <= free_r && (!i_pass_first || pass_space) && flight_space);
+
+  a_pass_has_slots :
+  assert property (@(posedge clk) disable iff (!rst_n || i_start)
+      alloc && i_pass_first |-> i_pass_slots != '0 && i_pass_slots < i_slots);
 
   a_issue_tracked :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
@@ -185,6 +215,10 @@ module bz_seq_ring
 
   a_free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || i_start) free_r <= i_slots);
+
+  a_freed_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || i_start)
+      pass_valid |-> freed_r < pass_slots);
 
   a_counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || i_start)
