@@ -2,6 +2,7 @@
 rtl/lib/bz_fifo.sv
 rtl/lib/bz_fifo_rf.sv
 rtl/lib/bz_skid.sv
+rtl/lib/bz_slice.sv
 rtl/lib/bz_rr_arb.sv
 rtl/ram/bz_ram_sp_256x256.sv
 rtl/ram/bz_ram_rf_64x64.sv
@@ -9,6 +10,7 @@ rtl/ram/model/fakeram7_256x256.sv
 rtl/ram/model/fakeregfile_64x64.sv
 dv/lib/tb_bz_fifo.sv
 dv/lib/tb_bz_skid.sv
+dv/lib/tb_bz_slice.sv
 dv/lib/tb_bz_rr_arb.sv
 dv/lib/tb_bz_ram_sp_256x256.sv
 dv/lib/tb_bz_ram_rf_64x64.sv

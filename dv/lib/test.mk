@@ -10,6 +10,7 @@ $(eval $(call BZ_VL_TEST,lib_fifo_rf_d32,tb_bz_fifo,dv/lib/lib.f,+seed=4,-GRF=1 
 $(eval $(call BZ_VL_TEST,lib_fifo_rf_d64,tb_bz_fifo,dv/lib/lib.f,+seed=6,-GRF=1 -GDEPTH=64 -GWIDTH=130))
 
 $(eval $(call BZ_VL_TEST,lib_skid,tb_bz_skid,dv/lib/lib.f,,))
+$(eval $(call BZ_VL_TEST,lib_slice,tb_bz_slice,dv/lib/lib.f,,))
 
 # Arbiter widths cover a single requester, odd and power of two
 $(eval $(call BZ_VL_TEST,lib_rr_arb_n1,tb_bz_rr_arb,dv/lib/lib.f,,-GN=1))
