@@ -143,6 +143,12 @@ has taken its ``words`` chain words, and the command ends when every column in
 use has had all its pairs accepted downstream. The chain words of the next
 pass wait in the PEs for that short gap.
 
+``bz_ppu`` can hold single columns of a pass that goes to the PPU
+(``i_ppu_hold``, one bit per column, from PPU registers), so that no fully
+connected column runs too far ahead of the others. A held column takes part
+in no arbitration, and the output slice may still pass the two words it
+already holds. Writes to the GLB ignore the hold.
+
 Both engines take a command only when both command queues have room, so they
 see the same sequence of passes.
 
@@ -150,8 +156,11 @@ Flush and idle
 --------------
 
 ``i_flush`` clears every queue, configuration and counter of the NoC at the
-next clock edge and holds the external readies low. GLB reads already issued
-still return, and the tag line marks them to be discarded. ``o_idle`` of
+next clock edge. The readies of the filter, ifmap and psum command inputs are
+the full flags of their queues and do not see ``i_flush`` or ``rst_n``. A
+word or command offered while either is asserted is dropped, because its
+sender is flushed or reset in the same cycle. GLB reads already issued still
+return, and the tag line marks them to be discarded. ``o_idle`` of
 ``bz_noc`` is high when both global queues, both command queues, the psum
 buffers and the slices are empty and no read is outstanding.
 
@@ -187,7 +196,9 @@ with the RTL assertions on.
   with a GLB model of fixed latency and random readies, and a model of each
   column that adds a random contribution per pass. The final sums at the PPU,
   every GLB write and every psum-in word are checked, so a read that overtakes
-  its write returns stale data and fails.
+  its write returns stale data and fails. In its random phase every column's PPU hold
+  toggles at random, and a held column may deliver at most the two words of
+  the output slice until its hold drops.
 * ``tb_bz_arr_count`` compares the adder tree with a plain sum of random
   events for 256, 16 and 5 inputs.
 

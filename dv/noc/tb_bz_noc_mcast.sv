@@ -112,6 +112,7 @@ module tb_bz_noc_mcast
       .o_ppu_valid       (unused_ppu_valid),
       .i_ppu_ready       (1'b0),
       .o_ppu             (unused_ppu),
+      .i_ppu_hold        ('0),
       .i_flush           (flush),
       .o_idle            (noc_idle)
   );

@@ -71,6 +71,7 @@ module tb_bz_noc_psum
   logic                             ppu_valid;
   logic                             ppu_ready;
   bz_psum_word_t                    ppu;
+  logic            [ARRAY_COLS-1:0] ppu_hold;
   logic                             noc_idle;
 
   logic                             unused_filter_ready;
@@ -118,6 +119,7 @@ module tb_bz_noc_psum
       .o_ppu_valid       (ppu_valid),
       .i_ppu_ready       (ppu_ready),
       .o_ppu             (ppu),
+      .i_ppu_hold        (ppu_hold),
       .i_flush           (flush),
       .o_idle            (noc_idle)
   );
@@ -236,26 +238,52 @@ module tb_bz_noc_psum
     end
   end
 
+  // PPU HOLD
+  // Each column's hold toggles at random. A held column may still deliver
+  // the two words already in the output slice, and no more until the hold
+  // drops.
+  int hold_percent;
+  int held_words[ARRAY_COLS];
+  int held_pending;  // column cycles held with three or more PPU words due
+
+  function automatic void check_hold(int col);
+    if (!ppu_hold[col]) held_words[col] = 0;
+    else if (expected_ppu[col].size() > 2) held_pending++;
+    if (ppu_valid && ppu_ready && int'(ppu.col) == col && ppu_hold[col] && rst_n && !flush) begin
+      held_words[col]++;
+      check(held_words[col] <= 2, $sformatf(
+            "PPU column %0d delivered %0d words while held", col, held_words[col]));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int col = 0; col < ARRAY_COLS; col++) begin
+      check_hold(col);
+      if (hold_percent == 0) ppu_hold[col] <= 1'b0;
+      else if ($urandom_range(99) < hold_percent) ppu_hold[col] <= !ppu_hold[col];
+    end
+  end
+
   // GLB MODEL
 
   // Reads see the memory before a write of the same cycle.
-  glb_word_t                      memory        [     GLB_WORDS];
-  logic      [GLB_RD_LATENCY-1:0] return_valid;
-  glb_word_t                      return_data   [GLB_RD_LATENCY];
-  int                             read_percent;
-  int                             write_percent;
-  int                             ppu_percent;
-  longint                         read_pairs;
-  longint                         out_pairs;
-  longint                         cycle;
-  int                             phase;
-  int                             seen_phase;
-  longint                         phase_reads;
-  longint                         phase_outs;
-  longint                         read_first;
-  longint                         read_last;
-  longint                         out_first;
-  longint                         out_last;
+  glb_word_t memory[GLB_WORDS];
+  logic [GLB_RD_LATENCY-1:0] return_valid;
+  glb_word_t return_data[GLB_RD_LATENCY];
+  int read_percent;
+  int write_percent;
+  int ppu_percent;
+  longint read_pairs;
+  longint out_pairs;
+  longint cycle;
+  int phase;
+  int seen_phase;
+  longint phase_reads;
+  longint phase_outs;
+  longint read_first;
+  longint read_last;
+  longint out_first;
+  longint out_last;
 
   assign prd_rvalid = return_valid[GLB_RD_LATENCY-1];
   assign prd_rdata  = return_data[GLB_RD_LATENCY-1];
@@ -453,6 +481,9 @@ module tb_bz_noc_psum
     rst_n = 1'b0;
     flush = 1'b0;
     cmd_valid = 1'b0;
+    hold_percent = 0;
+    held_pending = 0;
+    ppu_hold = '0;
     cmd = '0;
     restart();
     set_rates(100);
@@ -463,7 +494,8 @@ module tb_bz_noc_psum
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // RANDOM GROUPS UNDER BACKPRESSURE
+    // RANDOM GROUPS UNDER BACKPRESSURE AND PPU HOLDS
+    hold_percent = 5;
     for (int group = 0; group < RANDOM_GROUPS; group++) begin
       set_rates(20);
       random_group();
@@ -474,7 +506,11 @@ module tb_bz_noc_psum
     end
     wait_drained("random groups");
     restart();
-    $display("random groups: %0d reads and %0d output pairs", read_pairs, out_pairs);
+    hold_percent = 0;
+    $display(
+        "random groups: %0d reads and %0d output pairs, %0d held column cycles with PPU words due",
+        read_pairs, out_pairs, held_pending);
+    `BZ_CHECK(held_pending > 0, "no column held while PPU words were due")
 
     // FLUSH AND RESET IN MID-TRAFFIC
     // Reads issued before a flush still return from the GLB and must be

@@ -49,9 +49,10 @@ module bz_noc
     input  logic        i_glb_pwr_ready,
     output bz_glb_req_t o_glb_pwr_req,
 
-    output logic          o_ppu_valid,
-    input  logic          i_ppu_ready,
-    output bz_psum_word_t o_ppu,
+    output logic                           o_ppu_valid,
+    input  logic                           i_ppu_ready,
+    output bz_psum_word_t                  o_ppu,
+    input  logic          [ARRAY_COLS-1:0] i_ppu_hold,
 
     input  logic i_flush,
     output logic o_idle
@@ -99,7 +100,9 @@ module bz_noc
       .o_count(unused_filter_count)
   );
 
-  assign o_filter_ready = filter_push_ready && clear_n;
+  // The input readies are the queue flags alone, so that neither flush nor
+  // reset reaches them. A word taken while either is asserted is dropped.
+  assign o_filter_ready = filter_push_ready;
 
   // A row stage takes the head word when its own ready is high, and the word
   // leaves once every target has taken it. The row valids therefore come
@@ -202,7 +205,7 @@ module bz_noc
       .o_count(unused_ifmap_count)
   );
 
-  assign o_ifmap_ready = ifmap_push_ready && clear_n;
+  assign o_ifmap_ready = ifmap_push_ready;
 
   logic [ARRAY_ROWS-1:0] ifmap_sent_r;
   logic [ARRAY_ROWS-1:0] ifmap_offer;
@@ -222,7 +225,7 @@ module bz_noc
 
   // PSUM COMMANDS
   // Both engines get every command, so one is accepted only when both
-  // queues have room.
+  // queues have room. A command offered during a flush is dropped.
   logic                              psum_in_cmd_ready;
   logic                              psum_out_cmd_ready;
   logic                              psum_in_idle;
@@ -230,7 +233,7 @@ module bz_noc
   logic                              psum_out_done;
   logic [ARRAY_COLS-1:0][PAIR_W-1:0] psum_out_pairs;
 
-  assign o_psum_cmd_ready = psum_in_cmd_ready && psum_out_cmd_ready && clear_n;
+  assign o_psum_cmd_ready = psum_in_cmd_ready && psum_out_cmd_ready;
 
   // PSUM ENGINES
   bz_noc_psum_in #(
@@ -273,6 +276,7 @@ module bz_noc
       .o_ppu_valid(o_ppu_valid),
       .i_ppu_ready(i_ppu_ready),
       .o_ppu      (o_ppu),
+      .i_ppu_hold (i_ppu_hold),
       .o_done     (psum_out_done),
       .o_pairs    (psum_out_pairs),
       .o_idle     (psum_out_idle)

@@ -28,6 +28,8 @@ module bz_noc_psum_out
     input  logic          i_ppu_ready,
     output bz_psum_word_t o_ppu,
 
+    input logic [ARRAY_COLS-1:0] i_ppu_hold,
+
     output logic                              o_done,
     output logic [ARRAY_COLS-1:0][PAIR_W-1:0] o_pairs,
 
@@ -192,21 +194,27 @@ module bz_noc_psum_out
   end
 
   // ARBITRATION
+  // The PPU holds a column whose fully connected positions run too far
+  // ahead of the others. The hold only masks requests, so a held column
+  // keeps its words and the slice may still pass the two it already holds.
+  logic [  ARRAY_COLS-1:0] grant_req;
   logic [COL_IDX_BITS-1:0] grant_idx;
   logic                    out_ready;
+
+  assign grant_req = pair_ready & ~(cur_ppu_r ? i_ppu_hold : '0);
 
   bz_rr_arb #(
       .N(ARRAY_COLS)
   ) u_arb (
       .clk        (clk),
       .rst_n      (clear_n),
-      .i_req      (pair_ready),
+      .i_req      (grant_req),
       .i_accept   (issue),
       .o_grant    (grant),
       .o_grant_idx(grant_idx)
   );
 
-  assign issue = (pair_ready != '0) && out_ready;
+  assign issue = (grant_req != '0) && out_ready;
 
   // OUTPUT SLICE
   logic                          out_valid;
@@ -281,6 +289,10 @@ module bz_noc_psum_out
       o_ppu_valid && !i_ppu_ready |=> o_ppu_valid && $stable(
       o_ppu
   ));
+
+  a_held_column_not_granted :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      issue && cur_ppu_r |-> (grant & i_ppu_hold) == '0);
 
   a_command_steady_while_output :
   assert property (@(posedge clk) disable iff (!clear_n) out_valid |-> cur_valid_r);

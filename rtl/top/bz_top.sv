@@ -438,6 +438,7 @@ module bz_top
     .o_ppu_valid       (ppu_psum_valid),
     .i_ppu_ready       (ppu_psum_ready),
     .o_ppu             (ppu_psum),
+    .i_ppu_hold        ('0),
     .i_flush           (flush),
     .o_idle            (idle_noc)
   );
