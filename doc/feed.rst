@@ -17,18 +17,19 @@ Structure
    * - ``bz_feed``
      - wiring of the two streams, ``o_idle``
    * - ``bz_feed_filter``
-     - command register and word sequence of the filter stream
+     - command slice and word sequence of the filter stream
    * - ``bz_feed_ifmap``
-     - command register, interval offsets and word sequence of the ifmap stream
+     - command slice, interval offsets and word sequence of the ifmap stream
    * - ``bz_feed_pipe``
      - order queue, return queue, gather and block registers, output queue and
        credits, one instance per stream
 
 A generator issues one item per cycle. An item is a configuration word, a
-marker, a zero word or a GLB read. The configuration words and the marker of
-a pass are pushed straight into the output queue when they issue. Every other
-item enters an order queue of 8 entries, in issue order, and leaves it at the
-head: a read together with its GLB data, any other item at once. The GLB
+marker, a zero word or a GLB read. On the filter stream the configuration
+word and the marker of a pass are pushed straight into the output queue when
+they issue. Every other item enters an order queue of 8 entries, in issue
+order, and leaves it at the head: a read together with its GLB data, any
+other item at once. The GLB
 returns the reads of one port in order, one per cycle at most, but after a
 delay that depends on the bank traffic. A return that finds its read at the
 head is used in the same cycle. One that arrives while a zero word or marker
@@ -39,34 +40,46 @@ NoC port and has 16 entries on both streams.
 We reserve an output queue entry when an item is issued, because the GLB
 data cannot be held back. The credit counter holds the number of entries
 reserved between issue and pop, and an item is issued only while enough are
-free and the order queue has room. The header of a pass issues only while the
-order queue and the drain of block order (below) are empty, so the three
-sources of the output queue never push in the same cycle. This costs one GLB
-read latency at every pass change, which the header words and the
-interval-offset setup of the next pass overlap in part.
+free and the order queue has room.
+
+The filter header issues only while the order queue is empty, so the two
+sources of its output queue never push in the same cycle. This costs one GLB
+read latency at every filter pass change. The filter stream has no return
+queue, because every item in its order queue is a read, and a header that
+waited in the order queue would block the returns of the next pass's reads.
+The ifmap stream has a return queue anyway, so its header words and marker
+enter the order queue behind the last items of the previous pass and take
+their data from the command register when they reach the head. The next
+ifmap pass therefore starts without waiting for the return path.
 
 The output queue and the return queue are ``bz_fifo_rf`` instances, which
 keep their entries in ``fakeregfile_64x64`` macros behind ``bz_ram_rf_64x64``
 and only their two output entries in flops.
 
-Each generator holds one command in a register, so no read multiplexer lies
-between the command and the sequence logic. The register is emptied by the
-last item of the pass and takes the next command in the following cycle,
-while the header still waits for the return path.
+Each generator holds one command in a one-entry slice (``bz_slice``), so no
+read multiplexer lies between the command and the sequence logic. The
+slice's ready is a register, and neither ``i_flush`` nor the generator
+reaches it combinationally. The filter slice is emptied by the last item of
+the pass. The ifmap slice is emptied by the last item of the pass once the
+marker has left the order queue, because the header words read it until
+then. A pass whose last item issues less than two cycles after its marker
+waits for that. The slice takes the next command in the cycle after it is
+emptied, so every pass change has one idle issue slot.
 
 Filter stream
 -------------
 
 For each command we send the ``NOC_CFG`` word with ``bz_filter_cfg_t`` in its
-low bits, a ``NOC_MARK`` word, then the weight words. The loops are word ``k``
-outermost, then block ``b`` from 0 to ``blocks - 1``, then array row ``i``, so
-consecutive words go to different rows. Word ``(k, b, i)`` is read at ``addr +
+low bits, a ``NOC_MARK`` word, then the weight words. For resident weights the
+loops are word ``k`` outermost, then block ``b`` from 0 to ``blocks - 1``,
+then array row ``i``, so consecutive words go to different rows. Word ``(k, b, i)`` is read at ``addr +
 b * block_stride + i * words + k`` and tagged ``row_tag = i``, ``col_tag =
-mb_lo + b``. We keep three addresses in registers: word ``k`` of row 0 and
-block 0, word ``k`` of row 0 in the current block, and the read address. The
-read address steps by ``words`` per row, a new block adds ``block_stride`` to
-the block address, and a new word adds one to the first of them, so every
-step is a single add.
+mb_lo + b``. We keep three addresses in registers: word ``k`` of row 0 (in
+block 0, or in the current block of a streamed pass), row 0 of the current
+block (at word ``k``, or at word 0 of a streamed pass), and the read address.
+The read address steps by ``words`` per row, a new block adds
+``block_stride`` to the block address, and a new word adds one to the word
+address, so every step is a single add.
 
 Streamed weights (``ring`` set) live in a ring of ``ring_slots`` banks at
 ``ring_base``, and every address is taken modulo the ring. The sequencer
@@ -75,11 +88,37 @@ most 256 words while the ring holds at least 768, so when a sum reaches the
 ring end one subtraction of the ring size brings it back. Without ``ring``
 addresses wrap at the top of the buffer as before.
 
-``o_filter_pass_read`` pulses for one cycle in the cycle after the GLB takes
-the last read of a command, one pulse per command and in command order. The
-sequencer frees the slots of a streamed pass on it and ignores it for
-resident weights. Reads of one port are served in order, so a DMA write that
-the sequencer lets into a freed slot cannot overtake the read.
+A streamed pass is read block by block: block ``b`` outermost, then word
+``k``, then row ``i``. Each block is then a contiguous run of the ring, the
+slots of the pass are read in ring order, and every PE still receives its own
+words in the same order, because a PE belongs to one block and one row. The
+sequencer can therefore hand a pass over as soon as its first slot is full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_ring_full[s]``
+     - slot ``s`` of the ring (counted from ``ring_base``) holds its data.
+       The sequencer must keep it set while the feeder may read the slot.
+   * - ``o_ring_read_valid``
+     - a streamed pass is being read
+   * - ``o_ring_read_slot``
+     - slot of the first word of the block being read. Every read of the
+       pass below this block has been granted.
+   * - ``o_filter_pass_read``
+     - one-cycle pulse in the cycle after the GLB takes the last read of a
+       command, one per command and in command order
+
+A streamed read issues only while the flag of its slot is set. The flag of
+the next read address is registered each cycle, so ``i_ring_full`` reaches
+no output, and a read that enters a new slot whose flag is already set does
+not wait. The sequencer frees the slots below ``o_ring_read_slot`` while the
+pass runs and the rest of the pass on ``o_filter_pass_read``, which it
+ignores for resident weights. Reads of one port are served in order, so a
+DMA write that the sequencer lets into a freed slot cannot overtake the
+read.
 
 Ifmap stream
 ------------
@@ -245,16 +284,17 @@ Flush and reset
 ---------------
 
 ``i_flush`` acts as a synchronous clear of both streams. It empties the command
-registers, the order, return and output queues and the credits in one cycle,
-and both command ports show ready low while it is high and while ``rst_n`` is
-low. A command offered in the first cycle after reset or flush is taken in
-that cycle. GLB data of reads issued before the flush, including a read
+slices, the order, return and output queues and the credits in one cycle. A
+command offered while ``i_flush`` is high is dropped, even when its ready is
+high, because the sequencer is flushed in the same cycle. The command readies
+are low during reset and in the first cycle after it, and high in the first
+cycle after a flush. GLB data of reads issued before the flush, including a read
 accepted in the flush cycle, still arrives. Each stream counts the reads
 that have not returned, turns that count into a count of stale returns at
 the flush and drops that many returns. A GLB request that was waiting for a
 grant is withdrawn by the flush, so ``bz_glb`` must tolerate a request that
 drops without a handshake in that case. ``o_idle`` is high when both command
-registers are empty and no item is in the order or output queues.
+slices are empty and no item is in the order or output queues.
 
 Size and timing
 ---------------
@@ -313,7 +353,6 @@ The macro queues use 16 of the 64 words of each macro.
 In the last run the worst path runs from ``block_mode_r`` of the ifmap
 stream to ``o_glb_if_valid``, and the worst path between registers from the
 ifmap pair counter through the next-address adders to ``addr_r`` (+541.5 ps).
-``i_flush`` still reaches both command readies through one gate.
 
 Verification
 ------------
@@ -332,7 +371,10 @@ requires ``o_filter_pass_read`` exactly in the cycle after the last filter
 read of every command and in no other cycle. Woven commands draw ``p4`` from
 1 to 4 and ``S`` within the scratchpad rules, so both orders occur. A third
 of the filter commands use a ring of 3 to 8 banks, some ending at the top of
-the buffer, with start addresses close to the ring end.
+the buffer, with start addresses close to the ring end. The slot flags rise
+at random and clear on the pass-read pulse. The testbench requires every
+streamed read to find its flag set and, for passes that leave a slot of the
+ring unused, never to lie below the reported slot in ring order.
 
 .. list-table::
    :header-rows: 1
@@ -342,9 +384,9 @@ the buffer, with start addresses close to the ring end.
      - Contents
    * - ``feed_random``
      - 1
-     - 400 random pass pairs, flush in traffic, reset in traffic with a
-       command in the first cycle after reset, rate check, fully connected
-       rate check
+     - 400 random pass pairs, flush in traffic with commands offered in
+       the flush cycle, reset in traffic with a command offered from the
+       first cycle after reset, rate check, fully connected rate check
    * - ``feed_random_s7``
      - 7
      - the same sequence on another seed
@@ -354,11 +396,14 @@ requires the filter stream to deliver one word per issue slot, and the ifmap
 stream one word per issue slot, where a woven word in word order takes ``ce``
 slots, a row of a block takes ``ce`` slots, a fully connected word takes one
 slot per position, and a pass in block order adds the drain of its last
-block. Every pass adds ``GLB_RD_LATENCY`` slots for the header's wait on the
-return path. The fully connected rate check then queues 40 ifmap commands
-with ``ce = 8`` and up to 16 rows, where every bus word is one read. Its
-figures include the five header words and the three-cycle header wait of
-each pass, so the data words leave at one per cycle.
+block. Every filter pass adds ``GLB_RD_LATENCY`` slots for the header's wait
+on the return path. Every ifmap pass adds one slot for reloading the command
+slice, and a pass with fewer than two slots after its marker is counted as
+two. The ifmap window opens on a header word and closes on a read, so it is
+allowed ``GLB_RD_LATENCY`` slots once. The fully connected rate check then
+queues 40 ifmap commands with ``ce = 8`` and up to 16 rows, where every bus
+word is one read. Its figures include the five header words and the reload
+slot of each pass, so the data words leave at one per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -370,14 +415,14 @@ each pass, so the data words leave at one per cycle.
      - Fully connected ifmap rate, ``ce = 8``
    * - ``feed_random``
      - pass
-     - 9,583 words in 9,703 cycles, 9,703 issue slots
-     - 2,542 words in 3,658 cycles, 3,676 issue slots
-     - 6,631 words in 6,751 cycles, 6,751 issue slots
+     - 12,927 words in 13,047 cycles, 13,047 issue slots
+     - 2,289 words in 3,675 cycles, 3,684 issue slots
+     - 6,915 words in 6,956 cycles, 6,958 issue slots
    * - ``feed_random_s7``
      - pass
-     - 12,760 words in 12,880 cycles, 12,880 issue slots
-     - 1,975 words in 3,239 cycles, 3,271 issue slots
-     - 4,955 words in 5,075 cycles, 5,075 issue slots
+     - 7,392 words in 7,512 cycles, 7,512 issue slots
+     - 2,175 words in 3,264 cycles, 3,271 issue slots
+     - 4,587 words in 4,628 cycles, 4,630 issue slots
 
 Each test also fails if one of its corner cases is never reached: several
 blocks in a filter pass, woven words in word order, words sent in block

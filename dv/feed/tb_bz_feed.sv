@@ -14,35 +14,38 @@ module tb_bz_feed;
   localparam int RATE_COMMANDS = 40;
   localparam int MAX_READY_LOW = 8;
 
-  logic            clk;
-  logic            rst_n;
+  logic                                 clk;
+  logic                                 rst_n;
 
   // DUT
-  logic            filter_cmd_valid;
-  logic            filter_cmd_ready;
-  bz_filter_cmd_t  filter_cmd;
-  logic            ifmap_cmd_valid;
-  logic            ifmap_cmd_ready;
-  bz_ifmap_cmd_t   ifmap_cmd;
-  logic            glb_if_valid;
-  logic            glb_if_ready;
-  bz_glb_req_t     glb_if_req;
-  logic            glb_if_rvalid;
-  glb_word_t       glb_if_rdata;
-  logic            glb_flt_valid;
-  logic            glb_flt_ready;
-  bz_glb_req_t     glb_flt_req;
-  logic            glb_flt_rvalid;
-  glb_word_t       glb_flt_rdata;
-  logic            filter_valid;
-  logic            filter_ready;
-  bz_filter_word_t filter_word;
-  logic            ifmap_valid;
-  logic            ifmap_ready;
-  bz_ifmap_word_t  ifmap_word;
-  logic            flush;
-  logic            idle;
-  logic            filter_pass_read;
+  logic                                 filter_cmd_valid;
+  logic                                 filter_cmd_ready;
+  bz_filter_cmd_t                       filter_cmd;
+  logic                                 ifmap_cmd_valid;
+  logic                                 ifmap_cmd_ready;
+  bz_ifmap_cmd_t                        ifmap_cmd;
+  logic                                 glb_if_valid;
+  logic                                 glb_if_ready;
+  bz_glb_req_t                          glb_if_req;
+  logic                                 glb_if_rvalid;
+  glb_word_t                            glb_if_rdata;
+  logic                                 glb_flt_valid;
+  logic                                 glb_flt_ready;
+  bz_glb_req_t                          glb_flt_req;
+  logic                                 glb_flt_rvalid;
+  glb_word_t                            glb_flt_rdata;
+  logic                                 filter_valid;
+  logic                                 filter_ready;
+  bz_filter_word_t                      filter_word;
+  logic                                 ifmap_valid;
+  logic                                 ifmap_ready;
+  bz_ifmap_word_t                       ifmap_word;
+  logic                                 flush;
+  logic                                 idle;
+  logic                                 filter_pass_read;
+  logic            [ GLB_MAX_BANKS-1:0] ring_full;
+  logic                                 ring_read_valid;
+  logic            [GLB_BANK_IDX_W-1:0] ring_read_slot;
 
   bz_feed u_dut (
       .clk               (clk),
@@ -70,6 +73,9 @@ module tb_bz_feed;
       .i_ifmap_ready     (ifmap_ready),
       .o_ifmap           (ifmap_word),
       .o_filter_pass_read(filter_pass_read),
+      .i_ring_full       (ring_full),
+      .o_ring_read_valid (ring_read_valid),
+      .o_ring_read_slot  (ring_read_slot),
       .i_flush           (flush),
       .o_idle            (idle)
   );
@@ -90,6 +96,7 @@ module tb_bz_feed;
   logic      if_ready_draw;
   logic      flt_ready_draw;
   int        extra_latency;  // reads return up to this many cycles late, in order
+  int        ring_percent;  // chance per cycle that an empty slot turns full
 
   // A read taken at clock edge k is returned for the edge given by due,
   // at least GLB_RD_LATENCY later and after the read before it.
@@ -124,6 +131,7 @@ module tb_bz_feed;
       @(posedge clk);
       glb_edge++;
       if (!rst_n) begin
+        ring_full <= '0;
         if_reads.delete();
         flt_reads.delete();
         glb_if_rvalid  <= 1'b0;
@@ -158,6 +166,13 @@ module tb_bz_feed;
         flt_low_run    = flt_ready_draw ? 0 : flt_low_run + 1;
         glb_if_ready  <= if_ready_draw;
         glb_flt_ready <= flt_ready_draw;
+
+        // Slot flags rise at random and are cleared by the pass-read pulse,
+        // after the last read of the pass, so no slot clears while it is read.
+        for (int slot = 0; slot < GLB_MAX_BANKS; slot++) begin
+          if (filter_pass_read) ring_full[slot] <= 1'b0;
+          else if ($urandom_range(99) < ring_percent) ring_full[slot] <= 1'b1;
+        end
       end
     end
   end
@@ -273,6 +288,7 @@ module tb_bz_feed;
     HIT_FC_PARTIAL_WORD,
     HIT_FC_PAIR_INSIDE_WORD,
     HIT_RING_WRAP,
+    HIT_RING_READ,
     HIT_PASS_READ,
     HIT_DEPTHWISE_ROW,
     HIT_PADDING_ROW,
@@ -315,14 +331,20 @@ module tb_bz_feed;
     filter_cost += 2 + GLB_RD_LATENCY;
     if (cmd.blocks > 1) hits[HIT_SEVERAL_BLOCKS]++;
     filter_pass_reads.push_back(int'(cmd.words) * int'(cmd.blocks) * int'(cmd.rows));
-    for (int k = 0; k < int'(cmd.words); k++) begin
-      for (int b = 0; b < int'(cmd.blocks); b++) begin
+    filter_pass_cmds.push_back(cmd);
+    // A streamed pass is read block by block, a resident one word by word.
+    for (int outer = 0; outer < (cmd.ring ? int'(cmd.blocks) : int'(cmd.words)); outer++) begin
+      for (int middle = 0; middle < (cmd.ring ? int'(cmd.words) : int'(cmd.blocks)); middle++) begin
         for (int i = 0; i < int'(cmd.rows); i++) begin
+          int k;
+          int b;
           int offset;
           int ring_words;
           glb_addr_t addr;
+          k = cmd.ring ? middle : outer;
+          b = cmd.ring ? outer : middle;
           offset = int'(cmd.addr) + b * int'(cmd.block_stride) + i * int'(cmd.words) + k;
-          addr   = GLB_ADDR_W'(offset);
+          addr = GLB_ADDR_W'(offset);
           if (cmd.ring) begin
             ring_words = int'(cmd.ring_slots) * GLB_BANK_WORDS;
             offset -= int'(cmd.ring_base);
@@ -356,6 +378,15 @@ module tb_bz_feed;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // A pass keeps its command until its marker has left the order queue, two
+  // cycles after the marker issues.
+  function automatic void expect_ifmap_pass(bz_ifmap_cmd_t cmd);
+    int pass_start;
+    pass_start = ifmap_cost;
+    expect_ifmap(cmd);
+    if (ifmap_cost - pass_start < 6 + 2) ifmap_cost = pass_start + 6 + 2;
+  endfunction
+
   function automatic void expect_ifmap(bz_ifmap_cmd_t cmd);
     bz_ifmap_word_t word;
     logic woven;
@@ -376,7 +407,9 @@ module tb_bz_feed;
     word = '0;
     word.kind = NOC_MARK;
     ifmap_expect.push_back(word);
-    ifmap_cost += 5 + GLB_RD_LATENCY;
+    // The header follows the previous pass through the order queue, and the
+    // command register is reloaded in one idle cycle.
+    ifmap_cost += 5 + 1;
     if (cmd.h_hi[0] < cmd.h_lo[0] || cmd.h_hi[1] < cmd.h_lo[1]) hits[HIT_EMPTY_INTERVAL]++;
 
     if (cmd.interleaved) begin
@@ -483,13 +516,38 @@ module tb_bz_feed;
   // verilator lint_on UNUSEDSIGNAL
 
   // PASS READ PULSE
-  logic checking;
+  logic           checking;
 
   // The pulse of a filter command follows the GLB handshake of its last
   // read by exactly one cycle.
-  int   filter_pass_reads [$];  // reads of every accepted command, in order
-  int   filter_reads_done;
-  logic pass_read_due;
+  int             filter_pass_reads [$];  // reads of every accepted command, in order
+  bz_filter_cmd_t filter_pass_cmds  [$];
+  int             filter_reads_done;
+  logic           pass_read_due;
+
+  // A streamed read needs the full flag of its slot, and the reported slot
+  // must never lie above a slot that is still read. The order is checked
+  // for passes that leave a slot of the ring unused, so ring positions do
+  // not alias.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic void check_ring_read(bz_filter_cmd_t cmd, glb_addr_t addr);
+    int slots;
+    int first;
+    int slot;
+    int reported;
+    slots = int'(cmd.ring_slots);
+    first = (int'(cmd.addr) - int'(cmd.ring_base)) / GLB_BANK_WORDS;
+    slot = (int'(addr) - int'(cmd.ring_base)) / GLB_BANK_WORDS;
+    reported = int'(ring_read_slot);
+    `BZ_CHECK(ring_full[slot], $sformatf("filter read of ring slot %0d before it is full", slot))
+    `BZ_CHECK(ring_read_valid, "streamed read without a reported slot")
+    if (int'(cmd.blocks) * int'(cmd.block_stride) <= (slots - 1) * GLB_BANK_WORDS) begin
+      `BZ_CHECK((slot - first + slots) % slots >= (reported - first + slots) % slots,
+                $sformatf("read of ring slot %0d below the reported slot %0d", slot, reported))
+      hits[HIT_RING_READ]++;
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   task automatic check_pass_read();
     if (!checking) begin
@@ -504,11 +562,13 @@ module tb_bz_feed;
       if (filter_pass_reads.size() == 0) begin
         `BZ_CHECK(0, "filter read without a command")
       end else begin
+        if (filter_pass_cmds[0].ring) check_ring_read(filter_pass_cmds[0], glb_flt_req.addr);
         filter_reads_done++;
         if (filter_reads_done == filter_pass_reads[0]) begin
           pass_read_due = 1'b1;
           filter_reads_done = 0;
           void'(filter_pass_reads.pop_front());
+          void'(filter_pass_cmds.pop_front());
         end
       end
     end
@@ -535,7 +595,7 @@ module tb_bz_feed;
         expect_filter(filter_cmd);
       end
       if (ifmap_cmd_valid && ifmap_cmd_ready) begin
-        expect_ifmap(ifmap_cmd);
+        expect_ifmap_pass(ifmap_cmd);
       end
 
       if (!filter_cmd_valid || filter_cmd_ready) begin
@@ -636,6 +696,7 @@ module tb_bz_feed;
     filter_expect.delete();
     ifmap_expect.delete();
     filter_pass_reads.delete();
+    filter_pass_cmds.delete();
     filter_reads_done = 0;
     rst_n = 1'b1;
   endtask
@@ -681,6 +742,7 @@ module tb_bz_feed;
     prime = 1'b0;
     ready_percent = 70;
     sink_percent = 70;
+    ring_percent = 20;
     command_gap_percent = 30;
     apply_reset();
 
@@ -692,10 +754,10 @@ module tb_bz_feed;
     // flush in mid-traffic, then clean traffic
     queue_commands(FLUSH_COMMANDS);
     repeat (300) @(negedge clk);
+    // A command offered in the flush cycle is dropped by the feeder and by
+    // the driver alike.
     checking = 1'b0;
     flush = 1'b1;
-    #0.1;
-    `BZ_CHECK(!filter_cmd_ready && !ifmap_cmd_ready, "command ready during flush")
     @(negedge clk);
     flush = 1'b0;
     filter_queue.delete();
@@ -703,10 +765,13 @@ module tb_bz_feed;
     filter_expect.delete();
     ifmap_expect.delete();
     filter_pass_reads.delete();
+    filter_pass_cmds.delete();
     filter_reads_done = 0;
     ifmap_reads = 0;
     ifmap_reads_expect = 0;
     `BZ_CHECK(idle && !filter_valid && !ifmap_valid, "stream still busy after flush")
+    `BZ_CHECK(filter_cmd_ready && ifmap_cmd_ready,
+              "command ready low in the first cycle after flush")
     checking = 1'b1;
     queue_commands(FLUSH_COMMANDS);
     drain("after flush");
@@ -716,14 +781,15 @@ module tb_bz_feed;
     repeat (200) @(negedge clk);
     checking = 1'b0;
     rst_n = 1'b0;
-    #0.1;
+    @(negedge clk);
     `BZ_CHECK(!filter_cmd_ready && !ifmap_cmd_ready, "command ready during reset")
-    repeat (2) @(negedge clk);
+    @(negedge clk);
     filter_queue.delete();
     ifmap_queue.delete();
     filter_expect.delete();
     ifmap_expect.delete();
     filter_pass_reads.delete();
+    filter_pass_cmds.delete();
     filter_reads_done = 0;
     ifmap_reads = 0;
     ifmap_reads_expect = 0;
@@ -736,17 +802,24 @@ module tb_bz_feed;
     rst_n = 1'b1;
     #0.1;
     `BZ_CHECK(filter_cmd_valid && ifmap_cmd_valid, "no command in the first cycle after reset")
+    `BZ_CHECK(!filter_cmd_ready && !ifmap_cmd_ready, "command ready in the first cycle after reset")
+    @(negedge clk);
+    `BZ_CHECK(filter_cmd_ready && ifmap_cmd_ready,
+              "command not taken in the second cycle after reset")
     drain("after reset");
 
     // rate with an always-ready GLB and sink and queued commands
     ready_percent = 100;
     extra_latency = 0;
     sink_percent  = 100;
+    ring_percent  = 100;
     repeat (4) @(negedge clk);
     filter_words = 0;
     ifmap_words  = 0;
     filter_cost  = 0;
-    ifmap_cost   = 0;
+    // The first word of the window is a header word and the last one a read,
+    // which spends the read latency once.
+    ifmap_cost   = GLB_RD_LATENCY;
     queue_commands(RATE_COMMANDS);
     drain("rate");
     $display(
@@ -762,7 +835,9 @@ module tb_bz_feed;
     filter_words = 0;
     ifmap_words  = 0;
     filter_cost  = 0;
-    ifmap_cost   = 0;
+    // The first word of the window is a header word and the last one a read,
+    // which spends the read latency once.
+    ifmap_cost   = GLB_RD_LATENCY;
     fc_ce        = MAX_CE;
     queue_commands(RATE_COMMANDS);
     drain("fc rate");

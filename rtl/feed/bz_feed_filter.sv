@@ -7,22 +7,25 @@ module bz_feed_filter
 #(
     parameter int QUEUE_DEPTH = 16
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            i_flush,
-    input  logic            i_cmd_valid,
-    output logic            o_cmd_ready,
-    input  bz_filter_cmd_t  i_cmd,
-    output logic            o_glb_valid,
-    input  logic            i_glb_ready,
-    output bz_glb_req_t     o_glb_req,
-    input  logic            i_glb_rvalid,
-    input  glb_word_t       i_glb_rdata,
-    output logic            o_word_valid,
-    input  logic            i_word_ready,
-    output bz_filter_word_t o_word,
-    output logic            o_pass_read,
-    output logic            o_idle
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 i_flush,
+    input  logic                                 i_cmd_valid,
+    output logic                                 o_cmd_ready,
+    input  bz_filter_cmd_t                       i_cmd,
+    output logic                                 o_glb_valid,
+    input  logic                                 i_glb_ready,
+    output bz_glb_req_t                          o_glb_req,
+    input  logic                                 i_glb_rvalid,
+    input  glb_word_t                            i_glb_rdata,
+    output logic                                 o_word_valid,
+    input  logic                                 i_word_ready,
+    output bz_filter_word_t                      o_word,
+    output logic                                 o_pass_read,
+    input  logic            [ GLB_MAX_BANKS-1:0] i_ring_full,
+    output logic                                 o_ring_read_valid,
+    output logic            [GLB_BANK_IDX_W-1:0] o_ring_read_slot,
+    output logic                                 o_idle
 );
 
   localparam int WORD_W = $bits(bz_filter_word_t);
@@ -45,24 +48,21 @@ module bz_feed_filter
   logic           cmd_pop;
   bz_filter_cmd_t cmd;
 
-  assign clear_n     = rst_n && !i_flush;
-  assign o_cmd_ready = !cmd_valid && clear_n;
+  assign clear_n = rst_n && !i_flush;
 
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      cmd_valid <= 1'b0;
-    end else if (o_cmd_ready) begin
-      cmd_valid <= i_cmd_valid;
-    end else if (cmd_pop) begin
-      cmd_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (o_cmd_ready && i_cmd_valid) begin
-      cmd <= i_cmd;
-    end
-  end
+  bz_slice #(
+      .WIDTH($bits(bz_filter_cmd_t))
+  ) u_cmd (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_flush(i_flush),
+      .i_valid(i_cmd_valid),
+      .o_ready(o_cmd_ready),
+      .i_data (i_cmd),
+      .o_valid(cmd_valid),
+      .i_ready(cmd_pop),
+      .o_data (cmd)
+  );
 
   // RING BOUNDS
   // A streamed pass wraps at the end of its ring. Every step is far smaller
@@ -93,9 +93,9 @@ module bz_feed_filter
   logic            [   COL_CNT_W-1:0] block_nxt;
   logic            [WBLK_WORDS_W-1:0] word_r;
   logic            [WBLK_WORDS_W-1:0] word_nxt;
-  glb_addr_t                          word_base_r;  // word k of row 0, block 0
+  glb_addr_t                          word_base_r;  // word k of row 0, block 0 or current block
   glb_addr_t                          word_base_nxt;
-  glb_addr_t                          block_base_r;  // word k of row 0, current block
+  glb_addr_t                          block_base_r;  // row 0 of the current block, word k or 0
   glb_addr_t                          block_base_nxt;
   glb_addr_t                          addr_r;
   glb_addr_t                          addr_nxt;
@@ -110,9 +110,10 @@ module bz_feed_filter
   logic                               last_block;
   logic                               last_word;
   logic                               pass_read_r;
+  logic                               ring_ok_r;
   bz_filter_word_t                    item;
 
-  assign item_valid = cmd_valid && credit;
+  assign item_valid = cmd_valid && credit && (state_r != FLT_DATA || !cmd.ring || ring_ok_r);
   assign issue = (state_r == FLT_DATA) ? item_valid && i_glb_ready : item_valid;
 
   assign last_row = row_r == cmd.rows - 1'b1;
@@ -146,15 +147,27 @@ module bz_feed_filter
           addr_nxt       = cmd.addr;
         end
 
+        // A resident pass runs word, block, row from the outside in. A
+        // streamed pass runs block, word, row, so that it reads its ring
+        // slots in order.
         default: begin
           if (!last_row) begin
             row_nxt  = row_r + 1'b1;
             addr_nxt = row_addr;
+          end else if (cmd.ring && !last_word) begin
+            row_nxt       = '0;
+            word_nxt      = word_r + 1'b1;
+            word_base_nxt = word_addr;
+            addr_nxt      = word_addr;
           end else if (!last_block) begin
             row_nxt        = '0;
             block_nxt      = block_r + 1'b1;
             block_base_nxt = block_addr;
             addr_nxt       = block_addr;
+            if (cmd.ring) begin
+              word_nxt      = '0;
+              word_base_nxt = block_addr;
+            end
           end else if (!last_word) begin
             row_nxt        = '0;
             block_nxt      = '0;
@@ -196,6 +209,28 @@ module bz_feed_filter
   // cycle after the GLB took the pass's last read.
   assign o_pass_read = pass_read_r;
 
+  // RING SLOTS
+  // A streamed read waits for the full flag of its slot. The flag of the
+  // next address is registered, so the sequencer's flags reach no output,
+  // and a slot stays full while it is read.
+  logic [GLB_BANK_IDX_W-1:0] slot_nxt;
+
+  assign slot_nxt = addr_nxt[GLB_ADDR_W-1:GLB_BANK_ADDR_W] -
+      cmd.ring_base[GLB_ADDR_W-1:GLB_BANK_ADDR_W];
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      ring_ok_r <= 1'b0;
+    end else begin
+      ring_ok_r <= i_ring_full[slot_nxt];
+    end
+  end
+
+  // Every read below the current block has been granted.
+  assign o_ring_read_valid = cmd_valid && cmd.ring && state_r == FLT_DATA;
+  assign o_ring_read_slot = block_base_r[GLB_ADDR_W-1:GLB_BANK_ADDR_W] -
+      cmd.ring_base[GLB_ADDR_W-1:GLB_BANK_ADDR_W];
+
   // ITEM
   always_comb begin
     item = '0;
@@ -223,9 +258,11 @@ module bz_feed_filter
 
   // Configuration words go straight into the output queue, so they wait
   // until the last pass has left the return path.
-  logic pipe_empty;
-  logic room;
-  logic quiet;
+  logic              pipe_empty;
+  logic              room;
+  logic              quiet;
+  logic              unused_head_pop;
+  logic [META_W-1:0] unused_head_meta;
 
   assign credit = free != '0 && (state_r == FLT_DATA ? room : quiet);
 
@@ -260,7 +297,9 @@ module bz_feed_filter
       .o_valid    (o_word_valid),
       .i_ready    (i_word_ready),
       .o_word     (out_word),
-      .o_empty    (pipe_empty)
+      .o_empty    (pipe_empty),
+      .o_head_pop (unused_head_pop),
+      .o_head_meta(unused_head_meta)
   );
 
   assign o_word = bz_filter_word_t'(out_word);
@@ -298,6 +337,15 @@ module bz_feed_filter
   a_address_in_ring :
   assert property (@(posedge clk) disable iff (!clear_n)
       o_glb_valid && cmd.ring |-> addr_r >= cmd.ring_base && glb_size_t'(addr_r) < ring_end);
+
+  a_ring_read_slot_in_ring :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_ring_read_valid |-> RING_SLOTS_W'(o_ring_read_slot) < cmd.ring_slots);
+
+  a_ring_read_when_full :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_glb_valid && cmd.ring |-> i_ring_full[addr_r[GLB_ADDR_W-1:GLB_BANK_ADDR_W]-
+      cmd.ring_base[GLB_ADDR_W-1:GLB_BANK_ADDR_W]]);
 
   a_pass_read_once :
   assert property (@(posedge clk) disable iff (!clear_n) pass_read_r |-> state_r == FLT_CFG);

@@ -39,38 +39,36 @@ module bz_feed_ifmap
   localparam int LEAD_W = 5;
   localparam int PSUM_WORDS_W = LEAD_W + P4_W;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     IF_HEAD,
-    IF_DATA
+    IF_DATA,
+    IF_DONE
   } if_state_e;
 
   // COMMAND REGISTER
-  // One command is held at a time. The next one is taken in the cycle after
-  // the last item of a pass issues, which the wait for the return path at
-  // the start of every pass covers.
+  // One command is held at a time, from its header until its last item
+  // issues and its marker has left the order queue, because the header
+  // words take their data from it when they reach the head.
   logic          clear_n;
   logic          cmd_valid;
   logic          cmd_pop;
   bz_ifmap_cmd_t cmd;
 
-  assign clear_n     = rst_n && !i_flush;
-  assign o_cmd_ready = !cmd_valid && clear_n;
+  assign clear_n = rst_n && !i_flush;
 
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      cmd_valid <= 1'b0;
-    end else if (o_cmd_ready) begin
-      cmd_valid <= i_cmd_valid;
-    end else if (cmd_pop) begin
-      cmd_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (o_cmd_ready && i_cmd_valid) begin
-      cmd <= i_cmd;
-    end
-  end
+  bz_slice #(
+      .WIDTH($bits(bz_ifmap_cmd_t))
+  ) u_cmd (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_flush(i_flush),
+      .i_valid(i_cmd_valid),
+      .o_ready(o_cmd_ready),
+      .i_data (i_cmd),
+      .o_valid(cmd_valid),
+      .i_ready(cmd_pop),
+      .o_data (cmd)
+  );
 
   // PASS SHAPE
   logic      [1:0] weave_log;  // log2 of the channel groups woven by position
@@ -263,7 +261,6 @@ module bz_feed_ifmap
   logic      [CREDIT_W-1:0] take;
   logic      [ COUNT_W-1:0] block_count;
   logic                     room;
-  logic                     quiet;
   logic                     block_item;
   logic                     commit;
   logic                     hold;
@@ -279,6 +276,8 @@ module bz_feed_ifmap
   logic                     last_word;
   logic                     header_ok;
   logic                     mark_issue;
+  logic                     pass_end;
+  logic                     mark_out_r;  // the marker has left the order queue
   logic                     data_issue;
 
   assign in_data = row_r >= cmd.h_data_lo && row_r <= cmd.h_data_hi;
@@ -297,9 +296,7 @@ module bz_feed_ifmap
   assign block_count = last_word ? last_count_r : COUNT_W'(1) << weave_log;
 
   // Read c of a block reserves the queue entry of bus word c, and a row with
-  // fewer bus words than groups reserves only those. The header goes straight
-  // into the output queue, so it waits until the last pass has left the
-  // return path.
+  // fewer bus words than groups reserves only those.
   always_comb begin
     if (block_item) begin
       take = CREDIT_W'(COUNT_W'(sub_r) < block_count);
@@ -308,8 +305,9 @@ module bz_feed_ifmap
     end
   end
 
-  assign credit = take <= free && (state_r == IF_HEAD ? quiet : room);
-  assign item_valid = cmd_valid && credit && (state_r == IF_DATA || header_ok);
+  assign credit = take <= free && room;
+  assign item_valid = cmd_valid && credit &&
+      (state_r == IF_DATA || (state_r == IF_HEAD && header_ok));
   assign issue = (state_r == IF_DATA && is_read) ? item_valid && i_glb_ready : item_valid;
   assign mark_issue = issue && state_r == IF_HEAD && header_r == MARK_SLOT;
   assign data_issue = issue && state_r == IF_DATA;
@@ -385,7 +383,8 @@ module bz_feed_ifmap
   assign addr_adv = fc ? pair_base_adv + row_off_adv :
       pair_base_adv + sub_off_adv + row_off_adv + GLB_ADDR_W'(stored_adv);
   assign addr_start = fc ? fc_base_r : cmd.base + start_off_r[first_interval];
-  assign cmd_pop = (mark_issue && no_data) || (data_issue && last_item);
+  assign pass_end = (mark_issue && no_data) || (data_issue && last_item);
+  assign cmd_pop = (pass_end || state_r == IF_DONE) && mark_out_r;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
@@ -405,7 +404,7 @@ module bz_feed_ifmap
       word_pos_r  <= '0;
       word_off_r  <= '0;
     end else if (mark_issue) begin
-      state_r     <= no_data ? IF_HEAD : IF_DATA;
+      state_r     <= no_data ? IF_DONE : IF_DATA;
       header_r    <= '0;
       word_r      <= '0;
       stored_r    <= '0;
@@ -422,8 +421,10 @@ module bz_feed_ifmap
       word_off_r  <= '0;
     end else if (issue && state_r == IF_HEAD) begin
       header_r <= header_r + 1'b1;
+    end else if (state_r == IF_DONE && mark_out_r) begin
+      state_r <= IF_HEAD;
     end else if (data_issue) begin
-      state_r     <= last_item ? IF_HEAD : IF_DATA;
+      state_r     <= !last_item ? IF_DATA : mark_out_r ? IF_HEAD : IF_DONE;
       word_r      <= word_adv;
       stored_r    <= stored_adv;
       pair_r      <= pair_adv;
@@ -442,22 +443,18 @@ module bz_feed_ifmap
 
   // ITEM
   bz_ifmap_word_t item;
+  logic           unused_item_data;
 
   always_comb begin
     item = '0;
     if (state_r == IF_HEAD) begin
-      item.kind = NOC_CFG;
-      item.cfg  = noc_cfg_e'(header_r[1:0]);
-      unique case (header_r)
-        3'd0: item.data = GLB_WORD_W'(cmd.pass);
-        3'd1: item.data = GLB_WORD_W'(cmd.rows_cfg);
-        3'd2: item.data = cmd.cols_lo;
-        3'd3: item.data = cmd.cols_hi;
-        default: begin
-          item.kind = NOC_MARK;
-          item.cfg  = CFG_PASS;
-        end
-      endcase
+      if (header_r == MARK_SLOT) begin
+        item.kind = NOC_MARK;
+        item.cfg  = CFG_PASS;
+      end else begin
+        item.kind = NOC_CFG;
+        item.cfg  = noc_cfg_e'(header_r[1:0]);
+      end
     end else begin
       item.kind    = NOC_DATA;
       item.row_tag = pair_r;
@@ -466,16 +463,50 @@ module bz_feed_ifmap
     end
   end
 
-  assign o_glb_valid     = item_valid && state_r == IF_DATA && is_read;
-  assign o_glb_req.we    = 1'b0;
-  assign o_glb_req.addr  = addr_r;
-  assign o_glb_req.wdata = '0;
+  assign unused_item_data = ^item.data;
+
+  assign o_glb_valid      = item_valid && state_r == IF_DATA && is_read;
+  assign o_glb_req.we     = 1'b0;
+  assign o_glb_req.addr   = addr_r;
+  assign o_glb_req.wdata  = '0;
 
   // RETURN PATH
-  logic [WORD_W-1:0] out_word;
-  logic              pipe_empty;
-  logic              data_read;
-  logic              push_word;
+  logic           [WORD_W-1:0] out_word;
+  logic                        pipe_empty;
+  logic                        data_read;
+  logic                        push_word;
+  logic                        head_pop;
+  logic           [META_W-1:0] head_meta;
+  bz_ifmap_word_t              head_item;
+  glb_word_t                   head_data;
+  logic                        unused_head_tags;
+  logic                        unused_quiet;
+
+  // The header words go through the order queue behind the last items of
+  // the previous pass, and take their data from the command register when
+  // they leave it.
+  assign head_item = bz_ifmap_word_t'({head_meta, GLB_WORD_W'(0)});
+  assign unused_head_tags = ^{head_item.row_tag, head_item.col_grp, head_item.col_row, head_item.data};
+
+  always_comb begin
+    head_data = '0;
+    if (head_item.kind == NOC_CFG) begin
+      unique case (head_item.cfg)
+        CFG_PASS: head_data = GLB_WORD_W'(cmd.pass);
+        CFG_ROWS: head_data = GLB_WORD_W'(cmd.rows_cfg);
+        CFG_COLS_LO: head_data = cmd.cols_lo;
+        default: head_data = cmd.cols_hi;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n || cmd_pop) begin
+      mark_out_r <= 1'b0;
+    end else if (head_pop && head_item.kind == NOC_MARK) begin
+      mark_out_r <= 1'b1;
+    end
+  end
 
   assign data_read = state_r == IF_DATA && is_read;
   assign push_word = fc ? data_read && last_slot :
@@ -490,9 +521,9 @@ module bz_feed_ifmap
       .i_flush(i_flush),
       .o_free(free),
       .o_room(room),
-      .o_quiet(quiet),
+      .o_quiet(unused_quiet),
       .i_issue(issue),
-      .i_direct(state_r == IF_HEAD),
+      .i_direct(1'b0),
       .i_take(take),
       .i_read(data_read),
       .i_hold(hold),
@@ -505,13 +536,15 @@ module bz_feed_ifmap
       .i_group(sub_r),
       .i_offset(fc ? lane_r : 3'((3'(word_r) & weave_mask) << (2'd3 - weave_log))),
       .i_meta(item[WORD_W-1:GLB_WORD_W]),
-      .i_imm(item.data),
+      .i_imm(head_data),
       .i_rvalid(i_glb_rvalid),
       .i_rdata(i_glb_rdata),
       .o_valid(o_word_valid),
       .i_ready(i_word_ready),
       .o_word(out_word),
-      .o_empty(pipe_empty)
+      .o_empty(pipe_empty),
+      .o_head_pop(head_pop),
+      .o_head_meta(head_meta)
   );
 
   assign o_word = bz_ifmap_word_t'(out_word);

@@ -29,13 +29,15 @@ module bz_feed_pipe
     input  logic      [         2:0] i_group,      // woven group of this read
     input  logic      [         2:0] i_offset,     // first stored entry it supplies
     input  logic      [  META_W-1:0] i_meta,
-    input  glb_word_t                i_imm,
+    input  glb_word_t                i_imm,        // direct item at issue, else item at the head
     input  logic                     i_rvalid,
     input  glb_word_t                i_rdata,
     output logic                     o_valid,
     input  logic                     i_ready,
     output logic      [  WORD_W-1:0] o_word,
-    output logic                     o_empty
+    output logic                     o_empty,
+    output logic                     o_head_pop,
+    output logic      [  META_W-1:0] o_head_meta
 );
 
   localparam logic [CREDIT_W-1:0] FULL_CREDIT = CREDIT_W'(DEPTH);
@@ -191,10 +193,13 @@ module bz_feed_pipe
   // HEAD
   // An item that pushes on its own waits while the drain of a block still
   // pushes, because the queue takes one word per cycle.
-  assign head_push  = !tail.block && !tail.hold;
-  assign tail_valid = order_valid && (!tail.read || data_valid) && !(head_push && drain_push);
-  assign order_pop  = tail_valid;
-  assign return_pop = tail_valid && tail.read;
+  assign head_push   = !tail.block && !tail.hold;
+  assign tail_valid  = order_valid && (!tail.read || data_valid) && !(head_push && drain_push);
+  assign order_pop   = tail_valid;
+  assign return_pop  = tail_valid && tail.read;
+
+  assign o_head_pop  = order_pop;
+  assign o_head_meta = tail.meta;
 
   // MERGE
   // A woven word takes one read per channel group. Read c fills the entries
@@ -313,7 +318,7 @@ module bz_feed_pipe
     end else if (tail.read) begin
       push_word = {tail.meta, data};
     end else begin
-      push_word = {tail.meta, GLB_WORD_W'(0)};
+      push_word = {tail.meta, i_imm};
     end
   end
 

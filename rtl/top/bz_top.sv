@@ -142,6 +142,8 @@ module bz_top
   logic           ppu_done;
   logic           ppu_pool_done;
   logic           filter_pass_read;
+  logic                      unused_ring_read_valid;
+  logic [GLB_BANK_IDX_W-1:0] unused_ring_read_slot;
 
   // GLB PORTS
   logic        [GLB_PORTS-1:0] glb_req_valid;
@@ -395,6 +397,9 @@ module bz_top
     .i_ifmap_ready     (feed_ifmap_ready),
     .o_ifmap           (feed_ifmap),
     .o_filter_pass_read(filter_pass_read),
+    .i_ring_full       ('1),
+    .o_ring_read_valid (unused_ring_read_valid),
+    .o_ring_read_slot  (unused_ring_read_slot),
     .i_flush           (flush),
     .o_idle            (idle_feed)
   );
