@@ -39,10 +39,12 @@ module bz_rr_arb #(
   end
 
   // ASSERTIONS
+  // Each property is one clocked expression with the reset folded in, so
+  // that the formal flow reads the same assertions as the simulator.
 `ifndef SYNTHESIS
   localparam int WAIT_WIDTH = $clog2(N + 1) + 1;
 
-  logic [WAIT_WIDTH-1:0] wait_r[N];
+  logic [N-1:0][WAIT_WIDTH-1:0] wait_r;
 
   // Count accepted grants that go elsewhere while a request is held.
   always_ff @(posedge clk) begin
@@ -56,23 +58,23 @@ module bz_rr_arb #(
   end
 
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_grant));
+  assert property (@(posedge clk) !rst_n || (o_grant & (o_grant - 1'b1)) == '0);
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (o_grant & ~i_req) == '0);
+  assert property (@(posedge clk) !rst_n || (o_grant & ~i_req) == '0);
 
   a_grant_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) (i_req != '0) == (o_grant != '0));
+  assert property (@(posedge clk) !rst_n || (i_req != '0) == (o_grant != '0));
 
   a_accept_needs_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) i_accept |-> o_grant != '0);
+  assert property (@(posedge clk) !rst_n || !i_accept || o_grant != '0);
 
   a_grant_idx_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) o_grant == '0 || o_grant[o_grant_idx]);
+  assert property (@(posedge clk) !rst_n || o_grant == '0 || o_grant[o_grant_idx]);
 
   for (genvar g = 0; g < N; g++) begin : gen_fairness
     a_granted_within_n :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_r[g] < WAIT_WIDTH'(N));
+    assert property (@(posedge clk) !rst_n || wait_r[g] < WAIT_WIDTH'(N));
   end
 `endif
 
