@@ -142,8 +142,9 @@ module bz_top
   logic           ppu_done;
   logic           ppu_pool_done;
   logic           filter_pass_read;
-  logic                      unused_ring_read_valid;
-  logic [GLB_BANK_IDX_W-1:0] unused_ring_read_slot;
+  logic [ GLB_MAX_BANKS-1:0] ring_full;
+  logic                      ring_read_valid;
+  logic [GLB_BANK_IDX_W-1:0] ring_read_slot;
 
   // GLB PORTS
   logic        [GLB_PORTS-1:0] glb_req_valid;
@@ -366,6 +367,9 @@ module bz_top
     .i_ppu_done        (ppu_done),
     .i_ppu_pool_done   (ppu_pool_done),
     .i_filter_pass_read(filter_pass_read),
+    .o_ring_full       (ring_full),
+    .i_ring_read_valid (ring_read_valid),
+    .i_ring_read_slot  (ring_read_slot),
     .i_flush           (flush),
     .o_idle            (idle_seq)
   );
@@ -397,9 +401,9 @@ module bz_top
     .i_ifmap_ready     (feed_ifmap_ready),
     .o_ifmap           (feed_ifmap),
     .o_filter_pass_read(filter_pass_read),
-    .i_ring_full       ('1),
-    .o_ring_read_valid (unused_ring_read_valid),
-    .o_ring_read_slot  (unused_ring_read_slot),
+    .i_ring_full       (ring_full),
+    .o_ring_read_valid (ring_read_valid),
+    .o_ring_read_slot  (ring_read_slot),
     .i_flush           (flush),
     .o_idle            (idle_feed)
   );
