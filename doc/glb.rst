@@ -8,21 +8,63 @@ stream stays in one bank. The full design has 32 banks and the layout
 configuration has 4. The port list and the owner of each port are in the
 microarchitecture note.
 
+Ports
+-----
+
+Every requester port has the same valid and ready handshake. ``o_req_ready``
+is a register, so no path runs from a requester through the buffer and back
+into a requester. A port keeps issuing one request per cycle as long as its
+requests are granted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``i_req_valid[p]``
+     - in
+     - request of port ``p``, taken when ``o_req_ready[p]`` is high
+   * - ``i_req[p]``
+     - in
+     - ``we``, word address and write data. Only the DMA load, psum write and
+       PPU write ports may write
+   * - ``o_req_ready[p]``
+     - out
+     - registered, high while the port's request skid has room. It can be high
+       without a request
+   * - ``o_rvalid[p]``, ``o_rdata[p]``
+     - out
+     - read data, one word per read, in the order of the port's requests
+   * - ``o_count``
+     - out
+     - ``glb`` and ``stall_glb`` of the previous cycle
+
+The rules a requester must follow:
+
+* Read data returns at least ``GLB_RD_LATENCY + 1`` (4) cycles after the
+  handshake and can take longer when the bank is busy. It cannot be held
+  back, so a reader reserves room for it before it asks, and pairs each
+  return with its request through a queue popped by ``o_rvalid``.
+* At most ``GLB_PORT_READS`` (5) reads of one port are in flight.
+* Reads issued before a requester's flush still return after it and must be
+  dropped by count.
+* A write counts as done for every other port from its handshake. The
+  buffer keeps accesses of different ports to one word in handshake order,
+  so an interlock that counts handshakes stays correct.
+
 Pipeline
 --------
-
-An access takes four stages. We keep the arbitration and the return mux out
-of the macro cycle, so the macro sees registered inputs and its output goes
-through one mux into a register.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Work
+   * - Skid
+     - Each port has two request entries. The older one is the port's head.
    * - Request
-     - Each bank runs its own ``bz_rr_arb`` over the ports that address it.
-       The grant is the port's ``o_req_ready``, combinational from the request.
+     - Each bank runs its own ``bz_rr_arb`` over the heads that address it.
    * - Macro inputs
      - The winner's enable, write flag, word and data are registered per bank.
    * - Macro access
@@ -31,51 +73,56 @@ through one mux into a register.
    * - Return
      - Each port selects its bank's read data into ``o_rdata``.
 
-Read data therefore appears on ``o_rvalid`` exactly ``GLB_RD_LATENCY`` (3)
-cycles after the handshake, in request order, and cannot be held back. A
-reader must have room for it before it asks.
+A read is returned exactly ``GLB_RD_LATENCY`` (3) cycles after its grant. A
+request that meets an idle bank is granted in the cycle after its handshake,
+which gives the minimum of four cycles. Two entries per port are what keep
+one request per cycle behind a registered ready: while the head is granted,
+the other entry takes the next request.
 
-The grant is the only combinational path through the unit, from
-``i_req_valid`` and the request's bank bits to ``o_req_ready``. It cannot be
-registered without losing either the fixed read latency or one request per
-cycle on a port. Every requester must therefore drive its valid and request
-from its own registers, so that the path runs from a requester register
-through the arbiter and back into the requester and crosses no third unit.
-The two DMA ports do (``bz_dma`` registers ``i_flush`` for this reason).
+Arbitration and order
+---------------------
 
-Arbitration
------------
+A bank grants one head per cycle. The round-robin pointer moves on every
+grant, so a head that asks for its bank is passed over by at most seven
+others and is granted within eight cycles.
 
-A bank grants one port per cycle. Every request is accepted in the cycle it is
-granted, so the round-robin pointer moves on every grant. A port that holds
-its request is passed over by at most seven others and is granted within
-eight cycles. Ports on different banks never interact, and the macros have no
-write mask, so every writer sends whole words.
-
-Two accesses to one word can only meet in one bank, where the grant order
-decides. A read granted after a write to the same word returns the new data.
+Accesses to one word by two ports are performed in the order of their
+handshakes when either of them writes. When an entry arrives, its address is
+compared with every entry of the other ports that is still waiting, and the
+new entry waits for each one that addresses the same word. The wait ends
+when the older entry is granted. Entries of one port are in order anyway,
+and requests whose handshakes fall in the same cycle are not ordered. An
+entry only waits for older ones, so the oldest entry of the buffer never
+waits and every request is eventually granted. The eight-cycle bound applies
+from the cycle a head stops waiting.
 
 Counters
 --------
 
 ``o_count`` is registered and reports the previous cycle. ``glb`` is 32 bytes
-per granted access and ``stall_glb`` is the number of ports with a request
-that was not granted. The other fields are zero.
+per granted access and ``stall_glb`` is the number of ports whose head was
+not granted. The other fields are zero.
 
 Checks
 ------
 
 The RTL asserts that no request addresses a word at or beyond
-``GLB_BANKS * 256``, that no port waits eight cycles, that ready only follows a
-request and that every granted read returns after the fixed latency.
+``GLB_BANKS * 256``, that only writer ports write, that no head that may ask
+waits eight cycles, that only heads that do not wait are granted, that no
+entry waits on an empty one, and that every granted read returns after the
+fixed latency.
 
-We test the buffer alone in ``tb_bz_glb``. All eight ports issue random reads
-and writes, mostly on two hot banks that move every few hundred cycles, with a
-load that also moves between 20% and 100%. A reference memory in the
-testbench is updated at each grant, and every read must return its word at
-exactly the third cycle. The testbench also checks one grant per bank per
-cycle, the eight-cycle bound, the counters, a reset under traffic and an
-access in the first cycle after reset.
+We test the buffer alone in ``tb_bz_glb``. All eight ports issue random
+reads, and the three writer ports also writes, mostly to 16 words of two hot
+banks that move every few hundred cycles, with a load that also moves
+between 20% and 100%. A reference memory in the testbench is updated at each
+handshake, and every read must return that word, in order, at least four
+cycles after its handshake. A word touched by two ports in one cycle is
+unknown to the reads of that cycle. Reads that follow another port's write
+of their word within four cycles are counted and must be frequent, because
+they are the case that the same-word order protects. The testbench also
+checks the access counter against the handshakes after two quiet spells,
+a reset under traffic and an access in the first cycle after reset.
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +132,9 @@ access in the first cycle after reset.
      - Result
    * - ``glb_banks32``
      - 32 banks, 40,000 cycles
-     - pass, worst wait 7 cycles
+     - pass, 51,683 reads checked, 1,736 of them right after another port's
+       write, worst read latency 31 cycles
    * - ``glb_banks4``
      - 4 banks, 40,000 cycles
-     - pass, worst wait 7 cycles
+     - pass, 46,844 reads checked, 1,703 right after another port's write,
+       worst read latency 31 cycles

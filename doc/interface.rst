@@ -883,10 +883,11 @@ Concurrent requests
 -------------------
 
 * Buffer banks: each bank serves one access per cycle. Requests of different
-  requesters to one bank are served in round-robin order, every request within
-  eight cycles. A reader and a writer of one word in one cycle cannot happen,
-  because every region has one writer at a time and readers wait for the
-  writer's completion or count.
+  requesters to one bank are served in round-robin order. Accesses of two
+  requesters to one word, one of them a write, take effect in the order in
+  which the buffer accepted them, and in either order when accepted in the
+  same cycle. That case does not arise, because every region has one writer
+  at a time and readers wait for the writer's completion or count.
 * Ring pointers: the engine reads ``RING_TAIL`` every cycle and uses the value
   present when it decides to fetch. A tail written while a fetch is in flight
   affects only later fetches.

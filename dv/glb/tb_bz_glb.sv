@@ -48,27 +48,37 @@ module tb_bz_glb
 
   // REFERENCE STATE
   typedef struct {
-    int        due;
+    int        issued;
     glb_word_t data;
     logic      known;
   } expect_t;
 
-  glb_word_t memory             [    WORDS];
-  logic      written            [    WORDS];
-  expect_t   pending            [GLB_PORTS] [$];
-  int        waited             [GLB_PORTS];
+  localparam int DRAIN_CYCLE = 12000;
+  localparam int DRAIN_LENGTH = 60;
+  localparam int LATENCY_BOUND = 48;
+
+  glb_word_t memory                                                                 [    WORDS];
+  logic      written                                                                [    WORDS];
+  int        last_write_cycle                                                       [    WORDS];
+  int        last_write_port                                                        [    WORDS];
+  expect_t   pending                                                                [GLB_PORTS] [$];
+  int        blocked                                                                [GLB_PORTS];
 
   int        errors;
   int        cycle;
   int        reads_checked;
+  int        close_reads;  // read of a word another port wrote a few cycles earlier
   int        writes_done;
-  int        worst_wait;
-  int        hot_bank           [        2];
+  int        worst_latency;
+  int        worst_blocked;
+  int        hot_bank                                                               [        2];
   int        load_percent;
-  int        grants_prev;
-  int        stalls_prev;
-  int        first_cycle_grants;
-  logic      counts_valid;
+  int        handshakes;
+  int        counted;
+  int        stall_total;
+  int        first_cycle_accepts;
+  int        drains_checked;
+  logic      quiet;
 
   function automatic glb_word_t random_word();
     glb_word_t word;
@@ -85,35 +95,45 @@ module tb_bz_glb
     return glb_addr_t'(bank * GLB_BANK_WORDS + $urandom_range(0, 15));
   endfunction
 
+  // Only the three writer ports write
   task automatic new_request(input int p);
-    req_valid[p] = ($urandom_range(1, 100) <= load_percent);
-    req[p].we    = $urandom_range(0, 2) == 0;
+    req_valid[p] = !quiet && ($urandom_range(1, 100) <= load_percent);
+    req[p].we    = GLB_WRITE_PORTS[p] && ($urandom_range(0, 1) == 0);
     req[p].addr  = random_addr();
-    req[p].wdata = random_word();
+    req[p].wdata = req[p].we ? random_word() : '0;
   endtask
 
   // STIMULUS AND CHECKS
   // Inputs change on the falling edge and are sampled just after, so the
-  // sampled ready is the one seen at the next rising edge.
+  // sampled ready is the one seen at the next rising edge. Accesses to one
+  // word are performed in handshake order, except those with handshakes in
+  // the same cycle, whose order is free.
   initial begin
     logic [GLB_PORTS-1:0] accepted;
-    logic [GLB_BANKS-1:0] bank_used;
-    int grants;
-    int stalls;
-    int bank;
+    logic                 in_reset;
 
     `BZ_SEED
     errors = 0;
     reads_checked = 0;
+    close_reads = 0;
     writes_done = 0;
-    worst_wait = 0;
-    first_cycle_grants = 0;
-    counts_valid = 1'b0;
+    worst_latency = 0;
+    worst_blocked = 0;
+    handshakes = 0;
+    counted = 0;
+    stall_total = 0;
+    first_cycle_accepts = 0;
+    drains_checked = 0;
+    quiet = 1'b0;
     load_percent = 70;
     hot_bank[0] = 0;
     hot_bank[1] = GLB_BANKS - 1;
-    foreach (written[i]) written[i] = 1'b0;
-    foreach (waited[p]) waited[p] = 0;
+    foreach (written[i]) begin
+      written[i] = 1'b0;
+      last_write_cycle[i] = -100;
+      last_write_port[i] = -1;
+    end
+    foreach (blocked[p]) blocked[p] = 0;
     rst_n = 1'b0;
     req_valid = '0;
     req = '0;
@@ -123,7 +143,12 @@ module tb_bz_glb
       @(negedge clk);
 
       // Reset at the start and once under traffic
-      rst_n = !(cycle < 4 || (cycle >= RESET_CYCLE && cycle < RESET_CYCLE + 3));
+      in_reset = cycle < 4 || (cycle >= RESET_CYCLE && cycle < RESET_CYCLE + 3);
+      rst_n = !in_reset;
+
+      // Two quiet spells, after which every handshake has been counted
+      quiet = (cycle >= DRAIN_CYCLE && cycle < DRAIN_CYCLE + DRAIN_LENGTH) ||
+          cycle >= CYCLES - DRAIN_LENGTH;
 
       if ($urandom_range(0, 499) == 0) begin
         hot_bank[0]  = $urandom_range(0, GLB_BANKS - 1);
@@ -132,80 +157,128 @@ module tb_bz_glb
       end
 
       for (int p = 0; p < GLB_PORTS; p++) begin
-        if (!rst_n || accepted[p] || !req_valid[p]) new_request(p);
+        if (!rst_n || accepted[p] || !req_valid[p] || quiet) new_request(p);
       end
       #0.1;
 
-      // Read returns
+      // Read returns, in request order per port
       for (int p = 0; p < GLB_PORTS; p++) begin
         if (!rst_n) begin
           pending[p].delete();
-        end else if (pending[p].size() > 0 && pending[p][0].due == cycle) begin
-          expect_t head;
-          head = pending[p].pop_front();
-          `BZ_CHECK(rvalid[p], $sformatf("port %0d: no read data at the fixed latency", p))
-          if (rvalid[p] && head.known) begin
-            reads_checked++;
-            `BZ_CHECK(rdata[p] == head.data, $sformatf("port %0d: read data mismatch", p))
+        end else if (rvalid[p]) begin
+          `BZ_CHECK(pending[p].size() > 0, $sformatf("port %0d: read data with no read pending", p))
+          if (pending[p].size() > 0) begin
+            expect_t head;
+            int latency;
+            head = pending[p].pop_front();
+            latency = cycle - head.issued;
+            if (latency > worst_latency) worst_latency = latency;
+            `BZ_CHECK(latency > GLB_RD_LATENCY,
+                      $sformatf("port %0d: read data %0d cycles after the handshake", p, latency))
+            if (head.known) begin
+              reads_checked++;
+              `BZ_CHECK(rdata[p] == head.data, $sformatf("port %0d: read data mismatch", p))
+            end
           end
-        end else if (cycle > 5 && !(cycle >= RESET_CYCLE && cycle <= RESET_CYCLE + 3)) begin
-          `BZ_CHECK(!rvalid[p], $sformatf("port %0d: unexpected read data", p))
+        end
+        if (rst_n && pending[p].size() > 0) begin
+          `BZ_CHECK(cycle - pending[p][0].issued <= LATENCY_BOUND,
+                    $sformatf("port %0d: read pending for %0d cycles", p,
+                              cycle - pending[p][0].issued))
         end
       end
 
       // Counters report the previous cycle
-      if (counts_valid && rst_n) begin
-        `BZ_CHECK(int'(count.glb) == 32 * grants_prev, $sformatf("glb count %0d, expected %0d",
-                                                                 count.glb, 32 * grants_prev))
-        `BZ_CHECK(int'(count.stall_glb) == stalls_prev, $sformatf("stall count %0d, expected %0d",
-                                                                  count.stall_glb, stalls_prev))
+      if (rst_n && cycle > 0) begin
+        counted += int'(count.glb) / 32;
+        stall_total += int'(count.stall_glb);
+        `BZ_CHECK(int'(count.glb) % 32 == 0 && int'(count.glb) <= 32 * GLB_BANKS,
+                  $sformatf("glb count %0d", count.glb))
+        `BZ_CHECK(int'(count.stall_glb) <= GLB_PORTS, $sformatf("stall count %0d", count.stall_glb))
+      end
+      if (cycle == DRAIN_CYCLE + DRAIN_LENGTH - 1 || cycle == CYCLES - 1) begin
+        `BZ_CHECK(counted == handshakes, $sformatf("%0d accesses counted for %0d handshakes",
+                                                   counted, handshakes))
+        drains_checked++;
       end
 
       // Handshakes of the coming edge
       accepted = '0;
-      bank_used = '0;
-      grants = 0;
-      stalls = 0;
       for (int p = 0; p < GLB_PORTS; p++) begin
         if (!rst_n) begin
           `BZ_CHECK(!req_ready[p], $sformatf("port %0d ready during reset", p))
-          waited[p] = 0;
+          blocked[p] = 0;
           continue;
         end
-        `BZ_CHECK(!req_ready[p] || req_valid[p], $sformatf("port %0d ready without a request", p))
         if (req_valid[p] && req_ready[p]) begin
-          bank = int'(req[p].addr) / GLB_BANK_WORDS;
-          `BZ_CHECK(!bank_used[bank], $sformatf("bank %0d granted twice in one cycle", bank))
-          bank_used[bank] = 1'b1;
           accepted[p] = 1'b1;
-          grants++;
-          waited[p] = 0;
-          if (cycle == 4) first_cycle_grants++;
-          if (req[p].we) begin
-            memory[int'(req[p].addr)]  = req[p].wdata;
-            written[int'(req[p].addr)] = 1'b1;
-            writes_done++;
-          end else begin
-            pending[p].push_back('{cycle + GLB_RD_LATENCY, memory[int'(req[p].addr)],
-                                 written[int'(req[p].addr)]});
-          end
+          blocked[p]  = 0;
+          if (cycle == RESET_CYCLE + 3) first_cycle_accepts++;
         end else if (req_valid[p]) begin
-          stalls++;
-          waited[p]++;
-          if (waited[p] > worst_wait) worst_wait = waited[p];
-          `BZ_CHECK(waited[p] < GLB_PORTS, $sformatf("port %0d waited %0d cycles", p, waited[p]))
+          blocked[p]++;
+          if (blocked[p] > worst_blocked) worst_blocked = blocked[p];
+          `BZ_CHECK(blocked[p] <= LATENCY_BOUND, $sformatf("port %0d refused %0d cycles", p,
+                                                           blocked[p]))
         end
       end
-      grants_prev  = grants;
-      stalls_prev  = stalls;
-      counts_valid = rst_n;
+
+      // Reads see the memory before this cycle's writes, and a word touched
+      // by two ports in this cycle is unknown to them
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        if (accepted[p] && !req[p].we) begin
+          int   addr;
+          logic clash;
+          addr  = int'(req[p].addr);
+          clash = 1'b0;
+          for (int q = 0; q < GLB_PORTS; q++) begin
+            if (q != p && accepted[q] && req[q].we && int'(req[q].addr) == addr) clash = 1'b1;
+          end
+          if (written[addr] && !clash && last_write_port[addr] != p &&
+              cycle - last_write_cycle[addr] <= 4) begin
+            close_reads++;
+          end
+          pending[p].push_back('{cycle, memory[addr], written[addr] && !clash});
+          handshakes++;
+        end
+      end
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        if (accepted[p] && req[p].we) begin
+          int   addr;
+          logic clash;
+          addr  = int'(req[p].addr);
+          clash = 1'b0;
+          for (int q = 0; q < GLB_PORTS; q++) begin
+            if (q != p && accepted[q] && req[q].we && int'(req[q].addr) == addr) clash = 1'b1;
+          end
+          memory[addr] = req[p].wdata;
+          written[addr] = !clash;
+          last_write_cycle[addr] = cycle;
+          last_write_port[addr] = p;
+          writes_done++;
+          handshakes++;
+        end
+      end
+
+      // Accesses lost to the reset under traffic were never granted, so a
+      // word written shortly before it is unknown afterwards
+      if (!rst_n) begin
+        handshakes = 0;
+        counted = 0;
+        foreach (written[i]) begin
+          if (cycle - last_write_cycle[i] <= LATENCY_BOUND) written[i] = 1'b0;
+        end
+      end
     end
 
-    $display("reads checked %0d, writes %0d, worst wait %0d cycles", reads_checked, writes_done,
-             worst_wait);
+    $display("reads checked %0d (%0d soon after another port's write), writes %0d", reads_checked,
+             close_reads, writes_done);
+    $display("worst read latency %0d cycles, longest refusal %0d cycles, %0d stalled heads",
+             worst_latency, worst_blocked, stall_total);
     `BZ_CHECK(reads_checked > CYCLES / 2, "too few reads checked")
-    `BZ_CHECK(worst_wait == GLB_PORTS - 1, "the worst-case wait was never reached")
-    `BZ_CHECK(first_cycle_grants > 0, "no access in the first cycle after reset")
+    `BZ_CHECK(close_reads > 1000, "too few reads right behind another port's write")
+    `BZ_CHECK(worst_blocked > 0 && stall_total > 0, "no port was ever held back")
+    `BZ_CHECK(first_cycle_accepts > 0, "no access in the first cycle after reset")
+    `BZ_CHECK(drains_checked == 2, "access count not checked")
     `BZ_FINISH("tb_bz_glb")
   end
 
