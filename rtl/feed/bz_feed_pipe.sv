@@ -5,6 +5,7 @@ module bz_feed_pipe
     parameter int META_W = 16,
     parameter int DEPTH = 16,
     parameter int ORDER_DEPTH = 8,
+    parameter bit WOVEN = 1'b1,  // gathers, blocks and items without a read
     localparam int WORD_W = META_W + GLB_WORD_W,
     localparam int CREDIT_W = $clog2(DEPTH + 1)
 ) (
@@ -63,10 +64,12 @@ module bz_feed_pipe
   assign clear_n = rst_n && !i_flush;
 
   // ORDER QUEUE
-  // Every item that is not pushed at issue waits here in issue order. Reads
+  // Every item that is not pushed at issue waits here in issue order, in one
+  // register-file macro. Reads
   // leave with their GLB data, which returns in order but after a varying
   // delay, and items without a read leave as soon as they reach the head.
   stage_t                     order_in;
+  stage_t                     queued;
   stage_t                     tail;
   logic                       order_push;
   logic                       order_valid;
@@ -89,7 +92,7 @@ module bz_feed_pipe
       };
   assign order_push = i_issue && !i_direct;
 
-  bz_fifo #(
+  bz_fifo_rf #(
       .WIDTH($bits(stage_t)),
       .DEPTH(ORDER_DEPTH)
   ) u_order (
@@ -100,30 +103,47 @@ module bz_feed_pipe
       .i_data (order_in),
       .o_valid(order_valid),
       .i_ready(order_pop),
-      .o_data (tail),
+      .o_data (queued),
       .o_count(order_count)
   );
+
+  // A plain stream ties the fields it never sets, so that the gather and
+  // block logic behind the macro is removed in synthesis.
+  always_comb begin
+    tail = queued;
+    if (!WOVEN) begin
+      tail.hold      = 1'b0;
+      tail.weave     = 1'b0;
+      tail.block     = 1'b0;
+      tail.commit    = 1'b0;
+      tail.count     = '0;
+      tail.fc        = 1'b0;
+      tail.weave_log = '0;
+      tail.group     = '0;
+      tail.offset    = '0;
+    end
+  end
 
   // RETURNED DATA
   // Reads issued before a flush still return, so their data is dropped by
   // count. A return that finds its read at the head is used at once, and
   // one that arrives behind items still waiting is kept in the return queue.
-  // At most ORDER_DEPTH reads are queued, so the return queue never fills.
-  logic      [             FLIGHT_W-1:0] pending_r;  // reads since the last flush, not returned
-  logic      [             FLIGHT_W-1:0] stale_r;  // reads from before the last flush, not returned
-  logic                                  fresh;
-  logic                                  issued_read;
-  logic                                  return_valid;
-  glb_word_t                             return_data;
-  logic                                  return_push;
-  logic                                  return_pop;
-  logic                                  return_ready;
-  logic      [$clog2(ORDER_DEPTH+1)-1:0] return_count;
-  logic                                  data_valid;
-  glb_word_t                             data;
-  logic                                  head_push;
-  logic                                  drain_push;
-  logic                                  tail_valid;
+  // At most ORDER_DEPTH reads are queued, so the return queue never fills. A
+  // plain stream queues only reads and needs no return queue.
+  logic      [FLIGHT_W-1:0] pending_r;  // reads since the last flush, not returned
+  logic      [FLIGHT_W-1:0] stale_r;  // reads from before the last flush, not returned
+  logic                     fresh;
+  logic                     issued_read;
+  logic                     return_valid;
+  glb_word_t                return_data;
+  logic                     return_push;
+  logic                     return_pop;
+  logic                     return_ready;
+  logic                     data_valid;
+  glb_word_t                data;
+  logic                     head_push;
+  logic                     drain_push;
+  logic                     tail_valid;
 
   assign fresh = i_rvalid && stale_r == '0;
   assign issued_read = i_issue && i_read;
@@ -145,20 +165,28 @@ module bz_feed_pipe
   assign data = return_valid ? return_data : i_rdata;
   assign return_push = fresh && !(return_pop && !return_valid);
 
-  bz_fifo_rf #(
-      .WIDTH(GLB_WORD_W),
-      .DEPTH(ORDER_DEPTH)
-  ) u_return (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(return_push),
-      .o_ready(return_ready),
-      .i_data (i_rdata),
-      .o_valid(return_valid),
-      .i_ready(return_pop && return_valid),
-      .o_data (return_data),
-      .o_count(return_count)
-  );
+  if (WOVEN) begin : gen_return_queue
+    logic [ORDER_COUNT_W-1:0] return_count;
+
+    bz_fifo_rf #(
+        .WIDTH(GLB_WORD_W),
+        .DEPTH(ORDER_DEPTH)
+    ) u_return (
+        .clk    (clk),
+        .rst_n  (clear_n),
+        .i_valid(return_push),
+        .o_ready(return_ready),
+        .i_data (i_rdata),
+        .o_valid(return_valid),
+        .i_ready(return_pop && return_valid),
+        .o_data (return_data),
+        .o_count(return_count)
+    );
+  end else begin : gen_no_return_queue
+    assign return_ready = 1'b0;
+    assign return_valid = 1'b0;
+    assign return_data  = '0;
+  end
 
   // HEAD
   // An item that pushes on its own waits while the drain of a block still
@@ -383,8 +411,17 @@ module bz_feed_pipe
   a_return_has_room :
   assert property (@(posedge clk) disable iff (!clear_n) return_push |-> return_ready);
 
-  a_return_bound :
-  assert property (@(posedge clk) disable iff (!clear_n) return_count <= order_count);
+  a_queued_items_read :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      order_push && !WOVEN |-> i_read && !i_hold && !i_weave && !i_block && !i_fc);
+
+  a_plain_queued :
+  assert property (@(posedge clk) disable iff (!clear_n) order_valid && !WOVEN |-> queued == tail);
+
+  if (WOVEN) begin : gen_return_check
+    a_return_bound :
+    assert property (@(posedge clk) disable iff (!clear_n) gen_return_queue.return_count <= order_count);
+  end
 
   a_return_expected :
   assert property (@(posedge clk) disable iff (!rst_n) i_rvalid |-> pending_r + stale_r != '0);

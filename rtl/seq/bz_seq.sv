@@ -46,6 +46,7 @@ module bz_seq
     output bz_ppu_cmd_t  o_ppu_cmd,
     input  logic         i_ppu_done,
     input  logic         i_ppu_pool_done,
+    input  logic         i_filter_pass_read,
 
     input  logic i_flush,
     output logic o_idle
@@ -53,14 +54,15 @@ module bz_seq
 
   localparam int COUNT_WIDTH = 12;
   localparam int PAIR_WIDTH = 14;
-  localparam int ROW_WIDTH = 14;
+  localparam int ROW_WIDTH = 16;
   localparam int PASS_WIDTH = 22;
   localparam int TILE_WIDTH = 16;
   localparam int LOAD_WIDTH = 24;
   localparam int PENDING_WIDTH = 8;
   localparam int CMD_DEPTH = 2;
   localparam int MARK_DEPTH = 4;
-  localparam int MARK_WIDTH = PASS_WIDTH + ROW_WIDTH + GLB_ADDR_W + 1;
+  localparam int PROD_WIDTH = 12;
+  localparam int MARK_WIDTH = PASS_WIDTH + ROW_WIDTH + GLB_ADDR_W + 2;
   localparam logic [LOAD_WIDTH-1:0] LOADS_PARAM = LOAD_WIDTH'(1);
 
   typedef enum logic [1:0] {
@@ -90,6 +92,7 @@ module bz_seq
     logic [ROW_WIDTH-1:0]  rows;
     glb_addr_t             obuf;
     logic                  last;
+    logic                  product_end;  // last tile of an FC product
   } mark_t;
 
   logic                                      clear_n;
@@ -127,6 +130,12 @@ module bz_seq
   logic           [         COUNT_WIDTH-1:0] early_blocks;
   logic                                      weight_split;
   logic                                      ifmap_split;
+  logic                                      fc;
+  logic           [              SLOT_W-1:0] ring_slots;
+  logic           [          PROD_WIDTH-1:0] products_m1;
+  logic           [        DMA_STRIDE_W-1:0] if_mat_stride;
+  logic           [        DMA_STRIDE_W-1:0] weight_mat_stride;
+  logic           [        DMA_STRIDE_W-1:0] out_mat_stride;
 
   // PASS GENERATOR
   logic                                      push;
@@ -250,9 +259,36 @@ module bz_seq
   // every piece starts on such a boundary.
   assign early_blocks = (blocks > COUNT_WIDTH'(1) && IMG_W'(layer_r.desc.cols) > derived_q.first_rows) ?
       COUNT_WIDTH'(2) : COUNT_WIDTH'(1);
-  assign weight_split = (layer_r.desc.weight_addr_lo[4:0] == '0) && (blocks > COUNT_WIDTH'(1));
-  assign ifmap_split = (layer_r.desc.ifmap_addr_lo[4:0] == '0)
+  assign weight_split = !fc && (layer_r.desc.weight_addr_lo[4:0] == '0)
+                     && (blocks > COUNT_WIDTH'(1));
+  assign ifmap_split = !fc && (layer_r.desc.ifmap_addr_lo[4:0] == '0)
                     && (layer_r.desc.if_group_stride[4:0] == '0) && (c4 > COUNT_WIDTH'(1));
+
+  // PRODUCTS
+  // A batched FC layer runs B products with their own tensors, each at b
+  // times the matrix strides.
+  assign fc = (layer_r.desc.opcode == OP_FC);
+  assign products_m1 = fc ? layer_r.desc.b1 : '0;
+  assign if_mat_stride = layer_r.desc.if_mat_stride;
+  assign weight_mat_stride = layer_r.desc.weight_mat_stride;
+  assign out_mat_stride = layer_r.desc.out_mat_stride;
+  assign ring_slots = fc && layer_r.desc.flags.wstream ? derived_q.ring_slots : '0;
+
+  // STREAMED WEIGHTS
+  logic                              push_ring;
+  logic                              ring_space;
+  bz_ring_load_t                     gen_ring;
+  logic                              ring_pending;
+  logic                              ring_take;
+  bz_ring_load_t                     ring_head;
+  logic          [              1:0] ring_count;
+  logic                              issue_ready;
+  logic                              alloc_ready;
+  logic                              load_issue;
+  logic                              load_issue_ring;
+  logic          [GLB_MAX_BANKS-1:0] ring_full;
+  logic                              ring_idle;
+  logic          [       SLOT_W-1:0] alloc_slot;
 
   // PASSES
   bz_seq_pass #(
@@ -261,58 +297,65 @@ module bz_seq
       .ROW_WIDTH  (ROW_WIDTH),
       .PASS_WIDTH (PASS_WIDTH),
       .TILE_WIDTH (TILE_WIDTH),
-      .LOAD_WIDTH (LOAD_WIDTH)
+      .LOAD_WIDTH (LOAD_WIDTH),
+      .PROD_WIDTH (PROD_WIDTH)
   ) u_pass (
-      .clk           (clk),
-      .rst_n         (clear_n),
-      .i_start       (run_start),
-      .i_layer       (layer_r),
-      .i_c4          (c4),
-      .i_m4          (m4),
-      .i_groups      (groups),
-      .i_blocks      (blocks),
-      .i_block_words (block_words),
-      .i_block_stride(block_stride),
-      .i_vpass_stride(vpass_stride),
-      .i_ipitch      (ipitch),
-      .i_opitch      (opitch),
-      .i_npos        (npos),
-      .i_if_words    (if_words),
-      .i_ibuf_size   (ibuf_size),
-      .i_obuf_size   (obuf_size),
-      .i_idouble     (idouble),
-      .i_odouble     (odouble),
-      .i_total_rows  (total_rows),
-      .i_pool_f      (pool_f),
-      .i_pool_pitch  (pool_pitch),
-      .i_conv_size   (conv_size),
-      .i_conv_pitch  (conv_pitch),
-      .i_rdouble     (rdouble),
-      .i_early_blocks(early_blocks),
-      .i_weight_split(weight_split),
-      .i_ifmap_split (ifmap_split),
-      .o_push        (push),
-      .i_filter_ready(filter_space),
-      .i_ifmap_ready (ifmap_space),
-      .i_psum_ready  (psum_space),
-      .i_ppu_ready   (ppu_space),
-      .o_push_ppu    (push_ppu),
-      .o_filter_cmd  (gen_filter),
-      .o_ifmap_cmd   (gen_ifmap),
-      .o_psum_cmd    (gen_psum),
-      .o_ppu_cmd     (gen_ppu),
-      .o_tile        (gen_tile),
-      .o_filter_need (gen_filter_need),
-      .o_ifmap_need  (gen_ifmap_need),
-      .o_ppu_need    (gen_ppu_need),
-      .o_vpass       (gen_vpass),
-      .o_mark_valid  (gen_mark_valid),
-      .i_mark_ready  (gen_mark_ready),
-      .o_mark_passes (gen_mark.passes),
-      .o_mark_rows   (gen_mark.rows),
-      .o_mark_obuf   (gen_mark.obuf),
-      .o_mark_last   (gen_mark.last),
-      .o_done        (gen_done)
+      .clk               (clk),
+      .rst_n             (clear_n),
+      .i_start           (run_start),
+      .i_layer           (layer_r),
+      .i_c4              (c4),
+      .i_m4              (m4),
+      .i_groups          (groups),
+      .i_blocks          (blocks),
+      .i_block_words     (block_words),
+      .i_block_stride    (block_stride),
+      .i_vpass_stride    (vpass_stride),
+      .i_ipitch          (ipitch),
+      .i_opitch          (opitch),
+      .i_npos            (npos),
+      .i_if_words        (if_words),
+      .i_ibuf_size       (ibuf_size),
+      .i_obuf_size       (obuf_size),
+      .i_idouble         (idouble),
+      .i_odouble         (odouble),
+      .i_total_rows      (total_rows),
+      .i_pool_f          (pool_f),
+      .i_pool_pitch      (pool_pitch),
+      .i_conv_size       (conv_size),
+      .i_conv_pitch      (conv_pitch),
+      .i_rdouble         (rdouble),
+      .i_early_blocks    (early_blocks),
+      .i_weight_split    (weight_split),
+      .i_ifmap_split     (ifmap_split),
+      .i_products_m1     (products_m1),
+      .i_ring_slots      (ring_slots),
+      .o_push            (push),
+      .i_filter_ready    (filter_space),
+      .i_ifmap_ready     (ifmap_space),
+      .i_psum_ready      (psum_space),
+      .i_ppu_ready       (ppu_space),
+      .o_push_ppu        (push_ppu),
+      .o_filter_cmd      (gen_filter),
+      .o_ifmap_cmd       (gen_ifmap),
+      .o_psum_cmd        (gen_psum),
+      .o_ppu_cmd         (gen_ppu),
+      .o_tile            (gen_tile),
+      .o_filter_need     (gen_filter_need),
+      .o_ifmap_need      (gen_ifmap_need),
+      .o_ppu_need        (gen_ppu_need),
+      .o_vpass           (gen_vpass),
+      .i_ring_ready      (ring_space),
+      .o_push_ring       (push_ring),
+      .o_ring_load       (gen_ring),
+      .o_mark_valid      (gen_mark_valid),
+      .i_mark_ready      (gen_mark_ready),
+      .o_mark_passes     (gen_mark.passes),
+      .o_mark_rows       (gen_mark.rows),
+      .o_mark_obuf       (gen_mark.obuf),
+      .o_mark_last       (gen_mark.last),
+      .o_mark_product_end(gen_mark.product_end),
+      .o_done            (gen_done)
   );
 
   // COMMAND QUEUES
@@ -399,15 +442,57 @@ module bz_seq
       .o_count(mark_count)
   );
 
+  // One pass's weight load waits here until the load unit reaches it.
+  bz_fifo #(
+      .WIDTH($bits(bz_ring_load_t)),
+      .DEPTH(CMD_DEPTH)
+  ) u_ring_q (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(push_ring),
+      .o_ready(ring_space),
+      .i_data (gen_ring),
+      .o_valid(ring_pending),
+      .i_ready(ring_take),
+      .o_data (ring_head),
+      .o_count(ring_count)
+  );
+
+  bz_seq_ring u_ring (
+      .clk          (clk),
+      .rst_n        (clear_n),
+      .i_start      (run_start),
+      .i_slots      (ring_slots),
+      .o_issue_ready(issue_ready),
+      .i_issue      (load_issue),
+      .i_issue_ring (load_issue_ring),
+      .i_issue_slots(ring_head.slots),
+      .o_alloc_ready(alloc_ready),
+      .o_alloc_slot (alloc_slot),
+      .i_load_done  (i_load_done),
+      .i_pass_read  (i_filter_pass_read),
+      .o_full       (ring_full),
+      .o_idle       (ring_idle)
+  );
+
   // RELEASE GATES
   // A filter command waits for the loads of its weight blocks and an ifmap
   // command for the groups of its tile that it reads. A PPU command waits
   // for the parameters and for the store that empties its output buffer.
   assign out_buffers = odouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  assign filter_open = !i_flush && (loads_done_r >= filter_head.need);
-  assign ifmap_open = !i_flush && (loads_done_r >= ifmap_head.need);
-  assign ppu_open    = !i_flush && (loads_done_r >= ppu_head.need)
-                    && (ppu_head.tile < stores_read_r + out_buffers);
+  // Counts wrap in long batched layers, so the gates compare differences.
+  logic [LOAD_WIDTH-1:0] filter_gap;
+  logic [LOAD_WIDTH-1:0] ifmap_gap;
+  logic [LOAD_WIDTH-1:0] ppu_gap;
+  logic [TILE_WIDTH-1:0] tile_ahead;
+
+  assign filter_gap = loads_done_r - filter_head.need;
+  assign ifmap_gap = loads_done_r - ifmap_head.need;
+  assign ppu_gap = loads_done_r - ppu_head.need;
+  assign tile_ahead = ppu_head.tile - stores_read_r;
+  assign filter_open = !i_flush && !filter_gap[LOAD_WIDTH-1];
+  assign ifmap_open = !i_flush && !ifmap_gap[LOAD_WIDTH-1];
+  assign ppu_open = !i_flush && !ppu_gap[LOAD_WIDTH-1] && (tile_ahead < out_buffers);
 
   assign o_filter_cmd_valid = filter_pending && filter_open;
   assign o_filter_cmd = filter_head.cmd;
@@ -423,47 +508,61 @@ module bz_seq
       .PAIR_WIDTH (PAIR_WIDTH),
       .ROW_WIDTH  (ROW_WIDTH),
       .PASS_WIDTH (PASS_WIDTH),
-      .TILE_WIDTH (TILE_WIDTH)
+      .TILE_WIDTH (TILE_WIDTH),
+      .PROD_WIDTH (PROD_WIDTH)
   ) u_load (
-      .clk               (clk),
-      .rst_n             (clear_n),
-      .i_start           (run_start),
-      .i_layer           (layer_r),
-      .i_c4              (c4),
-      .i_m4              (m4),
-      .i_blocks          (blocks),
-      .i_pairs           (pairs),
-      .i_block_words     (block_words),
-      .i_block_stride    (block_stride),
-      .i_ipitch          (ipitch),
-      .i_ibuf_size       (ibuf_size),
-      .i_idouble         (idouble),
-      .i_total_rows      (total_rows),
-      .i_pool_f          (pool_f),
-      .i_conv_size       (conv_size),
-      .i_rdouble         (rdouble),
-      .i_out_tile_stride (out_tile_stride),
-      .i_early_blocks    (early_blocks),
-      .i_weight_split    (weight_split),
-      .i_ifmap_split     (ifmap_split),
-      .i_store_reads_idle(store_reads_pending_r == '0),
-      .o_handover        (handover),
-      .o_load_valid      (o_load_valid),
-      .i_load_ready      (i_load_ready),
-      .o_load_cmd        (o_load_cmd),
-      .i_mark_valid      (mark_valid),
-      .o_mark_ready      (mark_ready),
-      .i_mark_passes     (mark_head.passes),
-      .i_mark_rows       (mark_head.rows),
-      .i_mark_obuf       (mark_head.obuf),
-      .i_mark_last       (mark_head.last),
-      .i_ppu_done_count  (ppu_done_r),
-      .i_pool_done_count (pool_done_r),
-      .o_store_valid     (o_store_valid),
-      .i_store_ready     (i_store_ready),
-      .o_store_cmd       (o_store_cmd),
-      .o_tiles_done      (tiles_done),
-      .o_layer_end       (layer_end)
+      .clk                (clk),
+      .rst_n              (clear_n),
+      .i_start            (run_start),
+      .i_layer            (layer_r),
+      .i_c4               (c4),
+      .i_m4               (m4),
+      .i_blocks           (blocks),
+      .i_pairs            (pairs),
+      .i_block_words      (block_words),
+      .i_block_stride     (block_stride),
+      .i_ipitch           (ipitch),
+      .i_ibuf_size        (ibuf_size),
+      .i_idouble          (idouble),
+      .i_total_rows       (total_rows),
+      .i_pool_f           (pool_f),
+      .i_conv_size        (conv_size),
+      .i_rdouble          (rdouble),
+      .i_out_tile_stride  (out_tile_stride),
+      .i_early_blocks     (early_blocks),
+      .i_weight_split     (weight_split),
+      .i_ifmap_split      (ifmap_split),
+      .i_products_m1      (products_m1),
+      .i_if_mat_stride    (if_mat_stride),
+      .i_weight_mat_stride(weight_mat_stride),
+      .i_out_mat_stride   (out_mat_stride),
+      .i_ring_slots       (ring_slots),
+      .i_ring_valid       (ring_pending),
+      .o_ring_ready       (ring_take),
+      .i_ring_load        (ring_head),
+      .i_issue_ready      (issue_ready),
+      .i_alloc_ready      (alloc_ready),
+      .o_issue            (load_issue),
+      .o_issue_ring       (load_issue_ring),
+      .i_store_reads_idle (store_reads_pending_r == '0),
+      .o_handover         (handover),
+      .o_load_valid       (o_load_valid),
+      .i_load_ready       (i_load_ready),
+      .o_load_cmd         (o_load_cmd),
+      .i_mark_valid       (mark_valid),
+      .o_mark_ready       (mark_ready),
+      .i_mark_passes      (mark_head.passes),
+      .i_mark_rows        (mark_head.rows),
+      .i_mark_obuf        (mark_head.obuf),
+      .i_mark_last        (mark_head.last),
+      .i_mark_product_end (mark_head.product_end),
+      .i_ppu_done_count   (ppu_done_r),
+      .i_pool_done_count  (pool_done_r),
+      .o_store_valid      (o_store_valid),
+      .i_store_ready      (i_store_ready),
+      .o_store_cmd        (o_store_cmd),
+      .o_tiles_done       (tiles_done),
+      .o_layer_end        (layer_end)
   );
 
   // COMPLETION COUNTERS
@@ -512,7 +611,8 @@ module bz_seq
   end
 
   assign o_idle = (state_r == S_IDLE) && !filter_pending && !ifmap_pending && !psum_pending
-               && !ppu_pending && !mark_valid && (store_reads_pending_r == '0)
+               && !ppu_pending && !mark_valid && !ring_pending && ring_idle
+               && (store_reads_pending_r == '0)
                && (stores_pending_r == '0);
 
   // ASSERTIONS
@@ -565,9 +665,11 @@ module bz_seq
   a_loads_done_issued :
   assert property (@(posedge clk) disable iff (!clear_n) loads_done_r <= loads_issued_r);
 
+  // A streamed layer loads no weights ahead of its first tile.
   a_needs_in_range :
   assert property (@(posedge clk) disable iff (!clear_n)
-      push |-> gen_filter_need >= LOAD_WIDTH'(2) && gen_ifmap_need >= LOAD_WIDTH'(3));
+      push |-> gen_filter_need >= LOAD_WIDTH'(2)
+               && gen_ifmap_need >= ((ring_slots != '0) ? LOAD_WIDTH'(2) : LOAD_WIDTH'(3)));
 
   a_tiles_stored_after_ppu :
   assert property (@(posedge clk) disable iff (!clear_n)
@@ -579,6 +681,19 @@ module bz_seq
 
   a_stores_bounded :
   assert property (@(posedge clk) disable iff (!clear_n) i_store_done |-> stores_pending_r != '0);
+
+  // A ring load lands on the slot its pass was built for, and a streamed
+  // pass is read only from full slots.
+  logic [SLOT_INDEX_W-1:0] filter_slot;
+  assign filter_slot = SLOT_INDEX_W'((o_filter_cmd.addr - o_filter_cmd.ring_base) >> GLB_BANK_ADDR_W);
+
+  a_ring_slot_agrees :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      load_issue && load_issue_ring |-> alloc_slot == SLOT_W'(ring_head.slot));
+
+  a_ring_pass_full :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_filter_cmd_valid && o_filter_cmd.ring |-> ring_full[filter_slot]);
 
   a_layer_stable :
   assert property (@(posedge clk) disable iff (!clear_n)
@@ -610,7 +725,7 @@ module bz_seq
 
   a_queue_counts :
   assert property (@(posedge clk) disable iff (!clear_n)
-      32'(filter_count) <= CMD_DEPTH && 32'(ifmap_count) <= CMD_DEPTH
+      32'(filter_count) <= CMD_DEPTH && 32'(ifmap_count) <= CMD_DEPTH && 32'(ring_count) <= CMD_DEPTH
       && 32'(psum_count) <= CMD_DEPTH && 32'(ppu_count) <= CMD_DEPTH
       && 32'(mark_count) <= MARK_DEPTH);
 

@@ -3,12 +3,14 @@ module bz_seq_load
   import bz_pkg::*;
   import bz_desc_pkg::*;
   import bz_dma_pkg::*;
+  import bz_seq_pkg::*;
 #(
     parameter int COUNT_WIDTH = 12,
     parameter int PAIR_WIDTH  = 14,
     parameter int ROW_WIDTH   = 14,
     parameter int PASS_WIDTH  = 22,
-    parameter int TILE_WIDTH  = 16
+    parameter int TILE_WIDTH  = 16,
+    parameter int PROD_WIDTH  = 12
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -34,6 +36,20 @@ module bz_seq_load
     input logic      [ COUNT_WIDTH-1:0] i_early_blocks,
     input logic                         i_weight_split,
     input logic                         i_ifmap_split,
+    input logic      [  PROD_WIDTH-1:0] i_products_m1,
+    input logic      [DMA_STRIDE_W-1:0] i_if_mat_stride,
+    input logic      [DMA_STRIDE_W-1:0] i_weight_mat_stride,
+    input logic      [DMA_STRIDE_W-1:0] i_out_mat_stride,
+    input logic      [      SLOT_W-1:0] i_ring_slots,
+
+    // STREAMED WEIGHTS
+    input  logic          i_ring_valid,
+    output logic          o_ring_ready,
+    input  bz_ring_load_t i_ring_load,
+    input  logic          i_issue_ready,  // the ring can track one more load
+    input  logic          i_alloc_ready,  // the ring has the pass's slots free
+    output logic          o_issue,
+    output logic          o_issue_ring,
 
     // GLB HANDOVER
     input  logic i_store_reads_idle,
@@ -51,6 +67,7 @@ module bz_seq_load
     input  logic        [ ROW_WIDTH-1:0] i_mark_rows,
     input  glb_addr_t                    i_mark_obuf,
     input  logic                         i_mark_last,
+    input  logic                         i_mark_product_end,
     input  logic        [PASS_WIDTH-1:0] i_ppu_done_count,
     input  logic        [TILE_WIDTH-1:0] i_pool_done_count,
     output logic                         o_store_valid,
@@ -73,7 +90,8 @@ module bz_seq_load
     LD_PITCH_WAIT,
     LD_GATE,
     LD_IFMAP,
-    LD_RESID
+    LD_RESID,
+    LD_RING
   } load_state_e;
 
   localparam int MUL_A_WIDTH = AXI_ADDR_W;
@@ -114,6 +132,9 @@ module bz_seq_load
   logic        [ TILE_WIDTH-1:0] tiles_done_r;
   logic        [ TILE_WIDTH-1:0] buffers;
   logic                          tile_fits;
+  logic        [ TILE_WIDTH-1:0] tiles_ahead;
+  logic        [ PASS_WIDTH-1:0] ppu_behind;
+  logic        [ TILE_WIDTH-1:0] pool_ahead;
 
   // WEIGHT BLOCKS
   logic        [COUNT_WIDTH-1:0] wblock_r;
@@ -135,8 +156,33 @@ module bz_seq_load
   logic        [ PASS_WIDTH-1:0] store_passes_r;
   logic                          store_take;
 
+  // PRODUCTS
+  logic                          fc;
+  logic        [ PROD_WIDTH-1:0] product_r;
+  logic                          last_product;
+  logic                          weight_gate;
+  logic        [  ROW_WIDTH-1:0] tile_step;
+  logic        [ AXI_ADDR_W-1:0] product_if_r;
+  logic        [ AXI_ADDR_W-1:0] product_weight_r;
+  logic        [ AXI_ADDR_W-1:0] product_resid_r;
+  logic        [ AXI_ADDR_W-1:0] product_out_r;
+
+  // STREAMED WEIGHTS
+  logic                          wstream;
+  logic                          load_fire;
+  load_state_e                   ring_next_r;  // state after the tile's ring loads
+  logic        [ AXI_ADDR_W-1:0] ring_weight_r;  // weights of the tile's product
+
   assign desc = i_layer.desc;
   assign tag = i_layer.tag;
+  assign fc = (desc.opcode == OP_FC);
+  assign wstream = fc && desc.flags.wstream;
+  assign last_product = !fc || (product_r == i_products_m1);
+  assign tile_step = fc ? ROW_WIDTH'(desc.tile_w) : ROW_WIDTH'(desc.tile_h);
+
+  // Every product of an FC layer reuses the weight region, so its weights
+  // load once every tile of the products before it has been stored.
+  assign weight_gate = !fc || (tiles_done_r == tile_r);
 
   // LOAD SEQUENCE
   // Loads go in the order passes consume them: parameters, the weights of
@@ -157,10 +203,10 @@ module bz_seq_load
       case (load_state_r)
         LD_IDLE:       if (i_start) load_state_r <= LD_HANDOVER;
         LD_HANDOVER:   if (i_store_reads_idle) load_state_r <= LD_PARAM;
-        LD_PARAM:      if (i_load_ready) load_state_r <= LD_WEIGHT;
+        LD_PARAM:      if (load_fire) load_state_r <= wstream ? LD_TILE : LD_WEIGHT;
         LD_WEIGHT: begin
-          if (i_load_ready && wblock_end) begin
-            if (tile_r == '0 || !tile_last) begin
+          if (load_fire && wblock_end) begin
+            if (tile_r == '0 || !tile_last || fc) begin
               load_state_r <= LD_TILE;
             end else begin
               load_state_r <= LD_IDLE;
@@ -175,11 +221,12 @@ module bz_seq_load
         LD_PITCH_WAIT: if (!mul_busy) load_state_r <= LD_GATE;
         LD_GATE:       if (tile_fits && resid_fits) load_state_r <= LD_IFMAP;
         LD_IFMAP: begin
-          if (i_load_ready && group_end) begin
-            load_state_r <= desc.flags.residual ? LD_RESID : next_tile;
+          if (load_fire && group_end) begin
+            load_state_r <= desc.flags.residual ? LD_RESID : wstream ? LD_RING : next_tile;
           end
         end
-        LD_RESID:      if (i_load_ready) load_state_r <= next_tile;
+        LD_RESID:      if (load_fire) load_state_r <= wstream ? LD_RING : next_tile;
+        LD_RING:       if (load_fire && i_ring_load.tile_last) load_state_r <= ring_next_r;
         default:       load_state_r <= LD_IDLE;
       endcase
     end
@@ -190,10 +237,12 @@ module bz_seq_load
   // A tile's loads end with its ifmap, or with its residual under RESIDUAL.
   // Tile 0 is followed by the weight blocks that the first pass did not
   // need.
-  assign tile_end = i_load_ready && ((load_state_r == LD_RESID)
+  assign tile_end = load_fire && ((load_state_r == LD_RESID)
                  || (load_state_r == LD_IFMAP && group_end && !desc.flags.residual));
   always_comb begin
-    if (tile_r == '0 && wblock_r != i_blocks) begin
+    if (fc && tile_last && !last_product) begin
+      next_tile = wstream ? LD_TILE : LD_WEIGHT;
+    end else if (!wstream && tile_r == '0 && wblock_r != i_blocks) begin
       next_tile = LD_WEIGHT;
     end else if (tile_last) begin
       next_tile = LD_IDLE;
@@ -202,16 +251,30 @@ module bz_seq_load
     end
   end
 
-  // TILE COUNTERS
+  // TILE AND PRODUCT COUNTERS
+  // Product b of a batched FC layer has its tensors at b times the matrix
+  // strides, and its width tiles start again from position 0.
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
-      tile_r       <= '0;
-      p0_r         <= '0;
-      resid_addr_r <= {desc.resid_addr_hi, desc.resid_addr_lo};
+      tile_r           <= '0;
+      p0_r             <= '0;
+      product_r        <= '0;
+      product_if_r     <= {desc.ifmap_addr_hi, desc.ifmap_addr_lo};
+      product_weight_r <= {desc.weight_addr_hi, desc.weight_addr_lo};
+      product_resid_r  <= {desc.resid_addr_hi, desc.resid_addr_lo};
+      resid_addr_r     <= {desc.resid_addr_hi, desc.resid_addr_lo};
     end else if (tile_end) begin
       tile_r       <= tile_r + 1'b1;
-      p0_r         <= p0_r + ROW_WIDTH'(desc.tile_h);
+      p0_r         <= p0_r + tile_step;
       resid_addr_r <= resid_addr_r + i_out_tile_stride;
+      if (fc && tile_last) begin
+        p0_r             <= '0;
+        product_r        <= product_r + 1'b1;
+        product_if_r     <= product_if_r + AXI_ADDR_W'(i_if_mat_stride);
+        product_weight_r <= product_weight_r + AXI_ADDR_W'(i_weight_mat_stride);
+        product_resid_r  <= product_resid_r + AXI_ADDR_W'(i_out_mat_stride);
+        resid_addr_r     <= product_resid_r + AXI_ADDR_W'(i_out_mat_stride);
+      end
     end
   end
 
@@ -221,7 +284,9 @@ module bz_seq_load
       wblock_r      <= '0;
       wblock_addr_r <= {desc.weight_addr_hi, desc.weight_addr_lo};
       wblock_glb_r  <= desc.glb_weight.base[GLB_ADDR_W-1:0];
-    end else if (load_state_r == LD_WEIGHT && i_load_ready) begin
+    end else if (fc && tile_end && tile_last) begin
+      wblock_r <= '0;
+    end else if (load_state_r == LD_WEIGHT && load_fire) begin
       wblock_r      <= i_weight_split ? wblock_r + 1'b1 : i_blocks;
       wblock_addr_r <= wblock_addr_r + AXI_ADDR_W'({i_block_stride, 5'd0});
       wblock_glb_r  <= GLB_ADDR_W'(wblock_glb_r + i_block_stride);
@@ -231,13 +296,13 @@ module bz_seq_load
   always_ff @(posedge clk) begin
     if (load_state_r == LD_ADDR_WAIT && !mul_busy) begin
       group_r <= '0;
-      group_addr_r <= {desc.ifmap_addr_hi, desc.ifmap_addr_lo} + product;
+      group_addr_r <= product_if_r + product;
       group_glb_r  <= (i_idouble && tile_r[0]) ?
           GLB_ADDR_W'(desc.glb_ifmap.base + DIM_W'(i_ibuf_size)) :
           desc.glb_ifmap.base[GLB_ADDR_W-1:0];
     end else if (load_state_r == LD_PITCH_WAIT && !mul_busy) begin
       group_pitch_r <= GLB_SIZE_W'(product);
-    end else if (load_state_r == LD_IFMAP && i_load_ready) begin
+    end else if (load_state_r == LD_IFMAP && load_fire) begin
       group_r      <= group_r + 1'b1;
       group_addr_r <= group_addr_r + AXI_ADDR_W'(desc.if_group_stride);
       group_glb_r  <= GLB_ADDR_W'(group_glb_r + group_pitch_r);
@@ -251,10 +316,10 @@ module bz_seq_load
       .rst_n        (rst_n),
       .i_start      (load_state_r == LD_TILE),
       .i_p0         (p0_r),
-      .i_total      (ROW_WIDTH'(i_total_rows)),
-      .i_e          (ROW_WIDTH'(desc.e)),
-      .i_h          (ROW_WIDTH'(desc.h)),
-      .i_tile_h     (ROW_WIDTH'(desc.tile_h)),
+      .i_total      (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(i_total_rows)),
+      .i_e          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.e)),
+      .i_h          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.h)),
+      .i_tile_h     (tile_step),
       .i_u          (desc.u),
       .i_r          (desc.r),
       .i_pad_top    (desc.pad_top),
@@ -282,7 +347,7 @@ module bz_seq_load
     mul_b     = '0;
     if (load_state_r == LD_ADDR) begin
       mul_start = 1'b1;
-      mul_a     = MUL_A_WIDTH'(desc.if_row_stride);
+      mul_a     = MUL_A_WIDTH'(fc ? desc.if_batch_stride : desc.if_row_stride);
       mul_b     = y_lo;
     end else if (load_state_r == LD_PITCH) begin
       mul_start = 1'b1;
@@ -306,17 +371,37 @@ module bz_seq_load
 
   // A tile buffer is reused once the PPU has finished the tile that held it.
   assign buffers = i_idouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  assign tile_fits = (tile_r < tiles_done_r + buffers);
+  assign tiles_ahead = tile_r - tiles_done_r;
+  assign tile_fits = (tiles_ahead < buffers);
 
   // The residual tile buffer follows the same rule with its own count.
   assign resid_buffers = i_rdouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  assign resid_fits = !desc.flags.residual || (tile_r < tiles_done_r + resid_buffers);
+  assign resid_fits = !desc.flags.residual || (tiles_ahead < resid_buffers);
   assign resid_glb = (i_rdouble && tile_r[0]) ?
       GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size)) : desc.glb_resid.base[GLB_ADDR_W-1:0];
 
   // LOAD COMMAND
-  assign o_load_valid = (load_state_r == LD_PARAM) || (load_state_r == LD_WEIGHT)
-                     || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID);
+  // A streaming layer keeps at most the ring's count of loads in flight,
+  // and a pass's weight load waits for its slots.
+  assign o_load_valid = i_issue_ready && ((load_state_r == LD_PARAM)
+                     || (load_state_r == LD_WEIGHT && weight_gate)
+                     || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID)
+                     || (load_state_r == LD_RING && i_ring_valid && i_alloc_ready));
+  assign load_fire = o_load_valid && i_load_ready;
+  assign o_issue = load_fire;
+  assign o_issue_ring = (load_state_r == LD_RING);
+  assign o_ring_ready = load_fire && (load_state_r == LD_RING);
+
+  // The tile counters move on before its ring loads, so they keep the state
+  // that follows and the weights of the tile's product.
+  always_ff @(posedge clk) begin
+    if (tile_end) begin
+      ring_next_r <= next_tile;
+    end
+    if (load_state_r == LD_TILE) begin
+      ring_weight_r <= product_weight_r;
+    end
+  end
 
   always_comb begin
     o_load_cmd      = '0;
@@ -340,6 +425,10 @@ module bz_seq_load
           o_load_cmd.cnt2    = DMA_CNT_W'(i_blocks);
           o_load_cmd.stride2 = DMA_STRIDE_W'({i_block_stride, 5'd0});
         end
+        if (fc) begin
+          o_load_cmd.addr     = product_weight_r;
+          o_load_cmd.glb_addr = desc.glb_weight.base[GLB_ADDR_W-1:0];
+        end
       end
       LD_IFMAP: begin
         o_load_cmd.addr       = group_addr_r;
@@ -352,6 +441,23 @@ module bz_seq_load
           o_load_cmd.cnt2    = DMA_CNT_W'(i_c4);
           o_load_cmd.stride2 = desc.if_group_stride;
         end
+        // One run of 4 C4 bytes per position.
+        if (fc) begin
+          o_load_cmd.len0    = DMA_LEN_W'({i_c4, 2'd0});
+          o_load_cmd.stride1 = desc.if_batch_stride;
+          o_load_cmd.cnt2    = DMA_CNT_W'(1);
+          o_load_cmd.stride2 = '0;
+        end
+      end
+      LD_RING: begin
+        o_load_cmd.addr = ring_weight_r + AXI_ADDR_W'({i_ring_load.offset, 5'd0});
+        o_load_cmd.len0 = DMA_LEN_W'({i_ring_load.rows_words, 5'd0});
+        o_load_cmd.cnt1 = DMA_CNT_W'(i_ring_load.blocks);
+        o_load_cmd.stride1 = DMA_STRIDE_W'({i_block_stride, 5'd0});
+        o_load_cmd.glb_addr   = GLB_ADDR_W'(desc.glb_weight.base
+                                          + {i_ring_load.slot, GLB_BANK_ADDR_W'(0)});
+        o_load_cmd.ring_base = desc.glb_weight.base[GLB_ADDR_W-1:0];
+        o_load_cmd.ring_size = GLB_SIZE_W'({i_ring_slots, GLB_BANK_ADDR_W'(0)});
       end
       LD_RESID: begin
         o_load_cmd.addr     = resid_addr_r;
@@ -361,6 +467,12 @@ module bz_seq_load
         o_load_cmd.cnt2     = DMA_CNT_W'(i_m4);
         o_load_cmd.stride2  = desc.out_group_stride;
         o_load_cmd.glb_addr = resid_glb;
+        if (fc) begin
+          o_load_cmd.len0    = DMA_LEN_W'({i_m4, 2'd0});
+          o_load_cmd.stride1 = desc.out_batch_stride;
+          o_load_cmd.cnt2    = DMA_CNT_W'(1);
+          o_load_cmd.stride2 = '0;
+        end
       end
       default: ;
     endcase
@@ -369,8 +481,11 @@ module bz_seq_load
   // STORES
   // A tile is stored once the PPU has finished every horizontal pass up to
   // its end mark.
-  assign store_take   = i_mark_valid && (i_ppu_done_count >= i_mark_passes)
-                     && (!desc.flags.pool || i_pool_done_count > tiles_done_r)
+  // Counts wrap in long batched layers, so the gates compare differences.
+  assign ppu_behind = i_ppu_done_count - i_mark_passes;
+  assign pool_ahead = i_pool_done_count - tiles_done_r;
+  assign store_take   = i_mark_valid && !ppu_behind[PASS_WIDTH-1]
+                     && (!desc.flags.pool || (pool_ahead != '0 && !pool_ahead[TILE_WIDTH-1]))
                      && (!store_valid_r || i_store_ready);
   assign o_mark_ready = store_take;
 
@@ -379,11 +494,16 @@ module bz_seq_load
       store_valid_r <= 1'b0;
       tiles_done_r  <= '0;
       store_addr_r  <= {desc.out_addr_hi, desc.out_addr_lo};
+      product_out_r <= {desc.out_addr_hi, desc.out_addr_lo};
     end else begin
       if (store_take) begin
         store_valid_r <= 1'b1;
         tiles_done_r  <= tiles_done_r + 1'b1;
         store_addr_r  <= store_addr_r + i_out_tile_stride;
+        if (fc && i_mark_product_end) begin
+          product_out_r <= product_out_r + AXI_ADDR_W'(i_out_mat_stride);
+          store_addr_r  <= product_out_r + AXI_ADDR_W'(i_out_mat_stride);
+        end
       end else if (i_store_ready) begin
         store_valid_r <= 1'b0;
       end
@@ -403,7 +523,13 @@ module bz_seq_load
       o_store_cmd.stride2  <= desc.out_group_stride;
       o_store_cmd.cnt3     <= DMA_CNT_W'(1);
       o_store_cmd.glb_addr <= i_mark_obuf;
-      store_passes_r       <= i_mark_passes;
+      if (fc) begin
+        o_store_cmd.len0    <= DMA_LEN_W'({i_m4, 2'd0});
+        o_store_cmd.stride1 <= desc.out_batch_stride;
+        o_store_cmd.cnt2    <= DMA_CNT_W'(1);
+        o_store_cmd.stride2 <= '0;
+      end
+      store_passes_r <= i_mark_passes;
     end
   end
 
@@ -427,7 +553,7 @@ module bz_seq_load
 
   a_buffer_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_state_r == LD_IFMAP |-> tile_r < tiles_done_r + buffers);
+      load_state_r == LD_IFMAP |-> tiles_ahead < buffers);
 
   a_counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -440,6 +566,10 @@ module bz_seq_load
   a_tile_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_state_r == LD_GATE |-> rows_in == y_hi - y_lo + 1'b1 && rows_out != '0);
+
+  a_ring_load_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_state_r == LD_RING && i_ring_valid |-> i_ring_load.slots != '0 && wstream);
 
   a_store_after_ppu :
   assert property (@(posedge clk) disable iff (!rst_n)
