@@ -22,6 +22,9 @@ requests are granted.
    * - Signal
      - Direction
      - Meaning
+   * - ``i_flush``
+     - in
+     - layer flush, read only by the assertions
    * - ``i_req_valid[p]``
      - in
      - request of port ``p``, taken when ``o_req_ready[p]`` is high
@@ -42,11 +45,15 @@ requests are granted.
 
 The rules a requester must follow:
 
+* A request that is not taken is held, with the same address and data, until
+  it is taken. It may only be withdrawn in a cycle with ``i_flush`` high.
 * Read data returns at least ``GLB_RD_LATENCY + 1`` (4) cycles after the
   handshake and can take longer when the bank is busy. It cannot be held
   back, so a reader reserves room for it before it asks, and pairs each
   return with its request through a queue popped by ``o_rvalid``.
-* At most ``GLB_PORT_READS`` (5) reads of one port are in flight.
+* A port can have ``GLB_PORT_READS`` (5) reads in flight, two in its skid
+  and three in the bank pipeline. A reader that wants one read per cycle
+  needs room for that many returns.
 * Reads issued before a requester's flush still return after it and must be
   dropped by count.
 * A write counts as done for every other port from its handshake. The
@@ -91,10 +98,22 @@ handshakes when either of them writes. When an entry arrives, its address is
 compared with every entry of the other ports that is still waiting, and the
 new entry waits for each one that addresses the same word. The wait ends
 when the older entry is granted. Entries of one port are in order anyway,
-and requests whose handshakes fall in the same cycle are not ordered. An
-entry only waits for older ones, so the oldest entry of the buffer never
-waits and every request is eventually granted. The eight-cycle bound applies
-from the cycle a head stops waiting.
+and requests whose handshakes fall in the same cycle are not ordered.
+
+Progress has two bounds, and both are assertions that a formal run can take
+as they are:
+
+* A head that does not wait is granted within ``GLB_PORTS`` (8) cycles.
+* Every request is granted within ``2 * GLB_PORTS * GLB_PORTS`` (128) cycles
+  of its handshake.
+
+The second bound follows from the first. An entry waits only for older
+entries, so the oldest entries of the buffer never wait and one of them is
+granted within eight cycles. A new entry has at most 15 entries ahead of it
+(two per port, less itself), and entries that arrive later are never ahead
+of it, so it is granted within 16 rounds of eight cycles. The bound is far
+from the usual case, because entries in different banks are granted in
+parallel.
 
 Counters
 --------
@@ -106,11 +125,39 @@ not granted. The other fields are zero.
 Checks
 ------
 
-The RTL asserts that no request addresses a word at or beyond
-``GLB_BANKS * 256``, that only writer ports write, that no head that may ask
-waits eight cycles, that only heads that do not wait are granted, that no
-entry waits on an empty one, and that every granted read returns after the
-fixed latency.
+The assertions at the end of ``bz_glb`` are listed below. They run in every
+simulation that contains the buffer, the top-level tests included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_addr_in_range``
+     - no request addresses a word at or beyond ``GLB_BANKS * 256``
+   * - ``a_read_only``
+     - a read-only port never asks for a write
+   * - ``a_request_held``
+     - a request that is not taken is held unchanged in the next cycle, or
+       ``i_flush`` is high
+   * - ``a_granted_within_eight``
+     - a head that does not wait is granted within eight cycles
+   * - ``a_granted_within_bound``
+     - every entry is granted within 128 cycles of its handshake
+   * - ``a_same_word_in_order``
+     - no entry is granted while an older entry of another port on the same
+       word is still waiting, when either of them writes. The age order is
+       tracked apart from the wait flags, for every address
+   * - ``a_grant_needs_free_head``
+     - only heads that do not wait are granted
+   * - ``a_waits_on_valid_only``
+     - no entry waits on an empty one
+   * - ``a_ready_with_room``
+     - ``o_req_ready`` is high only when the skid has room
+   * - ``a_fixed_latency_after_grant``
+     - every granted read returns exactly ``GLB_RD_LATENCY`` cycles later
+   * - ``a_quiet_in_reset``
+     - no ready during reset and no read data in the cycle after
 
 We test the buffer alone in ``tb_bz_glb``. All eight ports issue random
 reads, and the three writer ports also writes, mostly to 16 words of two hot
@@ -122,7 +169,11 @@ unknown to the reads of that cycle. Reads that follow another port's write
 of their word within four cycles are counted and must be frequent, because
 they are the case that the same-word order protects. The testbench also
 checks the access counter against the handshakes after two quiet spells,
-a reset under traffic and an access in the first cycle after reset.
+a reset under traffic and an access in the first cycle after reset. The
+quiet spells raise ``i_flush`` because they withdraw waiting requests. In a
+streaming spell of 400 cycles each of the first eight ports (four with four
+banks) requests every cycle in a bank of its own, and after 48 cycles every
+one of them must be taken in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -132,9 +183,11 @@ a reset under traffic and an access in the first cycle after reset.
      - Result
    * - ``glb_banks32``
      - 32 banks, 40,000 cycles
-     - pass, 51,683 reads checked, 1,736 of them right after another port's
-       write, worst read latency 31 cycles
+     - pass, 53,978 reads checked, 1,693 of them right after another port's
+       write, worst read latency 31 cycles, eight ports at one request per
+       cycle while streaming
    * - ``glb_banks4``
      - 4 banks, 40,000 cycles
-     - pass, 46,844 reads checked, 1,703 right after another port's write,
-       worst read latency 31 cycles
+     - pass, 47,311 reads checked, 1,722 right after another port's write,
+       worst read latency 31 cycles, four ports at one request per cycle
+       while streaming

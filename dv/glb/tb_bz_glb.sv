@@ -15,6 +15,7 @@ module tb_bz_glb
 
   logic                          clk;
   logic                          rst_n;
+  logic                          flush;
   logic          [GLB_PORTS-1:0] req_valid;
   logic          [GLB_PORTS-1:0] req_ready;
   bz_glb_req_t   [GLB_PORTS-1:0] req;
@@ -28,6 +29,7 @@ module tb_bz_glb
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
+      .i_flush    (flush),
       .i_req_valid(req_valid),
       .o_req_ready(req_ready),
       .i_req      (req),
@@ -56,6 +58,10 @@ module tb_bz_glb
   localparam int DRAIN_CYCLE = 12000;
   localparam int DRAIN_LENGTH = 60;
   localparam int LATENCY_BOUND = 48;
+  localparam int STREAM_CYCLE = 30000;
+  localparam int STREAM_LENGTH = 400;
+  localparam int STREAM_WARMUP = 48;
+  localparam int STREAM_PORTS = GLB_BANKS < GLB_PORTS ? GLB_BANKS : GLB_PORTS;
 
   glb_word_t memory                                                                 [    WORDS];
   logic      written                                                                [    WORDS];
@@ -78,7 +84,9 @@ module tb_bz_glb
   int        stall_total;
   int        first_cycle_accepts;
   int        drains_checked;
+  int        stream_accepts                                                         [GLB_PORTS];
   logic      quiet;
+  logic      stream;
 
   function automatic glb_word_t random_word();
     glb_word_t word;
@@ -95,12 +103,17 @@ module tb_bz_glb
     return glb_addr_t'(bank * GLB_BANK_WORDS + $urandom_range(0, 15));
   endfunction
 
-  // Only the three writer ports write
+  // Only the three writer ports write. While streaming, each of the first
+  // ports requests every cycle in a bank of its own.
   task automatic new_request(input int p);
     req_valid[p] = !quiet && ($urandom_range(1, 100) <= load_percent);
     req[p].we    = GLB_WRITE_PORTS[p] && ($urandom_range(0, 1) == 0);
     req[p].addr  = random_addr();
     req[p].wdata = req[p].we ? random_word() : '0;
+    if (stream) begin
+      req_valid[p] = p < STREAM_PORTS;
+      req[p].addr  = glb_addr_t'(p * GLB_BANK_WORDS + $urandom_range(0, 15));
+    end
   endtask
 
   // STIMULUS AND CHECKS
@@ -125,6 +138,8 @@ module tb_bz_glb
     first_cycle_accepts = 0;
     drains_checked = 0;
     quiet = 1'b0;
+    stream = 1'b0;
+    flush = 1'b0;
     load_percent = 70;
     hot_bank[0] = 0;
     hot_bank[1] = GLB_BANKS - 1;
@@ -134,6 +149,7 @@ module tb_bz_glb
       last_write_port[i] = -1;
     end
     foreach (blocked[p]) blocked[p] = 0;
+    foreach (stream_accepts[p]) stream_accepts[p] = 0;
     rst_n = 1'b0;
     req_valid = '0;
     req = '0;
@@ -149,6 +165,10 @@ module tb_bz_glb
       // Two quiet spells, after which every handshake has been counted
       quiet = (cycle >= DRAIN_CYCLE && cycle < DRAIN_CYCLE + DRAIN_LENGTH) ||
           cycle >= CYCLES - DRAIN_LENGTH;
+      stream = cycle >= STREAM_CYCLE && cycle < STREAM_CYCLE + STREAM_LENGTH;
+
+      // Requests withdrawn in a quiet spell are covered by a flush
+      flush = quiet;
 
       if ($urandom_range(0, 499) == 0) begin
         hot_bank[0]  = $urandom_range(0, GLB_BANKS - 1);
@@ -214,6 +234,7 @@ module tb_bz_glb
           accepted[p] = 1'b1;
           blocked[p]  = 0;
           if (cycle == RESET_CYCLE + 3) first_cycle_accepts++;
+          if (stream && cycle >= STREAM_CYCLE + STREAM_WARMUP) stream_accepts[p]++;
         end else if (req_valid[p]) begin
           blocked[p]++;
           if (blocked[p] > worst_blocked) worst_blocked = blocked[p];
@@ -279,6 +300,16 @@ module tb_bz_glb
     `BZ_CHECK(worst_blocked > 0 && stall_total > 0, "no port was ever held back")
     `BZ_CHECK(first_cycle_accepts > 0, "no access in the first cycle after reset")
     `BZ_CHECK(drains_checked == 2, "access count not checked")
+    for (int p = 0; p < STREAM_PORTS; p++) begin
+      `BZ_CHECK(stream_accepts[p] == STREAM_LENGTH - STREAM_WARMUP, $sformatf(
+                "port %0d: %0d requests taken in %0d streaming cycles",
+                p,
+                stream_accepts[p],
+                STREAM_LENGTH - STREAM_WARMUP
+                ))
+    end
+    $display("streaming: %0d ports, one request per cycle each checked over %0d cycles",
+             STREAM_PORTS, STREAM_LENGTH - STREAM_WARMUP);
     `BZ_FINISH("tb_bz_glb")
   end
 

@@ -8,6 +8,7 @@ module bz_glb
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
+    input  logic                          i_flush,
     input  logic          [GLB_PORTS-1:0] i_req_valid,
     output logic          [GLB_PORTS-1:0] o_req_ready,
     input  bz_glb_req_t   [GLB_PORTS-1:0] i_req,
@@ -305,9 +306,17 @@ module bz_glb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The oldest entries never wait, and one of them is granted within
+  // GLB_PORTS cycles. A new entry has at most ENTRIES - 1 entries ahead of it.
+  localparam int GRANT_BOUND = ENTRIES * GLB_PORTS;
+  localparam int AGE_W = $clog2(GRANT_BOUND + 1);
+
   logic [3:0] wait_cycles_r[GLB_PORTS];
+  logic [AGE_W-1:0] entry_age_r[ENTRIES];
 
   for (genvar p = 0; p < GLB_PORTS; p++) begin : gen_port_checks
+    bz_glb_req_t last_req_r;
+
     // Cycles a head has asked its bank without a grant
     always_ff @(posedge clk) begin
       if (!rst_n || !head_free[p] || granted[p]) begin
@@ -317,13 +326,23 @@ module bz_glb
       end
     end
 
+    always_ff @(posedge clk) begin
+      last_req_r <= i_req[p];
+    end
+
     a_addr_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         i_req_valid[p] |-> 32'(i_req[p].addr) < 32'(WORDS));
 
-    a_write_port :
+    if (!GLB_WRITE_PORTS[p]) begin : gen_read_port
+      a_read_only :
+      assert property (@(posedge clk) disable iff (!rst_n) !(i_req_valid[p] && i_req[p].we));
+    end
+
+    a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        i_req_valid[p] && i_req[p].we |-> GLB_WRITE_PORTS[p]);
+        i_req_valid[p] && !o_req_ready[p] |=>
+        i_flush || (i_req_valid[p] && i_req[p] == last_req_r));
 
     a_granted_within_eight :
     assert property (@(posedge clk) disable iff (!rst_n) wait_cycles_r[p] < 4'(GLB_PORTS));
@@ -341,8 +360,42 @@ module bz_glb
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry_checks
+    // Cycles from the handshake to the grant
+    always_ff @(posedge clk) begin
+      if (!rst_n || !entry_valid_r[e] || entry_leave[e]) begin
+        entry_age_r[e] <= '0;
+      end else begin
+        entry_age_r[e] <= entry_age_r[e] + 1'b1;
+      end
+    end
+
     a_waits_on_valid_only :
     assert property (@(posedge clk) disable iff (!rst_n) (entry_wait[e] & ~entry_valid_r) == '0);
+
+    a_granted_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_age_r[e] < AGE_W'(GRANT_BOUND));
+
+    // Age order kept apart from the wait flags, over every address
+    for (genvar o = 0; o < ENTRIES; o++) begin : gen_pair_checks
+      if (ordered_pair(e / SLOTS, o / SLOTS)) begin : gen_ordered
+        logic behind_r;
+
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            behind_r <= 1'b0;
+          end else if (entry_push[e]) begin
+            behind_r <= entry_valid_r[o] && !entry_leave[o];
+          end else if (entry_leave[o]) begin
+            behind_r <= 1'b0;
+          end
+        end
+
+        a_same_word_in_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(entry_leave[e] && behind_r && entry_addr_r[e] == entry_addr_r[o]
+              && (entry_we_r[e] || entry_we_r[o])));
+      end
+    end
   end
 
   a_quiet_in_reset :

@@ -321,6 +321,7 @@ module bz_top
   ) u_glb (
     .clk        (clk),
     .rst_n      (rst_n),
+    .i_flush    (flush),
     .i_req_valid(glb_req_valid),
     .o_req_ready(glb_req_ready),
     .i_req      (glb_req),
