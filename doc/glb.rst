@@ -126,7 +126,11 @@ Checks
 ------
 
 The assertions at the end of ``bz_glb`` are listed below. They run in every
-simulation that contains the buffer, the top-level tests included.
+simulation that contains the buffer, the top-level tests included. All but
+``a_fixed_latency_after_grant`` and ``a_quiet_in_reset`` are a single
+expression under ``disable iff``, the form that Yosys reads for a formal
+run (``read_slang -U SYNTHESIS``). No formal run has been made yet, and
+``bz_rr_arb`` does not read in that mode because of its own assertions.
 
 .. list-table::
    :header-rows: 1

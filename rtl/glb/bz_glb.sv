@@ -311,10 +311,11 @@ module bz_glb
   localparam int GRANT_BOUND = ENTRIES * GLB_PORTS;
   localparam int AGE_W = $clog2(GRANT_BOUND + 1);
 
-  logic [3:0] wait_cycles_r[GLB_PORTS];
-  logic [AGE_W-1:0] entry_age_r[ENTRIES];
+  logic [GLB_PORTS-1:0][      3:0] wait_cycles_r;
+  logic [  ENTRIES-1:0][AGE_W-1:0] entry_age_r;
 
   for (genvar p = 0; p < GLB_PORTS; p++) begin : gen_port_checks
+    logic        refused_r;
     bz_glb_req_t last_req_r;
 
     // Cycles a head has asked its bank without a grant
@@ -327,12 +328,17 @@ module bz_glb
     end
 
     always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        refused_r <= 1'b0;
+      end else begin
+        refused_r <= i_req_valid[p] && !o_req_ready[p];
+      end
       last_req_r <= i_req[p];
     end
 
     a_addr_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        i_req_valid[p] |-> 32'(i_req[p].addr) < 32'(WORDS));
+        !i_req_valid[p] || 32'(i_req[p].addr) < 32'(WORDS));
 
     if (!GLB_WRITE_PORTS[p]) begin : gen_read_port
       a_read_only :
@@ -341,18 +347,17 @@ module bz_glb
 
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        i_req_valid[p] && !o_req_ready[p] |=>
-        i_flush || (i_req_valid[p] && i_req[p] == last_req_r));
+        !refused_r || i_flush || (i_req_valid[p] && i_req[p] == last_req_r));
 
     a_granted_within_eight :
     assert property (@(posedge clk) disable iff (!rst_n) wait_cycles_r[p] < 4'(GLB_PORTS));
 
     a_grant_needs_free_head :
-    assert property (@(posedge clk) disable iff (!rst_n) granted[p] |-> head_free[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) !granted[p] || head_free[p]);
 
     a_ready_with_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        o_req_ready[p] |-> !(&entry_valid_r[p*SLOTS+:SLOTS]) || granted[p]);
+        !o_req_ready[p] || !(&entry_valid_r[p*SLOTS+:SLOTS]) || granted[p]);
 
     a_fixed_latency_after_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
