@@ -126,11 +126,10 @@ Checks
 ------
 
 The assertions at the end of ``bz_glb`` are listed below. They run in every
-simulation that contains the buffer, the top-level tests included. All but
-``a_fixed_latency_after_grant`` and ``a_quiet_in_reset`` are a single
-expression under ``disable iff``, the form that Yosys reads for a formal
-run (``read_slang -U SYNTHESIS``). No formal run has been made yet, and
-``bz_rr_arb`` does not read in that mode because of its own assertions.
+simulation that contains the buffer, the top-level tests included. Each is
+a single clocked expression, the form that Yosys reads for a formal run
+(``read_slang -U SYNTHESIS``), and the module elaborates in that mode. No
+formal run has been made yet.
 
 .. list-table::
    :header-rows: 1
@@ -158,9 +157,10 @@ run (``read_slang -U SYNTHESIS``). No formal run has been made yet, and
      - no entry waits on an empty one
    * - ``a_ready_with_room``
      - ``o_req_ready`` is high only when the skid has room
-   * - ``a_fixed_latency_after_grant``
-     - every granted read returns exactly ``GLB_RD_LATENCY`` cycles later
-   * - ``a_quiet_in_reset``
+   * - ``a_read_returns_after_grant``
+     - read data comes exactly ``GLB_RD_LATENCY`` cycles after a read grant,
+       and at no other time
+   * - ``a_no_ready_in_reset``, ``a_no_read_data_after_reset``
      - no ready during reset and no read data in the cycle after
 
 We test the buffer alone in ``tb_bz_glb``. All eight ports issue random

@@ -313,10 +313,12 @@ module bz_glb
 
   logic [GLB_PORTS-1:0][      3:0] wait_cycles_r;
   logic [  ENTRIES-1:0][AGE_W-1:0] entry_age_r;
+  logic                            in_reset_r;
 
   for (genvar p = 0; p < GLB_PORTS; p++) begin : gen_port_checks
-    logic        refused_r;
-    bz_glb_req_t last_req_r;
+    logic                             refused_r;
+    bz_glb_req_t                      last_req_r;
+    logic        [GLB_RD_LATENCY-1:0] read_due_r;  // granted reads by age
 
     // Cycles a head has asked its bank without a grant
     always_ff @(posedge clk) begin
@@ -329,9 +331,11 @@ module bz_glb
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        refused_r <= 1'b0;
+        refused_r  <= 1'b0;
+        read_due_r <= '0;
       end else begin
-        refused_r <= i_req_valid[p] && !o_req_ready[p];
+        refused_r  <= i_req_valid[p] && !o_req_ready[p];
+        read_due_r <= {read_due_r[GLB_RD_LATENCY-2:0], granted[p] && !head_we[p]};
       end
       last_req_r <= i_req[p];
     end
@@ -359,9 +363,8 @@ module bz_glb
     assert property (@(posedge clk) disable iff (!rst_n)
         !o_req_ready[p] || !(&entry_valid_r[p*SLOTS+:SLOTS]) || granted[p]);
 
-    a_fixed_latency_after_grant :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        granted[p] && !head_we[p] |-> ##GLB_RD_LATENCY o_rvalid[p]);
+    a_read_returns_after_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) o_rvalid[p] == read_due_r[GLB_RD_LATENCY-1]);
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : gen_entry_checks
@@ -403,8 +406,15 @@ module bz_glb
     end
   end
 
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> o_req_ready == '0 ##1 o_rvalid == '0);
+  always_ff @(posedge clk) begin
+    in_reset_r <= !rst_n;
+  end
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) rst_n || o_req_ready == '0);
+
+  a_no_read_data_after_reset :
+  assert property (@(posedge clk) !in_reset_r || o_rvalid == '0);
 
   a_banks_power_of_two :
   assert property (@(posedge clk) (GLB_BANKS & (GLB_BANKS - 1)) == 0);
