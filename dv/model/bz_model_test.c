@@ -50,6 +50,71 @@ static int naive_requant(int acc, int bias, int mult, int shift) {
   return (int)q;
 }
 
+/* One output byte: requantized sum, the residual when there is one, clamp */
+static uint8_t expected_byte(int acc, int bias, int mult, int shift, const int *res, int lo,
+                             int hi) {
+  int v = naive_requant(acc, bias, mult, shift);
+  if (res) {
+    v += *res;
+    v = v > 127 ? 127 : v < -128 ? -128 : v;
+  }
+  v = v < lo ? lo : v;
+  v = v > hi ? hi : v;
+  return (uint8_t)v;
+}
+
+/* STIMULUS AND MEMORY IMAGE */
+
+static void random_values(int *values, size_t count, int lo, int hi) {
+  for (size_t i = 0; i < count; i++) values[i] = rng_range(lo, hi);
+}
+
+/* Bias, multiplier and shift per channel, now and then any legal shift */
+static void random_params(unsigned count, int *bias, int *mult, int *shift, bool any_shift) {
+  for (unsigned m = 0; m < count; m++) {
+    bias[m] = rng_range(-5000, 5000);
+    mult[m] = rng_range(0, 65535);
+    shift[m] = rng_range(8, 24);
+    if (any_shift && rng_range(0, 7) == 0) shift[m] = rng_range(0, 47);
+  }
+}
+
+static void put_params(uint64_t base, unsigned count, const int *bias, const int *mult,
+                       const int *shift) {
+  for (unsigned m = 0; m < count; m++) {
+    uint64_t a = base + 8ull * m;
+    for (int i = 0; i < 4; i++) bz_model_mem_write((long long)(a + i), (bias[m] >> (8 * i)) & 0xff);
+    bz_model_mem_write((long long)(a + 4), mult[m] & 0xff);
+    bz_model_mem_write((long long)(a + 5), mult[m] >> 8);
+    bz_model_mem_write((long long)(a + 6), shift[m]);
+  }
+}
+
+/* Weight of channel cc of entry group index for lane, INT8 or a nibble */
+static void put_weight(uint64_t base, uint64_t index, unsigned cc, unsigned lane, int value,
+                       bool w4) {
+  if (!w4) {
+    bz_model_mem_write((long long)(base + (index * 4 + cc) * 4 + lane), value);
+    return;
+  }
+  uint64_t a = base + (index * 2 + cc / 2) * 4 + lane;
+  int byte = bz_model_mem_read((long long)a);
+  byte = (cc & 1) ? (byte & 0x0f) | (value & 0xf) << 4 : (byte & 0xf0) | (value & 0xf);
+  bz_model_mem_write((long long)a, byte);
+}
+
+/* Output span filled with a marker so stray writes show */
+static void fill_span(uint64_t base, uint64_t span) {
+  for (uint64_t i = 0; i < span; i++) bz_model_mem_write((long long)(base + i), FILL_BYTE);
+}
+
+static void compare_span(uint64_t base, const uint8_t *expected, uint64_t span, const char *what) {
+  for (uint64_t i = 0; i < span; i++) {
+    int got = bz_model_mem_read((long long)(base + i));
+    expect(got == expected[i], what, got, expected[i]);
+  }
+}
+
 static void test_requant(void) {
   /* Hand-worked ties: 5/2, 7/2, -5/2, -7/2 */
   expect(bz_model_requant(5, 0, 1, 1) == 2, "tie 5/2", bz_model_requant(5, 0, 1, 1), 2);
@@ -244,21 +309,14 @@ static bool run_case(const case_t *k, int case_index) {
   int *bias = malloc(k->m * sizeof(int));
   int *mult = malloc(k->m * sizeof(int));
   int *shift = malloc(k->m * sizeof(int));
-  for (size_t i = 0; i < in_size; i++) in[i] = rng_range(-128, 127);
-  for (size_t i = 0; i < w_size; i++) wt[i] = k->w4 ? rng_range(-8, 7) : rng_range(-128, 127);
-  for (size_t i = 0; i < out_size; i++) res[i] = rng_range(-128, 127);
-  for (unsigned m = 0; m < k->m; m++) {
-    bias[m] = rng_range(-5000, 5000);
-    mult[m] = rng_range(0, 65535);
-    shift[m] = rng_range(8, 24);
-    if (rng_range(0, 7) == 0) shift[m] = rng_range(0, 47);
-  }
+  random_values(in, in_size, -128, 127);
+  random_values(wt, w_size, k->w4 ? -8 : -128, k->w4 ? 7 : 127);
+  random_values(res, out_size, -128, 127);
+  random_params(k->m, bias, mult, shift, true);
 
   bz_model_reset();
-
-  /* Output span filled with a marker so stray writes show */
   uint64_t out_span = (uint64_t)pl.out_batch * k->n;
-  for (uint64_t i = 0; i < out_span; i++) bz_model_mem_write((long long)(pl.out + i), FILL_BYTE);
+  fill_span(pl.out, out_span);
 
   /* Ifmap in the channel-blocked layout */
   for (unsigned n = 0; n < k->n; n++)
@@ -282,26 +340,13 @@ static bool run_case(const case_t *k, int case_index) {
           uint64_t block = dw ? (uint64_t)b * k->r + r : ((uint64_t)b * groups + g) * k->r + r;
           uint64_t base = pl.weight + 32ull * bw * block;
           uint64_t index = (uint64_t)(q * k->s + s) * k->ce + kk;
-          if (dw) {
+          if (dw)
             bz_model_mem_write((long long)(base + 4ull * s + lane), value);
-          } else if (!k->w4) {
-            bz_model_mem_write((long long)(base + (index * 4 + cc) * 4 + lane), value);
-          } else {
-            uint64_t a = base + (index * 2 + cc / 2) * 4 + lane;
-            int byte = bz_model_mem_read((long long)a);
-            byte = (cc & 1) ? (byte & 0x0f) | (value & 0xf) << 4 : (byte & 0xf0) | (value & 0xf);
-            bz_model_mem_write((long long)a, byte);
-          }
+          else
+            put_weight(base, index, cc, lane, value, k->w4);
         }
 
-  /* Parameters */
-  for (unsigned m = 0; m < k->m; m++) {
-    uint64_t a = pl.param + 8ull * m;
-    for (int i = 0; i < 4; i++) bz_model_mem_write((long long)(a + i), (bias[m] >> (8 * i)) & 0xff);
-    bz_model_mem_write((long long)(a + 4), mult[m] & 0xff);
-    bz_model_mem_write((long long)(a + 5), mult[m] >> 8);
-    bz_model_mem_write((long long)(a + 6), shift[m]);
-  }
+  put_params(pl.param, k->m, bias, mult, shift);
 
   /* Residual */
   if (k->residual)
@@ -393,19 +438,11 @@ static bool run_case(const case_t *k, int case_index) {
           int acc = (int)(unsigned)(sum & 0xffffffffll);
           int got_acc = bz_model_acc((int)n, (int)m, (int)y, (int)x);
           expect(got_acc == acc, "raw sum", got_acc, acc);
-          int v = naive_requant(acc, bias[m], mult[m], shift[m]);
-          if (k->residual) {
-            v += res[((n * k->m + m) * e + y) * f + x];
-            v = v > 127 ? 127 : v < -128 ? -128 : v;
-          }
-          v = v < k->clamp_lo ? k->clamp_lo : v;
-          v = v > k->clamp_hi ? k->clamp_hi : v;
-          expected[offset] = (uint8_t)v;
+          const int *residual = k->residual ? &res[((n * k->m + m) * e + y) * f + x] : NULL;
+          expected[offset] = expected_byte(acc, bias[m], mult[m], shift[m], residual, k->clamp_lo,
+                                           k->clamp_hi);
         }
-  for (uint64_t i = 0; i < out_span; i++) {
-    int got = bz_model_mem_read((long long)(pl.out + i));
-    expect(got == expected[i], "output byte", got, expected[i]);
-  }
+  compare_span(pl.out, expected, out_span, "output byte");
 
   /* MACS in closed form: every padded channel, tap and lane of every job */
   unsigned long long counts[BZ_CNT_COUNT];
@@ -1008,18 +1045,14 @@ static bool run_fc_case(const fc_case_t *k, int case_index) {
   int *in = malloc(in_size * sizeof(int)), *wt = malloc(w_size * sizeof(int));
   int *res = malloc(out_size * sizeof(int));
   int bias[64], mult[64], shift[64];
-  for (size_t i = 0; i < in_size; i++) in[i] = rng_range(-128, 127);
-  for (size_t i = 0; i < w_size; i++) wt[i] = k->w4 ? rng_range(-8, 7) : rng_range(-128, 127);
-  for (size_t i = 0; i < out_size; i++) res[i] = rng_range(-128, 127);
-  for (unsigned m = 0; m < k->m; m++) {
-    bias[m] = rng_range(-5000, 5000);
-    mult[m] = rng_range(0, 65535);
-    shift[m] = rng_range(8, 24);
-  }
+  random_values(in, in_size, -128, 127);
+  random_values(wt, w_size, k->w4 ? -8 : -128, k->w4 ? 7 : 127);
+  random_values(res, out_size, -128, 127);
+  random_params(k->m, bias, mult, shift, false);
 
   bz_model_reset();
   uint64_t out_span = (uint64_t)out_mat * k->products;
-  for (uint64_t i = 0; i < out_span; i++) bz_model_mem_write((long long)(output + i), FILL_BYTE);
+  fill_span(output, out_span);
   for (unsigned b = 0; b < k->products; b++)
     for (unsigned n = 0; n < k->n; n++) {
       for (unsigned c = 0; c < k->c; c++)
@@ -1039,23 +1072,9 @@ static bool run_fc_case(const fc_case_t *k, int case_index) {
         unsigned blk = m / p, q = (m % p) / 4, lane = m % 4;
         unsigned g = (c / 4) / k->ce, kk = (c / 4) % k->ce, cc = c % 4;
         uint64_t base = weights + (uint64_t)b * w_mat + 32ull * bw * ((uint64_t)blk * groups + g);
-        uint64_t index = (uint64_t)q * k->ce + kk;
-        if (!k->w4) {
-          bz_model_mem_write((long long)(base + (index * 4 + cc) * 4 + lane), value);
-        } else {
-          uint64_t a = base + (index * 2 + cc / 2) * 4 + lane;
-          int byte = bz_model_mem_read((long long)a);
-          byte = (cc & 1) ? (byte & 0x0f) | (value & 0xf) << 4 : (byte & 0xf0) | (value & 0xf);
-          bz_model_mem_write((long long)a, byte);
-        }
+        put_weight(base, (uint64_t)q * k->ce + kk, cc, lane, value, k->w4);
       }
-  for (unsigned m = 0; m < k->m; m++) {
-    uint64_t a = params + 8ull * m;
-    for (int i = 0; i < 4; i++) bz_model_mem_write((long long)(a + i), (bias[m] >> (8 * i)) & 0xff);
-    bz_model_mem_write((long long)(a + 4), mult[m] & 0xff);
-    bz_model_mem_write((long long)(a + 5), mult[m] >> 8);
-    bz_model_mem_write((long long)(a + 6), shift[m]);
-  }
+  put_params(params, k->m, bias, mult, shift);
 
   l.opcode = BZ_OP_FC;
   l.flags = (k->w4 ? BZ_FLAG_W4 : 0) | (k->residual ? BZ_FLAG_RESIDUAL : 0) |
@@ -1112,19 +1131,11 @@ static bool run_fc_case(const fc_case_t *k, int case_index) {
         int acc = (int)(unsigned)(sum & 0xffffffffll);
         int got_acc = bz_model_acc((int)(b * k->n + n), (int)m, 0, 0);
         expect(got_acc == acc, "FC raw sum", got_acc, acc);
-        int v = naive_requant(acc, bias[m], mult[m], shift[m]);
-        if (k->residual) {
-          v += res[((size_t)b * k->n + n) * k->m + m];
-          v = v > 127 ? 127 : v < -128 ? -128 : v;
-        }
-        v = v < k->clamp_lo ? k->clamp_lo : v;
-        v = v > k->clamp_hi ? k->clamp_hi : v;
-        expected[offset] = (uint8_t)v;
+        const int *residual = k->residual ? &res[((size_t)b * k->n + n) * k->m + m] : NULL;
+        expected[offset] = expected_byte(acc, bias[m], mult[m], shift[m], residual, k->clamp_lo,
+                                         k->clamp_hi);
       }
-  for (uint64_t i = 0; i < out_span; i++) {
-    int got = bz_model_mem_read((long long)(output + i));
-    expect(got == expected[i], "FC output byte", got, expected[i]);
-  }
+  compare_span(output, expected, out_span, "FC output byte");
 
   /* Counters against the walk, and MACS in closed form */
   unsigned long long counts[BZ_CNT_COUNT];
@@ -1134,17 +1145,21 @@ static bool run_fc_case(const fc_case_t *k, int case_index) {
   unsigned long long macs = 16ull * k->products * k->n * c4 * cdiv(m4, k->p4) * k->p4;
   expect(counts[BZ_CNT_MACS] == macs, "FC MACS closed form", (long long)counts[BZ_CNT_MACS],
          (long long)macs);
-  expect(counts[BZ_CNT_DRAM_RD] == want.dram_rd, "FC DRAM_RD", (long long)counts[BZ_CNT_DRAM_RD],
-         (long long)want.dram_rd);
-  expect(counts[BZ_CNT_DRAM_WR] == want.dram_wr, "FC DRAM_WR", (long long)counts[BZ_CNT_DRAM_WR],
-         (long long)want.dram_wr);
-  expect(counts[BZ_CNT_GLB] == want.glb, "FC GLB", (long long)counts[BZ_CNT_GLB],
-         (long long)want.glb);
-  expect(counts[BZ_CNT_ARRAY] == want.array, "FC ARRAY", (long long)counts[BZ_CNT_ARRAY],
-         (long long)want.array);
-  expect(counts[BZ_CNT_RF] == want.rf, "FC RF", (long long)counts[BZ_CNT_RF], (long long)want.rf);
-  expect(counts[BZ_CNT_MACS] == want.macs, "FC MACS", (long long)counts[BZ_CNT_MACS],
-         (long long)want.macs);
+  const struct {
+    const char *name;
+    int index;
+    unsigned long long want;
+  } walked[] = {
+      {"FC DRAM_RD", BZ_CNT_DRAM_RD, want.dram_rd},
+      {"FC DRAM_WR", BZ_CNT_DRAM_WR, want.dram_wr},
+      {"FC GLB", BZ_CNT_GLB, want.glb},
+      {"FC ARRAY", BZ_CNT_ARRAY, want.array},
+      {"FC RF", BZ_CNT_RF, want.rf},
+      {"FC MACS", BZ_CNT_MACS, want.macs},
+  };
+  for (size_t i = 0; i < sizeof(walked) / sizeof(walked[0]); i++)
+    expect(counts[walked[i].index] == walked[i].want, walked[i].name,
+           (long long)counts[walked[i].index], (long long)walked[i].want);
 
   free(in);
   free(wt);

@@ -49,6 +49,55 @@ module tb_bz_model_dpi;
     return (a + b - 1) / b;
   endfunction
 
+  // STIMULUS
+  // Tensor addresses and no clamp; the caller fills in the rest
+  function automatic void address_desc(output int unsigned desc[32]);
+    foreach (desc[i]) desc[i] = 0;
+    desc[8]  = 32'h7f80;
+    desc[9]  = IFMAP_ADDR[31:0];
+    desc[10] = WEIGHT_ADDR[31:0];
+    desc[11] = PARAM_ADDR[31:0];
+    desc[13] = OUT_ADDR[31:0];
+    desc[14] = {8'h00, PARAM_ADDR[39:32], WEIGHT_ADDR[39:32], IFMAP_ADDR[39:32]};
+    desc[15] = {24'h0, OUT_ADDR[39:32]};
+  endfunction
+
+  function automatic void random_bytes(ref byte values[]);
+    foreach (values[i]) values[i] = byte'($urandom);
+  endfunction
+
+  function automatic void random_params(int m, ref int bias[], ref int mult[], ref int shift[]);
+    bias  = new[m];
+    mult  = new[m];
+    shift = new[m];
+    foreach (bias[i]) begin
+      bias[i]  = int'($urandom_range(0, 40000)) - 20000;
+      mult[i]  = int'($urandom_range(0, 65535));
+      shift[i] = int'($urandom_range(10, 22));
+    end
+  endfunction
+
+  // One 8-byte record per output channel
+  function automatic void put_params(ref int bias[], ref int mult[], ref int shift[]);
+    foreach (bias[mo]) begin
+      longint record_addr;
+      record_addr = PARAM_ADDR + longint'(8 * mo);
+      for (int b = 0; b < 4; b++)
+      bz_model_mem_write(record_addr + longint'(b), (bias[mo] >> (8 * b)) & 255);
+      bz_model_mem_write(record_addr + 4, mult[mo] & 255);
+      bz_model_mem_write(record_addr + 5, mult[mo] >> 8);
+      bz_model_mem_write(record_addr + 6, shift[mo]);
+    end
+  endfunction
+
+  // Compares one output byte of channel mo, zero at or above M
+  function automatic void check_output(string where, int got, int mo, int acc, ref int bias[],
+                                       ref int mult[], ref int shift[]);
+    int expected;
+    expected = mo < bias.size() ? requant(acc, bias[mo], mult[mo], shift[mo]) & 255 : 0;
+    `BZ_CHECK(got == expected, $sformatf("%s is %0d, expected %0d", where, got, expected))
+  endfunction
+
   // ONE LAYER
   task automatic run_layer(int index);
     int c, m, h, w, k, u, pad, e, f, c4, m4, p4, ce, p, groups, block_words;
@@ -75,14 +124,7 @@ module tb_bz_model_dpi;
     m4  = ceil_div(m, 4);
 
     // Map
-    foreach (desc[i]) desc[i] = 0;
-    desc[8]  = 32'h7f80;
-    desc[9]  = IFMAP_ADDR[31:0];
-    desc[10] = WEIGHT_ADDR[31:0];
-    desc[11] = PARAM_ADDR[31:0];
-    desc[13] = OUT_ADDR[31:0];
-    desc[14] = {8'h00, PARAM_ADDR[39:32], WEIGHT_ADDR[39:32], IFMAP_ADDR[39:32]};
-    desc[15] = {24'h0, OUT_ADDR[39:32]};
+    address_desc(desc);
     desc[16] = 4 * w;
     desc[17] = 4 * w * h;
     desc[19] = 4 * f;
@@ -99,16 +141,9 @@ module tb_bz_model_dpi;
     // Tensors
     ifmap = new[c * h * w];
     weight = new[m * c * k * k];
-    bias = new[m];
-    mult = new[m];
-    shift = new[m];
-    foreach (ifmap[i]) ifmap[i] = byte'($urandom);
-    foreach (weight[i]) weight[i] = byte'($urandom);
-    foreach (bias[i]) begin
-      bias[i]  = int'($urandom_range(0, 40000)) - 20000;
-      mult[i]  = int'($urandom_range(0, 65535));
-      shift[i] = int'($urandom_range(10, 22));
-    end
+    random_bytes(ifmap);
+    random_bytes(weight);
+    random_params(m, bias, mult, shift);
 
     // Memory image
     bz_model_reset();
@@ -130,15 +165,7 @@ module tb_bz_model_dpi;
                 ((((mo % p) / 4 * k + s) * ce + (ci / 4) % ce) * 4 + ci % 4) * 4 + mo % 4;
             bz_model_mem_write(WEIGHT_ADDR + longint'(offset), int'(weight[((mo*c+ci)*k+r)*k+s]));
           end
-    for (int mo = 0; mo < m; mo++) begin
-      longint record_addr;
-      record_addr = PARAM_ADDR + longint'(8 * mo);
-      for (int b = 0; b < 4; b++)
-      bz_model_mem_write(record_addr + longint'(b), (bias[mo] >> (8 * b)) & 255);
-      bz_model_mem_write(record_addr + 4, mult[mo] & 255);
-      bz_model_mem_write(record_addr + 5, mult[mo] >> 8);
-      bz_model_mem_write(record_addr + 6, shift[mo]);
-    end
+    put_params(bias, mult, shift);
 
     // Run and record
     dram_before = bz_model_counter(CNT_DRAM_RD);
@@ -159,13 +186,9 @@ module tb_bz_model_dpi;
         for (int x = 0; x < f; x++) begin
           int offset;
           int acc;
-          int expected;
-          int got;
           offset = (mo / 4) * 4 * f * e + y * 4 * f + 4 * x + mo % 4;
-          got = bz_model_mem_read(OUT_ADDR + longint'(offset));
-          expected = 0;
+          acc = 0;
           if (mo < m) begin
-            acc = 0;
             for (int ci = 0; ci < c; ci++)
             for (int r = 0; r < k; r++)
             for (int s = 0; s < k; s++) begin
@@ -179,17 +202,9 @@ module tb_bz_model_dpi;
             `BZ_CHECK(bz_model_acc(0, mo, y, x) == acc,
                           $sformatf("layer %0d: sum of m %0d y %0d x %0d is %0d, expected %0d",
                                     index, mo, y, x, bz_model_acc(0, mo, y, x), acc))
-            expected = requant(acc, bias[mo], mult[mo], shift[mo]) & 255;
           end
-          `BZ_CHECK(got == expected, $sformatf(
-                    "layer %0d: output m %0d y %0d x %0d is %0d, expected %0d",
-                    index,
-                    mo,
-                    y,
-                    x,
-                    got,
-                    expected
-                    ))
+          check_output($sformatf("layer %0d: output m %0d y %0d x %0d", index, mo, y, x),
+                       bz_model_mem_read(OUT_ADDR + longint'(offset)), mo, acc, bias, mult, shift);
         end
   endtask
 
@@ -218,18 +233,12 @@ module tb_bz_model_dpi;
     out_batch = 4 * m4 + 4;
 
     // Map
-    foreach (desc[i]) desc[i] = 0;
-    desc[0]  = 32'h03 | (32'(stream) << 21);
-    desc[1]  = {16'(m), 16'(c)};
-    desc[2]  = {16'd1, 16'd1};
-    desc[4]  = {5'd0, 3'd1, 4'd1, 4'd1, 16'(n)};
-    desc[8]  = 32'h7f80 | (32'(products - 1) << 16);
-    desc[9]  = IFMAP_ADDR[31:0];
-    desc[10] = WEIGHT_ADDR[31:0];
-    desc[11] = PARAM_ADDR[31:0];
-    desc[13] = OUT_ADDR[31:0];
-    desc[14] = {8'h00, PARAM_ADDR[39:32], WEIGHT_ADDR[39:32], IFMAP_ADDR[39:32]};
-    desc[15] = {24'h0, OUT_ADDR[39:32]};
+    address_desc(desc);
+    desc[0] = 32'h03 | (32'(stream) << 21);
+    desc[1] = {16'(m), 16'(c)};
+    desc[2] = {16'd1, 16'd1};
+    desc[4] = {5'd0, 3'd1, 4'd1, 4'd1, 16'(n)};
+    desc[8] |= 32'(products - 1) << 16;
     desc[16] = 32'd100;
     desc[17] = 32'd300;
     desc[18] = 32'(if_batch);
@@ -255,16 +264,9 @@ module tb_bz_model_dpi;
     // Tensors
     ifmap  = new[products * n * c];
     weight = new[products * m * c];
-    bias   = new[m];
-    mult   = new[m];
-    shift  = new[m];
-    foreach (ifmap[i]) ifmap[i] = byte'($urandom);
-    foreach (weight[i]) weight[i] = byte'($urandom);
-    foreach (bias[i]) begin
-      bias[i]  = int'($urandom_range(0, 40000)) - 20000;
-      mult[i]  = int'($urandom_range(0, 65535));
-      shift[i] = int'($urandom_range(10, 22));
-    end
+    random_bytes(ifmap);
+    random_bytes(weight);
+    random_params(m, bias, mult, shift);
 
     // Memory image
     bz_model_reset();
@@ -287,15 +289,7 @@ module tb_bz_model_dpi;
                            int'(weight[(b*m+mo)*c+ci]));
       end
     end
-    for (int mo = 0; mo < m; mo++) begin
-      longint record_addr;
-      record_addr = PARAM_ADDR + longint'(8 * mo);
-      for (int k = 0; k < 4; k++)
-      bz_model_mem_write(record_addr + longint'(k), (bias[mo] >> (8 * k)) & 255);
-      bz_model_mem_write(record_addr + 4, mult[mo] & 255);
-      bz_model_mem_write(record_addr + 5, mult[mo] >> 8);
-      bz_model_mem_write(record_addr + 6, shift[mo]);
-    end
+    put_params(bias, mult, shift);
 
     // Run
     status = bz_model_run_desc(desc, index, record);
@@ -307,30 +301,19 @@ module tb_bz_model_dpi;
       for (int pos = 0; pos < n; pos++)
         for (int mo = 0; mo < 4 * m4; mo++) begin
           int acc;
-          int expected;
-          int got;
           int offset;
           offset = pos * out_batch + mo;
-          got = bz_model_mem_read(OUT_ADDR + longint'(b) * out_mat + longint'(offset));
-          expected = 0;
+          acc = 0;
           if (mo < m) begin
-            acc = 0;
             for (int ci = 0; ci < c; ci++)
             acc += int'(ifmap[(b*n+pos)*c+ci]) * int'(weight[(b*m+mo)*c+ci]);
             `BZ_CHECK(bz_model_acc(b * n + pos, mo, 0, 0) == acc,
                           $sformatf("FC layer %0d: sum of b %0d n %0d m %0d is %0d, expected %0d",
                                     index, b, pos, mo, bz_model_acc(b * n + pos, mo, 0, 0), acc))
-            expected = requant(acc, bias[mo], mult[mo], shift[mo]) & 255;
           end
-          `BZ_CHECK(got == expected, $sformatf(
-                    "FC layer %0d: output b %0d n %0d m %0d is %0d, expected %0d",
-                    index,
-                    b,
-                    pos,
-                    mo,
-                    got,
-                    expected
-                    ))
+          check_output($sformatf("FC layer %0d: output b %0d n %0d m %0d", index, b, pos, mo),
+                       bz_model_mem_read(OUT_ADDR + longint'(b) * out_mat + longint'(offset)), mo,
+                       acc, bias, mult, shift);
         end
   endtask
 

@@ -12,26 +12,32 @@ COUNT = 20
 # testbench reads these files line by line and ends a shape at pad_right.
 
 
+def layer(c, m, h, w, r, s, pads, **fields):
+    """A shape with its mode fields between the kernel and the pads."""
+    shape = {"c": c, "m": m, "h": h, "w": w, "r": r, "s": s}
+    shape.update(fields)
+    shape.update(zip(("pad_top", "pad_bottom", "pad_left", "pad_right"), pads))
+    return shape
+
+
+def extend(shape, **fields):
+    """Adds fields ahead of pad_right, which stays last."""
+    pad_right = shape.pop("pad_right")
+    shape.update(fields)
+    shape["pad_right"] = pad_right
+    return shape
+
+
 def conv_shape(rng):
     r = rng.randint(1, 5)
     s = r if rng.random() < 0.7 else rng.randint(1, 5)
     pad_r = rng.randint(0, 1) if r > 1 else 0
     pad_s = rng.randint(0, 1) if s > 1 else 0
-    m = rng.randint(1, 24)
-    while m % 4 == 0:
-        m = rng.randint(1, 24)
-    return {
-        "c": rng.choice([1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 13, 16, 19, 24]),
-        "m": m,
-        "h": rng.randint(max(1, r - 2 * pad_r), 14),
-        "w": rng.randint(max(1, s - 2 * pad_s), 14),
-        "r": r,
-        "s": s,
-        "pad_top": pad_r,
-        "pad_bottom": pad_r,
-        "pad_left": pad_s,
-        "pad_right": pad_s,
-    }
+    m = odd_count(rng, 1, 24)
+    c = rng.choice([1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 13, 16, 19, 24])
+    h = rng.randint(max(1, r - 2 * pad_r), 14)
+    w = rng.randint(max(1, s - 2 * pad_s), 14)
+    return layer(c, m, h, w, r, s, (pad_r, pad_r, pad_s, pad_s))
 
 
 def odd_count(rng, low, high):
@@ -65,21 +71,7 @@ def mode_shape(rng, mode):
     w = max(1, s - pads[2] - pads[3]) + extra_w
     if u > 1 and w % u == 0 and rng.random() < 0.8:
         w += 1
-    return {
-        "c": c,
-        "m": m,
-        "h": h,
-        "w": w,
-        "r": r,
-        "s": s,
-        "u": u,
-        "depthwise": int(depthwise),
-        "w4": int(mode == "w4"),
-        "pad_top": pads[0],
-        "pad_bottom": pads[1],
-        "pad_left": pads[2],
-        "pad_right": pads[3],
-    }
+    return directed(c, m, h, w, r, s, u, pads, depthwise=int(depthwise), w4=int(mode == "w4"))
 
 
 MODES = ("strided", "large", "pointwise", "depthwise", "w4")
@@ -103,15 +95,7 @@ def pool_shape(rng, combination):
         while (shape[key] + shape[pads[0]] + shape[pads[1]] - shape[kernel]) // shape["u"] + 1 \
                 < window - 2 * pad:
             shape[key] += 1
-    pad_right = shape.pop("pad_right")
-    shape.update({
-        "pool_window": window,
-        "pool_stride": stride,
-        "pool_pad": pad,
-        "pool_avg": avg,
-        "pad_right": pad_right,
-    })
-    return shape
+    return extend(shape, pool_window=window, pool_stride=stride, pool_pad=pad, pool_avg=avg)
 
 
 def pool_shapes(rng):
@@ -131,45 +115,16 @@ def fc_shape(rng, index):
     rows = 1 if index % 5 == 0 else rng.randint(2, 40)
     c = odd_count(rng, 1, 300) if rng.random() < 0.6 else rng.choice([32, 64, 128, 256])
     m = odd_count(rng, 1, 200) if rng.random() < 0.6 else rng.choice([16, 32, 64, 128])
-    return {
-        "c": c,
-        "m": m,
-        "h": 1,
-        "w": 1,
-        "r": 1,
-        "s": 1,
-        "u": 1,
-        "batch": products,
-        "n": rows,
-        "w4": int(rng.random() < 0.3),
-        "wstream": int(rng.random() < 0.3),
-        "tile_w": rng.randint(1, min(rows, 8)) if rows > 1 and rng.random() < 0.3 else 0,
-        "pad_top": 0,
-        "pad_bottom": 0,
-        "pad_left": 0,
-        "pad_right": 0,
-    }
+    return fc_directed(c, m, products, rows,
+                       w4=int(rng.random() < 0.3),
+                       wstream=int(rng.random() < 0.3),
+                       tile_w=rng.randint(1, min(rows, 8))
+                       if rows > 1 and rng.random() < 0.3 else 0)
 
 
 def fc_directed(c, m, products, rows, w4=0, wstream=0, tile_w=0):
-    return {
-        "c": c,
-        "m": m,
-        "h": 1,
-        "w": 1,
-        "r": 1,
-        "s": 1,
-        "u": 1,
-        "batch": products,
-        "n": rows,
-        "w4": w4,
-        "wstream": wstream,
-        "tile_w": tile_w,
-        "pad_top": 0,
-        "pad_bottom": 0,
-        "pad_left": 0,
-        "pad_right": 0,
-    }
+    return layer(c, m, 1, 1, 1, 1, (0, 0, 0, 0),
+                 u=1, batch=products, n=rows, w4=w4, wstream=wstream, tile_w=tile_w)
 
 
 # The two fully connected targets, the batch-256 layer that needs width tiles
@@ -187,21 +142,7 @@ FC_DIRECTED = [
 
 
 def directed(c, m, h, w, r, s, u, pads, depthwise=0, w4=0):
-    return {
-        "c": c,
-        "m": m,
-        "h": h,
-        "w": w,
-        "r": r,
-        "s": s,
-        "u": u,
-        "depthwise": depthwise,
-        "w4": w4,
-        "pad_top": pads[0],
-        "pad_bottom": pads[1],
-        "pad_left": pads[2],
-        "pad_right": pads[3],
-    }
+    return layer(c, m, h, w, r, s, pads, u=u, depthwise=depthwise, w4=w4)
 
 
 # The first layer of AlexNet (11x11 stride 4 on 227 wide), the depthwise target
@@ -224,9 +165,7 @@ DIRECTED = [
 
 def residual_shape(rng):
     shape = mode_shape(rng, rng.choice(("strided", "pointwise", "depthwise", "w4", "plain")))
-    pad_right = shape.pop("pad_right")
-    shape.update({"residual": 1, "pad_right": pad_right})
-    return shape
+    return extend(shape, residual=1)
 
 
 def write(path, seed, shapes):
@@ -245,27 +184,21 @@ def main():
     parser.add_argument("directory", help="folder that receives the shape files")
     args = parser.parse_args()
 
-    rng = random.Random(SEED)
-    write(os.path.join(args.directory, "conv_shapes.json"), SEED,
-          [conv_shape(rng) for _ in range(COUNT)])
-
-    for index, mode in enumerate(MODES):
-        seed = SEED + 1 + index
+    def generated(name, seed, make):
         rng = random.Random(seed)
-        write(os.path.join(args.directory, MODE_FILES[mode]), seed,
-              [mode_shape(rng, mode) for _ in range(COUNT)])
+        shapes = [make(rng, index) for index in range(COUNT)]
+        write(os.path.join(args.directory, name), seed, shapes)
+
+    generated("conv_shapes.json", SEED, lambda rng, _: conv_shape(rng))
+    for index, mode in enumerate(MODES):
+        generated(MODE_FILES[mode], SEED + 1 + index,
+                  lambda rng, _, mode=mode: mode_shape(rng, mode))
 
     seed = SEED + 1 + len(MODES)
     write(os.path.join(args.directory, "pool_shapes.json"), seed, pool_shapes(random.Random(seed)))
-    seed += 1
-    rng = random.Random(seed)
-    write(os.path.join(args.directory, "residual_shapes.json"), seed,
-          [residual_shape(rng) for _ in range(COUNT)])
+    generated("residual_shapes.json", seed + 1, lambda rng, _: residual_shape(rng))
     write(os.path.join(args.directory, "conv_directed.json"), 0, DIRECTED)
-    seed += 1
-    rng = random.Random(seed)
-    write(os.path.join(args.directory, "fc_shapes.json"), seed,
-          [fc_shape(rng, index) for index in range(COUNT)])
+    generated("fc_shapes.json", seed + 2, fc_shape)
     write(os.path.join(args.directory, "fc_directed.json"), 0, FC_DIRECTED)
 
 
