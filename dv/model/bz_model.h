@@ -101,7 +101,6 @@ void bz_model_decode(const uint32_t *desc, bz_layer_t *layer);
 void bz_model_encode(const bz_layer_t *layer, uint32_t *desc);
 int bz_model_map(const bz_shape_t *shape, uint32_t *desc);
 double bz_model_cost(const uint32_t *desc);
-unsigned long long bz_model_cycles(const uint32_t *desc);
 
 #ifdef __cplusplus
 }

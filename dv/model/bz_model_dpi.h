@@ -28,6 +28,7 @@ int bz_model_requant(int acc, int bias, int mult, int shift);
 unsigned long long bz_model_counter(int index);
 void bz_model_counter_clear(void);
 void bz_model_predict(const unsigned int *desc, unsigned long long *counts);
+unsigned long long bz_model_cycles(const unsigned int *desc);
 
 #ifdef __cplusplus
 }

@@ -52,3 +52,4 @@ import "DPI-C" function void bz_model_predict(
   input int unsigned desc[32],
   output longint unsigned counts[10]
 );
+import "DPI-C" function longint unsigned bz_model_cycles(input int unsigned desc[32]);

@@ -521,6 +521,16 @@ class bz_tb_top_base;
     end
     $display("%s: slot %0d, status %0d, detail %0d, %0d cycles", layer.name, layer.slot, field(
              word[0], 16, 8), field(word[1], 8, 8), {word[5], word[4]});
+    if (layer.fc && layer.status == 0) show_estimate(layer, {word[5], word[4]}, "record");
+  endfunction
+
+  // The mapper's time estimate of an FC layer against a measured time. In a
+  // batch the record's time also holds the wait behind earlier layers.
+  function void show_estimate(bz_tb_layer layer, longint unsigned cycles, string what);
+    longint unsigned estimate;
+    estimate = bz_model_cycles(layer.desc);
+    $display("%s: mapper's estimate %0d cycles, %s %0d cycles, estimate over %s %0.3f", layer.name,
+             estimate, what, cycles, what, cycles > 0 ? real'(estimate) / real'(cycles) : 0.0);
   endfunction
 
   function string position(bz_tb_layer layer, longint unsigned addr);

@@ -617,6 +617,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
     layer = make_fc(what, shape, FLAG_IRQ, 0);
     show_fc(layer, shape);
     run_measured(layer, cycles, r_beats);
+    show_estimate(layer, cycles, "fetch to interrupt");
   endtask
 
   // TOP_FC_BW
