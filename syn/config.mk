@@ -17,11 +17,16 @@ export FLOW_VARIANT = $(BZ_SIZE)
 # declare, so one list serves the units and bz_top alike.
 export VERILOG_TOP_PARAMS = $(BZ_PARAMS_$(BZ_SIZE))
 
-# The macro models under rtl/ram/model are left out, because synthesis takes
-# the macros as black boxes from their Liberty views.
+# A design reads the packages, the library, the RAM wrappers and its own
+# folders, so an edit in another unit leaves its netlist up to date. The
+# macro models under rtl/ram/model are left out, because synthesis takes the
+# macros as black boxes from their Liberty views.
+BZ_FOLDERS_bz_arr = arr noc pe
+BZ_FOLDERS_bz_top = *
+BZ_FOLDERS = lib ram $(or $(BZ_FOLDERS_$(BZ_DESIGN)),$(patsubst bz_%,%,$(BZ_DESIGN)))
 BZ_PACKAGES := $(addprefix $(BZ_ROOT)/,$(shell cat $(BZ_ROOT)/rtl/pkg/pkg.f))
-export VERILOG_FILES = $(BZ_PACKAGES) \
-  $(filter-out $(BZ_ROOT)/rtl/pkg/%,$(sort $(wildcard $(BZ_ROOT)/rtl/*/*.sv)))
+export VERILOG_FILES = $(BZ_PACKAGES) $(filter-out $(BZ_ROOT)/rtl/pkg/%, \
+  $(sort $(foreach folder,$(BZ_FOLDERS),$(wildcard $(BZ_ROOT)/rtl/$(folder)/*.sv))))
 export VERILOG_INCLUDE_DIRS = $(BZ_ROOT)/rtl/pkg
 export SDC_FILE = $(BZ_ROOT)/syn/constraints.sdc
 
