@@ -57,7 +57,6 @@ $(eval $(call BZ_TOP_TEST,top_fc_ring,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_fc_b2b,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_fc_bw,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_fc_perf,top_build_full,+watchdog=400000))
-$(eval $(call BZ_KNOWN_FAIL,top_fc_bw,the read channel is 84.8 percent busy against the 90 percent target))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
 include dv/top/err.mk
