@@ -824,10 +824,10 @@ Streamed regions and pooled tiles
   cut.
 * The filter feed starts a pass once the pass's first slot is full. It reads
   a streamed pass block by block (for each block, each word, each row), and
-  every read waits for the full flag of its slot. A slot is emptied once
-  every read of the blocks that start in it or before it has been granted,
-  which is when the feed moves on to a block that starts in a later slot.
-  The pass's last filter read empties the rest of the pass. Weights are
+  every read waits for the full flag of its slot. The slots of the pass
+  before the slot in which the block being read starts are emptied, one per
+  cycle, because every read of the earlier blocks has been granted. The
+  pass's last filter read empties the rest of the pass. Weights are
   fetched again for every pass, so a layer with several width tiles fetches
   them once per tile.
 * With ``POOL``, ``tile_h`` counts pooled output rows. Tile ``k`` of ``q``
