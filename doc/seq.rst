@@ -20,10 +20,18 @@ Structure
    * - Module
      - Contents
    * - ``bz_seq``
-     - layer handshake, command queues and their release gates, completion
-       counters, ``o_idle``
+     - layer handshake, completion counters, mark and ring-load queues,
+       ``o_idle``
+   * - ``bz_seq_queue``
+     - filter, ifmap, psum and PPU command queues and their release gates
    * - ``bz_seq_pass``
-     - loop nest, pass construction, tile end marks
+     - loop nest, loop counters, tile buffers, load counts, tile end marks
+   * - ``bz_seq_walk``
+     - tile walker: tile and product counters, the tile window and the
+       products of a tile, one after the other
+   * - ``bz_seq_build``
+     - walk over the array index that builds a pass, row intervals, ring
+       position, the commands of the pass
    * - ``bz_seq_load``
      - load sequence, tile buffer reuse, stores
    * - ``bz_seq_tile``

@@ -9,7 +9,10 @@ rtl/cmd/bz_cmd_check.sv
 rtl/seq/bz_seq_mul.sv
 rtl/seq/bz_seq_ring.sv
 rtl/seq/bz_seq_tile.sv
+rtl/seq/bz_seq_walk.sv
+rtl/seq/bz_seq_build.sv
 rtl/seq/bz_seq_pass.sv
 rtl/seq/bz_seq_load.sv
+rtl/seq/bz_seq_queue.sv
 rtl/seq/bz_seq.sv
 dv/seq/tb_bz_seq.sv

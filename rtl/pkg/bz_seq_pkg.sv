@@ -86,4 +86,31 @@ package bz_seq_pkg;
     logic                       tile_last;   // last pass of the width tile
   } bz_ring_load_t;
 
+  // TILE WALK
+  // Rows of one output-row tile, or of one width tile of positions for FC.
+  localparam int SEQ_ROW_W = 16;
+
+  typedef struct packed {
+    logic [SEQ_ROW_W-1:0] e0;         // first convolution row
+    logic [SEQ_ROW_W-1:0] h0;         // its padded row, e0 U
+    logic [SEQ_ROW_W-1:0] rows_out;   // convolution rows Et
+    logic [SEQ_ROW_W-1:0] span;       // (Et - 1) U
+    logic [SEQ_ROW_W-1:0] y_lo;       // first stored image row
+    logic [SEQ_ROW_W-1:0] y_hi;       // last stored image row
+    logic [SEQ_ROW_W-1:0] rows_in;    // stored rows
+    logic [SEQ_ROW_W-1:0] tile_rows;  // rows of the tile, pooled with POOL
+    logic                 top_pad;    // first pooling window starts above row 0
+    logic                 last;       // last tile of the layer or product
+  } bz_seq_tile_t;
+
+  // Multiplies a word count by p4 or U, both 1 to 4.
+  function automatic glb_size_t times_small(glb_size_t value, logic [2:0] factor);
+    case (factor)
+      3'd2:    return value << 1;
+      3'd3:    return (value << 1) + value;
+      3'd4:    return value << 2;
+      default: return value;
+    endcase
+  endfunction
+
 endpackage

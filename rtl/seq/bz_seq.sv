@@ -54,7 +54,7 @@ module bz_seq
 
   localparam int COUNT_WIDTH = 12;
   localparam int PAIR_WIDTH = 14;
-  localparam int ROW_WIDTH = 16;
+  localparam int ROW_WIDTH = SEQ_ROW_W;
   localparam int PASS_WIDTH = 22;
   localparam int TILE_WIDTH = 16;
   localparam int LOAD_WIDTH = 24;
@@ -70,22 +70,6 @@ module bz_seq
     S_START,
     S_RUN
   } state_e;
-
-  typedef struct packed {
-    logic [LOAD_WIDTH-1:0] need;  // load completions before the weights are in place
-    bz_filter_cmd_t        cmd;
-  } filter_entry_t;
-
-  typedef struct packed {
-    logic [LOAD_WIDTH-1:0] need;  // load completions before the rows are in place
-    bz_ifmap_cmd_t         cmd;
-  } ifmap_entry_t;
-
-  typedef struct packed {
-    logic [TILE_WIDTH-1:0] tile;
-    logic [LOAD_WIDTH-1:0] need;  // load completions before parameters and residual are in
-    bz_ppu_cmd_t           cmd;
-  } ppu_entry_t;
 
   typedef struct packed {
     logic [PASS_WIDTH-1:0] passes;
@@ -148,37 +132,21 @@ module bz_seq
   logic           [          LOAD_WIDTH-1:0] gen_filter_need;
   logic           [          LOAD_WIDTH-1:0] gen_ifmap_need;
   logic           [          LOAD_WIDTH-1:0] gen_ppu_need;
-  filter_entry_t                             filter_in;
-  filter_entry_t                             filter_head;
   logic           [          PAIR_WIDTH-1:0] gen_vpass;
   logic                                      gen_done;
   mark_t                                     gen_mark;
   logic                                      gen_mark_valid;
   logic                                      gen_mark_ready;
-  ifmap_entry_t                              ifmap_in;
-  ppu_entry_t                                ppu_in;
 
   // COMMAND QUEUES
   logic                                      filter_space;
   logic                                      ifmap_space;
   logic                                      psum_space;
   logic                                      ppu_space;
-  logic                                      filter_pending;
-  logic                                      ifmap_pending;
-  logic                                      psum_pending;
-  logic                                      ppu_pending;
-  ifmap_entry_t                              ifmap_head;
-  ppu_entry_t                                ppu_head;
-  logic                                      filter_open;
-  logic                                      ifmap_open;
-  logic                                      ppu_open;
+  logic                                      queues_empty;
   mark_t                                     mark_head;
   logic                                      mark_valid;
   logic                                      mark_ready;
-  logic           [ $clog2(CMD_DEPTH+1)-1:0] filter_count;
-  logic           [ $clog2(CMD_DEPTH+1)-1:0] ifmap_count;
-  logic           [ $clog2(CMD_DEPTH+1)-1:0] psum_count;
-  logic           [ $clog2(CMD_DEPTH+1)-1:0] ppu_count;
   logic           [$clog2(MARK_DEPTH+1)-1:0] mark_count;
 
   // COMPLETION COUNTERS
@@ -190,7 +158,6 @@ module bz_seq
   logic           [       PENDING_WIDTH-1:0] store_reads_pending_r;
   logic           [       PENDING_WIDTH-1:0] stores_pending_r;
   logic           [          TILE_WIDTH-1:0] tiles_done;
-  logic           [          TILE_WIDTH-1:0] out_buffers;
   logic                                      handover;
 
   // Flush drops every layer and queued command, so it clears the sequencer
@@ -359,72 +326,44 @@ module bz_seq
   );
 
   // COMMAND QUEUES
-  assign filter_in.need = gen_filter_need;
-  assign filter_in.cmd  = gen_filter;
-  assign ifmap_in.need = gen_ifmap_need;
-  assign ifmap_in.cmd  = gen_ifmap;
-  assign ppu_in.tile   = gen_tile;
-  assign ppu_in.need   = gen_ppu_need;
-  assign ppu_in.cmd    = gen_ppu;
-
-  bz_fifo #(
-      .WIDTH($bits(filter_entry_t)),
-      .DEPTH(CMD_DEPTH)
-  ) u_filter_q (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(push),
-      .o_ready(filter_space),
-      .i_data (filter_in),
-      .o_valid(filter_pending),
-      .i_ready(i_filter_cmd_ready && filter_open),
-      .o_data (filter_head),
-      .o_count(filter_count)
-  );
-
-  bz_fifo #(
-      .WIDTH($bits(ifmap_entry_t)),
-      .DEPTH(CMD_DEPTH)
-  ) u_ifmap_q (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(push),
-      .o_ready(ifmap_space),
-      .i_data (ifmap_in),
-      .o_valid(ifmap_pending),
-      .i_ready(i_ifmap_cmd_ready && ifmap_open),
-      .o_data (ifmap_head),
-      .o_count(ifmap_count)
-  );
-
-  bz_fifo #(
-      .WIDTH($bits(bz_psum_cmd_t)),
-      .DEPTH(CMD_DEPTH)
-  ) u_psum_q (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(push),
-      .o_ready(psum_space),
-      .i_data (gen_psum),
-      .o_valid(psum_pending),
-      .i_ready(i_psum_cmd_ready && !i_flush),
-      .o_data (o_psum_cmd),
-      .o_count(psum_count)
-  );
-
-  bz_fifo #(
-      .WIDTH($bits(ppu_entry_t)),
-      .DEPTH(CMD_DEPTH)
-  ) u_ppu_q (
-      .clk    (clk),
-      .rst_n  (clear_n),
-      .i_valid(push_ppu),
-      .o_ready(ppu_space),
-      .i_data (ppu_in),
-      .o_valid(ppu_pending),
-      .i_ready(i_ppu_cmd_ready && ppu_open),
-      .o_data (ppu_head),
-      .o_count(ppu_count)
+  bz_seq_queue #(
+      .TILE_WIDTH(TILE_WIDTH),
+      .LOAD_WIDTH(LOAD_WIDTH),
+      .CMD_DEPTH (CMD_DEPTH)
+  ) u_queue (
+      .clk               (clk),
+      .rst_n             (clear_n),
+      .i_flush           (i_flush),
+      .i_push            (push),
+      .i_push_ppu        (push_ppu),
+      .o_filter_space    (filter_space),
+      .o_ifmap_space     (ifmap_space),
+      .o_psum_space      (psum_space),
+      .o_ppu_space       (ppu_space),
+      .i_filter_cmd      (gen_filter),
+      .i_filter_need     (gen_filter_need),
+      .i_ifmap_cmd       (gen_ifmap),
+      .i_ifmap_need      (gen_ifmap_need),
+      .i_psum_cmd        (gen_psum),
+      .i_ppu_cmd         (gen_ppu),
+      .i_ppu_need        (gen_ppu_need),
+      .i_ppu_tile        (gen_tile),
+      .i_loads_done      (loads_done_r),
+      .i_stores_read     (stores_read_r),
+      .i_odouble         (odouble),
+      .o_filter_cmd_valid(o_filter_cmd_valid),
+      .i_filter_cmd_ready(i_filter_cmd_ready),
+      .o_filter_cmd      (o_filter_cmd),
+      .o_ifmap_cmd_valid (o_ifmap_cmd_valid),
+      .i_ifmap_cmd_ready (i_ifmap_cmd_ready),
+      .o_ifmap_cmd       (o_ifmap_cmd),
+      .o_psum_cmd_valid  (o_psum_cmd_valid),
+      .i_psum_cmd_ready  (i_psum_cmd_ready),
+      .o_psum_cmd        (o_psum_cmd),
+      .o_ppu_cmd_valid   (o_ppu_cmd_valid),
+      .i_ppu_cmd_ready   (i_ppu_cmd_ready),
+      .o_ppu_cmd         (o_ppu_cmd),
+      .o_empty           (queues_empty)
   );
 
   bz_fifo #(
@@ -474,33 +413,6 @@ module bz_seq
       .o_full       (ring_full),
       .o_idle       (ring_idle)
   );
-
-  // RELEASE GATES
-  // A filter command waits for the loads of its weight blocks and an ifmap
-  // command for the groups of its tile that it reads. A PPU command waits
-  // for the parameters and for the store that empties its output buffer.
-  assign out_buffers = odouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  // Counts wrap in long batched layers, so the gates compare differences.
-  logic [LOAD_WIDTH-1:0] filter_gap;
-  logic [LOAD_WIDTH-1:0] ifmap_gap;
-  logic [LOAD_WIDTH-1:0] ppu_gap;
-  logic [TILE_WIDTH-1:0] tile_ahead;
-
-  assign filter_gap = loads_done_r - filter_head.need;
-  assign ifmap_gap = loads_done_r - ifmap_head.need;
-  assign ppu_gap = loads_done_r - ppu_head.need;
-  assign tile_ahead = ppu_head.tile - stores_read_r;
-  assign filter_open = !i_flush && !filter_gap[LOAD_WIDTH-1];
-  assign ifmap_open = !i_flush && !ifmap_gap[LOAD_WIDTH-1];
-  assign ppu_open = !i_flush && !ppu_gap[LOAD_WIDTH-1] && (tile_ahead < out_buffers);
-
-  assign o_filter_cmd_valid = filter_pending && filter_open;
-  assign o_filter_cmd = filter_head.cmd;
-  assign o_ifmap_cmd_valid = ifmap_pending && ifmap_open;
-  assign o_ifmap_cmd = ifmap_head.cmd;
-  assign o_psum_cmd_valid = psum_pending && !i_flush;
-  assign o_ppu_cmd_valid = ppu_pending && ppu_open;
-  assign o_ppu_cmd = ppu_head.cmd;
 
   // LOADS AND STORES
   bz_seq_load #(
@@ -610,8 +522,7 @@ module bz_seq
     end
   end
 
-  assign o_idle = (state_r == S_IDLE) && !filter_pending && !ifmap_pending && !psum_pending
-               && !ppu_pending && !mark_valid && !ring_pending && ring_idle
+  assign o_idle = (state_r == S_IDLE) && queues_empty && !mark_valid && !ring_pending && ring_idle
                && (store_reads_pending_r == '0)
                && (stores_pending_r == '0);
 
@@ -699,35 +610,10 @@ module bz_seq
   assert property (@(posedge clk) disable iff (!clear_n)
       i_layer_valid && !o_layer_ready && !i_flush |=> i_layer_valid);
 
-  a_filter_held :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      o_filter_cmd_valid && !i_filter_cmd_ready |=> o_filter_cmd_valid && $stable(
-      o_filter_cmd
-  ));
-
-  a_ifmap_held :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      o_ifmap_cmd_valid && !i_ifmap_cmd_ready |=> o_ifmap_cmd_valid && $stable(
-      o_ifmap_cmd
-  ));
-
-  a_psum_held :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      o_psum_cmd_valid && !i_psum_cmd_ready |=> o_psum_cmd_valid && $stable(
-      o_psum_cmd
-  ));
-
-  a_ppu_held :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      o_ppu_cmd_valid && !i_ppu_cmd_ready |=> o_ppu_cmd_valid && $stable(
-      o_ppu_cmd
-  ));
-
   a_queue_counts :
   assert property (@(posedge clk) disable iff (!clear_n)
-      32'(filter_count) <= CMD_DEPTH && 32'(ifmap_count) <= CMD_DEPTH && 32'(ring_count) <= CMD_DEPTH
-      && 32'(psum_count) <= CMD_DEPTH && 32'(ppu_count) <= CMD_DEPTH
-      && 32'(mark_count) <= MARK_DEPTH);
+      32'(ring_count) <= CMD_DEPTH && 32'(mark_count) <= MARK_DEPTH);
+
 
   a_pass_idle_between_layers :
   assert property (@(posedge clk) disable iff (!clear_n) state_r == S_IDLE |-> !push);
