@@ -144,7 +144,18 @@ convolution rows ``e0`` and ``Et``, the padded row ``e0 U``, the stored rows
 tile rows are convolution rows. With ``POOL`` they are pooled rows, and the
 convolution rows follow "Streamed regions and pooled tiles" in
 ``interface.rst``, so neighbouring tiles share rows and compute them twice.
-Both the pass generator and the load unit hold one.
+
+The window sits in the tile walker ``bz_seq_walk`` together with the tile,
+``p0`` and product counters and one ``bz_seq_mul``. Once started, the walker
+runs the window and then one multiplication per step, and its parent forms
+the operands of each step from the tile's rows and the products before it.
+The pass generator uses four steps:
+
+#. the group pitch, ``rows_in ipitch``;
+#. the pair step, the group pitch times ``ce``;
+#. the output group pitch, ``Et opitch`` (``crows opitch`` with ``POOL``,
+   which comes with the layer);
+#. the pooled group pitch, ``q ppitch``.
 
 Pooled tiles
 ~~~~~~~~~~~~

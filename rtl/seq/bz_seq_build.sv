@@ -33,7 +33,7 @@ module bz_seq_build
     input logic      [      SLOT_W-1:0] i_ring_slots,
 
     // TILE
-    // Only FC tiles, which have no group pitch, use the top bits of rows_in.
+    // The stored rows of the tile are not used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input bz_seq_tile_t i_rows,
     /* verilator lint_on UNUSEDSIGNAL */
