@@ -482,7 +482,7 @@ and that a streamed filter command starts on a full slot.
    * - ``seq_rate``
      - 6 layers, always ready, no delays, full rows and columns, at most 20
        cycles per pass on average
-     - passes, 17.9 cycles per pass
+     - passes, 13.6 cycles per pass
    * - ``seq_target``
      - the conv target layer twice, 21 passes each
      - passes
