@@ -4,11 +4,15 @@
 module tb_bz_fifo #(
     parameter int DEPTH = 4,
     parameter int WIDTH = 16,
-    parameter bit RF = 1'b0  // the register-file FIFO instead of the flop one
+    parameter bit RF = 1'b0,  // the register-file FIFO instead of the flop one
+    parameter bit FLOP_HEAD = 1'b1  // of the register-file FIFO
 );
 
   localparam int COUNT_WIDTH = $clog2(DEPTH + 1);
   localparam int CYCLES = 40000;
+  localparam int STREAM_CYCLES = 200;
+  // An entry shows at the macro head two cycles after its push, else in the next.
+  localparam int SHOW_DELAY = (RF && !FLOP_HEAD) ? 2 : 1;
 
   logic                   clk;
   logic                   rst_n;
@@ -22,8 +26,9 @@ module tb_bz_fifo #(
 
   if (RF) begin : gen_rf
     bz_fifo_rf #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH    (WIDTH),
+        .DEPTH    (DEPTH),
+        .FLOP_HEAD(FLOP_HEAD)
     ) u_dut (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -58,10 +63,12 @@ module tb_bz_fifo #(
     forever #1 clk = !clk;
   end
 
-  `BZ_WATCHDOG("tb_bz_fifo", CYCLES + 1000)
+  `BZ_WATCHDOG("tb_bz_fifo", CYCLES + STREAM_CYCLES + 1000)
 
   // STIMULUS AND REFERENCE
   logic [WIDTH-1:0] model[$];
+  int pushed_at[$];  // cycle of each entry's push
+  int stream_pops;
   int errors;
   int cycle;
   int pushes;
@@ -96,14 +103,17 @@ module tb_bz_fifo #(
         `BZ_CHECK(count == COUNT_WIDTH'(model.size()), $sformatf("count %0d, expected %0d", count,
                                                                  model.size()))
         `BZ_CHECK(in_ready == (model.size() < DEPTH), "o_ready does not match fill level")
-        `BZ_CHECK(out_valid == (model.size() > 0), "o_valid does not match fill level")
+        `BZ_CHECK(out_valid == (model.size() > 0 && pushed_at[0] <= cycle - SHOW_DELAY),
+                  "o_valid does not match fill level")
 
         if (in_valid && in_ready) begin
           model.push_back(in_data);
+          pushed_at.push_back(cycle);
           pushes++;
         end
 
         if (out_valid && out_ready) begin
+          void'(pushed_at.pop_front());
           expected = model.pop_front();
           `BZ_CHECK(out_data == expected, $sformatf("data %h, expected %h", out_data, expected))
           pops++;
@@ -113,6 +123,7 @@ module tb_bz_fifo #(
         if (in_valid && in_ready && out_valid && out_ready) both_cycles++;
       end else begin
         model.delete();
+        pushed_at.delete();
       end
 
       // Change the traffic mix now and then to reach both full and empty.
@@ -131,8 +142,37 @@ module tb_bz_fifo #(
       out_ready <= ($urandom_range(1, 100) <= pop_percent);
     end
 
+    // Full-rate stream
+    rst_n <= 1'b1;
+    in_valid <= 1'b1;
+    out_ready <= 1'b1;
+    stream_pops = 0;
+    for (int stream = 0; stream < STREAM_CYCLES; stream++, cycle++) begin
+      @(posedge clk);
+      if (in_valid && in_ready) begin
+        model.push_back(in_data);
+        pushed_at.push_back(cycle);
+      end
+      if (out_valid && out_ready) begin
+        void'(pushed_at.pop_front());
+        expected = model.pop_front();
+        `BZ_CHECK(out_data == expected, $sformatf("data %h, expected %h", out_data, expected))
+        if (stream >= 10) stream_pops++;
+      end
+      in_data <= WIDTH'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+
     $display("pushes %0d pops %0d full cycles %0d push-and-pop cycles %0d resets %0d", pushes,
              pops, full_cycles, both_cycles, resets);
+    $display("stream pops %0d of %0d", stream_pops, STREAM_CYCLES - 10);
+    // A FIFO whose entries show two cycles after their push needs three of
+    // them for the full rate, so at a depth of two it moves two in three cycles.
+    if (SHOW_DELAY == 2 && DEPTH == 2) begin
+      `BZ_CHECK(stream_pops >= (STREAM_CYCLES - 10) * 2 / 3 - 1,
+                "FIFO below two entries in three cycles")
+    end else begin
+      `BZ_CHECK(DEPTH == 1 || stream_pops == STREAM_CYCLES - 10, "FIFO below one entry per cycle")
+    end
     `BZ_CHECK(pops > CYCLES / 10, "too little traffic")
     `BZ_CHECK(full_cycles > 0, "FIFO never filled")
     `BZ_CHECK(DEPTH == 1 || both_cycles > 0, "no cycle with push and pop together")

@@ -9,6 +9,11 @@ $(eval $(call BZ_VL_TEST,lib_fifo_rf_d2,tb_bz_fifo,dv/lib/lib.f,+seed=2,-GRF=1 -
 $(eval $(call BZ_VL_TEST,lib_fifo_rf_d32,tb_bz_fifo,dv/lib/lib.f,+seed=4,-GRF=1 -GDEPTH=32 -GWIDTH=51))
 $(eval $(call BZ_VL_TEST,lib_fifo_rf_d64,tb_bz_fifo,dv/lib/lib.f,+seed=6,-GRF=1 -GDEPTH=64 -GWIDTH=130))
 
+# The register-file FIFO with its head at the macro read port
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_head_d2,tb_bz_fifo,dv/lib/lib.f,+seed=3,-GRF=1 -GFLOP_HEAD=0 -GDEPTH=2 -GWIDTH=8))
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_head_d16,tb_bz_fifo,dv/lib/lib.f,+seed=5,-GRF=1 -GFLOP_HEAD=0 -GDEPTH=16 -GWIDTH=100))
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_head_d64,tb_bz_fifo,dv/lib/lib.f,+seed=8,-GRF=1 -GFLOP_HEAD=0 -GDEPTH=64 -GWIDTH=130))
+
 $(eval $(call BZ_VL_TEST,lib_skid,tb_bz_skid,dv/lib/lib.f,,))
 $(eval $(call BZ_VL_TEST,lib_slice,tb_bz_slice,dv/lib/lib.f,,))
 

@@ -1,7 +1,8 @@
-// FIFO on two-port register-file macros with a two-entry output queue.
+// FIFO on two-port register-file macros, with its head in flops or at the macro output.
 module bz_fifo_rf #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 32,
+    parameter bit FLOP_HEAD = 1'b1,  // two-entry flop output queue, else the macro read port
     localparam int COUNT_WIDTH = $clog2(DEPTH + 1)
 ) (
     input  logic                   clk,
@@ -19,48 +20,29 @@ module bz_fifo_rf #(
   localparam int MACRO_WORDS = 64;
   localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int PTR_W = $clog2(MACRO_WORDS);
-  localparam int STORED_W = PTR_W + 1;
   localparam logic [COUNT_WIDTH-1:0] FULL_COUNT = COUNT_WIDTH'(DEPTH);
 
   logic [COLS*MACRO_W-1:0] wdata;
   logic [COLS*MACRO_W-1:0] rdata;
   logic [       PTR_W-1:0] wr_ptr_r;
   logic [       PTR_W-1:0] rd_ptr_r;
-  logic [    STORED_W-1:0] stored_r;  // entries in the macros, read not yet issued
-  logic                    fetch_r;  // macro read data arrives this cycle
   logic [ COUNT_WIDTH-1:0] count_r;
+  logic [ COUNT_WIDTH-1:0] count_nxt;
   logic                    full_r;
-  logic [       WIDTH-1:0] queue_data_r                                            [2];
-  logic                    queue_head_r;
-  logic [             1:0] queue_count_r;
-
   logic                    push;
   logic                    pop;
-  logic                    bypass;
   logic                    store;
   logic                    fetch;
-  logic [ COUNT_WIDTH-1:0] count_nxt;
+  logic [       PTR_W-1:0] raddr;
 
   // HANDSHAKE
   assign o_ready = !full_r;
-  assign o_valid = queue_count_r != '0;
-  assign o_data = queue_data_r[queue_head_r];
   assign o_count = count_r;
-
-  assign push = i_valid && !full_r;
-  assign pop = o_valid && i_ready;
-
-  // An entry goes straight to the output queue while the macros hold nothing
-  // older, and into the macros otherwise. It may arrive together with the
-  // read data of the macros, so the queue never runs empty while an entry is
-  // stored and o_valid follows the count.
-  assign bypass  = push && (stored_r == '0) &&
-      (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop));
-  assign store = push && !bypass;
-  assign fetch = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop));
+  assign push    = i_valid && !full_r;
+  assign pop     = o_valid && i_ready;
 
   // MACROS
-  assign wdata = (COLS * MACRO_W)'(i_data);
+  assign wdata   = (COLS * MACRO_W)'(i_data);
 
   for (genvar c = 0; c < COLS; c++) begin : gen_col
     bz_ram_rf_64x64 u_ram (
@@ -69,7 +51,7 @@ module bz_fifo_rf #(
         .i_waddr(wr_ptr_r),
         .i_wdata(wdata[c*MACRO_W+:MACRO_W]),
         .i_ren  (fetch),
-        .i_raddr(rd_ptr_r),
+        .i_raddr(raddr),
         .o_rdata(rdata[c*MACRO_W+:MACRO_W])
     );
   end
@@ -79,7 +61,7 @@ module bz_fifo_rf #(
     assign unused_rdata_high = ^rdata[COLS*MACRO_W-1:WIDTH];
   end
 
-  // POINTERS
+  // COUNT
   always_comb begin
     count_nxt = count_r;
     if (push && !pop) begin
@@ -91,57 +73,122 @@ module bz_fifo_rf #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_r      <= '0;
-      rd_ptr_r      <= '0;
-      stored_r      <= '0;
-      fetch_r       <= 1'b0;
-      count_r       <= '0;
-      full_r        <= 1'b0;
-      queue_head_r  <= 1'b0;
-      queue_count_r <= '0;
+      count_r <= '0;
+      full_r  <= 1'b0;
     end else begin
-      wr_ptr_r      <= wr_ptr_r + PTR_W'(store);
-      rd_ptr_r      <= rd_ptr_r + PTR_W'(fetch);
-      stored_r      <= stored_r + STORED_W'(store) - STORED_W'(fetch);
-      fetch_r       <= fetch;
-      count_r       <= count_nxt;
-      full_r        <= count_nxt == FULL_COUNT;
-      queue_head_r  <= queue_head_r ^ pop;
-      queue_count_r <= queue_count_r + 2'(fetch_r) + 2'(bypass) - 2'(pop);
+      count_r <= count_nxt;
+      full_r  <= count_nxt == FULL_COUNT;
     end
   end
 
-  // OUTPUT QUEUE
-  // Arrivals land behind the entries already queued, the read data first.
-  logic tail_slot;
-  logic bypass_slot;
+  if (FLOP_HEAD) begin : gen_flop_head
+    localparam int STORED_W = PTR_W + 1;
 
-  assign tail_slot   = queue_head_r ^ queue_count_r[0];
-  assign bypass_slot = tail_slot ^ fetch_r;
+    logic [STORED_W-1:0] stored_r;  // entries in the macros, read not yet issued
+    logic                fetch_r;  // macro read data arrives this cycle
+    logic [   WIDTH-1:0] queue_data_r                                            [2];
+    logic                queue_head_r;
+    logic [         1:0] queue_count_r;
+    logic                bypass;
+    logic                tail_slot;
+    logic                bypass_slot;
 
-  always_ff @(posedge clk) begin
-    if (fetch_r) begin
-      queue_data_r[tail_slot] <= rdata[WIDTH-1:0];
+    assign o_valid = queue_count_r != '0;
+    assign o_data = queue_data_r[queue_head_r];
+    assign raddr = rd_ptr_r;
+
+    // An entry goes straight to the output queue while the macros hold
+    // nothing older, and into the macros otherwise. It may arrive together
+    // with the read data of the macros, so the queue never runs empty while
+    // an entry is stored and o_valid follows the count.
+    assign bypass  = push && (stored_r == '0) &&
+        (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop));
+    assign store = push && !bypass;
+    assign fetch = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_ptr_r      <= '0;
+        rd_ptr_r      <= '0;
+        stored_r      <= '0;
+        fetch_r       <= 1'b0;
+        queue_head_r  <= 1'b0;
+        queue_count_r <= '0;
+      end else begin
+        wr_ptr_r      <= wr_ptr_r + PTR_W'(store);
+        rd_ptr_r      <= rd_ptr_r + PTR_W'(fetch);
+        stored_r      <= stored_r + STORED_W'(store) - STORED_W'(fetch);
+        fetch_r       <= fetch;
+        queue_head_r  <= queue_head_r ^ pop;
+        queue_count_r <= queue_count_r + 2'(fetch_r) + 2'(bypass) - 2'(pop);
+      end
     end
-    if (bypass) begin
-      queue_data_r[bypass_slot] <= i_data;
+
+    // OUTPUT QUEUE
+    // Arrivals land behind the entries already queued, the read data first.
+    assign tail_slot   = queue_head_r ^ queue_count_r[0];
+    assign bypass_slot = tail_slot ^ fetch_r;
+
+    always_ff @(posedge clk) begin
+      if (fetch_r) begin
+        queue_data_r[tail_slot] <= rdata[WIDTH-1:0];
+      end
+      if (bypass) begin
+        queue_data_r[bypass_slot] <= i_data;
+      end
     end
+
+`ifndef SYNTHESIS
+    a_valid_follows_count :
+    assert property (@(posedge clk) disable iff (!rst_n) o_valid == (count_r != '0));
+
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count_r <= 2'd2);
+
+    a_count_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(count_r) == 32'(stored_r) + 32'(fetch_r) + 32'(queue_count_r));
+`endif
+  end else begin : gen_macro_head
+    logic fresh_r;  // the youngest entry was written in the last cycle
+
+    // Every entry is written to the macros, and the head is read in every
+    // cycle at the address it will have after this cycle's pop. An entry
+    // written in one cycle is read in the next and shows in the one after,
+    // so the head needs no flops, and the full rate needs a depth of three.
+    // The read is dropped when it meets the write of the same word, which
+    // happens only when the FIFO is empty after this cycle.
+    assign o_valid = count_r > COUNT_WIDTH'(fresh_r);
+    assign o_data  = rdata[WIDTH-1:0];
+    assign raddr   = rd_ptr_r + PTR_W'(pop);
+    assign store   = push;
+    assign fetch   = !(push && raddr == wr_ptr_r);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_ptr_r <= '0;
+        rd_ptr_r <= '0;
+        fresh_r  <= 1'b0;
+      end else begin
+        wr_ptr_r <= wr_ptr_r + PTR_W'(push);
+        rd_ptr_r <= raddr;
+        fresh_r  <= push;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_valid_lags_count :
+    assert property (@(posedge clk) disable iff (!rst_n) o_valid == (count_r > COUNT_WIDTH'(fresh_r)));
+
+    a_pointer_distance :
+    assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(wr_ptr_r - rd_ptr_r) == PTR_W'(count_r));
+`endif
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_depth_fits :
   assert property (@(posedge clk) DEPTH >= 2 && DEPTH <= MACRO_WORDS);
-
-  a_valid_follows_count :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid == (count_r != '0));
-
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_r <= 2'd2);
-
-  a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(count_r) == 32'(stored_r) + 32'(fetch_r) + 32'(queue_count_r));
 
   a_full_flag :
   assert property (@(posedge clk) disable iff (!rst_n) full_r == (count_r == FULL_COUNT));
