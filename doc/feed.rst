@@ -52,9 +52,14 @@ enter the order queue behind the last items of the previous pass and take
 their data from the command register when they reach the head. The next
 ifmap pass therefore starts without waiting for the return path.
 
-The output queue and the return queue are ``bz_fifo_rf`` instances, which
-keep their entries in ``fakeregfile_64x64`` macros behind ``bz_ram_rf_64x64``
-and only their two output entries in flops.
+The order, return and output queues are ``bz_fifo_rf`` instances that keep
+their entries in ``fakeregfile_64x64`` macros behind ``bz_ram_rf_64x64``. Their
+head is the macro read port (``FLOP_HEAD = 0``), which is read in every cycle
+at the address of the next head, so the queues hold no data in flops. An
+entry shows two cycles after its push. The GLB returns no read earlier, so a
+read always reaches the head of the order queue before its data arrives. A
+return that arrives while older data sits unseen in the return queue waits
+behind it.
 
 Each generator holds one command in a one-entry slice (``bz_slice``), so no
 read multiplexer lies between the command and the sequence logic. The

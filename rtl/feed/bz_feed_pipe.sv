@@ -67,9 +67,12 @@ module bz_feed_pipe
 
   // ORDER QUEUE
   // Every item that is not pushed at issue waits here in issue order, in one
-  // register-file macro. Reads
-  // leave with their GLB data, which returns in order but after a varying
-  // delay, and items without a read leave as soon as they reach the head.
+  // register-file macro. Reads leave with their GLB data, which returns in
+  // order but after a varying delay, and items without a read leave as soon
+  // as they reach the head. The three queues of the pipe keep their heads at
+  // the macro read port, where an item shows two cycles after its push. The
+  // GLB returns no read earlier than that, so a plain stream still finds
+  // every read at the head when its data arrives.
   stage_t                     order_in;
   stage_t                     queued;
   stage_t                     tail;
@@ -95,8 +98,9 @@ module bz_feed_pipe
   assign order_push = i_issue && !i_direct;
 
   bz_fifo_rf #(
-      .WIDTH($bits(stage_t)),
-      .DEPTH(ORDER_DEPTH)
+      .WIDTH    ($bits(stage_t)),
+      .DEPTH    (ORDER_DEPTH),
+      .FLOP_HEAD(1'b0)
   ) u_order (
       .clk    (clk),
       .rst_n  (clear_n),
@@ -137,6 +141,7 @@ module bz_feed_pipe
   logic                     fresh;
   logic                     issued_read;
   logic                     return_valid;
+  logic                     return_held;  // the return queue holds data, shown or not
   glb_word_t                return_data;
   logic                     return_push;
   logic                     return_pop;
@@ -163,16 +168,21 @@ module bz_feed_pipe
     end
   end
 
-  assign data_valid = return_valid || fresh;
+  // A return that arrives while older data is still in the return queue
+  // waits behind it, even in the cycle where that data is not shown yet.
+  assign data_valid = return_valid || (fresh && !return_held);
   assign data = return_valid ? return_data : i_rdata;
-  assign return_push = fresh && !(return_pop && !return_valid);
+  assign return_push = fresh && !(return_pop && !return_held);
 
   if (WOVEN) begin : gen_return_queue
     logic [ORDER_COUNT_W-1:0] return_count;
 
+    assign return_held = return_count != '0;
+
     bz_fifo_rf #(
-        .WIDTH(GLB_WORD_W),
-        .DEPTH(ORDER_DEPTH)
+        .WIDTH    (GLB_WORD_W),
+        .DEPTH    (ORDER_DEPTH),
+        .FLOP_HEAD(1'b0)
     ) u_return (
         .clk    (clk),
         .rst_n  (clear_n),
@@ -186,6 +196,7 @@ module bz_feed_pipe
     );
   end else begin : gen_no_return_queue
     assign return_ready = 1'b0;
+    assign return_held  = 1'b0;
     assign return_valid = 1'b0;
     assign return_data  = '0;
   end
@@ -323,8 +334,9 @@ module bz_feed_pipe
   end
 
   bz_fifo_rf #(
-      .WIDTH(WORD_W),
-      .DEPTH(DEPTH)
+      .WIDTH    (WORD_W),
+      .DEPTH    (DEPTH),
+      .FLOP_HEAD(1'b0)
   ) u_queue (
       .clk    (clk),
       .rst_n  (clear_n),
