@@ -343,21 +343,36 @@ slow corner before placement.
      - 7,608
      - 16
      - +534.4 ps
+   * - command slices, ring gate, queue heads at the macro read port
+     - 46,204
+     - 5,779
+     - 16
+     - +510.0 ps
 
 With the order queue in a macro, synthesis no longer saw that the filter
 stream never gathers, and kept a second copy of the gather, block and drain
 registers. The filter pipe now ties those fields after the macro.
 
-The unit stays above the 40,000 cells of a unit-by-unit layout. Most of the
-rest is the gather, block and drain registers of block order (about 4,100 flops
-with their scatter multiplexers), which a register file cannot hold because
-every read of a block writes an entry of every bus word of the block, and
-the ifmap command register, whose configuration words alone are 829 bits.
-The macro queues use 16 of the 64 words of each macro.
+Moving the heads of the five macro queues to the macro read port removed
+their two output entries (about 1,800 flops) and the multiplexers that load
+them.
 
-In the last run the worst path runs from ``block_mode_r`` of the ifmap
-stream to ``o_glb_if_valid``, and the worst path between registers from the
-ifmap pair counter through the next-address adders to ``addr_r`` (+541.5 ps).
+The unit stays above the 40,000 cells of a unit-by-unit layout. Of the 5,779
+flops, 4,132 are the gather, block and drain registers of block order with
+their meta bits, and 1,254 are the two command slices (the ifmap command
+alone is 985 bits, 829 of them configuration words that go out once per
+pass). The block registers do not fit a plain register file, because every
+read of a block writes an entry of every bus word of the block. They would
+fit eight 32-bit lane memories if entry ``e`` of bus word ``m`` were placed
+in lane ``(e + m) mod 8``, because the eight positions of one read then land
+in eight different lanes for ``ce`` of 2, 4 and 8, and a bus word is read
+from all eight lanes at one address and rotated. That needs eight more
+macros, each used at half its width, and it has not been built. The macro
+queues use 16 of the 64 words of each macro.
+
+In the last run the worst path runs from the ifmap command slice through
+the next-address adders to ``addr_r`` (+510.0 ps), and the unit has no
+combinational path from an input to an output.
 
 Verification
 ------------
