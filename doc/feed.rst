@@ -435,14 +435,14 @@ slot of each pass, so the data words leave at one per cycle.
      - Fully connected ifmap rate, ``ce = 8``
    * - ``feed_random``
      - pass
-     - 12,927 words in 13,047 cycles, 13,047 issue slots
-     - 2,289 words in 3,675 cycles, 3,684 issue slots
-     - 6,915 words in 6,956 cycles, 6,958 issue slots
+     - 12,469 words in 12,589 cycles, 12,589 issue slots
+     - 2,192 words in 2,808 cycles, 2,812 issue slots
+     - 4,653 words in 4,693 cycles, 4,696 issue slots
    * - ``feed_random_s7``
      - pass
-     - 7,392 words in 7,512 cycles, 7,512 issue slots
-     - 2,175 words in 3,264 cycles, 3,271 issue slots
-     - 4,587 words in 4,628 cycles, 4,630 issue slots
+     - 8,401 words in 8,521 cycles, 8,521 issue slots
+     - 2,007 words in 2,442 cycles, 2,451 issue slots
+     - 4,548 words in 4,588 cycles, 4,591 issue slots
 
 Each test also fails if one of its corner cases is never reached: several
 blocks in a filter pass, woven words in word order, words sent in block

@@ -81,8 +81,10 @@ module tb_bz_feed;
   );
 
   // CLOCK
+  // Reset is low from time zero, so that no check sees the random start state.
   initial begin
-    clk = 1'b0;
+    rst_n = 1'b0;
+    clk   = 1'b0;
     forever #1 clk = !clk;
   end
 
