@@ -52,6 +52,9 @@ Descriptor flow
 head and the fetch pointer. An entry is allocated when the fetch request is
 issued and freed when its record is acknowledged. The same window orders
 layers, fences, records and errors, so no part of the unit searches the ring.
+The entries, their cycle counters and the order and tag lookups are in
+``bz_cmd_window``. The rest of ``bz_cmd`` runs the stage, the control state
+and the error register around it.
 
 1. ``bz_cmd_fetch`` issues a request while ``ENABLE`` is set, the fetch
    pointer differs from the masked tail, an entry is free and the two-entry

@@ -4,6 +4,7 @@ module bz_cmd
   import bz_desc_pkg::*;
   import bz_csr_pkg::*;
   import bz_dma_pkg::*;
+  import bz_cmd_pkg::*;
 #(
     parameter int ARRAY_ROWS = 16,
     parameter int ARRAY_COLS = 16,
@@ -36,13 +37,9 @@ module bz_cmd
     input  logic           [           5:0] i_idle
 );
 
-  localparam int NUM_ENTRIES = 4;  // fetched descriptors not yet completed
-  localparam int ENTRY_IDX_W = 2;
-  localparam int COUNT_W = 3;
+  localparam int COUNT_W = $clog2(CMD_ENTRIES + 1);
   localparam int QUEUE_DEPTH = 2;  // descriptors fetched ahead of the one in check
   localparam int FLUSH_MIN_CYCLES = 2;
-
-  typedef logic [ENTRY_IDX_W-1:0] entry_t;
 
   typedef enum logic [1:0] {
     CTL_RUN,
@@ -50,17 +47,6 @@ module bz_cmd
     CTL_ABORT,
     CTL_HALTED
   } ctl_state_e;
-
-  typedef enum logic [2:0] {
-    ENT_FETCH,      // request issued, descriptor not back
-    ENT_QUEUED,     // fetched, not yet checked
-    ENT_FENCE,      // legal fence waiting for earlier descriptors
-    ENT_RUN,        // layer handed to the sequencer
-    ENT_DONE,       // ready for its record
-    ENT_ILLEGAL,
-    ENT_FETCH_ERR,
-    ENT_DMA_ERR
-  } entry_state_e;
 
   typedef enum logic [1:0] {
     STAGE_EMPTY,
@@ -70,83 +56,55 @@ module bz_cmd
 
 
   // STATE
-  ctl_state_e                           ctl_r;
-  logic                                 flush_halt_r;
-  logic         [            1:0]       flush_cycles_r;
-  ring_index_t                          head_r;
-  ring_index_t                          ring_mask_r;
-  logic         [ AXI_ADDR_W-1:0]       head_desc_addr_r;
-  logic         [ AXI_ADDR_W-1:0]       head_rec_addr_r;
-  layer_tag_t                           layer_tag_r;
+  ctl_state_e                     ctl_r;
+  logic                           flush_halt_r;
+  logic         [            1:0] flush_cycles_r;
+  ring_index_t                    head_r;
+  ring_index_t                    ring_mask_r;
+  logic         [ AXI_ADDR_W-1:0] head_desc_addr_r;
+  logic         [ AXI_ADDR_W-1:0] head_rec_addr_r;
+  layer_tag_t                     layer_tag_r;
 
-  logic         [NUM_ENTRIES-1:0]       ent_valid_r;
-  entry_state_e [NUM_ENTRIES-1:0]       ent_state_r;
-  ring_index_t  [NUM_ENTRIES-1:0]       ent_slot_r;
-  logic         [NUM_ENTRIES-1:0][ 7:0] ent_opcode_r;
-  logic         [NUM_ENTRIES-1:0]       ent_irq_r;
-  layer_tag_t   [NUM_ENTRIES-1:0]       ent_tag_r;
-  logic         [NUM_ENTRIES-1:0][63:0] ent_age;
-  entry_t                               old_ptr_r;
-  entry_t                               alloc_ptr_r;
-  entry_t                               resp_ptr_r;
-  entry_t                               stage_ptr_r;
-  logic         [    COUNT_W-1:0]       count_r;
+  logic         [    COUNT_W-1:0] count;
+  cmd_entry_t                     old_ptr;
+  cmd_entry_t                     resp_ptr;
+  cmd_entry_t                     stage_ptr;
+  ring_index_t  [CMD_ENTRIES-1:0] ent_slot;
 
-  stage_state_e                         stage_r;
-  entry_t                               stage_entry_r;
-  bz_desc_t                             stage_desc_r;
-  logic                                 layer_valid_r;
+  stage_state_e                   stage_r;
+  cmd_entry_t                     stage_entry_r;
+  bz_desc_t                       stage_desc_r;
+  logic                           layer_valid_r;
 
-  logic                                 err_pending_r;
-  logic                                 err_flushed_r;
-  entry_t                               err_entry_r;
-  ring_index_t                          err_slot_r;
-  status_e                              err_status_r;
-  illegal_e                             err_detail_r;
-  axi_resp_e                            err_resp_r;
-  logic         [ AXI_ADDR_W-1:0]       err_addr_r;
+  logic                           err_pending_r;
+  logic                           err_flushed_r;
+  cmd_entry_t                     err_entry_r;
+  ring_index_t                    err_slot_r;
+  status_e                        err_status_r;
+  illegal_e                       err_detail_r;
+  axi_resp_e                      err_resp_r;
+  logic         [ AXI_ADDR_W-1:0] err_addr_r;
 
 
-  logic                                 busy_r;
-  logic                                 ev_done_r;
-  logic                                 ev_error_r;
-  logic                                 ev_abort_done_r;
-  logic                                 err_valid_r;
+  logic                           busy_r;
+  logic                           ev_done_r;
+  logic                           ev_error_r;
+  logic                           ev_abort_done_r;
+  logic                           err_valid_r;
 
   // ENTRY ORDER
   // Entries are allocated in ring order, so age is the distance from the
   // oldest one.
-  function automatic entry_t distance(input entry_t entry, input entry_t oldest);
+  function automatic cmd_entry_t distance(input cmd_entry_t entry, input cmd_entry_t oldest);
     return entry - oldest;
   endfunction
 
-  logic [NUM_ENTRIES-1:0] older_all_done;
-  logic [NUM_ENTRIES-1:0] older_fence_open;
-
-  always_comb begin
-    for (int x = 0; x < NUM_ENTRIES; x++) begin
-      older_all_done[x]   = 1'b1;
-      older_fence_open[x] = 1'b0;
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (ent_valid_r[e] && (distance(
-                entry_t'(e), old_ptr_r
-            ) < distance(
-                entry_t'(x), old_ptr_r
-            ))) begin
-          if (ent_state_r[e] != ENT_DONE) begin
-            older_all_done[x] = 1'b0;
-          end
-          if (ent_state_r[e] == ENT_FENCE) begin
-            older_fence_open[x] = 1'b1;
-          end
-        end
-      end
-    end
-  end
+  logic [CMD_ENTRIES-1:0] older_all_done;
+  logic [CMD_ENTRIES-1:0] older_fence_open;
 
   // An entry may go on while no failure is pending ahead of it.
-  function automatic logic clear_of_error(input entry_t entry, input logic pending,
-                                          input entry_t failed, input entry_t oldest);
+  function automatic logic clear_of_error(input cmd_entry_t entry, input logic pending,
+                                          input cmd_entry_t failed, input cmd_entry_t oldest);
     return !pending || (distance(entry, oldest) < distance(failed, oldest));
   endfunction
 
@@ -171,7 +129,7 @@ module bz_cmd
   assign fetch_discard = ctl_r != CTL_RUN;
   assign fetch_launch = (ctl_r == CTL_RUN) && i_ctrl.enable && !i_ctrl.abort
       && !i_ctrl.ring_reset && !err_pending_r && fetch_launch_ready
-      && (count_r < COUNT_W'(NUM_ENTRIES)) && (fetch_slot != tail_slot);
+      && (count < COUNT_W'(CMD_ENTRIES)) && (fetch_slot != tail_slot);
 
   bz_cmd_fetch #(
       .DEPTH(QUEUE_DEPTH)
@@ -203,17 +161,17 @@ module bz_cmd
   );
 
   // CHECK
-  logic     stage_load;
-  logic     check_busy;
-  logic     check_done;
-  logic     check_legal;
-  illegal_e check_detail;
+  logic              stage_load;
+  logic              check_busy;
+  logic              check_done;
+  logic              check_legal;
+  illegal_e          check_detail;
   bz_layer_derived_t check_derived;
-  logic     check_cancel;
+  logic              check_cancel;
 
   assign stage_load = (ctl_r == CTL_RUN) && (stage_r == STAGE_EMPTY) && queue_valid
       && !queue_error && clear_of_error(
-      stage_ptr_r, err_pending_r, err_entry_r, old_ptr_r
+      stage_ptr, err_pending_r, err_entry_r, old_ptr
   );
   assign queue_pop = stage_load;
   assign check_cancel = ctl_r != CTL_RUN;
@@ -223,13 +181,13 @@ module bz_cmd
       .ARRAY_COLS(ARRAY_COLS),
       .GLB_BANKS (GLB_BANKS)
   ) u_check (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .i_start (stage_load),
-      .i_cancel(check_cancel),
-      .i_desc  (stage_desc_r),
-      .o_busy  (check_busy),
-      .o_done  (check_done),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_start  (stage_load),
+      .i_cancel (check_cancel),
+      .i_desc   (stage_desc_r),
+      .o_busy   (check_busy),
+      .o_done   (check_done),
       .o_legal  (check_legal),
       .o_detail (check_detail),
       .o_derived(check_derived)
@@ -241,47 +199,69 @@ module bz_cmd
 
   assign dispatch_ok = (ctl_r == CTL_RUN) && (stage_r == STAGE_READY) && !layer_valid_r
       && clear_of_error(
-      stage_entry_r, err_pending_r, err_entry_r, old_ptr_r
+      stage_entry_r, err_pending_r, err_entry_r, old_ptr
   ) && !older_fence_open[stage_entry_r] &&
       (!stage_desc_r.flags.barrier || older_all_done[stage_entry_r]);
   assign layer_fire = layer_valid_r && i_layer_ready;
 
-  // TAG LOOKUP
-  logic   rec_idle;
-  logic   done_hit;
-  entry_t done_entry;
-  logic   dma_hit;
-  entry_t dma_entry;
+  // DESCRIPTOR WINDOW
+  logic                rec_idle;
+  logic                done_hit;
+  logic                dma_hit;
+  cmd_entry_t          dma_entry;
+  logic                entry_free;
+  logic                halt_now;
+  logic                trim_now;
+  logic                oldest_valid;
+  entry_state_e        oldest_state;
+  logic         [ 7:0] oldest_opcode;
+  logic                oldest_irq;
+  logic         [63:0] oldest_age;
 
-  always_comb begin
-    done_hit   = 1'b0;
-    done_entry = '0;
-    dma_hit    = 1'b0;
-    dma_entry  = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (ent_valid_r[e] && (ent_state_r[e] == ENT_RUN) && (ent_tag_r[e] == i_layer_wr_done_tag))
-          begin
-        done_hit   = i_layer_wr_done;
-        done_entry = entry_t'(e);
-      end
-      // The record in flight has already left the window of errors.
-      if (ent_valid_r[e] && (ent_state_r[e] inside {ENT_RUN, ENT_DONE})
-          && (ent_tag_r[e] == i_dma_err.tag)
-          && !(!rec_idle && (entry_t'(e) == old_ptr_r))) begin
-        dma_hit   = i_dma_err_valid && (ctl_r == CTL_RUN);
-        dma_entry = entry_t'(e);
-      end
-    end
-  end
+  bz_cmd_window u_window (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_launch          (fetch_launch),
+      .i_launch_slot     (fetch_slot),
+      .i_resp_seen       (resp_seen),
+      .i_resp_error      (resp_error),
+      .i_stage_load      (stage_load),
+      .i_stage_opcode    (queue_desc.opcode),
+      .i_stage_irq       (queue_desc.flags.irq),
+      .i_stage_entry     (stage_entry_r),
+      .i_check_done      (check_done && (ctl_r == CTL_RUN)),
+      .i_check_legal     (check_legal),
+      .i_check_fence     (stage_desc_r.opcode == OP_FENCE),
+      .i_layer_fire      (layer_fire),
+      .i_layer_tag       (layer_tag_r),
+      .i_wr_done         (i_layer_wr_done),
+      .i_wr_done_tag     (i_layer_wr_done_tag),
+      .i_dma_err         (i_dma_err_valid && (ctl_r == CTL_RUN)),
+      .i_dma_err_tag     (i_dma_err.tag),
+      .i_rec_busy        (!rec_idle),
+      .i_free            (entry_free),
+      .i_halt            (halt_now),
+      .i_trim            (trim_now),
+      .o_count           (count),
+      .o_old_ptr         (old_ptr),
+      .o_resp_ptr        (resp_ptr),
+      .o_stage_ptr       (stage_ptr),
+      .o_slot            (ent_slot),
+      .o_oldest_valid    (oldest_valid),
+      .o_oldest_state    (oldest_state),
+      .o_oldest_opcode   (oldest_opcode),
+      .o_oldest_irq      (oldest_irq),
+      .o_oldest_age      (oldest_age),
+      .o_older_all_done  (older_all_done),
+      .o_older_fence_open(older_fence_open),
+      .o_done_hit        (done_hit),
+      .o_dma_hit         (dma_hit),
+      .o_dma_entry       (dma_entry)
+  );
 
   // RECORD START
-  logic         rec_start;
-  status_e      rec_status;
-  entry_state_e oldest_state;
-  logic         oldest_valid;
-
-  assign oldest_valid = ent_valid_r[old_ptr_r];
-  assign oldest_state = ent_state_r[old_ptr_r];
+  logic    rec_start;
+  status_e rec_status;
 
   always_comb begin
     rec_start  = 1'b0;
@@ -311,10 +291,10 @@ module bz_cmd
 
   always_comb begin
     rec_next        = '0;
-    rec_next.index  = ent_slot_r[old_ptr_r];
+    rec_next.index  = ent_slot[old_ptr];
     rec_next.status = rec_status;
-    rec_next.opcode = ent_opcode_r[old_ptr_r];
-    rec_next.cycles = ent_age[old_ptr_r];
+    rec_next.opcode = oldest_opcode;
+    rec_next.cycles = oldest_age;
     if (rec_status != ST_OK) begin
       rec_next.resp        = err_resp_r;
       rec_next.detail      = err_detail_r;
@@ -329,7 +309,7 @@ module bz_cmd
       .i_start    (rec_start),
       .i_addr     (head_rec_addr_r),
       .i_record   (rec_next),
-      .i_irq      (ent_irq_r[old_ptr_r]),
+      .i_irq      (oldest_irq),
       .o_rec_valid(o_rec_valid),
       .i_rec_ready(i_rec_ready),
       .o_rec_addr (rec_addr),
@@ -351,8 +331,6 @@ module bz_cmd
   logic flush_settled;
   logic abort_now;
   logic abort_idle;
-  logic halt_now;
-  logic trim_now;
   logic resume_now;
 
   assign flush_settled = (flush_cycles_r == 2'(FLUSH_MIN_CYCLES)) && (&i_idle) && fetch_quiet
@@ -419,7 +397,7 @@ module bz_cmd
   // The oldest failure wins, since every later descriptor is dropped. A
   // failed record write always wins because it halts at once.
   logic                         err_pending_nxt;
-  entry_t                       err_entry_nxt;
+  cmd_entry_t                   err_entry_nxt;
   ring_index_t                  err_slot_nxt;
   status_e                      err_status_nxt;
   illegal_e                     err_detail_nxt;
@@ -439,11 +417,11 @@ module bz_cmd
     err_addr_nxt    = err_addr_r;
 
     if (resp_seen && resp_error && clear_of_error(
-            resp_ptr_r, err_pending_nxt, err_entry_nxt, old_ptr_r
+            resp_ptr, err_pending_nxt, err_entry_nxt, old_ptr
         )) begin
       err_pending_nxt = 1'b1;
-      err_entry_nxt   = resp_ptr_r;
-      err_slot_nxt    = ent_slot_r[resp_ptr_r];
+      err_entry_nxt   = resp_ptr;
+      err_slot_nxt    = ent_slot[resp_ptr];
       err_status_nxt  = ST_READ_ERROR;
       err_detail_nxt  = ILL_NONE;
       err_resp_nxt    = resp;
@@ -451,21 +429,21 @@ module bz_cmd
     end
 
     if (check_illegal && clear_of_error(
-            stage_entry_r, err_pending_nxt, err_entry_nxt, old_ptr_r
+            stage_entry_r, err_pending_nxt, err_entry_nxt, old_ptr
         )) begin
       err_pending_nxt = 1'b1;
       err_entry_nxt   = stage_entry_r;
-      err_slot_nxt    = ent_slot_r[stage_entry_r];
+      err_slot_nxt    = ent_slot[stage_entry_r];
       err_status_nxt  = ST_ILLEGAL;
       err_detail_nxt  = check_detail;
       err_resp_nxt    = AXI_RESP_OKAY;
       err_addr_nxt    = '0;
     end
 
-    if (dma_hit && clear_of_error(dma_entry, err_pending_nxt, err_entry_nxt, old_ptr_r)) begin
+    if (dma_hit && clear_of_error(dma_entry, err_pending_nxt, err_entry_nxt, old_ptr)) begin
       err_pending_nxt = 1'b1;
       err_entry_nxt   = dma_entry;
-      err_slot_nxt    = ent_slot_r[dma_entry];
+      err_slot_nxt    = ent_slot[dma_entry];
       err_status_nxt  = i_dma_err.write ? ST_WRITE_ERROR : ST_READ_ERROR;
       err_detail_nxt  = ILL_NONE;
       err_resp_nxt    = i_dma_err.resp;
@@ -479,7 +457,7 @@ module bz_cmd
 
     if (rec_bad) begin
       err_pending_nxt = 1'b1;
-      err_entry_nxt   = old_ptr_r;
+      err_entry_nxt   = old_ptr;
       err_slot_nxt    = o_rec_data.index;
       err_status_nxt  = ST_WRITE_ERROR;
       err_detail_nxt  = ILL_NONE;
@@ -518,112 +496,7 @@ module bz_cmd
     end
   end
 
-  // ENTRIES
-  logic entry_free;
-  logic entry_restart[NUM_ENTRIES];
-
   assign entry_free = rec_good;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ent_valid_r  <= '0;
-      ent_state_r  <= '{default: ENT_FETCH};
-      ent_slot_r   <= '0;
-      ent_opcode_r <= '0;
-      ent_irq_r    <= '0;
-      ent_tag_r    <= '0;
-      old_ptr_r    <= '0;
-      alloc_ptr_r  <= '0;
-      resp_ptr_r   <= '0;
-      stage_ptr_r  <= '0;
-      count_r      <= '0;
-    end else begin
-      // fetch request and response
-      if (fetch_launch) begin
-        ent_valid_r[alloc_ptr_r] <= 1'b1;
-        ent_state_r[alloc_ptr_r] <= ENT_FETCH;
-        ent_slot_r[alloc_ptr_r]  <= fetch_slot;
-        alloc_ptr_r              <= alloc_ptr_r + 1'b1;
-      end
-
-      if (resp_seen) begin
-        ent_state_r[resp_ptr_r] <= resp_error ? ENT_FETCH_ERR : ENT_QUEUED;
-        resp_ptr_r              <= resp_ptr_r + 1'b1;
-      end
-
-      if (stage_load) begin
-        ent_opcode_r[stage_ptr_r] <= queue_desc.opcode;
-        ent_irq_r[stage_ptr_r]    <= queue_desc.flags.irq;
-        stage_ptr_r               <= stage_ptr_r + 1'b1;
-      end
-
-      // check result
-      if (check_done && (ctl_r == CTL_RUN)) begin
-        if (!check_legal) begin
-          ent_state_r[stage_entry_r] <= ENT_ILLEGAL;
-        end else if (stage_desc_r.opcode == OP_FENCE) begin
-          ent_state_r[stage_entry_r] <= ENT_FENCE;
-        end
-      end
-
-      // layer progress
-      if (layer_fire) begin
-        ent_state_r[stage_entry_r] <= ENT_RUN;
-        ent_tag_r[stage_entry_r]   <= layer_tag_r;
-      end
-
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (ent_valid_r[e] && (ent_state_r[e] == ENT_FENCE) && older_all_done[e]) begin
-          ent_state_r[e] <= ENT_DONE;
-        end
-      end
-
-      if (done_hit) begin
-        ent_state_r[done_entry] <= ENT_DONE;
-      end
-
-      if (dma_hit) begin
-        ent_state_r[dma_entry] <= ENT_DMA_ERR;
-      end
-
-      // completion and recovery
-      if (entry_free) begin
-        ent_valid_r[old_ptr_r] <= 1'b0;
-        old_ptr_r              <= old_ptr_r + 1'b1;
-      end
-
-      count_r <= count_r + COUNT_W'(fetch_launch) - COUNT_W'(entry_free);
-
-      if (halt_now) begin
-        ent_valid_r <= '0;
-        count_r     <= '0;
-        old_ptr_r   <= alloc_ptr_r;
-        resp_ptr_r  <= alloc_ptr_r;
-        stage_ptr_r <= alloc_ptr_r;
-      end else if (trim_now) begin
-        for (int e = 0; e < NUM_ENTRIES; e++) begin
-          if (entry_t'(e) != old_ptr_r) begin
-            ent_valid_r[e] <= 1'b0;
-          end
-        end
-        count_r     <= COUNT_W'(1);
-        alloc_ptr_r <= old_ptr_r + 1'b1;
-        resp_ptr_r  <= old_ptr_r + 1'b1;
-        stage_ptr_r <= old_ptr_r + 1'b1;
-      end
-    end
-  end
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : gen_age
-    assign entry_restart[e] = fetch_launch && (alloc_ptr_r == entry_t'(e));
-
-    bz_cmd_age u_age (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .i_restart(entry_restart[e]),
-        .o_value  (ent_age[e])
-    );
-  end
 
   // STAGE
   always_ff @(posedge clk) begin
@@ -641,7 +514,7 @@ module bz_cmd
     end else begin
       if (stage_load) begin
         stage_r       <= STAGE_CHECK;
-        stage_entry_r <= stage_ptr_r;
+        stage_entry_r <= stage_ptr;
       end else if (check_done) begin
         stage_r <= (check_legal && (stage_desc_r.opcode != OP_FENCE)) ? STAGE_READY : STAGE_EMPTY;
       end else if (layer_fire) begin
@@ -668,7 +541,7 @@ module bz_cmd
   assign o_layer_valid = layer_valid_r;
   assign o_layer = '{
           tag: layer_tag_r,
-          index: ent_slot_r[stage_entry_r],
+          index: ent_slot[stage_entry_r],
           derived: check_derived,
           desc: stage_desc_r
       };
@@ -709,7 +582,7 @@ module bz_cmd
       ev_abort_done_r <= 1'b0;
       err_valid_r     <= 1'b0;
     end else begin
-      busy_r <= !halt_now && ((count_r != '0) || fetch_launch || !fetch_quiet
+      busy_r <= !halt_now && ((count != '0) || fetch_launch || !fetch_quiet
           || !rec_idle || (ctl_r inside {CTL_FLUSH, CTL_ABORT}) || abort_now);
       ev_done_r <= entry_free && rec_ok && rec_irq;
       ev_error_r <= halt_now && err_pending_r;
@@ -739,12 +612,6 @@ module bz_cmd
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_r <= COUNT_W'(NUM_ENTRIES));
-
-  a_count_matches_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_r) == $countones(ent_valid_r));
-
   a_layer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_layer_valid && !i_layer_ready && !o_flush |=> o_flush || (o_layer_valid && $stable(
@@ -756,19 +623,14 @@ module bz_cmd
       i_layer_wr_done && (ctl_r == CTL_RUN) && !err_pending_r |-> done_hit);
 
   a_record_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_start |-> ent_slot_r[old_ptr_r] == head_r);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_start |-> ent_slot[old_ptr] == head_r);
 
   a_illegal_is_error_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_start && (rec_status != ST_OK) |-> err_pending_r && (err_entry_r == old_ptr_r));
+      rec_start && (rec_status != ST_OK) |-> err_pending_r && (err_entry_r == old_ptr));
 
   a_no_fetch_while_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_launch |-> ctl_r == CTL_RUN);
-
-  a_stage_entry_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_load |-> ent_valid_r[stage_ptr_r] && (ent_state_r[stage_ptr_r] == ENT_QUEUED));
 
   a_check_running :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -776,7 +638,7 @@ module bz_cmd
 
   a_halted_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_r == CTL_HALTED |-> (count_r == '0) && fetch_quiet && rec_idle);
+      ctl_r == CTL_HALTED |-> (count == '0) && fetch_quiet && rec_idle);
 `endif
 
 endmodule
