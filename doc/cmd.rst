@@ -145,7 +145,8 @@ tile strides, which keep 40 bits. The ``FC`` pitches ``ceil(C4 / 8)`` and
 ``ceil(M4 / 8)`` are ``ceil(C / 32)`` and ``ceil(M / 32)``, shifts of the
 channel counts, and they travel in the ``ipitch`` and ``opitch`` fields of
 the hand-off. The ring size in slots and the slots of the largest pass are
-shifts too (``size / 256`` and ``(Wp + 255) / 256``). A layer that is not
+shifts too (``size / 256`` and ``(Wp + 255) / 256``). The largest pass and its slots
+serve only the ``REGION`` rule and are not handed over. A layer that is not
 ``FC`` skips the three ``FC`` steps and hands over zero for them. Each divide takes 16 cycles and each
 multiply two cycles more than the bit length of its multiplier. The check of
 the next descriptor runs behind the running layer. The derived quantities

@@ -314,7 +314,6 @@ module tb_bz_cmd #(
     ok &= d.pairs == LAYER_PAIRS_W'(g) && d.vpasses == LAYER_PAIRS_W'(ceil_div(g, rows));
     ok &= d.block_words == WBLK_WORDS_W'(bw) && d.block_stride == GLB_SIZE_W'(g * bw);
     ok &= d.vpass_stride == GLB_SIZE_W'(rows * bw);
-    ok &= d.products == PRODUCTS_W'(w[8][27:16] + 1);
 
     // positions and buffers
     ok &= d.ipitch == IMG_W'(ipitch) && d.opitch == IMG_W'(opitch);
@@ -327,8 +326,6 @@ module tb_bz_cmd #(
     ok &= d.if_tile_stride == if_stride && d.out_tile_stride == out_stride;
 
     // weight ring
-    ok &= d.pass_words == GLB_SIZE_W'(words);
-    ok &= d.pass_slots == SLOT_W'(ceil_div(words, 256));
     ok &= d.ring_slots == SLOT_W'(slots);
 
     `BZ_CHECK(ok, $sformatf("FC hand-off %p, pass words %0d, ring slots %0d", d, words, slots))

@@ -439,9 +439,6 @@ module bz_cmd_check
   assign o_derived.rdouble = rdouble_r;
   assign o_derived.out_tile_stride = tile_stride_r;
   assign o_derived.if_tile_stride = if_tile_stride_r;
-  assign o_derived.products = PRODUCTS_W'(d.b1) + PRODUCTS_W'(1);
-  assign o_derived.pass_words = GLB_SIZE_W'(pass_words_r);
-  assign o_derived.pass_slots = SLOT_W'(pass_slots);
   assign o_derived.ring_slots = d.flags.wstream ? SLOT_W'(ring_slots) : '0;
 
   logic region_ok;

@@ -13,7 +13,6 @@ package bz_desc_pkg;
   localparam int RING_LOG2_MIN = 1;
   localparam int RING_LOG2_MAX = 15;
   localparam int B1_W = 12;  // batched products minus one
-  localparam int PRODUCTS_W = B1_W + 1;  // 1..4096
   localparam int SLOT_W = GLB_BANK_IDX_W + 1;  // ring slots, 0..32
 
   typedef logic [RING_INDEX_W-1:0] ring_index_t;
@@ -181,9 +180,6 @@ package bz_desc_pkg;
     logic                      rdouble;
     logic [AXI_ADDR_W-1:0]     out_tile_stride;  // tile_h output rows, tile_w positions for FC
     logic [AXI_ADDR_W-1:0]     if_tile_stride;   // tile_w positions for FC, else zero
-    logic [PRODUCTS_W-1:0]     products;         // B
-    glb_size_t                 pass_words;       // largest pass of weights, FC only
-    logic [SLOT_W-1:0]         pass_slots;       // ceil(pass_words / 256)
     logic [SLOT_W-1:0]         ring_slots;       // weight ring slots with WSTREAM
   } bz_layer_derived_t;
 
