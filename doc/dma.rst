@@ -119,15 +119,32 @@ A SLVERR or DECERR on a tensor beat or write response is reported once per
 command on ``o_err`` with the command's tag, the write flag, the response and
 the address of the failing burst. Later beats of that command are still
 accepted. A failing load writes nothing to the GLB from its first error beat
-on, and still pulses ``o_load_done``. A failing store still pulses
-``o_store_done``. Each engine queues its reports, and the two queues take
+on, and still pulses ``o_load_done``. A store pulses ``o_store_done`` only
+if its last response comes no later than the first error response of its
+layer. Each engine queues its reports, and the two queues take
 turns on ``o_err``.
 
-The first error beat of a load stops the read engine from loading further
-AR bursts with that load's tag until the next flush. Bursts queued behind
-them wait too, because the burst stream is in order. bz_cmd sends the flush
-tens of cycles later, and without the stop the failing layer would keep
-reading in between. Descriptor fetches are not held.
+From the cycle after an error response on a tensor beat or write response,
+the DMA holds back the failed layer on its own, because the flush from
+bz_cmd can come much later, once the earlier layers have written their
+records.
+
+* The read engine loads no further tensor AR burst until the flush. Only the
+  failed layer and later ones can be reading at that point, so nothing else
+  is held. Descriptor fetches go on.
+* The write engine marks the tag of the failed layer. Bursts of that tag that
+  have not been loaded into the AW register are dropped, and so is every
+  burst behind the first dropped one or behind the failed layer's last
+  loaded burst, since those belong to later layers. Dropping keeps the
+  command boundaries, so records still pass between commands and the earlier
+  layers finish.
+* W beats of the marked tag that are loaded after the mark carry zero
+  strobes and take no data from the beat queue.
+* Commands of the marked tag no longer pulse ``o_store_done``.
+
+The address and the first W beat loaded in the cycle of the error response
+are the last ones with data, so every bound of the interface note "Errors"
+holds one cycle after the response.
 
 A layer with an error response on any of its write bursts never pulses
 ``o_layer_wr_done``. The error report reaches bz_cmd a few cycles after the
@@ -213,13 +230,20 @@ the command. The testbench checks the following.
   next clean phase.
 * One error report per failing command, with its tag and a failing burst's
   address, and a descriptor returned with SLVERR.
-* After a read error report, no AR burst of that layer starts. The
-  testbench then flushes, as bz_cmd does, and goes on with new traffic.
+* The error bounds of the interface note. From the cycle after the first
+  error response, read or write, no tensor AR is presented for the first
+  time, and no AW and no strobed W beat of a layer with an error response is
+  presented for the first time later than the cycle after that layer's
+  first error response. The layer of a read error is the tag of its report.
+  Every error report is followed by a flush 3 to 200 cycles later, as bz_cmd
+  sends one, and traffic goes on meanwhile. The testbench does not check
+  that later layers' bursts are dropped, because its random tags carry no
+  layer order.
 * The counters, the done pulses and their order. A layer with a failed
   write response must end without ``o_layer_wr_done``.
 * A layer of two stores whose only failing response is the last one of the
-  layer, with 200-cycle write responses, followed by a clean layer. Exactly
-  one write error is reported, and only the clean layer pulses
+  layer, with 200-cycle write responses, then its flush and a clean layer.
+  Exactly one write error is reported, and only the clean layer pulses
   ``o_layer_wr_done``.
 
 The sequence runs random traffic, then 200-cycle latency, then error ranges,

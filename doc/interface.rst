@@ -375,10 +375,20 @@ again after ``RESUME``.
 
 An error response (SLVERR or DECERR) on a tensor read or write of layer N
 stops layer N and every later layer, and no earlier one. The block stops
-issuing reads, discards read data still arriving, completes write bursts
-already started with ``WSTRB`` zero, and flushes the datapath. After a read
-error response, no burst of layer N is presented on AR later than the cycle
-after the R beat that carried it, and a burst already presented is completed.
+issuing reads, discards read data still arriving, completes write bursts of
+layer N already started with ``WSTRB`` zero, and flushes the datapath. Let
+cycle ``e`` be the cycle of the R or B handshake that carries the first error
+response of layer N. Then:
+
+* no tensor read burst is presented on AR for the first time after cycle
+  ``e + 1``;
+* no write burst of layer N or a later layer is presented on AW for the first
+  time after cycle ``e + 1``;
+* no W beat of layer N or a later layer with a non-zero ``WSTRB`` is
+  presented for the first time after cycle ``e + 1``.
+
+An address or W beat already presented stays valid until it is accepted, and
+every write burst whose address has been presented gets all its beats.
 Earlier layers finish their stores and write their records first. Layer N's
 record then carries ``READ_ERROR`` or ``WRITE_ERROR`` with the response and
 the failing burst's address, head advances past N, ``ERROR`` and ``HALTED``

@@ -205,13 +205,26 @@ module tb_bz_dma
     longint addr;
     int     len;
     int     id;
+    int     tag;    // store tag of a tensor write burst
+    int     first;  // cycle in which the address was first presented
   } burst_t;
 
   typedef struct {
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
+    int                    first;  // cycle in which the beat was first presented
   } wbeat_t;
+
+  // An AW or W of a tensor write presented after the first error response,
+  // checked against the bound once the error reports are in.
+  typedef struct {
+    logic is_beat;
+    int tag;
+    int first;
+    logic strobed;
+    longint addr;
+  } late_write_t;
 
   typedef struct {
     int   tag;
@@ -230,6 +243,7 @@ module tb_bz_dma
   int b_due[$];
   axi_resp_e b_resp_q[$];
   logic b_tensor_q[$];
+  int b_tag_q[$];
   int w_beat_index;
   int reads_out;
   int writes_out;  // AW accepted, B not yet sent
@@ -328,10 +342,23 @@ module tb_bz_dma
   logic layer_failing;  // a write of the layer now storing has failed
   layer_tag_t last_aw_tag;
   logic forgiven;  // bursts of dropped transfers may still appear
-  logic read_stopped;  // a read error was reported and its flush is due
-  layer_tag_t read_stop_tag;
+  logic error_stopped;  // an error was reported and its flush is due
+  int flush_due;
   logic ar_waiting;  // AR presented in the previous cycle and not taken
-  int read_flushes;
+  logic aw_waiting;
+  logic w_waiting;
+  int aw_first;
+  int w_first;
+  int error_flushes;
+
+  // Error bound: from the cycle after an error response on, no tensor AR,
+  // and no AW or strobed W of the failing layer, is presented for the first time.
+  int first_fail;  // first tensor error response since the last flush
+  int fail_cycle[4];  // per store tag
+  int r_fail_cycle[longint];  // first error beat of each tensor read burst
+  late_write_t late_writes[$];
+  int quiet_after_bound;
+  int writes_checked_late;
   logic last_aw_tag_valid;
 
   longint desc_pending_q[$];
@@ -569,17 +596,21 @@ module tb_bz_dma
     prev_w_hs   = wvalid && wready;
     prev_stall  = (arvalid && !arready) || (awvalid && !awready) || (wvalid && !wready);
 
-    // No burst of a layer with a reported read error may start before the flush
-    if (rst_n && read_stopped && arvalid && !ar_waiting && arid == AXI_ID_TENSOR) begin
-      `BZ_CHECK(!only_layer(longint'(araddr), read_stop_tag),
-                    $sformatf("read at %h of layer %0d presented after its error report", araddr,
-                              read_stop_tag))
+    // No tensor read starts later than the cycle after an error response
+    if (rst_n && first_fail >= 0 && arvalid && !ar_waiting && arid == AXI_ID_TENSOR) begin
+      `BZ_CHECK(cycle <= first_fail + 1,
+                $sformatf("read at %h presented in cycle %0d after the error response in %0d",
+                          araddr, cycle, first_fail))
     end
     ar_waiting = arvalid && !arready;
+    if (awvalid && !aw_waiting) aw_first = cycle;
+    aw_waiting = awvalid && !awready;
+    if (wvalid && !w_waiting) w_first = cycle;
+    w_waiting = wvalid && !wready;
 
     // AR
     if (arvalid && arready) begin
-      ar_wait.push_back('{longint'(araddr), int'(arlen), int'(arid)});
+      ar_wait.push_back('{longint'(araddr), int'(arlen), int'(arid), 0, cycle});
       ar_due.push_back(cycle + read_latency);
       reads_out++;
       if (arid == AXI_ID_TENSOR) begin
@@ -599,6 +630,10 @@ module tb_bz_dma
     // R
     if (rvalid && rready) begin
       int id = int'(rid);
+      if (id == 1 && rresp != AXI_RESP_OKAY) begin
+        if (!r_fail_cycle.exists(r_queue[1][0].addr)) r_fail_cycle[r_queue[1][0].addr] = cycle;
+        if (first_fail < 0) first_fail = cycle;
+      end
       if (id == 1) begin
         r_beats_tensor++;
         if (first_r_cycle < 0) first_r_cycle = cycle;
@@ -616,12 +651,16 @@ module tb_bz_dma
     // AW
     if (awvalid && awready) begin
       longint addr = longint'(awaddr);
-      aw_queue.push_back('{addr, int'(awlen), 0});
+      aw_queue.push_back('{addr, int'(awlen), 0, 0, aw_first});
       aw_queue[$].id = in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536) ? 0 : 1;
       writes_out++;
       check_aw_order(addr, int'(awlen) + 1);
       if (!in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536)) begin
         layer_tag_t tag = store_tag_of(addr);
+        aw_queue[$].tag = int'(tag);
+        if (first_fail >= 0 && aw_first > first_fail + 1) begin
+          late_writes.push_back('{1'b0, int'(tag), aw_first, 1'b0, addr});
+        end
         if (last_aw_tag_valid && tag != last_aw_tag) begin
           `BZ_CHECK(writes_out == 1,
                     $sformatf(
@@ -635,7 +674,7 @@ module tb_bz_dma
 
     // W
     if (wvalid && wready) begin
-      w_queue.push_back('{wdata, wstrb, wlast});
+      w_queue.push_back('{wdata, wstrb, wlast, w_first});
       w_beats_total++;
       if (flush_window && wstrb != '0) strobed_in_flush++;
     end
@@ -645,6 +684,9 @@ module tb_bz_dma
       longint beat_addr = ((b.addr >> 5) << 5) + 32 * w_beat_index;
       `BZ_CHECK(w.last == (w_beat_index == b.len), $sformatf(
                 "WLAST %0d on beat %0d of a %0d-beat burst", w.last, w_beat_index, b.len + 1))
+      if (b.id == 1 && first_fail >= 0 && w.first > first_fail + 1) begin
+        late_writes.push_back('{1'b1, b.tag, w.first, w.strb != '0, beat_addr});
+      end
       for (int i = 0; i < 32; i++) begin
         if (w.strb[i]) begin
           `BZ_CHECK(i >= int'(b.addr[4:0]) || w_beat_index > 0, "strobe below the burst address")
@@ -661,6 +703,7 @@ module tb_bz_dma
         b_due.push_back(cycle + write_latency);
         b_resp_q.push_back(bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
         b_tensor_q.push_back(b.id == 1);
+        b_tag_q.push_back(b.tag);
         w_beat_index = 0;
       end else begin
         w_beat_index++;
@@ -669,7 +712,12 @@ module tb_bz_dma
 
     // B
     if (bvalid && bready) begin
+      int tag = b_tag_q.pop_front();
       void'(b_due.pop_front());
+      if (b_tensor_q[0] && b_resp_q[0] != AXI_RESP_OKAY) begin
+        if (fail_cycle[tag] < 0) fail_cycle[tag] = cycle;
+        if (first_fail < 0) first_fail = cycle;
+      end
       if (b_tensor_q.pop_front() && b_resp_q[0] != AXI_RESP_OKAY) layer_failing = 1'b1;
       void'(b_resp_q.pop_front());
       writes_out--;
@@ -697,7 +745,8 @@ module tb_bz_dma
   // Store bursts leave in command order, so the beats on AW walk through the
   // commands one after the other. A record may only come between two of them.
   function automatic void check_aw_order(longint addr, int beats);
-    if (forgiven) return;
+    // Bursts of a failed layer are dropped, so the count stops at its first error
+    if (forgiven || first_fail >= 0) return;
     if (in_range(addr, DRAM_BASE + REC_AREA, DRAM_BASE + REC_AREA + 65536)) begin
       `BZ_CHECK(aw_cmd_beats == 0,
                 $sformatf("record at %h written after %0d of %0d beats of a store", addr,
@@ -765,18 +814,6 @@ module tb_bz_dma
 
   function automatic logic spans(bz_dma_cmd_t c, longint addr);
     return addr >= longint'(c.addr) && addr < longint'(c.addr) + c.cnt3 * longint'(c.stride3) + 32;
-  endfunction
-
-  // True when every active load at the address belongs to the layer
-  function automatic logic only_layer(longint addr, layer_tag_t tag);
-    logic found = 1'b0;
-    foreach (load_active[i]) begin
-      if (spans(load_active[i].cmd, addr)) begin
-        if (load_active[i].cmd.tag != tag) return 1'b0;
-        found = 1'b1;
-      end
-    end
-    return found;
   endfunction
 
   // Load sources may overlap, so any active command at that address with the tag will do.
@@ -931,9 +968,20 @@ module tb_bz_dma
       end
       if (err.write) errors_seen_wr++;
       else errors_seen_rd++;
-      if (!err.write && !read_stopped) begin
-        read_stopped  = 1'b1;
-        read_stop_tag = err.tag;
+      if (!err.write) begin
+        `BZ_CHECK(r_fail_cycle.exists(longint'(err.addr)),
+                      $sformatf("read error reported at %h with no error beat of that burst",
+                                err.addr))
+        if (r_fail_cycle.exists(
+                longint'(err.addr)
+            ) &&
+                (fail_cycle[err.tag] < 0 || r_fail_cycle[longint'(err.addr)] < fail_cycle[err.tag]))
+          fail_cycle[err.tag] = r_fail_cycle[longint'(err.addr)];
+      end
+      // bz_cmd flushes once the earlier layers are done, which can take a while
+      if (!error_stopped) begin
+        error_stopped = 1'b1;
+        flush_due = cycle + $urandom_range(3, 200);
       end
     end
   endtask
@@ -1075,9 +1123,43 @@ module tb_bz_dma
     return 1'b1;
   endfunction
 
-  // A read error holds back the failing layer's reads until a flush, as
-  // bz_cmd sends one. Descriptor fetches keep running through it.
-  task automatic flush_after_read_error();
+  // Checks the writes presented after the first error response against the
+  // bound, now that every error report of those responses is in.
+  function automatic void check_late_writes();
+    foreach (late_writes[i]) begin
+      late_write_t l = late_writes[i];
+      if (fail_cycle[l.tag] < 0 || l.first <= fail_cycle[l.tag] + 1) continue;
+      writes_checked_late++;
+      if (l.is_beat) begin
+        `BZ_CHECK(!l.strobed,
+                  $sformatf(
+                      "strobed beat at %h of failed layer %0d presented in cycle %0d, error in %0d",
+                      l.addr, l.tag, l.first, fail_cycle[l.tag]))
+        if (!l.strobed) quiet_after_bound++;
+      end else begin
+        `BZ_CHECK(0, $sformatf(
+                  "burst at %h of failed layer %0d presented in cycle %0d, error in %0d",
+                  l.addr,
+                  l.tag,
+                  l.first,
+                  fail_cycle[l.tag]
+                  ))
+      end
+    end
+    late_writes.delete();
+  endfunction
+
+  function automatic void clear_failures();
+    first_fail = -1;
+    foreach (fail_cycle[t]) fail_cycle[t] = -1;
+    r_fail_cycle.delete();
+    late_writes.delete();
+  endfunction
+
+  // An error report is followed by a flush, as bz_cmd sends one. The DMA
+  // holds back the failed layers by itself until then. Descriptor fetches
+  // keep running through it.
+  task automatic flush_after_error();
     longint desc_pending[$];
     longint desc_expect[$];
     int start;
@@ -1092,22 +1174,25 @@ module tb_bz_dma
     desc_expect_q = desc_expect;
     start = cycle;
     while (!idle && cycle - start < 20000) step();
-    `BZ_CHECK(idle, "DMA not idle after the flush that follows a read error")
+    `BZ_CHECK(idle, "DMA not idle after the flush that follows an error")
+    check_late_writes();
+    clear_failures();
     desc_pending = desc_pending_q;
     desc_expect  = desc_expect_q;
     forget_transfers();
     desc_pending_q = desc_pending;
     desc_expect_q = desc_expect;
     forgiven = 1'b0;
-    read_stopped = 1'b0;
-    read_flushes++;
+    error_stopped = 1'b0;
+    error_flushes++;
   endtask
 
   task automatic run_random(input int transfers, input int max_cycles);
     int queued = 0;
     int start = cycle;
     forgiven = 1'b0;
-    while ((queued < transfers || !traffic_done()) && cycle - start < max_cycles) begin
+    while ((queued < transfers || !traffic_done() || error_stopped || !idle) &&
+           cycle - start < max_cycles) begin
       if (queued < transfers && $urandom_range(0, 15) == 0) begin
         logic taken;
         if ($urandom_range(0, 1) == 0) queue_load(taken);
@@ -1115,7 +1200,7 @@ module tb_bz_dma
         if (taken) queued++;
       end
       if (queued < transfers) queue_side_traffic();
-      if (read_stopped) flush_after_read_error();
+      if (error_stopped && cycle >= flush_due) flush_after_error();
       step();
     end
     `BZ_CHECK(traffic_done(), $sformatf("traffic did not finish in %0d cycles", max_cycles))
@@ -1135,6 +1220,7 @@ module tb_bz_dma
     b_due.delete();
     b_resp_q.delete();
     b_tensor_q.delete();
+    b_tag_q.delete();
     w_beat_index = 0;
     reads_out = 0;
     writes_out = 0;
@@ -1142,6 +1228,11 @@ module tb_bz_dma
     glb_rdue.delete();
     rvalid = 1'b0;
     err_burst_addr.delete();
+    clear_failures();
+    error_stopped = 1'b0;
+    ar_waiting = 1'b0;
+    aw_waiting = 1'b0;
+    w_waiting = 1'b0;
   endtask
 
   // Drops the transfers in flight and accepts whatever they left in memory.
@@ -1261,9 +1352,16 @@ module tb_bz_dma
     stores_done = 0;
     layers_done = 0;
     layers_failed = 0;
-    read_flushes = 0;
-    read_stopped = 1'b0;
+    error_flushes = 0;
+    error_stopped = 1'b0;
     ar_waiting = 1'b0;
+    aw_waiting = 1'b0;
+    w_waiting = 1'b0;
+    aw_first = 0;
+    w_first = 0;
+    quiet_after_bound = 0;
+    writes_checked_late = 0;
+    clear_failures();
     descs_done = 0;
     desc_errors = 0;
     recs_sent = 0;
@@ -1331,7 +1429,7 @@ module tb_bz_dma
     // One descriptor inside the read error range
     desc_pending_q.push_back(((rd_err_hi - 64) >> 7) << 7);
     run_random(TRANSFERS / 2, 400000);
-    if (read_stopped) flush_after_read_error();
+    if (error_stopped) flush_after_error();
     `BZ_CHECK(desc_errors == 1, $sformatf("%0d descriptor errors, expected 1", desc_errors))
     `BZ_CHECK(errors_seen_rd == errors_expected_rd, $sformatf(
               "%0d read errors reported, expected %0d", errors_seen_rd, errors_expected_rd))
@@ -1339,8 +1437,7 @@ module tb_bz_dma
               "%0d write errors reported, expected %0d", errors_seen_wr, errors_expected_wr))
     $display("read errors %0d, write errors %0d, layers ended by a failed write %0d",
              errors_seen_rd, errors_seen_wr, layers_failed);
-    $display("flushes after a read error %0d", read_flushes);
-    `BZ_CHECK(layers_failed > 0, "no layer ended with a failed write")
+    $display("flushes after an error %0d", error_flushes);
     `BZ_CHECK(errors_expected_rd > 0 && errors_expected_wr > 0, "error phase hit no error range")
     check_store_area();
     rd_err_lo = 0;
@@ -1348,9 +1445,9 @@ module tb_bz_dma
     wr_err_lo = 0;
     wr_err_hi = 0;
 
-    // A layer of two stores whose very last write response fails, then a
-    // clean layer. The failed layer must end without its done pulse, which
-    // the tag check of the clean layer's pulse finds.
+    // A layer of two stores whose very last write response fails. The
+    // failed layer must end without its done pulse, which the layer check
+    // of sample_ports finds. After its flush a clean layer must complete.
     $display("phase: error on the last write response of a layer");
     set_knobs(200, 90, 5);
     begin
@@ -1374,12 +1471,17 @@ module tb_bz_dma
       errors_expected_wr++;
       store_area_next += 4096;
       prev_store_end = 0;
-      queue_store(taken);
-      last_mode = LAST_RANDOM;
       run_random(0, 100000);
       `BZ_CHECK(layers_failed == failed_before + 1, "the layer with the failed last response")
       `BZ_CHECK(errors_seen_wr == errors_before + 1, $sformatf(
                 "%0d write errors for the failed last response", errors_seen_wr - errors_before))
+      `BZ_CHECK(layers_done == done_before, "the failed layer pulsed its layer done")
+      check_store_area();
+      wr_err_lo = 0;
+      wr_err_hi = 0;
+      queue_store(taken);
+      last_mode = LAST_RANDOM;
+      run_random(0, 100000);
       `BZ_CHECK(layers_done == done_before + 1, $sformatf(
                 "%0d layer done pulses, expected 1 for the clean layer", layers_done - done_before))
       check_store_area();
@@ -1450,6 +1552,9 @@ module tb_bz_dma
     `BZ_CHECK(loads_done + stores_done > TRANSFERS, "too few transfers")
     $display("%0d loads wrapped at the end of their ring", ring_loads);
     `BZ_CHECK(ring_loads > 10, "too few loads wrapped at a ring end")
+    $display("%0d writes presented after the error bound checked, %0d of them zero-strobe beats",
+             writes_checked_late, quiet_after_bound);
+    `BZ_CHECK(quiet_after_bound > 0, "no beat of a failed layer was presented after the bound")
     `BZ_CHECK(descs_done > 0 && recs_done > 0 && layers_done > 0, "side traffic missing")
     `BZ_FINISH("tb_bz_dma")
   end

@@ -120,6 +120,9 @@ module bz_dma
   logic                                   wr_stall;
   logic                                   wr_err_valid;
   bz_dma_err_t                            wr_err;
+  logic                                   rd_fail;
+  layer_tag_t                             rd_fail_tag;
+  logic                                   wr_fail;
 
   // UNUSED OUTPUTS
   logic        [$clog2(ERRQ_DEPTH+1)-1:0] unused_rd_errq_count;
@@ -171,6 +174,9 @@ module bz_dma
       .o_glb_load_req  (o_glb_load_req),
       .o_err_valid     (rd_err_valid),
       .o_err           (rd_err),
+      .o_fail          (rd_fail),
+      .o_fail_tag      (rd_fail_tag),
+      .i_write_fail    (wr_fail),
       .o_idle          (rd_idle),
       .o_beat          (rd_beat),
       .o_ar_stall      (rd_stall)
@@ -214,6 +220,9 @@ module bz_dma
       .i_glb_store_rdata  (i_glb_store_rdata),
       .o_err_valid        (wr_err_valid),
       .o_err              (wr_err),
+      .i_read_fail        (rd_fail),
+      .i_read_fail_tag    (rd_fail_tag),
+      .o_fail             (wr_fail),
       .o_idle             (wr_idle),
       .o_beat             (wr_beat),
       .o_stall            (wr_stall)
@@ -299,7 +308,8 @@ module bz_dma
   end
 
   assign o_count = count_r;
-  assign o_idle  = rd_idle && wr_idle && !rq_valid && !wq_valid && !err_valid_r;
+  assign o_idle = rd_idle && wr_idle && !rd_err_valid && !wr_err_valid && !rq_valid && !wq_valid &&
+      !err_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -34,6 +34,9 @@ module bz_dma_rd
     output bz_glb_req_t                  o_glb_load_req,
     output logic                         o_err_valid,
     output bz_dma_err_t                  o_err,
+    output logic                         o_fail,            // tensor R beat with an error
+    output layer_tag_t                   o_fail_tag,
+    input  logic                         i_write_fail,      // tensor B with an error
     output logic                         o_idle,
     output logic                         o_beat,            // R handshake
     output logic                         o_ar_stall
@@ -332,27 +335,23 @@ module bz_dma_rd
   assign r_fail      = r_hs && r_tensor && i_axi_rresp[1];
   assign new_failure = r_fail && !flushing && !(err_seen_r && err_cmd_r == afifo_head.id);
 
-  // Hold back further bursts of the failing layer from its first error beat.
-  // The flush from bz_cmd arrives tens of cycles later, and the layer must
-  // not read on in the meantime. Bursts queued behind it wait as well.
-  logic       stop_valid_r;
-  layer_tag_t stop_tag_r;
+  // Hold back every tensor burst from the first error response on, read or
+  // write, until the flush. Only the failing layer and later ones can be
+  // reading by then, and the flush from bz_cmd may wait for earlier layers
+  // to finish their stores.
+  logic stop_r;
 
-  assign stopped = stop_valid_r && tb_user.tag == stop_tag_r;
+  assign stopped    = stop_r;
+  assign o_fail     = r_fail && !flushing;
+  assign o_fail_tag = afifo_head.tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stop_valid_r <= 1'b0;
+      stop_r <= 1'b0;
     end else if (flushing) begin
-      stop_valid_r <= 1'b0;
-    end else if (r_fail) begin
-      stop_valid_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_fail && !flushing) begin
-      stop_tag_r <= afifo_head.tag;
+      stop_r <= 1'b0;
+    end else if (r_fail || i_write_fail) begin
+      stop_r <= 1'b1;
     end
   end
 

@@ -41,6 +41,9 @@ module bz_dma_wr
     input  glb_word_t                    i_glb_store_rdata,
     output logic                         o_err_valid,
     output bz_dma_err_t                  o_err,
+    input  logic                         i_read_fail,          // tensor R beat with an error
+    input  layer_tag_t                   i_read_fail_tag,
+    output logic                         o_fail,               // tensor B with an error
     output logic                         o_idle,
     output logic                         o_beat,               // W handshake
     output logic                         o_stall               // AW or W refused
@@ -49,6 +52,7 @@ module bz_dma_wr
   localparam int BEAT_W = $clog2(AXI_STRB_W);
   localparam int CMD_ID_W = 6;
   localparam int WRITES = 32;  // write bursts in flight
+  localparam int TAGS = 2 ** LAYER_TAG_W;
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
   typedef logic [CMD_ID_W-1:0] cmd_id_t;
@@ -70,6 +74,7 @@ module bz_dma_wr
 
   typedef struct packed {
     logic                 record;
+    layer_tag_t           tag;
     logic [AXI_LEN_W-1:0] len;
   } w_entry_t;
 
@@ -211,14 +216,20 @@ module bz_dma_wr
   logic                              wo_ready;
   logic                              load_record;
   logic                              load_tensor;
+  logic                              drop_tensor;
+  logic                              dead;
   logic                              layer_gate;
   logic                              b_hs;
+  logic       [            TAGS-1:0] kill_r;  // layers with an error response
+  logic                              kill_rest_r;  // every later burst belongs to a failed layer
 
+  assign dead = kill_r[tb_user.tag] || kill_rest_r;
   assign layer_gate = !last_tag_valid_r || (tb_user.tag == last_tag_r) || !bq_valid;
   assign load_record = !aw_valid_r && rec_aw_valid && !mid_cmd_r && bq_ready && wo_ready;
-  assign load_tensor = !aw_valid_r && !load_record && tb_valid && !flushing && layer_gate &&
-      bq_ready && wo_ready;
-  assign tb_ready = load_tensor;
+  assign load_tensor = !aw_valid_r && !load_record && tb_valid && !flushing && !dead &&
+      layer_gate && bq_ready && wo_ready;
+  assign drop_tensor = !load_record && tb_valid && !flushing && dead;
+  assign tb_ready = load_tensor || drop_tensor;
   assign aw_hs = o_axi_awvalid && i_axi_awready;
 
   always_ff @(posedge clk) begin
@@ -235,7 +246,7 @@ module bz_dma_wr
       end
       if (flushing) begin
         mid_cmd_r <= 1'b0;
-      end else if (load_tensor) begin
+      end else if (load_tensor || drop_tensor) begin
         mid_cmd_r <= !tb_cmd_last;
       end
       if (load_tensor) begin
@@ -297,7 +308,7 @@ module bz_dma_wr
       .rst_n  (rst_n),
       .i_valid(load_record || load_tensor),
       .o_ready(wo_ready),
-      .i_data ({load_record, load_record ? AXI_LEN_W'(0) : tb_len}),
+      .i_data ({load_record, tb_user.tag, load_record ? AXI_LEN_W'(0) : tb_len}),
       .o_valid(wo_valid),
       .i_ready(wo_pop),
       .o_data (wo_head),
@@ -369,7 +380,9 @@ module bz_dma_wr
   );
 
   // W CHANNEL
-  // Once flushing, the rest of every started tensor burst goes out with a zero strobe.
+  // Once flushing, the rest of every started tensor burst goes out with a
+  // zero strobe, and so does the rest of a failed layer's bursts from the
+  // cycle after its error response. Those beats take no data from the queue.
   logic                  w_valid_r;
   logic [AXI_DATA_W-1:0] w_data_r;
   logic [AXI_STRB_W-1:0] w_strb_r;
@@ -379,14 +392,16 @@ module bz_dma_wr
   logic                  w_source;
   logic                  w_load;
   logic                  w_last;
+  logic                  w_quiet;
 
   assign w_free   = !w_valid_r || i_axi_wready;
-  assign w_source = wo_head.record ? recq_valid : (flushing || beat_valid);
+  assign w_quiet  = flushing || kill_r[wo_head.tag];
+  assign w_source = wo_head.record ? recq_valid : (w_quiet || beat_valid);
   assign w_load   = w_free && wo_valid && w_source;
   assign w_last   = w_count_r == wo_head.len;
   assign wo_pop   = w_load && w_last;
   assign recq_pop = w_load && wo_head.record;
-  assign beat_pop = w_load && !wo_head.record && !flushing;
+  assign beat_pop = w_load && !wo_head.record && !w_quiet;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -408,7 +423,7 @@ module bz_dma_wr
       if (wo_head.record) begin
         w_data_r <= recq_data;
         w_strb_r <= '1;
-      end else if (flushing) begin
+      end else if (w_quiet) begin
         w_data_r <= '0;
         w_strb_r <= '0;
       end else begin
@@ -438,7 +453,6 @@ module bz_dma_wr
   logic        new_failure;
   logic        b_tensor;
   logic        b_layer_end;
-  logic        layer_failed_r;  // a write of the open layer has failed
 
   assign o_axi_bready = rst_n && (accepted_r != '0);
   assign b_hs = i_axi_bvalid && o_axi_bready;
@@ -446,17 +460,30 @@ module bz_dma_wr
   assign b_layer_end = b_tensor && bq_head.cmd_last && bq_head.layer_last;
   assign new_failure  = b_tensor && i_axi_bresp[1] && !flushing &&
       !(err_seen_r && err_cmd_r == bq_head.id);
+  assign o_fail = b_tensor && i_axi_bresp[1] && !flushing;
 
-  // A layer with a failed write never reports done. The error report reaches
-  // bz_cmd a few cycles after the done pulse would, and bz_cmd would retire
-  // the layer with an OK record in between.
+  // FAILED LAYERS
+  // From the cycle after an error response of a layer, its bursts that have
+  // not reached AW are dropped and its started bursts lose their strobes.
+  // Bursts behind the first dropped one, or behind the failed layer's own
+  // last burst on AW, belong to later layers and are dropped too. Nothing
+  // waits for bz_cmd, whose flush can come much later, and records still
+  // pass between commands, so earlier layers can finish.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      layer_failed_r <= 1'b0;
-    end else if (flushing || b_layer_end) begin
-      layer_failed_r <= 1'b0;
-    end else if (b_tensor && i_axi_bresp[1]) begin
-      layer_failed_r <= 1'b1;
+    if (!rst_n || flushing) begin
+      kill_r      <= '0;
+      kill_rest_r <= 1'b0;
+    end else begin
+      if (o_fail) begin
+        kill_r[bq_head.tag] <= 1'b1;
+      end
+      if (i_read_fail) begin
+        kill_r[i_read_fail_tag] <= 1'b1;
+      end
+      if (drop_tensor || (last_tag_valid_r && ((o_fail && bq_head.tag == last_tag_r) ||
+          (i_read_fail && i_read_fail_tag == last_tag_r)))) begin
+        kill_rest_r <= 1'b1;
+      end
     end
   end
 
@@ -469,8 +496,10 @@ module bz_dma_wr
       err_seen_r   <= 1'b0;
     end else begin
       rec_done_r   <= b_hs && bq_head.record;
-      store_done_r <= b_tensor && bq_head.cmd_last && !flushing;
-      layer_done_r <= b_layer_end && !i_axi_bresp[1] && !layer_failed_r && !flushing;
+      store_done_r <= b_tensor && bq_head.cmd_last && !flushing && !kill_r[bq_head.tag];
+      // A failed layer never reports done. Its error report comes a few
+      // cycles later, and bz_cmd would retire it with an OK record meanwhile.
+      layer_done_r <= b_layer_end && !i_axi_bresp[1] && !flushing && !kill_r[bq_head.tag];
       err_valid_r  <= new_failure;
       if (new_failure) begin
         err_seen_r <= 1'b1;
@@ -541,6 +570,10 @@ module bz_dma_wr
 
   a_rec_aw_room :
   assert property (@(posedge clk) disable iff (!rst_n) recq_ready |-> rec_aw_ready);
+
+  a_quiet_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_load && w_quiet && !wo_head.record |=> o_axi_wstrb == '0);
 
   a_wo_not_ahead_of_b :
   assert property (@(posedge clk) disable iff (!rst_n) wo_valid |-> bq_valid);
