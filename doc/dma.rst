@@ -15,10 +15,13 @@ Building blocks
 Both engines describe a transfer as a stream of chunks. ``bz_dma_agen`` walks
 the ``cnt3 x cnt2 x cnt1`` chunks of a command with three address registers
 and adders, one chunk per cycle, and marks each chunk with its row position
-and with whether the next chunk starts where this one ends. It holds a chunk
-back until the next one is known, so that mark is exact. We instantiate it
-five times rather than store chunks, because a replayed walk costs a few
-hundred flops and a chunk queue that covers the read latency costs thousands.
+and with whether the next chunk starts where this one ends. The chunk is the
+walker state itself, and the mark compares the next address from the same
+adders with the chunk's end. A new command is taken once the last chunk of
+the one before has left, which costs one cycle per command. We instantiate
+it five times rather than store chunks, because a replayed walk costs a few
+hundred flops, while a chunk queue must hold the chunks of a whole burst
+before the burst can be issued, up to 512 of them.
 
 * ``bz_dma_burst`` merges contiguous chunks into INCR bursts that stay inside
   one 512-byte block. A burst therefore has at most 16 beats and never crosses
@@ -80,20 +83,20 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
 * The GLB reader issues reads of consecutive words from ``glb_addr``. Every
   chunk raises the number of words it may read, and a new command starts only
   after every word of the one before is read, which is when
-  ``o_store_read_done`` pulses. Reads are issued only while the eight-word
-  queue has room for the data, because GLB data cannot be held back. The
-  queue is a ``bz_fifo_rf`` on four ``bz_ram_rf_64x64`` macros.
+  ``o_store_read_done`` pulses. Reads are issued only while the word queue
+  has room for the data, because GLB data cannot be held back.
 * The W walker keeps its own copy of each command's DRAM side in a four-deep
   ``bz_fifo_rf`` on four macros, because it runs up to four commands behind
   the GLB reader.
-* The W realigner looks at the two oldest words through a window of two
-  registers filled from the queue. Byte ``o`` of a piece that starts at beat
-  byte ``lo`` takes byte ``o - lo + fill`` of that two-word window, and
-  ``WSTRB`` marks exactly the bytes of the piece. One funnel shift of the
-  window by ``fill - lo`` bytes serves every piece. A piece that starts ahead
-  of the fill point shifts the current word against itself. A beat is complete after
-  its last piece. At the end of a row the rest of the row's last word is
-  dropped.
+* The GLB words wait in ``bz_dma_wordq``, ten words on four macros whose
+  two oldest words sit in registers that the W realigner reads directly.
+  Byte ``o`` of a piece that starts at beat byte ``lo`` takes byte
+  ``o - lo + fill`` of that two-word window, and ``WSTRB`` marks exactly the
+  bytes of the piece. One funnel shift of the window by ``fill - lo`` bytes
+  serves every piece. A piece that starts ahead of the fill point shifts the
+  current word against itself. A beat is complete after its last piece. At
+  the end of a row the rest of the row's last word is dropped, and a row end
+  can retire both window words at once.
 * The record port takes a record into two one-entry queues, one for its
   address and one for its data, so ``o_rec_ready`` is a registered flag.
 * The AW register takes a record or the next tensor burst. A record is taken

@@ -9,6 +9,7 @@ rtl/dma/bz_dma_piece.sv
 rtl/dma/bz_dma_rbuf.sv
 rtl/dma/bz_dma_rd_data.sv
 rtl/dma/bz_dma_rd.sv
+rtl/dma/bz_dma_wordq.sv
 rtl/dma/bz_dma_wr_data.sv
 rtl/dma/bz_dma_wr.sv
 rtl/dma/bz_dma.sv

@@ -47,27 +47,16 @@ module bz_dma_agen
   logic                      pack1_r;
   logic   [      USER_W-1:0] user_r;
 
-  // OUTPUT STAGE
-  logic                      out_valid_r;
-  addr_t                     out_addr_r;
-  addr_t                     out_end_r;
-  logic   [   DMA_LEN_W-1:0] out_len_r;
-  logic                      out_row_first_r;
-  logic                      out_row_last_r;
-  logic                      out_cmd_first_r;
-  logic                      out_cmd_last_r;
-  logic   [      USER_W-1:0] out_user_r;
-
   logic                      walk_last1;
   logic                      walk_last2;
   logic                      walk_last3;
   logic                      walk_cmd_last;
-  logic                      out_load;
   logic                      out_take;
   logic                      cmd_take;
   addr_t                     step1;
   addr_t                     step2;
   addr_t                     step3;
+  addr_t                     next_addr;
 
   assign walk_last1    = index1_r == last1_r;
   assign walk_last2    = index2_r == last2_r;
@@ -77,6 +66,7 @@ module bz_dma_agen
   assign step1         = addr1_r + addr_t'(stride1_r);
   assign step2         = addr2_r + addr_t'(stride2_r);
   assign step3         = addr3_r + addr_t'(stride3_r);
+  assign next_addr     = !walk_last1 ? step1 : (!walk_last2 ? step2 : step3);
 
   // Consumers carry these fields in their own user bits
   logic unused_cmd_fields;
@@ -84,22 +74,22 @@ module bz_dma_agen
   assign unused_cmd_fields   = ^{i_cmd.tag, i_cmd.last, i_cmd.glb_addr, i_cmd.glb_offset};
   assign unused_ring_fields  = ^{i_cmd.ring_base, i_cmd.ring_size};
 
-  // The chunk leaves only once the next one is known, so that next_contig is exact.
-  assign o_chunk_valid       = out_valid_r && (out_cmd_last_r || walk_valid_r);
-  assign out_take            = o_chunk_valid && i_chunk_ready;
-  assign out_load            = walk_valid_r && (!out_valid_r || out_take);
-  assign o_cmd_ready         = rst_n && !i_flush && (!walk_valid_r || (out_load && walk_cmd_last));
+  // The chunk is the walker state itself. The next chunk's address is known
+  // from the same adders, so next_contig needs no look-ahead register.
+  assign o_chunk_valid       = walk_valid_r;
+  assign out_take            = walk_valid_r && i_chunk_ready;
+  assign o_cmd_ready         = rst_n && !i_flush && !walk_valid_r;
   assign cmd_take            = i_cmd_valid && o_cmd_ready;
 
-  assign o_chunk_addr        = out_addr_r;
-  assign o_chunk_len         = out_len_r;
-  assign o_chunk_row_first   = out_row_first_r;
-  assign o_chunk_row_last    = out_row_last_r;
-  assign o_chunk_cmd_first   = out_cmd_first_r;
-  assign o_chunk_cmd_last    = out_cmd_last_r;
-  assign o_chunk_next_contig = !out_cmd_last_r && (addr1_r == out_end_r);
-  assign o_chunk_user        = out_user_r;
-  assign o_idle              = !walk_valid_r && !out_valid_r;
+  assign o_chunk_addr        = addr1_r;
+  assign o_chunk_len         = len_r;
+  assign o_chunk_row_first   = !pack1_r || (index1_r == '0);
+  assign o_chunk_row_last    = !pack1_r || walk_last1;
+  assign o_chunk_cmd_first   = walk_first_r;
+  assign o_chunk_cmd_last    = walk_cmd_last;
+  assign o_chunk_next_contig = !walk_cmd_last && (next_addr == addr1_r + addr_t'(len_r));
+  assign o_chunk_user        = user_r;
+  assign o_idle              = !walk_valid_r;
 
   // WALKER
   always_ff @(posedge clk) begin
@@ -115,7 +105,7 @@ module bz_dma_agen
       index1_r     <= '0;
       index2_r     <= '0;
       index3_r     <= '0;
-    end else if (out_load) begin
+    end else if (out_take) begin
       walk_first_r <= 1'b0;
       if (!walk_last1) begin
         index1_r <= index1_r + 1'b1;
@@ -146,41 +136,14 @@ module bz_dma_agen
       len_r     <= i_cmd.len0;
       pack1_r   <= i_cmd.pack1;
       user_r    <= i_user;
-    end else if (out_load) begin
-      if (!walk_last1) begin
-        addr1_r <= step1;
-      end else if (!walk_last2) begin
-        addr1_r <= step2;
-        addr2_r <= step2;
-      end else if (!walk_last3) begin
-        addr1_r <= step3;
-        addr2_r <= step3;
-        addr3_r <= step3;
+    end else if (out_take && !walk_cmd_last) begin
+      addr1_r <= next_addr;
+      if (walk_last1) begin
+        addr2_r <= next_addr;
       end
-    end
-  end
-
-  // OUTPUT STAGE
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_flush) begin
-      out_valid_r <= 1'b0;
-    end else if (out_load) begin
-      out_valid_r <= 1'b1;
-    end else if (out_take) begin
-      out_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_load) begin
-      out_addr_r      <= addr1_r;
-      out_end_r       <= addr1_r + addr_t'(len_r);
-      out_len_r       <= len_r;
-      out_row_first_r <= !pack1_r || (index1_r == '0);
-      out_row_last_r  <= !pack1_r || walk_last1;
-      out_cmd_first_r <= walk_first_r;
-      out_cmd_last_r  <= walk_cmd_last;
-      out_user_r      <= user_r;
+      if (walk_last1 && walk_last2) begin
+        addr3_r <= next_addr;
+      end
     end
   end
 

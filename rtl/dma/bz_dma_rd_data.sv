@@ -139,13 +139,16 @@ module bz_dma_rd_data
   // A piece lands at byte fill of the word being assembled. Bytes that pass
   // the word boundary wrap to the low end of the rotated beat and start the
   // next word. A row that ends with such an overflow needs a second push,
-  // which waits one cycle in the carry register.
+  // which waits one cycle. Its data is already in the accumulator, which no
+  // piece changes meanwhile, so only its address and flags are kept.
   logic       [BEAT_W-1:0] fill_r;
   glb_word_t               acc_r;
   glb_addr_t               glb_ptr_r;
   logic                    failed_r;
   logic                    carry_valid_r;
-  out_entry_t              carry_r;
+  logic                    carry_write_r;
+  logic                    carry_done_r;
+  glb_addr_t               carry_addr_r;
 
   logic                    outq_ready;
   logic                    outq_valid;
@@ -231,17 +234,19 @@ module bz_dma_rd_data
       end else begin
         acc_r <= word;
       end
-      carry_r.write <= !failed;
-      carry_r.done  <= piece_cmd_last;
-      carry_r.addr  <= next_addr;
-      carry_r.data  <= next_part;
+      carry_write_r <= !failed;
+      carry_done_r  <= piece_cmd_last;
+      carry_addr_r  <= next_addr;
     end
   end
 
   always_comb begin
     if (carry_valid_r) begin
-      outq_push  = outq_ready;
-      outq_entry = carry_r;
+      outq_push        = outq_ready;
+      outq_entry.write = carry_write_r;
+      outq_entry.done  = carry_done_r;
+      outq_entry.addr  = carry_addr_r;
+      outq_entry.data  = acc_r;
     end else begin
       outq_push        = take_piece && emit;
       outq_entry.write = !failed;

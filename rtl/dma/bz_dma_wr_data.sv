@@ -27,7 +27,7 @@ module bz_dma_wr_data
   localparam int BEAT_W = $clog2(AXI_STRB_W);
   localparam int COUNT_W = BEAT_W + 1;
   localparam int CMD_DEPTH = 4;
-  localparam int WORDQ_DEPTH = 8;
+  localparam int WORDQ_DEPTH = 10;
   localparam int WORDQ_COUNT_W = $clog2(WORDQ_DEPTH + 1);
   localparam int ROW_POS_W = 20;
   localparam int INFLIGHT_W = $clog2(GLB_PORT_READS + 1);
@@ -47,7 +47,6 @@ module bz_dma_wr_data
   logic [                    1:0] unused_wbeat_fifo_count;
   logic [$clog2(CMD_DEPTH+1)-1:0] unused_wcmd_fifo_count;
   logic [$clog2(CMD_DEPTH+1)-1:0] unused_gcmd_fifo_count;
-  logic                           unused_wordq_ready;
 
   // COMMAND INTAKE
   // Each command is copied to the GLB reader and to the W walker. The GLB
@@ -262,53 +261,25 @@ module bz_dma_wr_data
 
   // WORD QUEUE
   // GLB words wait in register-file macros. The realigner looks at the two
-  // oldest through a window of two registers and can retire both at once.
-  logic            wordq_valid;
-  glb_word_t       wordq_head;
-  logic            wordq_take;
-  glb_word_t       window_r       [2];
-  logic      [1:0] window_count_r;
+  // oldest and can retire both at once.
   logic      [1:0] wordq_pop;
-  logic      [1:0] window_left;
+  logic      [1:0] window_count;
   glb_word_t       word_cur;
   glb_word_t       word_nxt;
 
-  bz_fifo_rf #(
-      .WIDTH(GLB_WORD_W),
+  bz_dma_wordq #(
       .DEPTH(WORDQ_DEPTH)
   ) u_wordq (
-      .clk    (clk),
-      .rst_n  (rst_n && !i_flush),
-      .i_valid(i_glb_store_rvalid),
-      .o_ready(unused_wordq_ready),
-      .i_data (i_glb_store_rdata),
-      .o_valid(wordq_valid),
-      .i_ready(wordq_take),
-      .o_data (wordq_head),
-      .o_count(wordq_count)
+      .clk     (clk),
+      .rst_n   (rst_n && !i_flush),
+      .i_valid (i_glb_store_rvalid),
+      .i_data  (i_glb_store_rdata),
+      .o_first (word_cur),
+      .o_second(word_nxt),
+      .o_shown (window_count),
+      .i_pop   (wordq_pop),
+      .o_count (wordq_count)
   );
-
-  assign window_left = window_count_r - wordq_pop;
-  assign wordq_take  = wordq_valid && (window_left != 2'd2);
-  assign word_cur    = window_r[0];
-  assign word_nxt    = window_r[1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || i_flush) begin
-      window_count_r <= '0;
-    end else begin
-      window_count_r <= window_left + 2'(wordq_take);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wordq_pop == 2'd1) begin
-      window_r[0] <= window_r[1];
-    end
-    if (wordq_take) begin
-      window_r[window_left[0]] <= wordq_head;
-    end
-  end
 
   // W SIDE CHUNKS AND PIECES
   logic                  w_chunk_valid;
@@ -408,7 +379,7 @@ module bz_dma_wr_data
   assign rotate = start - piece_lo;
 
   assign take_piece = !i_flush && piece_valid &&
-      (32'(window_count_r) >= (needs_two ? 32'd2 : 32'd1)) && (!piece_beat_end || wbeat_ready);
+      (32'(window_count) >= (needs_two ? 32'd2 : 32'd1)) && (!piece_beat_end || wbeat_ready);
   assign piece_ready = take_piece;
 
   always_comb begin
@@ -469,7 +440,7 @@ module bz_dma_wr_data
   // STATUS
   assign o_glb_quiet = inflight_r == '0;
   assign o_idle = !wcmd_valid && !gcmd_valid && agen_g_idle && agen_w_idle && !piece_valid &&
-      !cmd_end_r && (rd_addr_r == limit_r) && !wordq_valid && window_count_r == '0 &&
+      !cmd_end_r && (rd_addr_r == limit_r) && wordq_count == '0 &&
       !o_beat_valid;
 
   // ASSERTIONS
