@@ -52,7 +52,10 @@ the returning beats into pieces.
   ``bz_ram_rf_64x64`` macros, eight deep and four wide, with a two-entry
   output queue that hides the macro latency. We use the two-port register
   file because the buffer is written and read in the same cycle at full rate.
-  Each beat keeps one flag for an error response.
+  Each beat keeps one flag for an error response, eight flags to a word of
+  one more macro written with its bit mask. The word being filled is also
+  kept in a register, which serves the reads that follow the writes closely,
+  so the macro is never read and written at one word in a cycle.
 * The realigner rotates each piece to the byte where the GLB word being
   assembled is filled up to, and merges it. A row starts with ``glb_offset``
   zero bytes and its last word is zero-filled. When the last piece of a row

@@ -31,25 +31,84 @@ module bz_dma_rbuf
   logic                  fetch_r;  // macro read data arrives this cycle
   logic [     ROW_W-1:0] fetch_row_r;
   logic                  fetch_err_r;
-  logic                  err_r                                                 [DEPTH];
 
-  logic [AXI_DATA_W-1:0] row_rdata                                             [ ROWS];
+  logic [AXI_DATA_W-1:0] row_rdata                                             [ROWS];
   logic                  fetch;
   logic                  pop;
 
   // OUTPUT QUEUE
   // Two registers hide the macro read latency at one beat per cycle.
-  logic [AXI_DATA_W-1:0] queue_data_r                                          [    2];
-  logic                  queue_err_r                                           [    2];
+  logic [AXI_DATA_W-1:0] queue_data_r                                          [   2];
+  logic                  queue_err_r                                           [   2];
   logic                  queue_head_r;
   logic [           1:0] queue_count_r;
 
   assign o_valid = queue_count_r != '0;
-  assign o_data  = queue_data_r[queue_head_r];
-  assign o_err   = queue_err_r[queue_head_r];
-  assign pop     = o_valid && i_ready;
-  assign fetch   = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop));
+  assign o_data = queue_data_r[queue_head_r];
+  assign o_err = queue_err_r[queue_head_r];
+  assign pop = o_valid && i_ready;
+  assign fetch   = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop)) &&
+      !flag_clash;
   assign o_empty = (stored_r == '0) && !fetch_r && (queue_count_r == '0);
+
+  // ERROR FLAGS
+  // One flag per beat, eight beats to a word of a masked macro. The word
+  // that is being filled is mirrored in a register, so a beat read soon
+  // after its write takes its flag from there. A beat of the previous lap in
+  // that word can only be read when the buffer is almost full, and its read
+  // waits a cycle if a write hits the word at the same time, because the
+  // macro gives no defined result for a read of a word being written.
+  localparam int FLAG_W = 8;
+  localparam int FLAG_SEL_W = $clog2(FLAG_W);
+
+  logic [    FLAG_W-1:0] open_flags_r;
+  logic                  flag_from_open_r;
+  logic [FLAG_SEL_W-1:0] flag_sel_r;
+  logic [   MACRO_W-1:0] flag_rdata;
+  logic                  same_word;
+  logic                  near;
+  logic                  flag_clash;
+
+  assign same_word  = wr_ptr_r[PTR_W-1:FLAG_SEL_W] == rd_ptr_r[PTR_W-1:FLAG_SEL_W];
+  assign near       = stored_r < COUNT_W'(FLAG_W);
+  assign flag_clash = same_word && !near && i_valid;
+
+  bz_ram_rf_64x64_mask u_flags (
+      .clk    (clk),
+      .i_wen  (i_valid),
+      .i_waddr(wr_ptr_r[PTR_W-1:FLAG_SEL_W]),
+      .i_wdata(MACRO_W'({FLAG_W{i_err}})),
+      .i_wmask(MACRO_W'(1) << wr_ptr_r[FLAG_SEL_W-1:0]),
+      .i_ren  (fetch && !(same_word && near)),
+      .i_raddr(rd_ptr_r[PTR_W-1:FLAG_SEL_W]),
+      .o_rdata(flag_rdata)
+  );
+
+  logic [FLAG_W-1:0] flag_word;
+  logic              unused_flag_rdata;
+
+  assign flag_word = flag_rdata[FLAG_W-1:0];
+  assign unused_flag_rdata = ^flag_rdata[MACRO_W-1:FLAG_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_flags_r <= '0;
+    end else if (i_valid) begin
+      if (wr_ptr_r[FLAG_SEL_W-1:0] == '0) begin
+        open_flags_r <= FLAG_W'(i_err);
+      end else begin
+        open_flags_r[wr_ptr_r[FLAG_SEL_W-1:0]] <= i_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch) begin
+      flag_from_open_r <= same_word && near;
+      flag_sel_r       <= rd_ptr_r[FLAG_SEL_W-1:0];
+      fetch_err_r      <= open_flags_r[rd_ptr_r[FLAG_SEL_W-1:0]];
+    end
+  end
 
   // MACROS
   for (genvar r = 0; r < ROWS; r++) begin : gen_row
@@ -86,16 +145,13 @@ module bz_dma_rbuf
   end
 
   always_ff @(posedge clk) begin
-    if (i_valid) begin
-      err_r[wr_ptr_r] <= i_err;
-    end
     if (fetch) begin
       fetch_row_r <= rd_ptr_r[PTR_W-1:WORD_W];
-      fetch_err_r <= err_r[rd_ptr_r];
     end
     if (fetch_r) begin
       queue_data_r[queue_head_r^queue_count_r[0]] <= row_rdata[fetch_row_r];
-      queue_err_r[queue_head_r^queue_count_r[0]]  <= fetch_err_r;
+      queue_err_r[queue_head_r^queue_count_r[0]]  <= flag_from_open_r ? fetch_err_r :
+          flag_word[flag_sel_r];
     end
   end
 
