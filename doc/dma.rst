@@ -32,6 +32,10 @@ before the burst can be issued, up to 512 of them.
   queue hides the macro read latency. An entry bypasses the macros while they
   hold nothing older, so ``o_valid`` is high whenever the count is not zero,
   and ``o_ready`` is a registered flag as in ``bz_fifo``.
+* ``bz_dma_cmdq`` holds commands on the same macros behind a single output
+  register, which the macro read or an entry from the input fills. It passes
+  at most one entry every two cycles, which is enough for commands, and
+  saves the second output register of ``bz_fifo_rf``.
 * ``bz_dma_piece`` cuts chunks at beat boundaries. A piece is the part of one
   chunk that lies in one AXI beat, with its first byte and length, and says
   whether it ends its beat and its row. Contiguous chunks that share a beat
@@ -88,9 +92,10 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
   after every word of the one before is read, which is when
   ``o_store_read_done`` pulses. Reads are issued only while the word queue
   has room for the data, because GLB data cannot be held back.
-* The W walker keeps its own copy of each command's DRAM side in a four-deep
-  ``bz_fifo_rf`` on four macros, because it runs up to four commands behind
-  the GLB reader.
+* The W walker keeps its own copy of each command's DRAM side in a
+  four-deep ``bz_dma_cmdq`` on four macros, because it runs up to four
+  commands behind the GLB reader. The GLB reader's copy of the row shape
+  sits in another one on two macros.
 * The GLB words wait in ``bz_dma_wordq``, ten words on four macros whose
   two oldest words sit in registers that the W realigner reads directly.
   Byte ``o`` of a piece that starts at beat byte ``lo`` takes byte
@@ -109,8 +114,8 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
 * Every loaded burst is queued twice: once for W, with its length and record
   flag, and once for B, with its layer, command and address. Both queues are
   ``bz_fifo_rf`` queues on one macro each, like the read engine's queue of
-  tensor bursts in flight, and the read engine's eight-entry queue of load
-  commands sits on four. W beats may precede the AW handshake of their
+  tensor bursts in flight. The read engine's eight-entry queue of load
+  commands is a ``bz_dma_cmdq`` on four macros. W beats may precede the AW handshake of their
   burst. ``WLAST`` comes from the burst length, not from the data path.
 
 Write responses return in order on ID 0. A record's response pulses

@@ -105,7 +105,7 @@ module bz_dma_rd
     end
   end
 
-  bz_fifo_rf #(
+  bz_dma_cmdq #(
       .WIDTH($bits(bz_dma_cmd_t)),
       .DEPTH(RCMD_DEPTH)
   ) u_rcmd_fifo (

@@ -89,7 +89,7 @@ module bz_dma_wr_data
   assign o_cmd_ready = wcmd_ready && gcmd_ready;
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
 
-  bz_fifo_rf #(
+  bz_dma_cmdq #(
       .WIDTH($bits(walk_t)),
       .DEPTH(CMD_DEPTH)
   ) u_wcmd_fifo (
@@ -114,7 +114,7 @@ module bz_dma_wr_data
       .o_count(unused_wcmd_fifo_count)
   );
 
-  bz_fifo #(
+  bz_dma_cmdq #(
       .WIDTH($bits(shape_t)),
       .DEPTH(CMD_DEPTH)
   ) u_gcmd_fifo (
