@@ -32,14 +32,15 @@ module bz_dma_rbuf
   logic [     ROW_W-1:0] fetch_row_r;
   logic                  fetch_err_r;
 
-  logic [AXI_DATA_W-1:0] row_rdata                                             [ROWS];
+  logic [AXI_DATA_W-1:0] row_rdata                                                 [ROWS];
   logic                  fetch;
+  logic                  flag_clash;  // a flag read would meet a write of its word
   logic                  pop;
 
   // OUTPUT QUEUE
   // Two registers hide the macro read latency at one beat per cycle.
-  logic [AXI_DATA_W-1:0] queue_data_r                                          [   2];
-  logic                  queue_err_r                                           [   2];
+  logic [AXI_DATA_W-1:0] queue_data_r                                              [   2];
+  logic                  queue_err_r                                               [   2];
   logic                  queue_head_r;
   logic [           1:0] queue_count_r;
 
@@ -67,7 +68,6 @@ module bz_dma_rbuf
   logic [   MACRO_W-1:0] flag_rdata;
   logic                  same_word;
   logic                  near;
-  logic                  flag_clash;
 
   assign same_word  = wr_ptr_r[PTR_W-1:FLAG_SEL_W] == rd_ptr_r[PTR_W-1:FLAG_SEL_W];
   assign near       = stored_r < COUNT_W'(FLAG_W);
