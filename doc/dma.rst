@@ -18,7 +18,10 @@ and adders, one chunk per cycle, and marks each chunk with its row position
 and with whether the next chunk starts where this one ends. The chunk is the
 walker state itself, and the mark compares the next address from the same
 adders with the chunk's end. A new command is taken once the last chunk of
-the one before has left, which costs one cycle per command. We instantiate
+the one before has left, which costs one cycle per command. The three
+walkers that read from their own command queue (``HOLD_CMD``) keep no copy
+of the command. They walk from the queue's output register and retire the
+entry with the last chunk, a few cycles per command. We instantiate
 it five times rather than store chunks, because a replayed walk costs a few
 hundred flops, while a chunk queue must hold the chunks of a whole burst
 before the burst can be issued, up to 512 of them.

@@ -83,7 +83,8 @@ module bz_dma_rd_data
   end
 
   bz_dma_agen #(
-      .USER_W($bits(row_user_t))
+      .USER_W  ($bits(row_user_t)),
+      .HOLD_CMD(1'b1)
   ) u_agen_row (
       .clk                (clk),
       .rst_n              (rst_n),

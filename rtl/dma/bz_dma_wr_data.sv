@@ -166,7 +166,8 @@ module bz_dma_wr_data
   logic                      agen_g_idle;
 
   bz_dma_agen #(
-      .USER_W($bits(glb_addr_t))
+      .USER_W  ($bits(glb_addr_t)),
+      .HOLD_CMD(1'b1)
   ) u_agen_glb (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -300,7 +301,8 @@ module bz_dma_wr_data
   logic                  piece_row_last;
 
   bz_dma_agen #(
-      .USER_W(1)
+      .USER_W  (1),
+      .HOLD_CMD(1'b1)
   ) u_agen_w (
       .clk                (clk),
       .rst_n              (rst_n),
