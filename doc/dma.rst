@@ -213,6 +213,54 @@ Limits
   32-byte aligned and descriptor addresses 128-byte aligned. The RTL asserts
   all three.
 
+Size
+----
+
+``bz_dma`` has no size parameter, so its reduced build is its full one. The
+figures below are from ``make synth BZ_DESIGN=bz_dma BZ_SIZE=small`` at the
+slow corner before placement. Cells include the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst slack
+   * - before the size changes
+     - 65,697
+     - 10,427
+     - 47
+     - +446.3 ps
+   * - this release
+     - 53,310
+     - 7,625
+     - 50
+     - +422.1 ps
+
+The saving comes from the walker output stages, the carry word of the load
+realigner, the separate window registers of the W realigner, the read
+buffer's error flags (now in a macro), the second output register of the
+command queues and the command copies of the three walkers that read their
+queue in place. The worst path is ``rst_n`` to the gated ``o_store_ready``,
+which the reset rule needs, and the worst path between registers has
++678.9 ps. No path runs from ``i_flush`` or ``i_rec_valid`` to an output.
+
+The unit stays above the 40,000 cells of a unit-by-unit layout. More than
+half of its flip-flops (about 4,250) hold 256-bit words that the design needs
+at one beat per cycle: the descriptor (four beats, handed to bz_cmd in one cycle), the
+read buffer's output queue, the load realigner's accumulator and its GLB
+write queue, the W realigner's window, beat register and beat queue, the W
+register and the record data. None of them can move into a macro. Each is
+a stage of one or two entries that the macro's read latency would stall, or
+it is read as a whole. The rest
+are the AR and AW walkers, which copy their command from the port, the two
+burst builders and the error queues. Smaller steps would change interfaces:
+returning the descriptor beat by beat into bz_cmd's own queue would save
+its 1,024 flip-flops, and building the W beats from whole bursts and a
+packed GLB byte stream would remove the W walker and piece cutter.
+
 Verification
 ------------
 
@@ -285,5 +333,5 @@ runs. Bandwidth is timed from the first tensor R beat to the last with
      - 4,096 beats in 4,096 cycles
      - 100% busy, at least 95% required
    * - R channel, 800 contiguous 112-byte rows, one GLB row each
-     - 2,804 beats in 3,487 cycles
-     - 80.4% busy, reported only
+     - 2,804 beats in 3,493 cycles
+     - 80.2% busy, reported only
