@@ -133,22 +133,19 @@ sequencer needs, so the check derives them once and ``bz_cmd`` hands them to
      - output row stride times ``tile_h``, or output batch stride times
        ``tile_w`` for ``FC``
      - multiply
-   * - ``FC`` ifmap tile stride
-     - ifmap batch stride times ``tile_w``
-     - multiply, ``FC`` only
    * - largest pass ``Wp``
      - ``min(rows, P) Bw`` and ``min(cols, MB) min(rows, P) Bw``
      - two multiplies, ``FC`` only
 
 Products saturate at 17 bits, which is above any region size, except the
-tile strides, which keep 40 bits. The ``FC`` pitches ``ceil(C4 / 8)`` and
+tile stride, which keeps 40 bits. The ``FC`` pitches ``ceil(C4 / 8)`` and
 ``ceil(M4 / 8)`` are ``ceil(C / 32)`` and ``ceil(M / 32)``, shifts of the
 channel counts, and they travel in the ``ipitch`` and ``opitch`` fields of
 the hand-off. The ring size in slots and the slots of the largest pass are
-shifts too (``size / 256`` and ``(Wp + 255) / 256``). The largest pass and its slots
-serve only the ``REGION`` rule and are not handed over. A layer that is not
-``FC`` skips the three ``FC`` steps and hands over zero for them. Each divide takes 16 cycles and each
-multiply two cycles more than the bit length of its multiplier. The check of
+shifts too (``size / 256`` and ``(Wp + 255) / 256``). The largest pass and
+its slots serve only the ``REGION`` rule and are not handed over. A layer
+that is not ``FC`` skips the two ``FC`` steps. Each divide takes 16 cycles
+and each multiply two cycles more than the bit length of its multiplier. The check of
 the next descriptor runs behind the running layer. The derived quantities
 hold from ``o_done`` until the next start, which comes only after the layer
 has been handed over.

@@ -286,7 +286,7 @@ module tb_bz_cmd #(
   function automatic void check_fc_derived(words_t w, bz_layer_derived_t d);
     longint c4, m4, p4, ce, rows, g, mb, bw, tile_w, ipitch, opitch, words;
     longint ifmap_size, out_size;
-    logic [AXI_ADDR_W-1:0] if_stride, out_stride;
+    logic [AXI_ADDR_W-1:0] out_stride;
     int slots;
     bit ok;
 
@@ -305,7 +305,6 @@ module tb_bz_cmd #(
     ifmap_size = w[22][31:16];
     out_size = w[28][31:16];
     slots = w[0][21] ? int'(w[23][31:16] / 256) : 0;
-    if_stride = AXI_ADDR_W'(longint'(w[18]) * tile_w);
     out_stride = AXI_ADDR_W'(longint'(w[21]) * tile_w);
 
     // loop bounds and weight blocks
@@ -323,7 +322,7 @@ module tb_bz_cmd #(
     ok &= d.conv_size == GLB_SIZE_W'(tile_w * opitch);
     ok &= d.idouble == (ifmap_size >= 2 * tile_w * ipitch);
     ok &= d.odouble == (out_size >= 2 * tile_w * opitch);
-    ok &= d.if_tile_stride == if_stride && d.out_tile_stride == out_stride;
+    ok &= d.out_tile_stride == out_stride;
 
     // weight ring
     ok &= d.ring_slots == SLOT_W'(slots);

@@ -51,7 +51,6 @@ module bz_cmd_check
     CHK_MUL_POOL_ROWS,
     CHK_MUL_POOL,
     CHK_MUL_TSTRIDE,
-    CHK_MUL_ISTRIDE,
     CHK_MUL_PASS_ROWS,
     CHK_MUL_PASS,
     CHK_ENDS,
@@ -130,7 +129,6 @@ module bz_cmd_check
   glb_size_t                     vpass_stride_r;  // at most 16 words by 16 rows
   logic      [       SIZE_W-1:0] conv_pitch_r;
   logic      [   AXI_ADDR_W-1:0] tile_stride_r;
-  logic      [   AXI_ADDR_W-1:0] if_tile_stride_r;
   logic      [       SIZE_W-1:0] pass_words_r;  // Wp
   logic      [        IMG_W-1:0] if_words_r;
   logic                          idouble_r;
@@ -143,7 +141,7 @@ module bz_cmd_check
   assign arith_state = state_r inside {CHK_DIV_G, CHK_DIV_MB, CHK_MUL_P, CHK_DIV_VP,
       CHK_MUL_IF_ROWS, CHK_MUL_IF, CHK_MUL_BSTRIDE, CHK_MUL_W, CHK_MUL_VSTRIDE, CHK_MUL_PSUM,
       CHK_MUL_OUT_ROWS, CHK_MUL_OUT, CHK_MUL_POOL_ROWS, CHK_MUL_POOL, CHK_MUL_TSTRIDE,
-      CHK_MUL_ISTRIDE, CHK_MUL_PASS_ROWS, CHK_MUL_PASS};
+      CHK_MUL_PASS_ROWS, CHK_MUL_PASS};
   // A cancelled operation may still be running, so a new one waits for the
   // unit and ignores a completion it did not launch.
   assign unit_start = arith_state && !launched_r && !unit_busy;
@@ -218,10 +216,6 @@ module bz_cmd_check
         unit_a = dec.is_fc ? d.out_batch_stride : d.out_row_stride;
         unit_b = dec.is_fc ? d.tile_w : d.tile_h;
       end
-      CHK_MUL_ISTRIDE: begin
-        unit_a = d.if_batch_stride;
-        unit_b = d.tile_w;
-      end
       CHK_MUL_PASS_ROWS: begin
         unit_a = (pairs_r < SIZE_W'(d.rows)) ? A_W'(pairs_r) : A_W'(d.rows);
         unit_b = B_W'(dec.bw);
@@ -261,27 +255,25 @@ module bz_cmd_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      launched_r       <= 1'b0;
-      groups_r         <= '0;
-      blocks_r         <= '0;
-      pairs_r          <= '0;
-      partial_r        <= '0;
-      min_ifmap_r      <= '0;
-      min_weight_r     <= '0;
-      min_psum_r       <= '0;
-      min_out_r        <= '0;
-      min_pool_r       <= '0;
-      vpasses_r        <= '0;
-      block_stride_r   <= '0;
-      vpass_stride_r   <= '0;
-      conv_pitch_r     <= '0;
-      tile_stride_r    <= '0;
-      if_tile_stride_r <= '0;
-      pass_words_r     <= '0;
+      launched_r     <= 1'b0;
+      groups_r       <= '0;
+      blocks_r       <= '0;
+      pairs_r        <= '0;
+      partial_r      <= '0;
+      min_ifmap_r    <= '0;
+      min_weight_r   <= '0;
+      min_psum_r     <= '0;
+      min_out_r      <= '0;
+      min_pool_r     <= '0;
+      vpasses_r      <= '0;
+      block_stride_r <= '0;
+      vpass_stride_r <= '0;
+      conv_pitch_r   <= '0;
+      tile_stride_r  <= '0;
+      pass_words_r   <= '0;
     end else begin
       if (state_r == CHK_RULES) begin
-        if_tile_stride_r <= '0;
-        pass_words_r     <= '0;
+        pass_words_r <= '0;
       end
 
       if (i_cancel || unit_finished) begin
@@ -307,7 +299,6 @@ module bz_cmd_check
           CHK_MUL_POOL_ROWS: partial_r <= unit_sat;
           CHK_MUL_POOL:      min_pool_r <= d.flags.pool ? unit_sat : '0;
           CHK_MUL_TSTRIDE:   tile_stride_r <= AXI_ADDR_W'(unit_result);
-          CHK_MUL_ISTRIDE:   if_tile_stride_r <= AXI_ADDR_W'(unit_result);
           CHK_MUL_PASS_ROWS: partial_r <= unit_sat;
           CHK_MUL_PASS:      pass_words_r <= unit_sat;
           default:           ;
@@ -438,7 +429,6 @@ module bz_cmd_check
   assign o_derived.odouble = odouble_r;
   assign o_derived.rdouble = rdouble_r;
   assign o_derived.out_tile_stride = tile_stride_r;
-  assign o_derived.if_tile_stride = if_tile_stride_r;
   assign o_derived.ring_slots = d.flags.wstream ? SLOT_W'(ring_slots) : '0;
 
   logic region_ok;
@@ -528,8 +518,7 @@ module bz_cmd_check
       CHK_MUL_OUT:       if (unit_finished) state_nxt = CHK_MUL_POOL_ROWS;
       CHK_MUL_POOL_ROWS: if (unit_finished) state_nxt = CHK_MUL_POOL;
       CHK_MUL_POOL:      if (unit_finished) state_nxt = CHK_MUL_TSTRIDE;
-      CHK_MUL_TSTRIDE:   if (unit_finished) state_nxt = dec.is_fc ? CHK_MUL_ISTRIDE : CHK_ENDS;
-      CHK_MUL_ISTRIDE:   if (unit_finished) state_nxt = CHK_MUL_PASS_ROWS;
+      CHK_MUL_TSTRIDE:   if (unit_finished) state_nxt = dec.is_fc ? CHK_MUL_PASS_ROWS : CHK_ENDS;
       CHK_MUL_PASS_ROWS: if (unit_finished) state_nxt = CHK_MUL_PASS;
       CHK_MUL_PASS:      if (unit_finished) state_nxt = CHK_ENDS;
       CHK_ENDS:          state_nxt = CHK_REGION;

@@ -179,7 +179,6 @@ package bz_desc_pkg;
     logic                      odouble;
     logic                      rdouble;
     logic [AXI_ADDR_W-1:0]     out_tile_stride;  // tile_h output rows, tile_w positions for FC
-    logic [AXI_ADDR_W-1:0]     if_tile_stride;   // tile_w positions for FC, else zero
     logic [SLOT_W-1:0]         ring_slots;       // weight ring slots with WSTREAM
   } bz_layer_derived_t;
 
