@@ -52,9 +52,14 @@ enter the order queue behind the last items of the previous pass and take
 their data from the command register when they reach the head. The next
 ifmap pass therefore starts without waiting for the return path.
 
-The output queue and the return queue are ``bz_fifo_rf`` instances, which
-keep their entries in ``fakeregfile_64x64`` macros behind ``bz_ram_rf_64x64``
-and only their two output entries in flops.
+The order, return and output queues are ``bz_fifo_rf`` instances that keep
+their entries in ``fakeregfile_64x64`` macros behind ``bz_ram_rf_64x64``. Their
+head is the macro read port (``FLOP_HEAD = 0``), which is read in every cycle
+at the address of the next head, so the queues hold no data in flops. An
+entry shows two cycles after its push. The GLB returns no read earlier, so a
+read always reaches the head of the order queue before its data arrives. A
+return that arrives while older data sits unseen in the return queue waits
+behind it.
 
 Each generator holds one command in a one-entry slice (``bz_slice``), so no
 read multiplexer lies between the command and the sequence logic. The
@@ -338,21 +343,36 @@ slow corner before placement.
      - 7,608
      - 16
      - +534.4 ps
+   * - command slices, ring gate, queue heads at the macro read port
+     - 46,204
+     - 5,779
+     - 16
+     - +510.0 ps
 
 With the order queue in a macro, synthesis no longer saw that the filter
 stream never gathers, and kept a second copy of the gather, block and drain
 registers. The filter pipe now ties those fields after the macro.
 
-The unit stays above the 40,000 cells of a unit-by-unit layout. Most of the
-rest is the gather, block and drain registers of block order (about 4,100 flops
-with their scatter multiplexers), which a register file cannot hold because
-every read of a block writes an entry of every bus word of the block, and
-the ifmap command register, whose configuration words alone are 829 bits.
-The macro queues use 16 of the 64 words of each macro.
+Moving the heads of the five macro queues to the macro read port removed
+their two output entries (about 1,800 flops) and the multiplexers that load
+them.
 
-In the last run the worst path runs from ``block_mode_r`` of the ifmap
-stream to ``o_glb_if_valid``, and the worst path between registers from the
-ifmap pair counter through the next-address adders to ``addr_r`` (+541.5 ps).
+The unit stays above the 40,000 cells of a unit-by-unit layout. Of the 5,779
+flops, 4,132 are the gather, block and drain registers of block order with
+their meta bits, and 1,254 are the two command slices (the ifmap command
+alone is 985 bits, 829 of them configuration words that go out once per
+pass). The block registers do not fit a plain register file, because every
+read of a block writes an entry of every bus word of the block. They would
+fit eight 32-bit lane memories if entry ``e`` of bus word ``m`` were placed
+in lane ``(e + m) mod 8``, because the eight positions of one read then land
+in eight different lanes for ``ce`` of 2, 4 and 8, and a bus word is read
+from all eight lanes at one address and rotated. That needs eight more
+macros, each used at half its width, and it has not been built. The macro
+queues use 16 of the 64 words of each macro.
+
+In the last run the worst path runs from the ifmap command slice through
+the next-address adders to ``addr_r`` (+510.0 ps), and the unit has no
+combinational path from an input to an output.
 
 Verification
 ------------
@@ -415,14 +435,14 @@ slot of each pass, so the data words leave at one per cycle.
      - Fully connected ifmap rate, ``ce = 8``
    * - ``feed_random``
      - pass
-     - 12,927 words in 13,047 cycles, 13,047 issue slots
-     - 2,289 words in 3,675 cycles, 3,684 issue slots
-     - 6,915 words in 6,956 cycles, 6,958 issue slots
+     - 12,469 words in 12,589 cycles, 12,589 issue slots
+     - 2,192 words in 2,808 cycles, 2,812 issue slots
+     - 4,653 words in 4,693 cycles, 4,696 issue slots
    * - ``feed_random_s7``
      - pass
-     - 7,392 words in 7,512 cycles, 7,512 issue slots
-     - 2,175 words in 3,264 cycles, 3,271 issue slots
-     - 4,587 words in 4,628 cycles, 4,630 issue slots
+     - 8,401 words in 8,521 cycles, 8,521 issue slots
+     - 2,007 words in 2,442 cycles, 2,451 issue slots
+     - 4,548 words in 4,588 cycles, 4,591 issue slots
 
 Each test also fails if one of its corner cases is never reached: several
 blocks in a filter pass, woven words in word order, words sent in block

@@ -20,10 +20,18 @@ Structure
    * - Module
      - Contents
    * - ``bz_seq``
-     - layer handshake, command queues and their release gates, completion
-       counters, ``o_idle``
+     - layer handshake, completion counters, mark and ring-load queues,
+       ``o_idle``
+   * - ``bz_seq_queue``
+     - filter, ifmap, psum and PPU command queues and their release gates
    * - ``bz_seq_pass``
-     - loop nest, pass construction, tile end marks
+     - loop nest, loop counters, tile buffers, load counts, tile end marks
+   * - ``bz_seq_walk``
+     - tile walker: tile and product counters, the tile window and the
+       products of a tile, one after the other
+   * - ``bz_seq_build``
+     - walk over the array index that builds a pass, row intervals, ring
+       position, the commands of the pass
    * - ``bz_seq_load``
      - load sequence, tile buffer reuse, stores
    * - ``bz_seq_tile``
@@ -136,7 +144,18 @@ convolution rows ``e0`` and ``Et``, the padded row ``e0 U``, the stored rows
 tile rows are convolution rows. With ``POOL`` they are pooled rows, and the
 convolution rows follow "Streamed regions and pooled tiles" in
 ``interface.rst``, so neighbouring tiles share rows and compute them twice.
-Both the pass generator and the load unit hold one.
+
+The window sits in the tile walker ``bz_seq_walk`` together with the tile,
+``p0`` and product counters and one ``bz_seq_mul``. Once started, the walker
+runs the window and then one multiplication per step, and its parent forms
+the operands of each step from the tile's rows and the products before it.
+The pass generator uses four steps:
+
+#. the group pitch, ``rows_in ipitch``;
+#. the pair step, the group pitch times ``ce``;
+#. the output group pitch, ``Et opitch`` (``crows opitch`` with ``POOL``,
+   which comes with the layer);
+#. the pooled group pitch, ``q ppitch``.
 
 Pooled tiles
 ~~~~~~~~~~~~
@@ -498,7 +517,7 @@ and that a streamed filter command starts on a full slot.
    * - ``seq_rate``
      - 6 layers, always ready, no delays, full rows and columns, at most 20
        cycles per pass on average
-     - passes, 17.9 cycles per pass
+     - passes, 13.6 cycles per pass
    * - ``seq_target``
      - the conv target layer twice, 21 passes each
      - passes
