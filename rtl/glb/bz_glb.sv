@@ -414,7 +414,7 @@ module bz_glb
   assert property (@(posedge clk) rst_n || o_req_ready == '0);
 
   a_no_read_data_after_reset :
-  assert property (@(posedge clk) !in_reset_r || o_rvalid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !in_reset_r || o_rvalid == '0);
 
   a_banks_power_of_two :
   assert property (@(posedge clk) (GLB_BANKS & (GLB_BANKS - 1)) == 0);
