@@ -129,7 +129,7 @@ The assertions at the end of ``bz_glb`` are listed below. They run in every
 simulation that contains the buffer, the top-level tests included. Each is
 a single clocked expression, the form that Yosys reads for a formal run
 (``read_slang -U SYNTHESIS``), and the module elaborates in that mode. No
-formal run has been made yet.
+formal target exists yet.
 
 .. list-table::
    :header-rows: 1
