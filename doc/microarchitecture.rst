@@ -44,13 +44,16 @@ GLB ports
 ---------
 
 ``bz_glb`` has eight requester ports, numbered as ``glb_port_e``. A port
-presents ``bz_glb_req_t`` with valid. The port's ready is the grant of the
-addressed bank and is combinational from the request. Read data returns on
-``o_rvalid`` and ``o_rdata`` exactly ``GLB_RD_LATENCY`` cycles after the
+presents ``bz_glb_req_t`` with valid. The port's ready is a register that is
+high while the port's two-entry request skid has room, so it does not depend
+on the request and can be high without one. A request that is not taken is
+held until it is taken, unless ``i_flush`` is high. Read data returns on
+``o_rvalid`` and ``o_rdata`` at least ``GLB_RD_LATENCY + 1`` cycles after the
 handshake, in request order, with no backpressure, so a reader reserves room
-for the data before it requests. Each bank grants one port per cycle in
-round-robin order. A port that holds its request is granted within eight
-cycles.
+for the data before it requests and pairs each return with its request by
+order. Each bank grants one request per cycle in round-robin order. The
+grant bounds and the order of accesses of two ports to one word are in the
+buffer note.
 
 .. list-table::
    :header-rows: 1
@@ -310,6 +313,9 @@ packed, index 0 lowest.
    * - Port
      - Dir
      - Type
+   * - ``i_flush``
+     - in
+     - 
    * - ``i_req_valid``, ``o_req_ready``
      - in, out
      - ``[GLB_PORTS-1:0]``
