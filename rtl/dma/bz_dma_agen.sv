@@ -38,7 +38,7 @@ module bz_dma_agen
   count_t                    index1_r;
   count_t                    index2_r;
   count_t                    index3_r;
-  count_t                    last1;
+  count_t                    last1;  // command fields, held or copied
   count_t                    last2;
   count_t                    last3;
   logic   [DMA_STRIDE_W-1:0] stride1;
@@ -137,20 +137,39 @@ module bz_dma_agen
     assign pack1       = i_cmd.pack1;
     assign user        = i_user;
   end else begin : gen_copy
+    count_t                    last1_r;
+    count_t                    last2_r;
+    count_t                    last3_r;
+    logic   [DMA_STRIDE_W-1:0] stride1_r;
+    logic   [DMA_STRIDE_W-1:0] stride2_r;
+    logic   [DMA_STRIDE_W-1:0] stride3_r;
+    logic   [   DMA_LEN_W-1:0] len_r;
+    logic                      pack1_r;
+    logic   [      USER_W-1:0] user_r;
+
     assign o_cmd_ready = rst_n && !i_flush && !walk_valid_r;
     assign cmd_take    = i_cmd_valid && o_cmd_ready;
+    assign last1       = last1_r;
+    assign last2       = last2_r;
+    assign last3       = last3_r;
+    assign stride1     = stride1_r;
+    assign stride2     = stride2_r;
+    assign stride3     = stride3_r;
+    assign len         = len_r;
+    assign pack1       = pack1_r;
+    assign user        = user_r;
 
     always_ff @(posedge clk) begin
       if (cmd_take) begin
-        last1   <= i_cmd.cnt1 - 1'b1;
-        last2   <= i_cmd.cnt2 - 1'b1;
-        last3   <= i_cmd.cnt3 - 1'b1;
-        stride1 <= i_cmd.stride1;
-        stride2 <= i_cmd.stride2;
-        stride3 <= i_cmd.stride3;
-        len     <= i_cmd.len0;
-        pack1   <= i_cmd.pack1;
-        user    <= i_user;
+        last1_r   <= i_cmd.cnt1 - 1'b1;
+        last2_r   <= i_cmd.cnt2 - 1'b1;
+        last3_r   <= i_cmd.cnt3 - 1'b1;
+        stride1_r <= i_cmd.stride1;
+        stride2_r <= i_cmd.stride2;
+        stride3_r <= i_cmd.stride3;
+        len_r     <= i_cmd.len0;
+        pack1_r   <= i_cmd.pack1;
+        user_r    <= i_user;
       end
     end
   end
