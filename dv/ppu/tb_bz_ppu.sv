@@ -24,30 +24,34 @@ module tb_bz_ppu #(
   localparam int FLUSH_TILES = 8;
   localparam int SWEEP_TILES = 6;
   localparam int RATE_COMMANDS = 6;
+  localparam int LEAD_TILES = 10;
   localparam int MAX_READY_LOW = 8;
 
-  logic          clk;
-  logic          rst_n;
+  logic                           clk;
+  logic                           rst_n;
 
   // DUT
-  logic          cmd_valid;
-  logic          cmd_ready;
-  bz_ppu_cmd_t   cmd;
-  logic          done;
-  logic          pool_done;
-  logic          psum_valid;
-  logic          psum_ready;
-  bz_psum_word_t psum;
-  logic          glb_rd_valid;
-  logic          glb_rd_ready;
-  bz_glb_req_t   glb_rd_req;
-  logic          glb_rd_rvalid;
-  glb_word_t     glb_rd_rdata;
-  logic          glb_wr_valid;
-  logic          glb_wr_ready;
-  bz_glb_req_t   glb_wr_req;
-  logic          flush;
-  logic          idle;
+  logic                           cmd_valid;
+  logic                           cmd_ready;
+  bz_ppu_cmd_t                    cmd;
+  logic                           done;
+  logic                           pool_done;
+  logic                           psum_valid;
+  logic                           psum_ready;
+  bz_psum_word_t                  psum;
+  logic          [ARRAY_COLS-1:0] psum_hold;
+
+  assign psum_hold = u_dut.psum_hold;
+  logic        glb_rd_valid;
+  logic        glb_rd_ready;
+  bz_glb_req_t glb_rd_req;
+  logic        glb_rd_rvalid;
+  glb_word_t   glb_rd_rdata;
+  logic        glb_wr_valid;
+  logic        glb_wr_ready;
+  bz_glb_req_t glb_wr_req;
+  logic        flush;
+  logic        idle;
 
   bz_ppu #(
       .PPU_LANES (PPU_LANES),
@@ -114,6 +118,7 @@ module tb_bz_ppu #(
     HIT_FC_EDGE_WORD,
     HIT_FC_ZERO_LANES,
     HIT_FC_LEAD,
+    HIT_FC_HELD,
     HIT_FC_RESIDUAL,
     HIT_FC_AFTER_CONV,
     HIT_COUNT
@@ -438,14 +443,13 @@ module tb_bz_ppu #(
   // channel block) of one output tile, as the sequencer walks it, followed
   // by a pooling command when the layer pools. The testbench keeps the
   // expected tile bytes, so the pooled words come from the model alone.
-  bz_ppu_cmd_t   cmd_queue                                             [$];
-  bz_psum_word_t psum_queue                                            [$];
-  int            tiles_made;
-  int            commands_made;  // pass commands
-  int            pools_made;
-  int            sum_mode;  // 0 random, 1 long rows for the rate check
-  int            force_mode;  // pooling mode of every tile, or -1
-  bit            last_tile_conv;
+  bz_ppu_cmd_t cmd_queue                                                              [$];
+  int          tiles_made;
+  int          commands_made;  // pass commands
+  int          pools_made;
+  int          sum_mode;  // 0 random, 1 long rows for the rate check, 2 long FC tiles
+  int          force_mode;  // pooling mode of every tile, or -1
+  bit          last_tile_conv;
 
   localparam int MAX_SUMS = 80 * MAX_P4 * LANES;
   localparam int MAX_TILE_GROUPS = 16;
@@ -454,6 +458,23 @@ module tb_bz_ppu #(
   localparam int FC_LEAD = 6;  // positions a column runs ahead of the slowest
 
   logic [31:0] sums[MAX_COLS][MAX_SUMS];
+
+  // The sum words of one pass, a queue per column. The psum-out model draws
+  // the column of each word when it grants it.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+  class pass_words;
+    bit            fc;
+    int            p4;
+    int            cols;
+    int            left;  // words not granted yet
+    int            sent                           [MAX_COLS];  // chain words granted per column
+    bz_psum_word_t words                          [MAX_COLS]                                    [$];
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on DECLFILENAME */
+
+  pass_words pass_queue[$];
   logic [7:0] tile[MAX_TILE_GROUPS][MAX_TILE_ROWS][MAX_TILE_F][LANES];
 
   typedef struct {
@@ -473,6 +494,59 @@ module tb_bz_ppu #(
     logic [7:0] clamp_hi;
   } layer_t;
 
+  // Fields that every pass command of a layer shares.
+  function automatic bz_ppu_cmd_t pass_command(layer_t layer);
+    bz_ppu_cmd_t c;
+    c = '0;
+    c.kind = PPU_PASS;
+    c.pass.p4 = P4_W'(layer.p4);
+    c.pass.f = IMG_W'(layer.f);
+    c.pass.row_pitch = IMG_W'(layer.row_pitch);
+    c.pass.param_base = GLB_ADDR_W'(layer.param_base);
+    c.pass.residual = layer.residual;
+    c.pass.res_offset = GLB_ADDR_W'(layer.res_offset);
+    c.pass.m = DIM_W'(layer.m);
+    c.pass.clamp_lo = layer.clamp_lo;
+    c.pass.clamp_hi = layer.clamp_hi;
+    return c;
+  endfunction
+
+  // Sum words of one column, two chain words each, in the column's order.
+  function automatic void queue_column(pass_words pass, logic [COL_IDX_W-1:0] col, int chain_words);
+    bz_psum_word_t word;
+    for (int k = 0; k < chain_words; k += 2) begin
+      word = '0;
+      word.col = col;
+      word.pair = k + 1 < chain_words;
+      for (int half = 0; half < (word.pair ? 2 : 1); half++) begin
+        for (int l = 0; l < LANES; l++) begin
+          word.data[(half*LANES+l)*32+:32] = sums[col][(k+half)*LANES+l];
+        end
+      end
+      if (!word.pair) word.data[255:128] = {4{32'hdead_beef}};
+      pass.words[col].push_back(word);
+      pass.left++;
+    end
+  endfunction
+
+  function automatic void queue_pass(bit fc, int p4, int cols, int chain_words);
+    pass_words pass;
+    pass = new();
+    pass.fc = fc;
+    pass.p4 = p4;
+    pass.cols = cols;
+    for (int col = 0; col < cols; col++) queue_column(pass, COL_IDX_W'(col), chain_words);
+    pass_queue.push_back(pass);
+  endfunction
+
+  function automatic void fill_residual(layer_t layer);
+    for (int a = 0; a < RES_AREA; a++) begin
+      for (int b = 0; b < GLB_WORD_BYTES; b++) begin
+        mem[layer.out_base+layer.res_offset+a][b*8+:8] = random_activation();
+      end
+    end
+  endfunction
+
   // One pass: columns take jobs first_job, first_job + 1 and so on.
   function automatic void make_pass(layer_t layer, int first_job, int cols,
                                     int first_group_override);
@@ -484,31 +558,17 @@ module tb_bz_ppu #(
     int group;
     int col_addr;
     int sum_count;
-    int sent[MAX_COLS];
-    int open_cols;
     int groups_in_range;
-    logic [COL_IDX_W-1:0] j;
-    bz_psum_word_t word;
     expect_t item;
 
-    c = '0;
-    c.kind = PPU_PASS;
+    c = pass_command(layer);
     c.pass.cols = COL_CNT_W'(cols);
-    c.pass.p4 = P4_W'(layer.p4);
-    c.pass.f = IMG_W'(layer.f);
     c.pass.e_first = IMG_W'(first_job % layer.rows);
     c.pass.rows = IMG_W'(layer.rows);
     c.pass.group_first = GROUP_W'((first_job / layer.rows) * layer.p4 + first_group_override);
-    c.pass.row_pitch = IMG_W'(layer.row_pitch);
     c.pass.group_pitch = glb_size_t'(layer.group_pitch);
     c.pass.out_block = GLB_ADDR_W'(layer.out_base + int'(c.pass.group_first) * layer.group_pitch);
     c.pass.out_addr = GLB_ADDR_W'(int'(c.pass.out_block) + int'(c.pass.e_first) * layer.row_pitch);
-    c.pass.param_base = GLB_ADDR_W'(layer.param_base);
-    c.pass.residual = layer.residual;
-    c.pass.res_offset = GLB_ADDR_W'(layer.res_offset);
-    c.pass.m = DIM_W'(layer.m);
-    c.pass.clamp_lo = layer.clamp_lo;
-    c.pass.clamp_hi = layer.clamp_hi;
     words_per_row = (layer.f + 7) / 8;
 
     total_words = 0;
@@ -577,24 +637,7 @@ module tb_bz_ppu #(
     pass_res_area.push_back(layer.residual ? layer.res_area : -1);
     if (layer.residual) res_area_users[layer.res_area]++;
 
-    // sum words, columns interleaved at random, pairs in each column's order
-    open_cols = cols;
-    for (int col = 0; col < MAX_COLS; col++) sent[col] = 0;
-    while (open_cols > 0) begin
-      do j = COL_IDX_W'($urandom_range(cols - 1)); while (sent[j] == sum_count / LANES);
-      word = '0;
-      word.col = j;
-      word.pair = sent[j] + 1 < sum_count / LANES;
-      for (int half = 0; half < (word.pair ? 2 : 1); half++) begin
-        for (int l = 0; l < LANES; l++) begin
-          word.data[(half*LANES+l)*32+:32] = sums[j][(sent[j]+half)*LANES+l];
-        end
-      end
-      if (!word.pair) word.data[255:128] = {4{32'hdead_beef}};
-      sent[j] += word.pair ? 2 : 1;
-      if (sent[j] == sum_count / LANES) open_cols--;
-      psum_queue.push_back(word);
-    end
+    queue_pass(1'b0, layer.p4, cols, sum_count / LANES);
     commands_made++;
     cmd_queue.push_back(c);
   endfunction
@@ -607,36 +650,18 @@ module tb_bz_ppu #(
     int group_end;
     int total_words;
     int sum_count;
-    int sent[MAX_COLS];
-    int open_cols;
-    int slowest;
-    int lead;
-    logic [COL_IDX_W-1:0] j;
-    bz_psum_word_t word;
     expect_t item;
 
     group_first = first_block * layer.p4;
     group_end   = group_first + cols * layer.p4;
     if (group_end > layer.m4) group_end = layer.m4;
-    c = '0;
-    c.kind = PPU_PASS;
+    c = pass_command(layer);
     c.pass.fc = 1'b1;
     c.pass.cols = COL_CNT_W'(cols);
-    c.pass.p4 = P4_W'(layer.p4);
-    c.pass.f = IMG_W'(layer.f);
-    c.pass.e_first = '0;
     c.pass.rows = IMG_W'(1);
     c.pass.group_first = GROUP_W'(group_first);
-    c.pass.row_pitch = IMG_W'(layer.row_pitch);
-    c.pass.group_pitch = '0;
     c.pass.out_addr = GLB_ADDR_W'(layer.out_base + group_first / 8);
     c.pass.out_block = c.pass.out_addr;
-    c.pass.param_base = GLB_ADDR_W'(layer.param_base);
-    c.pass.residual = layer.residual;
-    c.pass.res_offset = GLB_ADDR_W'(layer.res_offset);
-    c.pass.m = DIM_W'(layer.m);
-    c.pass.clamp_lo = layer.clamp_lo;
-    c.pass.clamp_hi = layer.clamp_hi;
 
     loading.push_back(commands_made);
     sum_count = layer.f * layer.p4 * LANES;
@@ -703,44 +728,7 @@ module tb_bz_ppu #(
     if (layer.residual) hits[HIT_FC_RESIDUAL]++;
     if (last_tile_conv) hits[HIT_FC_AFTER_CONV]++;
 
-    // Columns stay within FC_LEAD positions of the slowest open column, as
-    // the array keeps them.
-    open_cols = cols;
-    for (int col = 0; col < MAX_COLS; col++) sent[col] = 0;
-    while (open_cols > 0) begin
-      slowest = layer.f;
-      for (int col = 0; col < cols; col++) begin
-        if (sent[col] < sum_count / LANES && sent[col] / layer.p4 < slowest) begin
-          slowest = sent[col] / layer.p4;
-        end
-      end
-      lead = $urandom_range(FC_LEAD);
-      do
-      j = COL_IDX_W'($urandom_range(cols - 1));
-      while (sent[j] == sum_count / LANES || sent[j] / layer.p4 > slowest + lead);
-      if ($urandom_range(1) == 0) begin
-        // half the time the column furthest ahead within the lead goes on
-        for (int col = 0; col < cols; col++) begin
-          if (sent[col] < sum_count / LANES && sent[col] / layer.p4 <= slowest + lead &&
-              sent[col] > sent[j]) begin
-            j = COL_IDX_W'(col);
-          end
-        end
-      end
-      if (sent[j] / layer.p4 >= slowest + 3) hits[HIT_FC_LEAD]++;
-      word = '0;
-      word.col = j;
-      word.pair = sent[j] + 1 < sum_count / LANES;
-      for (int half = 0; half < (word.pair ? 2 : 1); half++) begin
-        for (int l = 0; l < LANES; l++) begin
-          word.data[(half*LANES+l)*32+:32] = sums[j][(sent[j]+half)*LANES+l];
-        end
-      end
-      if (!word.pair) word.data[255:128] = {4{32'hdead_beef}};
-      sent[j] += word.pair ? 2 : 1;
-      if (sent[j] == sum_count / LANES) open_cols--;
-      psum_queue.push_back(word);
-    end
+    queue_pass(1'b1, layer.p4, cols, sum_count / LANES);
     commands_made++;
     cmd_queue.push_back(c);
   endfunction
@@ -765,15 +753,13 @@ module tb_bz_ppu #(
       hits[HIT_FC_ONE_PASS]++;
     end
     layer.m4 = (layer.m + 3) / 4;
-    layer.f = $urandom_range(($urandom_range(3) == 0) ? 40 : 12, 1);
-    layer.row_pitch = (layer.m4 + 7) / 8;
-    if (layer.residual) begin
-      for (int a = 0; a < RES_AREA; a++) begin
-        for (int b = 0; b < GLB_WORD_BYTES; b++) begin
-          mem[layer.out_base+layer.res_offset+a][b*8+:8] = random_activation();
-        end
-      end
+    if (sum_mode == 2) begin
+      layer.f = $urandom_range(40, 24);
+    end else begin
+      layer.f = $urandom_range(($urandom_range(3) == 0) ? 40 : 12, 1);
     end
+    layer.row_pitch = (layer.m4 + 7) / 8;
+    if (layer.residual) fill_residual(layer);
     blocks = (layer.m4 + layer.p4 - 1) / layer.p4;
     for (int b = 0; b < blocks; b += cols) begin
       make_fc_pass(layer, b, (blocks - b < cols) ? blocks - b : cols);
@@ -925,7 +911,7 @@ module tb_bz_ppu #(
     layer.clamp_lo = ($urandom_range(3) == 0) ? 8'($urandom) : 8'h80;
     layer.clamp_hi = ($urandom_range(3) == 0) ? 8'($urandom) : 8'h7f;
 
-    if (sum_mode == 0 && force_mode < 0 && $urandom_range(3) == 0) begin
+    if (sum_mode == 2 || (sum_mode == 0 && force_mode < 0 && $urandom_range(3) == 0)) begin
       layer.residual   = $urandom_range(2) == 0;
       layer.res_offset = RES_BASE + layer.res_area * RES_AREA - layer.out_base;
       make_fc_tile(layer);
@@ -979,13 +965,7 @@ module tb_bz_ppu #(
     layer.row_pitch = (layer.f + 7) / 8;
     layer.group_pitch = layer.rows * layer.row_pitch + ((sum_mode == 1) ? 0 : $urandom_range(1));
     layer.res_offset = RES_BASE + layer.res_area * RES_AREA - layer.out_base;
-    if (layer.residual) begin
-      for (int a = 0; a < RES_AREA; a++) begin
-        for (int b = 0; b < GLB_WORD_BYTES; b++) begin
-          mem[layer.out_base+layer.res_offset+a][b*8+:8] = random_activation();
-        end
-      end
-    end
+    if (layer.residual) fill_residual(layer);
 
     blocks = (layer.m4 + layer.p4 - 1) / layer.p4;
     jobs   = blocks * layer.rows;
@@ -1035,6 +1015,78 @@ module tb_bz_ppu #(
     return cmd_queue.pop_front();
   endfunction
 
+  // PSUM-OUT MODEL
+  // As in the psum-out engine, a word is granted into a two-entry slice
+  // only while the slice holds at most one word, and an FC column whose
+  // o_psum_hold bit is set is not granted. An FC column is drawn among those
+  // within fc_lead positions of the slowest open column, and half the time,
+  // or always with fc_greedy, the one furthest ahead goes on.
+  int            fc_lead;
+  bit            fc_greedy;
+  bit            ignore_hold;  // +ignore_hold, to show that the lead check can fire
+  bz_psum_word_t slice                                                              [$];
+
+  function automatic int pick_column(pass_words pass, logic [ARRAY_COLS-1:0] hold);
+    int slowest;
+    int lead;
+    int choice;
+    int ahead;
+    int candidates[$];
+
+    if (!pass.fc) begin
+      for (int col = 0; col < pass.cols; col++) begin
+        if (pass.words[col].size() != 0) candidates.push_back(col);
+      end
+      return candidates[$urandom_range(candidates.size()-1)];
+    end
+
+    slowest = MAX_SUMS;
+    for (int col = 0; col < pass.cols; col++) begin
+      if (pass.words[col].size() != 0 && pass.sent[col] / pass.p4 < slowest) begin
+        slowest = pass.sent[col] / pass.p4;
+      end
+    end
+    lead  = fc_greedy ? fc_lead : $urandom_range(fc_lead);
+    ahead = -1;
+    for (int col = 0; col < pass.cols; col++) begin
+      if (pass.words[col].size() != 0 && pass.sent[col] / pass.p4 <= slowest + lead) begin
+        if (ahead < 0 || pass.sent[col] > pass.sent[ahead]) ahead = col;
+        if (ignore_hold || !hold[col]) candidates.push_back(col);
+      end
+    end
+    if (hold[ahead]) hits[HIT_FC_HELD]++;
+    if (candidates.size() == 0) return -1;
+    choice = candidates[$urandom_range(candidates.size()-1)];
+    if (fc_greedy || $urandom_range(1) == 0) begin
+      foreach (candidates[k]) begin
+        if (pass.sent[candidates[k]] > pass.sent[choice]) choice = candidates[k];
+      end
+    end
+    if (pass.sent[choice] / pass.p4 >= slowest + 3) hits[HIT_FC_LEAD]++;
+    return choice;
+  endfunction
+
+  function automatic bit grant_word(logic [ARRAY_COLS-1:0] hold, output bz_psum_word_t word);
+    pass_words pass;
+    int col;
+    while (pass_queue.size() != 0 && pass_queue[0].left == 0) void'(pass_queue.pop_front());
+    if (pass_queue.size() == 0) return 1'b0;
+    pass = pass_queue[0];
+    col  = pick_column(pass, hold);
+    if (col < 0) return 1'b0;
+    word = pass.words[col].pop_front();
+    pass.sent[col] += word.pair ? 2 : 1;
+    pass.left--;
+    return 1'b1;
+  endfunction
+
+  function automatic int words_left();
+    int total;
+    total = 0;
+    foreach (pass_queue[k]) total += pass_queue[k].left;
+    return total;
+  endfunction
+
   // DRIVERS
   int   tiles_left;
   int   psum_gap_percent;
@@ -1042,17 +1094,20 @@ module tb_bz_ppu #(
   logic prime;  // present a command and its first sums in the first cycle after reset or flush
 
   initial begin
+    bz_psum_word_t word;
     forever begin
       @(posedge clk);
       if (!rst_n || flush) begin
         cmd_valid  <= 1'b0;
         psum_valid <= 1'b0;
+        slice.delete();
         if (prime) begin
           cmd_valid <= 1'b1;
           cmd       <= next_command();
-          if (psum_queue.size() != 0) begin
+          if (grant_word('0, word)) begin
+            slice.push_back(word);
             psum_valid <= 1'b1;
-            psum       <= psum_queue.pop_front();
+            psum       <= word;
           end
         end
       end else begin
@@ -1065,13 +1120,12 @@ module tb_bz_ppu #(
             cmd       <= next_command();
           end
         end
-        if (!psum_valid || psum_ready) begin
-          psum_valid <= 1'b0;
-          if (psum_queue.size() != 0 && $urandom_range(99) >= psum_gap_percent) begin
-            psum_valid <= 1'b1;
-            psum       <= psum_queue.pop_front();
-          end
+        if (slice.size() <= 1 && $urandom_range(99) >= psum_gap_percent) begin
+          if (grant_word(psum_hold, word)) slice.push_back(word);
         end
+        if (psum_valid && psum_ready) void'(slice.pop_front());
+        psum_valid <= slice.size() != 0;
+        if (slice.size() != 0) psum <= slice[0];
       end
     end
   end
@@ -1102,7 +1156,7 @@ module tb_bz_ppu #(
     param_reads.delete();
     other_reads.delete();
     loading.delete();
-    psum_queue.delete();
+    pass_queue.delete();
     cmd_queue.delete();
     pass_res_area.delete();
     pool_area.delete();
@@ -1124,7 +1178,7 @@ module tb_bz_ppu #(
     int wait_cycles;
     wait_cycles = 0;
     while ((tiles_left != 0 || cmd_queue.size() != 0 || cmd_valid || psum_valid ||
-            psum_queue.size() != 0 || remaining.size() != 0 || pool_remaining.size() != 0 ||
+            words_left() != 0 || remaining.size() != 0 || pool_remaining.size() != 0 ||
             !idle) && wait_cycles < 300000) begin
       @(negedge clk);
       wait_cycles++;
@@ -1134,6 +1188,23 @@ module tb_bz_ppu #(
     `BZ_CHECK(idle, {phase, ": o_idle low after the last command"})
     `BZ_CHECK(other_reads.size() == 0, $sformatf("%s: %0d residual or pooling words never read",
                                                  phase, other_reads.size()))
+  endtask
+
+  // A command and its first sums are offered in the first cycle after a
+  // flush or a reset, then clean tiles follow.
+  task automatic restart(string what);
+    forget_traffic();
+    tiles_left = FLUSH_TILES;
+    prime = 1'b1;
+    @(negedge clk);
+    prime = 1'b0;
+    flush = 1'b0;
+    rst_n = 1'b1;
+    #0.1;
+    `BZ_CHECK(cmd_valid && cmd_ready, {"command not taken in the first cycle after ", what})
+    `BZ_CHECK(!psum_valid || !psum_ready,
+              "sums taken before the parameters of their command are loaded")
+    drain({"after ", what});
   endtask
 
   initial begin
@@ -1152,6 +1223,9 @@ module tb_bz_ppu #(
     first_pool_open = 0;
     sum_mode = 0;
     force_mode = -1;
+    fc_lead = FC_LEAD;
+    fc_greedy = 1'b0;
+    ignore_hold = $test$plusargs("ignore_hold");
     forget_traffic();
     for (int h = 0; h < HIT_COUNT; h++) hits[h] = 0;
     for (int m = 0; m < 16; m++) pool_modes[m] = 0;
@@ -1196,18 +1270,8 @@ module tb_bz_ppu #(
     flush = 1'b1;
     tiles_left = 0;
     @(negedge clk);
-    forget_traffic();
     `BZ_CHECK(idle && !glb_wr_valid && !glb_rd_valid && !done && !pool_done, "PPU busy after flush")
-    tiles_left = FLUSH_TILES;
-    prime = 1'b1;
-    @(negedge clk);
-    prime = 1'b0;
-    flush = 1'b0;
-    #0.1;
-    `BZ_CHECK(cmd_valid && cmd_ready, "command not taken in the first cycle after flush")
-    `BZ_CHECK(!psum_valid || !psum_ready,
-              "sums taken before the parameters of their command are loaded")
-    drain("after flush");
+    restart("flush");
 
     // reset in mid-traffic, a command in the first cycle after reset
     tiles_left = FLUSH_TILES;
@@ -1217,17 +1281,19 @@ module tb_bz_ppu #(
     #0.1;
     `BZ_CHECK(!cmd_ready && !psum_ready, "PPU ready during reset")
     repeat (2) @(negedge clk);
-    forget_traffic();
-    tiles_left = FLUSH_TILES;
-    prime = 1'b1;
-    @(negedge clk);
-    prime = 1'b0;
-    rst_n = 1'b1;
-    #0.1;
-    `BZ_CHECK(cmd_valid && cmd_ready, "command not taken in the first cycle after reset")
-    `BZ_CHECK(!psum_valid || !psum_ready,
-              "sums taken before the parameters of their command are loaded")
-    drain("after reset");
+    restart("reset");
+
+    // FC columns that race ahead until the staging bound holds them
+    sum_mode = 2;
+    fc_lead = MAX_SUMS;
+    fc_greedy = 1'b1;
+    psum_gap_percent = 0;
+    hits[HIT_FC_HELD] = 0;
+    tiles_left = LEAD_TILES;
+    drain("FC lead");
+    $display("FC lead: %0d grants refused by the hold", hits[HIT_FC_HELD]);
+    fc_lead = FC_LEAD;
+    fc_greedy = 1'b0;
 
     // two chain words per cycle with long rows and no backpressure
     ready_percent = 100;

@@ -67,6 +67,32 @@ package bz_ppu_pkg;
     bz_ppu_pool_t pool;
   } bz_ppu_cmd_t;
 
+  // ELEMENT SIDEBAND
+  // Staging place and output fields of the two chain words of a psum word,
+  // carried beside the requantization lanes.
+  localparam int PPU_Q_W = $clog2(MAX_P4);
+  localparam int PPU_POS_W = $clog2(ENTRIES_PER_WORD);
+  localparam int PPU_STAGE_ADDR_W = 6;  // fakeregfile_64x64 address
+  localparam int PPU_FC_SLOT_W = 4;  // 16 staged FC positions
+
+  typedef struct packed {
+    logic [1:0]                       valid;
+    logic                             last;        // last chain word of a convolution pass
+    logic [1:0]                       in_range;    // output group below M4
+    logic [1:0]                       complete;    // last pixel of the word or the row
+    logic [1:0]                       finish;      // last group of the pixel or position
+    logic [1:0][PPU_FC_SLOT_W-1:0]    position;
+    logic [1:0]                       bank;
+    logic [1:0][PPU_STAGE_ADDR_W-1:0] stage_addr;
+    logic [1:0][PPU_Q_W-1:0]          rotate;      // macro of entry 0
+    logic [1:0][PPU_POS_W-1:0]        entry;       // entry in the output word
+    logic [1:0][GLB_ADDR_W-1:0]       addr;
+    logic [1:0][LANES-1:0]            zero;        // channels at or above M
+    logic                             slot;
+    logic                             residual;
+    logic                             fc;
+  } bz_ppu_side_t;
+
   // OUTPUT WORD
   // One finished output word between the staging registers and the write
   // port, before the residual add and the clamp. A done marker has write

@@ -36,14 +36,10 @@ module bz_ppu
   localparam int SHIFT_W = 6;
   localparam int LANE_STAGES = 5;
   localparam int WRITE_DEPTH = 128;
-  localparam int Q_W = $clog2(MAX_P4);
-  localparam int POS_W = $clog2(ENTRIES_PER_WORD);
+  localparam int Q_W = PPU_Q_W;
   localparam int COUNT_W = $clog2(WRITE_DEPTH + 1);
-  localparam int STAGE_ADDR_W = 6;
   localparam int FC_WORDS = ARRAY_COLS * MAX_P4 / ENTRIES_PER_WORD;  // words of one position
   localparam int WORD_INDEX_W = (FC_WORDS > 1) ? $clog2(FC_WORDS) : 1;
-  localparam int FC_SLOT_W = 4;  // 16 staged FC positions, the macro depth at full size
-  localparam int FC_POSITIONS = 1 << FC_SLOT_W;
 
   logic clear_n;
 
@@ -75,7 +71,6 @@ module bz_ppu
   logic                                            col_write_slot;
   logic      [  COL_W-1:0]                         col_write_index;
   glb_addr_t                                       col_write_addr;
-  glb_addr_t                                       col_write_res_addr;
   logic      [GROUP_W-1:0]                         col_write_group;
   logic      [   P4_W-1:0]                         col_write_groups;
   logic                                            param_idle;
@@ -95,65 +90,52 @@ module bz_ppu
       .MULT_W    (MULT_W),
       .SHIFT_W   (SHIFT_W)
   ) u_param (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .i_flush       (i_flush),
-      .i_load_valid  (load_valid),
-      .i_load_slot   (load_slot),
-      .i_load        (pass[load_slot]),
-      .o_load_done   (load_done),
-      .o_col_valid   (col_write),
-      .o_col_slot    (col_write_slot),
-      .o_col_index   (col_write_index),
-      .o_col_addr    (col_write_addr),
-      .o_col_res_addr(col_write_res_addr),
-      .o_col_group   (col_write_group),
-      .o_col_groups  (col_write_groups),
-      .o_glb_valid   (param_rd_valid),
-      .i_glb_ready   (param_rd_ready),
-      .o_glb_addr    (param_rd_addr),
-      .i_return      (param_return),
-      .i_glb_rdata   (i_glb_rd_rdata),
-      .i_rd_valid    (accept),
-      .i_rd_slot     (read_slot),
-      .i_rd_col      (read_col),
-      .i_rd_group    (read_group),
-      .o_bias        (bias),
-      .o_mult        (mult),
-      .o_shift       (shift),
-      .o_idle        (param_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_flush     (i_flush),
+      .i_load_valid(load_valid),
+      .i_load_slot (load_slot),
+      .i_load      (pass[load_slot]),
+      .o_load_done (load_done),
+      .o_col_valid (col_write),
+      .o_col_slot  (col_write_slot),
+      .o_col_index (col_write_index),
+      .o_col_addr  (col_write_addr),
+      .o_col_group (col_write_group),
+      .o_col_groups(col_write_groups),
+      .o_glb_valid (param_rd_valid),
+      .i_glb_ready (param_rd_ready),
+      .o_glb_addr  (param_rd_addr),
+      .i_return    (param_return),
+      .i_glb_rdata (i_glb_rd_rdata),
+      .i_rd_valid  (accept),
+      .i_rd_slot   (read_slot),
+      .i_rd_col    (read_col),
+      .i_rd_group  (read_group),
+      .o_bias      (bias),
+      .o_mult      (mult),
+      .o_shift     (shift),
+      .o_idle      (param_idle)
   );
 
   // SUM INTAKE
-  logic                                      write_pop;
-  logic                                      fc_read;
-  logic                                      fc_done;
-  logic                                      fc_hold;
-  logic                                      emit_room;
-  logic      [COUNT_W-1:0]                   reserved;
-  logic                                      s1_valid;
-  logic                                      s1_pair;
-  logic                                      s1_last;
-  logic                                      s1_slot;
-  logic                                      s1_fc;
-  logic                                      s1_residual;
-  logic      [        1:0]                   s1_in_range;
-  logic      [        1:0]                   s1_complete;
-  logic      [        1:0]                   s1_finish;
-  logic      [        1:0][       IMG_W-1:0] s1_position;
-  logic      [        1:0]                   s1_bank;
-  logic      [        1:0][STAGE_ADDR_W-1:0] s1_stage_addr;
-  logic      [        1:0][         Q_W-1:0] s1_rotate;
-  logic      [        1:0][       POS_W-1:0] s1_entry;
-  logic      [        1:0][  GLB_ADDR_W-1:0] s1_addr;
-  logic      [        1:0][  GLB_ADDR_W-1:0] s1_res_addr;
-  logic      [        1:0][       LANES-1:0] s1_zero;
-  glb_word_t                                 s1_data;
+  logic                          write_pop;
+  logic                          fc_read;
+  logic                          fc_done;
+  logic                          fc_hold;
+  logic                          emit_room;
+  logic         [   COUNT_W-1:0] reserved;
+  logic         [     IMG_W-1:0] emit_position;
+  bz_ppu_side_t                  side_in;
+  // The hold is not yet wired to the psum-out engine.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ARRAY_COLS-1:0] psum_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  glb_word_t                     sum_data;
 
   bz_ppu_intake #(
       .ARRAY_COLS (ARRAY_COLS),
       .WRITE_DEPTH(WRITE_DEPTH),
-      .FC_SLOT_W  (FC_SLOT_W),
       .FC_WORD_W  (WORD_INDEX_W)
   ) u_intake (
       .clk            (clk),
@@ -172,7 +154,6 @@ module bz_ppu
       .i_col_slot     (col_write_slot),
       .i_col_index    (col_write_index),
       .i_col_addr     (col_write_addr),
-      .i_col_res_addr (col_write_res_addr),
       .i_col_group    (col_write_group),
       .i_col_groups   (col_write_groups),
       .i_psum_valid   (i_psum_valid),
@@ -188,24 +169,10 @@ module bz_ppu
       .i_fc_hold      (fc_hold),
       .o_emit_room    (emit_room),
       .o_reserved     (reserved),
-      .o_s1_valid     (s1_valid),
-      .o_s1_pair      (s1_pair),
-      .o_s1_last      (s1_last),
-      .o_s1_slot      (s1_slot),
-      .o_s1_fc        (s1_fc),
-      .o_s1_residual  (s1_residual),
-      .o_s1_in_range  (s1_in_range),
-      .o_s1_complete  (s1_complete),
-      .o_s1_finish    (s1_finish),
-      .o_s1_position  (s1_position),
-      .o_s1_bank      (s1_bank),
-      .o_s1_stage_addr(s1_stage_addr),
-      .o_s1_rotate    (s1_rotate),
-      .o_s1_entry     (s1_entry),
-      .o_s1_addr      (s1_addr),
-      .o_s1_res_addr  (s1_res_addr),
-      .o_s1_zero      (s1_zero),
-      .o_s1_data      (s1_data)
+      .i_emit_position(emit_position),
+      .o_hold         (psum_hold),
+      .o_side         (side_in),
+      .o_data         (sum_data)
   );
 
   // ELEMENT LANES
@@ -223,8 +190,8 @@ module bz_ppu
         .clk    (clk),
         .rst_n  (rst_n),
         .i_flush(i_flush),
-        .i_valid(s1_valid && (C == 0 || s1_pair) && s1_in_range[C]),
-        .i_acc  (s1_data[e*PSUM_W+:PSUM_W]),
+        .i_valid(side_in.valid[C] && side_in.in_range[C]),
+        .i_acc  (sum_data[e*PSUM_W+:PSUM_W]),
         .i_bias (bias[C][L]),
         .i_mult (mult[C][L]),
         .i_shift(shift[C][L]),
@@ -236,119 +203,37 @@ module bz_ppu
   // SIDEBAND
   // The staging place and output fields of each chain word travel beside
   // the lanes.
-  typedef struct packed {
-    logic [1:0]                   valid;
-    logic                         last;
-    logic [1:0]                   in_range;
-    logic [1:0]                   complete;
-    logic [1:0]                   finish;
-    logic [1:0][FC_SLOT_W-1:0]    position;
-    logic [1:0]                   bank;
-    logic [1:0][STAGE_ADDR_W-1:0] stage_addr;
-    logic [1:0][Q_W-1:0]          rotate;
-    logic [1:0][POS_W-1:0]        entry;
-    logic [1:0][GLB_ADDR_W-1:0]   addr;
-    logic [1:0][GLB_ADDR_W-1:0]   res_addr;
-    logic [1:0][LANES-1:0]        zero;
-    logic                         slot;
-    logic                         residual;
-    logic                         fc;
-  } side_t;
-
-  side_t side_in;
-  side_t side_r  [LANE_STAGES];
-
-  always_comb begin
-    side_in.valid       = {s1_valid && s1_pair, s1_valid};
-    side_in.last        = s1_valid && s1_last;
-    side_in.in_range    = s1_in_range;
-    side_in.complete    = s1_complete;
-    side_in.finish      = s1_finish;
-    side_in.position[0] = s1_position[0][FC_SLOT_W-1:0];
-    side_in.position[1] = s1_position[1][FC_SLOT_W-1:0];
-    side_in.bank        = s1_bank;
-    side_in.stage_addr  = s1_stage_addr;
-    side_in.rotate      = s1_rotate;
-    side_in.entry       = s1_entry;
-    side_in.addr        = s1_addr;
-    side_in.res_addr    = s1_res_addr;
-    side_in.zero        = s1_zero;
-    side_in.slot        = s1_slot;
-    side_in.residual    = s1_residual;
-    side_in.fc          = s1_fc;
-  end
+  bz_ppu_side_t side_r[LANE_STAGES];
+  bz_ppu_side_t side_out;
 
   always_ff @(posedge clk) begin
+    side_r[0] <= side_in;
+    for (int s = 1; s < LANE_STAGES; s++) begin
+      side_r[s] <= side_r[s-1];
+    end
     if (!clear_n) begin
       for (int s = 0; s < LANE_STAGES; s++) begin
         side_r[s].valid <= '0;
         side_r[s].last  <= 1'b0;
       end
-    end else begin
-      side_r[0].valid <= side_in.valid;
-      side_r[0].last  <= side_in.last;
-      for (int s = 1; s < LANE_STAGES; s++) begin
-        side_r[s].valid <= side_r[s-1].valid;
-        side_r[s].last  <= side_r[s-1].last;
-      end
     end
   end
-
-  always_ff @(posedge clk) begin
-    side_r[0].in_range   <= side_in.in_range;
-    side_r[0].complete   <= side_in.complete;
-    side_r[0].finish     <= side_in.finish;
-    side_r[0].position   <= side_in.position;
-    side_r[0].bank       <= side_in.bank;
-    side_r[0].stage_addr <= side_in.stage_addr;
-    side_r[0].rotate     <= side_in.rotate;
-    side_r[0].entry      <= side_in.entry;
-    side_r[0].addr       <= side_in.addr;
-    side_r[0].res_addr   <= side_in.res_addr;
-    side_r[0].zero       <= side_in.zero;
-    side_r[0].slot       <= side_in.slot;
-    side_r[0].residual   <= side_in.residual;
-    side_r[0].fc         <= side_in.fc;
-    for (int s = 1; s < LANE_STAGES; s++) begin
-      side_r[s].in_range   <= side_r[s-1].in_range;
-      side_r[s].complete   <= side_r[s-1].complete;
-      side_r[s].finish     <= side_r[s-1].finish;
-      side_r[s].position   <= side_r[s-1].position;
-      side_r[s].bank       <= side_r[s-1].bank;
-      side_r[s].stage_addr <= side_r[s-1].stage_addr;
-      side_r[s].rotate     <= side_r[s-1].rotate;
-      side_r[s].entry      <= side_r[s-1].entry;
-      side_r[s].addr       <= side_r[s-1].addr;
-      side_r[s].res_addr   <= side_r[s-1].res_addr;
-      side_r[s].zero       <= side_r[s-1].zero;
-      side_r[s].slot       <= side_r[s-1].slot;
-      side_r[s].residual   <= side_r[s-1].residual;
-      side_r[s].fc         <= side_r[s-1].fc;
-    end
-  end
-
-  // FC POSITIONS
-  side_t                           side_out;
-  logic                            fc_bank;
-  logic         [STAGE_ADDR_W-1:0] fc_addr;
-  bz_ppu_word_t                    fc_word;
-  logic         [       IMG_W-1:0] emit_position;
-  logic                            fc_idle;
 
   assign side_out = side_r[LANE_STAGES-1];
 
+  // FC POSITIONS
+  logic                                fc_bank;
+  logic         [PPU_STAGE_ADDR_W-1:0] fc_addr;
+  bz_ppu_word_t                        fc_word;
+  logic                                fc_idle;
+
   bz_ppu_fc #(
-      .FC_SLOT_W(FC_SLOT_W),
       .FC_WORD_W(WORD_INDEX_W)
   ) u_fc (
       .clk       (clk),
       .rst_n     (rst_n),
       .i_flush   (i_flush),
-      .i_valid   (side_out.valid),
-      .i_fc      (side_out.fc),
-      .i_finish  (side_out.finish),
-      .i_position(side_out.position),
-      .i_slot    (side_out.slot),
+      .i_side    (side_out),
       .i_pass    (pass),
       .i_room    (emit_room),
       .o_read    (fc_read),
@@ -367,8 +252,15 @@ module bz_ppu
   logic                                    word_valid;
   logic                                    word_ready;
   bz_ppu_word_t                            word;
+  glb_addr_t    [        1:0]              res_offset;
 
   assign entry = lane_y;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      res_offset[k] = pass[k].res_offset;
+    end
+  end
 
   bz_ppu_pack #(
       .QUEUE_DEPTH(WRITE_DEPTH)
@@ -376,19 +268,8 @@ module bz_ppu
       .clk         (clk),
       .rst_n       (rst_n),
       .i_flush     (i_flush),
-      .i_valid     (side_out.valid & side_out.in_range),
-      .i_fc        (side_out.fc),
-      .i_bank      (side_out.bank),
-      .i_stage_addr(side_out.stage_addr),
-      .i_rotate    (side_out.rotate),
-      .i_entry     (side_out.entry),
-      .i_complete  (side_out.complete),
-      .i_addr      (side_out.addr),
-      .i_res_addr  (side_out.res_addr),
-      .i_zero      (side_out.zero),
-      .i_slot      (side_out.slot),
-      .i_residual  (side_out.residual),
-      .i_last      (side_out.last),
+      .i_side      (side_out),
+      .i_res_offset(res_offset),
       .i_entry_data(entry),
       .i_fc_read   (fc_read),
       .i_fc_bank   (fc_bank),
@@ -582,10 +463,6 @@ module bz_ppu
   assign o_idle             = slot_valid == '0 && param_idle && finish_idle && pool_idle && fc_idle;
 
   // ASSERTIONS
-  if (FC_SLOT_W - 1 + WORD_INDEX_W > STAGE_ADDR_W) begin : gen_fc_stage_check
-    $error("bz_ppu: FC positions do not fit the staging macros");
-  end
-
   if (PPU_LANES < ELEMENT_LANES) begin : gen_lanes_check
     $error("bz_ppu: PPU_LANES must be at least two chain words of lanes");
   end
@@ -598,15 +475,6 @@ module bz_ppu
   assert property (@(posedge clk) disable iff (!clear_n)
       lane_valid == {{LANES{side_out.valid[1] && side_out.in_range[1]}},
                      {LANES{side_out.valid[0] && side_out.in_range[0]}}});
-
-  // Columns of an FC pass run nearly in step. A column may lead the
-  // emitter by fewer positions than the staging holds.
-  for (genvar c = 0; c < 2; c++) begin : gen_lead_check
-    a_fc_lead_within_staging :
-    assert property (@(posedge clk) disable iff (!clear_n)
-        s1_valid && s1_fc && (c == 0 || s1_pair) |->
-        32'(s1_position[c] - emit_position) < FC_POSITIONS);
-  end
 
   a_return_expected :
   assert property (@(posedge clk) disable iff (!clear_n)

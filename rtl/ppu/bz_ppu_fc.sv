@@ -4,20 +4,18 @@ module bz_ppu_fc
   import bz_glb_pkg::*;
   import bz_ppu_pkg::*;
 #(
-    parameter int FC_SLOT_W = 4,
     parameter int FC_WORD_W = 3,
-    localparam int STAGE_ADDR_W = 6,
+    localparam int FC_SLOT_W = PPU_FC_SLOT_W,
+    localparam int STAGE_ADDR_W = PPU_STAGE_ADDR_W,
     localparam int WORD_INDEX_W = FC_WORD_W,
-    localparam int POS_W = $clog2(ENTRIES_PER_WORD)
+    localparam int POS_W = PPU_POS_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic i_flush,
-    input logic [1:0] i_valid,  // chain words at the staging write
-    input logic i_fc,
-    input logic [1:0] i_finish,  // last group of its position
-    input logic [1:0][FC_SLOT_W-1:0] i_position,
-    input logic i_slot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bz_ppu_side_t i_side,  // chain words at the staging write
+    /* verilator lint_on UNUSEDSIGNAL */
     input bz_ppu_pass_t [1:0] i_pass,
     input logic i_room,
     output logic o_read,
@@ -39,6 +37,18 @@ module bz_ppu_fc
 
   assign clear_n = rst_n && !i_flush;
 
+  logic                      fc;
+  logic [1:0]                valid;
+  logic [1:0]                finish;  // last group of its position
+  logic [1:0][FC_SLOT_W-1:0] position;
+  logic                      slot;
+
+  assign fc       = i_side.fc;
+  assign valid    = i_side.valid;
+  assign finish   = i_side.finish;
+  assign position = i_side.position;
+  assign slot     = i_side.slot;
+
   // PASS SHAPE
   // Taken from the slot of the FC chain words, so it is ready by the time
   // the first position is complete. Passes do not overlap here.
@@ -59,35 +69,35 @@ module bz_ppu_fc
   logic      [      WORD_W-1:0] first_word;
   logic                         take;
 
-  assign take = i_fc && i_valid[0];
-  assign m4 = M4_W'(((DIM_W + 1)'(i_pass[i_slot].m) + (DIM_W + 1)'(3)) >> 2);
-  assign first_word = WORD_W'(i_pass[i_slot].group_first[GROUP_W-1:POS_W]);
+  assign take = fc && valid[0];
+  assign m4 = M4_W'(((DIM_W + 1)'(i_pass[slot].m) + (DIM_W + 1)'(3)) >> 2);
+  assign first_word = WORD_W'(i_pass[slot].group_first[GROUP_W-1:POS_W]);
 
   always_comb begin
     pass_groups = '0;
     for (int b = 0; b < P4_W; b++) begin
-      if (i_pass[i_slot].p4[b]) begin
-        pass_groups = pass_groups + (M4_W'(i_pass[i_slot].cols) << b);
+      if (i_pass[slot].p4[b]) begin
+        pass_groups = pass_groups + (M4_W'(i_pass[slot].cols) << b);
       end
     end
-    group_end  = M4_W'(i_pass[i_slot].group_first) + pass_groups;
+    group_end  = M4_W'(i_pass[slot].group_first) + pass_groups;
     last_group = (group_end < m4 ? group_end : m4) - 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      slot_r          <= i_slot;
-      cols_r          <= i_pass[i_slot].cols;
-      last_position_r <= i_pass[i_slot].f - 1'b1;
+      slot_r          <= slot;
+      cols_r          <= i_pass[slot].cols;
+      last_position_r <= i_pass[slot].f - 1'b1;
       last_word_r     <= WORD_INDEX_W'((last_group >> POS_W) - M4_W'(first_word));
       edge_r          <= group_end >= m4;
       edge_fill_r     <= POS_W'(m4 - 1'b1);
       for (int l = 0; l < LANES; l++) begin
-        edge_zero_r[l] <= 2'(l) > 2'(i_pass[i_slot].m - 1'b1);
+        edge_zero_r[l] <= 2'(l) > 2'(i_pass[slot].m - 1'b1);
       end
-      pitch_r      <= i_pass[i_slot].row_pitch;
-      res_offset_r <= i_pass[i_slot].res_offset;
-      residual_r   <= i_pass[i_slot].residual;
+      pitch_r      <= i_pass[slot].row_pitch;
+      res_offset_r <= i_pass[slot].res_offset;
+      residual_r   <= i_pass[slot].residual;
     end
   end
 
@@ -106,14 +116,14 @@ module bz_ppu_fc
 
   // The shape registers load with the first chain word, so the column
   // count comes from the slot in that cycle.
-  assign cols_now = take ? i_pass[i_slot].cols : cols_r;
+  assign cols_now = take ? i_pass[slot].cols : cols_r;
 
   always_comb begin
     completions = '0;
     for (int p = 0; p < POSITIONS; p++) begin
       count_sum[p] = count_r[p];
       for (int c = 0; c < 2; c++) begin
-        if (i_fc && i_valid[c] && i_finish[c] && i_position[c] == FC_SLOT_W'(p)) begin
+        if (fc && valid[c] && finish[c] && position[c] == FC_SLOT_W'(p)) begin
           count_sum[p] = count_sum[p] + 1'b1;
         end
       end
@@ -177,7 +187,7 @@ module bz_ppu_fc
 
   always_ff @(posedge clk) begin
     if (take && complete_r == '0 && emit_position_r == '0) begin
-      emit_base_r <= i_pass[i_slot].out_addr;
+      emit_base_r <= i_pass[slot].out_addr;
     end else if (o_read && last_word) begin
       emit_base_r <= emit_base_r + GLB_ADDR_W'(pitch_r);
     end
@@ -218,7 +228,7 @@ module bz_ppu_fc
   a_complete_within_pass :
   assert property (@(posedge clk) disable iff (!clear_n)
       counting |-> 32'(complete_r) + 32'(completions) <=
-      (take ? 32'(i_pass[i_slot].f) : 32'(last_position_r) + 1));
+      (take ? 32'(i_pass[slot].f) : 32'(last_position_r) + 1));
 
   a_emit_after_complete :
   assert property (@(posedge clk) disable iff (!clear_n) o_read |-> emit_position_r < complete_r);
@@ -228,7 +238,7 @@ module bz_ppu_fc
       take |-> 32'(last_group >> POS_W) - 32'(first_word) < (1 << WORD_INDEX_W));
 
   a_one_slot_per_pass :
-  assert property (@(posedge clk) disable iff (!clear_n) take && !o_idle |-> i_slot == slot_r);
+  assert property (@(posedge clk) disable iff (!clear_n) take && !o_idle |-> slot == slot_r);
 `endif
 
 endmodule

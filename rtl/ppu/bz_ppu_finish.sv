@@ -37,9 +37,9 @@ module bz_ppu_finish
 
   // HOLD QUEUE
   // A word waits here for its residual word. Reads return in order, so each
-  // read queues the entry of its word and its return takes the oldest.
+  // read queues the entry of its word and its return takes the oldest. The
+  // residual is added into the entry when it returns.
   bz_ppu_word_t                  hold_r                                 [HOLD_DEPTH];
-  glb_word_t                     res_r                                  [HOLD_DEPTH];
   logic         [HOLD_DEPTH-1:0] res_valid_r;
   logic         [     PTR_W-1:0] write_ptr_r;
   logic         [     PTR_W-1:0] read_ptr_r;
@@ -61,7 +61,7 @@ module bz_ppu_finish
   /* verilator lint_off UNUSEDSIGNAL */
   bz_ppu_word_t                  head;
   /* verilator lint_on UNUSEDSIGNAL */
-  glb_word_t                     head_res;
+  glb_word_t                     sum;
 
   assign needs_read = i_word.write && i_word.residual;
   assign room       = count_r < COUNT_W'(HOLD_DEPTH);
@@ -99,51 +99,15 @@ module bz_ppu_finish
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (issued) begin
-      tag_r[tag_write_r] <= write_ptr_r;
-    end
-    if (take) begin
-      hold_r[write_ptr_r] <= i_word;
-    end
-    if (returned) begin
-      res_r[return_tag] <= i_rd_rdata;
-    end
-  end
-
-  // The head can take its residual word in the cycle it returns. Every read
-  // holds an entry, so the queue limits the reads in flight to four.
-  assign head = hold_r[read_ptr_r];
-  assign head_valid = count_r != '0;
-  assign head_ready = res_valid_r[read_ptr_r] || (returned && return_tag == read_ptr_r);
-  assign head_res = res_valid_r[read_ptr_r] ? res_r[read_ptr_r] : i_rd_rdata;
-
-  // RESIDUAL STAGE
-  // The saturating add and the clamp take a register stage each, because
-  // the residual word arrives straight from the GLB return path.
-  typedef struct packed {
-    logic                                write;
-    logic                                last;
-    logic                                slot;
-    logic [LANES-1:0]                    zero;
-    logic                                zero_fill;
-    logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;
-    glb_addr_t                           addr;
-  } side_t;
-
-  logic              mid_valid_r;
-  side_t             mid_r;
-  glb_word_t         mid_data_r;
-  logic              mid_load;
-  glb_word_t         sum;
+  // RESIDUAL ADD
+  glb_word_t         waiting;
   logic signed [8:0] total;
+
+  assign waiting = hold_r[return_tag].data;
 
   always_comb begin
     for (int b = 0; b < GLB_WORD_BYTES; b++) begin
-      total = 9'($signed(head.data[b*8+:8]));
-      if (head.residual) begin
-        total = total + 9'($signed(head_res[b*8+:8]));
-      end
+      total = 9'($signed(waiting[b*8+:8])) + 9'($signed(i_rd_rdata[b*8+:8]));
       if (total > INT8_MAX) begin
         sum[b*8+:8] = 8'(INT8_MAX);
       end else if (total < INT8_MIN) begin
@@ -154,7 +118,26 @@ module bz_ppu_finish
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (issued) begin
+      tag_r[tag_write_r] <= write_ptr_r;
+    end
+    if (take) begin
+      hold_r[write_ptr_r] <= i_word;
+    end
+    if (returned) begin
+      hold_r[return_tag].data <= sum;
+    end
+  end
+
+  // Every read holds an entry, so the queue limits the reads in flight to
+  // four.
+  assign head       = hold_r[read_ptr_r];
+  assign head_valid = count_r != '0;
+  assign head_ready = res_valid_r[read_ptr_r];
+
   // CLAMP STAGE
+  // The head is clamped and masked on its way into the write register.
   logic              out_valid_r;
   logic              out_write_r;
   logic              out_last_r;
@@ -169,23 +152,22 @@ module bz_ppu_finish
   logic              masked;
 
   assign out_taken = !out_valid_r || !out_write_r || i_wr_ready;
-  assign mid_load  = mid_valid_r && out_taken;
-  assign pop       = head_valid && head_ready && (!mid_valid_r || mid_load);
+  assign pop       = head_valid && head_ready && out_taken;
 
   always_comb begin
-    low  = $signed(i_clamp_lo[mid_r.slot]);
-    high = $signed(i_clamp_hi[mid_r.slot]);
+    low  = $signed(i_clamp_lo[head.slot]);
+    high = $signed(i_clamp_hi[head.slot]);
     for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
       for (int l = 0; l < LANES; l++) begin
-        bounded = $signed(mid_data_r[(e*LANES+l)*8+:8]);
+        bounded = $signed(head.data[(e*LANES+l)*8+:8]);
         if (bounded < low) begin
           bounded = low;
         end
         if (bounded > high) begin
           bounded = high;
         end
-        masked = mid_r.zero[l] && (!mid_r.zero_fill || POS_W'(e) == mid_r.fill);
-        if (masked || POS_W'(e) > mid_r.fill) begin
+        masked = head.zero[l] && (!head.zero_fill || POS_W'(e) == head.fill);
+        if (masked || POS_W'(e) > head.fill) begin
           bounded = '0;
         end
         finished[(e*LANES+l)*8+:8] = bounded;
@@ -195,16 +177,10 @@ module bz_ppu_finish
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
-      mid_valid_r <= 1'b0;
       out_valid_r <= 1'b0;
       done_r      <= 1'b0;
     end else begin
       if (pop) begin
-        mid_valid_r <= 1'b1;
-      end else if (mid_load) begin
-        mid_valid_r <= 1'b0;
-      end
-      if (mid_load) begin
         out_valid_r <= 1'b1;
       end else if (out_taken) begin
         out_valid_r <= 1'b0;
@@ -215,19 +191,9 @@ module bz_ppu_finish
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      mid_r.write     <= head.write;
-      mid_r.last      <= head.last;
-      mid_r.slot      <= head.slot;
-      mid_r.zero      <= head.zero;
-      mid_r.zero_fill <= head.zero_fill;
-      mid_r.fill      <= head.fill;
-      mid_r.addr      <= head.addr;
-      mid_data_r      <= sum;
-    end
-    if (mid_load) begin
-      out_write_r <= mid_r.write;
-      out_last_r  <= mid_r.last;
-      out_addr_r  <= mid_r.addr;
+      out_write_r <= head.write;
+      out_last_r  <= head.last;
+      out_addr_r  <= head.addr;
       out_data_r  <= finished;
     end
   end
@@ -238,7 +204,7 @@ module bz_ppu_finish
   assign o_wr_addr  = out_addr_r;
   assign o_wr_data  = out_data_r;
   assign o_done     = done_r;
-  assign o_idle     = !out_valid_r && !mid_valid_r && count_r == '0 && pending_r == '0;
+  assign o_idle     = !out_valid_r && count_r == '0 && pending_r == '0;
 
   // ASSERTIONS
   if ((1 << PTR_W) != HOLD_DEPTH) begin : gen_depth_check

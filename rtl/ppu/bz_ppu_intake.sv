@@ -7,64 +7,46 @@ module bz_ppu_intake
 #(
     parameter int ARRAY_COLS = MAX_COLS,
     parameter int WRITE_DEPTH = 128,
-    parameter int FC_SLOT_W = 4,
     parameter int FC_WORD_W = 3,
     localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1,
-    localparam int Q_W = $clog2(MAX_P4),
-    localparam int POS_W = $clog2(ENTRIES_PER_WORD),
-    localparam int STAGE_ADDR_W = 6,
+    localparam int Q_W = PPU_Q_W,
     localparam int COUNT_W = $clog2(WRITE_DEPTH + 1)
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          i_flush,
-    input  logic                                          i_cmd_valid,
-    output logic                                          o_cmd_ready,
-    input  bz_ppu_pass_t                                  i_cmd,
-    output bz_ppu_pass_t  [        1:0]                   o_pass,
-    output logic          [        1:0]                   o_slot_valid,
-    input  logic                                          i_done,
-    output logic                                          o_load_valid,
-    output logic                                          o_load_slot,
-    input  logic                                          i_load_done,
-    input  logic                                          i_col_valid,
-    input  logic                                          i_col_slot,
-    input  logic          [  COL_W-1:0]                   i_col_index,
-    input  glb_addr_t                                     i_col_addr,
-    input  glb_addr_t                                     i_col_res_addr,
-    input  logic          [GROUP_W-1:0]                   i_col_group,
-    input  logic          [   P4_W-1:0]                   i_col_groups,
-    input  logic                                          i_psum_valid,
-    output logic                                          o_psum_ready,
-    input  bz_psum_word_t                                 i_psum,
-    output logic                                          o_accept,
-    output logic                                          o_rd_slot,
-    output logic          [  COL_W-1:0]                   o_rd_col,
-    output logic          [        1:0][         Q_W-1:0] o_rd_group,
-    input  logic                                          i_pop,
-    input  logic                                          i_emit,
-    input  logic                                          i_fc_done,
-    input  logic                                          i_fc_hold,
-    output logic                                          o_emit_room,
-    output logic          [COUNT_W-1:0]                   o_reserved,
-    output logic                                          o_s1_valid,
-    output logic                                          o_s1_pair,
-    output logic                                          o_s1_last,
-    output logic                                          o_s1_slot,
-    output logic                                          o_s1_fc,
-    output logic                                          o_s1_residual,
-    output logic          [        1:0]                   o_s1_in_range,
-    output logic          [        1:0]                   o_s1_complete,
-    output logic          [        1:0]                   o_s1_finish,
-    output logic          [        1:0][       IMG_W-1:0] o_s1_position,
-    output logic          [        1:0]                   o_s1_bank,
-    output logic          [        1:0][STAGE_ADDR_W-1:0] o_s1_stage_addr,
-    output logic          [        1:0][         Q_W-1:0] o_s1_rotate,
-    output logic          [        1:0][       POS_W-1:0] o_s1_entry,
-    output logic          [        1:0][  GLB_ADDR_W-1:0] o_s1_addr,
-    output logic          [        1:0][  GLB_ADDR_W-1:0] o_s1_res_addr,
-    output logic          [        1:0][       LANES-1:0] o_s1_zero,
-    output glb_word_t                                     o_s1_data
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    i_flush,
+    input  logic                                    i_cmd_valid,
+    output logic                                    o_cmd_ready,
+    input  bz_ppu_pass_t                            i_cmd,
+    output bz_ppu_pass_t  [           1:0]          o_pass,
+    output logic          [           1:0]          o_slot_valid,
+    input  logic                                    i_done,
+    output logic                                    o_load_valid,
+    output logic                                    o_load_slot,
+    input  logic                                    i_load_done,
+    input  logic                                    i_col_valid,
+    input  logic                                    i_col_slot,
+    input  logic          [     COL_W-1:0]          i_col_index,
+    input  glb_addr_t                               i_col_addr,
+    input  logic          [   GROUP_W-1:0]          i_col_group,
+    input  logic          [      P4_W-1:0]          i_col_groups,
+    input  logic                                    i_psum_valid,
+    output logic                                    o_psum_ready,
+    input  bz_psum_word_t                           i_psum,
+    output logic                                    o_accept,
+    output logic                                    o_rd_slot,
+    output logic          [     COL_W-1:0]          o_rd_col,
+    output logic          [           1:0][Q_W-1:0] o_rd_group,
+    input  logic                                    i_pop,
+    input  logic                                    i_emit,
+    input  logic                                    i_fc_done,
+    input  logic                                    i_fc_hold,
+    output logic                                    o_emit_room,
+    output logic          [   COUNT_W-1:0]          o_reserved,
+    input  logic          [     IMG_W-1:0]          i_emit_position,
+    output logic          [ARRAY_COLS-1:0]          o_hold,
+    output bz_ppu_side_t                            o_side,
+    output glb_word_t                               o_data
 );
 
   localparam int WORD_INDEX_W = FC_WORD_W;
@@ -152,19 +134,17 @@ module bz_ppu_intake
 
   // COLUMN TABLE
   // The loader walks the columns of a pass and stores each column's output
-  // and residual word, first group and number of groups below M4. Groups at
-  // or above M4 are summed and dropped.
-  glb_addr_t               col_addr_r    [2][ARRAY_COLS];
-  glb_addr_t               col_res_addr_r[2][ARRAY_COLS];
-  logic      [GROUP_W-1:0] col_group_r   [2][ARRAY_COLS];
-  logic      [   P4_W-1:0] real_groups_r [2][ARRAY_COLS];
+  // word, first group and number of groups below M4. Groups at or above M4
+  // are summed and dropped.
+  glb_addr_t               col_addr_r   [2][ARRAY_COLS];
+  logic      [GROUP_W-1:0] col_group_r  [2][ARRAY_COLS];
+  logic      [   P4_W-1:0] real_groups_r[2][ARRAY_COLS];
 
   always_ff @(posedge clk) begin
     if (i_col_valid) begin
-      col_addr_r[i_col_slot][i_col_index]     <= i_col_addr;
-      col_res_addr_r[i_col_slot][i_col_index] <= i_col_res_addr;
-      col_group_r[i_col_slot][i_col_index]    <= i_col_group;
-      real_groups_r[i_col_slot][i_col_index]  <= i_col_groups;
+      col_addr_r[i_col_slot][i_col_index]    <= i_col_addr;
+      col_group_r[i_col_slot][i_col_index]   <= i_col_group;
+      real_groups_r[i_col_slot][i_col_index] <= i_col_groups;
     end
   end
 
@@ -247,10 +227,10 @@ module bz_ppu_intake
       next_q = step[1] ? '0 : group[1] + 1'b1;
     end
 
-    at_last[0]  = pixel[0] == last_x;
-    at_last[1]  = step[0] ? pixel[0] == before_last_x : at_last[0];
-    at_seven[0] = pixel[0][POS_W-1:0] == '1;
-    at_seven[1] = step[0] ? pixel[0][POS_W-1:0] == POS_W'(ENTRIES_PER_WORD - 2) : at_seven[0];
+    at_last[0] = pixel[0] == last_x;
+    at_last[1] = step[0] ? pixel[0] == before_last_x : at_last[0];
+    at_seven[0] = pixel[0][PPU_POS_W-1:0] == '1;
+    at_seven[1] = step[0] ? pixel[0][PPU_POS_W-1:0] == PPU_POS_W'(ENTRIES_PER_WORD - 2) : at_seven[0];
     for (int c = 0; c < 2; c++) begin
       row_end[c]  = at_last[c] && group[c] == last_q;
       complete[c] = !sum_fc && (at_seven[c] || at_last[c]);
@@ -293,6 +273,44 @@ module bz_ppu_intake
     end
   end
 
+  // FC COLUMN LEAD
+  // The staging holds FC_POSITIONS positions from the oldest one not yet
+  // emitted, so a column that runs ahead is held at the psum-out engine.
+  // Up to four psum words of a column can be past its grant and not yet
+  // counted here (two in the psum-out slice, two in the slice above), which
+  // at p4 = 1 is eight positions, so the hold starts that far below the
+  // limit.
+  localparam int FC_POSITIONS = 1 << PPU_FC_SLOT_W;
+  localparam int IN_FLIGHT = 8;  // chain words between a grant and the counters
+  localparam int HOLD_LEAD = FC_POSITIONS - IN_FLIGHT;
+
+  logic        [ARRAY_COLS-1:0]            hold_r;
+  logic        [ARRAY_COLS-1:0]            hold_nxt;
+  logic        [ARRAY_COLS-1:0][IMG_W-1:0] position_nxt;
+  logic signed [ARRAY_COLS-1:0][  IMG_W:0] lead;
+
+  always_comb begin
+    for (int j = 0; j < ARRAY_COLS; j++) begin
+      position_nxt[j] = col_x_r[j];
+      if (sum_end) begin
+        position_nxt[j] = '0;
+      end else if (accept && col == COL_W'(j)) begin
+        position_nxt[j] = next_x;
+      end
+      lead[j] = $signed({1'b0, position_nxt[j]}) - $signed({1'b0, i_emit_position});
+      hold_nxt[j] = sum_fc && lead[j] > $signed((IMG_W + 1)'(HOLD_LEAD));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      hold_r <= '0;
+    end else begin
+      hold_r <= hold_nxt;
+    end
+  end
+
+  assign o_hold     = hold_r;
   assign o_accept   = accept;
   assign o_rd_slot  = sum_slot_r;
   assign o_rd_col   = col;
@@ -382,59 +400,63 @@ module bz_ppu_intake
 
   assign unused_marker = s1_valid_r && s1_marker_r && !s1_last_r;
 
-  // Output and residual address, channel mask and staging place of each
-  // chain word. A convolution word is staged per (column, group) and an FC
-  // word per position, in the bank of the position's parity.
-  glb_addr_t                         group_pitch;
-  logic      [1:0][     GROUP_W-1:0] out_group;
-  logic      [1:0][WORD_INDEX_W-1:0] word_index;
-  glb_addr_t                         word_offset [2];
+  // Output address, channel mask and staging place of each chain word. A
+  // convolution word is staged per (column, group) and an FC word per
+  // position, in the bank of the position's parity.
+  glb_addr_t                            group_pitch;
+  logic         [1:0][     GROUP_W-1:0] out_group;
+  logic         [1:0][WORD_INDEX_W-1:0] word_index;
+  glb_addr_t                            word_offset [2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  bz_ppu_pass_t                         s1_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign group_pitch = GLB_ADDR_W'(cmd_r[s1_slot_r].group_pitch);
+  assign s1_cmd      = cmd_r[s1_slot_r];
+  assign group_pitch = GLB_ADDR_W'(s1_cmd.group_pitch);
 
   always_comb begin
+    o_side          = '0;
+    o_side.valid    = {s1_valid_r && s1_pair_r, s1_valid_r};
+    o_side.last     = s1_valid_r && s1_last_r && !s1_cmd.fc;
+    o_side.in_range = s1_in_range_r;
+    o_side.complete = s1_complete_r;
+    o_side.finish   = s1_finish_r;
+    o_side.slot     = s1_slot_r;
+    o_side.residual = s1_cmd.residual;
+    o_side.fc       = s1_cmd.fc;
     for (int c = 0; c < 2; c++) begin
       word_offset[c] = (s1_group_r[c][1] ? group_pitch << 1 : '0) +
-          (s1_group_r[c][0] ? group_pitch : '0) + GLB_ADDR_W'(s1_pixel_r[c][IMG_W-1:POS_W]);
-      o_s1_addr[c] = col_addr_r[s1_slot_r][s1_col_r] + word_offset[c];
-      o_s1_res_addr[c] = col_res_addr_r[s1_slot_r][s1_col_r] + word_offset[c];
+          (s1_group_r[c][0] ? group_pitch : '0) + GLB_ADDR_W'(s1_pixel_r[c][IMG_W-1:PPU_POS_W]);
       out_group[c] = col_group_r[s1_slot_r][s1_col_r] + GROUP_W'(s1_group_r[c]);
-      word_index[c] = WORD_INDEX_W'(out_group[c][GROUP_W-1:POS_W] -
-                                    cmd_r[s1_slot_r].group_first[GROUP_W-1:POS_W]);
+      word_index[c] = WORD_INDEX_W'(out_group[c][GROUP_W-1:PPU_POS_W] -
+                                    s1_cmd.group_first[GROUP_W-1:PPU_POS_W]);
+      o_side.position[c] = s1_pixel_r[c][PPU_FC_SLOT_W-1:0];
+      o_side.addr[c] = col_addr_r[s1_slot_r][s1_col_r] + word_offset[c];
       for (int l = 0; l < LANES; l++) begin
-        o_s1_zero[c][l] = DIM_W'({out_group[c], 2'(l)}) >= cmd_r[s1_slot_r].m;
+        o_side.zero[c][l] = DIM_W'({out_group[c], 2'(l)}) >= s1_cmd.m;
       end
 
-      if (cmd_r[s1_slot_r].fc) begin
-        o_s1_bank[c]       = s1_pixel_r[c][0];
-        o_s1_stage_addr[c] = STAGE_ADDR_W'({s1_pixel_r[c][FC_SLOT_W-1:1], word_index[c]});
-        o_s1_rotate[c]     = '0;
-        o_s1_entry[c]      = out_group[c][POS_W-1:0];
+      if (s1_cmd.fc) begin
+        o_side.bank[c] = s1_pixel_r[c][0];
+        o_side.stage_addr[c] = PPU_STAGE_ADDR_W'({s1_pixel_r[c][PPU_FC_SLOT_W-1:1], word_index[c]});
+        o_side.rotate[c] = '0;
+        o_side.entry[c] = out_group[c][PPU_POS_W-1:0];
       end else begin
-        o_s1_bank[c] = s1_group_r[c][0];
-        o_s1_stage_addr[c] = STAGE_ADDR_W'({
-          s1_col_r, s1_group_r[c][Q_W-1:1], s1_pixel_r[c][POS_W]
+        o_side.bank[c] = s1_group_r[c][0];
+        o_side.stage_addr[c] = PPU_STAGE_ADDR_W'({
+          s1_col_r, s1_group_r[c][Q_W-1:1], s1_pixel_r[c][PPU_POS_W]
         });
-        o_s1_rotate[c] = s1_group_r[c];
-        o_s1_entry[c] = s1_pixel_r[c][POS_W-1:0];
+        o_side.rotate[c] = s1_group_r[c];
+        o_side.entry[c] = s1_pixel_r[c][PPU_POS_W-1:0];
       end
     end
   end
 
-  assign o_s1_valid    = s1_valid_r;
-  assign o_s1_pair     = s1_pair_r;
-  assign o_s1_last     = s1_last_r && !cmd_r[s1_slot_r].fc;
-  assign o_s1_slot     = s1_slot_r;
-  assign o_s1_fc       = cmd_r[s1_slot_r].fc;
-  assign o_s1_residual = cmd_r[s1_slot_r].residual;
-  assign o_s1_in_range = s1_in_range_r;
-  assign o_s1_complete = s1_complete_r;
-  assign o_s1_finish   = s1_finish_r;
-  assign o_s1_position = s1_pixel_r;
-  assign o_s1_data     = s1_data_r;
+  assign o_data = s1_data_r;
 
   // ASSERTIONS
-  if (COL_W + Q_W > STAGE_ADDR_W || WORD_INDEX_W < 1) begin : gen_stage_check
+  if (COL_W + Q_W > PPU_STAGE_ADDR_W || PPU_FC_SLOT_W - 1 + WORD_INDEX_W > PPU_STAGE_ADDR_W ||
+      WORD_INDEX_W < 1) begin : gen_stage_check
     $error("bz_ppu_intake: staging address does not fit the macros");
   end
 
@@ -458,13 +480,22 @@ module bz_ppu_intake
     a_in_range_below_m4 :
     assert property (@(posedge clk) disable iff (!clear_n)
         s1_valid_r && (c == 0 || s1_pair_r) |->
-        s1_in_range_r[c] == (DIM_W'({out_group[c], 2'b00}) < cmd_r[s1_slot_r].m));
+        s1_in_range_r[c] == (DIM_W'({out_group[c], 2'b00}) < s1_cmd.m));
 
     a_fc_word_in_pass :
     assert property (@(posedge clk) disable iff (!clear_n)
-        s1_valid_r && cmd_r[s1_slot_r].fc && (c == 0 || s1_pair_r) && s1_in_range_r[c] |->
-        32'(out_group[c][GROUP_W-1:POS_W] - cmd_r[s1_slot_r].group_first[GROUP_W-1:POS_W]) <
+        s1_valid_r && s1_cmd.fc && (c == 0 || s1_pair_r) && s1_in_range_r[c] |->
+        32'(out_group[c][GROUP_W-1:PPU_POS_W] - s1_cmd.group_first[GROUP_W-1:PPU_POS_W]) <
         (1 << WORD_INDEX_W));
+  end
+
+  // Every FC chain word stays within the staging of the oldest position
+  // not yet emitted.
+  for (genvar c = 0; c < 2; c++) begin : gen_lead_check
+    a_fc_lead_within_staging :
+    assert property (@(posedge clk) disable iff (!clear_n)
+        s1_valid_r && s1_cmd.fc && (c == 0 || s1_pair_r) |->
+        32'(s1_pixel_r[c] - i_emit_position) < FC_POSITIONS);
   end
 
   a_done_frees_valid_slot :
@@ -477,7 +508,7 @@ module bz_ppu_intake
 
   a_fc_command_shape :
   assert property (@(posedge clk) disable iff (!clear_n)
-      cmd_take && i_cmd.fc |-> i_cmd.rows == IMG_W'(1) && i_cmd.group_first[POS_W-1:0] == '0);
+      cmd_take && i_cmd.fc |-> i_cmd.rows == IMG_W'(1) && i_cmd.group_first[PPU_POS_W-1:0] == '0);
 `endif
 
 endmodule

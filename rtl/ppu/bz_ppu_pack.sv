@@ -4,27 +4,18 @@ module bz_ppu_pack
   import bz_ppu_pkg::*;
 #(
     parameter int QUEUE_DEPTH = 8,
-    localparam int Q_W = $clog2(MAX_P4),
-    localparam int STAGE_ADDR_W = 6,
-    localparam int POS_W = $clog2(ENTRIES_PER_WORD),
+    localparam int Q_W = PPU_Q_W,
+    localparam int STAGE_ADDR_W = PPU_STAGE_ADDR_W,
+    localparam int POS_W = PPU_POS_W,
     localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic i_flush,
-    input logic [1:0] i_valid,  // chain word 0, chain word 1, output group below M4
-    input logic i_fc,
-    input logic [1:0] i_bank,
-    input logic [1:0][STAGE_ADDR_W-1:0] i_stage_addr,
-    input logic [1:0][Q_W-1:0] i_rotate,  // macro of entry 0
-    input logic [1:0][POS_W-1:0] i_entry,  // entry of the chain word in its output word
-    input logic [1:0] i_complete,  // last pixel of the word or the row
-    input logic [1:0][GLB_ADDR_W-1:0] i_addr,
-    input logic [1:0][GLB_ADDR_W-1:0] i_res_addr,
-    input logic [1:0][LANES-1:0] i_zero,
-    input logic i_slot,
-    input logic i_residual,
-    input logic i_last,  // last chain word of the command
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bz_ppu_side_t i_side,  // chain words at the lane outputs
+    /* verilator lint_on UNUSEDSIGNAL */
+    input glb_addr_t [1:0] i_res_offset,  // per command slot
     input logic [1:0][ENTRY_W-1:0] i_entry_data,
     input logic i_fc_read,  // FC emitter reads a whole staged word
     input logic i_fc_bank,
@@ -53,6 +44,24 @@ module bz_ppu_pack
   localparam int MACROS = ENTRIES_PER_WORD / 2;
   localparam int MACRO_W = $clog2(MACROS);
 
+  logic [1:0]                   valid;  // chain word with an output group below M4
+  logic                         fc;
+  logic [1:0]                   bank;
+  logic [1:0][STAGE_ADDR_W-1:0] stage_addr;
+  logic [1:0][         Q_W-1:0] rotate;
+  logic [1:0][       POS_W-1:0] entry;
+  logic [1:0]                   complete;
+  logic                         last;
+
+  assign valid      = i_side.valid & i_side.in_range;
+  assign fc         = i_side.fc;
+  assign bank       = i_side.bank;
+  assign stage_addr = i_side.stage_addr;
+  assign rotate     = i_side.rotate;
+  assign entry      = i_side.entry;
+  assign complete   = i_side.complete;
+  assign last       = i_side.last;
+
   logic                                     chained;
   logic [1:0]                               stores;  // entry is kept for a later pixel
   logic [1:0]                               reads;  // finished word has entries in the macros
@@ -68,16 +77,16 @@ module bz_ppu_pack
   // The second chain word can close a word whose earlier pixel came with the
   // first chain word in the same cycle. Entries of a word that finishes in
   // this cycle are not stored but forwarded.
-  assign chained = !i_fc && i_valid == 2'b11 && !i_complete[0] && i_bank[1] == i_bank[0] &&
-      i_stage_addr[1] == i_stage_addr[0];
+  assign chained = !fc && valid == 2'b11 && !complete[0] && bank[1] == bank[0] &&
+      stage_addr[1] == stage_addr[0];
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      macro[c] = MACRO_W'(i_entry[c][POS_W-1:1]) + MACRO_W'(i_rotate[c]);
-      reads[c] = i_valid[c] && i_complete[c] && i_entry[c] != '0;
+      macro[c] = MACRO_W'(entry[c][POS_W-1:1]) + MACRO_W'(rotate[c]);
+      reads[c] = valid[c] && complete[c] && entry[c] != '0;
     end
-    stores[0]  = i_valid[0] && !i_complete[0] && !(chained && i_complete[1]);
-    stores[1]  = i_valid[1] && !i_complete[1];
+    stores[0]  = valid[0] && !complete[0] && !(chained && complete[1]);
+    stores[1]  = valid[1] && !complete[1];
 
     bank_wen   = '0;
     bank_waddr = '0;
@@ -85,10 +94,10 @@ module bz_ppu_pack
     bank_wmask = '0;
     for (int c = 0; c < 2; c++) begin
       if (stores[c]) begin
-        bank_wen[i_bank[c]][macro[c]]                                   = 1'b1;
-        bank_waddr[i_bank[c]][macro[c]]                                 = i_stage_addr[c];
-        bank_wdata[i_bank[c]][macro[c]][i_entry[c][0]*ENTRY_W+:ENTRY_W] = i_entry_data[c];
-        bank_wmask[i_bank[c]][macro[c]][i_entry[c][0]*ENTRY_W+:ENTRY_W] = '1;
+        bank_wen[bank[c]][macro[c]]                                 = 1'b1;
+        bank_waddr[bank[c]][macro[c]]                               = stage_addr[c];
+        bank_wdata[bank[c]][macro[c]][entry[c][0]*ENTRY_W+:ENTRY_W] = i_entry_data[c];
+        bank_wmask[bank[c]][macro[c]][entry[c][0]*ENTRY_W+:ENTRY_W] = '1;
       end
     end
 
@@ -96,8 +105,8 @@ module bz_ppu_pack
     bank_raddr = '0;
     for (int c = 0; c < 2; c++) begin
       if (reads[c]) begin
-        bank_ren[i_bank[c]]   = 1'b1;
-        bank_raddr[i_bank[c]] = i_stage_addr[c];
+        bank_ren[bank[c]]   = 1'b1;
+        bank_raddr[bank[c]] = stage_addr[c];
       end
     end
     if (i_fc_read) begin
@@ -143,20 +152,20 @@ module bz_ppu_pack
       done_r    <= '0;
       fc_read_r <= 1'b0;
     end else begin
-      done_r    <= i_valid & i_complete;
+      done_r    <= valid & complete;
       fc_read_r <= i_fc_read;
     end
   end
 
   always_ff @(posedge clk) begin
     read_r          <= reads;
-    bank_r          <= i_bank;
+    bank_r          <= bank;
     chained_r       <= chained;
     chained_entry_r <= i_entry_data[0];
     fc_bank_r       <= i_fc_bank;
     for (int c = 0; c < 2; c++) begin
-      rotate_r[c] <= i_rotate[c];
-      pos_r[c]    <= i_entry[c];
+      rotate_r[c] <= rotate[c];
+      pos_r[c]    <= entry[c];
       entry_r[c]  <= i_entry_data[c];
     end
   end
@@ -197,25 +206,25 @@ module bz_ppu_pack
     if (!rst_n || i_flush) begin
       marker_r <= 1'b0;
     end else begin
-      marker_r <= i_last && (i_valid & i_complete) == '0;
+      marker_r <= last && (valid & complete) == '0;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
       pushed_r[c].write     <= 1'b1;
-      pushed_r[c].last      <= i_last;
-      pushed_r[c].slot      <= i_slot;
-      pushed_r[c].residual  <= i_residual;
-      pushed_r[c].zero      <= i_zero[c];
+      pushed_r[c].last      <= last;
+      pushed_r[c].slot      <= i_side.slot;
+      pushed_r[c].residual  <= i_side.residual;
+      pushed_r[c].zero      <= i_side.zero[c];
       pushed_r[c].zero_fill <= 1'b0;
-      pushed_r[c].fill      <= i_entry[c];
-      pushed_r[c].addr      <= i_addr[c];
-      pushed_r[c].res_addr  <= i_res_addr[c];
+      pushed_r[c].fill      <= entry[c];
+      pushed_r[c].addr      <= i_side.addr[c];
+      pushed_r[c].res_addr  <= i_side.addr[c] + i_res_offset[i_side.slot];
       pushed_r[c].data      <= '0;
     end
-    pushed_r[0].write <= i_valid[0] && i_complete[0];
-    pushed_r[0].last  <= i_last && !(i_valid[1] && i_complete[1]);
+    pushed_r[0].write <= valid[0] && complete[0];
+    pushed_r[0].last  <= last && !(valid[1] && complete[1]);
     fc_word_r         <= i_fc_word;
   end
 
@@ -251,16 +260,16 @@ module bz_ppu_pack
 `ifndef SYNTHESIS
   a_store_ports_free :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)
-      stores == 2'b11 && i_bank[0] == i_bank[1] |-> macro[0] != macro[1] ||
-      (i_stage_addr[0] == i_stage_addr[1] && i_entry[0][0] != i_entry[1][0]));
+      stores == 2'b11 && bank[0] == bank[1] |-> macro[0] != macro[1] ||
+      (stage_addr[0] == stage_addr[1] && entry[0][0] != entry[1][0]));
 
   a_read_banks_differ :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)
-      reads == 2'b11 |-> i_bank[0] != i_bank[1]);
+      reads == 2'b11 |-> bank[0] != bank[1]);
 
   a_fc_read_alone :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)
-      i_fc_read |-> reads == '0 && !i_last && (i_valid & i_complete) == '0 && !marker_r);
+      i_fc_read |-> reads == '0 && !last && (valid & complete) == '0 && !marker_r);
 
   a_fc_push_alone :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)

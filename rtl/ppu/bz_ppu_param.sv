@@ -21,7 +21,6 @@ module bz_ppu_param
     output logic o_col_slot,
     output logic [COL_W-1:0] o_col_index,
     output glb_addr_t o_col_addr,
-    output glb_addr_t o_col_res_addr,
     output logic [GROUP_W-1:0] o_col_group,
     output logic [P4_W-1:0] o_col_groups,
     output logic o_glb_valid,
@@ -176,20 +175,19 @@ module bz_ppu_param
     end
   end
 
-  assign o_load_done    = state_r == PARAM_WAIT && !returns_pending;
+  assign o_load_done  = state_r == PARAM_WAIT && !returns_pending;
 
   // The column table entry is written in the column's first cycle.
-  assign o_col_valid    = state_r == PARAM_ISSUE && q_r == '0;
-  assign o_col_slot     = i_load_slot;
-  assign o_col_index    = col_r;
-  assign o_col_addr     = addr_r;
-  assign o_col_res_addr = addr_r + i_load.res_offset;
-  assign o_col_group    = group_r;
-  assign o_col_groups   = groups;
+  assign o_col_valid  = state_r == PARAM_ISSUE && q_r == '0;
+  assign o_col_slot   = i_load_slot;
+  assign o_col_index  = col_r;
+  assign o_col_addr   = addr_r;
+  assign o_col_group  = group_r;
+  assign o_col_groups = groups;
 
   // Groups past M4 are stepped over without a read.
-  assign o_glb_valid    = state_r == PARAM_ISSUE && fetch;
-  assign o_glb_addr     = param_addr_r;
+  assign o_glb_valid  = state_r == PARAM_ISSUE && fetch;
+  assign o_glb_addr   = param_addr_r;
 
   // RETURN TAGS
   // Reads return in order after a latency that the GLB does not fix, so

@@ -166,15 +166,23 @@ module bz_ppu_pool_window
   end
 
   // Window of output entry k: slot columns k * stride - pad + 8 to
-  // k * stride - pad + 7 + window. A cycle takes the entries of one chunk.
-  logic signed [    CHUNK-1:0][LANES-1:0][  SUM_W-1:0] win_sum;
-  logic signed [    CHUNK-1:0][LANES-1:0][        7:0] win_max;
-  logic        [    CHUNK-1:0][      1:0]              win_cols;
-  logic        [    CHUNK-1:0]                         win_valid;
-  logic        [SLOT_COLS-1:0][LANES-1:0][VALUE_W-1:0] flat_value;
-  logic        [SLOT_COLS-1:0]                         flat_inside;
-  int                                                  entry;
-  int                                                  first_col;
+  // k * stride - pad + 7 + window. A cycle takes the entries of one chunk,
+  // whose windows lie in SPAN columns from chunk * CHUNK * stride + 7. The
+  // span is picked first, with one select per chunk and stride, so that
+  // the columns of each entry come from a few fixed places of the span and
+  // not from a shifter over every slot column.
+  localparam int SPAN = 2 * CHUNK + 2;
+
+  logic signed [    CHUNK-1:0][  LANES-1:0][  SUM_W-1:0] win_sum;
+  logic signed [    CHUNK-1:0][  LANES-1:0][        7:0] win_max;
+  logic        [    CHUNK-1:0][        1:0]              win_cols;
+  logic        [    CHUNK-1:0]                           win_valid;
+  logic        [SLOT_COLS-1:0][  LANES-1:0][VALUE_W-1:0] flat_value;
+  logic        [SLOT_COLS-1:0]                           flat_inside;
+  logic        [     SPAN-1:0][  LANES-1:0][VALUE_W-1:0] span_value;
+  logic        [     SPAN-1:0]                           span_inside;
+  logic        [    LANES-1:0][VALUE_W-1:0]              tap_value;
+  logic                                                  tap_inside;
 
   always_comb begin
     for (int r = 0; r < SLOTS; r++) begin
@@ -183,22 +191,44 @@ module bz_ppu_pool_window
         flat_inside[r*ENTRIES_PER_WORD+e] = slot_inside_r[r][e];
       end
     end
+
+    span_value  = '0;
+    span_inside = '0;
+    for (int ch = 0; ch < CHUNKS; ch++) begin
+      for (int st = 1; st <= 2; st++) begin
+        if (chunk_r == CHUNK_W'(ch) && i_two == (st == 2)) begin
+          for (int w = 0; w < SPAN; w++) begin
+            span_value[w]  = flat_value[ch*CHUNK*st+ENTRIES_PER_WORD-1+w];
+            span_inside[w] = flat_inside[ch*CHUNK*st+ENTRIES_PER_WORD-1+w];
+          end
+        end
+      end
+    end
+
     for (int k = 0; k < CHUNK; k++) begin
-      entry = int'(chunk_r) * CHUNK + k;
-      first_col = entry * (i_two ? 2 : 1) - (i_pad ? 1 : 0) + ENTRIES_PER_WORD;
-      win_cols[k] = '0;
-      win_valid[k] = out_left_r > IMG_W'(entry);
+      win_cols[k]  = '0;
+      win_valid[k] = out_left_r > IMG_W'(int'(chunk_r) * CHUNK + k);
       for (int l = 0; l < LANES; l++) begin
         win_sum[k][l] = '0;
         win_max[k][l] = -8'sd128;
       end
       for (int u = 0; u < 3; u++) begin
-        if (u < int'(i_window) && flat_inside[first_col+u]) begin
+        tap_value  = '0;
+        tap_inside = 1'b0;
+        for (int st = 1; st <= 2; st++) begin
+          for (int pad = 0; pad <= 1; pad++) begin
+            if (i_two == (st == 2) && i_pad == (pad == 1)) begin
+              tap_value  = span_value[k*st-pad+1+u];
+              tap_inside = span_inside[k*st-pad+1+u];
+            end
+          end
+        end
+        if (u < int'(i_window) && tap_inside) begin
           win_cols[k] = win_cols[k] + 1'b1;
           for (int l = 0; l < LANES; l++) begin
-            win_sum[k][l] = win_sum[k][l] + SUM_W'($signed(flat_value[first_col+u][l]));
-            if ($signed(flat_value[first_col+u][l][7:0]) > $signed(win_max[k][l])) begin
-              win_max[k][l] = flat_value[first_col+u][l][7:0];
+            win_sum[k][l] = win_sum[k][l] + SUM_W'($signed(tap_value[l]));
+            if ($signed(tap_value[l][7:0]) > $signed(win_max[k][l])) begin
+              win_max[k][l] = tap_value[l][7:0];
             end
           end
         end
