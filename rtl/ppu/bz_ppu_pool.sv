@@ -245,7 +245,8 @@ module bz_ppu_pool
 
   // COLUMN STAGE
   // Max keeps the largest element of the window rows, average their sum.
-  // Every window holds at least one row of the tile.
+  // Every window holds at least one row of the tile. One adder per element
+  // serves both, as the sum or as the difference whose sign picks the max.
   typedef struct packed {
     logic [ELEMENTS-1:0][VALUE_W-1:0] value;
     logic [1:0]                       rows;
@@ -256,18 +257,20 @@ module bz_ppu_pool
   vword_t                                  column;
   logic signed [ VALUE_W-1:0]              element;
   logic signed [ VALUE_W-1:0]              previous;
+  logic signed [ VALUE_W-1:0]              combined;  // previous + element, or previous - element
 
   always_comb begin
     column.rows = (arrived.first ? 2'd0 : rows_r) + 2'd1;
     for (int n = 0; n < ELEMENTS; n++) begin
       element  = VALUE_W'($signed(i_rd_rdata[n*8+:8]));
       previous = $signed(column_r[n]);
+      combined = previous + (cmd_r.avg ? element : ~element) + VALUE_W'(!cmd_r.avg);
       if (arrived.first) begin
         column.value[n] = element;
       end else if (cmd_r.avg) begin
-        column.value[n] = previous + element;
+        column.value[n] = combined;
       end else begin
-        column.value[n] = (element > previous) ? element : previous;
+        column.value[n] = combined[VALUE_W-1] ? element : previous;
       end
     end
   end
