@@ -249,8 +249,8 @@ module bz_ppu
   // OUTPUT WORDS
   logic         [        1:0][ENTRY_W-1:0] entry;
   logic         [COUNT_W-1:0]              queue_count;
-  logic                                    word_valid;
-  logic                                    word_ready;
+  logic                                    word_avail;
+  logic                                    word_rvalid;
   bz_ppu_word_t                            word;
   glb_addr_t    [        1:0]              res_offset;
 
@@ -275,10 +275,10 @@ module bz_ppu
       .i_fc_bank   (fc_bank),
       .i_fc_addr   (fc_addr),
       .i_fc_word   (fc_word),
-      .o_valid     (word_valid),
-      .i_ready     (word_ready),
-      .o_word      (word),
-      .o_pop       (write_pop),
+      .o_avail     (word_avail),
+      .i_read      (write_pop),
+      .o_rvalid    (word_rvalid),
+      .o_rword     (word),
       .o_count     (queue_count)
   );
 
@@ -305,9 +305,10 @@ module bz_ppu
       .clk        (clk),
       .rst_n      (rst_n),
       .i_flush    (i_flush),
-      .i_valid    (word_valid),
-      .o_ready    (word_ready),
-      .i_word     (word),
+      .i_avail    (word_avail),
+      .o_read     (write_pop),
+      .i_rvalid   (word_rvalid),
+      .i_rword    (word),
       .i_clamp_lo (clamp_lo),
       .i_clamp_hi (clamp_hi),
       .o_rd_valid (res_rd_valid),

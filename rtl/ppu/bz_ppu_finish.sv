@@ -6,9 +6,10 @@ module bz_ppu_finish
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    i_flush,
-    input  logic                    i_valid,
-    output logic                    o_ready,
-    input  bz_ppu_word_t            i_word,
+    input  logic                    i_avail,      // the write queue holds a word
+    output logic                    o_read,
+    input  logic                    i_rvalid,     // queue read data
+    input  bz_ppu_word_t            i_rword,
     input  logic         [1:0][7:0] i_clamp_lo,   // per command slot
     input  logic         [1:0][7:0] i_clamp_hi,
     output logic                    o_rd_valid,
@@ -36,39 +37,47 @@ module bz_ppu_finish
   assign clear_n = rst_n && !i_flush;
 
   // HOLD QUEUE
-  // A word waits here for its residual word. Reads return in order, so each
-  // read queues the entry of its word and its return takes the oldest. The
-  // residual is added into the entry when it returns.
-  bz_ppu_word_t                  hold_r                                 [HOLD_DEPTH];
-  logic         [HOLD_DEPTH-1:0] res_valid_r;
-  logic         [     PTR_W-1:0] write_ptr_r;
-  logic         [     PTR_W-1:0] read_ptr_r;
-  logic         [     PTR_W-1:0] tag_r                                  [HOLD_DEPTH];
-  logic         [     PTR_W-1:0] tag_write_r;
-  logic         [     PTR_W-1:0] tag_read_r;
-  logic         [   COUNT_W-1:0] count_r;
-  logic         [   COUNT_W-1:0] pending_r;  // residual reads in flight
-  logic         [     PTR_W-1:0] return_tag;
-  logic                          issued;
-  logic                          needs_read;
-  logic                          room;
-  logic                          take;
-  logic                          returned;
-  logic                          head_valid;
-  logic                          head_ready;
-  logic                          pop;
-  // The residual address of the head has been used when the word came in.
+  // Words are read from the write queue into the hold entries while there
+  // is room, counted without this cycle's pop to keep the write port's ready
+  // out of the queue's read enable. A scan pointer issues the residual read
+  // of each entry in order, and the head leaves once it has been scanned and
+  // its residual has been added. Reads return in order, so each read queues
+  // its entry and its return takes the oldest.
+  bz_ppu_word_t hold_r[HOLD_DEPTH];
+  logic [HOLD_DEPTH-1:0] res_valid_r;
+  logic [PTR_W-1:0] write_ptr_r;
+  logic [PTR_W-1:0] read_ptr_r;
+  logic [PTR_W-1:0] scan_ptr_r;
+  logic [PTR_W-1:0] tag_r[HOLD_DEPTH];
+  logic [PTR_W-1:0] tag_write_r;
+  logic [PTR_W-1:0] tag_read_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] scanned_r;  // entries from the head whose read is issued or not needed
+  logic [COUNT_W-1:0] pending_r;  // residual reads in flight
+  logic [PTR_W-1:0] return_tag;
+  logic issued;
+  logic take;
+  logic scan;
+  logic scan_valid;
+  logic scan_needs;
+  logic returned;
+  logic head_ready;
+  logic pop;
+  // The head and the scanned entry each use part of the word.
   /* verilator lint_off UNUSEDSIGNAL */
-  bz_ppu_word_t                  head;
+  bz_ppu_word_t head;
+  bz_ppu_word_t scan_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  glb_word_t                     sum;
+  glb_word_t sum;
 
-  assign needs_read = i_word.write && i_word.residual;
-  assign room       = count_r < COUNT_W'(HOLD_DEPTH);
-  assign o_rd_valid = i_valid && needs_read && room;
-  assign o_rd_addr  = i_word.res_addr;
-  assign take       = i_valid && room && (!needs_read || i_rd_ready);
-  assign o_ready    = room && (!needs_read || i_rd_ready);
+  assign take       = i_rvalid;
+  assign o_read     = i_avail && count_r + COUNT_W'(take) < COUNT_W'(HOLD_DEPTH);
+  assign scan_word  = hold_r[scan_ptr_r];
+  assign scan_valid = scanned_r != count_r;
+  assign scan_needs = scan_word.write && scan_word.residual;
+  assign o_rd_valid = scan_valid && scan_needs;
+  assign o_rd_addr  = scan_word.res_addr;
+  assign scan       = scan_valid && (!scan_needs || i_rd_ready);
   assign issued     = o_rd_valid && i_rd_ready;
   assign returned   = i_rd_return;
   assign return_tag = tag_r[tag_read_r];
@@ -77,7 +86,9 @@ module bz_ppu_finish
     if (!clear_n) begin
       write_ptr_r <= '0;
       read_ptr_r  <= '0;
+      scan_ptr_r  <= '0;
       count_r     <= '0;
+      scanned_r   <= '0;
       pending_r   <= '0;
       tag_write_r <= '0;
       tag_read_r  <= '0;
@@ -85,13 +96,15 @@ module bz_ppu_finish
     end else begin
       write_ptr_r <= write_ptr_r + PTR_W'(take);
       read_ptr_r  <= read_ptr_r + PTR_W'(pop);
+      scan_ptr_r  <= scan_ptr_r + PTR_W'(scan);
       count_r     <= count_r + COUNT_W'(take) - COUNT_W'(pop);
+      scanned_r   <= scanned_r + COUNT_W'(scan) - COUNT_W'(pop);
       pending_r   <= pending_r + COUNT_W'(issued) - COUNT_W'(returned);
       tag_write_r <= tag_write_r + PTR_W'(issued);
       tag_read_r  <= tag_read_r + PTR_W'(returned);
       for (int h = 0; h < HOLD_DEPTH; h++) begin
         if (take && write_ptr_r == PTR_W'(h)) begin
-          res_valid_r[h] <= !needs_read;
+          res_valid_r[h] <= !(i_rword.write && i_rword.residual);
         end else if (returned && return_tag == PTR_W'(h)) begin
           res_valid_r[h] <= 1'b1;
         end
@@ -120,10 +133,10 @@ module bz_ppu_finish
 
   always_ff @(posedge clk) begin
     if (issued) begin
-      tag_r[tag_write_r] <= write_ptr_r;
+      tag_r[tag_write_r] <= scan_ptr_r;
     end
     if (take) begin
-      hold_r[write_ptr_r] <= i_word;
+      hold_r[write_ptr_r] <= i_rword;
     end
     if (returned) begin
       hold_r[return_tag].data <= sum;
@@ -133,8 +146,7 @@ module bz_ppu_finish
   // Every read holds an entry, so the queue limits the reads in flight to
   // four.
   assign head       = hold_r[read_ptr_r];
-  assign head_valid = count_r != '0;
-  assign head_ready = res_valid_r[read_ptr_r];
+  assign head_ready = scanned_r != '0 && res_valid_r[read_ptr_r];
 
   // CLAMP STAGE
   // The head is clamped and masked on its way into the write register.
@@ -152,7 +164,7 @@ module bz_ppu_finish
   logic              masked;
 
   assign out_taken = !out_valid_r || !out_write_r || i_wr_ready;
-  assign pop       = head_valid && head_ready && out_taken;
+  assign pop       = head_ready && out_taken;
 
   always_comb begin
     low  = $signed(i_clamp_lo[head.slot]);
@@ -212,6 +224,9 @@ module bz_ppu_finish
   end
 
 `ifndef SYNTHESIS
+  a_scan_behind_write :
+  assert property (@(posedge clk) disable iff (!clear_n) scanned_r <= count_r);
+
   a_return_has_word :
   assert property (@(posedge clk) disable iff (!clear_n)
       returned |-> pending_r != '0 && count_r != '0 && !res_valid_r[return_tag]);

@@ -21,10 +21,10 @@ module bz_ppu_pack
     input logic i_fc_bank,
     input logic [STAGE_ADDR_W-1:0] i_fc_addr,
     input bz_ppu_word_t i_fc_word,  // every field but the data
-    output logic o_valid,
-    input logic i_ready,
-    output bz_ppu_word_t o_word,
-    output logic o_pop,
+    output logic o_avail,
+    input logic i_read,
+    output logic o_rvalid,
+    output bz_ppu_word_t o_rword,
     output logic [COUNT_W-1:0] o_count
 );
 
@@ -244,16 +244,16 @@ module bz_ppu_pack
   bz_ppu_queue #(
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_flush(i_flush),
-      .i_push (push),
-      .i_word (pushed),
-      .o_valid(o_valid),
-      .i_ready(i_ready),
-      .o_word (o_word),
-      .o_pop  (o_pop),
-      .o_count(o_count)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .i_flush (i_flush),
+      .i_push  (push),
+      .i_word  (pushed),
+      .o_avail (o_avail),
+      .i_read  (i_read),
+      .o_rvalid(o_rvalid),
+      .o_rword (o_rword),
+      .o_count (o_count)
   );
 
   // ASSERTIONS
@@ -276,7 +276,7 @@ module bz_ppu_pack
       fc_read_r |-> done_r == '0 && !marker_r);
 
   a_marker_is_last :
-  assert property (@(posedge clk) disable iff (!rst_n || i_flush) o_valid && !o_word.write |-> o_word.last);
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush) o_rvalid && !o_rword.write |-> o_rword.last);
 `endif
 
 endmodule

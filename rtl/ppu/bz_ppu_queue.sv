@@ -11,10 +11,10 @@ module bz_ppu_queue
     input  logic                       i_flush,
     input  logic         [        1:0] i_push,
     input  bz_ppu_word_t [        1:0] i_word,
-    output logic                       o_valid,
-    input  logic                       i_ready,
-    output bz_ppu_word_t               o_word,
-    output logic                       o_pop,    // an entry left the macros
+    output logic                       o_avail,   // a word can be read
+    input  logic                       i_read,
+    output logic                       o_rvalid,  // read data, the cycle after the read
+    output bz_ppu_word_t               o_rword,
     output logic         [COUNT_W-1:0] o_count
 );
 
@@ -25,8 +25,6 @@ module bz_ppu_queue
   localparam int BANK_DEPTH = DEPTH / 2;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int ROW_W = PTR_W - 1;
-  localparam int OUT_DEPTH = 4;
-  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
 
   typedef logic [SLICES*RF_W-1:0] row_t;
 
@@ -98,47 +96,28 @@ module bz_ppu_queue
     end
   end
 
-  // OUTPUT BUFFER
-  // The macros return a word one cycle after the read, so a read is started
-  // only when the buffer has room for it and for the read before. The room
-  // is counted without this cycle's pop to keep the write port's ready out
-  // of the macro read enable, which costs two entries of the buffer.
-  bz_ppu_word_t [OUT_DEPTH-1:0] out_r;
-  logic         [OUT_PTR_W-1:0] out_write_r;
-  logic         [OUT_PTR_W-1:0] out_read_r;
-  logic         [  OUT_PTR_W:0] out_count_r;
-  logic                         returning_r;
-  logic                         return_bank_r;
-  logic                         out_pop;
+  // READ DATA
+  logic returning_r;
+  logic return_bank_r;
 
-  assign read    = count_r != '0 && out_count_r + (OUT_PTR_W + 1)'(returning_r) < (OUT_PTR_W + 1)'(OUT_DEPTH);
-  assign out_pop = o_valid && i_ready;
+  assign read = i_read;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
       returning_r <= 1'b0;
-      out_write_r <= '0;
-      out_read_r  <= '0;
-      out_count_r <= '0;
     end else begin
       returning_r <= read;
-      out_write_r <= out_write_r + OUT_PTR_W'(returning_r);
-      out_read_r  <= out_read_r + OUT_PTR_W'(out_pop);
-      out_count_r <= out_count_r + (OUT_PTR_W + 1)'(returning_r) - (OUT_PTR_W + 1)'(out_pop);
     end
   end
 
   always_ff @(posedge clk) begin
     return_bank_r <= read_ptr_r[0];
-    if (returning_r) begin
-      out_r[out_write_r] <= bz_ppu_word_t'(bank_rdata[return_bank_r][WORD_W-1:0]);
-    end
   end
 
-  assign o_valid = out_count_r != '0;
-  assign o_word  = out_r[out_read_r];
-  assign o_pop   = read;
-  assign o_count = count_r;
+  assign o_avail  = count_r != '0;
+  assign o_rvalid = returning_r;
+  assign o_rword  = bz_ppu_word_t'(bank_rdata[return_bank_r][WORD_W-1:0]);
+  assign o_count  = count_r;
 
   // ASSERTIONS
   if (DEPTH % 2 != 0 || BANK_DEPTH > RF_WORDS || (1 << PTR_W) != DEPTH) begin : gen_depth_check
@@ -150,9 +129,8 @@ module bz_ppu_queue
   assert property (@(posedge clk) disable iff (!clear_n)
       count_r + COUNT_W'(pushes) <= COUNT_W'(DEPTH) + COUNT_W'(read));
 
-  a_out_room :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      returning_r |-> out_count_r < (OUT_PTR_W + 1)'(OUT_DEPTH) || out_pop);
+  a_read_when_available :
+  assert property (@(posedge clk) disable iff (!clear_n) i_read |-> count_r != '0);
 `endif
 
 endmodule
