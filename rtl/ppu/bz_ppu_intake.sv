@@ -287,7 +287,7 @@ module bz_ppu_intake
   logic        [ARRAY_COLS-1:0]            hold_r;
   logic        [ARRAY_COLS-1:0]            hold_nxt;
   logic        [ARRAY_COLS-1:0][IMG_W-1:0] position_nxt;
-  logic signed [ARRAY_COLS-1:0][  IMG_W:0] lead;
+  logic signed [       IMG_W:0]            lead         [ARRAY_COLS];  // negative between passes
 
   always_comb begin
     for (int j = 0; j < ARRAY_COLS; j++) begin
