@@ -40,18 +40,18 @@ module tb_bz_ppu #(
   logic                           psum_ready;
   bz_psum_word_t                  psum;
   logic          [ARRAY_COLS-1:0] psum_hold;
+  logic                           glb_rd_valid;
+  logic                           glb_rd_ready;
+  bz_glb_req_t                    glb_rd_req;
+  logic                           glb_rd_rvalid;
+  glb_word_t                      glb_rd_rdata;
+  logic                           glb_wr_valid;
+  logic                           glb_wr_ready;
+  bz_glb_req_t                    glb_wr_req;
+  logic                           flush;
+  logic                           idle;
 
   assign psum_hold = u_dut.psum_hold;
-  logic        glb_rd_valid;
-  logic        glb_rd_ready;
-  bz_glb_req_t glb_rd_req;
-  logic        glb_rd_rvalid;
-  glb_word_t   glb_rd_rdata;
-  logic        glb_wr_valid;
-  logic        glb_wr_ready;
-  bz_glb_req_t glb_wr_req;
-  logic        flush;
-  logic        idle;
 
   bz_ppu #(
       .PPU_LANES (PPU_LANES),
@@ -444,6 +444,7 @@ module tb_bz_ppu #(
   // by a pooling command when the layer pools. The testbench keeps the
   // expected tile bytes, so the pooled words come from the model alone.
   bz_ppu_cmd_t cmd_queue                                                              [$];
+
   int          tiles_made;
   int          commands_made;  // pass commands
   int          pools_made;
@@ -464,12 +465,12 @@ module tb_bz_ppu #(
   /* verilator lint_off DECLFILENAME */
   /* verilator lint_off UNUSEDSIGNAL */
   class pass_words;
-    bit            fc;
-    int            p4;
-    int            cols;
-    int            left;  // words not granted yet
-    int            sent                           [MAX_COLS];  // chain words granted per column
-    bz_psum_word_t words                          [MAX_COLS]                                    [$];
+    bit fc;
+    int p4;
+    int cols;
+    int left;  // words not granted yet
+    int sent[MAX_COLS];  // chain words granted per column
+    bz_psum_word_t words[MAX_COLS][$];
   endclass
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on DECLFILENAME */
