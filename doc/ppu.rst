@@ -23,7 +23,8 @@ Structure
      - eight element lanes and their sideband, read and write port sharing
    * - ``bz_ppu_intake``
      - command slots, column table, psum register slice, per-column sum
-       counters, write credits, output and staging addresses
+       counters, write credits, ``FC`` column hold, output and staging
+       addresses
    * - ``bz_ppu_param``
      - column walk, parameter loader and the parameter store in
        ``fakeregfile_64x64`` macros
@@ -37,7 +38,7 @@ Structure
    * - ``bz_ppu_queue``
      - write queue of 128 words in ``fakeregfile_64x64`` macros
    * - ``bz_ppu_finish``
-     - residual read, residual add, clamp and channel mask (steps 5 to 7)
+     - residual read and add, clamp and channel mask (steps 5 to 7)
    * - ``bz_ppu_pool``
      - pooling commands, read sequence and column stage
    * - ``bz_ppu_pool_window``
@@ -108,7 +109,7 @@ Element pipeline
    * - S0
      - intake, column counters, parameter store read
    * - S1
-     - output and residual address, channel mask, lane inputs
+     - output address, channel mask, lane inputs
    * - L1
      - ``t = acc + bias``, wrapping to 32 bits
    * - L2
@@ -122,11 +123,11 @@ Element pipeline
    * - pack
      - staging write, read of a finished word
    * - pack + 1
-     - word assembly, queue push
-   * - residual
-     - residual word, saturating add
+     - word assembly, residual address, queue push
+   * - hold
+     - residual read, saturating add into the hold entry on return
    * - clamp
-     - clamp, channel and row-end zeros
+     - clamp, channel and row-end zeros into the write register
 
 The rounding takes the floor of ``u / 2^shift`` from the arithmetic shift and
 adds one when the bit below the result is set and either a lower bit or the
@@ -169,9 +170,8 @@ The even and odd buffers let the next word of a ``(j, q)`` start while the
 finished one is read.
 
 Two words can finish in one cycle, so the queue takes two pushes, into two
-banks of macros that alternate by entry. It reads one word per cycle into a
-four-entry output buffer, because the macros return data a cycle after the
-read. A psum word is accepted only when the queue has room for every word
+banks of macros that alternate by entry. The finishing stage reads it one
+word per cycle straight into its hold entries (see below). A psum word is accepted only when the queue has room for every word
 that it can finish, counting the words still in the pipeline, and the
 pipeline itself never stalls.
 
@@ -219,13 +219,26 @@ holds group ``M4 - 1`` gets the fill of that group, and its channel mask
 applies to that entry only (``zero_fill``).
 
 Columns of an ``FC`` pass run the same positions nearly in step, because
-every PE of an array row takes the same ifmap words. A column can still lead
-by a few positions through the chain staging of its PEs and the psum-out
-arbitration. The intake cannot refuse one column without blocking the
-others, so the lead is checked, not enforced: the intake stops taking sums
-while two complete positions wait for the emitter, and an assertion
-(``a_fc_lead_within_staging``) fails when a chain word is ``P`` or more
-positions ahead of the oldest position not yet emitted.
+every PE of an array row takes the same ifmap words, but a column can lead
+the others through the chain staging of its PEs and the psum-out
+arbitration. The intake cannot refuse one column's word without blocking the
+others behind it in the psum-out slice, so the lead is bounded at the source.
+The intake holds column ``j`` (``o_psum_hold[j]``, a flop) while the position
+of its next chain word is more than ``P - 8`` positions ahead of the oldest
+position not yet emitted, and the psum-out engine does not grant a held
+column of a PPU pass. The margin covers the words that can be past the grant
+and not yet counted:
+
+* at most two psum words in the psum-out slice and two in the intake's
+  register slice,
+* four psum words are eight chain words, which are eight positions at
+  ``p4 = 1``.
+
+So no chain word is ever ``P`` or more positions ahead of the oldest
+position not yet emitted, which ``a_fc_lead_within_staging`` checks. The
+column that holds the oldest position is never held, so the hold cannot
+deadlock, and the intake also stops taking sums while two complete positions
+wait for the emitter. The hold is 0 for convolution passes.
 
 A pass starts only after the ``FC`` pass before it has been emitted, so the
 staging never holds two passes. This costs the pipeline depth plus the words
@@ -234,21 +247,24 @@ of the last position, at most 15 cycles, once per ``FC`` pass.
 Residual and clamp
 ------------------
 
-The finishing stage takes the queue's words in order. A word of a pass with
-``residual`` set reads its residual word at its residual address, and the
-word waits in a four-entry hold queue for the data, which returns
-``GLB_RD_LATENCY`` cycles after the read. Every read carries its hold entry
-through that latency. The head can take its data in the cycle it returns, so
-four entries keep one word per cycle going. The residual byte is added with
-saturation into a register, and the next stage clamps to ``[clamp_lo,
-clamp_hi]`` and zeroes the channels at or above ``m`` and the entries past
-the row end. The two stages keep the GLB read data apart from the clamp.
-With four hold entries a residual layer keeps one word per cycle only while
-reads return within four cycles, which is more than the element path
-produces. The
-result waits in a register for the write port, and ``o_done`` pulses in the
-cycle after the last word of a pass is written, so the GLB ready does not
-reach ``bz_seq`` through this unit.
+The finishing stage reads the write queue in order into four hold entries,
+while the entries and the read in flight leave room, not counting this
+cycle's departure so that the write port's ready stays out of the queue's
+read enable. A scan pointer walks the entries in order, and for a word of a
+pass with ``residual`` set it reads the residual word at the residual
+address. The data returns at least ``GLB_RD_LATENCY`` cycles after the read.
+Every read carries its hold entry through that latency, and the returning
+bytes are added with saturation into the entry's own data, so no separate
+residual words are kept. The head leaves once it has been scanned and, for a
+residual word, in the cycle after its data returns. On its way into the write
+register it is clamped to ``[clamp_lo, clamp_hi]``, and the channels at or
+above ``m`` and the entries past the row end are zeroed. Without a residual the stage moves one word per cycle. With a residual an
+entry is held for its scan, the read latency and one more cycle, so four
+entries keep about one word every two cycles at the minimum latency. That is
+more than the element path produces, one word per four psum words, except
+in rows of fewer than eight pixels. The result waits in the write register for the
+port, and ``o_done`` pulses in the cycle after the last word of a pass is
+written, so the GLB ready does not reach ``bz_seq`` through this unit.
 
 Pooling
 -------
@@ -320,8 +336,9 @@ The reference model predicts the ``GLB`` counter from this list.
 Flush and reset
 ---------------
 
-``i_flush`` clears the psum slice, slots, counters, pipeline valids, loader,
-queue, ``FC`` counters, finishing stage and pooling engine in one cycle.
+``i_flush`` clears the psum slice, slots, counters, column holds, pipeline
+valids, loader, queue, ``FC`` counters, finishing stage and pooling engine in
+one cycle.
 ``o_cmd_ready`` and ``o_psum_ready`` are low while ``rst_n`` is low. They do
 not depend on ``i_flush``, which would chain the flush through this unit
 into the readies of its neighbours, so a command or psum word offered in the
@@ -339,29 +356,53 @@ We measure the reduced build (``ARRAY_COLS = 4``, ``PPU_LANES = 8``) with
 ``make synth BZ_DESIGN=bz_ppu BZ_SIZE=small``, which maps it to ASAP7 and
 times it at the slow corner before placement with a 1,876 ps clock. The run
 passes the flow's memory check, so no inferred memory is above 4,096 bits in
-this build. The figures below are from the RTL before the read return
-queues and the ``FC`` staging limit of 16 positions were added. The full-size
-unit has not been synthesized since these changes.
+this build. The first column is the RTL before the changes listed below, the
+second the RTL with them and with ``o_psum_hold``. The worst input-to-output
+paths are listed as the report gives them. The full-size unit has not been
+synthesized since either.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Before
+     - Now
      - Budget
-   * - cells
-     - 107,735, plus the ``fakeregfile_64x64`` macros
+   * - cells, with the ``fakeregfile_64x64`` macros
+     - 105,856
+     - 92,562
      - 40,000
    * - worst slack
-     - +84.1 ps, from the sideband to the write data of a staging macro
+     - +47.5 ps, sideband to the write data of a staging macro
+     - +192.1 ps, hold entry to the residual read address
      - +150 ps
    * - input to output
-     - ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready`` only
+     - ``rst_n`` and ``i_cmd`` to ``o_cmd_ready``, ``rst_n`` to ``o_psum_ready``
+     - ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready``
      - no path from ``i_flush`` or a GLB ready
 
-The cell count is still above the budget. The eight requantization lanes
-are needed in every build for the psum-out rate of two chain words per
-cycle, and the flattened report gives no split by module.
+These changes removed logic without changing what the unit does:
+
+* the residual address is formed in the packer from the output address, so
+  neither the column table nor the sideband carries it,
+* the residual is added into its hold entry when it returns, so the
+  finishing stage keeps no residual words and has one stage less,
+* the finishing stage reads the write queue straight into its hold entries,
+  so the queue has no output buffer,
+* the pooling column stage uses one adder per element for both the maximum
+  and the sum,
+* the window stage picks the span of slot columns of the current chunk
+  before the taps, instead of a shifter over all 32 slot columns per tap.
+  This matters only where a pooled word takes several chunks, as in the
+  reduced build.
+
+The unit stays above the budget. The eight requantization lanes are needed
+in every build for one psum word per cycle, and one lane synthesized alone
+with the same configuration maps to 4,325 cells, so the lanes take about
+34,600. The other 58,000 cells are mostly datapath one GLB word wide (the
+staging assembly, the hold entries with their residual add and clamp, and
+the pooling column and window stages), which has no array whose accesses a
+1R1W macro could serve.
 
 Verification
 ------------
@@ -380,10 +421,20 @@ testbench, while nothing else is open, and pooled without passes before them.
 A quarter of the random tiles are ``FC`` width tiles: random ``p4``, either
 ``cols`` with ``cols p4`` a multiple of 8 and ``M`` up to 160, or one pass
 that holds every block, 1 to 40 positions, and a residual on a third of them.
-Their columns interleave at random, each within 6 positions of the slowest
-open column, and half the time the column furthest ahead goes on, so
-columns lead each other as they do in the array. With a lead of 24 the
-staging assertion fires, which shows that the check can fail.
+Sum words are handed to the unit by a model of the psum-out engine. It
+grants a word into a two-entry slice only while the slice holds at most one
+word, draws the column at the grant, and never grants a column whose
+``o_psum_hold`` bit is set. Convolution columns are drawn at random. An
+``FC`` column is drawn among those within 6 positions of the slowest open
+column, and half the time the column furthest ahead goes on, so columns lead
+each other as they do in the array. With ``+ignore_hold`` the model grants
+held columns, and the ``FC`` lead phase below then fails on
+``a_fc_lead_within_staging`` (seed 3, reduced build), which shows that the
+check can fail.
+
+Until the psum-out engine takes the hold, the testbench reads it from the
+unit by hierarchical reference, and at the top level only the assertion
+guards the bound.
 
 The testbench model is written from the arithmetic rules with 64-bit
 integers and explicit remainders, and it pools from its own copy of the
@@ -405,6 +456,10 @@ at random (at most eight in a row) unless stated:
   first cycle after the flush, and 8 clean tiles,
 * a reset in mid-traffic, a command and its first psum word offered in the
   first cycle after reset, and 8 clean tiles,
+* 10 ``FC`` tiles of 24 to 40 positions in which the model always grants the
+  column furthest ahead that is not held, with no gaps in the sums, so that
+  columns run into the hold. The phase fails if no grant was ever refused by
+  the hold,
 * a rate check of six passes with every column in use, ``p4 = 4``, rows of 64
   to 72 pixels, every column ending its row in the same cycles, and no
   backpressure. It requires one psum word per cycle from the first accepted
@@ -418,7 +473,7 @@ range, a padded first window, a window below the tile, a padded right
 column, average ties both ways, negative averages, a tile pooled after its
 passes, each of the 16 pooling modes, ``FC`` passes in both folding forms,
 an ``FC`` word cut by ``M4``, zeroed ``FC`` channels, an ``FC`` column three
-or more positions ahead, an ``FC`` residual and an ``FC`` tile after a
+or more positions ahead, an ``FC`` column held at the bound, an ``FC`` residual and an ``FC`` tile after a
 convolution tile.
 
 .. list-table::
@@ -431,14 +486,14 @@ convolution tile.
    * - ``ppu_random``
      - 1
      - 16 columns, 32 lanes
-     - 13,024 psum words in 13,024 cycles
+     - 13,248 psum words in 13,248 cycles
    * - ``ppu_random_s5``
      - 5
      - 16 columns, 32 lanes
-     - 12,992 psum words in 12,992 cycles
+     - 13,376 psum words in 13,376 cycles
    * - ``ppu_small``
      - 3
      - ``ARRAY_COLS = 4``, 8 lanes
-     - 3,296 psum words in 3,296 cycles
+     - 3,288 psum words in 3,288 cycles
 
 Run a test with ``make test-<name>``.
