@@ -374,7 +374,7 @@ synthesized since either.
      - 40,000
    * - worst slack
      - +47.5 ps, sideband to the write data of a staging macro
-     - +192.1 ps, hold entry to the residual read address
+     - +192.1 ps, parameter loader to the read port address
      - +150 ps
    * - input to output
      - ``rst_n`` and ``i_cmd`` to ``o_cmd_ready``, ``rst_n`` to ``o_psum_ready``
