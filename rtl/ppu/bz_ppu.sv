@@ -360,22 +360,40 @@ module bz_ppu
 
   // READ PORT
   // Parameter, residual and pooling reads share the port in round-robin
-  // order. Each reader queues the tags of its own reads.
+  // order. Each reader queues the tags of its own reads. A read that is
+  // presented and not taken keeps the port, because a request may not change
+  // before its handshake and the arbiter would move to a new requester.
   localparam int READERS = 3;
 
   logic      [READERS-1:0] rd_request;
+  logic      [READERS-1:0] rd_offer;
   logic      [READERS-1:0] rd_grant;
   logic      [        1:0] rd_grant_idx;
+  logic                    rd_locked_r;
+  logic      [READERS-1:0] rd_locked_grant_r;
   glb_addr_t               rd_addr;
 
   assign rd_request = {pool_rd_valid, res_rd_valid, param_rd_valid};
+  assign rd_offer   = rd_locked_r ? rd_request & rd_locked_grant_r : rd_request;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      rd_locked_r <= 1'b0;
+    end else begin
+      rd_locked_r <= o_glb_rd_valid && !i_glb_rd_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_locked_grant_r <= rd_grant;
+  end
 
   bz_rr_arb #(
       .N(READERS)
   ) u_rd_arb (
       .clk        (clk),
       .rst_n      (clear_n),
-      .i_req      (rd_request),
+      .i_req      (rd_offer),
       .i_accept   (o_glb_rd_valid && i_glb_rd_ready),
       .o_grant    (rd_grant),
       .o_grant_idx(rd_grant_idx)
@@ -448,18 +466,33 @@ module bz_ppu
       .o_count(reader_count)
   );
 
-  assign param_return       = live_return && return_reader == 2'd0;
-  assign res_return         = live_return && return_reader == 2'd1;
-  assign pool_return        = live_return && return_reader == 2'd2;
+  assign param_return = live_return && return_reader == 2'd0;
+  assign res_return   = live_return && return_reader == 2'd1;
+  assign pool_return  = live_return && return_reader == 2'd2;
 
   // WRITE PORT
-  // Output words go first so that the column tails never wait for pooling.
+  // Output words go first so that the column tails do not wait for pooling.
+  // A pooled word that is presented and not taken keeps the port until it
+  // is taken, because a request may not change before its handshake.
+  logic pool_wr_waiting_r;
+  logic pool_wr_select;
+
+  assign pool_wr_select = pool_wr_valid && (!elem_wr_valid || pool_wr_waiting_r);
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      pool_wr_waiting_r <= 1'b0;
+    end else begin
+      pool_wr_waiting_r <= pool_wr_select && !i_glb_wr_ready;
+    end
+  end
+
   assign o_glb_wr_valid     = elem_wr_valid || pool_wr_valid;
   assign o_glb_wr_req.we    = 1'b1;
-  assign o_glb_wr_req.addr  = elem_wr_valid ? elem_wr_addr : pool_wr_addr;
-  assign o_glb_wr_req.wdata = elem_wr_valid ? elem_wr_data : pool_wr_data;
-  assign elem_wr_ready      = i_glb_wr_ready;
-  assign pool_wr_ready      = i_glb_wr_ready && !elem_wr_valid;
+  assign o_glb_wr_req.addr  = pool_wr_select ? pool_wr_addr : elem_wr_addr;
+  assign o_glb_wr_req.wdata = pool_wr_select ? pool_wr_data : elem_wr_data;
+  assign elem_wr_ready      = i_glb_wr_ready && !pool_wr_select;
+  assign pool_wr_ready      = i_glb_wr_ready && pool_wr_select;
 
   assign o_idle             = slot_valid == '0 && param_idle && finish_idle && pool_idle && fc_idle;
 
@@ -486,6 +519,18 @@ module bz_ppu
 
   a_read_grant_one :
   assert property (@(posedge clk) disable iff (!clear_n) $onehot0(rd_grant));
+
+  a_write_request_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_glb_wr_valid && !i_glb_wr_ready |=> o_glb_wr_valid && $stable(
+      o_glb_wr_req
+  ));
+
+  a_read_request_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_glb_rd_valid && !i_glb_rd_ready |=> o_glb_rd_valid && $stable(
+      o_glb_rd_req
+  ));
 
   a_write_port_known :
   assert property (@(posedge clk) disable iff (!clear_n) !$isunknown(o_glb_wr_valid));
