@@ -298,9 +298,12 @@ tile in group, pooled row and word order.
   write register.
 * Write stage. The pooled word waits in a register for the write port.
 
-The element path has the write port first, so the column tails never wait
-for pooling. Parameter, residual and pooling reads share the read port in
-round-robin order.
+The element path has the write port first, so the column tails do not wait
+for pooling, except that a pooled word once presented keeps the port until
+the GLB takes it. Parameter, residual and pooling reads share the read port
+in round-robin order, and a read once presented likewise keeps the port
+until it is taken. Both ports thus hold every request unchanged until its
+handshake (``a_write_request_held``, ``a_read_request_held``).
 
 GLB reads return in request order, at least ``GLB_RD_LATENCY`` cycles after
 the handshake but not at a fixed time. A queue of reader numbers, pushed at
