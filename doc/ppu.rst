@@ -489,14 +489,14 @@ convolution tile.
    * - ``ppu_random``
      - 1
      - 16 columns, 32 lanes
-     - 13,248 psum words in 13,248 cycles
+     - 13,216 psum words in 13,216 cycles
    * - ``ppu_random_s5``
      - 5
      - 16 columns, 32 lanes
-     - 13,376 psum words in 13,376 cycles
+     - 13,056 psum words in 13,056 cycles
    * - ``ppu_small``
      - 3
      - ``ARRAY_COLS = 4``, 8 lanes
-     - 3,288 psum words in 3,288 cycles
+     - 3,216 psum words in 3,216 cycles
 
 Run a test with ``make test-<name>``.
