@@ -435,10 +435,6 @@ held columns, and the ``FC`` lead phase below then fails on
 ``a_fc_lead_within_staging`` (seed 3, reduced build), which shows that the
 check can fail.
 
-Until the psum-out engine takes the hold, the testbench reads it from the
-unit by hierarchical reference, and at the top level only the assertion
-guards the bound.
-
 The testbench model is written from the arithmetic rules with 64-bit
 integers and explicit remainders, and it pools from its own copy of the
 expected tile bytes with a plain division, so no value comes from the

@@ -51,8 +51,6 @@ module tb_bz_ppu #(
   logic                           flush;
   logic                           idle;
 
-  assign psum_hold = u_dut.psum_hold;
-
   bz_ppu #(
       .PPU_LANES (PPU_LANES),
       .ARRAY_COLS(ARRAY_COLS)
@@ -67,6 +65,7 @@ module tb_bz_ppu #(
       .i_psum_valid   (psum_valid),
       .o_psum_ready   (psum_ready),
       .i_psum         (psum),
+      .o_psum_hold    (psum_hold),
       .o_glb_rd_valid (glb_rd_valid),
       .i_glb_rd_ready (glb_rd_ready),
       .o_glb_rd_req   (glb_rd_req),

@@ -9,26 +9,27 @@ module bz_ppu
     parameter int ARRAY_COLS = MAX_COLS,
     localparam int COL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          i_cmd_valid,
-    output logic          o_cmd_ready,
-    input  bz_ppu_cmd_t   i_cmd,
-    output logic          o_done,
-    output logic          o_pool_done,
-    input  logic          i_psum_valid,
-    output logic          o_psum_ready,
-    input  bz_psum_word_t i_psum,
-    output logic          o_glb_rd_valid,
-    input  logic          i_glb_rd_ready,
-    output bz_glb_req_t   o_glb_rd_req,
-    input  logic          i_glb_rd_rvalid,
-    input  glb_word_t     i_glb_rd_rdata,
-    output logic          o_glb_wr_valid,
-    input  logic          i_glb_wr_ready,
-    output bz_glb_req_t   o_glb_wr_req,
-    input  logic          i_flush,
-    output logic          o_idle
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           i_cmd_valid,
+    output logic                           o_cmd_ready,
+    input  bz_ppu_cmd_t                    i_cmd,
+    output logic                           o_done,
+    output logic                           o_pool_done,
+    input  logic                           i_psum_valid,
+    output logic                           o_psum_ready,
+    input  bz_psum_word_t                  i_psum,
+    output logic          [ARRAY_COLS-1:0] o_psum_hold,      // FC columns not to be granted
+    output logic                           o_glb_rd_valid,
+    input  logic                           i_glb_rd_ready,
+    output bz_glb_req_t                    o_glb_rd_req,
+    input  logic                           i_glb_rd_rvalid,
+    input  glb_word_t                      i_glb_rd_rdata,
+    output logic                           o_glb_wr_valid,
+    input  logic                           i_glb_wr_ready,
+    output bz_glb_req_t                    o_glb_wr_req,
+    input  logic                           i_flush,
+    output logic                           o_idle
 );
 
   localparam int ELEMENT_LANES = 2 * LANES;  // two chain words per cycle
@@ -119,19 +120,15 @@ module bz_ppu
   );
 
   // SUM INTAKE
-  logic                          write_pop;
-  logic                          fc_read;
-  logic                          fc_done;
-  logic                          fc_hold;
-  logic                          emit_room;
-  logic         [   COUNT_W-1:0] reserved;
-  logic         [     IMG_W-1:0] emit_position;
-  bz_ppu_side_t                  side_in;
-  // The hold is not yet wired to the psum-out engine.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [ARRAY_COLS-1:0] psum_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
-  glb_word_t                     sum_data;
+  logic                       write_pop;
+  logic                       fc_read;
+  logic                       fc_done;
+  logic                       fc_hold;
+  logic                       emit_room;
+  logic         [COUNT_W-1:0] reserved;
+  logic         [  IMG_W-1:0] emit_position;
+  bz_ppu_side_t               side_in;
+  glb_word_t                  sum_data;
 
   bz_ppu_intake #(
       .ARRAY_COLS (ARRAY_COLS),
@@ -170,7 +167,7 @@ module bz_ppu
       .o_emit_room    (emit_room),
       .o_reserved     (reserved),
       .i_emit_position(emit_position),
-      .o_hold         (psum_hold),
+      .o_hold         (o_psum_hold),
       .o_side         (side_in),
       .o_data         (sum_data)
   );

@@ -178,6 +178,7 @@ module bz_top
   logic          ppu_psum_valid;
   logic          ppu_psum_ready;
   bz_psum_word_t ppu_psum;
+  logic [ARRAY_COLS-1:0] ppu_psum_hold;
 
   // REGISTERS
   bz_csr #(
@@ -448,7 +449,7 @@ module bz_top
     .o_ppu_valid       (ppu_psum_valid),
     .i_ppu_ready       (ppu_psum_ready),
     .o_ppu             (ppu_psum),
-    .i_ppu_hold        ('0),
+    .i_ppu_hold        (ppu_psum_hold),
     .i_flush           (flush),
     .o_idle            (idle_noc)
   );
@@ -492,6 +493,7 @@ module bz_top
     .i_psum_valid   (ppu_psum_valid),
     .o_psum_ready   (ppu_psum_ready),
     .i_psum         (ppu_psum),
+    .o_psum_hold    (ppu_psum_hold),
     .o_glb_rd_valid (glb_req_valid[GLB_PORT_PPU_RD]),
     .i_glb_rd_ready (glb_req_ready[GLB_PORT_PPU_RD]),
     .o_glb_rd_req   (glb_req[GLB_PORT_PPU_RD]),
