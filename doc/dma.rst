@@ -15,10 +15,16 @@ Building blocks
 Both engines describe a transfer as a stream of chunks. ``bz_dma_agen`` walks
 the ``cnt3 x cnt2 x cnt1`` chunks of a command with three address registers
 and adders, one chunk per cycle, and marks each chunk with its row position
-and with whether the next chunk starts where this one ends. It holds a chunk
-back until the next one is known, so that mark is exact. We instantiate it
-five times rather than store chunks, because a replayed walk costs a few
-hundred flops and a chunk queue that covers the read latency costs thousands.
+and with whether the next chunk starts where this one ends. The chunk is the
+walker state itself, and the mark compares the next address from the same
+adders with the chunk's end. A new command is taken once the last chunk of
+the one before has left, which costs one cycle per command. The three
+walkers that read from their own command queue (``HOLD_CMD``) keep no copy
+of the command. They walk from the queue's output register and retire the
+entry with the last chunk, a few cycles per command. We instantiate
+it five times rather than store chunks, because a replayed walk costs a few
+hundred flops, while a chunk queue must hold the chunks of a whole burst
+before the burst can be issued, up to 512 of them.
 
 * ``bz_dma_burst`` merges contiguous chunks into INCR bursts that stay inside
   one 512-byte block. A burst therefore has at most 16 beats and never crosses
@@ -29,6 +35,10 @@ hundred flops and a chunk queue that covers the read latency costs thousands.
   queue hides the macro read latency. An entry bypasses the macros while they
   hold nothing older, so ``o_valid`` is high whenever the count is not zero,
   and ``o_ready`` is a registered flag as in ``bz_fifo``.
+* ``bz_dma_cmdq`` holds commands on the same macros behind a single output
+  register, which the macro read or an entry from the input fills. It passes
+  at most one entry every two cycles, which is enough for commands, and
+  saves the second output register of ``bz_fifo_rf``.
 * ``bz_dma_piece`` cuts chunks at beat boundaries. A piece is the part of one
   chunk that lies in one AXI beat, with its first byte and length, and says
   whether it ends its beat and its row. Contiguous chunks that share a beat
@@ -49,7 +59,10 @@ the returning beats into pieces.
   ``bz_ram_rf_64x64`` macros, eight deep and four wide, with a two-entry
   output queue that hides the macro latency. We use the two-port register
   file because the buffer is written and read in the same cycle at full rate.
-  Each beat keeps one flag for an error response.
+  Each beat keeps one flag for an error response, eight flags to a word of
+  one more macro written with its bit mask. The word being filled is also
+  kept in a register, which serves the reads that follow the writes closely,
+  so the macro is never read and written at one word in a cycle.
 * The realigner rotates each piece to the byte where the GLB word being
   assembled is filled up to, and merges it. A row starts with ``glb_offset``
   zero bytes and its last word is zero-filled. When the last piece of a row
@@ -80,20 +93,21 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
 * The GLB reader issues reads of consecutive words from ``glb_addr``. Every
   chunk raises the number of words it may read, and a new command starts only
   after every word of the one before is read, which is when
-  ``o_store_read_done`` pulses. Reads are issued only while the eight-word
-  queue has room for the data, because GLB data cannot be held back. The
-  queue is a ``bz_fifo_rf`` on four ``bz_ram_rf_64x64`` macros.
-* The W walker keeps its own copy of each command's DRAM side in a four-deep
-  ``bz_fifo_rf`` on four macros, because it runs up to four commands behind
-  the GLB reader.
-* The W realigner looks at the two oldest words through a window of two
-  registers filled from the queue. Byte ``o`` of a piece that starts at beat
-  byte ``lo`` takes byte ``o - lo + fill`` of that two-word window, and
-  ``WSTRB`` marks exactly the bytes of the piece. One funnel shift of the
-  window by ``fill - lo`` bytes serves every piece. A piece that starts ahead
-  of the fill point shifts the current word against itself. A beat is complete after
-  its last piece. At the end of a row the rest of the row's last word is
-  dropped.
+  ``o_store_read_done`` pulses. Reads are issued only while the word queue
+  has room for the data, because GLB data cannot be held back.
+* The W walker keeps its own copy of each command's DRAM side in a
+  four-deep ``bz_dma_cmdq`` on four macros, because it runs up to four
+  commands behind the GLB reader. The GLB reader's copy of the row shape
+  sits in another one on two macros.
+* The GLB words wait in ``bz_dma_wordq``, ten words on four macros whose
+  two oldest words sit in registers that the W realigner reads directly.
+  Byte ``o`` of a piece that starts at beat byte ``lo`` takes byte
+  ``o - lo + fill`` of that two-word window, and ``WSTRB`` marks exactly the
+  bytes of the piece. One funnel shift of the window by ``fill - lo`` bytes
+  serves every piece. A piece that starts ahead of the fill point shifts the
+  current word against itself. A beat is complete after its last piece. At
+  the end of a row the rest of the row's last word is dropped, and a row end
+  can retire both window words at once.
 * The record port takes a record into two one-entry queues, one for its
   address and one for its data, so ``o_rec_ready`` is a registered flag.
 * The AW register takes a record or the next tensor burst. A record is taken
@@ -103,8 +117,8 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
 * Every loaded burst is queued twice: once for W, with its length and record
   flag, and once for B, with its layer, command and address. Both queues are
   ``bz_fifo_rf`` queues on one macro each, like the read engine's queue of
-  tensor bursts in flight, and the read engine's eight-entry queue of load
-  commands sits on four. W beats may precede the AW handshake of their
+  tensor bursts in flight. The read engine's eight-entry queue of load
+  commands is a ``bz_dma_cmdq`` on four macros. W beats may precede the AW handshake of their
   burst. ``WLAST`` comes from the burst length, not from the data path.
 
 Write responses return in order on ID 0. A record's response pulses
@@ -119,15 +133,32 @@ A SLVERR or DECERR on a tensor beat or write response is reported once per
 command on ``o_err`` with the command's tag, the write flag, the response and
 the address of the failing burst. Later beats of that command are still
 accepted. A failing load writes nothing to the GLB from its first error beat
-on, and still pulses ``o_load_done``. A failing store still pulses
-``o_store_done``. Each engine queues its reports, and the two queues take
+on, and still pulses ``o_load_done``. A store pulses ``o_store_done`` only
+if its last response comes no later than the first error response of its
+layer. Each engine queues its reports, and the two queues take
 turns on ``o_err``.
 
-The first error beat of a load stops the read engine from loading further
-AR bursts with that load's tag until the next flush. Bursts queued behind
-them wait too, because the burst stream is in order. bz_cmd sends the flush
-tens of cycles later, and without the stop the failing layer would keep
-reading in between. Descriptor fetches are not held.
+From the cycle after an error response on a tensor beat or write response,
+the DMA holds back the failed layer on its own, because the flush from
+bz_cmd can come much later, once the earlier layers have written their
+records.
+
+* The read engine loads no further tensor AR burst until the flush. Only the
+  failed layer and later ones can be reading at that point, so nothing else
+  is held. Descriptor fetches go on.
+* The write engine marks the tag of the failed layer. Bursts of that tag that
+  have not been loaded into the AW register are dropped, and so is every
+  burst behind the first dropped one or behind the failed layer's last
+  loaded burst, since those belong to later layers. Dropping keeps the
+  command boundaries, so records still pass between commands and the earlier
+  layers finish.
+* W beats of the marked tag that are loaded after the mark carry zero
+  strobes and take no data from the beat queue.
+* Commands of the marked tag no longer pulse ``o_store_done``.
+
+The address and the first W beat loaded in the cycle of the error response
+are the last ones with data, so every bound of the interface note "Errors"
+holds one cycle after the response.
 
 A layer with an error response on any of its write bursts never pulses
 ``o_layer_wr_done``. The error report reaches bz_cmd a few cycles after the
@@ -182,6 +213,54 @@ Limits
   32-byte aligned and descriptor addresses 128-byte aligned. The RTL asserts
   all three.
 
+Size
+----
+
+``bz_dma`` has no size parameter, so its reduced build is its full one. The
+figures below are from ``make synth BZ_DESIGN=bz_dma BZ_SIZE=small`` at the
+slow corner before placement. Cells include the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flip-flops
+     - Macros
+     - Worst slack
+   * - before the size changes
+     - 65,697
+     - 10,427
+     - 47
+     - +446.3 ps
+   * - this release
+     - 53,310
+     - 7,625
+     - 50
+     - +422.1 ps
+
+The saving comes from the walker output stages, the carry word of the load
+realigner, the separate window registers of the W realigner, the read
+buffer's error flags (now in a macro), the second output register of the
+command queues and the command copies of the three walkers that read their
+queue in place. The worst path is ``rst_n`` to the gated ``o_store_ready``,
+which the reset rule needs, and the worst path between registers has
++678.9 ps. No path runs from ``i_flush`` or ``i_rec_valid`` to an output.
+
+The unit stays above the 40,000 cells of a unit-by-unit layout. More than
+half of its flip-flops (about 4,250) hold 256-bit words that the design needs
+at one beat per cycle: the descriptor (four beats, handed to bz_cmd in one cycle), the
+read buffer's output queue, the load realigner's accumulator and its GLB
+write queue, the W realigner's window, beat register and beat queue, the W
+register and the record data. None of them can move into a macro. Each is
+a stage of one or two entries that the macro's read latency would stall, or
+it is read as a whole. The rest
+are the AR and AW walkers, which copy their command from the port, the two
+burst builders and the error queues. Smaller steps would change interfaces:
+returning the descriptor beat by beat into bz_cmd's own queue would save
+its 1,024 flip-flops, and building the W beats from whole bursts and a
+packed GLB byte stream would remove the W walker and piece cutter.
+
 Verification
 ------------
 
@@ -213,13 +292,20 @@ the command. The testbench checks the following.
   next clean phase.
 * One error report per failing command, with its tag and a failing burst's
   address, and a descriptor returned with SLVERR.
-* After a read error report, no AR burst of that layer starts. The
-  testbench then flushes, as bz_cmd does, and goes on with new traffic.
+* The error bounds of the interface note. From the cycle after the first
+  error response, read or write, no tensor AR is presented for the first
+  time, and no AW and no strobed W beat of a layer with an error response is
+  presented for the first time later than the cycle after that layer's
+  first error response. The layer of a read error is the tag of its report.
+  Every error report is followed by a flush 3 to 200 cycles later, as bz_cmd
+  sends one, and traffic goes on meanwhile. The testbench does not check
+  that later layers' bursts are dropped, because its random tags carry no
+  layer order.
 * The counters, the done pulses and their order. A layer with a failed
   write response must end without ``o_layer_wr_done``.
 * A layer of two stores whose only failing response is the last one of the
-  layer, with 200-cycle write responses, followed by a clean layer. Exactly
-  one write error is reported, and only the clean layer pulses
+  layer, with 200-cycle write responses, then its flush and a clean layer.
+  Exactly one write error is reported, and only the clean layer pulses
   ``o_layer_wr_done``.
 
 The sequence runs random traffic, then 200-cycle latency, then error ranges,
@@ -247,5 +333,5 @@ runs. Bandwidth is timed from the first tensor R beat to the last with
      - 4,096 beats in 4,096 cycles
      - 100% busy, at least 95% required
    * - R channel, 800 contiguous 112-byte rows, one GLB row each
-     - 2,804 beats in 3,487 cycles
-     - 80.4% busy, reported only
+     - 2,804 beats in 3,493 cycles
+     - 80.2% busy, reported only
