@@ -8,6 +8,3 @@ lint_off -rule SYMRSVDWORD
 
 // The load, psum-write and PPU-write ports of the buffer only write, so their read returns stay open.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bz_top.sv" -match "*glb_r*"
-
-// The FC and streamed-weight quantities of the layer hand-off are read by the sequencer only once it runs FC layers.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/bz_seq.sv" -match "*derived_q*"
