@@ -157,6 +157,10 @@ The pass generator uses four steps:
    which comes with the layer);
 #. the pooled group pitch, ``q ppitch``.
 
+The load unit holds a walker of its own with two steps, the DRAM offset of
+the tile's first stored row (``y_lo`` times the row stride, or the batch
+stride for ``FC``) and the group pitch.
+
 Pooled tiles
 ~~~~~~~~~~~~
 
@@ -588,8 +592,10 @@ Limits
   before.
 * With ``WSTREAM`` the next tile's ifmap load waits behind the ring loads of
   the current tile, which wait for free slots.
-* ``bz_seq_load`` and ``bz_seq_pass`` each run their own tile walker and
-  multiplier over the same tile sequence.
+* The pass generator and the load unit share the walker module but not its
+  hardware, and the tile window and the multiplier exist twice. The two walk
+  the same tiles at different times, and one instance would need a queue of
+  tile results for the later of them.
 * 4-bit weights only change ``Bw`` and the ``w4`` bit of the pass, and the
   testbench draws them in a quarter of its layers.
 * The weights and tile 0 are split into one load per block and per group

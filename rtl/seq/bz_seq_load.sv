@@ -88,94 +88,86 @@ module bz_seq_load
     LD_WEIGHT,
     LD_TILE,
     LD_TILE_WAIT,
-    LD_ADDR,
-    LD_ADDR_WAIT,
-    LD_PITCH,
-    LD_PITCH_WAIT,
     LD_GATE,
     LD_IFMAP,
     LD_RESID,
     LD_RING
   } load_state_e;
 
-  localparam int MUL_A_WIDTH = AXI_ADDR_W;
-  localparam int MUL_B_WIDTH = ROW_WIDTH;
+  // Tile products, in the order the walker forms them
+  localparam int STEP_ROW_OFFSET = 0;
+  localparam int STEP_GROUP_PITCH = 1;
+  localparam int STEPS = 2;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  bz_desc_t                      desc;
+  bz_desc_t                                       desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  layer_tag_t                    tag;
-  load_state_e                   load_state_r;
-  logic        [ TILE_WIDTH-1:0] tile_r;
-  logic        [  ROW_WIDTH-1:0] p0_r;
+  layer_tag_t                                     tag;
+  load_state_e                                    load_state_r;
+  logic         [ TILE_WIDTH-1:0]                 tile;
   // The load side takes only the stored rows of a tile.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  ROW_WIDTH-1:0] e0;
-  logic        [  ROW_WIDTH-1:0] h0;
-  logic        [  ROW_WIDTH-1:0] tile_rows;
-  logic        [  ROW_WIDTH-1:0] span;
-  logic                          top_pad;
+  bz_seq_tile_t                                   rows;
+  logic         [  SEQ_ROW_W-1:0]                 p0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          tile_end;
-  load_state_e                   next_tile;
-  logic                          resid_fits;
-  logic        [ TILE_WIDTH-1:0] resid_buffers;
-  logic        [ AXI_ADDR_W-1:0] resid_addr_r;
-  glb_addr_t                     resid_glb;
-  logic                          tile_busy;
-  logic        [  ROW_WIDTH-1:0] rows_out;
-  logic        [  ROW_WIDTH-1:0] y_lo;
-  logic        [  ROW_WIDTH-1:0] y_hi;
-  logic        [  ROW_WIDTH-1:0] rows_in;
-  logic                          tile_last;
-  logic                          mul_start;
-  logic        [MUL_A_WIDTH-1:0] mul_a;
-  logic        [MUL_B_WIDTH-1:0] mul_b;
-  logic                          mul_busy;
-  logic        [MUL_A_WIDTH-1:0] product;
-  logic        [ TILE_WIDTH-1:0] tiles_done_r;
-  logic        [ TILE_WIDTH-1:0] buffers;
-  logic                          tile_fits;
-  logic        [ TILE_WIDTH-1:0] tiles_ahead;
-  logic        [ PASS_WIDTH-1:0] ppu_behind;
-  logic        [ TILE_WIDTH-1:0] pool_ahead;
+  logic                                           tile_end;
+  load_state_e                                    next_tile;
+  logic                                           resid_fits;
+  logic         [ TILE_WIDTH-1:0]                 resid_buffers;
+  logic         [ AXI_ADDR_W-1:0]                 resid_addr_r;
+  glb_addr_t                                      resid_glb;
+  logic         [  ROW_WIDTH-1:0]                 rows_out;
+  logic         [  ROW_WIDTH-1:0]                 y_lo;
+  logic         [  ROW_WIDTH-1:0]                 y_hi;
+  logic         [  ROW_WIDTH-1:0]                 rows_in;
+  logic                                           tile_last;
+  logic         [ TILE_WIDTH-1:0]                 tiles_done_r;
+  logic         [ TILE_WIDTH-1:0]                 buffers;
+  logic                                           tile_fits;
+  logic         [ TILE_WIDTH-1:0]                 tiles_ahead;
+  logic         [ PASS_WIDTH-1:0]                 ppu_behind;
+  logic         [ TILE_WIDTH-1:0]                 pool_ahead;
+
+  // TILE WALKER
+  logic                                           tile_ready;
+  logic         [      STEPS-1:0][AXI_ADDR_W-1:0] mul_a;
+  logic         [      STEPS-1:0][ SEQ_ROW_W-1:0] mul_b;
+  logic         [      STEPS-1:0][AXI_ADDR_W-1:0] tile_product;
 
   // WEIGHT BLOCKS
-  logic        [COUNT_WIDTH-1:0] wblock_r;
-  logic                          wblock_end;
-  logic        [ AXI_ADDR_W-1:0] wblock_addr_r;
-  glb_addr_t                     wblock_glb_r;
+  logic         [COUNT_WIDTH-1:0]                 wblock_r;
+  logic                                           wblock_end;
+  logic         [ AXI_ADDR_W-1:0]                 wblock_addr_r;
+  glb_addr_t                                      wblock_glb_r;
 
   // IFMAP GROUPS
-  logic        [COUNT_WIDTH-1:0] group_r;
-  logic                          group_end;
-  logic                          group_split;
-  logic        [ AXI_ADDR_W-1:0] group_addr_r;
-  glb_addr_t                     group_glb_r;
-  glb_size_t                     group_pitch_r;
+  logic         [COUNT_WIDTH-1:0]                 group_r;
+  logic                                           group_end;
+  logic                                           group_split;
+  logic         [ AXI_ADDR_W-1:0]                 group_addr_r;
+  glb_addr_t                                      group_glb_r;
+  glb_size_t                                      group_pitch;
 
   // STORES
-  logic                          store_valid_r;
-  logic        [ AXI_ADDR_W-1:0] store_addr_r;
-  logic        [ PASS_WIDTH-1:0] store_passes_r;
-  logic                          store_take;
+  logic                                           store_valid_r;
+  logic         [ AXI_ADDR_W-1:0]                 store_addr_r;
+  logic         [ PASS_WIDTH-1:0]                 store_passes_r;
+  logic                                           store_take;
 
   // PRODUCTS
-  logic                          fc;
-  logic        [ PROD_WIDTH-1:0] product_r;
-  logic                          last_product;
-  logic                          weight_gate;
-  logic        [  ROW_WIDTH-1:0] tile_step;
-  logic        [ AXI_ADDR_W-1:0] product_if_r;
-  logic        [ AXI_ADDR_W-1:0] product_weight_r;
-  logic        [ AXI_ADDR_W-1:0] product_resid_r;
-  logic        [ AXI_ADDR_W-1:0] product_out_r;
+  logic                                           fc;
+  logic                                           last_product;
+  logic                                           weight_gate;
+  logic         [ AXI_ADDR_W-1:0]                 product_if_r;
+  logic         [ AXI_ADDR_W-1:0]                 product_weight_r;
+  logic         [ AXI_ADDR_W-1:0]                 product_resid_r;
+  logic         [ AXI_ADDR_W-1:0]                 product_out_r;
 
   // STREAMED WEIGHTS
-  logic                          wstream;
-  logic                          load_fire;
-  load_state_e                   ring_next_r;  // state after the tile's ring loads
-  logic        [ AXI_ADDR_W-1:0] ring_weight_r;  // weights of the tile's product
+  logic                                           wstream;
+  logic                                           load_fire;
+  load_state_e                                    ring_next_r;  // state after the tile's ring loads
+  logic         [ AXI_ADDR_W-1:0]                 ring_weight_r;  // weights of the tile's product
 
   // RING PIECES
   // A pass's weights go out in pieces of whole blocks, each ending in the
@@ -210,12 +202,10 @@ module bz_seq_load
   assign tag = i_layer.tag;
   assign fc = (desc.opcode == OP_FC);
   assign wstream = fc && desc.flags.wstream;
-  assign last_product = !fc || (product_r == i_products_m1);
-  assign tile_step = fc ? ROW_WIDTH'(desc.tile_w) : ROW_WIDTH'(desc.tile_h);
 
   // Every product of an FC layer reuses the weight region, so its weights
   // load once every tile of the products before it has been stored.
-  assign weight_gate = !fc || (tiles_done_r == tile_r);
+  assign weight_gate = !fc || (tiles_done_r == tile);
 
   // LOAD SEQUENCE
   // Loads go in the order passes consume them: parameters, the weights of
@@ -225,8 +215,8 @@ module bz_seq_load
   // before the layer's data is in. Without a split the weights and tile 0
   // are one load each.
   assign wblock_end   = !i_weight_split || (wblock_r + 1'b1 == i_blocks)
-                     || (tile_r == '0 && wblock_r + 1'b1 == i_early_blocks);
-  assign group_split = i_ifmap_split && (tile_r == '0);
+                     || (tile == '0 && wblock_r + 1'b1 == i_early_blocks);
+  assign group_split = i_ifmap_split && (tile == '0);
   assign group_end = !group_split || (group_r + 1'b1 == i_c4);
 
   always_ff @(posedge clk) begin
@@ -234,37 +224,33 @@ module bz_seq_load
       load_state_r <= LD_IDLE;
     end else begin
       case (load_state_r)
-        LD_IDLE:       if (i_start) load_state_r <= LD_HANDOVER;
-        LD_HANDOVER:   if (i_store_reads_idle) load_state_r <= LD_PARAM;
-        LD_PARAM:      if (load_fire) load_state_r <= wstream ? LD_TILE : LD_WEIGHT;
+        LD_IDLE:      if (i_start) load_state_r <= LD_HANDOVER;
+        LD_HANDOVER:  if (i_store_reads_idle) load_state_r <= LD_PARAM;
+        LD_PARAM:     if (load_fire) load_state_r <= wstream ? LD_TILE : LD_WEIGHT;
         LD_WEIGHT: begin
           if (load_fire && wblock_end) begin
-            if (tile_r == '0 || !tile_last || fc) begin
+            if (tile == '0 || !tile_last || fc) begin
               load_state_r <= LD_TILE;
             end else begin
               load_state_r <= LD_IDLE;
             end
           end
         end
-        LD_TILE:       load_state_r <= LD_TILE_WAIT;
-        LD_TILE_WAIT:  if (!tile_busy) load_state_r <= LD_ADDR;
-        LD_ADDR:       load_state_r <= LD_ADDR_WAIT;
-        LD_ADDR_WAIT:  if (!mul_busy) load_state_r <= LD_PITCH;
-        LD_PITCH:      load_state_r <= LD_PITCH_WAIT;
-        LD_PITCH_WAIT: if (!mul_busy) load_state_r <= LD_GATE;
-        LD_GATE:       if (tile_fits && resid_fits) load_state_r <= LD_IFMAP;
+        LD_TILE:      load_state_r <= LD_TILE_WAIT;
+        LD_TILE_WAIT: if (tile_ready) load_state_r <= LD_GATE;
+        LD_GATE:      if (tile_fits && resid_fits) load_state_r <= LD_IFMAP;
         LD_IFMAP: begin
           if (load_fire && group_end) begin
             load_state_r <= desc.flags.residual ? LD_RESID : wstream ? LD_RING : next_tile;
           end
         end
-        LD_RESID:      if (load_fire) load_state_r <= wstream ? LD_RING : next_tile;
+        LD_RESID:     if (load_fire) load_state_r <= wstream ? LD_RING : next_tile;
         LD_RING: begin
           if (piece_fire && pass_end && i_ring_load.tile_last) begin
             load_state_r <= ring_next_r;
           end
         end
-        default:       load_state_r <= LD_IDLE;
+        default:      load_state_r <= LD_IDLE;
       endcase
     end
   end
@@ -279,7 +265,7 @@ module bz_seq_load
   always_comb begin
     if (fc && tile_last && !last_product) begin
       next_tile = wstream ? LD_TILE : LD_WEIGHT;
-    end else if (!wstream && tile_r == '0 && wblock_r != i_blocks) begin
+    end else if (!wstream && tile == '0 && wblock_r != i_blocks) begin
       next_tile = LD_WEIGHT;
     end else if (tile_last) begin
       next_tile = LD_IDLE;
@@ -293,20 +279,13 @@ module bz_seq_load
   // strides, and its width tiles start again from position 0.
   always_ff @(posedge clk) begin
     if (!rst_n || i_start) begin
-      tile_r           <= '0;
-      p0_r             <= '0;
-      product_r        <= '0;
       product_if_r     <= {desc.ifmap_addr_hi, desc.ifmap_addr_lo};
       product_weight_r <= {desc.weight_addr_hi, desc.weight_addr_lo};
       product_resid_r  <= {desc.resid_addr_hi, desc.resid_addr_lo};
       resid_addr_r     <= {desc.resid_addr_hi, desc.resid_addr_lo};
     end else if (tile_end) begin
-      tile_r       <= tile_r + 1'b1;
-      p0_r         <= p0_r + tile_step;
       resid_addr_r <= resid_addr_r + i_out_tile_stride;
       if (fc && tile_last) begin
-        p0_r             <= '0;
-        product_r        <= product_r + 1'b1;
         product_if_r     <= product_if_r + AXI_ADDR_W'(i_if_mat_stride);
         product_weight_r <= product_weight_r + AXI_ADDR_W'(i_weight_mat_stride);
         product_resid_r  <= product_resid_r + AXI_ADDR_W'(i_out_mat_stride);
@@ -331,90 +310,66 @@ module bz_seq_load
   end
 
   always_ff @(posedge clk) begin
-    if (load_state_r == LD_ADDR_WAIT && !mul_busy) begin
+    if (load_state_r == LD_TILE_WAIT && tile_ready) begin
       group_r <= '0;
-      group_addr_r <= product_if_r + product;
-      group_glb_r  <= (i_idouble && tile_r[0]) ?
+      group_addr_r <= product_if_r + tile_product[STEP_ROW_OFFSET];
+      group_glb_r  <= (i_idouble && tile[0]) ?
           GLB_ADDR_W'(desc.glb_ifmap.base + DIM_W'(i_ibuf_size)) :
           desc.glb_ifmap.base[GLB_ADDR_W-1:0];
-    end else if (load_state_r == LD_PITCH_WAIT && !mul_busy) begin
-      group_pitch_r <= GLB_SIZE_W'(product);
     end else if (load_state_r == LD_IFMAP && load_fire) begin
       group_r      <= group_r + 1'b1;
       group_addr_r <= group_addr_r + AXI_ADDR_W'(desc.if_group_stride);
-      group_glb_r  <= GLB_ADDR_W'(group_glb_r + group_pitch_r);
+      group_glb_r  <= GLB_ADDR_W'(group_glb_r + group_pitch);
     end
   end
 
-  bz_seq_tile #(
-      .ROW_WIDTH(ROW_WIDTH)
-  ) u_tile (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_start      (load_state_r == LD_TILE),
-      .i_p0         (p0_r),
-      .i_total      (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(i_total_rows)),
-      .i_e          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.e)),
-      .i_h          (fc ? ROW_WIDTH'(desc.n) : ROW_WIDTH'(desc.h)),
-      .i_tile_h     (tile_step),
-      .i_u          (desc.u),
-      .i_r          (desc.r),
-      .i_pad_top    (desc.pad_top),
-      .i_pool       (desc.flags.pool),
-      .i_pool_window(desc.pool_window[1:0]),
-      .i_pool_stride(desc.pool_stride),
-      .i_pool_pad   (desc.pool_pad),
-      .o_busy       (tile_busy),
-      .o_e0         (e0),
-      .o_h0         (h0),
-      .o_rows_out   (rows_out),
-      .o_span       (span),
-      .o_y_lo       (y_lo),
-      .o_y_hi       (y_hi),
-      .o_rows_in    (rows_in),
-      .o_tile_rows  (tile_rows),
-      .o_top_pad    (top_pad),
-      .o_last       (tile_last)
+  // TILE WALKER
+  // Row offset of the tile's first stored row and its group pitch
+  assign mul_a[STEP_ROW_OFFSET]  = AXI_ADDR_W'(fc ? desc.if_batch_stride : desc.if_row_stride);
+  assign mul_b[STEP_ROW_OFFSET]  = y_lo;
+  assign mul_a[STEP_GROUP_PITCH] = AXI_ADDR_W'(i_ipitch);
+  assign mul_b[STEP_GROUP_PITCH] = rows_in;
+
+  bz_seq_walk #(
+      .TILE_WIDTH(TILE_WIDTH),
+      .PROD_WIDTH(PROD_WIDTH),
+      .A_WIDTH   (AXI_ADDR_W),
+      .STEPS     (STEPS)
+  ) u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_layer       (i_layer),
+      .i_total_rows  (i_total_rows),
+      .i_products_m1 (i_products_m1),
+      .i_clear       (i_start),
+      .i_next        (tile_end),
+      .i_start       (load_state_r == LD_TILE),
+      .o_done        (tile_ready),
+      .i_mul_a       (mul_a),
+      .i_mul_b       (mul_b),
+      .o_product     (tile_product),
+      .o_tile        (tile),
+      .o_p0          (p0),
+      .o_last_product(last_product),
+      .o_rows        (rows)
   );
 
-  // TILE PRODUCTS
-  always_comb begin
-    mul_start = 1'b0;
-    mul_a     = '0;
-    mul_b     = '0;
-    if (load_state_r == LD_ADDR) begin
-      mul_start = 1'b1;
-      mul_a     = MUL_A_WIDTH'(fc ? desc.if_batch_stride : desc.if_row_stride);
-      mul_b     = y_lo;
-    end else if (load_state_r == LD_PITCH) begin
-      mul_start = 1'b1;
-      mul_a     = MUL_A_WIDTH'(i_ipitch);
-      mul_b     = rows_in;
-    end
-  end
-
-  bz_seq_mul #(
-      .A_WIDTH(MUL_A_WIDTH),
-      .B_WIDTH(MUL_B_WIDTH)
-  ) u_mul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .i_start  (mul_start),
-      .i_a      (mul_a),
-      .i_b      (mul_b),
-      .o_busy   (mul_busy),
-      .o_product(product)
-  );
+  assign rows_out = rows.rows_out;
+  assign y_lo = rows.y_lo;
+  assign y_hi = rows.y_hi;
+  assign rows_in = rows.rows_in;
+  assign tile_last = rows.last;
+  assign group_pitch = GLB_SIZE_W'(tile_product[STEP_GROUP_PITCH]);
 
   // A tile buffer is reused once the PPU has finished the tile that held it.
   assign buffers = i_idouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
-  assign tiles_ahead = tile_r - tiles_done_r;
+  assign tiles_ahead = tile - tiles_done_r;
   assign tile_fits = (tiles_ahead < buffers);
 
   // The residual tile buffer follows the same rule with its own count.
   assign resid_buffers = i_rdouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
   assign resid_fits = !desc.flags.residual || (tiles_ahead < resid_buffers);
-  assign resid_glb = (i_rdouble && tile_r[0]) ?
+  assign resid_glb = (i_rdouble && tile[0]) ?
       GLB_ADDR_W'(desc.glb_resid.base + DIM_W'(i_conv_size)) : desc.glb_resid.base[GLB_ADDR_W-1:0];
 
   // LOAD COMMAND
@@ -669,7 +624,7 @@ module bz_seq_load
       and (load_state_r == LD_IFMAP |-> group_r < i_c4));
 
   a_tiles_done_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) tiles_done_r <= tile_r);
+  assert property (@(posedge clk) disable iff (!rst_n) tiles_done_r <= tile);
 
   a_tile_window :
   assert property (@(posedge clk) disable iff (!rst_n)
