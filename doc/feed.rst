@@ -35,7 +35,8 @@ delay that depends on the bank traffic. A return that finds its read at the
 head is used in the same cycle. One that arrives while a zero word or marker
 still waits ahead of its read goes into a return queue, which never holds
 more returns than the order queue holds reads. The output queue drives the
-NoC port and has 16 entries on both streams.
+NoC port and has 16 entries on the filter stream and 24 on the ifmap
+stream.
 
 We reserve an output queue entry when an item is issued, because the GLB
 data cannot be held back. The credit counter holds the number of entries
@@ -182,20 +183,29 @@ words, and each row gets the whole block at once:
 * ``ce`` issue slots per row, one read of stored word ``j`` of each group.
 
 Read ``c`` scatters its eight positions into the entries ``e`` with ``e mod
-ce = c`` of every bus word of the block, in a gather register in the return
-path. The last read completes the block. Its first bus word is pushed at
-once and the others go to a drain register that pushes one word per cycle.
+ce = c`` of every bus word of the block. The block is assembled in eight
+lane memories of 32-bit entries (one ``fakeregfile_64x64`` each), and entry
+``e`` of bus word ``m`` is kept in lane ``(e + m) mod 8`` at address ``m``.
+Position ``p`` of read ``c`` belongs to word ``p / (8 / ce)`` and entry ``c +
+(p mod (8 / ce)) ce``, and with this placement the eight positions of one
+read fall into eight different lanes for ``ce`` of 2, 4 and 8, so every
+lane takes one write per read. After the last read the bus words are read
+back one per cycle, all lanes at the address of the word, and rotated into
+place. Each lane has two halves that take alternate blocks, so the next row
+writes while the last one drains.
+
 The last block of a row holds only ``words - j ce`` bus words, but it still
 reads every group. A row outside the data range, or a block past the stored
-row, runs through the same ``ce`` slots with zero data and no read, so the
-drain of one row is always empty before the next row completes.
+row, runs through the same ``ce`` slots with zero data and no read.
 
 Each stored word is read once per row of the pass, and the stream sustains
 one bus word per issue slot. The block reserves its queue entries with its
-reads. An item that pushes on its own waits at the head of the order queue
-while the drain still pushes, and the header of the next pass waits until
-the drain is empty. Rows of a block are ``ce`` items apart at the head, so
-the drain never meets the next block's last read.
+reads. Its first word reaches the output queue two cycles after its last
+read, which the 24 entries of the ifmap output queue cover. An item that
+pushes on its own waits at the head of the order queue while words of a
+block are still to come, and the header of the next pass waits for them as
+well. Rows of a block are ``ce`` items apart at the head, so a new block
+never completes before the last one has started its final read.
 
 Block order changes what the array sees. A PE now takes all ``8 ce`` entries
 of a block before the PE below it in the same column gets any of them, where
@@ -348,6 +358,11 @@ slow corner before placement.
      - 5,779
      - 16
      - +510.0 ps
+   * - blocks assembled in eight lane memories
+     - 25,577
+     - 1,987
+     - 24
+     - +495.2 ps
 
 With the order queue in a macro, synthesis no longer saw that the filter
 stream never gathers, and kept a second copy of the gather, block and drain
@@ -357,21 +372,17 @@ Moving the heads of the five macro queues to the macro read port removed
 their two output entries (about 1,800 flops) and the multiplexers that load
 them.
 
-The unit stays above the 40,000 cells of a unit-by-unit layout. Of the 5,779
-flops, 4,132 are the gather, block and drain registers of block order with
-their meta bits, and 1,254 are the two command slices (the ifmap command
-alone is 985 bits, 829 of them configuration words that go out once per
-pass). The block registers do not fit a plain register file, because every
-read of a block writes an entry of every bus word of the block. They would
-fit eight 32-bit lane memories if entry ``e`` of bus word ``m`` were placed
-in lane ``(e + m) mod 8``, because the eight positions of one read then land
-in eight different lanes for ``ce`` of 2, 4 and 8, and a bus word is read
-from all eight lanes at one address and rotated. That needs eight more
-macros, each used at half its width, and it has not been built. The macro
-queues use 16 of the 64 words of each macro.
+The block and drain registers of block order (3,840 flops) and their scatter
+multiplexers then moved into the lane memories described under block order.
+The unit is now below the 40,000 cells of a unit-by-unit layout. Of the
+remaining flops, 1,254 are the two command slices (the ifmap command alone is
+985 bits, 829 of them configuration words that go out once per pass) and
+256 are the gather register of word order and fully connected words. The
+macros are poorly filled: the queues use 16 or 24 of the 64 words of each
+macro, and the lanes 16 words of 32 bits.
 
 In the last run the worst path runs from the ifmap command slice through
-the next-address adders to ``addr_r`` (+510.0 ps), and the unit has no
+the next-address adders to ``addr_r`` (+495.2 ps), and the unit has no
 combinational path from an input to an output.
 
 Verification
@@ -416,7 +427,8 @@ requires the filter stream to deliver one word per issue slot, and the ifmap
 stream one word per issue slot, where a woven word in word order takes ``ce``
 slots, a row of a block takes ``ce`` slots, a fully connected word takes one
 slot per position, and a pass in block order adds the drain of its last
-block. Every filter pass adds ``GLB_RD_LATENCY`` slots for the header's wait
+block, whose first word leaves the lanes two cycles after the block's last
+read. Every filter pass adds ``GLB_RD_LATENCY`` slots for the header's wait
 on the return path. Every ifmap pass adds one slot for reloading the command
 slice, and a pass with fewer than two slots after its marker is counted as
 two. The ifmap window opens on a header word and closes on a read, so it is
@@ -435,14 +447,14 @@ slot of each pass, so the data words leave at one per cycle.
      - Fully connected ifmap rate, ``ce = 8``
    * - ``feed_random``
      - pass
-     - 12,469 words in 12,589 cycles, 12,589 issue slots
-     - 2,192 words in 2,808 cycles, 2,812 issue slots
-     - 4,653 words in 4,693 cycles, 4,696 issue slots
+     - 9,162 words in 9,282 cycles, 9,282 issue slots
+     - 2,850 words in 5,270 cycles, 5,293 issue slots
+     - 4,871 words in 4,911 cycles, 4,914 issue slots
    * - ``feed_random_s7``
      - pass
-     - 8,401 words in 8,521 cycles, 8,521 issue slots
-     - 2,007 words in 2,442 cycles, 2,451 issue slots
-     - 4,548 words in 4,588 cycles, 4,591 issue slots
+     - 11,452 words in 11,572 cycles, 11,572 issue slots
+     - 2,251 words in 3,084 cycles, 3,094 issue slots
+     - 6,302 words in 6,342 cycles, 6,345 issue slots
 
 Each test also fails if one of its corner cases is never reached: several
 blocks in a filter pass, woven words in word order, words sent in block

@@ -469,9 +469,10 @@ module tb_bz_feed;
         end
       end
     end
-    // The next pass waits for the drain of the last block.
+    // The next pass waits for the drain of the last block, whose words are
+    // read back from the lane memories one cycle after its last read.
     if (block_order(cmd) && blocks != 0) begin
-      ifmap_cost += int'(cmd.words) - (blocks - 1) * ce - 1;
+      ifmap_cost += int'(cmd.words) - (blocks - 1) * ce + 1;
     end
   endfunction
 

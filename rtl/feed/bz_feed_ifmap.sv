@@ -5,7 +5,7 @@ module bz_feed_ifmap
   import bz_noc_pkg::*;
   import bz_seq_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 16
+    parameter int QUEUE_DEPTH = 24
 ) (
     input  logic           clk,
     input  logic           rst_n,

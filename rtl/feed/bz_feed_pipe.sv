@@ -248,60 +248,122 @@ module bz_feed_pipe
 
   // BLOCKS
   // In block order one read of each of the ce groups covers ce bus words.
-  // Read c scatters its eight positions into entry c (modulo ce) of every
-  // bus word of the block, the last read completes them, and the words after
-  // the first leave from a drain register one per cycle. A row outside the
-  // data runs through the same steps with zero data.
-  localparam int BLOCK_WORDS = ENTRIES_PER_WORD;
+  // Bus word m of a block holds position 8 m / ce + e / ce of group e mod ce
+  // in entry e, so read c scatters its eight positions over every word of
+  // the block. Entry e of word m is kept in lane (e + m) mod 8 at address m,
+  // which puts the eight positions of a read in eight different lanes for
+  // every woven ce, so each lane memory takes one write per read. After
+  // the last read the words are read back one per cycle, all lanes at one
+  // address, and rotated into place. The two halves of the lanes take
+  // alternate blocks, so the next row writes while this one drains. A row
+  // outside the data runs through the same steps with zero data.
+  localparam int ENTRY_LANES = ENTRIES_PER_WORD;
+  localparam int LANE_W = ENTRY_W;
+  localparam int INDEX_W = $clog2(ENTRY_LANES);
+  localparam int LEFT_W = $clog2(ENTRY_LANES + 1);
 
-  entries_t                           block_source;
-  entries_t [        BLOCK_WORDS-1:0] block_r;
-  entries_t [        BLOCK_WORDS-1:0] block_words;
-  entries_t [        BLOCK_WORDS-2:0] drain_r;
-  logic     [$clog2(BLOCK_WORDS)-1:0] drain_left_r;
-  logic     [             META_W-1:0] drain_meta_r;
-  logic                               commit;
+  entries_t                                block_source;
+  logic                                    commit;
+  logic                                    block_half_r;  // lane half of the block being written
+  logic                                    drain_half_r;
+  logic     [    INDEX_W-1:0]              drain_word_r;
+  logic     [     LEFT_W-1:0]              drain_left_r;  // words of the block still to read
+  logic     [     META_W-1:0]              drain_meta_r;
+  logic                                    drain_read;
+  logic                                    drain_busy;
+  logic                                    read_valid_r;  // a block word leaves the lanes
+  logic     [    INDEX_W-1:0]              read_word_r;
+  logic     [     META_W-1:0]              read_meta_r;
+  entries_t                                lane_wdata;
+  logic     [ENTRY_LANES-1:0][INDEX_W-1:0] lane_word;
+  entries_t                                lane_rdata;
+  entries_t                                block_word;
 
   assign block_source = tail.read ? read_entries : '0;
   assign commit = tail_valid && tail.block && tail.commit;
+  assign drain_read = drain_left_r != '0;
+  assign drain_busy = drain_read || read_valid_r;
+  assign drain_push = drain_busy;
 
-  // Bus word m of a block holds position 8 m / ce + e / ce of group e mod ce
-  // in entry e.
+  // Position p of read c belongs to word p / (8 / ce), entry c + (p mod (8 /
+  // ce)) ce.
   always_comb begin
-    block_words = block_r;
-    for (int m = 0; m < BLOCK_WORDS; m++) begin
-      for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-        if ((3'(e) & group_mask) == tail.group) begin
-          block_words[m][e] = block_source[3'((m<<3>>tail.weave_log)+(e>>tail.weave_log))];
+    logic [INDEX_W-1:0] word;
+    logic [INDEX_W-1:0] entry;
+    for (int lane = 0; lane < ENTRY_LANES; lane++) begin
+      lane_wdata[lane] = '0;
+      lane_word[lane]  = '0;
+      for (int p = 0; p < ENTRY_LANES; p++) begin
+        word  = INDEX_W'(p >> (2'd3 - tail.weave_log));
+        entry = tail.group + INDEX_W'((p & ((8 >> tail.weave_log) - 1)) << tail.weave_log);
+        if (entry + word == INDEX_W'(lane)) begin
+          lane_wdata[lane] = block_source[p];
+          lane_word[lane]  = word;
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (tail_valid && tail.block && !tail.commit) begin
-      block_r <= block_words;
+  if (WOVEN) begin : gen_lanes
+    for (genvar lane = 0; lane < ENTRY_LANES; lane++) begin : gen_lane
+      logic [63:0] rdata;
+      logic        unused_rdata_high;
+
+      bz_ram_rf_64x64 u_ram (
+          .clk    (clk),
+          .i_wen  (clear_n && tail_valid && tail.block),
+          .i_waddr({2'b00, block_half_r, lane_word[lane]}),
+          .i_wdata(64'(lane_wdata[lane])),
+          .i_ren  (clear_n && drain_read),
+          .i_raddr({2'b00, drain_half_r, drain_word_r}),
+          .o_rdata(rdata)
+      );
+
+      assign lane_rdata[lane]  = rdata[LANE_W-1:0];
+      assign unused_rdata_high = ^rdata[63:LANE_W];
+    end
+  end else begin : gen_no_lanes
+    logic unused_lane_bits;
+
+    assign lane_rdata = '0;
+    assign unused_lane_bits = ^{drain_half_r, lane_wdata, lane_word};
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+      block_word[e] = lane_rdata[INDEX_W'(e)+read_word_r];
     end
   end
 
-  assign drain_push = drain_left_r != '0;
-
   always_ff @(posedge clk) begin
     if (!clear_n) begin
+      block_half_r <= 1'b0;
+      drain_half_r <= 1'b1;
+      drain_word_r <= '0;
       drain_left_r <= '0;
-    end else if (commit) begin
-      drain_left_r <= $bits(drain_left_r)'(tail.count - 1'b1);
-    end else if (drain_push) begin
-      drain_left_r <= drain_left_r - 1'b1;
+      read_valid_r <= 1'b0;
+      read_word_r  <= '0;
+    end else begin
+      read_valid_r <= drain_read;
+      read_word_r  <= drain_word_r;
+      if (commit) begin
+        block_half_r <= !block_half_r;
+        drain_half_r <= block_half_r;
+        drain_word_r <= '0;
+        drain_left_r <= LEFT_W'(tail.count);
+      end else if (drain_read) begin
+        drain_word_r <= drain_word_r + 1'b1;
+        drain_left_r <= drain_left_r - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (commit) begin
-      drain_r      <= block_words[BLOCK_WORDS-1:1];
       drain_meta_r <= tail.meta;
-    end else if (drain_push) begin
-      drain_r <= drain_r >> GLB_WORD_W;
+    end
+    if (drain_read) begin
+      read_meta_r <= drain_meta_r;
     end
   end
 
@@ -315,15 +377,13 @@ module bz_feed_pipe
   logic [CREDIT_W-1:0] queue_count;
   logic [CREDIT_W-1:0] credit_r;
 
-  assign push = (i_issue && i_direct) || drain_push || commit || (tail_valid && head_push);
+  assign push = (i_issue && i_direct) || read_valid_r || (tail_valid && head_push);
 
   always_comb begin
     if (i_issue && i_direct) begin
       push_word = {i_meta, i_imm};
-    end else if (drain_push) begin
-      push_word = {drain_meta_r, drain_r[0]};
-    end else if (commit) begin
-      push_word = {tail.meta, block_words[0]};
+    end else if (read_valid_r) begin
+      push_word = {read_meta_r, block_word};
     end else if (tail.weave) begin
       push_word = {tail.meta, gathered};
     end else if (tail.read) begin
@@ -403,12 +463,17 @@ module bz_feed_pipe
 
   a_credit_count :
   assert property (@(posedge clk) disable iff (!clear_n)
-      credit_r == queue_count + CREDIT_W'(drain_left_r) + gathered_r + queued_takes);
+      credit_r == queue_count + CREDIT_W'(drain_left_r) + CREDIT_W'(read_valid_r) + gathered_r +
+      queued_takes);
 
-  // A block spaces its rows by ce items, so the drain never meets the next
-  // commit.
-  a_drain_alone :
-  assert property (@(posedge clk) disable iff (!clear_n) drain_push |-> !commit);
+  // A block spaces its rows by ce items, so a commit finds at most the last
+  // read of the previous block still to issue.
+  a_drain_before_commit :
+  assert property (@(posedge clk) disable iff (!clear_n) commit |-> drain_left_r <= LEFT_W'(1));
+
+  a_one_push_source :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      32'(i_issue && i_direct) + 32'(read_valid_r) + 32'(tail_valid && head_push) <= 1);
 
   a_take_matches_push :
   assert property (@(posedge clk) disable iff (!clear_n)
