@@ -350,6 +350,12 @@ packed, index 0 lowest.
    * - ``o_filter_pass_read``
      - out
      - pulse in the cycle after the GLB takes the last read of a filter command
+   * - ``i_ring_full``
+     - in
+     - ``[GLB_MAX_BANKS-1:0]``, full flag of each slot of the streamed-weight ring
+   * - ``o_ring_read_valid``, ``o_ring_read_slot``
+     - out
+     - ``[GLB_BANK_IDX_W-1:0]``, slot of the block a streamed pass is reading
    * - ``i_flush``, ``o_idle``
      - 
      - 
@@ -390,6 +396,9 @@ packed, index 0 lowest.
    * - ``o_ppu_valid``, ``i_ppu_ready``, ``o_ppu``
      - 
      - ``bz_psum_word_t``
+   * - ``i_ppu_hold``
+     - in
+     - ``[ARRAY_COLS-1:0]``, columns the PPU holds back in a pass to the PPU
    * - ``i_flush``, ``o_idle``
      - 
      - 
