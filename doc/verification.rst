@@ -326,6 +326,17 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
      - output, record, counters; prints the cycles and the fraction of 1,024
        MACs per cycle and fails below 80% (more than 81,920 cycles)
 
+   * - ``top_random_s1``, ``top_random_s2``
+     - full
+     - three chains of four to eight descriptors on an eight-slot ring, see
+       "Random chains"
+     - outputs, records, interrupts, counters after every chain, and the
+       order rules of "Command processing" on the AXI trace
+   * - ``top_random_small_s1``, ``top_random_small_s2``
+     - reduced
+     - the same on the 4x4 array with 4 banks, with smaller layers
+     - as above
+
 ``top_conv_perf``, ``top_dw_perf``, ``top_fc_bw`` and ``top_fc_perf`` fail
 below their targets. The depthwise target cannot be met through the port,
 which bounds that layer at about 6.8% of peak, so ``top_dw_perf`` is listed
@@ -367,6 +378,55 @@ pass still fits it.
 
 A run in which neither an AXI beat nor the ring head moves for 200,000 cycles
 has hung and fails there, well before the cycle watchdog.
+
+Every ``FC`` record is printed with the mapper's time estimate
+(``bz_model_cycles``, the figure the mapper uses to rank foldings) beside the
+cycles in the record. ``top_fc_bw`` and ``top_fc_perf`` also print the
+estimate against the measured window from the descriptor fetch to the
+interrupt. In a batch the record's cycles include the wait behind earlier
+layers, so only single-layer runs give a fair ratio.
+
+Random chains
+~~~~~~~~~~~~~
+
+The ``top_random`` tests aim at the faults that come with changes to the
+buffer, sequencer, feeder and DMA handshakes, which the fixed-shape tests can
+miss because their regions, traffic and layer order never change. Each test
+takes its own ``+chain_seed`` and runs three chains, or more until every kind
+has run. A chain is four to eight descriptors put into the ring one at a
+time, each doorbell written as soon as a slot is free or after a pause of up
+to 400 cycles.
+
+* Layer kinds are drawn so that every kind comes once before any comes
+  twice: convolution, strided, large kernel (6 to 11), pointwise, depthwise,
+  pooled (on plain, depthwise or 4-bit layers, sometimes with a preset
+  ``tile_h``), residual, 4-bit, ``FC`` (sometimes 4-bit, residual or
+  ``WSTREAM``) and batched ``FC`` of two to four products.
+* One layer in three reads the output of the layer before it, a convolution
+  that of a convolution and an ``FC`` layer that of a single-product ``FC``
+  layer, and carries ``BARRIER``. Other layers get ``BARRIER`` one time in
+  four. A fence is put between layers one time in five.
+* Convolutions take a random bend of the folding, ``FC`` layers a random
+  ``FC`` bend, as in the fixed-shape tests.
+* The GLB regions are then placed again at random. Each region gets at least
+  its minimum size, the ifmap and output buffers are doubled at random or
+  grown by less than a buffer, the residual follows the output, and the
+  regions go in random order with random gaps, one in four on a bank
+  boundary. A weight ring keeps its slots and starts on a bank. The placement
+  is kept only if ``bz_model_check_desc`` accepts it. Consecutive layers
+  therefore share banks in ever different ways.
+* The AXI memory gets a new read and write latency (1 to 120 cycles), ready
+  deassertion and R gaps (0 to 30%) and interleaving with every descriptor.
+
+After every chain all outputs, records and counters are compared, and the
+AXI trace is checked against the order rules: records are written in ring
+order, no layer presents a write before every write of the earlier layers is
+acknowledged, and a layer with ``BARRIER`` or after a fence presents no
+tensor read before the last write response of every earlier layer. The test
+prints how many layers of each kind ran, how many were linked, placed at
+random, shared a bank between two of their regions or had double-buffered
+output, and fails if a kind, a link, a barrier, a fence or a random
+placement is missing.
 
 Results
 -------
@@ -455,6 +515,38 @@ this tree, with the six predicted counters compared at every idle point.
        the layer and every counter equal to the model. On earlier builds,
        without the ring slots freed and the PPU told that a pass is ``FC``,
        FC outputs failed beyond one column or one position per tile
+
+The mapper's time estimate of the two FC targets, against the window from
+the descriptor fetch to the interrupt:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layer
+     - Estimate
+     - Measured
+     - Estimate over measured
+     - Measured by
+   * - 512 to 512 at ``N = 256``
+     - 71,808
+     - 71,760
+     - 1.001
+     - ``make test-top_fc_perf``
+   * - 1024 to 1024 at ``N = 16``
+     - 34,836
+     - 39,854
+     - 0.874
+     - ``make test-top_fc_bw``
+
+The batch-256 estimate is within 0.1%. The batch-16 layer is bound by the
+weight stream, and the estimate takes one R beat per cycle, which is what
+the layer would reach with the read channel fully busy. The block keeps the
+channel 84.8% busy, which is the known bandwidth miss of this layer, so we
+left the estimate at the figure the specification allows. We have not
+checked whether an estimate at the measured channel rate would make the
+mapper choose another folding. In the random chains and the batches of ``top_fc_shapes`` the
+record's cycles also hold descriptor fetch, latency and queueing, so the
+estimate of a small layer comes out at a third to a half of its record.
 
 Run time
 ~~~~~~~~

@@ -8,10 +8,13 @@ class bz_tb_top_fc extends bz_tb_top_base;
   // Maps an FC layer of shape.batch products with the model's mapper, then
   // applies a bend or a preset folding, writes the products' tensors at
   // their own matrix strides and fills the output area with the same random
-  // bytes in both images. Products share one weight matrix when asked.
+  // bytes in both images. Products share one weight matrix when asked. A
+  // given ifmap address, with its position stride, reads an earlier layer's
+  // output of one product.
   function bz_tb_layer make_fc(string name, shape_t shape, int unsigned flags, int bend,
                                fc_fold_t preset = '{default: 0}, int glb_start = 0,
-                               bit shared_weights = 1'b0, bit legal = 1'b1, int unsigned clamp = 0);
+                               bit shared_weights = 1'b0, bit legal = 1'b1, int unsigned clamp = 0,
+                               longint unsigned given_ifmap = 0, int given_batch_stride = 0);
     bz_tb_layer layer;
     desc_t desc;
     desc_t mapped;
@@ -31,6 +34,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
 
     // Position and product strides, sometimes with gaps
     if_batch = 4 * c4 + (!dense && $urandom_range(0, 2) == 0 ? 4 * $urandom_range(1, 9) : 0);
+    if (given_ifmap != 0) if_batch = given_batch_stride;
     out_batch = 4 * m4 + (!dense && $urandom_range(0, 2) == 0 ? 4 * $urandom_range(1, 9) : 0);
     if_mat = longint'(shape.n * if_batch + (dense ? 0 : 32 * $urandom_range(0, 2)));
     out_mat = longint'(shape.n * out_batch + (dense ? 0 : 32 * $urandom_range(0, 1)));
@@ -87,7 +91,8 @@ class bz_tb_top_fc extends bz_tb_top_base;
     weight_mat = shared_weights ? 0 : matrix_bytes + (dense ? 0 : 4 * $urandom_range(0, 8));
     desc[W_WEIGHT_MAT_STRIDE] = weight_mat[31:0];
     out_bytes = longint'(shape.batch - 1) * out_mat + longint'(shape.n * out_batch);
-    ifmap_addr = allocate(longint'(shape.batch - 1) * if_mat + longint'(shape.n * if_batch));
+    ifmap_addr = given_ifmap != 0 ? given_ifmap :
+        allocate(longint'(shape.batch - 1) * if_mat + longint'(shape.n * if_batch));
     layer.weight_bytes = longint'(shape.batch - 1) * weight_mat + matrix_bytes;
     weight_addr = allocate(layer.weight_bytes);
     param_addr = allocate(longint'(32 * m4));
@@ -105,16 +110,18 @@ class bz_tb_top_fc extends bz_tb_top_base;
       `BZ_CHECK(status == 0, $sformatf("%s: descriptor illegal (detail %0d)", name, status))
 
     // Ifmap runs of 4 C4 bytes, zero from channel C up, random bytes between them
-    for (
-        longint unsigned addr = ifmap_addr;
-        addr < ifmap_addr + longint'(shape.batch - 1) * if_mat + longint'(shape.n * if_batch);
-        addr++
-    )
-    put_byte(addr, int'($urandom));
-    for (int b = 0; b < shape.batch; b++)
-    for (int n = 0; n < shape.n; n++)
-    for (int k = shape.c; k < 4 * c4; k++)
-    put_byte(ifmap_addr + longint'(b) * if_mat + longint'(n * if_batch + k), 0);
+    if (given_ifmap == 0) begin
+      for (
+          longint unsigned addr = ifmap_addr;
+          addr < ifmap_addr + longint'(shape.batch - 1) * if_mat + longint'(shape.n * if_batch);
+          addr++
+      )
+      put_byte(addr, int'($urandom));
+      for (int b = 0; b < shape.batch; b++)
+      for (int n = 0; n < shape.n; n++)
+      for (int k = shape.c; k < 4 * c4; k++)
+      put_byte(ifmap_addr + longint'(b) * if_mat + longint'(n * if_batch + k), 0);
+    end
 
     // Weights, the CONV blocks with R = S = 1 for each product
     for (int b = 0; b < (shared_weights ? 1 : shape.batch); b++)

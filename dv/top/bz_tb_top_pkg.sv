@@ -489,12 +489,12 @@ package bz_tb_top_pkg;
     return 1'b0;
   endfunction
 
-  // Minimum sizes of a convolution's regions
-  function automatic bit place_regions(inout desc_t desc, input int banks, input int start);
+  // Minimum sizes of a convolution's regions. With POOL the ifmap tile and
+  // the output tile buffer cover the convolution rows of tile_h pooled rows.
+  function automatic void conv_region_sizes(input desc_t desc, output int size[REGIONS]);
     /* verilator no_inline_task */
-    int c4, m4, h, w, f, r, u, pad_left, p4, rows, cols, tile_h, tile_w;
-    int blocks, block_words, vertical;
-    int size[REGIONS];
+    int c4, m4, h, w, f, r, u, pad_left, p4, cols, tile_h, tile_w, crows, opitch, vertical;
+    bit pooled;
     c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
     m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
     h = int'(field(desc[W_IMAGE], 0, 16));
@@ -504,21 +504,36 @@ package bz_tb_top_pkg;
     u = int'(field(desc[W_KERNEL], 24, 3));
     pad_left = int'(field(desc[W_PADS], 8, 4));
     p4 = int'(field(desc[W_FOLD], 0, 3));
-    rows = int'(field(desc[W_FOLD], 8, 5));
     cols = int'(field(desc[W_FOLD], 16, 5));
     tile_h = int'(field(desc[W_TILE], 0, 16));
     tile_w = int'(field(desc[W_TILE], 16, 16));
-    blocks = ceil_div(m4, p4);
-    block_words = weight_block_words(desc);
-    vertical = ceil_div(pairs_of(desc), rows);
+    pooled = (desc[W_OPCODE] & FLAG_POOL) != 0;
+    crows = pooled ?
+        (tile_h - 1) * int'(field(desc[W_PADS], 20, 2)) + int'(field(desc[W_PADS], 16, 4)) : tile_h;
+    opitch = ceil_div(f, 8);
+    vertical = ceil_div(pairs_of(desc), int'(field(desc[W_FOLD], 8, 5)));
 
-    size[RG_IFMAP] = c4 * min_int(h, (tile_h - 1) * u + r) * ceil_div(pad_left + w, 8);
-    size[RG_WEIGHT] = blocks * (pairs_of(desc)) * block_words;
+    size[RG_IFMAP] = c4 * min_int(h, (crows - 1) * u + r) * ceil_div(pad_left + w, 8);
+    size[RG_WEIGHT] = ceil_div(m4, p4) * pairs_of(desc) * weight_block_words(desc);
     size[RG_PSUM0] = vertical > 1 ? cols * ceil_div(tile_w * p4, 2) : 0;
     size[RG_PSUM1] = size[RG_PSUM0];
     size[RG_PARAM] = m4;
-    size[RG_OUT] = m4 * tile_h * ceil_div(f, 8);
-    size[RG_RESID] = (desc[W_OPCODE] & FLAG_RESIDUAL) != 0 ? size[RG_OUT] : 0;
+    size[RG_OUT] = m4 * tile_h * opitch;
+    if (pooled) begin
+      int fp, window, stride, pad;
+      window = int'(field(desc[W_PADS], 16, 4));
+      stride = int'(field(desc[W_PADS], 20, 2));
+      pad = int'(field(desc[W_PADS], 22, 1));
+      fp = (f + 2 * pad - window) / stride + 1;
+      size[RG_OUT] = m4 * (crows * opitch + tile_h * ceil_div(fp, 8));
+    end
+    size[RG_RESID] = (desc[W_OPCODE] & FLAG_RESIDUAL) != 0 ? m4 * tile_h * opitch : 0;
+  endfunction
+
+  function automatic bit place_regions(inout desc_t desc, input int banks, input int start);
+    /* verilator no_inline_task */
+    int size[REGIONS];
+    conv_region_sizes(desc, size);
     return place_sizes(desc, size, banks, start, 1'b0);
   endfunction
 
@@ -547,21 +562,17 @@ package bz_tb_top_pkg;
 
   // Minimum sizes of an FC layer's regions: positions of ceil(C4 / 8) and
   // ceil(M4 / 8) words, and the weights resident or as a ring of slots.
-  function automatic bit place_fc_regions(inout desc_t desc, input int banks, input int start,
-                                          input int slots);
+  function automatic void fc_region_sizes(input desc_t desc, input int slots,
+                                          output int size[REGIONS]);
     /* verilator no_inline_task */
     fc_passes_t passes;
     int c4, m4, p4, cols, tile_w;
-    int size[REGIONS];
     passes = fc_passes_of(desc);
     c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
     m4 = ceil_div(int'(field(desc[W_CHANNELS], 16, 16)), 4);
     p4 = int'(field(desc[W_FOLD], 0, 3));
     cols = int'(field(desc[W_FOLD], 16, 5));
     tile_w = int'(field(desc[W_TILE], 16, 16));
-    if (slots > 0) desc[W_OPCODE] |= FLAG_WSTREAM;
-    else desc[W_OPCODE] &= ~FLAG_WSTREAM;
-
     size[RG_IFMAP] = tile_w * ceil_div(c4, 8);
     size[RG_WEIGHT] = slots > 0 ? slots * BANK_WORDS : passes.blocks * passes.pairs *
         passes.block_words;
@@ -570,6 +581,15 @@ package bz_tb_top_pkg;
     size[RG_PARAM] = m4;
     size[RG_OUT] = tile_w * ceil_div(m4, 8);
     size[RG_RESID] = (desc[W_OPCODE] & FLAG_RESIDUAL) != 0 ? size[RG_OUT] : 0;
+  endfunction
+
+  function automatic bit place_fc_regions(inout desc_t desc, input int banks, input int start,
+                                          input int slots);
+    /* verilator no_inline_task */
+    int size[REGIONS];
+    if (slots > 0) desc[W_OPCODE] |= FLAG_WSTREAM;
+    else desc[W_OPCODE] &= ~FLAG_WSTREAM;
+    fc_region_sizes(desc, slots, size);
     return place_sizes(desc, size, banks, start, slots > 0);
   endfunction
 
@@ -589,5 +609,6 @@ package bz_tb_top_pkg;
   `include "bz_tb_top_fc.svh"
   `include "bz_tb_top_env.svh"
   `include "bz_tb_top_err.svh"
+  `include "bz_tb_top_random.svh"
 
 endpackage

@@ -263,7 +263,7 @@ module tb_bz_top
 
   // MAIN
   initial begin
-    bz_tb_top_err_env env;
+    bz_tb_top_random_env env;
     int errors;
     `BZ_SEED
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_conv_one";
