@@ -329,12 +329,13 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
    * - ``top_random_s1``, ``top_random_s2``
      - full
      - three chains of four to eight descriptors on an eight-slot ring, see
-       "Random chains"
+       "Random chains", on chain seeds 1 and 2
      - outputs, records, interrupts, counters after every chain, and the
        order rules of "Command processing" on the AXI trace
    * - ``top_random_small_s1``, ``top_random_small_s2``
      - reduced
-     - the same on the 4x4 array with 4 banks, with smaller layers
+     - thirty chains on the 4x4 array with 4 banks, with smaller layers, on
+       chain seeds 3 and 4
      - as above
 
 ``top_conv_perf``, ``top_dw_perf``, ``top_fc_bw`` and ``top_fc_perf`` fail
@@ -392,8 +393,8 @@ Random chains
 The ``top_random`` tests aim at the faults that come with changes to the
 buffer, sequencer, feeder and DMA handshakes, which the fixed-shape tests can
 miss because their regions, traffic and layer order never change. Each test
-takes its own ``+chain_seed`` and runs three chains, or more until every kind
-has run. A chain is four to eight descriptors put into the ring one at a
+takes its own ``+chain_seed`` and runs ``+chains`` chains (three on the full
+build, thirty on the reduced one), or more until every kind has run. A chain is four to eight descriptors put into the ring one at a
 time, each doorbell written as soon as a slot is free or after a pause of up
 to 400 cycles.
 
@@ -417,6 +418,12 @@ to 400 cycles.
   therefore share banks in ever different ways.
 * The AXI memory gets a new read and write latency (1 to 120 cycles), ready
   deassertion and R gaps (0 to 30%) and interleaving with every descriptor.
+
+The chains draw from their own generator seeded by ``+chain_seed``, because
+in Verilator 5.052 a seed given to ``$urandom`` does not reach the
+``$urandom`` calls of class methods. In the other top-level tests the
+shapes, strides and tensors that the test classes draw therefore do not
+change with ``+seed``.
 
 After every chain all outputs, records and counters are compared, and the
 AXI trace is checked against the order rules: records are written in ring

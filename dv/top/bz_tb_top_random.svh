@@ -74,8 +74,32 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   endtask
 
   // SHAPES
+  // The chain generator is seeded from +chain_seed. Class methods of this
+  // simulator draw $urandom from a generator that a seed argument does not
+  // reach, so the chains use their own xorshift generator.
+  longint unsigned chain_state;
+
   function int pick(int low, int high);
-    return int'($urandom_range(high, low));
+    if (high <= low) return low;
+    chain_state ^= chain_state << 13;
+    chain_state ^= chain_state >> 7;
+    chain_state ^= chain_state << 17;
+    return low + int'((chain_state >> 16) % longint'(high - low + 1));
+  endfunction
+
+  function bit one_in(int count);
+    return pick(0, count - 1) == 0;
+  endfunction
+
+  function void shuffle_ints(ref int values[$]);
+    for (int i = values.size() - 1; i > 0; i--) begin
+      int j;
+      int kept;
+      j = pick(0, i);
+      kept = values[i];
+      values[i] = values[j];
+      values[j] = kept;
+    end
   endfunction
 
   function int max_int(int a, int b);
@@ -85,8 +109,10 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   // Every kind once in random order, then again
   function kind_e next_kind();
     if (kind_queue.size() == 0) begin
-      for (int kind = 0; kind < KIND_COUNT; kind++) kind_queue.push_back(kind_e'(kind));
-      kind_queue.shuffle();
+      int kinds[$];
+      for (int kind = 0; kind < KIND_COUNT; kind++) kinds.push_back(kind);
+      shuffle_ints(kinds);
+      foreach (kinds[i]) kind_queue.push_back(kind_e'(kinds[i]));
     end
     return kind_queue.pop_front();
   endfunction
@@ -106,7 +132,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     case (kind)
       KIND_STRIDED: begin
         shape.r = pick(2, 7);
-        shape.s = $urandom_range(0, 2) == 0 ? pick(2, 7) : shape.r;
+        shape.s = one_in(3) ? pick(2, 7) : shape.r;
         shape.u = pick(2, 4);
       end
       KIND_LARGE: begin
@@ -122,7 +148,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
       end
       default: begin
         shape.r = pick(1, 5);
-        shape.s = $urandom_range(0, 3) == 0 ? pick(1, 5) : shape.r;
+        shape.s = one_in(4) ? pick(1, 5) : shape.r;
         shape.u = pick(1, 2);
       end
     endcase
@@ -154,10 +180,10 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     window = pick(2, 3);
     pad = pick(0, 1);
     if (out_rows(shape) < window - 2 * pad || out_cols(shape) < window - 2 * pad) return 1'b0;
-    shape = with_pool(shape, window, pick(1, 2), pad, 1'($urandom_range(0, 1)));
+    shape = with_pool(shape, window, pick(1, 2), pad, 1'(pick(0, 1)));
     pooled_rows = pooled_size(out_rows(shape), shape);
     if (pooled_rows < 1 || pooled_size(out_cols(shape), shape) < 1) return 1'b0;
-    if ($urandom_range(0, 2) == 0) shape.tile_h = pick(1, pooled_rows);
+    if (one_in(3)) shape.tile_h = pick(1, pooled_rows);
     return 1'b1;
   endfunction
 
@@ -169,9 +195,9 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     positions = batched ? pick(1, 12) : pick(1, 40);
     products = batched ? pick(2, 4) : 1;
     shape = fc_shape(channels, outputs, positions, products);
-    shape.w4 = $urandom_range(0, 2) == 0;
-    shape.residual = $urandom_range(0, 3) == 0;
-    shape.wstream = $urandom_range(0, 3) == 0;
+    shape.w4 = one_in(3);
+    shape.residual = one_in(4);
+    shape.wstream = one_in(4);
     return shape;
   endfunction
 
@@ -272,7 +298,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
       out_copies = attempt < PLACE_ATTEMPTS / 2 ? pick(1, 2) : 1;
       if (attempt < PLACE_ATTEMPTS / 2) begin
         words[RG_IFMAP] *= pick(1, 2);
-        if (words[RG_IFMAP] == size[RG_IFMAP] && size[RG_IFMAP] > 1 && $urandom_range(0, 2) == 0)
+        if (words[RG_IFMAP] == size[RG_IFMAP] && size[RG_IFMAP] > 1 && one_in(3))
           words[RG_IFMAP] += pick(1, size[RG_IFMAP] - 1);
       end
       words[RG_OUT] *= out_copies;
@@ -285,9 +311,8 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
         else trial[W_REGION+region] = 0;
       end
       if (spare > capacity) continue;
-      spare = $urandom_range(0, 3) == 0 ? capacity - spare :
-          pick(0, min_int(capacity - spare, spare + BANK_WORDS));
-      order.shuffle();
+      spare = one_in(4) ? capacity - spare : pick(0, min_int(capacity - spare, spare + BANK_WORDS));
+      shuffle_ints(order);
 
       next = 0;
       fits = 1'b1;
@@ -295,10 +320,10 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
         int region;
         int gap;
         region = order[n];
-        gap = $urandom_range(0, 1) == 0 ? 0 : pick(0, spare / (order.size() - n));
+        gap = one_in(2) ? 0 : pick(0, spare / (order.size() - n));
         next += gap;
         spare -= gap;
-        if ((ring && region == RG_WEIGHT) || $urandom_range(0, 3) == 0) begin
+        if ((ring && region == RG_WEIGHT) || one_in(4)) begin
           int aligned;
           aligned = ceil_div(next, BANK_WORDS) * BANK_WORDS;
           spare -= aligned - next;
@@ -447,8 +472,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
 
   // CHAINS
   function void chain_traffic();
-    store.set_traffic(pick(1, 120), pick(1, 120), pick(0, 30), pick(0, 30), 1'($urandom_range(0, 1
-                      )));
+    store.set_traffic(pick(1, 120), pick(1, 120), pick(0, 30), pick(0, 30), 1'(pick(0, 1)));
   endfunction
 
   function bz_tb_chain_step make_step(string name, kind_e kind, bz_tb_chain_step previous,
@@ -462,7 +486,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     int out_words;
     step = new();
     fc = kind == KIND_FC || kind == KIND_BATCHED;
-    linked = previous != null && $urandom_range(0, 2) == 0 && previous.layer.fc == fc &&
+    linked = previous != null && one_in(3) && previous.layer.fc == fc &&
         (!fc || previous.shape.batch == 1);
     step.shape = shape_of_kind(kind, previous, linked);
     if (step.shape.c == 0) begin
@@ -471,8 +495,8 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     end
     step.kind = KIND_NAMES[kind];
     step.linked = linked;
-    flags = (last || $urandom_range(0, 3) == 0) ? FLAG_IRQ : 0;
-    if (linked || $urandom_range(0, 3) == 0) flags |= FLAG_BARRIER;
+    flags = (last || one_in(4)) ? FLAG_IRQ : 0;
+    if (linked || one_in(4)) flags |= FLAG_BARRIER;
     step.ordered = (flags & FLAG_BARRIER) != 0 || after_fence;
 
     bend = fc ? pick(0, FC_BENDS - 1) : pick(0, 5);
@@ -533,16 +557,16 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     string what;
 
     what  = $sformatf("chain %0d", index);
-    dense = $urandom_range(0, 3) == 0;
+    dense = one_in(4);
     chain_traffic();
     faults.events.delete();
     previous = null;
     after_fence = 1'b0;
     for (int k = 0; k < length; k++) begin
       bz_tb_chain_step step;
-      if (k > 0 && k < length - 1 && $urandom_range(0, 5) == 0) begin
+      if (k > 0 && k < length - 1 && one_in(6)) begin
         step = new();
-        step.layer = make_fence($urandom_range(0, 1) == 1);
+        step.layer = make_fence(one_in(2));
         step.layer.name = $sformatf("%s fence %0d", what, k);
         step.fence = 1'b1;
         after_fence = 1'b1;
@@ -558,7 +582,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
       put(step.layer);
       chain_traffic();
       doorbell();
-      if ($urandom_range(0, 2) == 0) repeat (pick(1, 400)) @(posedge vif.clk);
+      if (one_in(3)) repeat (pick(1, 400)) @(posedge vif.clk);
     end
 
     wait_head(ring_tail % ring_slots(), watchdog_cycles, halted);
@@ -579,7 +603,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     int chains;
     if (!$value$plusargs("chain_seed=%d", chain_seed)) chain_seed = 1;
     if (!$value$plusargs("chains=%d", chains)) chains = 3;
-    void'($urandom(chain_seed));
+    chain_state = 64'h9e37_79b9_7f4a_7c15 * (longint'(chain_seed) + 1);
     tally = '{default: 0};
     ring_program(CHAIN_RING_LOG2);
     for (int index = 0; index < chains || tally.layers < KIND_COUNT; index++)

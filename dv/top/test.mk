@@ -59,8 +59,8 @@ $(eval $(call BZ_TOP_TEST,top_fc_bw,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_fc_perf,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_random_s1,top_build_full,+watchdog=3000000 +chain_seed=1))
 $(eval $(call BZ_TOP_TEST,top_random_s2,top_build_full,+watchdog=3000000 +chain_seed=2))
-$(eval $(call BZ_TOP_TEST,top_random_small_s1,top_build_small,+watchdog=3000000 +chain_seed=3))
-$(eval $(call BZ_TOP_TEST,top_random_small_s2,top_build_small,+watchdog=3000000 +chain_seed=4))
+$(eval $(call BZ_TOP_TEST,top_random_small_s1,top_build_small,+watchdog=3000000 +chain_seed=3 +chains=30))
+$(eval $(call BZ_TOP_TEST,top_random_small_s2,top_build_small,+watchdog=3000000 +chain_seed=4 +chains=30))
 $(eval $(call BZ_KNOWN_FAIL,top_fc_bw,the read channel is 84.8 percent busy against the 90 percent target))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
@@ -76,7 +76,7 @@ UNIT_LONG_TESTS := noc_mcast ppu_random ppu_small noc_mcast_4x4 dma_random_s1 dm
 	cmd_small cmd_full seq_conv seq_small csr_full noc_psum pe_random_head glb_banks32 feed_random
 TOP_LONG_TESTS := top_fc_wide top_conv_large top_conv_pointwise top_conv_perf top_residual top_conv_w4 \
 	top_conv_strided top_conv_shapes top_w4_perf top_dw_perf top_dwconv top_conv_pool
-TOP_LONG_TESTS += top_illegal_rules top_abort_random
+TOP_LONG_TESTS += top_illegal_rules top_abort_random top_random_s1 top_random_s2
 BZ_TESTS := $(foreach t,$(UNIT_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
 	$(filter-out $(UNIT_LONG_TESTS) top_%,$(BZ_TESTS)) \
 	$(foreach t,$(TOP_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
