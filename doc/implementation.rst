@@ -45,6 +45,11 @@ Flow settings
   that must sit behind a ``bz_ram_*`` wrapper. Yosys also infers a memory from
   an unpacked array of registers, so such arrays count against the limit
   even though they map to flip-flops.
+- A design reads the packages, ``rtl/lib``, ``rtl/ram`` and its own folder
+  (``bz_arr`` also ``rtl/noc`` and ``rtl/pe``, ``bz_top`` every folder). ORFS
+  runs a design again only when one of the files it reads is newer than its
+  netlist, so an edit inside one unit resynthesizes that unit and ``bz_top``.
+  An edit of a package or of ``rtl/lib`` resynthesizes every design.
 - ``NUM_CORES`` is 2 (``SYN_CORES``), and the synthesis targets run one
   design at a time even under ``make -j``.
 
@@ -122,15 +127,13 @@ Results
 Slacks are in ps at the slow corner before placement, with the port budgets
 above. Cells include the macros. ``make synth`` runs
 ``make synth BZ_DESIGN=<unit>`` for every unit, so one run gives every figure
-of the full-size table. The rows below were measured one unit at a time with
-``make synth BZ_DESIGN=<unit>``. ``bz_seq``, ``bz_feed``, ``bz_dma`` and
-``bz_ppu`` were run on the RTL that has the ``FC`` datapath, and the other
-units on the RTL just before it, which differs from it in none of their
-sources or types. ``bz_arr`` was not run again in the time available, and
-its row is from the earlier run, whose PE figures the new ``bz_pe`` run
-repeats exactly.
+of the full-size table. The table is from ``make synth`` on commit
+``0adf296``, the first with the registered ready of ``bz_glb``. Only
+``bz_glb`` and ``bz_top`` changed from the run before it (commit
+``643b6f2``), so that run resynthesized only those two and took the other
+netlists over unchanged.
 
-.. list-table:: Full size, ``make synth BZ_DESIGN=<unit>``
+.. list-table:: Full size, ``make synth``
    :header-rows: 1
 
    * - Unit
@@ -149,35 +152,35 @@ repeats exactly.
      - +331
      - row-stage register to ``u_pe.i_if_valid``
    * - ``bz_glb``
-     - 199,139
-     - +122
-     - +947
+     - 182,519
+     - +530
+     - +805
      - ``rst_n`` to ``o_req_ready``
    * - ``bz_ppu``
-     - 135,827
-     - +155
-     - +155
+     - 136,270
+     - +123
+     - +123
      - element intake register to ``u_intake.ready_r``
-   * - ``bz_dma``
-     - 70,592
-     - +457
-     - +686
-     - ``rst_n`` to ``o_store_ready``
    * - ``bz_noc``
-     - 126,668
-     - +493
-     - +707
+     - 126,874
+     - +507
+     - +744
      - ``i_col_out_valid`` to ``u_psum_out`` ready
-   * - ``bz_seq``
-     - 38,865
-     - +450
-     - +591
-     - command register to ``o_ppu_cmd_valid``
+   * - ``bz_dma``
+     - 65,697
+     - +446
+     - +711
+     - AR burst register to ``o_load_ready``
    * - ``bz_feed``
-     - 67,917
-     - +333
-     - +429
-     - ``i_glb_if_rvalid`` to the read-return store of ``u_ifmap.u_pipe``
+     - 54,275
+     - +534
+     - +541
+     - ifmap mode register to ``o_glb_if_valid``
+   * - ``bz_seq``
+     - 47,083
+     - +232
+     - +553
+     - layer register to ``o_load_cmd``
    * - ``bz_cmd``
      - 29,211
      - +213
@@ -188,105 +191,237 @@ repeats exactly.
      - +588
      - +1,044
      - ``rst_n`` to ``o_apb_pready``
+   * - ``bz_top``
+     - 9 of its own, 7,292,791 with the units
+     - +224
+     - +224
+     - ``u_seq`` ``o_load_cmd`` to ``u_dma`` ``i_load_cmd``
 
 ``bz_arr`` without its PEs is the 16 row stages and the event counters. In
 its worst path the column-tag match of a row stage drives ``i_if_valid`` of
 the 16 PEs of the row, and the PE needs that input early because its window
-count is updated from it. The path meets timing before wires, but it has the
-largest fan-out of any path between registers in the array.
+count is updated from it. It has the largest fan-out of any path between
+registers in the array.
 
-The ``bz_glb`` ready is combinational from ``rst_n``, ``i_req_valid`` and the
-request address through the bank arbiters (628 ps inside the unit). Its
-requesters drive the request from registers, as the GLB note requires, but
-their own use of the ready in the same cycle does not fit at the top level
-(below).
+``bz_glb`` now registers ``o_req_ready`` behind a two-entry request skid per
+port. Its only path from an input to an output is ``rst_n`` to the readies,
+one gate that the reset rule needs. Its requesters drive the request into
+the skid, so no path runs from a requester through the arbiters and back.
 
-``bz_ppu`` now meets timing at full size. Its worst path is between
-registers in the element intake (+155 ps to ``u_intake.ready_r``). The
-residual add from the GLB read data, which missed by 29 ps on the RTL just
-before the ``FC`` datapath, is no longer among the failing paths.
+Memories
+~~~~~~~~
 
-``bz_seq`` now meets timing. The layer quantities come from the legality
-check with the layer, and the ifmap command queue that missed by 52 ps
-before is loaded with 591 ps to spare. The worst register path of
-``bz_cmd`` is in the record age counters (+609 ps), and the check adds no
-path of its own near the limit.
+The ORFS memory report (``mem.json``, read by its ``mem_dump.py``) lists every
+memory that Yosys infers. No design of the full-size run infers one above
+4,096 bits, and every inferred memory is mapped to flip-flops. Every larger
+array sits behind a ``bz_ram_*`` wrapper and maps to a macro. No module
+outside ``rtl/ram`` names a macro.
 
-The reduced build (``make synth BZ_SIZE=small``) was not run on this RTL.
-``bz_dma``, ``bz_feed`` and ``bz_pe`` have no size parameter, so their
-full-size netlists are also their reduced ones. ``bz_dma`` (70,592 cells)
-and ``bz_feed`` (67,917 cells) are therefore above 40,000 cells in the
-reduced build, because neither scales with the array. The reduced figures
-of the other units are not measured.
+.. list-table:: Inferred memories and macros, full size, ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Largest inferred memory
+     - Macros
+   * - ``bz_cmd``
+     - 2 x 1,025 bits
+     - none
+   * - ``bz_pe``
+     - 16 x 128 bits
+     - 1 ``fakeregfile_64x64`` (weight scratchpad)
+   * - ``bz_seq``
+     - 2 x 1,007 bits
+     - none
+   * - ``bz_ppu``
+     - 1 x 832 bits
+     - 34 ``fakeregfile_64x64``
+   * - ``bz_dma``
+     - 512 x 1 bit
+     - 47 ``fakeregfile_64x64``
+   * - ``bz_noc``
+     - 616 bits
+     - none
+   * - ``bz_feed``
+     - 584 bits
+     - 16 ``fakeregfile_64x64``
+   * - ``bz_arr``
+     - 584 bits
+     - none of its own, one per PE
+   * - ``bz_glb``
+     - none
+     - 32 ``fakeram7_256x256``
+   * - ``bz_csr``
+     - none
+     - none
 
 Paths between units
 -------------------
 
-``make synth`` times ``bz_top`` against the units' models. This run was not
-repeated on the RTL of the table above, so the figures of this section are
-from the earlier RTL, before the changes to ``bz_cmd``, ``bz_seq``,
-``bz_ppu``, ``bz_dma`` and ``bz_feed``. ``bz_glb`` has not changed since,
-and its ready is still combinational. The whole block was
-7,340,739 cells with a worst slack of -437 ps and a total negative slack
-of -3,347 ps over 18 failing endpoints. Every failing path runs through the
-combinational ready of ``bz_glb``: a requester's register drives the
-request, the bank arbiter decides the ready, and the requester uses the
-ready in the same cycle.
+``make synth`` times ``bz_top`` against the units' models. On commit
+``0adf296`` the whole block is 7,292,791 cells, its worst slack is +224 ps
+and no path fails. The worst path runs from the load command register of
+``bz_seq`` into the load command queue of ``bz_dma``. No path crosses the
+combinational arcs of two units.
 
-.. list-table:: Failing paths through ``bz_glb`` ready, ``make synth``
+A unit output that has a combinational arc from an input can join a path
+of the unit that drives it to a path of the unit it drives. Every such
+output is listed below with the worst top-level path through it and where
+that path starts. A path that starts at a register may start inside the unit
+or, through ``i_flush``, at the control state register of ``bz_cmd``.
+
+.. list-table:: Paths through unit outputs with an arc, ``make synth`` on ``0adf296``
    :header-rows: 1
 
-   * - Through
+   * - Outputs
      - Into
-     - Slack
-   * - ``o_req_ready[7]`` (PPU write), ``u_ppu`` ``o_done``
-     - ``u_seq`` ``i_ppu_done``
-     - -437
-   * - ``o_req_ready[2]`` (feed ifmap)
+     - Worst slack
+     - Start
+   * - ``bz_glb`` ``o_req_ready``
+     - the eight requesters
+     - +339 (PPU write) to +852 (DMA load)
+     - ``rst_n``
+   * - ``bz_dma`` ``o_load_ready``, ``o_store_ready``
+     - ``u_seq``
+     - +476, +619
+     - register, ``rst_n``
+   * - ``bz_dma`` AXI valids and readies
+     - ports
+     - +531 to +673
+     - ``rst_n``
+   * - ``bz_dma`` ``o_glb_load_valid``, ``o_glb_store_valid``
+     - ``u_glb``
+     - +809, +914
+     - ``rst_n``
+   * - ``bz_dma`` ``o_desc_req_ready``, ``o_rec_ready``
+     - ``u_cmd``
+     - +1,029, +1,079
+     - ``rst_n``
+   * - ``bz_noc`` ``o_ifmap_ready``, ``o_filter_ready``
      - ``u_feed``
-     - -293
-   * - ``o_req_ready[7]``, ``u_ppu`` ``o_pool_done``
-     - ``u_seq`` ``i_ppu_pool_done``
-     - -252
-   * - ``o_req_ready[5]`` (psum write)
-     - ``u_noc``
-     - -223
-   * - ``o_req_ready[1]`` (DMA store)
-     - ``u_dma``
-     - -220
-   * - ``o_req_ready[6]`` (PPU read)
-     - ``u_ppu``
-     - -219
-   * - ``o_req_ready[3]`` (feed filter)
-     - ``u_feed``
-     - -147
-   * - ``o_req_ready[4]`` (psum read)
-     - ``u_noc``
-     - -94
-   * - ``o_req_ready[0]`` (DMA load)
-     - ``u_dma``
-     - -32
+     - +510, +644
+     - register
+   * - ``bz_noc`` ``o_psum_cmd_ready``
+     - ``u_seq``
+     - +825
+     - register
+   * - ``bz_feed`` ``o_ifmap_cmd_ready``, ``o_filter_cmd_ready``
+     - ``u_seq``
+     - +817, +833
+     - register
+   * - ``bz_seq`` command valids and ``o_layer_ready``
+     - ``u_ppu``, ``u_feed``, ``u_noc``, ``u_cmd``
+     - +756 to +927
+     - register
+   * - ``bz_ppu`` ``o_psum_ready``, ``o_cmd_ready``
+     - ``u_noc``, ``u_seq``
+     - +837, +949
+     - ``rst_n``, register
+   * - ``bz_csr`` ``o_apb_pready``, ``o_irq``
+     - ports
+     - +588
+     - ``rst_n``
 
-The first and third rows are chains through two units. The units alone, in
-the runs of the table above and each with the 563-ps budgets on both ports,
-show these combinational paths from an input to an output:
+Alone, with the port budgets on both sides, the units show these arcs:
+``rst_n`` to ``o_req_ready`` in ``bz_glb``, ``rst_n`` to the gated valids and
+readies in ``bz_dma``, ``rst_n`` and ``i_flush`` to the input readies in
+``bz_noc``, ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready`` in ``bz_ppu``,
+``i_flush`` to the command readies in ``bz_feed``, and ``i_flush`` to the
+command valids and ``o_layer_ready`` in ``bz_seq``. The longest,
+``i_flush`` to ``o_ppu_cmd_valid`` of ``bz_seq``, has +498 ps there with both
+budgets.
 
-- ``bz_glb``: ``rst_n``, ``i_req_valid`` and ``i_req`` to ``o_req_ready``
-  (+122 ps);
-- ``bz_dma``: ``rst_n`` to the gated valid and ready outputs (+457 ps to
-  ``o_store_ready``), which the reset rule of the interface needs;
-- ``bz_noc``: ``i_flush`` to ``o_psum_cmd_ready`` (+597 ps),
-  ``o_ifmap_ready`` (+646 ps) and ``o_filter_ready`` (+673 ps). The row
-  valids do not depend on the row readies;
-- ``bz_feed``: ``i_flush`` to ``o_filter_cmd_ready`` and
-  ``o_ifmap_cmd_ready`` (+597 ps);
-- ``bz_seq``: ``i_flush`` to every command valid and to ``o_layer_ready``
-  (+591 ps to ``o_ppu_cmd_valid``);
-- ``bz_ppu``: ``rst_n`` to ``o_psum_ready`` (+628 ps) and to ``o_cmd_ready``
-  (+631 ps). ``o_done`` and ``o_pool_done`` no longer depend on
-  ``i_glb_wr_ready`` in the same cycle.
+``bz_dma`` registers ``i_flush`` at its input, and its record port ready is a
+queue flag, so neither ``i_flush`` nor ``i_rec_valid`` reaches an output.
+
+On commit ``643b6f2``, with the combinational ready of ``bz_glb``, the block
+was 7,309,411 cells with a worst slack of -455 ps and a total negative slack
+of -2,387 ps over 13 failing endpoints. Eight of them were the ready
+inputs of the requesters: a requester drove its request, the bank arbiters
+decided the ready, and a requester used the ready in the same cycle. The
+worst, -455 ps into ``u_ppu`` ``i_glb_wr_ready``, started at the PPU read
+request. The other five were request inputs of ``bz_glb`` driven by that
+same late PPU read address (-142 ps at worst). That run also showed the only
+chain through two arcs, ``rst_n`` through the gated DMA store valid and the
+GLB ready into the PPU (-74 ps). None of these fails with the registered
+ready.
+
+The PPU read request leaves ``bz_ppu`` about 1,140 ps after the clock,
+because the read arbiter and the address multiplexer sit behind the
+registers. It now ends in the GLB skid with +424 ps, but it is the one GLB
+request that is not driven from a register.
 
 Timing is before placement, so wires will take more from every path above.
+
+Reduced build
+-------------
+
+The reduced build has a 4x4 array, 4 banks and 8 PPU lanes. We synthesize
+each unit alone with ``make synth BZ_DESIGN=<unit> BZ_SIZE=small``, one run
+at a time, and give the commit of the RTL that was measured. ``bz_pe`` has no
+size parameter, so its reduced netlist is its full-size one.
+
+.. list-table:: Reduced build, ``make synth BZ_DESIGN=<unit> BZ_SIZE=small``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Worst path
+     - RTL
+   * - ``bz_ppu``
+     - 105,856
+     - +47
+     - side register to the write data of a packing macro
+     - ``0adf296``
+   * - ``bz_dma``
+     - 53,845
+     - +521
+     - ``rst_n`` to ``o_store_ready`` (between registers +676)
+     - ``fac786f``
+   * - ``bz_feed``
+     - 46,204
+     - +510
+     - ifmap command slice to ``addr_r``
+     - ``fac786f``
+   * - ``bz_seq``
+     - 52,199
+     - +234
+     - layer register to ``o_load_cmd`` (between registers +488)
+     - ``fac786f``
+   * - ``bz_noc``
+     - 38,171
+     - +686
+     - ``i_col_out_valid`` to ``u_psum_out`` ready
+     - ``fac786f``
+   * - ``bz_pe``
+     - 24,814
+     - +695
+     - weight scratchpad macro to ``u_mac.product_r``
+     - ``0adf296``, full size
+
+``bz_glb``, ``bz_cmd``, ``bz_csr`` and ``bz_arr`` were not
+measured in the reduced build on this RTL. At full size ``bz_cmd`` has
+29,211 cells and ``bz_csr`` 6,687.
+
+Four units stay above the 40,000 cells of a unit-by-unit layout:
+
+- ``bz_ppu`` keeps eight requantization lanes in every build, because the
+  psum-out rate of two chain words per cycle needs them. Its worst path has
+  only +47 ps before placement in this build, against +123 ps at full size.
+- ``bz_dma`` has no size parameter. More than half of its flip-flops hold
+  256-bit words that must move at one beat per cycle, in stages of one or
+  two entries that a macro's read latency would stall (``dma.rst``, "Size").
+- ``bz_feed`` has no size parameter. Most of its flip-flops are the gather,
+  block and drain registers of block order, which a plain register file
+  cannot hold because every block read writes an entry of every bus word of
+  the block (``feed.rst``, "Size and timing").
+- ``bz_seq`` keeps each of its four pass commands in a two-entry flip-flop
+  queue, and the ifmap queue alone is 2,014 of its 8,223 flip-flops. Its
+  cells have not been split by module, so the rest of the excess is not
+  attributed.
+
+``bz_arr`` holds the PEs of the array and is never laid out as a unit. Its PE
+is laid out on its own.
 
 Layout
 ------
