@@ -393,15 +393,24 @@ size parameter, so its reduced netlist is its full-size one.
      - +686
      - ``i_col_out_valid`` to ``u_psum_out`` ready
      - ``fac786f``
+   * - ``bz_glb``
+     - 34,586
+     - +549
+     - ``rst_n`` to ``o_req_ready`` (between registers +913)
+     - ``fac786f``
+   * - ``bz_csr``
+     - 6,941
+     - +609
+     - ``rst_n`` to ``o_apb_pready``
+     - ``fac786f``
    * - ``bz_pe``
      - 24,814
      - +695
      - weight scratchpad macro to ``u_mac.product_r``
      - ``0adf296``, full size
 
-``bz_glb``, ``bz_cmd``, ``bz_csr`` and ``bz_arr`` were not
-measured in the reduced build on this RTL. At full size ``bz_cmd`` has
-29,211 cells and ``bz_csr`` 6,687.
+``bz_cmd`` and ``bz_arr`` were not measured in the reduced build on this
+RTL. At full size ``bz_cmd`` has 29,211 cells.
 
 Four units stay above the 40,000 cells of a unit-by-unit layout:
 
