@@ -401,7 +401,7 @@ size parameter, so its reduced netlist is its full-size one.
    * - ``bz_csr``
      - 6,941
      - +609
-     - ``rst_n`` to ``o_apb_pready``
+     - ``i_count_glb`` to the increment register
      - ``fac786f``
    * - ``bz_pe``
      - 24,814
