@@ -328,7 +328,7 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
 
    * - ``top_random_s1``, ``top_random_s2``
      - full
-     - three chains of four to eight descriptors on an eight-slot ring, see
+     - six chains of four to eight descriptors on an eight-slot ring, see
        "Random chains", on chain seeds 1 and 2
      - outputs, records, interrupts, counters after every chain, and the
        order rules of "Command processing" on the AXI trace
@@ -393,7 +393,7 @@ Random chains
 The ``top_random`` tests aim at the faults that come with changes to the
 buffer, sequencer, feeder and DMA handshakes, which the fixed-shape tests can
 miss because their regions, traffic and layer order never change. Each test
-takes its own ``+chain_seed`` and runs ``+chains`` chains (three on the full
+takes its own ``+chain_seed`` and runs ``+chains`` chains (six on the full
 build, thirty on the reduced one), or more until every kind has run. A chain is four to eight descriptors put into the ring one at a
 time, each doorbell written as soon as a slot is free or after a pause of up
 to 400 cycles.

@@ -58,6 +58,7 @@ module bz_tb_axi_mem
     int beat;
     longint unsigned due;
     logic [AXI_RESP_W-1:0] resp;
+    longint unsigned first_beat;  // handshake of the first R beat
   } read_burst_t;
 
   typedef struct {
@@ -266,12 +267,13 @@ module bz_tb_axi_mem
         index = find_read(rserial_s);
         store.r_beats++;
         if (index >= 0) begin
+          if (reads[index].beat == 0) reads[index].first_beat = store.now;
           reads[index].beat++;
           locked = !store.r_interleave;
           locked_serial = rserial_s;
           if (rlast_s) begin
-            store.log(EV_R, store.now, reads[index].addr, reads[index].len, reads[index].id,
-                      reads[index].resp, 1'b0);
+            store.log(EV_R, reads[index].first_beat, reads[index].addr, reads[index].len,
+                      reads[index].id, reads[index].resp, 1'b0);
             if (reads[index].id == AXI_ID_DESC) begin
               store.desc_reads--;
             end else begin

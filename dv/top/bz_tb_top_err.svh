@@ -12,7 +12,7 @@ typedef enum int {
 typedef struct {
   bz_tb_axi_event_e      kind;
   longint unsigned       cycle;        // handshake
-  longint unsigned       first_cycle;  // AR, AW and W: first cycle the request was presented
+  longint unsigned       first_cycle;  // AR, AW and W: first cycle presented; R: first beat
   longint unsigned       addr;         // burst address
   int                    len;          // W: beat index in the burst
   logic [AXI_ID_W-1:0]   id;
@@ -118,9 +118,7 @@ endclass
 class bz_tb_top_err_env extends bz_tb_top_env;
 
   localparam int ABORT_BOUND = 3;  // from the PREADY cycle of the abort write to the last tensor request
-  // The specification gives no such bound for an error, so the tests allow
-  // this many cycles for the error report to reach the AXI engines.
-  localparam int ERROR_SLACK = 8;
+  localparam int ERROR_BOUND = 1;  // from the handshake of the first error response to the last new request
   localparam int HOLD_CYCLES = 24;  // a held request waits this long after the abort
   localparam longint unsigned RECORD_END = RECORD_ADDR + 64'h1_0000;
   localparam longint unsigned BURST_BLOCK = 512;  // bursts never leave a 512-byte block
@@ -297,11 +295,19 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     return 1'b0;
   endfunction
 
+  // Handshake of the first error response. A read burst is logged at its
+  // last beat, and every beat of it carries the error, so its first beat is
+  // the one that counts.
   function longint unsigned first_error(bit on_write);
+    longint unsigned cycle;
+    cycle = 0;
     foreach (faults.events[i])
-    if (faults.events[i].kind == (on_write ? EV_B : EV_R) && faults.events[i].resp != 0)
-      return faults.events[i].cycle;
-    return 0;
+    if (faults.events[i].kind == (on_write ? EV_B : EV_R) && faults.events[i].resp != 0) begin
+      longint unsigned handshake;
+      handshake = on_write ? faults.events[i].cycle : faults.events[i].first_cycle;
+      if (cycle == 0 || handshake < cycle) cycle = handshake;
+    end
+    return cycle;
   endfunction
 
   // A layer's first write waits until every write of the earlier layer is acknowledged.
@@ -325,9 +331,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     end
   endfunction
 
-  // After an error response of a layer, no read is issued, only the earlier
-  // layer's writes and records start, and the failing and later layers'
-  // beats carry no strobe.
+  // Later than the cycle after the first error response, no tensor read is
+  // presented, only the earlier layer's writes and records start, and the
+  // failing and later layers' beats carry no strobe.
   function int check_stopped(bz_tb_layer earlier, bz_tb_layer failing, bz_tb_layer later,
                              longint unsigned error_cycle, string what);
     int quiet_beats;
@@ -336,13 +342,13 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       bz_tb_axi_event_t entry;
       bit stopped;
       entry = faults.events[i];
-      if (entry.first_cycle <= error_cycle + ERROR_SLACK) continue;
+      if (entry.first_cycle <= error_cycle + ERROR_BOUND) continue;
       stopped = in_span(entry.addr, failing.span_low, failing.span_high) ||
           in_span(entry.addr, later.span_low, later.span_high);
       case (entry.kind)
         EV_AR:
-        `BZ_CHECK(0, $sformatf(
-                  "%s: read at %h presented in cycle %0d after the error in %0d",
+        `BZ_CHECK(entry.id != AXI_ID_TENSOR, $sformatf(
+                  "%s: tensor read at %h presented in cycle %0d after the error in %0d",
                   what,
                   entry.addr,
                   entry.first_cycle,
@@ -677,7 +683,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     if (hold_started) begin
       int straddling;
       straddling = check_started_bursts(failing.span_low, failing.span_high,
-                                        first_error(1'b1) + ERROR_SLACK, what);
+                                        first_error(1'b1) + ERROR_BOUND, what);
       `BZ_CHECK(quiet_beats > 0 && straddling > 0,
                 $sformatf("%s: no started burst sent beats after the error", what))
     end
