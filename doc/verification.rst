@@ -394,9 +394,10 @@ The ``top_random`` tests aim at the faults that come with changes to the
 buffer, sequencer, feeder and DMA handshakes, which the fixed-shape tests can
 miss because their regions, traffic and layer order never change. Each test
 takes its own ``+chain_seed`` and runs ``+chains`` chains (six on the full
-build, thirty on the reduced one), or more until every kind has run. A chain is four to eight descriptors put into the ring one at a
-time, each doorbell written as soon as a slot is free or after a pause of up
-to 400 cycles.
+build, thirty on the reduced one), or more until every kind has run. A
+chain is four to eight descriptors put into the ring one at a time, each
+doorbell written as soon as a slot is free or after a pause of up to 400
+cycles.
 
 * Layer kinds are drawn so that every kind comes once before any comes
   twice: convolution, strided, large kernel (6 to 11), pointwise, depthwise,
@@ -438,8 +439,22 @@ placement is missing.
 Results
 -------
 
-Every test ran through ``make test-<name>`` on seed 1, on the full build of
-this tree, with the six predicted counters compared at every idle point.
+The results in the table were measured with ``make test-<name>`` on seed 1,
+with the six predicted counters compared at every idle point, on the tree
+before the GLB with registered readies was merged.
+
+With that GLB, every top-level test stops at the first clock edge on the GLB
+assertion ``a_no_read_data_after_reset`` when the flops start from random
+values, as ``make`` runs them (``+verilator+rand+reset+2``). With flops
+starting at zero ``top_regs`` passes. On that tree (main at 0adf296) we ran
+every registered top-level test once, one at a time, with
+``+verilator+noassert``, which also turns off the AXI and APB protocol
+assertions of the testbench, so these runs check data, records, counters and
+order only. 41 of the 43 full-build tests passed. ``top_dw_perf`` failed
+on its known target miss (14,546 cycles) and ``top_fc_bw`` on its
+bandwidth target (84.8% busy), both with output, record and counters
+correct. ``top_smoke`` and the two reduced random tests passed on the
+reduced build in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -516,6 +531,17 @@ this tree, with the six predicted counters compared at every idle point.
        of four. 142 CPU seconds
    * - ``top_fc_directed``
      - passes, 139 CPU seconds
+   * - ``top_random_s1``, ``top_random_s2``
+     - stop on the GLB assertion as above. With ``+verilator+noassert`` they
+       pass: 27 and 36 layers in six chains, every kind at least twice, 4 and
+       7 linked, 4 and 5 fences, every layer placed at random, 25 and 35
+       with two regions in one bank, 17 and 24 overlapping the layer before;
+       39 and 46 CPU seconds. Before the GLB change, the first version of
+       ``top_random_s1`` (six chains, before the chains had their own
+       generator) passed with assertions on, 34 layers in 85,000 cycles
+   * - ``top_random_small_s1``, ``top_random_small_s2``
+     - stop on the GLB assertion as above. With ``+verilator+noassert`` they
+       pass: 171 and 153 layers in thirty chains, 5 and 4 CPU seconds
    * - ``top_fc_wide``
      - passes with the mapper's folding (``p4 = 1``,
        ``ce = 4``, six width tiles of 43, a 5-slot ring), 274,211 cycles for
@@ -524,7 +550,8 @@ this tree, with the six predicted counters compared at every idle point.
        FC outputs failed beyond one column or one position per tile
 
 The mapper's time estimate of the two FC targets, against the window from
-the descriptor fetch to the interrupt:
+the descriptor fetch to the interrupt, and of the wide layer against its
+record:
 
 .. list-table::
    :header-rows: 1
@@ -544,8 +571,13 @@ the descriptor fetch to the interrupt:
      - 39,854
      - 0.874
      - ``make test-top_fc_bw``
+   * - 1024 to 1024 at ``N = 256``, 20-cycle latency, record cycles
+     - 275,584
+     - 274,576
+     - 1.004
+     - ``make test-top_fc_wide``
 
-The batch-256 estimate is within 0.1%. The batch-16 layer is bound by the
+The batch-256 estimates are within 0.5%. The batch-16 layer is bound by the
 weight stream, and the estimate takes one R beat per cycle, which is what
 the layer would reach with the read channel fully busy. The block keeps the
 channel 84.8% busy, which is the known bandwidth miss of this layer, so we
@@ -651,10 +683,11 @@ see only what crosses the ports.
        ``ERR_INDEX`` and ``ERR_ADDR`` equal to the address of a burst that was
        answered with the error; ``HALTED`` and ``ERROR``; no record and no
        write of the third layer before the failing layer's last write
-       response; after a layer error no AR, no AW other than the first
-       layer's and the records, and no strobed beat of the failing or third
-       layer presented more than eight cycles after the error (the
-       specification gives no bound here, so the eight cycles are ours);
+       response; later than the cycle after the handshake of the first error
+       response (``interface.rst`` "Errors"), no tensor AR, no AW other than
+       the first layer's and the records, and no strobed beat of the failing
+       or third layer presented for the first time. A read error is dated
+       from the first beat of its burst, since every beat carries it;
        ``RESUME``
        runs the rest with correct output and counters. The weight case also
        checks that the first layer was still storing when the error came
@@ -757,7 +790,12 @@ Counters are compared with the model for the layers that run after each
      - Result on seed 1 (``make test-<name>``)
    * - ``top_err_desc``, ``top_err_ifmap``, ``top_err_weight``,
        ``top_err_output``, ``top_err_record``
-     - pass
+     - pass. With the bound of one cycle after the first error response, on the
+       tree with the registered-ready GLB and ``+verilator+noassert`` (see
+       "Results"), these, ``top_err_param``, ``top_err_residual``,
+       ``top_err_wstrb``, ``top_err_late_write`` and ``top_axi_error`` pass.
+       The figures below were measured with the earlier eight-cycle
+       allowance
    * - ``top_err_param``
      - passes. No tensor read of the failing layer is presented later than
        the cycle after the error beat
