@@ -538,7 +538,12 @@ reduced build in the same way.
        with two regions in one bank, 17 and 24 overlapping the layer before;
        39 and 46 CPU seconds. Before the GLB change, the first version of
        ``top_random_s1`` (six chains, before the chains had their own
-       generator) passed with assertions on, 34 layers in 85,000 cycles
+       generator) passed with assertions on, 34 layers in 85,000 cycles.
+       With the fix of that assertion (main at b4fdd01) and assertions on,
+       ``top_random_s1`` stops at about cycle 73,270, in its fifth chain, on
+       the GLB assertion ``a_request_held`` of port 6 (the PPU read port in
+       the requester order of the architecture), so a request is withdrawn
+       before its handshake. It is registered as a known failure
    * - ``top_random_small_s1``, ``top_random_small_s2``
      - stop on the GLB assertion as above. With ``+verilator+noassert`` they
        pass: 171 and 153 layers in thirty chains, 5 and 4 CPU seconds
