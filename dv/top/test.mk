@@ -61,7 +61,6 @@ $(eval $(call BZ_TOP_TEST,top_random_s1,top_build_full,+watchdog=3000000 +chain_
 $(eval $(call BZ_TOP_TEST,top_random_s2,top_build_full,+watchdog=3000000 +chain_seed=2 +chains=6))
 $(eval $(call BZ_TOP_TEST,top_random_small_s1,top_build_small,+watchdog=3000000 +chain_seed=3 +chains=30))
 $(eval $(call BZ_TOP_TEST,top_random_small_s2,top_build_small,+watchdog=3000000 +chain_seed=4 +chains=30))
-$(eval $(call BZ_KNOWN_FAIL,top_random_s1,a GLB port 6 request is withdrawn before its handshake and a_request_held fires in chain 4))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
 include dv/top/err.mk
