@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added cases D1 to D4, and the design of fully connected layers added D5. Each row gives the
+show. A second reading of the plan added cases D1 to D4, the design of fully connected layers added D5, and the changes for the block's timing and error stops added D6 to D8. Each row gives the
 failing case, its severity, the fix that the architecture and
 ``interface.rst`` now carry, and the test or run that covers it. "Not yet"
 means that the test does not exist in this release, and the README lists it
@@ -32,7 +32,7 @@ as a known issue.
      - A later layer's loads land on banks still holding the previous layer's output tile.
      - high
      - One layer owns the GLB at a time. Loads of the next layer wait until the previous store has read its last word.
-     - ``top_conv_b2b``
+     - ``top_conv_b2b``; ``top_random_s1``, ``top_random_s2``, ``top_random_small_s1`` and ``top_random_small_s2`` (chains in which consecutive layers share buffer regions, under barriers and without)
    * - R4
      - Tiled convolution followed by pooling puts pooling windows across tile seams.
      - high
@@ -42,7 +42,7 @@ as a known issue.
      - A feeder following the DMA into the same bank halves both rates, and whole-buffer handover idles the read channel.
      - high
      - Streamed regions are rings of bank-sized slots with full flags.
-     - ``top_fc_bw`` (the batch-16 target, a known failure at 84.8% against 90%); ``seq_wstream`` (loads land only in empty slots, reads only from full ones); ``feed_random`` (filter reads wrapped in their ring); ``dma_random_s1`` to ``s3`` (load writes wrapped in their ring)
+     - ``top_fc_bw`` (the batch-16 target, 90.5% against 90%); ``seq_wstream`` (pieces land only in empty slots, reads only from full ones, slots freed before the pass ends); ``feed_random`` (filter reads wrapped in their ring, each waiting for its slot's full flag); ``dma_random_s1`` to ``s3`` (load writes wrapped in their ring)
    * - R6
      - SLVERR on layer N+1's first weight read while layer N drains destroys N's output or its record.
      - high
@@ -87,7 +87,7 @@ as a known issue.
      - A three-slot ring holding less than one pass's rows hangs, because position-block order advances every row together and no slot ever fills.
      - high
      - Ring data is stored in pass order and the layer check requires slots for one pass plus one.
-     - ``top_fc_ring`` (a 512-word pass runs on a three-slot ring, a 576-word pass is refused with detail 7); ``seq_ring_d1``; ``cmd_full`` and ``cmd_small`` (largest accepted ring and the first refused); ``model_selftest``
+     - ``top_fc_ring`` (a 512-word pass runs on a three-slot ring, a 576-word pass is refused with detail 7); ``seq_ring_d1`` (the three-slot ring loaded in pieces, slots freed before the pass ends); ``cmd_full`` and ``cmd_small`` (largest accepted ring and the first refused); ``model_selftest``
    * - D2
      - 3x3 stride-2 pad-1 pooling on 8-row tiles loses the windows that span a seam, whichever way the overlap is counted.
      - high
@@ -108,3 +108,18 @@ as a known issue.
      - medium
      - For ``FC`` the width tile is the outer loop (product, width tile, horizontal pass, vertical pass), so each ifmap tile is loaded once and each output tile is stored once as whole positions. Horizontal passes must fill whole output words (``cols p4`` a multiple of 8, or a single horizontal pass).
      - ``top_fc_wide`` and ``top_fc_shapes`` (DRAM counters exact with width tiles and several horizontal passes); ``seq_fc`` (one ifmap load and one store per width tile)
+   * - D6
+     - A requester drives a GLB request from its register, the bank arbiter decides the ready, and the requester uses that ready in the same cycle. At full size this chain misses the clock by 437 ps.
+     - high
+     - The GLB ready is a register. Every port has a two-entry request skid, so a port still issues one request per cycle while its head waits for its bank.
+     - ``glb_banks32`` and ``glb_banks4`` (streaming check of one request per cycle per port); ``make synth`` of the whole block; every top-level test runs with the GLB's held-request and grant-bound assertions
+   * - D7
+     - With request skids, a read of a word accepted after another port's write to it could be granted first, so a requester that counts write handshakes would read stale data.
+     - high
+     - Accesses of different ports to one word, one of them a write, are granted in handshake order.
+     - ``a_same_word_in_order`` in every simulation; ``glb_banks32`` and ``glb_banks4`` (reads right after another port's write)
+   * - D8
+     - A read error of layer N arrives while layer N-1 is still storing. The command processor's flush waits for N-1's record, so layer N's writes keep carrying data meanwhile.
+     - medium
+     - The DMA holds back layer N and later layers from the cycle after the error response, and the bound is given in ``interface.rst`` ("Errors").
+     - ``dma_random_s1`` to ``s3`` (bound check); ``top_err_weight`` and the other ``top_err_*`` tests check the one-cycle bound

@@ -439,22 +439,9 @@ placement is missing.
 Results
 -------
 
-The results in the table were measured with ``make test-<name>`` on seed 1,
-with the six predicted counters compared at every idle point, on the tree
-before the GLB with registered readies was merged.
-
-With that GLB, every top-level test stops at the first clock edge on the GLB
-assertion ``a_no_read_data_after_reset`` when the flops start from random
-values, as ``make`` runs them (``+verilator+rand+reset+2``). With flops
-starting at zero ``top_regs`` passes. On that tree (main at 0adf296) we ran
-every registered top-level test once, one at a time, with
-``+verilator+noassert``, which also turns off the AXI and APB protocol
-assertions of the testbench, so these runs check data, records, counters and
-order only. 41 of the 43 full-build tests passed. ``top_dw_perf`` failed
-on its known target miss (14,546 cycles) and ``top_fc_bw`` on its
-bandwidth target (84.8% busy), both with output, record and counters
-correct. ``top_smoke`` and the two reduced random tests passed on the
-reduced build in the same way.
+The results in the table were measured with ``make test`` on seed 1, with
+the six predicted counters compared at every idle point and every assertion
+of the RTL and the testbench on.
 
 .. list-table::
    :header-rows: 1
@@ -496,12 +483,12 @@ reduced build in the same way.
    * - ``top_residual``
      - passes, 21 layers
    * - ``top_conv_perf``
-     - passes with the mapper's folding. 31,377 cycles from the descriptor
-       fetch to the interrupt, 90.0% of 1,024 MACs per cycle against 85%
+     - passes with the mapper's folding. 31,523 cycles from the descriptor
+       fetch to the interrupt, 89.5% of 1,024 MACs per cycle against 85%
    * - ``top_w4_perf``
-     - passes. 21,833 cycles, 64.6% of 2,048 MACs per cycle
+     - passes. 21,979 cycles, 64.2% of 2,048 MACs per cycle
    * - ``top_dw_perf``
-     - fails as expected, listed as a known failure. 14,546 cycles, 3.0% of
+     - fails as expected, listed as a known failure. 14,651 cycles, 3.0% of
        1,024 MACs per cycle against the target of 45% (980 cycles). The port
        alone allows about 6.8%, and the layer runs at about half the port's
        rate because every channel group of a pass is sent the row set of the
@@ -516,13 +503,13 @@ reduced build in the same way.
    * - ``top_fc_perf``
      - passes with the mapper's folding (``p4 = 1``,
        ``ce = 8``, 16 rows, 16 columns, width tiles of 86, a 9-slot ring).
-       71,760 cycles from the descriptor fetch to the interrupt, 91.3% of
+       72,802 cycles from the descriptor fetch to the interrupt, 90.0% of
        1,024 MACs per cycle against 80%
    * - ``top_fc_bw``
-     - fails, listed as a known failure. Output, record and
-       counters match, and the read channel is 84.8% busy (33,798 R beats in
-       39,854 cycles) against 90%, with the mapper's folding (``p4 = 2``,
-       ``ce = 8``, 16 rows, 16 columns, a 17-slot ring)
+     - passes. Output, record and counters match, and the read channel is
+       90.5% busy (33,798 R beats in 37,336 cycles) against 90%, with the
+       mapper's folding (``p4 = 2``, ``ce = 8``, 16 rows, 16 columns, a
+       17-slot ring)
    * - ``top_fc_shapes``
      - passes, twenty layers in nine counter comparisons.
        Cover: 12 layers with several vertical passes, 5 with several
@@ -532,24 +519,17 @@ reduced build in the same way.
    * - ``top_fc_directed``
      - passes, 139 CPU seconds
    * - ``top_random_s1``, ``top_random_s2``
-     - stop on the GLB assertion as above. With ``+verilator+noassert`` they
-       pass: 27 and 36 layers in six chains, every kind at least twice, 4 and
+     - pass: 27 and 36 layers in six chains, every kind at least twice, 4 and
        7 linked, 4 and 5 fences, every layer placed at random, 25 and 35
        with two regions in one bank, 17 and 24 overlapping the layer before;
-       39 and 46 CPU seconds. Before the GLB change, the first version of
-       ``top_random_s1`` (six chains, before the chains had their own
-       generator) passed with assertions on, 34 layers in 85,000 cycles.
-       With the fix of that assertion (main at b4fdd01) and assertions on,
-       ``top_random_s1`` stops at about cycle 73,270, in its fifth chain, on
-       the GLB assertion ``a_request_held`` of port 6 (the PPU read port in
-       the requester order of the architecture), so a request is withdrawn
-       before its handshake. It is registered as a known failure
+       70 and 82 CPU seconds. On the way, ``top_random_s1`` found a PPU read
+       request withdrawn before its GLB handshake (the GLB assertion
+       ``a_request_held`` of port 6), which the PPU now holds until taken
    * - ``top_random_small_s1``, ``top_random_small_s2``
-     - stop on the GLB assertion as above. With ``+verilator+noassert`` they
-       pass: 171 and 153 layers in thirty chains, 5 and 4 CPU seconds
+     - pass: 171 and 153 layers in thirty chains, 10 and 8 CPU seconds
    * - ``top_fc_wide``
      - passes with the mapper's folding (``p4 = 1``,
-       ``ce = 4``, six width tiles of 43, a 5-slot ring), 274,211 cycles for
+       ``ce = 4``, six width tiles of 43, a 5-slot ring), 273,028 cycles for
        the layer and every counter equal to the model. On earlier builds,
        without the ring slots freed and the PPU told that a pass is ``FC``,
        FC outputs failed beyond one column or one position per tile
@@ -568,25 +548,24 @@ record:
      - Measured by
    * - 512 to 512 at ``N = 256``
      - 71,808
-     - 71,760
-     - 1.001
+     - 72,802
+     - 0.986
      - ``make test-top_fc_perf``
    * - 1024 to 1024 at ``N = 16``
      - 34,836
-     - 39,854
-     - 0.874
+     - 37,336
+     - 0.933
      - ``make test-top_fc_bw``
    * - 1024 to 1024 at ``N = 256``, 20-cycle latency, record cycles
      - 275,584
-     - 274,576
-     - 1.004
+     - 273,028
+     - 1.009
      - ``make test-top_fc_wide``
 
-The batch-256 estimates are within 0.5%. The batch-16 layer is bound by the
+The batch-256 estimates are within 1.5%. The batch-16 layer is bound by the
 weight stream, and the estimate takes one R beat per cycle, which is what
 the layer would reach with the read channel fully busy. The block keeps the
-channel 84.8% busy, which is the known bandwidth miss of this layer, so we
-left the estimate at the figure the specification allows. We have not
+channel 90.5% busy, so the estimate is 6.7% low. We have not
 checked whether an estimate at the measured channel rate would make the
 mapper choose another folding. In the random chains and the batches of ``top_fc_shapes`` the
 record's cycles also hold descriptor fetch, latency and queueing, so the
