@@ -13,7 +13,12 @@ condition of ``bz_seq_load.sv`` was rewritten, and M36 was drawn in its
 place. Rows whose lines moved keep their old and new text with the new file
 and line number (M01, M02 and M28 moved to ``bz_ppu_intake.sv`` and M17 to
 ``bz_cmd_check_decode.sv`` when those modules were split out, and M17 took
-the new line's spacing).
+the new line's spacing). When ``bz_cmd_window.sv`` was split out of
+``bz_cmd.sv`` the lines of M11 and M14 were rewritten with the window's own
+port names, and the line of M13 in ``bz_dma_wr.sv`` gained a second
+condition, so those three rows left and M37 to M39 were drawn. M25 moved to
+``bz_seq_build.sv`` and M12 and M16 moved within ``bz_seq_pass.sv`` when the
+pass builder was split out, with their text unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -27,14 +32,14 @@ the new line's spacing).
      - Result
    * - M01
      - ``rtl/ppu/bz_ppu_intake.sv``
-     - 288
+     - 268
      - ``if (accept) begin``
      - ``if (!(accept)) begin``
      - ppu_random_s5
      - killed
    * - M02
      - ``rtl/ppu/bz_ppu_intake.sv``
-     - 331
+     - 349
      - ``ready_r    <= 1'b0;``
      - ``ready_r    <= 1'b1;``
      - ppu_random_s5
@@ -48,63 +53,42 @@ the new line's spacing).
      - killed
    * - M05
      - ``rtl/dma/bz_dma_wr.sv``
-     - 468
+     - 495
      - ``err_valid_r  <= 1'b0;``
      - ``err_valid_r  <= 1'b1;``
      - dma_random_s1
      - killed
    * - M06
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 151
+     - 149
      - ``if (!clear_n || cmd_pop) begin``
      - ``if (!(!clear_n || cmd_pop)) begin``
      - feed_random
      - killed
    * - M07
      - ``rtl/dma/bz_dma_rd_data.sv``
-     - 218
+     - 222
      - ``if (take_piece) begin``
      - ``if (!(take_piece)) begin``
      - dma_random_s1
      - killed
    * - M08
      - ``rtl/dma/bz_dma_wr.sv``
-     - 234
+     - 245
      - ``aw_valid_r <= 1'b0;``
      - ``aw_valid_r <= 1'b1;``
      - dma_random_s1
      - killed
-   * - M11
-     - ``rtl/cmd/bz_cmd.sv``
-     - 550
-     - ``ent_state_r[resp_ptr_r] <= resp_error ? ENT_FETCH_ERR : ENT_QUEUED;``
-     - ``ent_state_r[resp_ptr_r] <= !(resp_error) ? ENT_FETCH_ERR : ENT_QUEUED;``
-     - cmd_full
-     - killed
    * - M12
      - ``rtl/seq/bz_seq_pass.sv``
-     - 408
+     - 238
      - ``if (i_mark_ready) begin``
      - ``if (!(i_mark_ready)) begin``
      - seq_conv
      - killed
-   * - M13
-     - ``rtl/dma/bz_dma_wr.sv``
-     - 238
-     - ``end else if (load_tensor) begin``
-     - ``end else if (!(load_tensor)) begin``
-     - dma_random_s1
-     - killed
-   * - M14
-     - ``rtl/cmd/bz_cmd.sv``
-     - 595
-     - ``count_r <= count_r + COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
-     - ``count_r <= count_r - COUNT_W'(fetch_launch) - COUNT_W'(entry_free);``
-     - cmd_full
-     - killed
    * - M16
      - ``rtl/seq/bz_seq_pass.sv``
-     - 434
+     - 255
      - ``passes_r <= passes_r + 1'b1;``
      - ``passes_r <= passes_r + 1'b0;``
      - seq_conv
@@ -118,7 +102,7 @@ the new line's spacing).
      - waived: equivalent by reading, a_is_fence is loaded in CHK_DEC_A before CHK_RULES reads it, so its reset value is never used
    * - M19
      - ``rtl/cmd/bz_cmd_check.sv``
-     - 466
+     - 453
      - ``overlap_free = 1'b0;``
      - ``overlap_free = 1'b1;``
      - cmd_full
@@ -132,14 +116,14 @@ the new line's spacing).
      - killed
    * - M22
      - ``rtl/noc/bz_noc_psum_out.sv``
-     - 159
+     - 161
      - ``assign pair_full[col] = count_r >= COUNT_W'(2);``
      - ``assign pair_full[col] = count_r > COUNT_W'(2);``
      - noc_psum_4x4
      - killed
    * - M23
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 90
+     - 88
      - ``weave_log = 2'd0;``
      - ``weave_log = 2'd1;``
      - feed_random
@@ -152,29 +136,29 @@ the new line's spacing).
      - pe_random_head
      - killed
    * - M25
-     - ``rtl/seq/bz_seq_pass.sv``
-     - 673
+     - ``rtl/seq/bz_seq_build.sv``
+     - 365
      - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
      - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
      - seq_conv
      - killed
    * - M26
      - ``rtl/dma/bz_dma_wr.sv``
-     - 466
+     - 493
      - ``store_done_r <= 1'b0;``
      - ``store_done_r <= 1'b1;``
      - dma_random_s1
      - killed
    * - M27
      - ``rtl/dma/bz_dma_wr.sv``
-     - 444
+     - 458
      - ``assign b_hs = i_axi_bvalid && o_axi_bready;``
      - ``assign b_hs = i_axi_bvalid || o_axi_bready;``
      - dma_random_s1
      - killed
    * - M28
      - ``rtl/ppu/bz_ppu_intake.sv``
-     - 109
+     - 91
      - ``slot_summed_nxt[sum_slot_r] = 1'b1;``
      - ``slot_summed_nxt[sum_slot_r] = 1'b0;``
      - ppu_random_s5
@@ -188,21 +172,21 @@ the new line's spacing).
      - killed
    * - M30
      - ``rtl/seq/bz_seq_load.sv``
-     - 306
+     - 320
      - ``group_r      <= group_r + 1'b1;``
      - ``group_r      <= group_r + 1'b0;``
      - seq_conv
      - killed
    * - M31
      - ``rtl/feed/bz_feed_pipe.sv``
-     - 313
+     - 389
      - ``end else if (tail.read) begin``
      - ``end else if (!(tail.read)) begin``
      - feed_random
      - killed
    * - M32
      - ``rtl/ppu/bz_ppu_param.sv``
-     - 100
+     - 99
      - ``if (M4_W'(group_r) >= m4_r) begin``
      - ``if (!(M4_W'(group_r) >= m4_r)) begin``
      - ppu_random_s5
@@ -230,8 +214,29 @@ the new line's spacing).
      - killed
    * - M36
      - ``rtl/cmd/bz_cmd.sv``
-     - 444
+     - 422
      - ``err_pending_nxt = 1'b1;``
      - ``err_pending_nxt = 1'b0;``
      - cmd_full
+     - killed
+   * - M37
+     - ``rtl/pe/bz_pe.sv``
+     - 307
+     - ``if (issue) begin``
+     - ``if (!(issue)) begin``
+     - pe_random_head
+     - killed
+   * - M38
+     - ``rtl/cmd/bz_cmd_check_decode.sv``
+     - 131
+     - ``a_reserved_ok   <= 1'b0;``
+     - ``a_reserved_ok   <= 1'b1;``
+     - cmd_full
+     - known survivor: equivalent by reading, a_reserved_ok is loaded in CHK_DEC_A before CHK_RULES reads it, as for M17; two rows are already waived and no eqy proof was made
+   * - M39
+     - ``rtl/feed/bz_feed_pipe.sv``
+     - 166
+     - ``pending_r <= pending_r + FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);``
+     - ``pending_r <= pending_r - FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);``
+     - feed_random
      - killed
