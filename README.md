@@ -104,22 +104,23 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 3x3 stride-1 conv, 28x28x64 to 64, 200-cycle read latency, 10% backpressure, mapper's folding | 31,377 cycles, 90.0% of 1,024 MACs per cycle | 85% | `make test-top_conv_perf` |
-| The same layer with 4-bit weights | 21,833 cycles, 64.6% of 2,048 MACs per cycle | none | `make test-top_w4_perf` |
-| FC 512 to 512 at batch 256, same traffic, mapper's folding (streamed weights) | 71,760 cycles, 91.3% of 1,024 MACs per cycle | 80% | `make test-top_fc_perf` |
-| FC 1024 to 1024 at batch 16, same traffic, mapper's folding (streamed weights, 17-slot ring) | 84.8% busy (33,798 R beats in 39,854 cycles) | 90% | `make test-top_fc_bw` (known failure) |
-| 3x3 stride-2 pad-1 depthwise on 56x56x64, same traffic | 14,546 cycles, 3.0% of 1,024 MACs per cycle | 45% | `make test-top_dw_perf` (known failure) |
+| 3x3 stride-1 conv, 28x28x64 to 64, 200-cycle read latency, 10% backpressure, mapper's folding | 31,523 cycles, 89.5% of 1,024 MACs per cycle | 85% | `make test-top_conv_perf` |
+| The same layer with 4-bit weights | 21,979 cycles, 64.2% of 2,048 MACs per cycle | none | `make test-top_w4_perf` |
+| FC 512 to 512 at batch 256, same traffic, mapper's folding (streamed weights) | 72,802 cycles, 90.0% of 1,024 MACs per cycle | 80% | `make test-top_fc_perf` |
+| FC 1024 to 1024 at batch 16, same traffic, mapper's folding (streamed weights, 17-slot ring) | 90.5% busy (33,798 R beats in 37,336 cycles) | 90% | `make test-top_fc_bw` |
+| 3x3 stride-2 pad-1 depthwise on 56x56x64, same traffic | 14,651 cycles, 3.0% of 1,024 MACs per cycle | 45% | `make test-top_dw_perf` (known failure) |
 | Reference model against onnxruntime: `ConvInteger` and `MatMulInteger` exact, `QLinearConv`, `QLinearMatMul`, `MaxPool`, `AveragePool` and `QLinearAdd` within 1 LSB | 197 of 197 shapes agree | all | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc` |
 | Convolution, strided, large-kernel, pointwise, 4-bit, depthwise, pooled, residual, fully connected and batched layers through the RTL, descriptor to interrupt (about 20 shapes each plus directed cases) | every output byte, record and predicted counter matches the model | all | `make test-top_conv_shapes`, `make test-top_fc_shapes` and the other `top_*` mode tests |
+| Random chains of mixed layers with random buffer placement, traffic, barriers and fences | 6 chains per seed on the full build, 30 on the reduced build, every output byte, record and counter equal to the model | all | `make test-top_random_s1 test-top_random_s2 test-top_random_small_s1 test-top_random_small_s2` |
 | DMA R channel busy on a long contiguous read, 200-cycle latency | 100% (4,096 beats in 4,096 cycles) | 95% | `make test-dma_random_s1` |
 | PE rate with data present | one MAC per lane per cycle, no bubbles between pixels or passes | T cycles per pixel | `make test-pe_rate` |
 | Filter and ifmap global stages | 1 word per cycle | 1 | `make test-noc_mcast` |
 | Psum-in and psum-out | 1.99 column words per cycle | 2 | `make test-noc_psum` |
-| PPU element path with every column ending a row together | one psum word per cycle (13,024 in 13,024 cycles) | psum-out rate | `make test-ppu_random` |
+| PPU element path with every column ending a row together | one psum word per cycle (13,216 in 13,216 cycles) | psum-out rate | `make test-ppu_random` |
 | Sequencer pass change | 13.6 cycles per pass on average | 20 | `make test-seq_rate` |
-| Full-size synthesis of each unit alone, slow corner before placement | every unit meets timing, the worst `bz_glb` at +122 ps (`bz_ppu` 135,827 cells, +155 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
-| Full-size block timed against the unit models, on the RTL before the fully connected changes | 7,340,739 cells, worst slack -436.8 ps | no negative slack | `make synth` |
-| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 28 of 30 killed, 2 equivalent by reading and waived | every one killed or proved equivalent | `make mutants` |
+| Full-size synthesis of each unit alone, slow corner before placement | every unit meets timing, the worst `bz_ppu` at +198.8 ps (`bz_glb` 182,519 cells, +530.3 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
+| Full-size block timed against the unit models, before the sequencer split and the DMA, feeder and PPU changes of this release | 7,292,791 cells, worst slack +223.7 ps, no failing path | no negative slack | `make synth` |
+| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 27 of 30 killed, 2 waived and 1 known survivor, all three equivalent by reading | every one killed or proved equivalent | `make mutants` |
 
 The convolution target was first missed with a single output-row tile
 (35,166 cycles). A probe of that run put 4,254 of the 6,956 cycles above the
@@ -131,68 +132,87 @@ removed, and the mapper of the reference model now adds the first tile's load
 and the last tile's store to its time estimate, so it chooses four-row tiles
 whose loads and stores overlap compute.
 
+The batch-16 fully connected target was first missed at 84.8% (39,834
+cycles). A probe of the R channel put 1,396 idle cycles on passes whose load
+waited for the feeder to free every slot of an earlier pass, and 4,066 after
+the last R beat, 2,060 of them while the feeder read the last pass. Streamed
+passes are now loaded in slot-sized pieces, a slot is freed as soon as the
+feeder has moved past it, and the feeder starts a pass once its first slot is
+full. The same probe then gave 92.1%. The registered GLB ready added since
+costs one cycle per GLB read, which gives the 90.5% above. What remains is
+the start of the layer (567 cycles) and the end of the last pass, its store
+and its record (about 2,300 cycles).
+
 ## Known issues
 
-- The batch-16 fully connected target is missed on the first attempt: the
-  AXI read channel is 84.8% busy against 90% (`make test-top_fc_bw`,
-  a known failure of `make test`). A pass's streamed weights are read by the
-  feeder only once all of its slots are full, and the next width tile's
-  ifmap load waits behind the current tile's weight loads. Neither loss has
-  been measured on its own.
 - The depthwise target is missed: 3.0% of peak (`make test-top_dw_perf`,
   a known failure of `make test`). The 256-bit port bounds the layer at
   about 6.8%. The layer also runs at about half the port's rate, because
   every channel group of a depthwise pass is sent the row set of the whole
   pass. Per-group row sets are not built.
-- The full-size block misses timing through the combinational ready of
-  `bz_glb` into its requesters (worst slack -436.8 ps before placement,
-  `make synth`, measured on the RTL before the fully connected changes and
-  not repeated since). Every unit alone meets timing. A GLB with registered
-  readies and per-port request skids is designed and passes its unit
-  testbench, and every requester now takes GLB read data on `rvalid` as
-  that design needs, but it is not in this release because it has not run
-  at the top level.
-- In the reduced build `bz_dma` (65,697 cells, `make synth BZ_DESIGN=bz_dma
-  BZ_SIZE=small`), `bz_feed` (54,275 cells, same target with
-  `BZ_DESIGN=bz_feed`) and `bz_ppu` (107,735 cells, +84.1 ps, measured before
-  its GLB read-return queues and 16-position FC staging were added) are over
-  the 40,000-cell limit of a unit-by-unit layout. `bz_dma` and `bz_feed` have
-  no size parameter. Their flops are the five DMA address walkers, the
-  descriptor register and the read buffer's error flags, and the feeder's
-  block-order gather registers and ifmap command fields. The PPU keeps eight
-  requantization lanes in every build for the psum-out rate. `make pnr` has laid out `bz_csr` only (WC setup
-  +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold +47.6 ps, no DRC
-  violation).
+- The whole block has not been timed on the final RTL of this release.
+  Its last `make synth` run, with the registered GLB ready but before the
+  sequencer split and the DMA, feeder and PPU changes, met the clock with
+  +223.7 ps, and every unit alone meets it on the final RTL. All timing is
+  before placement.
+- In the reduced build `bz_dma` (54,167 cells, +508.6 ps), `bz_seq` (51,969
+  cells, +315.2 ps) and `bz_ppu` (92,562 cells, +192.1 ps, measured before
+  its GLB requests were held until taken) are over the 40,000-cell limit of
+  a unit-by-unit layout (`make synth BZ_DESIGN=<unit> BZ_SIZE=small`).
+  `bz_dma` has no size parameter, and about 4,250 of its flops are 256-bit
+  stages needed at one beat per cycle and the 1,024-bit descriptor register,
+  which a macro cannot hold. `bz_seq` sizes its command queues and pass
+  registers for the 16x16 array in every build. The PPU keeps eight
+  requantization lanes in every build for the psum-out rate, about 34,600
+  cells. `bz_feed` is now 25,577 cells. `make pnr` has laid out `bz_csr`
+  only (WC setup +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold
+  +47.6 ps, no DRC violation).
 - Convolution passes with `ce` of 2 or more and `p4 (S + 7 - 16 / ce) > 16`
   keep word order and read each stored ifmap word `ce` times, at one bus word
   per `ce` cycles. Fully connected passes with `ce` below 8 send one bus word
   per `8 / ce` cycles, because the feeder reads one word per position and
   row. Deadlock freedom of the block order rests on analysis and the
   top-level runs, with no formal proof.
-- `i_flush` reaches the command readies of `bz_feed` and `bz_noc` through one
-  gate, and every feeder pass change waits one GLB read latency for its
-  return path.
-- `bz_seq_load` and `bz_seq_pass` each run their own tile walker and
-  multiplier over the same tile sequence, and `bz_seq_pass.sv` is about
-  1,010 lines and `bz_ppu.sv` 626 lines, above the size at which a module is
-  split. The two feeder streams each hold their own copy of the one-entry
-  command register.
-- The lead of one fully connected column over the others in `bz_ppu` is
-  bounded by an assertion (16 staged positions), not by flow control.
+- A filter pass change waits one GLB read latency for its return path,
+  because the filter stream has no return queue. Ifmap pass changes no
+  longer wait.
+- `bz_seq_pass` and `bz_seq_load` use the same tile walker module, but each
+  has its own instance, so the tile window and its multiplier exist twice in
+  `bz_seq`. The load command of `bz_seq_load` leaves the unit through 40-bit
+  adders, and `i_flush` reaches the sequencer's command valids through
+  gates. The PPU's GLB read request leaves `bz_ppu` through its read arbiter
+  and address multiplexer rather than from a register.
 - A batched product's resident weights load only after every tile of the
-  earlier products is stored. The reference model's fully connected cycle
-  estimate, which its mapper uses to choose the folding and the ring size,
-  has not been compared with the block, and the mapper streams weights only
-  when no resident folding fits.
+  earlier products is stored, and the mapper streams weights only when no
+  resident folding fits. The mapper's fully connected time estimate is within
+  1.5% of the block at batch 256 (`make test-top_fc_perf`,
+  `make test-top_fc_wide`) and 6.7% low at batch 16, where it assumes a
+  fully busy read channel (`make test-top_fc_bw`).
 - The first pass waits for the whole weight load and the whole first ifmap
   tile unless the tensors are 32-byte aligned, and the DMA load realigner
   takes one piece per cycle, so rows that share a beat load at about 0.75
   beats per cycle.
-- The specification gives no bound from an AXI error response to the last
-  strobed write beat of the failing layer. The top-level error tests allow
-  eight cycles.
-- Mutants M02 and M17 are waived as equivalent by reading, with no `eqy`
-  proof.
+- With a residual add, the PPU's finishing stage moves about one word every
+  two cycles, which is below the element path's rate only in rows of fewer
+  than eight pixels.
+- The `STALL_GLB` counter counts GLB requests that wait in the buffer's
+  request skids. The reference model does not predict stall counters.
+- The DMA's error report queues hold four reports per engine. An assertion
+  guards them against a storm of failing single-beat commands from both
+  engines at once, which no test produces.
+- In Verilator 5.052 a seed given with `+seed` does not reach the stimulus
+  that the top-level test classes draw, so the top-level tests other than the
+  random chains run one stimulus each. The random chains use their own seeded
+  generator.
+- Mutants M02 and M17 are waived as equivalent by reading, and M38 survives
+  as a known survivor of `make mutants`: like M17 it changes the reset value
+  of a decode register that the legality check loads before it reads it.
+  None of the three has an `eqy` proof.
+- Three FIFOs on register-file macros are written separately: `bz_fifo_rf`
+  (with its head in flops or at the macro port), and the DMA's command
+  queue `bz_dma_cmdq` and word queue `bz_dma_wordq`.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
-- Coverage and formal targets do not exist yet.
+- Coverage and formal targets do not exist yet. The GLB's arbitration bound
+  (every request granted within 128 cycles of its handshake) and its
+  same-word order are concurrent assertions checked in simulation only.
