@@ -127,11 +127,8 @@ Results
 Slacks are in ps at the slow corner before placement, with the port budgets
 above. Cells include the macros. ``make synth`` runs
 ``make synth BZ_DESIGN=<unit>`` for every unit, so one run gives every figure
-of the full-size table. The table is from ``make synth`` on commit
-``0adf296``, the first with the registered ready of ``bz_glb``. Only
-``bz_glb`` and ``bz_top`` changed from the run before it (commit
-``643b6f2``), so that run resynthesized only those two and took the other
-netlists over unchanged.
+of the full-size table, and the table below is from one such run on the RTL
+of this release.
 
 .. list-table:: Full size, ``make synth``
    :header-rows: 1
@@ -157,44 +154,44 @@ netlists over unchanged.
      - +805
      - ``rst_n`` to ``o_req_ready``
    * - ``bz_ppu``
-     - 136,270
-     - +123
-     - +123
-     - element intake register to ``u_intake.ready_r``
+     - 117,518
+     - +199
+     - +199
+     - parameter macro to ``u_lane.sum_r``
    * - ``bz_noc``
-     - 126,874
-     - +507
-     - +744
-     - ``i_col_out_valid`` to ``u_psum_out`` ready
+     - 124,624
+     - +409
+     - +686
+     - ``i_ppu_hold`` to the psum-out slice
    * - ``bz_dma``
-     - 65,697
-     - +446
-     - +711
-     - AR burst register to ``o_load_ready``
+     - 54,167
+     - +509
+     - +636
+     - ``rst_n`` to ``o_store_ready``
    * - ``bz_feed``
-     - 54,275
-     - +534
-     - +541
-     - ifmap mode register to ``o_glb_if_valid``
+     - 25,577
+     - +495
+     - +495
+     - ifmap command slice to ``addr_r``
    * - ``bz_seq``
-     - 47,083
-     - +232
-     - +553
-     - layer register to ``o_load_cmd``
+     - 51,969
+     - +315
+     - +457
+     - ``i_ring_read_slot`` to the ring's full flags
    * - ``bz_cmd``
-     - 29,211
-     - +213
-     - +609
-     - ``i_rec_done`` to ``head_rec_addr_r``
+     - 29,382
+     - +211
+     - +608
+     - ``i_rec_resp`` to ``head_rec_addr_r``
    * - ``bz_csr``
      - 6,687
      - +588
      - +1,044
      - ``rst_n`` to ``o_apb_pready``
    * - ``bz_top``
-     - 9 of its own, 7,292,791 with the units
-     - +224
-     - +224
+     - 9 of its own, 7,236,618 with the units
+     - +364
+     - +364
      - ``u_seq`` ``o_load_cmd`` to ``u_dma`` ``i_load_cmd``
 
 ``bz_arr`` without its PEs is the 16 row stages and the event counters. In
@@ -257,11 +254,11 @@ outside ``rtl/ram`` names a macro.
 Paths between units
 -------------------
 
-``make synth`` times ``bz_top`` against the units' models. On commit
-``0adf296`` the whole block is 7,292,791 cells, its worst slack is +224 ps
-and no path fails. The worst path runs from the load command register of
-``bz_seq`` into the load command queue of ``bz_dma``. No path crosses the
-combinational arcs of two units.
+``make synth`` times ``bz_top`` against the units' models. On the RTL of this
+release the whole block is 7,236,618 cells, its worst slack is +364 ps and no
+path fails. The worst path runs from the load command register of ``bz_seq``
+into the load command queue of ``bz_dma``. No path crosses the combinational
+arcs of two units.
 
 A unit output that has a combinational arc from an input can join a path
 of the unit that drives it to a path of the unit it drives. Every such
@@ -269,7 +266,7 @@ output is listed below with the worst top-level path through it and where
 that path starts. A path that starts at a register may start inside the unit
 or, through ``i_flush``, at the control state register of ``bz_cmd``.
 
-.. list-table:: Paths through unit outputs with an arc, ``make synth`` on ``0adf296``
+.. list-table:: Paths through unit outputs with an arc, ``make synth``
    :header-rows: 1
 
    * - Outputs
@@ -278,44 +275,32 @@ or, through ``i_flush``, at the control state register of ``bz_cmd``.
      - Start
    * - ``bz_glb`` ``o_req_ready``
      - the eight requesters
-     - +339 (PPU write) to +852 (DMA load)
+     - +372 (filter feed) to +852 (DMA load)
      - ``rst_n``
    * - ``bz_dma`` ``o_load_ready``, ``o_store_ready``
      - ``u_seq``
-     - +476, +619
-     - register, ``rst_n``
+     - +558, +684
+     - ``rst_n``
    * - ``bz_dma`` AXI valids and readies
      - ports
-     - +531 to +673
+     - +533 to +675
      - ``rst_n``
    * - ``bz_dma`` ``o_glb_load_valid``, ``o_glb_store_valid``
      - ``u_glb``
-     - +809, +914
+     - +791, +910
      - ``rst_n``
    * - ``bz_dma`` ``o_desc_req_ready``, ``o_rec_ready``
      - ``u_cmd``
-     - +1,029, +1,079
+     - +1,032, +1,081
      - ``rst_n``
-   * - ``bz_noc`` ``o_ifmap_ready``, ``o_filter_ready``
-     - ``u_feed``
-     - +510, +644
-     - register
-   * - ``bz_noc`` ``o_psum_cmd_ready``
-     - ``u_seq``
-     - +825
-     - register
-   * - ``bz_feed`` ``o_ifmap_cmd_ready``, ``o_filter_cmd_ready``
-     - ``u_seq``
-     - +817, +833
-     - register
    * - ``bz_seq`` command valids and ``o_layer_ready``
      - ``u_ppu``, ``u_feed``, ``u_noc``, ``u_cmd``
-     - +756 to +927
+     - +750 to +913
      - register
    * - ``bz_ppu`` ``o_psum_ready``, ``o_cmd_ready``
      - ``u_noc``, ``u_seq``
-     - +837, +949
-     - ``rst_n``, register
+     - +838, +914
+     - ``rst_n``
    * - ``bz_csr`` ``o_apb_pready``, ``o_irq``
      - ports
      - +588
@@ -323,17 +308,15 @@ or, through ``i_flush``, at the control state register of ``bz_cmd``.
 
 Alone, with the port budgets on both sides, the units show these arcs:
 ``rst_n`` to ``o_req_ready`` in ``bz_glb``, ``rst_n`` to the gated valids and
-readies in ``bz_dma``, ``rst_n`` and ``i_flush`` to the input readies in
-``bz_noc``, ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready`` in ``bz_ppu``,
-``i_flush`` to the command readies in ``bz_feed``, and ``i_flush`` to the
-command valids and ``o_layer_ready`` in ``bz_seq``. The longest,
-``i_flush`` to ``o_ppu_cmd_valid`` of ``bz_seq``, has +498 ps there with both
-budgets.
+readies in ``bz_dma``, ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready`` in
+``bz_ppu``, and ``i_flush`` to the command valids and ``o_layer_ready`` in
+``bz_seq``. The input readies of ``bz_noc`` and the command readies of
+``bz_feed`` are registers, so those two units have none.
 
 ``bz_dma`` registers ``i_flush`` at its input, and its record port ready is a
 queue flag, so neither ``i_flush`` nor ``i_rec_valid`` reaches an output.
 
-On commit ``643b6f2``, with the combinational ready of ``bz_glb``, the block
+Before the GLB ready was registered, the block
 was 7,309,411 cells with a worst slack of -455 ps and a total negative slack
 of -2,387 ps over 13 failing endpoints. Eight of them were the ready
 inputs of the requesters: a requester drove its request, the bank arbiters
@@ -347,7 +330,7 @@ ready.
 
 The PPU read request leaves ``bz_ppu`` about 1,140 ps after the clock,
 because the read arbiter and the address multiplexer sit behind the
-registers. It now ends in the GLB skid with +424 ps, but it is the one GLB
+registers. It now ends in the GLB skid with +515 ps, but it is the one GLB
 request that is not driven from a register.
 
 Timing is before placement, so wires will take more from every path above.
@@ -357,8 +340,13 @@ Reduced build
 
 The reduced build has a 4x4 array, 4 banks and 8 PPU lanes. We synthesize
 each unit alone with ``make synth BZ_DESIGN=<unit> BZ_SIZE=small``, one run
-at a time, and give the commit of the RTL that was measured. ``bz_pe`` has no
-size parameter, so its reduced netlist is its full-size one.
+at a time. ``bz_ppu``, ``bz_dma``, ``bz_seq`` and ``bz_feed`` were measured on
+the RTL of this release. ``bz_noc``, ``bz_glb`` and ``bz_csr`` were measured
+on a tree whose RTL of those units differs from this release only in one
+assertion of ``bz_glb``. ``bz_pe`` has no size parameter, so its reduced
+netlist is its full-size one. ``bz_dma``, ``bz_seq`` and ``bz_feed`` do not
+scale with the array parameters either, so their reduced figures equal their
+full-size ones.
 
 .. list-table:: Reduced build, ``make synth BZ_DESIGN=<unit> BZ_SIZE=small``
    :header-rows: 1
@@ -366,68 +354,49 @@ size parameter, so its reduced netlist is its full-size one.
    * - Unit
      - Cells
      - Worst slack
-     - Worst path
-     - RTL
    * - ``bz_ppu``
-     - 105,856
-     - +47
-     - side register to the write data of a packing macro
-     - ``0adf296``
+     - 92,107
+     - +140
    * - ``bz_dma``
-     - 53,845
-     - +521
-     - ``rst_n`` to ``o_store_ready`` (between registers +676)
-     - ``fac786f``
-   * - ``bz_feed``
-     - 46,204
-     - +510
-     - ifmap command slice to ``addr_r``
-     - ``fac786f``
+     - 54,167
+     - +509
    * - ``bz_seq``
-     - 52,199
-     - +234
-     - layer register to ``o_load_cmd`` (between registers +488)
-     - ``fac786f``
+     - 51,969
+     - +315
    * - ``bz_noc``
      - 38,171
      - +686
-     - ``i_col_out_valid`` to ``u_psum_out`` ready
-     - ``fac786f``
    * - ``bz_glb``
      - 34,586
      - +549
-     - ``rst_n`` to ``o_req_ready`` (between registers +913)
-     - ``fac786f``
-   * - ``bz_csr``
-     - 6,941
-     - +609
-     - ``i_count_glb`` to the increment register
-     - ``fac786f``
+   * - ``bz_feed``
+     - 25,577
+     - +495
    * - ``bz_pe``
      - 24,814
      - +695
-     - weight scratchpad macro to ``u_mac.product_r``
-     - ``0adf296``, full size
+   * - ``bz_csr``
+     - 6,941
+     - +609
 
-``bz_cmd`` and ``bz_arr`` were not measured in the reduced build on this
-RTL. At full size ``bz_cmd`` has 29,211 cells.
+``bz_cmd`` and ``bz_arr`` were not measured in the reduced build. At full
+size ``bz_cmd`` has 29,382 cells.
 
-Four units stay above the 40,000 cells of a unit-by-unit layout:
+Three units stay above the 40,000 cells of a unit-by-unit layout:
 
 - ``bz_ppu`` keeps eight requantization lanes in every build, because the
-  psum-out rate of two chain words per cycle needs them. Its worst path has
-  only +47 ps before placement in this build, against +123 ps at full size.
+  psum-out rate of two chain words per cycle needs them. They take about
+  34,600 cells, and most of the rest is datapath one GLB word wide.
 - ``bz_dma`` has no size parameter. More than half of its flip-flops hold
   256-bit words that must move at one beat per cycle, in stages of one or
   two entries that a macro's read latency would stall (``dma.rst``, "Size").
-- ``bz_feed`` has no size parameter. Most of its flip-flops are the gather,
-  block and drain registers of block order, which a plain register file
-  cannot hold because every block read writes an entry of every bus word of
-  the block (``feed.rst``, "Size and timing").
 - ``bz_seq`` keeps each of its four pass commands in a two-entry flip-flop
-  queue, and the ifmap queue alone is 2,014 of its 8,223 flip-flops. Its
+  queue, and the ifmap queue alone is about 2,000 of its flip-flops. Its
   cells have not been split by module, so the rest of the excess is not
   attributed.
+
+``bz_feed`` went below the limit when its ifmap blocks moved into eight lane
+memories (``feed.rst``, "Size and timing").
 
 ``bz_arr`` holds the PEs of the array and is never laid out as a unit. Its PE
 is laid out on its own.

@@ -119,7 +119,7 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 | PPU element path with every column ending a row together | one psum word per cycle (13,216 in 13,216 cycles) | psum-out rate | `make test-ppu_random` |
 | Sequencer pass change | 13.6 cycles per pass on average | 20 | `make test-seq_rate` |
 | Full-size synthesis of each unit alone, slow corner before placement | every unit meets timing, the worst `bz_ppu` at +198.8 ps (`bz_glb` 182,519 cells, +530.3 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
-| Full-size block timed against the unit models, before the sequencer split and the DMA, feeder and PPU changes of this release | 7,292,791 cells, worst slack +223.7 ps, no failing path | no negative slack | `make synth` |
+| Full-size block timed against the unit models, slow corner before placement | 7,236,618 cells, worst slack +364.2 ps, no failing path | no negative slack | `make synth` |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 27 of 30 killed, 2 waived and 1 known survivor, all three equivalent by reading | every one killed or proved equivalent | `make mutants` |
 
 The convolution target was first missed with a single output-row tile
@@ -150,22 +150,20 @@ and its record (about 2,300 cycles).
   about 6.8%. The layer also runs at about half the port's rate, because
   every channel group of a depthwise pass is sent the row set of the whole
   pass. Per-group row sets are not built.
-- The whole block has not been timed on the final RTL of this release.
-  Its last `make synth` run, with the registered GLB ready but before the
-  sequencer split and the DMA, feeder and PPU changes, met the clock with
-  +223.7 ps, and every unit alone meets it on the final RTL. All timing is
-  before placement.
+- All timing of the full-size block is before placement (`make synth`).
+  The PPU's GLB read request leaves `bz_ppu` through its read arbiter and
+  address multiplexer rather than from a register, and ends in the GLB's
+  request skid with +515 ps.
 - In the reduced build `bz_dma` (54,167 cells, +508.6 ps), `bz_seq` (51,969
-  cells, +315.2 ps) and `bz_ppu` (92,562 cells, +192.1 ps, measured before
-  its GLB requests were held until taken) are over the 40,000-cell limit of
-  a unit-by-unit layout (`make synth BZ_DESIGN=<unit> BZ_SIZE=small`).
-  `bz_dma` has no size parameter, and about 4,250 of its flops are 256-bit
-  stages needed at one beat per cycle and the 1,024-bit descriptor register,
-  which a macro cannot hold. `bz_seq` sizes its command queues and pass
-  registers for the 16x16 array in every build. The PPU keeps eight
-  requantization lanes in every build for the psum-out rate, about 34,600
-  cells. `bz_feed` is now 25,577 cells. `make pnr` has laid out `bz_csr`
-  only (WC setup +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold
+  cells, +315.2 ps) and `bz_ppu` (92,107 cells, +139.6 ps) are over the
+  40,000-cell limit of a unit-by-unit layout (`make synth BZ_DESIGN=<unit>
+  BZ_SIZE=small`). `bz_dma` has no size parameter, and about 4,250 of its
+  flops are 256-bit stages needed at one beat per cycle and the 1,024-bit
+  descriptor register, which a macro cannot hold. `bz_seq` sizes its command
+  queues and pass registers for the 16x16 array in every build. The PPU
+  keeps eight requantization lanes in every build for the psum-out rate,
+  about 34,600 cells. `bz_feed` is now 25,577 cells. `make pnr` has laid out
+  `bz_csr` only (WC setup +581.7 ps, hold +19.4 ps, BC setup +670.9 ps, hold
   +47.6 ps, no DRC violation).
 - Convolution passes with `ce` of 2 or more and `p4 (S + 7 - 16 / ce) > 16`
   keep word order and read each stored ifmap word `ce` times, at one bus word
@@ -180,8 +178,7 @@ and its record (about 2,300 cycles).
   has its own instance, so the tile window and its multiplier exist twice in
   `bz_seq`. The load command of `bz_seq_load` leaves the unit through 40-bit
   adders, and `i_flush` reaches the sequencer's command valids through
-  gates. The PPU's GLB read request leaves `bz_ppu` through its read arbiter
-  and address multiplexer rather than from a register.
+  gates.
 - A batched product's resident weights load only after every tile of the
   earlier products is stored, and the mapper streams weights only when no
   resident folding fits. The mapper's fully connected time estimate is within
