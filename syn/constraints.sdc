@@ -6,10 +6,19 @@ create_clock -name clk -period $clock_period $clock_port
 # PORT DELAYS
 # The SoC logic beyond each port is given 30% of the period. The minimum
 # delays stand for a flop and a short wire on that side.
-set input_max [expr {0.30 * $clock_period}]
-set input_min [expr {0.05 * $clock_period}]
-set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {0.05 * $clock_period}]
+#
+# The port delays are referenced to the ideal clock, but once the clock is
+# propagated the registers on both sides of a port sit behind their own clock
+# trees. The neighbouring unit's tree is taken to be as long as this one's,
+# about 200 ps at the slow corner for a unit of 30,000 cells, so the delays
+# are moved by that much. Without it, every register loaded straight from an
+# input fails hold by roughly the insertion delay, and the hold repair runs
+# out of buffers on the wide data inputs.
+set io_clock_latency 200
+set input_max [expr {0.30 * $clock_period + $io_clock_latency}]
+set input_min [expr {0.05 * $clock_period + $io_clock_latency}]
+set output_max [expr {0.30 * $clock_period - $io_clock_latency}]
+set output_min [expr {0.05 * $clock_period - $io_clock_latency}]
 
 set data_inputs [all_inputs -no_clocks]
 
