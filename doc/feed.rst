@@ -25,11 +25,9 @@ Structure
        credits, one instance per stream
 
 A generator issues one item per cycle. An item is a configuration word, a
-marker, a zero word or a GLB read. On the filter stream the configuration
-word and the marker of a pass are pushed straight into the output queue when
-they issue. Every other item enters an order queue of 8 entries, in issue
-order, and leaves it at the head: a read together with its GLB data, any
-other item at once. The GLB
+marker, a zero word or a GLB read. Every item enters an order queue of 8
+entries, in issue order, and leaves it at the head: a read together with its
+GLB data, any other item at once. The GLB
 returns the reads of one port in order, one per cycle at most, but after a
 delay that depends on the bank traffic. A return that finds its read at the
 head is used in the same cycle. One that arrives while a zero word or marker
@@ -43,15 +41,13 @@ data cannot be held back. The credit counter holds the number of entries
 reserved between issue and pop, and an item is issued only while enough are
 free and the order queue has room.
 
-The filter header issues only while the order queue is empty, so the two
-sources of its output queue never push in the same cycle. This costs one GLB
-read latency at every filter pass change. The filter stream has no return
-queue, because every item in its order queue is a read, and a header that
-waited in the order queue would block the returns of the next pass's reads.
-The ifmap stream has a return queue anyway, so its header words and marker
-enter the order queue behind the last items of the previous pass and take
-their data from the command register when they reach the head. The next
-ifmap pass therefore starts without waiting for the return path.
+Both streams have a return queue, so their header words and marker enter
+the order queue behind the last items of the previous pass and take their
+data from the command register when they reach the head. The next pass
+therefore starts without waiting for the return path. On the filter stream
+this used to cost one GLB read latency at every pass change, because its
+header went straight into the output queue and had to wait until the order
+queue was empty.
 
 The order, return and output queues are ``bz_fifo_rf`` instances that keep
 their entries in ``fakeregfile_64x64`` macros behind ``bz_ram_rf_64x64``. Their
@@ -65,12 +61,13 @@ behind it.
 Each generator holds one command in a one-entry slice (``bz_slice``), so no
 read multiplexer lies between the command and the sequence logic. The
 slice's ready is a register, and neither ``i_flush`` nor the generator
-reaches it combinationally. The filter slice is emptied by the last item of
-the pass. The ifmap slice is emptied by the last item of the pass once the
-marker has left the order queue, because the header words read it until
-then. A pass whose last item issues less than two cycles after its marker
-waits for that. The slice takes the next command in the cycle after it is
-emptied, so every pass change has one idle issue slot.
+reaches it combinationally. A slice is emptied by the last item of the pass
+once the header word that reads it has left the order queue (the marker on
+the ifmap stream, the configuration word on the filter stream). The
+generator sees the departure one cycle later, so an ifmap pass whose last
+item issues less than three cycles after its marker, or a filter pass of a
+single read, waits for it. The slice takes the next command in the cycle
+after it is emptied, so every pass change has one idle issue slot.
 
 Filter stream
 -------------
@@ -137,6 +134,12 @@ position-block order:
 * pair ``g`` from ``g_lo`` to ``g_hi``;
 * interval 0, then interval 1, skipping an interval with ``h_hi < h_lo``;
 * padded row ``h`` through the interval.
+
+A depthwise command gives each group one interval of its own instead (see
+"Depthwise passes" in ``seq.rst``). Group ``g`` runs from ``h_lo[0]`` if it
+is ``g_lo`` and from ``h_lo[1]`` otherwise, to ``h_hi[0]`` if it is ``g_hi``
+and to ``h_hi[1]`` otherwise. The two start offsets serve these starts
+unchanged.
 
 A row ``h`` outside ``[h_data_lo, h_data_hi]``, or a word past the stored
 row, is sent as a zero word without a GLB read. Data words carry ``row_tag =
@@ -417,7 +420,8 @@ ring unused, never to lie below the reported slot in ring order.
      - 1
      - 400 random pass pairs, flush in traffic with commands offered in
        the flush cycle, reset in traffic with a command offered from the
-       first cycle after reset, rate check, fully connected rate check
+       first cycle after reset, rate check, filter pass change check, fully
+       connected rate check
    * - ``feed_random_s7``
      - 7
      - the same sequence on another seed
@@ -428,11 +432,14 @@ stream one word per issue slot, where a woven word in word order takes ``ce``
 slots, a row of a block takes ``ce`` slots, a fully connected word takes one
 slot per position, and a pass in block order adds the drain of its last
 block, whose first word leaves the lanes two cycles after the block's last
-read. Every filter pass adds ``GLB_RD_LATENCY`` slots for the header's wait
-on the return path. Every ifmap pass adds one slot for reloading the command
-slice, and a pass with fewer than two slots after its marker is counted as
-two. The ifmap window opens on a header word and closes on a read, so it is
-allowed ``GLB_RD_LATENCY`` slots once. The fully connected rate check then
+read. Every pass adds one slot for reloading the command slice. An ifmap
+pass with fewer than three slots after its marker is counted as three, and a
+filter pass of one read as two reads. The ifmap window opens on a header
+word and closes on a read, so it is allowed ``GLB_RD_LATENCY`` slots once.
+The filter pass change check then queues 40 pass pairs whose filter passes
+have one to three rows, one or two blocks and one word per block, as in a
+depthwise layer, and requires the same filter bound, which has no
+``GLB_RD_LATENCY`` term. The fully connected rate check then
 queues 40 ifmap commands with ``ce = 8`` and up to 16 rows, where every bus
 word is one read. Its figures include the five header words and the reload
 slot of each pass, so the data words leave at one per cycle.
@@ -444,22 +451,30 @@ slot of each pass, so the data words leave at one per cycle.
      - Result
      - Filter rate
      - Ifmap rate
+     - Short filter passes
      - Fully connected ifmap rate, ``ce = 8``
    * - ``feed_random``
      - pass
-     - 9,162 words in 9,282 cycles, 9,282 issue slots
-     - 2,850 words in 5,270 cycles, 5,293 issue slots
-     - 4,871 words in 4,911 cycles, 4,914 issue slots
+     - 9,739 words in 9,779 cycles, 9,779 issue slots
+     - 1,847 words in 2,261 cycles, 2,279 issue slots
+     - 203 words in 244 cycles, 245 issue slots
+     - 5,093 words in 5,135 cycles, 5,138 issue slots
    * - ``feed_random_s7``
      - pass
-     - 11,452 words in 11,572 cycles, 11,572 issue slots
-     - 2,251 words in 3,084 cycles, 3,094 issue slots
-     - 6,302 words in 6,342 cycles, 6,345 issue slots
+     - 7,694 words in 7,734 cycles, 7,734 issue slots
+     - 2,303 words in 4,949 cycles, 4,963 issue slots
+     - 195 words in 242 cycles, 242 issue slots
+     - 6,113 words in 6,155 cycles, 6,156 issue slots
+
+With the header of a filter pass in the order queue, the filter rate check
+is met with no slack, and the short passes of the pass change check show that
+no pass change waits for a GLB read.
 
 Each test also fails if one of its corner cases is never reached: several
 blocks in a filter pass, woven words in word order, words sent in block
 order, a block shorter than ``ce`` words, fully connected words, fully
 connected words with fewer positions than the bus word holds, pairs that
 start inside a stored word, ring addresses that wrap, pass-read pulses,
-depthwise rows, padding rows, words past the stored row and empty intervals.
+depthwise rows, padding rows, words past the stored row, empty intervals,
+and depthwise groups that start or run through the tile interval.
 Run a test with ``make test-<name>``.

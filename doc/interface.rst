@@ -307,7 +307,7 @@ it sends are those of "Ifmap rows of a pass".
    * - filter feed
      - per pass, ``Bw`` for every pair of the pass and every channel block of its jobs
    * - ifmap feed
-     - per sent row inside the image and stored group, ``min(ceil(npos / 8), ipitch)``. A ``CONV`` pass with ``ce`` above 1 and ``p4 (S + 7 - 16 / ce) > 16`` reads ``ce min(ceil(npos ce / 8), ce ipitch)`` per pair group instead. Rows outside the image and words past the stored row are sent without a read
+     - per stored group and every row sent to it that lies inside the image, ``min(ceil(npos / 8), ipitch)``. A ``DWCONV`` group counts only the rows of its own set. A ``CONV`` pass with ``ce`` above 1 and ``p4 (S + 7 - 16 / ce) > 16`` reads ``ce min(ceil(npos ce / 8), ce ipitch)`` per pair group instead. Rows outside the image and words past the stored row are sent without a read
    * - psum
      - ``cols ceil(F p4 / 2)`` writes by every vertical pass but the last, and as many reads by every vertical pass but the first
    * - PPU
@@ -732,12 +732,13 @@ horizontal pass fill whole output words. For ``DWCONV`` a job is an output row a
 Ifmap rows of a pass
 ~~~~~~~~~~~~~~~~~~~~
 
-A pass sends one set of padded rows ``h`` for every stored group it reads,
+A pass sends a set of padded rows ``h`` for every stored group it reads,
 and the feeder reads from the buffer every sent row that lies inside the
 image. The set is built from the smallest and largest filter row of the
 pass (``r_min``, ``r_max``), the output rows and blocks of its first and last
 job (``e_a``, ``b_a`` and ``e_b``, ``b_b``) and the first row and row count of
-the tile (``e0``, ``Et``).
+the tile (``e0``, ``Et``). A ``CONV`` pass sends every stored group the same
+set:
 
 * With ``b_a = b_b`` the set is ``[e_a U + r_min, e_b U + r_max]``.
 * With ``b_b >= b_a + 2``, or ``b_b = b_a + 1`` and ``e_b + 1 >= e_a``, the
@@ -751,8 +752,14 @@ when ``U`` is larger than ``R``. No row is sent twice for one group.
 
 The stored groups of a ``CONV`` pass are ``g_a ce`` to ``g_b ce + ce - 1``,
 where ``g_a`` and ``g_b`` are the channel group pairs of its first and last
-pair. Those of a ``DWCONV`` pass are ``b_a`` to ``b_b``, the channel groups of
-its first and last job, and every one of them gets the whole set.
+pair.
+
+The stored groups of a ``DWCONV`` pass are ``b_a`` to ``b_b``, the channel
+groups of its first and last job, and each of them gets only the rows of its
+own jobs. Group ``b`` gets ``[e_lo U + r_min, e_hi U + r_max]``, where
+``e_lo`` is ``e_a`` for ``b = b_a`` and ``e0`` otherwise, and ``e_hi`` is
+``e_b`` for ``b = b_b`` and ``e0 + Et - 1`` otherwise. The rows between jobs
+when ``U`` is larger than ``R`` are sent here too.
 
 An ``FC`` pass sends every one of its rows the ``Nt`` positions of the tile,
 ``ce`` entries per position, in ``ceil(Nt ce / 8)`` bus words per row. Entry

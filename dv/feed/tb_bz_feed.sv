@@ -181,6 +181,8 @@ module tb_bz_feed;
 
 
   // COMMAND GENERATION
+  bit short_filter;  // draws only short resident filter passes
+
   function automatic bz_filter_cmd_t random_filter_cmd();
     bz_filter_cmd_t cmd;
     int ring_words;
@@ -195,12 +197,19 @@ module tb_bz_feed;
     cmd.cfg.words = cmd.words;
     cmd.blocks =
         COL_CNT_W'(($urandom_range(3) == 0) ? $urandom_range(MAX_COLS, 1) : $urandom_range(2, 1));
+    // depthwise passes: up to three rows, one word, one or two blocks
+    if (short_filter) begin
+      cmd.rows = ROW_CNT_W'($urandom_range(3, 1));
+      cmd.words = 1;
+      cmd.cfg.words = cmd.words;
+      cmd.blocks = COL_CNT_W'($urandom_range(2, 1));
+    end
     cmd.mb_lo = MBLK_W'($urandom);
     cmd.addr = GLB_ADDR_W'($urandom);
     cmd.block_stride = glb_size_t'($urandom_range(600, 1));
 
     // streamed weights, some rings ending at the top of the buffer
-    if ($urandom_range(2) == 0) begin
+    if (!short_filter && $urandom_range(2) == 0) begin
       cmd.ring = 1'b1;
       cmd.ring_slots = RING_SLOTS_W'($urandom_range(8, 3));
       cmd.ring_base = GLB_ADDR_W'(($urandom_range(3) == 0) ? GLB_MAX_BANKS - int'(cmd.ring_slots) :
@@ -254,6 +263,24 @@ module tb_bz_feed;
     end
     cmd.words = IMG_W'($urandom_range(((kind == 1) ? int'(cmd.pass.ce) : 2) * cmd.pitch + 1, 1));
 
+    // A depthwise group's rows lie inside the tile's interval 1, the first
+    // group starting at h_lo[0] and the last ending at h_hi[0].
+    if (kind == 2) begin
+      int first;
+      int last;
+      cmd.h_lo[1] = IMG_W'($urandom_range(16, 1));
+      cmd.h_hi[1] = cmd.h_lo[1] + IMG_W'($urandom_range(8));
+      first = $urandom_range(int'(cmd.h_hi[1]), int'(cmd.h_lo[1]));
+      last = $urandom_range(int'(cmd.h_hi[1]), int'(cmd.h_lo[1]));
+      if (cmd.g_lo == cmd.g_hi && first > last) begin
+        int swap = first;
+        first = last;
+        last  = swap;
+      end
+      cmd.h_lo[0] = IMG_W'(first);
+      cmd.h_hi[0] = IMG_W'(last);
+    end
+
     // a fully connected row holds the pass's entries of every position
     if (kind == 3) begin
       if (fc_ce != 0) begin
@@ -296,6 +323,8 @@ module tb_bz_feed;
     HIT_PADDING_ROW,
     HIT_PAST_ROW_END,
     HIT_EMPTY_INTERVAL,
+    HIT_DEPTHWISE_FIRST,
+    HIT_DEPTHWISE_MIDDLE,
     HIT_COUNT
   } hit_e;
 
@@ -330,7 +359,11 @@ module tb_bz_feed;
     word = '0;
     word.kind = NOC_MARK;
     filter_expect.push_back(word);
-    filter_cost += 2 + GLB_RD_LATENCY;
+    // A pass takes its two header items and one cycle to reload the command.
+    // The command is held until its configuration word leaves the order
+    // queue, two cycles after its first read issues at the earliest, so a
+    // pass of one read takes as long as one of two.
+    filter_cost += 3 + ((cmd.rows == 1 && cmd.blocks == 1 && cmd.words == 1) ? 1 : 0);
     if (cmd.blocks > 1) hits[HIT_SEVERAL_BLOCKS]++;
     filter_pass_reads.push_back(int'(cmd.words) * int'(cmd.blocks) * int'(cmd.rows));
     filter_pass_cmds.push_back(cmd);
@@ -380,13 +413,14 @@ module tb_bz_feed;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // A pass keeps its command until its marker has left the order queue, two
-  // cycles after the marker issues.
+  // A pass keeps its command until its marker has left the order queue. The
+  // marker leaves two cycles after it issues and the generator sees that in
+  // the next cycle, so the command is released three cycles after the marker.
   function automatic void expect_ifmap_pass(bz_ifmap_cmd_t cmd);
     int pass_start;
     pass_start = ifmap_cost;
     expect_ifmap(cmd);
-    if (ifmap_cost - pass_start < 6 + 2) ifmap_cost = pass_start + 6 + 2;
+    if (ifmap_cost - pass_start < 6 + 3) ifmap_cost = pass_start + 6 + 3;
   endfunction
 
   function automatic void expect_ifmap(bz_ifmap_cmd_t cmd);
@@ -412,7 +446,8 @@ module tb_bz_feed;
     // The header follows the previous pass through the order queue, and the
     // command register is reloaded in one idle cycle.
     ifmap_cost += 5 + 1;
-    if (cmd.h_hi[0] < cmd.h_lo[0] || cmd.h_hi[1] < cmd.h_lo[1]) hits[HIT_EMPTY_INTERVAL]++;
+    if (cmd.pass.mode != PE_MODE_DW && (cmd.h_hi[0] < cmd.h_lo[0] || cmd.h_hi[1] < cmd.h_lo[1]))
+      hits[HIT_EMPTY_INTERVAL]++;
 
     if (cmd.interleaved) begin
       expect_fc(cmd);
@@ -423,7 +458,16 @@ module tb_bz_feed;
     for (int j = 0; j < blocks; j++) begin
       for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
         for (int n = 0; n < 2; n++) begin
-          for (int h = int'(cmd.h_lo[n]); h <= int'(cmd.h_hi[n]); h++) begin
+          int lo = int'(cmd.h_lo[n]);
+          int hi = int'(cmd.h_hi[n]);
+          // a depthwise group has one interval of its own
+          if (cmd.pass.mode == PE_MODE_DW) begin
+            lo = int'(cmd.h_lo[g==int'(cmd.g_lo)?0 : 1]);
+            hi = (n == 1) ? lo - 1 : int'(cmd.h_hi[g==int'(cmd.g_hi)?0 : 1]);
+            if (n == 0 && g == int'(cmd.g_lo) && g != int'(cmd.g_hi)) hits[HIT_DEPTHWISE_FIRST]++;
+            if (n == 0 && g != int'(cmd.g_lo) && g != int'(cmd.g_hi)) hits[HIT_DEPTHWISE_MIDDLE]++;
+          end
+          for (int h = lo; h <= hi; h++) begin
             int first;
             int last;
             bit data_row;
@@ -832,6 +876,21 @@ module tb_bz_feed;
     `BZ_CHECK(filter_last - filter_first + 1 <= filter_cost,
               "filter stream below one word per cycle")
     `BZ_CHECK(ifmap_last - ifmap_first + 1 <= ifmap_cost, "ifmap stream below its issue rate")
+
+    // short filter passes back to back, whose pass changes wait for no read
+    repeat (4) @(negedge clk);
+    filter_words = 0;
+    ifmap_words  = 0;
+    filter_cost  = 0;
+    ifmap_cost   = GLB_RD_LATENCY;
+    short_filter = 1'b1;
+    queue_commands(RATE_COMMANDS);
+    drain("filter pass change");
+    short_filter = 1'b0;
+    $display("filter pass change: %0d words in %0d cycles (%0d issue slots)", filter_words,
+             filter_last - filter_first + 1, filter_cost);
+    `BZ_CHECK(filter_last - filter_first + 1 <= filter_cost,
+              "short filter passes slower than their header, reload and reads")
 
     // fully connected rows with ce = 8, one bus word per cycle
     repeat (4) @(negedge clk);

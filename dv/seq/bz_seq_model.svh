@@ -635,6 +635,82 @@ class SeqLayer;
     d.out_batch_stride = 32'(4 * m4);
   endfunction
 
+  // The layer of the depthwise target, 3x3 stride 2 with padding 1 on
+  // 56x56x64, on three rows and all columns. A tile of 28 rows puts two
+  // channel groups into most passes, and one of 7 rows three or more.
+  function void dw_target(int glb_words, int tile_rows);
+    int cursor = 0;
+    glb_region_t placed;
+    d = '0;
+    d.opcode = OP_DWCONV;
+    d.c = 16'd64;
+    d.m = 16'd64;
+    d.h = 16'd56;
+    d.w = 16'd56;
+    d.e = 16'd28;
+    d.f = 16'd28;
+    d.n = 16'd1;
+    d.r = 4'd3;
+    d.s = 4'd3;
+    d.u = 3'd2;
+    d.pad_top = 4'd1;
+    d.pad_bottom = 4'd1;
+    d.pad_left = 4'd1;
+    d.pad_right = 4'd1;
+    d.p4 = 3'd1;
+    d.ce = 4'd1;
+    d.rows = 5'd3;
+    d.cols = 5'(MAX_COLS);
+    d.tile_h = 16'(tile_rows);
+    d.tile_w = 16'd28;
+    d.clamp_lo = 8'h80;
+    d.clamp_hi = 8'h7f;
+    derive();
+    rdouble = 0;
+    idouble = (2 * ibuf_size + 2 * obuf_size + weight_words() + 2 * d.cols * 14 + m4 <= glb_words);
+    odouble = 1;
+    placed.base = 16'(cursor);
+    placed.size = 16'(idouble ? 2 * ibuf_size : ibuf_size);
+    d.glb_ifmap = placed;
+    cursor += int'(placed.size);
+    placed.base  = 16'(cursor);
+    placed.size  = 16'(weight_words());
+    d.glb_weight = placed;
+    cursor += weight_words();
+    placed.base = 16'(cursor);
+    placed.size = 16'(d.cols * 14);
+    d.glb_psum0 = placed;
+    cursor += d.cols * 14;
+    placed.base = 16'(cursor);
+    d.glb_psum1 = placed;
+    cursor += d.cols * 14;
+    placed.base = 16'(cursor);
+    placed.size = 16'(m4);
+    d.glb_param = placed;
+    cursor += m4;
+    placed.base = 16'(cursor);
+    placed.size = 16'(2 * obuf_size);
+    d.glb_out = placed;
+    ifmap_addr = 40'h30_0000_0000;
+    weight_addr = 40'h30_1000_0000;
+    param_addr = 40'h30_2000_0000;
+    out_addr = 40'h30_3000_0000;
+    d.ifmap_addr_lo = ifmap_addr[31:0];
+    d.ifmap_addr_hi = ifmap_addr[39:32];
+    d.weight_addr_lo = weight_addr[31:0];
+    d.weight_addr_hi = weight_addr[39:32];
+    d.param_addr_lo = param_addr[31:0];
+    d.param_addr_hi = param_addr[39:32];
+    d.out_addr_lo = out_addr[31:0];
+    d.out_addr_hi = out_addr[39:32];
+    d.if_row_stride = 32'd224;
+    d.if_group_stride = 32'd12544;
+    d.if_batch_stride = 32'd200704;
+    d.out_row_stride = 32'd112;
+    d.out_group_stride = 32'd3136;
+    d.out_batch_stride = 32'd50176;
+  endfunction
+
   // The 3x3 layer of the conv target, 28x28x64 to 64 with padding 1, folded
   // as in the architecture's mapping table: p = 16, ce = 1, 16 rows, 16
   // columns and one tile.

@@ -207,6 +207,7 @@ module tb_bz_seq
   bit flush_mode;
   bit reset_mode;
   bit target_mode;
+  bit dw_target_mode;  // the first two layers are the depthwise target layer
   bit d1_mode;
   int dw_percent;  // share of DWCONV layers
   int pool_percent;  // share of layers with POOL
@@ -264,6 +265,7 @@ module tb_bz_seq
   int split_weight_loads;
   int split_ifmap_loads;
   int wide_passes;
+  int dw_group_passes[3];  // depthwise passes over one, two, three or more groups
   int ring_pieces;  // weight loads of streamed passes
   int ring_whole;  // streamed passes loaded as one piece from an unaligned base
   int ring_early_frees;  // slots freed before the last read of their pass
@@ -630,6 +632,20 @@ module tb_bz_seq
   endtask
 
   // IFMAP COMMANDS
+  // Interval k of the rows that group g of an ifmap command is sent, as the
+  // command encodes it. A depthwise group has one interval.
+  function automatic void group_rows(bz_ifmap_cmd_t cmd, bit depthwise, int g, int k, output int lo,
+                                     output int hi);
+    if (depthwise) begin
+      lo = int'(cmd.h_lo[g==int'(cmd.g_lo)?0 : 1]);
+      hi = int'(cmd.h_hi[g==int'(cmd.g_hi)?0 : 1]);
+      if (k == 1) hi = lo - 1;
+    end else begin
+      lo = int'(cmd.h_lo[k]);
+      hi = int'(cmd.h_hi[k]);
+    end
+  endfunction
+
   task automatic check_ifmap(SeqPass p, bz_ifmap_cmd_t cmd);
     SeqLayer l = p.layer;
     string where = $sformatf("layer %0d pass %0d ifmap", l.index, p.seq);
@@ -699,41 +715,85 @@ module tb_bz_seq
         $sformatf("%s stored rows %0d..%0d, expected %0d..%0d", where, cmd.h_data_lo,
                   cmd.h_data_hi, l.y_lo[t] + l.d.pad_top, l.y_hi[t] + l.d.pad_top))
 
-    // Rows sent: every needed row, each once, inside the tile window.
-    two = cmd.h_lo[1] <= cmd.h_hi[1];
-    `BZ_CHECK(cmd.h_lo[0] <= cmd.h_hi[0], {where, " empty first interval"})
-    if (two) begin
-      `BZ_CHECK(int'(cmd.h_hi[0]) + 1 < int'(cmd.h_lo[1]), {where, " intervals touch or overlap"})
-    end
-    for (int k = 0; k < 2; k++) begin
-      if (k == 1 && !two) continue;
-      `BZ_CHECK(int'(cmd.h_lo[k]) >= h_min && int'(cmd.h_hi[k]) <= h_max, $sformatf(
-                "%s interval %0d..%0d outside the tile window %0d..%0d",
-                where,
-                cmd.h_lo[k],
-                cmd.h_hi[k],
-                h_min,
-                h_max
-                ))
-    end
-    for (int i = 0; i < p.pairs; i++) begin
-      `BZ_CHECK(l.depthwise() || (p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi)), $sformatf(
-                "%s group %0d outside %0d..%0d", where, p.g[i], cmd.g_lo, cmd.g_hi))
-      for (int j = 0; j < p.jobs; j++) begin
-        int needed = p.e[j] * l.d.u + p.r[i];
-        bit sent = (needed >= int'(cmd.h_lo[0]) && needed <= int'(cmd.h_hi[0]))
-                || (two && needed >= int'(cmd.h_lo[1]) && needed <= int'(cmd.h_hi[1]));
-        `BZ_CHECK(sent, $sformatf("%s padded row %0d of PE (%0d, %0d) not sent", where, needed, i, j
-                  ))
-      end
-    end
-    // A depthwise pass reads the channel groups of its jobs.
+    // Rows sent: every needed row, each once, inside the tile window. A
+    // convolution sends the command's two intervals to every group. A
+    // depthwise group gets exactly the rows of its own jobs, from the
+    // smallest filter row of the first job to the largest of the last.
     if (l.depthwise()) begin
       `BZ_CHECK(cmd.g_lo == GROUP_W'(p.b[0]) && cmd.g_hi == GROUP_W'(p.b[p.jobs-1]), {
                 where, " group range"})
+      for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
+        int e_lo = -1;
+        int e_hi = -1;
+        int r_lo = l.d.r;
+        int r_hi = -1;
+        int lo;
+        int hi;
+        for (int j = 0; j < p.jobs; j++) begin
+          if (p.b[j] != g) continue;
+          if (e_lo < 0 || p.e[j] < e_lo) e_lo = p.e[j];
+          if (p.e[j] > e_hi) e_hi = p.e[j];
+        end
+        for (int i = 0; i < p.pairs; i++) begin
+          if (p.r[i] < r_lo) r_lo = p.r[i];
+          if (p.r[i] > r_hi) r_hi = p.r[i];
+        end
+        group_rows(cmd, 1'b1, g, 0, lo, hi);
+        `BZ_CHECK(e_lo >= 0 && lo == e_lo * l.d.u + r_lo && hi == e_hi * l.d.u + r_hi, $sformatf(
+                  "%s group %0d rows %0d..%0d, expected %0d..%0d",
+                  where,
+                  g,
+                  lo,
+                  hi,
+                  e_lo * l.d.u + r_lo,
+                  e_hi * l.d.u + r_hi
+                  ))
+      end
+      dw_group_passes[min2(p.b[p.jobs-1]-p.b[0], 2)]++;
     end else begin
+      two = cmd.h_lo[1] <= cmd.h_hi[1];
+      `BZ_CHECK(cmd.h_lo[0] <= cmd.h_hi[0], {where, " empty first interval"})
+      if (two) begin
+        `BZ_CHECK(int'(cmd.h_hi[0]) + 1 < int'(cmd.h_lo[1]), {where, " intervals touch or overlap"})
+      end
+      for (int i = 0; i < p.pairs; i++) begin
+        `BZ_CHECK(p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi), $sformatf(
+                  "%s group %0d outside %0d..%0d", where, p.g[i], cmd.g_lo, cmd.g_hi))
+      end
       `BZ_CHECK(cmd.g_lo == GROUP_W'(p.g[0]) && cmd.g_hi == GROUP_W'(p.g[p.pairs-1]), {
                 where, " group range"})
+    end
+    for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
+      for (int k = 0; k < 2; k++) begin
+        int lo;
+        int hi;
+        group_rows(cmd, l.depthwise(), g, k, lo, hi);
+        if (lo > hi) continue;
+        `BZ_CHECK(lo >= h_min && hi <= h_max, $sformatf(
+                  "%s group %0d interval %0d..%0d outside the tile window %0d..%0d",
+                  where,
+                  g,
+                  lo,
+                  hi,
+                  h_min,
+                  h_max
+                  ))
+      end
+    end
+    for (int i = 0; i < p.pairs; i++) begin
+      for (int j = 0; j < p.jobs; j++) begin
+        int needed = p.e[j] * l.d.u + p.r[i];
+        int g = l.depthwise() ? p.b[j] : p.g[i];
+        bit sent = 0;
+        for (int k = 0; k < 2; k++) begin
+          int lo;
+          int hi;
+          group_rows(cmd, l.depthwise(), g, k, lo, hi);
+          if (needed >= lo && needed <= hi) sent = 1;
+        end
+        `BZ_CHECK(sent, $sformatf("%s padded row %0d of PE (%0d, %0d) not sent", where, needed, i, j
+                  ))
+      end
     end
 
     // Every stored row the feeder reads is where the tile's load put it.
@@ -745,8 +805,10 @@ module tb_bz_seq
         `BZ_CHECK(load_id >= 0, $sformatf("%s group %0d read before its load", where, stored))
         if (load_id < 0) continue;
         for (int k = 0; k < 2; k++) begin
-          if (k == 1 && !two) continue;
-          for (int h = int'(cmd.h_lo[k]); h <= int'(cmd.h_hi[k]); h++) begin
+          int lo;
+          int hi;
+          group_rows(cmd, l.depthwise(), g, k, lo, hi);
+          for (int h = lo; h <= hi; h++) begin
             int y = h - l.d.pad_top;
             int address;
             int expected;
@@ -1109,6 +1171,7 @@ module tb_bz_seq
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 40;
     rate_mode = $test$plusargs("rate");
     target_mode = $test$plusargs("target");
+    dw_target_mode = $test$plusargs("dw_target");
     d1_mode = $test$plusargs("ring_d1");
     flush_mode = $test$plusargs("flush");
     reset_mode = $test$plusargs("reset");
@@ -1146,6 +1209,7 @@ module tb_bz_seq
       )) begin
       end
       if (target_mode) l.target();
+      if (dw_target_mode && i < 2) l.dw_target(GLB_WORDS, (i == 0) ? 14 : 7);
       // Every other layer is the D1 ring case, the others convolutions whose
       // regions overlap its ring.
       if (d1_mode && i % 2 == 0) l.ring_d1();
@@ -1234,6 +1298,12 @@ module tb_bz_seq
              dw_layers(), count_layers(1), pool_cmds, count_layers(2));
     $display("FC layers %0d (%0d batched, %0d streamed)", count_layers(3), count_layers(4),
              count_layers(5));
+    $display("depthwise passes over one group %0d, two %0d, three or more %0d", dw_group_passes[0],
+             dw_group_passes[1], dw_group_passes[2]);
+    if (dw_target_mode) begin
+      `BZ_CHECK(dw_group_passes[1] > 0 && dw_group_passes[2] > 0,
+                "no depthwise pass over two or over three groups")
+    end
     $display(
         "ring pieces %0d, passes kept whole from an unaligned base %0d, slots freed before a pass ends %0d",
         ring_pieces, ring_whole, ring_early_frees);

@@ -5,7 +5,7 @@ $(eval $(call BZ_VL_TEST,seq_flush,tb_bz_seq,dv/seq/seq.f,+layers=16 +flush +see
 $(eval $(call BZ_VL_TEST,seq_reset,tb_bz_seq,dv/seq/seq.f,+layers=16 +reset +seed=4,))
 $(eval $(call BZ_VL_TEST,seq_small,tb_bz_seq,dv/seq/seq.f,+layers=60 +seed=7,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))
 $(eval $(call BZ_VL_TEST,seq_target,tb_bz_seq,dv/seq/seq.f,+layers=2 +target,))
-$(eval $(call BZ_VL_TEST,seq_dw,tb_bz_seq,dv/seq/seq.f,+layers=60 +dw=60 +seed=11,))
+$(eval $(call BZ_VL_TEST,seq_dw,tb_bz_seq,dv/seq/seq.f,+layers=60 +dw=60 +dw_target +seed=11,))
 $(eval $(call BZ_VL_TEST,seq_dw_small,tb_bz_seq,dv/seq/seq.f,+layers=40 +dw=60 +seed=12,-GARRAY_ROWS=4 -GARRAY_COLS=4 -GGLB_BANKS=4))
 $(eval $(call BZ_VL_TEST,seq_pool,tb_bz_seq,dv/seq/seq.f,+layers=60 +pool=60 +dw=20 +seed=13,))
 $(eval $(call BZ_VL_TEST,seq_resid,tb_bz_seq,dv/seq/seq.f,+layers=60 +resid=60 +dw=20 +seed=14,))

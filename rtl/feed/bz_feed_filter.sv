@@ -36,13 +36,14 @@ module bz_feed_filter
   typedef enum logic [1:0] {
     FLT_CFG,
     FLT_MARK,
-    FLT_DATA
+    FLT_DATA,
+    FLT_DONE
   } flt_state_e;
 
   // COMMAND REGISTER
-  // One command is held at a time. The next one is taken in the cycle after
-  // the last item of a pass issues, which the wait for the return path at
-  // the start of every pass covers.
+  // One command is held at a time, until its last read issues and its
+  // configuration word has left the order queue, because that word takes
+  // its data from the command when it reaches the head.
   logic           clear_n;
   logic           cmd_valid;
   logic           cmd_pop;
@@ -109,11 +110,14 @@ module bz_feed_filter
   logic                               last_row;
   logic                               last_block;
   logic                               last_word;
+  logic                               last_issue;
+  logic                               cfg_out_r;  // the configuration word has left the order queue
   logic                               pass_read_r;
   logic                               ring_ok_r;
   bz_filter_word_t                    item;
 
-  assign item_valid = cmd_valid && credit && (state_r != FLT_DATA || !cmd.ring || ring_ok_r);
+  assign item_valid = cmd_valid && credit && state_r != FLT_DONE &&
+      (state_r != FLT_DATA || !cmd.ring || ring_ok_r);
   assign issue = (state_r == FLT_DATA) ? item_valid && i_glb_ready : item_valid;
 
   assign last_row = row_r == cmd.rows - 1'b1;
@@ -122,7 +126,8 @@ module bz_feed_filter
   assign row_addr = step_addr(addr_r, glb_size_t'(cmd.words), cmd.ring, ring_end, ring_words);
   assign block_addr = step_addr(block_base_r, cmd.block_stride, cmd.ring, ring_end, ring_words);
   assign word_addr = step_addr(word_base_r, glb_size_t'(1), cmd.ring, ring_end, ring_words);
-  assign cmd_pop = issue && state_r == FLT_DATA && last_row && last_block && last_word;
+  assign last_issue = issue && state_r == FLT_DATA && last_row && last_block && last_word;
+  assign cmd_pop = (last_issue || state_r == FLT_DONE) && cfg_out_r;
 
   always_comb begin
     state_nxt      = state_r;
@@ -176,10 +181,12 @@ module bz_feed_filter
             block_base_nxt = word_addr;
             addr_nxt       = word_addr;
           end else begin
-            state_nxt = FLT_CFG;
+            state_nxt = cfg_out_r ? FLT_CFG : FLT_DONE;
           end
         end
       endcase
+    end else if (state_r == FLT_DONE && cfg_out_r) begin
+      state_nxt = FLT_CFG;
     end
   end
 
@@ -201,7 +208,7 @@ module bz_feed_filter
       word_base_r  <= word_base_nxt;
       block_base_r <= block_base_nxt;
       addr_r       <= addr_nxt;
-      pass_read_r  <= cmd_pop;
+      pass_read_r  <= last_issue;
     end
   end
 
@@ -235,10 +242,7 @@ module bz_feed_filter
   always_comb begin
     item = '0;
     unique case (state_r)
-      FLT_CFG: begin
-        item.kind = NOC_CFG;
-        item.data = GLB_WORD_W'(cmd.cfg);
-      end
+      FLT_CFG:  item.kind = NOC_CFG;
       FLT_MARK: item.kind = NOC_MARK;
       default: begin
         item.kind    = NOC_DATA;
@@ -254,17 +258,30 @@ module bz_feed_filter
   assign o_glb_req.wdata = '0;
 
   // RETURN PATH
-  logic [WORD_W-1:0] out_word;
+  // The configuration word and marker of a pass go through the order queue
+  // behind the reads of the pass before, so a pass change waits for no
+  // read data.
+  logic            [WORD_W-1:0] out_word;
+  logic                         pipe_empty;
+  logic                         room;
+  logic                         head_pop;
+  logic            [META_W-1:0] head_meta;
+  bz_filter_word_t              head_item;
+  glb_word_t                    head_data;
+  logic                         unused_head_tags;
 
-  // Configuration words go straight into the output queue, so they wait
-  // until the last pass has left the return path.
-  logic              pipe_empty;
-  logic              room;
-  logic              quiet;
-  logic              unused_head_pop;
-  logic [META_W-1:0] unused_head_meta;
+  assign credit = free != '0 && room;
+  assign head_item = bz_filter_word_t'({head_meta, GLB_WORD_W'(0)});
+  assign head_data = (head_item.kind == NOC_CFG) ? GLB_WORD_W'(cmd.cfg) : '0;
+  assign unused_head_tags = ^{head_item.row_tag, head_item.col_tag, head_item.data, item.data};
 
-  assign credit = free != '0 && (state_r == FLT_DATA ? room : quiet);
+  always_ff @(posedge clk) begin
+    if (!clear_n || cmd_pop) begin
+      cfg_out_r <= 1'b0;
+    end else if (head_pop && head_item.kind == NOC_CFG) begin
+      cfg_out_r <= 1'b1;
+    end
+  end
 
   bz_feed_pipe #(
       .META_W(META_W),
@@ -276,9 +293,7 @@ module bz_feed_filter
       .i_flush    (i_flush),
       .o_free     (free),
       .o_room     (room),
-      .o_quiet    (quiet),
       .i_issue    (issue),
-      .i_direct   (state_r != FLT_DATA),
       .i_take     (CREDIT_W'(1)),
       .i_read     (state_r == FLT_DATA),
       .i_hold     (1'b0),
@@ -291,15 +306,15 @@ module bz_feed_filter
       .i_group    ('0),
       .i_offset   ('0),
       .i_meta     (item[WORD_W-1:GLB_WORD_W]),
-      .i_imm      (item.data),
+      .i_imm      (head_data),
       .i_rvalid   (i_glb_rvalid),
       .i_rdata    (i_glb_rdata),
       .o_valid    (o_word_valid),
       .i_ready    (i_word_ready),
       .o_word     (out_word),
       .o_empty    (pipe_empty),
-      .o_head_pop (unused_head_pop),
-      .o_head_meta(unused_head_meta)
+      .o_head_pop (head_pop),
+      .o_head_meta(head_meta)
   );
 
   assign o_word = bz_filter_word_t'(out_word);
@@ -348,7 +363,12 @@ module bz_feed_filter
       cmd.ring_base[GLB_ADDR_W-1:GLB_BANK_ADDR_W]]);
 
   a_pass_read_once :
-  assert property (@(posedge clk) disable iff (!clear_n) pass_read_r |-> state_r == FLT_CFG);
+  assert property (@(posedge clk) disable iff (!clear_n)
+      pass_read_r |-> state_r == FLT_CFG || state_r == FLT_DONE);
+
+  a_config_data_held :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      head_pop && head_item.kind == NOC_CFG |-> cmd_valid && !cfg_out_r);
 
   a_read_only :
   assert property (@(posedge clk) disable iff (!clear_n) o_glb_valid |-> !o_glb_req.we);

@@ -79,6 +79,7 @@ module bz_feed_ifmap
   logic      [2:0] slot_mask;  // positions per fully connected bus word, minus one
   logic      [1:0] empty;
   logic            first_interval;
+  logic            group_interval;  // interval of a group after the first
   logic            no_data;
   glb_addr_t       pitch;
   glb_addr_t       group_step;
@@ -111,8 +112,9 @@ module bz_feed_ifmap
   assign slot_mask = 3'(7) >> ce_log;
   assign empty[0] = cmd.h_hi[0] < cmd.h_lo[0];
   assign empty[1] = cmd.h_hi[1] < cmd.h_lo[1];
-  assign first_interval = empty[0];
-  assign no_data = (!fc && &empty) || cmd.words == '0 || cmd.g_hi < cmd.g_lo;
+  assign first_interval = !depthwise && empty[0];
+  assign group_interval = depthwise || first_interval;
+  assign no_data = (!fc && !depthwise && &empty) || cmd.words == '0 || cmd.g_hi < cmd.g_lo;
   assign pitch = GLB_ADDR_W'(cmd.pitch);
   assign group_step = GLB_ADDR_W'(cmd.group_pitch);
   assign pair_step = group_step << weave_log;
@@ -289,7 +291,7 @@ module bz_feed_ifmap
   assign last_slot = sub_r == slot_mask || row_r == cmd.pass.npos - 1'b1;
   assign fc_hold = fc && state_r == IF_DATA && !last_slot;
   assign hold = fc_hold || (!block_mode_r && state_r == IF_DATA && woven_read && more_groups);
-  assign last_row = row_r == cmd.h_hi[interval_r];
+  assign last_row = row_r == cmd.h_hi[depthwise?!last_pair : interval_r];
   assign last_pair = pair_r == cmd.g_hi;
   assign last_word = word_r == (block_mode_r ? blocks_r : cmd.words) - 1'b1;
   assign header_ok = header_r != MARK_SLOT || setup_r == SETUP_DONE;
@@ -358,25 +360,26 @@ module bz_feed_ifmap
     end else if (!last_row) begin
       row_adv     = row_r + 1'b1;
       row_off_adv = row_off_r + pitch;
-    end else if (!interval_r && !empty[1]) begin
+    end else if (!depthwise && !interval_r && !empty[1]) begin
       interval_adv = 1'b1;
       row_adv      = cmd.h_lo[1];
       row_off_adv  = start_off_r[1];
+    end else if (!last_pair) begin
+      interval_adv  = group_interval;
+      row_adv       = cmd.h_lo[group_interval];
+      row_off_adv   = start_off_r[group_interval];
+      pair_adv      = pair_r + 1'b1;
+      pair_base_adv = pair_base_r + pair_step;
     end else begin
       interval_adv = first_interval;
-      row_adv      = cmd.h_lo[first_interval];
-      row_off_adv  = start_off_r[first_interval];
-      if (!last_pair) begin
-        pair_adv      = pair_r + 1'b1;
-        pair_base_adv = pair_base_r + pair_step;
-      end else begin
-        pair_adv = cmd.g_lo;
-        pair_base_adv = cmd.base;
-        word_adv = word_r + 1'b1;
-        stored_adv    = block_mode_r ? word_r + 1'b1 :
-            stored_r + IMG_W'((3'(word_r) & weave_mask) == weave_mask);
-        last_item = last_word;
-      end
+      row_adv = cmd.h_lo[first_interval];
+      row_off_adv = start_off_r[first_interval];
+      pair_adv = cmd.g_lo;
+      pair_base_adv = cmd.base;
+      word_adv = word_r + 1'b1;
+      stored_adv    = block_mode_r ? word_r + 1'b1 :
+          stored_r + IMG_W'((3'(word_r) & weave_mask) == weave_mask);
+      last_item = last_word;
     end
   end
 
@@ -480,7 +483,6 @@ module bz_feed_ifmap
   bz_ifmap_word_t              head_item;
   glb_word_t                   head_data;
   logic                        unused_head_tags;
-  logic                        unused_quiet;
 
   // The header words go through the order queue behind the last items of
   // the previous pass, and take their data from the command register when
@@ -521,9 +523,7 @@ module bz_feed_ifmap
       .i_flush(i_flush),
       .o_free(free),
       .o_room(room),
-      .o_quiet(unused_quiet),
       .i_issue(issue),
-      .i_direct(1'b0),
       .i_take(take),
       .i_read(data_read),
       .i_hold(hold),

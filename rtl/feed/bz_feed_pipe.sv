@@ -5,7 +5,7 @@ module bz_feed_pipe
     parameter int META_W = 16,
     parameter int DEPTH = 16,
     parameter int ORDER_DEPTH = 8,
-    parameter bit WOVEN = 1'b1,  // gathers, blocks and items without a read
+    parameter bit WOVEN = 1'b1,  // gathers and blocks
     localparam int WORD_W = META_W + GLB_WORD_W,
     localparam int CREDIT_W = $clog2(DEPTH + 1)
 ) (
@@ -14,9 +14,7 @@ module bz_feed_pipe
     input  logic                     i_flush,
     output logic      [CREDIT_W-1:0] o_free,       // queue entries not yet reserved
     output logic                     o_room,       // the order queue takes an item
-    output logic                     o_quiet,      // nothing in flight, direct items may issue
     input  logic                     i_issue,
-    input  logic                     i_direct,     // pushes i_imm at issue
     input  logic      [CREDIT_W-1:0] i_take,       // entries the item reserves
     input  logic                     i_read,
     input  logic                     i_hold,
@@ -29,7 +27,7 @@ module bz_feed_pipe
     input  logic      [         2:0] i_group,      // woven group of this read
     input  logic      [         2:0] i_offset,     // first stored entry it supplies
     input  logic      [  META_W-1:0] i_meta,
-    input  glb_word_t                i_imm,        // direct item at issue, else item at the head
+    input  glb_word_t                i_imm,        // data of the item at the head without a read
     input  logic                     i_rvalid,
     input  glb_word_t                i_rdata,
     output logic                     o_valid,
@@ -66,13 +64,12 @@ module bz_feed_pipe
   assign clear_n = rst_n && !i_flush;
 
   // ORDER QUEUE
-  // Every item that is not pushed at issue waits here in issue order, in one
-  // register-file macro. Reads leave with their GLB data, which returns in
+  // Every item waits here in issue order, in one register-file macro. Reads leave with their GLB data, which returns in
   // order but after a varying delay, and items without a read leave as soon
   // as they reach the head. The three queues of the pipe keep their heads at
   // the macro read port, where an item shows two cycles after its push. The
-  // GLB returns no read earlier than that, so a plain stream still finds
-  // every read at the head when its data arrives.
+  // GLB returns no read earlier than that, so a stream of reads alone still
+  // finds every read at the head when its data arrives.
   stage_t                     order_in;
   stage_t                     queued;
   stage_t                     tail;
@@ -95,7 +92,7 @@ module bz_feed_pipe
           offset: i_offset,
           meta: i_meta
       };
-  assign order_push = i_issue && !i_direct;
+  assign order_push = i_issue;
 
   bz_fifo_rf #(
       .WIDTH    ($bits(stage_t)),
@@ -134,8 +131,7 @@ module bz_feed_pipe
   // Reads issued before a flush still return, so their data is dropped by
   // count. A return that finds its read at the head is used at once, and
   // one that arrives behind items still waiting is kept in the return queue.
-  // At most ORDER_DEPTH reads are queued, so the return queue never fills. A
-  // plain stream queues only reads and needs no return queue.
+  // At most ORDER_DEPTH reads are queued, so the return queue never fills.
   logic      [FLIGHT_W-1:0] pending_r;  // reads since the last flush, not returned
   logic      [FLIGHT_W-1:0] stale_r;  // reads from before the last flush, not returned
   logic                     fresh;
@@ -174,32 +170,25 @@ module bz_feed_pipe
   assign data = return_valid ? return_data : i_rdata;
   assign return_push = fresh && !(return_pop && !return_held);
 
-  if (WOVEN) begin : gen_return_queue
-    logic [ORDER_COUNT_W-1:0] return_count;
+  logic [ORDER_COUNT_W-1:0] return_count;
 
-    assign return_held = return_count != '0;
+  assign return_held = return_count != '0;
 
-    bz_fifo_rf #(
-        .WIDTH    (GLB_WORD_W),
-        .DEPTH    (ORDER_DEPTH),
-        .FLOP_HEAD(1'b0)
-    ) u_return (
-        .clk    (clk),
-        .rst_n  (clear_n),
-        .i_valid(return_push),
-        .o_ready(return_ready),
-        .i_data (i_rdata),
-        .o_valid(return_valid),
-        .i_ready(return_pop && return_valid),
-        .o_data (return_data),
-        .o_count(return_count)
-    );
-  end else begin : gen_no_return_queue
-    assign return_ready = 1'b0;
-    assign return_held  = 1'b0;
-    assign return_valid = 1'b0;
-    assign return_data  = '0;
-  end
+  bz_fifo_rf #(
+      .WIDTH    (GLB_WORD_W),
+      .DEPTH    (ORDER_DEPTH),
+      .FLOP_HEAD(1'b0)
+  ) u_return (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(return_push),
+      .o_ready(return_ready),
+      .i_data (i_rdata),
+      .o_valid(return_valid),
+      .i_ready(return_pop && return_valid),
+      .o_data (return_data),
+      .o_count(return_count)
+  );
 
   // HEAD
   // An item that pushes on its own waits while the drain of a block still
@@ -368,8 +357,7 @@ module bz_feed_pipe
   end
 
   // OUTPUT QUEUE
-  // Direct items issue only while nothing is in flight, so at most one of
-  // the three sources pushes in a cycle.
+  // The head waits while a block drains, so one source pushes in a cycle.
   logic                push;
   logic                pop;
   logic                queue_ready;
@@ -377,12 +365,10 @@ module bz_feed_pipe
   logic [CREDIT_W-1:0] queue_count;
   logic [CREDIT_W-1:0] credit_r;
 
-  assign push = (i_issue && i_direct) || read_valid_r || (tail_valid && head_push);
+  assign push = read_valid_r || (tail_valid && head_push);
 
   always_comb begin
-    if (i_issue && i_direct) begin
-      push_word = {i_meta, i_imm};
-    end else if (read_valid_r) begin
+    if (read_valid_r) begin
       push_word = {read_meta_r, block_word};
     end else if (tail.weave) begin
       push_word = {tail.meta, gathered};
@@ -424,7 +410,6 @@ module bz_feed_pipe
   end
 
   assign o_free  = FULL_CREDIT - credit_r;
-  assign o_quiet = order_count == '0 && !drain_push;
   assign o_empty = credit_r == '0 && order_count == '0;
 
   // ASSERTIONS
@@ -433,8 +418,7 @@ module bz_feed_pipe
   assert property (@(posedge clk) disable iff (!clear_n) i_issue |-> i_take <= o_free);
 
   a_issue_with_room :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      i_issue |-> (i_direct ? o_quiet && i_take == CREDIT_W'(1) && !i_read : o_room));
+  assert property (@(posedge clk) disable iff (!clear_n) i_issue |-> o_room);
 
   a_credit_range :
   assert property (@(posedge clk) disable iff (!clear_n) credit_r <= FULL_CREDIT);
@@ -473,7 +457,7 @@ module bz_feed_pipe
 
   a_one_push_source :
   assert property (@(posedge clk) disable iff (!clear_n)
-      32'(i_issue && i_direct) + 32'(read_valid_r) + 32'(tail_valid && head_push) <= 1);
+      32'(read_valid_r) + 32'(tail_valid && head_push) <= 1);
 
   a_take_matches_push :
   assert property (@(posedge clk) disable iff (!clear_n)
@@ -493,17 +477,15 @@ module bz_feed_pipe
   a_return_has_room :
   assert property (@(posedge clk) disable iff (!clear_n) return_push |-> return_ready);
 
-  a_queued_items_read :
+  a_plain_items :
   assert property (@(posedge clk) disable iff (!clear_n)
-      order_push && !WOVEN |-> i_read && !i_hold && !i_weave && !i_block && !i_fc);
+      order_push && !WOVEN |-> !i_hold && !i_weave && !i_block && !i_fc);
 
   a_plain_queued :
   assert property (@(posedge clk) disable iff (!clear_n) order_valid && !WOVEN |-> queued == tail);
 
-  if (WOVEN) begin : gen_return_check
-    a_return_bound :
-    assert property (@(posedge clk) disable iff (!clear_n) gen_return_queue.return_count <= order_count);
-  end
+  a_return_bound :
+  assert property (@(posedge clk) disable iff (!clear_n) return_count <= order_count);
 
   a_return_expected :
   assert property (@(posedge clk) disable iff (!rst_n) i_rvalid |-> pending_r + stale_r != '0);

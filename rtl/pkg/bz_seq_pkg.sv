@@ -38,8 +38,9 @@ package bz_seq_pkg;
   // IFMAP PASS
   // The feeder sends word k of every needed row before word k + 1 of any
   // row. A needed row is (g, h) with g in [g_lo, g_hi] and h in one of the
-  // two padded-row intervals. Rows outside [h_data_lo, h_data_hi] and words
-  // past the stored row are zero.
+  // two padded-row intervals. A depthwise group g instead takes the rows
+  // from h_lo[g == g_lo ? 0 : 1] to h_hi[g == g_hi ? 0 : 1]. Rows outside
+  // [h_data_lo, h_data_hi] and words past the stored row are zero.
   typedef struct packed {
     bz_pass_cfg_t          pass;
     bz_rows_cfg_t          rows_cfg;

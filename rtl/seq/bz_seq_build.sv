@@ -351,6 +351,11 @@ module bz_seq_build
   // no PE takes but never sends a row twice. A wrapping pass covers the tail
   // of the tile and then its head, so it needs two intervals unless they
   // meet or the pass holds a whole block.
+  //
+  // A depthwise group takes only the rows of its own jobs. Interval 0 then
+  // runs from the first job's rows to the last job's, and interval 1 is the
+  // whole tile. The first group starts at h_lo[0], the last ends at h_hi[0],
+  // and every other bound is the tile's.
   assign wrapped = (b_last_r != b_first_r);
   assign whole_tile = wrapped && ((b_last_r != b_first_r + 1'b1) || (e_last_r + 1'b1 >= e_first_r));
 
@@ -360,7 +365,12 @@ module bz_seq_build
       high_used_r  <= wrapped && !whole_tile;
       high_lo_r    <= IMG_W'(h0_r + eu_first_r + ROW_WIDTH'(r_min_r));
       high_hi_r    <= IMG_W'(h0_r + span + ROW_WIDTH'(r_max_r));
-      if (!wrapped) begin
+      if (depthwise) begin
+        high_used_r <= 1'b1;
+        high_lo_r   <= IMG_W'(h0_r + ROW_WIDTH'(r_min_r));
+        low_lo_r    <= IMG_W'(h0_r + eu_first_r + ROW_WIDTH'(r_min_r));
+        low_hi_r    <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));
+      end else if (!wrapped) begin
         low_lo_r <= IMG_W'(h0_r + eu_first_r + ROW_WIDTH'(r_min_r));
         low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));
       end else if (whole_tile) begin
@@ -376,7 +386,10 @@ module bz_seq_build
       h_hi_r[0] <= low_hi_r;
       h_lo_r[1] <= IMG_W'(1);
       h_hi_r[1] <= '0;
-      if (high_used_r && low_hi_r + 1'b1 >= high_lo_r) begin
+      if (depthwise) begin
+        h_lo_r[1] <= high_lo_r;
+        h_hi_r[1] <= high_hi_r;
+      end else if (high_used_r && low_hi_r + 1'b1 >= high_lo_r) begin
         h_hi_r[0] <= high_hi_r;
       end else if (high_used_r) begin
         h_lo_r[1] <= high_lo_r;
@@ -616,7 +629,12 @@ module bz_seq_build
 
   a_intervals_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_push && h_lo_r[1] <= h_hi_r[1] |-> h_hi_r[0] + 1'b1 < h_lo_r[1]);
+      i_push && !depthwise && h_lo_r[1] <= h_hi_r[1] |-> h_hi_r[0] + 1'b1 < h_lo_r[1]);
+
+  a_depthwise_groups_inside_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_push && depthwise |-> h_lo_r[1] <= h_lo_r[0] && h_hi_r[0] <= h_hi_r[1] &&
+      (g_lo_r != g_hi_r || h_lo_r[0] <= h_hi_r[0]));
 `endif
 
 endmodule
