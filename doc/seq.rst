@@ -33,7 +33,8 @@ Structure
      - walk over the array index that builds a pass, row intervals, ring
        position, the commands of the pass
    * - ``bz_seq_load``
-     - load sequence, tile buffer reuse, stores
+     - load sequence, tile buffer reuse, stores, a two-entry skid buffer
+       from which the load command leaves
    * - ``bz_seq_tile``
      - convolution rows, pooled rows and stored ifmap rows of one tile, seven
        pipeline stages
@@ -183,9 +184,9 @@ the ``R`` filter rows and every row configuration has ``g = 0``. The blocks
 are the ``C4`` channel groups. The job iterator also keeps the group's offset
 in the tile buffer, stepping by one group pitch per block, and the walk takes
 ``dg``, ``g_lo``, ``g_hi`` and the ifmap base from the jobs instead of the
-pairs. A weight block is ``ceil(S / 8)`` words. Everything else, including
-the loads, the release counts and the row intervals, is shared with
-``CONV``.
+pairs. A weight block is ``ceil(S / 8)`` words. The loads, the release
+counts and the rest of the walk are shared with ``CONV``, except that the
+weights are one load and each channel group gets its own rows (below).
 
 Padded rows of a pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -209,6 +210,21 @@ interval 0 is the lower one. Rows with filter rows between ``r_min`` and
 larger than ``R``, are sent although no PE takes them. The feeder reads each
 sent row of each pair group from ``g_lo`` to ``g_hi``, so the ``GLB`` counter
 depends on this rule.
+
+A ``DWCONV`` pass gives each channel group only the rows of its own jobs.
+The first group's jobs start at ``e_a``, the last group's end at ``e_b``, and
+every group in between holds the whole tile. The command carries this in the
+same two intervals with another meaning:
+
+* interval 0 is ``[e_a U + r_min, e_b U + r_max]``;
+* interval 1 is the whole tile, ``[e0 U + r_min, (e0 + Et - 1) U + r_max]``;
+* group ``g`` starts at ``h_lo[0]`` if it is ``g_lo`` and at ``h_lo[1]``
+  otherwise, and ends at ``h_hi[0]`` if it is ``g_hi`` and at ``h_hi[1]``
+  otherwise.
+
+A group that is cut between two passes sends the rows that both halves use
+in both passes. Before this rule every group of a pass got the rows of the
+whole pass, which for a pass over two groups sent most of the tile to each.
 
 Ifmap buffer layout
 ~~~~~~~~~~~~~~~~~~~
@@ -396,7 +412,7 @@ Loads are issued in the order the passes consume them:
 #. the parameters, one load;
 #. the weights of the blocks that the first horizontal pass uses (block 0,
    and block 1 when the pass has more jobs than tile 0 has rows), one load per
-   block;
+   block, or all weights in one load for ``DWCONV``;
 #. the ifmap of tile 0, one load per stored group, then with ``RESIDUAL``
    its residual rows, one load;
 #. the weights of the other blocks, one load per block;
@@ -408,6 +424,13 @@ because then the pieces read exactly the beats of the unsplit transfer of
 "DRAM transfers". The weights are split when their address is aligned, tile 0
 when the ifmap address and the group stride are. Otherwise the weights, or
 tile 0, are one load. Every load row starts with ``4 pad_left`` zero bytes.
+
+Depthwise weights are never split. A depthwise pass over all columns holds
+several channel groups, so the second pass of tile 0 already needs a block
+past the early ones, and late blocks load only after the whole of tile 0.
+The weights of a depthwise layer are a few words per group (48 words for a
+3x3 kernel on 64 channels), so one load ahead of tile 0 costs less than
+that wait.
 
 ``o_load_done`` pulses in order, so the sequencer counts them. Each filter and
 ifmap command carries the count it needs, worked out from the list above and
@@ -537,8 +560,13 @@ and that a streamed filter command starts on a full slot.
      - 60 layers on a 4x4 array with 4 banks
      - passes
    * - ``seq_dw``
-     - 60 layers, 60% of them ``DWCONV``, the rest ``CONV``
-     - passes
+     - 60 layers, 60% of them ``DWCONV``, the rest ``CONV``. The first two are
+       the layer of the depthwise target with tiles of 14 and 7 rows, whose
+       passes cover two and three or more channel groups. Every group's rows
+       are checked against its own jobs, and the run fails without passes over
+       two and over three groups
+     - passes, 1,036 depthwise passes (819 over one group, 171 over two, 46
+       over three or more)
    * - ``seq_dw_small``
      - 40 layers, 60% ``DWCONV``, on a 4x4 array with 4 banks
      - passes

@@ -228,11 +228,13 @@ module bz_seq
   // tile 0 has rows. A pass over more blocks than that waits for the late
   // ones. A load split at a 32-byte boundary reads exactly the beats of the
   // unsplit transfer, so weights and the first tile are split only where
-  // every piece starts on such a boundary.
+  // every piece starts on such a boundary. Depthwise weights are a few
+  // words per channel group, and every pass of tile 0 after the first would
+  // wait behind the whole tile for its late blocks, so they are one load.
   assign early_blocks = (blocks > COUNT_WIDTH'(1) && IMG_W'(layer_r.desc.cols) > derived_q.first_rows) ?
       COUNT_WIDTH'(2) : COUNT_WIDTH'(1);
-  assign weight_split = !fc && (layer_r.desc.weight_addr_lo[4:0] == '0)
-                     && (blocks > COUNT_WIDTH'(1));
+  assign weight_split = !fc && (layer_r.desc.opcode != OP_DWCONV)
+                     && (layer_r.desc.weight_addr_lo[4:0] == '0) && (blocks > COUNT_WIDTH'(1));
   assign ifmap_split = !fc && (layer_r.desc.ifmap_addr_lo[4:0] == '0)
                     && (layer_r.desc.if_group_stride[4:0] == '0) && (c4 > COUNT_WIDTH'(1));
 

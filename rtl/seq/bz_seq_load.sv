@@ -166,6 +166,9 @@ module bz_seq_load
   // STREAMED WEIGHTS
   logic                                           wstream;
   logic                                           load_fire;
+  logic                                           load_valid;
+  logic                                           load_ready;
+  bz_dma_cmd_t                                    load_cmd;
   load_state_e                                    ring_next_r;  // state after the tile's ring loads
   logic         [ AXI_ADDR_W-1:0]                 ring_weight_r;  // weights of the tile's product
 
@@ -375,11 +378,11 @@ module bz_seq_load
   // LOAD COMMAND
   // A streaming layer keeps at most the ring's count of loads in flight,
   // and a pass's weight load waits for its slots.
-  assign o_load_valid = i_issue_ready && ((load_state_r == LD_PARAM)
+  assign load_valid = i_issue_ready && ((load_state_r == LD_PARAM)
                      || (load_state_r == LD_WEIGHT && weight_gate)
                      || (load_state_r == LD_IFMAP) || (load_state_r == LD_RESID)
                      || (load_state_r == LD_RING && piece_state_r == PIECE_ISSUE && i_alloc_ready));
-  assign load_fire = o_load_valid && i_load_ready;
+  assign load_fire = load_valid && load_ready;
   assign o_issue = load_fire;
   assign o_issue_ring = (load_state_r == LD_RING);
   assign o_ring_ready = piece_fire && pass_end;
@@ -468,78 +471,94 @@ module bz_seq_load
   assign o_issue_counted = (start_floor == '0) && (o_fill_slots != '0);
 
   always_comb begin
-    o_load_cmd      = '0;
-    o_load_cmd.tag  = tag;
-    o_load_cmd.cnt1 = DMA_CNT_W'(1);
-    o_load_cmd.cnt2 = DMA_CNT_W'(1);
-    o_load_cmd.cnt3 = DMA_CNT_W'(1);
+    load_cmd      = '0;
+    load_cmd.tag  = tag;
+    load_cmd.cnt1 = DMA_CNT_W'(1);
+    load_cmd.cnt2 = DMA_CNT_W'(1);
+    load_cmd.cnt3 = DMA_CNT_W'(1);
     case (load_state_r)
       LD_PARAM: begin
-        o_load_cmd.addr     = {desc.param_addr_hi, desc.param_addr_lo};
-        o_load_cmd.len0     = DMA_LEN_W'({i_m4, 5'd0});
-        o_load_cmd.glb_addr = desc.glb_param.base[GLB_ADDR_W-1:0];
+        load_cmd.addr     = {desc.param_addr_hi, desc.param_addr_lo};
+        load_cmd.len0     = DMA_LEN_W'({i_m4, 5'd0});
+        load_cmd.glb_addr = desc.glb_param.base[GLB_ADDR_W-1:0];
       end
       LD_WEIGHT: begin
-        o_load_cmd.addr     = wblock_addr_r;
-        o_load_cmd.len0     = DMA_LEN_W'({i_block_words, 5'd0});
-        o_load_cmd.cnt1     = DMA_CNT_W'(i_pairs);
-        o_load_cmd.stride1  = DMA_STRIDE_W'({i_block_words, 5'd0});
-        o_load_cmd.glb_addr = wblock_glb_r;
+        load_cmd.addr     = wblock_addr_r;
+        load_cmd.len0     = DMA_LEN_W'({i_block_words, 5'd0});
+        load_cmd.cnt1     = DMA_CNT_W'(i_pairs);
+        load_cmd.stride1  = DMA_STRIDE_W'({i_block_words, 5'd0});
+        load_cmd.glb_addr = wblock_glb_r;
         if (!i_weight_split) begin
-          o_load_cmd.cnt2    = DMA_CNT_W'(i_blocks);
-          o_load_cmd.stride2 = DMA_STRIDE_W'({i_block_stride, 5'd0});
+          load_cmd.cnt2    = DMA_CNT_W'(i_blocks);
+          load_cmd.stride2 = DMA_STRIDE_W'({i_block_stride, 5'd0});
         end
         if (fc) begin
-          o_load_cmd.addr     = product_weight_r;
-          o_load_cmd.glb_addr = desc.glb_weight.base[GLB_ADDR_W-1:0];
+          load_cmd.addr     = product_weight_r;
+          load_cmd.glb_addr = desc.glb_weight.base[GLB_ADDR_W-1:0];
         end
       end
       LD_IFMAP: begin
-        o_load_cmd.addr       = group_addr_r;
-        o_load_cmd.len0       = DMA_LEN_W'({desc.w, 2'd0});
-        o_load_cmd.cnt1       = DMA_CNT_W'(rows_in);
-        o_load_cmd.stride1    = desc.if_row_stride;
-        o_load_cmd.glb_addr   = group_glb_r;
-        o_load_cmd.glb_offset = 5'({desc.pad_left, 2'd0});
+        load_cmd.addr       = group_addr_r;
+        load_cmd.len0       = DMA_LEN_W'({desc.w, 2'd0});
+        load_cmd.cnt1       = DMA_CNT_W'(rows_in);
+        load_cmd.stride1    = desc.if_row_stride;
+        load_cmd.glb_addr   = group_glb_r;
+        load_cmd.glb_offset = 5'({desc.pad_left, 2'd0});
         if (!group_split) begin
-          o_load_cmd.cnt2    = DMA_CNT_W'(i_c4);
-          o_load_cmd.stride2 = desc.if_group_stride;
+          load_cmd.cnt2    = DMA_CNT_W'(i_c4);
+          load_cmd.stride2 = desc.if_group_stride;
         end
         // One run of 4 C4 bytes per position.
         if (fc) begin
-          o_load_cmd.len0    = DMA_LEN_W'({i_c4, 2'd0});
-          o_load_cmd.stride1 = desc.if_batch_stride;
-          o_load_cmd.cnt2    = DMA_CNT_W'(1);
-          o_load_cmd.stride2 = '0;
+          load_cmd.len0    = DMA_LEN_W'({i_c4, 2'd0});
+          load_cmd.stride1 = desc.if_batch_stride;
+          load_cmd.cnt2    = DMA_CNT_W'(1);
+          load_cmd.stride2 = '0;
         end
       end
       LD_RING: begin
-        o_load_cmd.addr = piece_addr_r;
-        o_load_cmd.len0 = DMA_LEN_W'({i_ring_load.rows_words, 5'd0});
-        o_load_cmd.cnt1 = DMA_CNT_W'(piece_blocks_r);
-        o_load_cmd.stride1 = DMA_STRIDE_W'({i_block_stride, 5'd0});
-        o_load_cmd.glb_addr = GLB_ADDR_W'(desc.glb_weight.base + DIM_W'(ring_pos_r));
-        o_load_cmd.ring_base = desc.glb_weight.base[GLB_ADDR_W-1:0];
-        o_load_cmd.ring_size = GLB_SIZE_W'({i_ring_slots, GLB_BANK_ADDR_W'(0)});
+        load_cmd.addr = piece_addr_r;
+        load_cmd.len0 = DMA_LEN_W'({i_ring_load.rows_words, 5'd0});
+        load_cmd.cnt1 = DMA_CNT_W'(piece_blocks_r);
+        load_cmd.stride1 = DMA_STRIDE_W'({i_block_stride, 5'd0});
+        load_cmd.glb_addr = GLB_ADDR_W'(desc.glb_weight.base + DIM_W'(ring_pos_r));
+        load_cmd.ring_base = desc.glb_weight.base[GLB_ADDR_W-1:0];
+        load_cmd.ring_size = GLB_SIZE_W'({i_ring_slots, GLB_BANK_ADDR_W'(0)});
       end
       LD_RESID: begin
-        o_load_cmd.addr     = resid_addr_r;
-        o_load_cmd.len0     = DMA_LEN_W'({desc.f, 2'd0});
-        o_load_cmd.cnt1     = DMA_CNT_W'(rows_out);
-        o_load_cmd.stride1  = desc.out_row_stride;
-        o_load_cmd.cnt2     = DMA_CNT_W'(i_m4);
-        o_load_cmd.stride2  = desc.out_group_stride;
-        o_load_cmd.glb_addr = resid_glb;
+        load_cmd.addr     = resid_addr_r;
+        load_cmd.len0     = DMA_LEN_W'({desc.f, 2'd0});
+        load_cmd.cnt1     = DMA_CNT_W'(rows_out);
+        load_cmd.stride1  = desc.out_row_stride;
+        load_cmd.cnt2     = DMA_CNT_W'(i_m4);
+        load_cmd.stride2  = desc.out_group_stride;
+        load_cmd.glb_addr = resid_glb;
         if (fc) begin
-          o_load_cmd.len0    = DMA_LEN_W'({i_m4, 2'd0});
-          o_load_cmd.stride1 = desc.out_batch_stride;
-          o_load_cmd.cnt2    = DMA_CNT_W'(1);
-          o_load_cmd.stride2 = '0;
+          load_cmd.len0    = DMA_LEN_W'({i_m4, 2'd0});
+          load_cmd.stride1 = desc.out_batch_stride;
+          load_cmd.cnt2    = DMA_CNT_W'(1);
+          load_cmd.stride2 = '0;
         end
       end
       default: ;
     endcase
   end
+
+  // LOAD OUTPUT
+  // The command leaves from the skid registers, so the address adders and
+  // state decode above end inside the unit.
+  bz_skid #(
+      .WIDTH($bits(bz_dma_cmd_t))
+  ) u_load_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(load_valid),
+      .o_ready(load_ready),
+      .i_data (load_cmd),
+      .o_valid(o_load_valid),
+      .i_ready(i_load_ready),
+      .o_data (o_load_cmd)
+  );
 
   // STORES
   // A tile is stored once the PPU has finished every horizontal pass up to
