@@ -441,6 +441,20 @@ therefore starts once its own weight blocks and groups have landed, not the
 whole layer. For the 3x3 layer of the conv target with one tile, ``p = 16``
 and 16 rows, that is about 900 beats instead of 2,700.
 
+An unsplit load still lands step by step, one ``cnt2`` iteration after the
+other: block by block for the weights and group by group for tile 0. The
+sequencer counts the ``i_load_part`` pulses of the oldest load that is not
+done and clears the count with every ``o_load_done``. A filter command of an
+unsplit weight load also carries the steps it needs (its last block plus
+one), and so does an ifmap command of an unsplit tile 0 (its last stored
+group plus one). Such a command goes as soon as every load before its own is
+done and the count has reached its steps, so an unaligned layer starts as
+early as an aligned one without reading a shared beat twice. The pulse is
+specified for ``bz_dma`` as one per landed step of a load, in order, the last
+one at the latest with the load's completion. ``bz_top`` ties the input low
+until the DMA drives it, and the sequencer then waits for whole loads as
+before.
+
 .. list-table::
    :header-rows: 1
 
@@ -484,8 +498,9 @@ INT8 and 4-bit weights, every ``ce`` that passes the scratchpad rule, any
 ``rows``, ``cols`` and ``tile_h``, ``RESIDUAL`` and ``POOL`` on request,
 shuffled regions with single and double buffers, aligned and unaligned
 tensors) and runs them back to back. Behavioural responders complete loads,
-store reads and stores after random delays in order, take commands with
-random ready, pulse ``i_ppu_done`` only after every command of the pass has
+store reads and stores after random delays in order, report the steps of the
+oldest load one at a time with the last one at its completion, take commands
+with random ready, pulse ``i_ppu_done`` only after every command of the pass has
 been taken and ``i_ppu_pool_done`` only after every earlier PPU command. The
 testbench checks:
 
@@ -493,7 +508,8 @@ testbench checks:
   passes", in loop-nest order, with every pair and job of a tile covered
   exactly once;
 * that every GLB word a feeder, PPU or store command reads is where a
-  completed load or PPU command of the same tile put it, by inverting the
+  completed load, or a landed step of one, or a PPU command of the same tile
+  put it, by inverting the
   load's chunk arithmetic, and that no load or PPU command overwrites data
   still in use. This covers the residual word of every output word and the
   convolution rows that a pooling command reads;
@@ -628,8 +644,9 @@ Limits
   testbench draws them in a quarter of its layers.
 * The weights and tile 0 are split into one load per block and per group
   only when every piece starts on a 32-byte DRAM boundary. Otherwise the
-  first pass waits for the whole weight load and the whole first tile. With
-  a single tile, as in the conv target layer, that is the whole ifmap.
+  first pass waits for the whole weight load and the whole first tile until
+  ``bz_dma`` reports the steps of a load. With a single tile, as in the conv
+  target layer, that is the whole ifmap.
 * ``bz_ppu`` must neither read parameters nor write output for a group at or
   above ``M4``. The last block of a layer whose ``M4`` is not a multiple of
   ``p4`` names such groups, and their words would fall past the output tile

@@ -42,6 +42,7 @@ module tb_bz_seq
     SeqPass pass;  // streamed weights of this pass
     bz_dma_cmd_t cmd;
     bit done;
+    int parts_done;  // steps (cnt2 iterations) reported landed
   endclass
 
   typedef struct {
@@ -58,6 +59,7 @@ module tb_bz_seq
   logic                               load_ready;
   bz_dma_cmd_t                        load_cmd;
   logic                               load_done;
+  logic                               load_part;
   logic                               store_valid;
   logic                               store_ready;
   bz_dma_cmd_t                        store_cmd;
@@ -98,6 +100,7 @@ module tb_bz_seq
       .i_load_ready      (load_ready),
       .o_load_cmd        (load_cmd),
       .i_load_done       (load_done),
+      .i_load_part       (load_part),
       .o_store_valid     (store_valid),
       .i_store_ready     (store_ready),
       .o_store_cmd       (store_cmd),
@@ -240,6 +243,8 @@ module tb_bz_seq
   // Every GLB word remembers the load that last wrote it and the output
   // tile the PPU wrote into it that no store has read yet.
   int glb_owner[GLB_WORDS];
+  int glb_step[GLB_WORDS];  // step of that load that wrote it
+  int early_reads;  // words read after their step landed but before their load completed
   longint out_owner[GLB_WORDS];
   int out_row[longint];
   bit covered[longint];
@@ -411,8 +416,10 @@ module tb_bz_seq
               load_id
               ))
     if (load_id >= 0) begin
-      `BZ_CHECK(loads[load_id].done, $sformatf("%s released before load %0d completed", what,
-                                               load_id))
+      `BZ_CHECK(loads[load_id].done || glb_step[word] < loads[load_id].parts_done,
+                $sformatf("%s released before step %0d of load %0d landed", what, glb_step[word],
+                          load_id))
+      if (!loads[load_id].done) early_reads++;
     end
   endfunction
 
@@ -577,6 +584,7 @@ module tb_bz_seq
           `BZ_CHECK(out_owner[word] < 0, $sformatf(
                     "load %0d overwrites word %0d before its store", id, word))
           glb_owner[word] = id;
+          glb_step[word]  = i2;
         end
       end
     end
@@ -1229,6 +1237,8 @@ module tb_bz_seq
     layer = '0;
     load_ready = 1'b0;
     load_done = 1'b0;
+    load_part = 1'b0;
+    early_reads = 0;
     store_ready = 1'b0;
     store_read_done = 1'b0;
     store_done = 1'b0;
@@ -1300,6 +1310,11 @@ module tb_bz_seq
              count_layers(5));
     $display("depthwise passes over one group %0d, two %0d, three or more %0d", dw_group_passes[0],
              dw_group_passes[1], dw_group_passes[2]);
+    $display("GLB words read after their step landed, before their load completed: %0d",
+             early_reads);
+    if ($test$plusargs("expect_early")) begin
+      `BZ_CHECK(early_reads > 0, "no pass started before its load completed")
+    end
     if (dw_target_mode) begin
       `BZ_CHECK(dw_group_passes[1] > 0 && dw_group_passes[2] > 0,
                 "no depthwise pass over two or over three groups")
@@ -1387,6 +1402,7 @@ module tb_bz_seq
     if (in_reset || (disturb_cycle >= 0 && cycle >= disturb_cycle && cycle < disturb_cycle + 3))
     begin
       load_done <= 1'b0;
+      load_part <= 1'b0;
       store_read_done <= 1'b0;
       store_done <= 1'b0;
       ppu_done <= 1'b0;
@@ -1445,11 +1461,23 @@ module tb_bz_seq
       load_events.push_back('{cycle: done_at, id: loads.size() - 1});
       last_progress = cycle;
     end
+    // The oldest load reports its steps (cnt2 iterations) one at a time, the
+    // last one with its completion, which waits for the others.
     load_done <= 1'b0;
-    if (load_events.size() > 0 && load_events[0].cycle <= cycle) begin
-      event_t ev = load_events.pop_front();
-      loads[ev.id].done = 1;
-      load_done <= 1'b1;
+    load_part <= 1'b0;
+    if (load_events.size() > 0) begin
+      SeqLoad head = loads[load_events[0].id];
+      int steps = int'(head.cmd.cnt2);
+      if (load_events[0].cycle <= cycle && head.parts_done >= steps - 1) begin
+        event_t ev = load_events.pop_front();
+        loads[ev.id].done = 1;
+        loads[ev.id].parts_done = steps;
+        load_done <= 1'b1;
+        load_part <= 1'b1;
+      end else if (head.parts_done < steps - 1 && $urandom % 2 == 0) begin
+        head.parts_done++;
+        load_part <= 1'b1;
+      end
     end
     load_ready <= coin();
 

@@ -23,6 +23,7 @@ module bz_seq
     input  logic        i_load_ready,
     output bz_dma_cmd_t o_load_cmd,
     input  logic        i_load_done,
+    input  logic        i_load_part,        // a step of the oldest load not done has landed
     output logic        o_store_valid,
     input  logic        i_store_ready,
     output bz_dma_cmd_t o_store_cmd,
@@ -156,6 +157,9 @@ module bz_seq
 
   // COMPLETION COUNTERS
   logic           [          LOAD_WIDTH-1:0] loads_done_r;
+  logic           [         COUNT_WIDTH-1:0] head_parts_r;  // steps landed of the oldest load
+  logic           [         COUNT_WIDTH-1:0] gen_filter_part;
+  logic           [         COUNT_WIDTH-1:0] gen_ifmap_part;
   logic           [          PASS_WIDTH-1:0] ppu_done_r;
   logic           [          PASS_WIDTH-1:0] ppu_issued_r;
   logic           [          TILE_WIDTH-1:0] pool_done_r;
@@ -323,6 +327,8 @@ module bz_seq
       .o_filter_need     (gen_filter_need),
       .o_ifmap_need      (gen_ifmap_need),
       .o_ppu_need        (gen_ppu_need),
+      .o_filter_part     (gen_filter_part),
+      .o_ifmap_part      (gen_ifmap_part),
       .o_vpass           (gen_vpass),
       .i_ring_ready      (ring_space),
       .o_push_ring       (push_ring),
@@ -341,6 +347,7 @@ module bz_seq
   bz_seq_queue #(
       .TILE_WIDTH(TILE_WIDTH),
       .LOAD_WIDTH(LOAD_WIDTH),
+      .PART_WIDTH(COUNT_WIDTH),
       .CMD_DEPTH (CMD_DEPTH)
   ) u_queue (
       .clk               (clk),
@@ -354,13 +361,16 @@ module bz_seq
       .o_ppu_space       (ppu_space),
       .i_filter_cmd      (gen_filter),
       .i_filter_need     (gen_filter_need),
+      .i_filter_part     (gen_filter_part),
       .i_ifmap_cmd       (gen_ifmap),
       .i_ifmap_need      (gen_ifmap_need),
+      .i_ifmap_part      (gen_ifmap_part),
       .i_psum_cmd        (gen_psum),
       .i_ppu_cmd         (gen_ppu),
       .i_ppu_need        (gen_ppu_need),
       .i_ppu_tile        (gen_tile),
       .i_loads_done      (loads_done_r),
+      .i_head_parts      (head_parts_r),
       .i_stores_read     (stores_read_r),
       .i_odouble         (odouble),
       .o_filter_cmd_valid(o_filter_cmd_valid),
@@ -505,6 +515,16 @@ module bz_seq
   // COMPLETION COUNTERS
   // Every completion of the previous layer has arrived before the next one
   // is accepted, except store reads, which the handover waits for.
+  // Steps of one load land in order and all before its completion, so the
+  // count restarts with every completion.
+  always_ff @(posedge clk) begin
+    if (!clear_n || accept || i_load_done) begin
+      head_parts_r <= '0;
+    end else if (i_load_part && head_parts_r != '1) begin
+      head_parts_r <= head_parts_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!clear_n || accept) begin
       loads_done_r <= '0;
@@ -597,6 +617,10 @@ module bz_seq
       loads_issued_r <= loads_issued_r + 1'b1;
     end
   end
+
+  a_part_of_issued_load :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      i_load_part |-> loads_issued_r != loads_done_r);
 
   a_loads_done_issued :
   assert property (@(posedge clk) disable iff (!clear_n) loads_done_r <= loads_issued_r);

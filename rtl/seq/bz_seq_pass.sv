@@ -66,6 +66,8 @@ module bz_seq_pass
     output logic [LOAD_WIDTH-1:0] o_filter_need,  // load completions before the weights are in
     output logic [LOAD_WIDTH-1:0] o_ifmap_need,  // and before the ifmap rows are in
     output logic [LOAD_WIDTH-1:0] o_ppu_need,  // and before the parameters and residual are in
+    output logic [COUNT_WIDTH-1:0] o_filter_part,  // steps of the next load that hold the weights
+    output logic [COUNT_WIDTH-1:0] o_ifmap_part,  // and that hold the rows, zero for none
     output logic [PAIR_WIDTH-1:0] o_vpass,
     input logic i_ring_ready,
     output logic o_push_ring,
@@ -424,6 +426,20 @@ module bz_seq_pass
     end else begin
       o_filter_need = LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(last_block) + LOAD_WIDTH'(2)
                     + LOAD_WIDTH'(residual_loads);
+    end
+  end
+
+  // An unsplit weight load runs block by block and an unsplit tile 0 load
+  // group by group, and the DMA reports every step that has landed. A pass
+  // whose blocks or groups are in can go before the rest of that load.
+  always_comb begin
+    o_filter_part = '0;
+    o_ifmap_part  = '0;
+    if (!fc && !i_weight_split) begin
+      o_filter_part = last_block + 1'b1;
+    end
+    if (!fc && tile == '0 && !i_ifmap_split) begin
+      o_ifmap_part = stored_hi + 1'b1;
     end
   end
 

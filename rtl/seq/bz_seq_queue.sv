@@ -5,6 +5,7 @@ module bz_seq_queue
 #(
     parameter int TILE_WIDTH = 16,
     parameter int LOAD_WIDTH = 24,
+    parameter int PART_WIDTH = 12,
     parameter int CMD_DEPTH  = 2
 ) (
     input logic clk,
@@ -20,8 +21,10 @@ module bz_seq_queue
     output logic o_ppu_space,
     input bz_filter_cmd_t i_filter_cmd,
     input logic [LOAD_WIDTH-1:0] i_filter_need,  // load completions before the weights are in
+    input logic [PART_WIDTH-1:0] i_filter_part,  // or steps of the next load, zero for none
     input bz_ifmap_cmd_t i_ifmap_cmd,
     input logic [LOAD_WIDTH-1:0] i_ifmap_need,  // and before the rows are in
+    input logic [PART_WIDTH-1:0] i_ifmap_part,
     input bz_psum_cmd_t i_psum_cmd,
     input bz_ppu_cmd_t i_ppu_cmd,
     input logic [LOAD_WIDTH-1:0] i_ppu_need,  // and before parameters and residual are in
@@ -29,6 +32,7 @@ module bz_seq_queue
 
     // RELEASE
     input logic [LOAD_WIDTH-1:0] i_loads_done,
+    input logic [PART_WIDTH-1:0] i_head_parts,   // steps landed of the oldest load not done
     input logic [TILE_WIDTH-1:0] i_stores_read,
     input logic                  i_odouble,
 
@@ -53,11 +57,13 @@ module bz_seq_queue
 
   typedef struct packed {
     logic [LOAD_WIDTH-1:0] need;
+    logic [PART_WIDTH-1:0] part;
     bz_filter_cmd_t        cmd;
   } filter_entry_t;
 
   typedef struct packed {
     logic [LOAD_WIDTH-1:0] need;
+    logic [PART_WIDTH-1:0] part;
     bz_ifmap_cmd_t         cmd;
   } ifmap_entry_t;
 
@@ -86,14 +92,18 @@ module bz_seq_queue
   logic          [QCOUNT_WIDTH-1:0] ppu_count;
   logic          [  TILE_WIDTH-1:0] out_buffers;
   logic          [  LOAD_WIDTH-1:0] filter_gap;
+  logic                             filter_early;
+  logic                             ifmap_early;
   logic          [  LOAD_WIDTH-1:0] ifmap_gap;
   logic          [  LOAD_WIDTH-1:0] ppu_gap;
   logic          [  TILE_WIDTH-1:0] tile_ahead;
 
   // QUEUES
   assign filter_in.need = i_filter_need;
+  assign filter_in.part = i_filter_part;
   assign filter_in.cmd  = i_filter_cmd;
   assign ifmap_in.need  = i_ifmap_need;
+  assign ifmap_in.part  = i_ifmap_part;
   assign ifmap_in.cmd   = i_ifmap_cmd;
   assign ppu_in.tile    = i_ppu_tile;
   assign ppu_in.need    = i_ppu_need;
@@ -166,12 +176,16 @@ module bz_seq_queue
   assign out_buffers = i_odouble ? TILE_WIDTH'(2) : TILE_WIDTH'(1);
 
   // Counts wrap in long batched layers, so the gates compare differences.
+  // A command whose blocks or groups are the first steps of its last load
+  // goes once that load is the oldest one not done and has landed them.
   assign filter_gap = i_loads_done - filter_head.need;
   assign ifmap_gap = i_loads_done - ifmap_head.need;
   assign ppu_gap = i_loads_done - ppu_head.need;
   assign tile_ahead = ppu_head.tile - i_stores_read;
-  assign filter_open = !i_flush && !filter_gap[LOAD_WIDTH-1];
-  assign ifmap_open = !i_flush && !ifmap_gap[LOAD_WIDTH-1];
+  assign filter_early = filter_head.part != '0 && filter_gap == '1 && i_head_parts >= filter_head.part;
+  assign ifmap_early = ifmap_head.part != '0 && ifmap_gap == '1 && i_head_parts >= ifmap_head.part;
+  assign filter_open = !i_flush && (!filter_gap[LOAD_WIDTH-1] || filter_early);
+  assign ifmap_open = !i_flush && (!ifmap_gap[LOAD_WIDTH-1] || ifmap_early);
   assign ppu_open = !i_flush && !ppu_gap[LOAD_WIDTH-1] && (tile_ahead < out_buffers);
 
   assign o_filter_cmd_valid = filter_pending && filter_open;

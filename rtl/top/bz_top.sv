@@ -349,6 +349,7 @@ module bz_top
     .i_load_ready      (load_ready),
     .o_load_cmd        (load_cmd),
     .i_load_done       (load_done),
+    .i_load_part       (1'b0),
     .o_store_valid     (store_valid),
     .i_store_ready     (store_ready),
     .o_store_cmd       (store_cmd),
