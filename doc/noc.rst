@@ -25,7 +25,8 @@ logic off the output path.
 * Filter data goes to the row stage named by ``row_tag``. A tag past the last
   row matches nothing and the word is dropped.
 * Ifmap data goes to every row stage in use whose channel group equals
-  ``row_tag``, or to every row stage in use in depthwise mode.
+  ``row_tag``. In depthwise mode it goes to every row stage in use whose
+  filter row ``r_i`` equals the padded row ``col_row`` modulo ``U``.
 * Configuration words and markers go to every row stage.
 
 The head word is offered to every target row stage that has not yet taken
@@ -40,11 +41,25 @@ cycle when the targets are ready.
 
 We send data only to rows below ``rows``, because the other rows have no PE
 that can take it. The row groups are a shadow copy. The stage keeps pending
-copies of ``mode``, ``rows`` and every row's ``g`` from the ``CFG_PASS`` and
-``CFG_ROWS`` words it accepts, and commits them when it accepts the marker.
+copies of ``mode``, ``rows``, ``U`` and every row's ``g`` and ``r`` from the
+``CFG_PASS`` and ``CFG_ROWS`` words it accepts, and commits them when it
+accepts the marker, with each ``r`` reduced modulo ``U``.
 The copy therefore follows the stream order, and a data word is matched
 against the groups that the row stages will hold when it reaches them, however
 far apart the stages are in time.
+
+The depthwise rule matters for the bus rate. A row stage spends one cycle on
+a word that none of its PEs takes and two on a word that one of them takes,
+because a PE port is half a word wide. A depthwise word of row ``h`` can only
+match PE ``(i, j)`` with ``h = e_j U + r_i``, so a row whose ``r_i`` differs
+from ``h`` modulo ``U`` never takes it. With ``U = 2`` and ``R = 3`` every
+channel group sends eleven rows per word of a five-row tile, and a row stage
+that got all of them matched five and dropped six, 16 cycles per 11 words.
+With the rule it gets six of them and needs 11 cycles, so the bus keeps one
+word per cycle. The residue modulo 3 is taken from the sum of the base-4
+digits of ``h``. At ``U = 1`` every word still goes to every row, and a row
+stage that matches most of them bounds the bus at about half a word per
+cycle.
 
 Row stage
 ---------
@@ -227,6 +242,11 @@ seed 3).
    * - Ifmap bus, words alternating over two rows
      - 1 word per cycle
      - 256 words in 256 cycles
+   * - Ifmap bus, depthwise pass of the depthwise target (``U = 2``, three
+       rows, 15 columns of five output rows per group, eleven rows per group
+       in feeder order)
+     - 1 word per cycle
+     - 264 words in 264 cycles
    * - Psum-in
      - 2 column words per cycle
      - 1.99 words per cycle

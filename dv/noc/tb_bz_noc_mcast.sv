@@ -784,6 +784,62 @@ module tb_bz_noc_mcast
     `BZ_CHECK(rate >= 0.98, $sformatf("ifmap bus rate %.3f below one word per cycle", rate))
   endtask
 
+  // A depthwise pass as the depthwise target runs it: stride 2, filter rows
+  // 0 to 2 on three array rows, five output rows per channel group along the
+  // columns, and every group's eleven padded rows sent word by word in feeder
+  // order. Each row stage matches five of every eleven rows, which take two
+  // cycles each, so the bus holds one word per cycle only if a row stage
+  // sees no more than one word that none of its PEs takes per group.
+  task automatic ifmap_rate_dw();
+    bz_pass_cfg_t   pass;
+    bz_rows_cfg_t   rows_cfg;
+    bz_col_cfg_t    cols_cfg  [MAX_COLS];
+    bz_filter_cfg_t fcfg_word;
+    real            rate;
+    int             cols;
+    int             groups;
+    int             words;
+
+    reset_counters();
+    cols = (ARRAY_COLS < 15) ? ARRAY_COLS : 15;
+    groups = (cols + 4) / 5;
+    pass = random_pass(1);
+    pass.u = 3'd2;
+    pass.rows = ROW_CNT_W'((ARRAY_ROWS < 3) ? ARRAY_ROWS : 3);
+    pass.cols = COL_CNT_W'(cols);
+    for (int row = 0; row < MAX_ROWS; row++) begin
+      rows_cfg[row].g = '0;
+      rows_cfg[row].r = KERNEL_W'(row % 3);
+    end
+    for (int col = 0; col < MAX_COLS; col++) begin
+      cols_cfg[col]    = '0;
+      cols_cfg[col].dg = GROUP_W'(col / 5);
+      cols_cfg[col].e  = IMG_W'(col % 5);
+    end
+    fcfg_word = '0;
+    send_config(pass, rows_cfg, cols_cfg, fcfg_word);
+    words = 0;
+    for (int k = 0; k < 8; k++) begin
+      for (int g = 0; g < groups; g++) begin
+        int last_e = (g * 5 + 4 < cols) ? 4 : (cols - 1) % 5;
+        for (int h = 0; h <= last_e * 2 + 2; h++) begin
+          send_ifmap(pass, rows_cfg, cols_cfg, pass_count, g, g, h);
+          words++;
+        end
+      end
+    end
+    pass_count++;
+    wait_drained("depthwise ifmap rate");
+    rate = real'(if_data_words) / real'(if_last_cycle - if_first_cycle + 1);
+    $display("depthwise ifmap bus: %0d words in %0d cycles, %.3f words per cycle", if_data_words,
+             if_last_cycle - if_first_cycle + 1, rate);
+    `BZ_CHECK(if_data_words == longint'(words), "depthwise ifmap rate: words lost")
+    if (ARRAY_ROWS >= 3 && ARRAY_COLS >= 5) begin
+      `BZ_CHECK(rate >= 0.98, $sformatf("depthwise ifmap bus rate %.3f below one word per cycle",
+                                        rate))
+    end
+  endtask
+
   initial begin
     `BZ_SEED
     errors        = 0;
@@ -834,6 +890,7 @@ module tb_bz_noc_mcast
     filter_rate();
     filter_rate_fc();
     ifmap_rate();
+    ifmap_rate_dw();
 
     `BZ_FINISH("tb_bz_noc_mcast")
   end

@@ -128,16 +128,27 @@ module bz_noc
   // The row stages commit their channel groups at the marker. This copy
   // follows the same words in stream order, so a data word is matched against
   // the groups that the row stages will hold when it reaches them.
-  bz_pass_cfg_t                               ifmap_pass_cfg;
-  logic                                       unused_pass_bits;
-  bz_rows_cfg_t                               ifmap_rows_cfg;
-  logic                                       ifmap_push;
-  logic                                       pend_dw_r;
-  logic         [ ROW_CNT_W-1:0]              pend_rows_r;
-  logic         [ARRAY_ROWS-1:0][GROUP_W-1:0] pend_group_r;
-  logic                                       shadow_dw_r;
-  logic         [ ROW_CNT_W-1:0]              shadow_rows_r;
-  logic         [ARRAY_ROWS-1:0][GROUP_W-1:0] shadow_group_r;
+  //
+  // A depthwise word of padded row h can only match a row whose filter row r
+  // has h = e U + r, so it goes only to rows with r = h modulo U. A row stage
+  // spends a cycle on every word that matches none of its PEs and two on one
+  // that does, so at U = 2 and R = 3 sending every row to all three stages
+  // held the bus at 11 words per 16 cycles.
+  bz_pass_cfg_t                                ifmap_pass_cfg;
+  logic                                        unused_pass_bits;
+  bz_rows_cfg_t                                ifmap_rows_cfg;
+  logic                                        ifmap_push;
+  logic                                        pend_dw_r;
+  logic         [ ROW_CNT_W-1:0]               pend_rows_r;
+  logic         [ARRAY_ROWS-1:0][ GROUP_W-1:0] pend_group_r;
+  logic                                        shadow_dw_r;
+  logic         [ ROW_CNT_W-1:0]               shadow_rows_r;
+  logic         [ARRAY_ROWS-1:0][ GROUP_W-1:0] shadow_group_r;
+  logic         [  STRIDE_W-1:0]               pend_u_r;
+  logic         [ARRAY_ROWS-1:0][KERNEL_W-1:0] pend_r_r;
+  logic         [  STRIDE_W-1:0]               shadow_u_r;
+  logic         [ARRAY_ROWS-1:0][         1:0] shadow_phase_r;  // r modulo U
+  logic         [           1:0]               word_phase;  // h modulo U
 
   assign ifmap_pass_cfg   = bz_pass_cfg_t'(i_ifmap.data[$bits(bz_pass_cfg_t)-1:0]);
   assign unused_pass_bits = ^ifmap_pass_cfg;
@@ -151,23 +162,55 @@ module bz_noc
       shadow_dw_r    <= 1'b0;
       shadow_rows_r  <= '0;
       shadow_group_r <= '0;
+      pend_u_r       <= '0;
+      pend_r_r       <= '0;
+      shadow_u_r     <= '0;
+      shadow_phase_r <= '0;
     end else if (ifmap_push) begin
       if (i_ifmap.kind == NOC_CFG && i_ifmap.cfg == CFG_PASS) begin
         pend_dw_r   <= (ifmap_pass_cfg.mode == PE_MODE_DW);
         pend_rows_r <= ifmap_pass_cfg.rows;
+        pend_u_r    <= ifmap_pass_cfg.u;
       end
       if (i_ifmap.kind == NOC_CFG && i_ifmap.cfg == CFG_ROWS) begin
         for (int row = 0; row < ARRAY_ROWS; row++) begin
           pend_group_r[row] <= ifmap_rows_cfg[row].g;
+          pend_r_r[row]     <= ifmap_rows_cfg[row].r;
         end
       end
       if (i_ifmap.kind == NOC_MARK) begin
         shadow_dw_r    <= pend_dw_r;
         shadow_rows_r  <= pend_rows_r;
         shadow_group_r <= pend_group_r;
+        shadow_u_r     <= pend_u_r;
+        for (int row = 0; row < ARRAY_ROWS; row++) begin
+          shadow_phase_r[row] <= stride_phase(IMG_W'(pend_r_r[row]), pend_u_r);
+        end
       end
     end
   end
+
+  // Residue modulo a stride of 1 to 4. Base-4 digits are each 1 modulo 3,
+  // so the residue modulo 3 is that of the digit sum.
+  function automatic logic [1:0] stride_phase(logic [IMG_W-1:0] value, logic [STRIDE_W-1:0] u);
+    logic [4:0] digits;
+    logic [2:0] folded;
+    logic [2:0] last;
+    digits = '0;
+    for (int d = 0; d < IMG_W / 2; d++) begin
+      digits += 5'(value[2*d+:2]);
+    end
+    folded = 3'(digits[1:0]) + 3'(digits[3:2]) + 3'(digits[4]);
+    last   = 3'(folded[1:0]) + 3'(folded[2]);
+    unique case (u)
+      STRIDE_W'(2): return {1'b0, value[0]};
+      STRIDE_W'(3): return (last == 3'd3) ? 2'd0 : (last == 3'd4) ? 2'd1 : last[1:0];
+      STRIDE_W'(4): return value[1:0];
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  assign word_phase = stride_phase(i_ifmap.col_row, shadow_u_r);
 
   // IFMAP GLOBAL STAGE
   logic           [ARRAY_ROWS-1:0] ifmap_target;
@@ -183,7 +226,8 @@ module bz_noc
     if (i_ifmap.kind == NOC_DATA) begin
       for (int row = 0; row < ARRAY_ROWS; row++) begin
         ifmap_target[row] = (ROW_CNT_W'(row) < shadow_rows_r)
-            && (shadow_dw_r || shadow_group_r[row] == i_ifmap.row_tag);
+            && (shadow_dw_r ? shadow_phase_r[row] == word_phase
+                            : shadow_group_r[row] == i_ifmap.row_tag);
       end
     end
   end
@@ -339,6 +383,9 @@ module bz_noc
   // Each target takes a word exactly once.
   a_filter_taken_once :
   assert property (@(posedge clk) disable iff (!clear_n) (o_row_filter_valid & filter_sent_r) == '0);
+
+  a_phase_digits :
+  assert property (@(posedge clk) IMG_W % 2 == 0 && IMG_W <= 20);
 
   a_ifmap_taken_once :
   assert property (@(posedge clk) disable iff (!clear_n) (o_row_ifmap_valid & ifmap_sent_r) == '0);
