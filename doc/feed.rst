@@ -384,6 +384,10 @@ remaining flops, 1,254 are the two command slices (the ifmap command alone is
 macros are poorly filled: the queues use 16 or 24 of the 64 words of each
 macro, and the lanes 16 words of 32 bits.
 
+The filter stream has since taken a return queue of its own (one more
+``fakeregfile_64x64``), and its direct push into the output queue is gone.
+The unit has not been synthesized again since that change.
+
 In the last run the worst path runs from the ifmap command slice through
 the next-address adders to ``addr_r`` (+495.2 ps), and the unit has no
 combinational path from an input to an output.
@@ -464,7 +468,7 @@ slot of each pass, so the data words leave at one per cycle.
      - 7,694 words in 7,734 cycles, 7,734 issue slots
      - 2,303 words in 4,949 cycles, 4,963 issue slots
      - 195 words in 242 cycles, 242 issue slots
-     - 6,113 words in 6,155 cycles, 6,156 issue slots
+     - 6,113 words in 6,155 cycles, 6,158 issue slots
 
 With the header of a filter pass in the order queue, the filter rate check
 is met with no slack, and the short passes of the pass change check show that
