@@ -416,7 +416,7 @@ Loads are issued in the order the passes consume them:
 #. the ifmap of tile 0, one load per stored group, then with ``RESIDUAL``
    its residual rows, one load;
 #. the weights of the other blocks, one load per block;
-#. the ifmap of each later tile, one load with ``cnt2 = C4``, and its
+#. the ifmap of each later tile, split into groups as tile 0 is, and its
    residual rows.
 
 A split is only made where every piece starts on a 32-byte DRAM boundary,
@@ -424,6 +424,12 @@ because then the pieces read exactly the beats of the unsplit transfer of
 "DRAM transfers". The weights are split when their address is aligned, tile 0
 when the ifmap address and the group stride are. Otherwise the weights, or
 tile 0, are one load. Every load row starts with ``4 pad_left`` zero bytes.
+
+A later tile's groups start ``y_lo`` row strides into each group. The tile
+holds fewer rows than the image, so no run continues from one group into
+the next, and the pieces again read the beats of the unsplit transfer. With
+split tiles the first pass of a tile waits only for its own groups, so it
+can start while the DMA still loads the rest of the tile.
 
 Depthwise weights are never split. A depthwise pass over all columns holds
 several channel groups, so the second pass of tile 0 already needs a block
@@ -552,8 +558,9 @@ and that a streamed filter command starts on a full slot.
      - Run
      - Result
    * - ``seq_conv``
-     - 80 layers, ready 70%, delays up to 40 cycles
-     - passes
+     - 80 layers, ready 70%, delays up to 40 cycles. Fails unless some pass
+       reads the landed steps of a load before the load completes
+     - passes, 3,840 GLB words read on steps
    * - ``seq_conv_busy``
      - 40 layers, ready 30%, delays up to 200 cycles
      - passes
@@ -580,9 +587,10 @@ and that a streamed filter command starts on a full slot.
        the layer of the depthwise target with tiles of 14 and 7 rows, whose
        passes cover two and three or more channel groups. Every group's rows
        are checked against its own jobs, and the run fails without passes over
-       two and over three groups
+       two and over three groups, or without a pass that reads the landed
+       steps of a load
      - passes, 1,036 depthwise passes (819 over one group, 171 over two, 46
-       over three or more)
+       over three or more), 964 GLB words read on steps
    * - ``seq_dw_small``
      - 40 layers, 60% ``DWCONV``, on a 4x4 array with 4 banks
      - passes

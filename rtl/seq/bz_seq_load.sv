@@ -213,13 +213,14 @@ module bz_seq_load
   // LOAD SEQUENCE
   // Loads go in the order passes consume them: parameters, the weights of
   // the first one or two output-channel blocks, the ifmap of tile 0 group by
-  // group, the other weight blocks, then the later tiles whole. A pass waits
-  // only for the groups and blocks it reads, so the first pass starts long
-  // before the layer's data is in. Without a split the weights and tile 0
-  // are one load each.
+  // group, the other weight blocks, then the later tiles group by group. A
+  // pass waits only for the groups and blocks it reads, so the first pass
+  // starts long before the layer's data is in, and a tile's first pass
+  // before its last group. Without a split the weights and each tile are
+  // one load each.
   assign wblock_end   = !i_weight_split || (wblock_r + 1'b1 == i_blocks)
                      || (tile == '0 && wblock_r + 1'b1 == i_early_blocks);
-  assign group_split = i_ifmap_split && (tile == '0);
+  assign group_split = i_ifmap_split;
   assign group_end = !group_split || (group_r + 1'b1 == i_c4);
 
   always_ff @(posedge clk) begin

@@ -159,6 +159,8 @@ module bz_seq_pass
   logic [LOAD_WIDTH-1:0] fc_loads_base;
   logic [LOAD_WIDTH-1:0] fc_weight_need_r;
   logic [LOAD_WIDTH-1:0] fc_ifmap_need_r;
+  logic [COUNT_WIDTH-1:0] tile_loads;  // ifmap and residual loads of one tile
+  logic [LOAD_WIDTH-1:0] tile_base_r;  // loads before the current tile's ifmap, from tile 1 on
 
   assign desc = i_layer.desc;
   assign fc = (desc.opcode == OP_FC);
@@ -400,13 +402,26 @@ module bz_seq_pass
   // With RESIDUAL each tile's ifmap load is followed by its residual load.
   assign residual_loads   = desc.flags.residual;
 
+  // Every tile loads its groups as tile 0 does, so a running sum keeps the
+  // loads before the current tile's ifmap. Tile 1 follows the parameters,
+  // the weights and tile 0 with its residual.
+  assign tile_loads       = first_tile_loads + COUNT_WIDTH'(residual_loads);
+
+  always_ff @(posedge clk) begin
+    if (state_r == ST_IDLE) begin
+      tile_base_r <= LOAD_WIDTH'(1) + LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(tile_loads)
+                   + LOAD_WIDTH'(late_loads);
+    end else if (state_r == ST_MARK && i_mark_ready && tile != '0) begin
+      tile_base_r <= tile_base_r + LOAD_WIDTH'(tile_loads);
+    end
+  end
+
   always_comb begin
     if (fc) begin
       o_ifmap_need = fc_ifmap_need_r;
     end else if (tile != '0) begin
-      o_ifmap_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads)
-                   + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'(tile) + LOAD_WIDTH'(1)
-                   + (residual_loads ? LOAD_WIDTH'(tile) : '0);
+      o_ifmap_need = tile_base_r + (i_ifmap_split ? LOAD_WIDTH'(stored_hi) + LOAD_WIDTH'(1)
+                                                  : LOAD_WIDTH'(1));
     end else if (i_ifmap_split) begin
       o_ifmap_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(stored_hi) + LOAD_WIDTH'(2);
     end else begin
@@ -429,7 +444,7 @@ module bz_seq_pass
     end
   end
 
-  // An unsplit weight load runs block by block and an unsplit tile 0 load
+  // An unsplit weight load runs block by block and an unsplit tile load
   // group by group, and the DMA reports every step that has landed. A pass
   // whose blocks or groups are in can go before the rest of that load.
   always_comb begin
@@ -438,7 +453,7 @@ module bz_seq_pass
     if (!fc && !i_weight_split) begin
       o_filter_part = last_block + 1'b1;
     end
-    if (!fc && tile == '0 && !i_ifmap_split) begin
+    if (!fc && !i_ifmap_split) begin
       o_ifmap_part = stored_hi + 1'b1;
     end
   end
@@ -451,8 +466,7 @@ module bz_seq_pass
     end else if (tile == '0) begin
       o_ppu_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads) + LOAD_WIDTH'(2);
     end else begin
-      o_ppu_need = LOAD_WIDTH'(early_loads) + LOAD_WIDTH'(first_tile_loads)
-                 + LOAD_WIDTH'(late_loads) + LOAD_WIDTH'({tile, 1'b0}) + LOAD_WIDTH'(2);
+      o_ppu_need = tile_base_r + LOAD_WIDTH'(tile_loads);
     end
   end
 
