@@ -42,6 +42,7 @@ module tb_bz_seq
     SeqPass pass;  // streamed weights of this pass
     bz_dma_cmd_t cmd;
     bit done;
+    int parts_done;  // steps (cnt2 iterations) reported landed
   endclass
 
   typedef struct {
@@ -58,6 +59,7 @@ module tb_bz_seq
   logic                               load_ready;
   bz_dma_cmd_t                        load_cmd;
   logic                               load_done;
+  logic                               load_part;
   logic                               store_valid;
   logic                               store_ready;
   bz_dma_cmd_t                        store_cmd;
@@ -98,6 +100,7 @@ module tb_bz_seq
       .i_load_ready      (load_ready),
       .o_load_cmd        (load_cmd),
       .i_load_done       (load_done),
+      .i_load_part       (load_part),
       .o_store_valid     (store_valid),
       .i_store_ready     (store_ready),
       .o_store_cmd       (store_cmd),
@@ -207,6 +210,7 @@ module tb_bz_seq
   bit flush_mode;
   bit reset_mode;
   bit target_mode;
+  bit dw_target_mode;  // the first two layers are the depthwise target layer
   bit d1_mode;
   int dw_percent;  // share of DWCONV layers
   int pool_percent;  // share of layers with POOL
@@ -239,6 +243,8 @@ module tb_bz_seq
   // Every GLB word remembers the load that last wrote it and the output
   // tile the PPU wrote into it that no store has read yet.
   int glb_owner[GLB_WORDS];
+  int glb_step[GLB_WORDS];  // step of that load that wrote it
+  int early_reads;  // words read after their step landed but before their load completed
   longint out_owner[GLB_WORDS];
   int out_row[longint];
   bit covered[longint];
@@ -264,6 +270,7 @@ module tb_bz_seq
   int split_weight_loads;
   int split_ifmap_loads;
   int wide_passes;
+  int dw_group_passes[3];  // depthwise passes over one, two, three or more groups
   int ring_pieces;  // weight loads of streamed passes
   int ring_whole;  // streamed passes loaded as one piece from an unaligned base
   int ring_early_frees;  // slots freed before the last read of their pass
@@ -409,8 +416,10 @@ module tb_bz_seq
               load_id
               ))
     if (load_id >= 0) begin
-      `BZ_CHECK(loads[load_id].done, $sformatf("%s released before load %0d completed", what,
-                                               load_id))
+      `BZ_CHECK(loads[load_id].done || glb_step[word] < loads[load_id].parts_done,
+                $sformatf("%s released before step %0d of load %0d landed", what, glb_step[word],
+                          load_id))
+      if (!loads[load_id].done) early_reads++;
     end
   endfunction
 
@@ -575,6 +584,7 @@ module tb_bz_seq
           `BZ_CHECK(out_owner[word] < 0, $sformatf(
                     "load %0d overwrites word %0d before its store", id, word))
           glb_owner[word] = id;
+          glb_step[word]  = i2;
         end
       end
     end
@@ -630,6 +640,20 @@ module tb_bz_seq
   endtask
 
   // IFMAP COMMANDS
+  // Interval k of the rows that group g of an ifmap command is sent, as the
+  // command encodes it. A depthwise group has one interval.
+  function automatic void group_rows(bz_ifmap_cmd_t cmd, bit depthwise, int g, int k, output int lo,
+                                     output int hi);
+    if (depthwise) begin
+      lo = int'(cmd.h_lo[g==int'(cmd.g_lo)?0 : 1]);
+      hi = int'(cmd.h_hi[g==int'(cmd.g_hi)?0 : 1]);
+      if (k == 1) hi = lo - 1;
+    end else begin
+      lo = int'(cmd.h_lo[k]);
+      hi = int'(cmd.h_hi[k]);
+    end
+  endfunction
+
   task automatic check_ifmap(SeqPass p, bz_ifmap_cmd_t cmd);
     SeqLayer l = p.layer;
     string where = $sformatf("layer %0d pass %0d ifmap", l.index, p.seq);
@@ -699,41 +723,85 @@ module tb_bz_seq
         $sformatf("%s stored rows %0d..%0d, expected %0d..%0d", where, cmd.h_data_lo,
                   cmd.h_data_hi, l.y_lo[t] + l.d.pad_top, l.y_hi[t] + l.d.pad_top))
 
-    // Rows sent: every needed row, each once, inside the tile window.
-    two = cmd.h_lo[1] <= cmd.h_hi[1];
-    `BZ_CHECK(cmd.h_lo[0] <= cmd.h_hi[0], {where, " empty first interval"})
-    if (two) begin
-      `BZ_CHECK(int'(cmd.h_hi[0]) + 1 < int'(cmd.h_lo[1]), {where, " intervals touch or overlap"})
-    end
-    for (int k = 0; k < 2; k++) begin
-      if (k == 1 && !two) continue;
-      `BZ_CHECK(int'(cmd.h_lo[k]) >= h_min && int'(cmd.h_hi[k]) <= h_max, $sformatf(
-                "%s interval %0d..%0d outside the tile window %0d..%0d",
-                where,
-                cmd.h_lo[k],
-                cmd.h_hi[k],
-                h_min,
-                h_max
-                ))
-    end
-    for (int i = 0; i < p.pairs; i++) begin
-      `BZ_CHECK(l.depthwise() || (p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi)), $sformatf(
-                "%s group %0d outside %0d..%0d", where, p.g[i], cmd.g_lo, cmd.g_hi))
-      for (int j = 0; j < p.jobs; j++) begin
-        int needed = p.e[j] * l.d.u + p.r[i];
-        bit sent = (needed >= int'(cmd.h_lo[0]) && needed <= int'(cmd.h_hi[0]))
-                || (two && needed >= int'(cmd.h_lo[1]) && needed <= int'(cmd.h_hi[1]));
-        `BZ_CHECK(sent, $sformatf("%s padded row %0d of PE (%0d, %0d) not sent", where, needed, i, j
-                  ))
-      end
-    end
-    // A depthwise pass reads the channel groups of its jobs.
+    // Rows sent: every needed row, each once, inside the tile window. A
+    // convolution sends the command's two intervals to every group. A
+    // depthwise group gets exactly the rows of its own jobs, from the
+    // smallest filter row of the first job to the largest of the last.
     if (l.depthwise()) begin
       `BZ_CHECK(cmd.g_lo == GROUP_W'(p.b[0]) && cmd.g_hi == GROUP_W'(p.b[p.jobs-1]), {
                 where, " group range"})
+      for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
+        int e_lo = -1;
+        int e_hi = -1;
+        int r_lo = l.d.r;
+        int r_hi = -1;
+        int lo;
+        int hi;
+        for (int j = 0; j < p.jobs; j++) begin
+          if (p.b[j] != g) continue;
+          if (e_lo < 0 || p.e[j] < e_lo) e_lo = p.e[j];
+          if (p.e[j] > e_hi) e_hi = p.e[j];
+        end
+        for (int i = 0; i < p.pairs; i++) begin
+          if (p.r[i] < r_lo) r_lo = p.r[i];
+          if (p.r[i] > r_hi) r_hi = p.r[i];
+        end
+        group_rows(cmd, 1'b1, g, 0, lo, hi);
+        `BZ_CHECK(e_lo >= 0 && lo == e_lo * l.d.u + r_lo && hi == e_hi * l.d.u + r_hi, $sformatf(
+                  "%s group %0d rows %0d..%0d, expected %0d..%0d",
+                  where,
+                  g,
+                  lo,
+                  hi,
+                  e_lo * l.d.u + r_lo,
+                  e_hi * l.d.u + r_hi
+                  ))
+      end
+      dw_group_passes[min2(p.b[p.jobs-1]-p.b[0], 2)]++;
     end else begin
+      two = cmd.h_lo[1] <= cmd.h_hi[1];
+      `BZ_CHECK(cmd.h_lo[0] <= cmd.h_hi[0], {where, " empty first interval"})
+      if (two) begin
+        `BZ_CHECK(int'(cmd.h_hi[0]) + 1 < int'(cmd.h_lo[1]), {where, " intervals touch or overlap"})
+      end
+      for (int i = 0; i < p.pairs; i++) begin
+        `BZ_CHECK(p.g[i] >= int'(cmd.g_lo) && p.g[i] <= int'(cmd.g_hi), $sformatf(
+                  "%s group %0d outside %0d..%0d", where, p.g[i], cmd.g_lo, cmd.g_hi))
+      end
       `BZ_CHECK(cmd.g_lo == GROUP_W'(p.g[0]) && cmd.g_hi == GROUP_W'(p.g[p.pairs-1]), {
                 where, " group range"})
+    end
+    for (int g = int'(cmd.g_lo); g <= int'(cmd.g_hi); g++) begin
+      for (int k = 0; k < 2; k++) begin
+        int lo;
+        int hi;
+        group_rows(cmd, l.depthwise(), g, k, lo, hi);
+        if (lo > hi) continue;
+        `BZ_CHECK(lo >= h_min && hi <= h_max, $sformatf(
+                  "%s group %0d interval %0d..%0d outside the tile window %0d..%0d",
+                  where,
+                  g,
+                  lo,
+                  hi,
+                  h_min,
+                  h_max
+                  ))
+      end
+    end
+    for (int i = 0; i < p.pairs; i++) begin
+      for (int j = 0; j < p.jobs; j++) begin
+        int needed = p.e[j] * l.d.u + p.r[i];
+        int g = l.depthwise() ? p.b[j] : p.g[i];
+        bit sent = 0;
+        for (int k = 0; k < 2; k++) begin
+          int lo;
+          int hi;
+          group_rows(cmd, l.depthwise(), g, k, lo, hi);
+          if (needed >= lo && needed <= hi) sent = 1;
+        end
+        `BZ_CHECK(sent, $sformatf("%s padded row %0d of PE (%0d, %0d) not sent", where, needed, i, j
+                  ))
+      end
     end
 
     // Every stored row the feeder reads is where the tile's load put it.
@@ -745,8 +813,10 @@ module tb_bz_seq
         `BZ_CHECK(load_id >= 0, $sformatf("%s group %0d read before its load", where, stored))
         if (load_id < 0) continue;
         for (int k = 0; k < 2; k++) begin
-          if (k == 1 && !two) continue;
-          for (int h = int'(cmd.h_lo[k]); h <= int'(cmd.h_hi[k]); h++) begin
+          int lo;
+          int hi;
+          group_rows(cmd, l.depthwise(), g, k, lo, hi);
+          for (int h = lo; h <= hi; h++) begin
             int y = h - l.d.pad_top;
             int address;
             int expected;
@@ -1109,6 +1179,7 @@ module tb_bz_seq
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 40;
     rate_mode = $test$plusargs("rate");
     target_mode = $test$plusargs("target");
+    dw_target_mode = $test$plusargs("dw_target");
     d1_mode = $test$plusargs("ring_d1");
     flush_mode = $test$plusargs("flush");
     reset_mode = $test$plusargs("reset");
@@ -1146,6 +1217,7 @@ module tb_bz_seq
       )) begin
       end
       if (target_mode) l.target();
+      if (dw_target_mode && i < 2) l.dw_target(GLB_WORDS, (i == 0) ? 14 : 7);
       // Every other layer is the D1 ring case, the others convolutions whose
       // regions overlap its ring.
       if (d1_mode && i % 2 == 0) l.ring_d1();
@@ -1165,6 +1237,8 @@ module tb_bz_seq
     layer = '0;
     load_ready = 1'b0;
     load_done = 1'b0;
+    load_part = 1'b0;
+    early_reads = 0;
     store_ready = 1'b0;
     store_read_done = 1'b0;
     store_done = 1'b0;
@@ -1234,6 +1308,17 @@ module tb_bz_seq
              dw_layers(), count_layers(1), pool_cmds, count_layers(2));
     $display("FC layers %0d (%0d batched, %0d streamed)", count_layers(3), count_layers(4),
              count_layers(5));
+    $display("depthwise passes over one group %0d, two %0d, three or more %0d", dw_group_passes[0],
+             dw_group_passes[1], dw_group_passes[2]);
+    $display("GLB words read after their step landed, before their load completed: %0d",
+             early_reads);
+    if ($test$plusargs("expect_early")) begin
+      `BZ_CHECK(early_reads > 0, "no pass started before its load completed")
+    end
+    if (dw_target_mode) begin
+      `BZ_CHECK(dw_group_passes[1] > 0 && dw_group_passes[2] > 0,
+                "no depthwise pass over two or over three groups")
+    end
     $display(
         "ring pieces %0d, passes kept whole from an unaligned base %0d, slots freed before a pass ends %0d",
         ring_pieces, ring_whole, ring_early_frees);
@@ -1317,6 +1402,7 @@ module tb_bz_seq
     if (in_reset || (disturb_cycle >= 0 && cycle >= disturb_cycle && cycle < disturb_cycle + 3))
     begin
       load_done <= 1'b0;
+      load_part <= 1'b0;
       store_read_done <= 1'b0;
       store_done <= 1'b0;
       ppu_done <= 1'b0;
@@ -1375,11 +1461,23 @@ module tb_bz_seq
       load_events.push_back('{cycle: done_at, id: loads.size() - 1});
       last_progress = cycle;
     end
+    // The oldest load reports its steps (cnt2 iterations) one at a time, the
+    // last one with its completion, which waits for the others.
     load_done <= 1'b0;
-    if (load_events.size() > 0 && load_events[0].cycle <= cycle) begin
-      event_t ev = load_events.pop_front();
-      loads[ev.id].done = 1;
-      load_done <= 1'b1;
+    load_part <= 1'b0;
+    if (load_events.size() > 0) begin
+      SeqLoad head = loads[load_events[0].id];
+      int steps = int'(head.cmd.cnt2);
+      if (load_events[0].cycle <= cycle && head.parts_done >= steps - 1) begin
+        event_t ev = load_events.pop_front();
+        loads[ev.id].done = 1;
+        loads[ev.id].parts_done = steps;
+        load_done <= 1'b1;
+        load_part <= 1'b1;
+      end else if (head.parts_done < steps - 1 && $urandom % 2 == 0) begin
+        head.parts_done++;
+        load_part <= 1'b1;
+      end
     end
     load_ready <= coin();
 
