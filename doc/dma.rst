@@ -135,8 +135,20 @@ the address of the failing burst. Later beats of that command are still
 accepted. A failing load writes nothing to the GLB from its first error beat
 on, and still pulses ``o_load_done``. A store pulses ``o_store_done`` only
 if its last response comes no later than the first error response of its
-layer. Each engine queues its reports, and the two queues take
-turns on ``o_err``.
+layer.
+
+Both engines write their reports into one four-entry queue, in the order of
+the error responses and with a read report ahead of a write report of the
+same cycle, so bz_cmd sees the first error response of every layer first.
+The queue sends one report per cycle on ``o_err``. Each engine makes at most
+one report per cycle, one cycle after its R or B handshake, so both engines
+hold ``RREADY`` and ``BREADY`` low while the queue would have fewer than two
+free entries in the next cycle. A report can therefore never meet a full
+queue, and a storm of failing single-beat commands only slows the R and B
+channels to one report per cycle. The bounds below count from the
+handshake, so they are not affected. The command id of an engine's last
+report, which keeps a command to one report, is cleared by the flush, since
+ids wrap after 64 commands.
 
 From the cycle after an error response on a tensor beat or write response,
 the DMA holds back the failed layer on its own, because the flush from

@@ -110,23 +110,21 @@ module bz_dma
     end
   end
 
-  logic                                   rd_idle;
-  logic                                   rd_beat;
-  logic                                   rd_stall;
-  logic                                   rd_err_valid;
-  bz_dma_err_t                            rd_err;
-  logic                                   wr_idle;
-  logic                                   wr_beat;
-  logic                                   wr_stall;
-  logic                                   wr_err_valid;
-  bz_dma_err_t                            wr_err;
-  logic                                   rd_fail;
-  layer_tag_t                             rd_fail_tag;
-  logic                                   wr_fail;
+  logic        rd_idle;
+  logic        rd_beat;
+  logic        rd_stall;
+  logic        rd_err_valid;
+  bz_dma_err_t rd_err;
+  logic        wr_idle;
+  logic        wr_beat;
+  logic        wr_stall;
+  logic        wr_err_valid;
+  bz_dma_err_t wr_err;
+  logic        rd_fail;
+  layer_tag_t  rd_fail_tag;
+  logic        wr_fail;
 
-  // UNUSED OUTPUTS
-  logic        [$clog2(ERRQ_DEPTH+1)-1:0] unused_rd_errq_count;
-  logic        [$clog2(ERRQ_DEPTH+1)-1:0] unused_wr_errq_count;
+  logic        report_room;
 
   // FIXED AXI FIELDS
   assign o_axi_awid    = AXI_ID_WRITE;
@@ -177,6 +175,7 @@ module bz_dma
       .o_fail          (rd_fail),
       .o_fail_tag      (rd_fail_tag),
       .i_write_fail    (wr_fail),
+      .i_report_room   (report_room),
       .o_idle          (rd_idle),
       .o_beat          (rd_beat),
       .o_ar_stall      (rd_stall)
@@ -223,71 +222,60 @@ module bz_dma
       .i_read_fail        (rd_fail),
       .i_read_fail_tag    (rd_fail_tag),
       .o_fail             (wr_fail),
+      .i_report_room      (report_room),
       .o_idle             (wr_idle),
       .o_beat             (wr_beat),
       .o_stall            (wr_stall)
   );
 
   // ERROR REPORTS
-  // Each engine reports at most one error per command. Both queues drain in
-  // turn, one report per cycle.
-  logic        rq_ready;
-  logic        rq_valid;
-  bz_dma_err_t rq_head;
-  logic        wq_ready;
-  logic        wq_valid;
-  bz_dma_err_t wq_head;
-  logic        take_write;
+  // One queue holds the reports of both engines in the order of their error
+  // responses, a read report ahead of a write report of the same cycle. An
+  // engine takes an R or B beat only while the queue will have room for two
+  // more reports in the next cycle, so no report can be lost.
+  typedef logic [$clog2(ERRQ_DEPTH)-1:0] errq_ptr_t;
+  typedef logic [$clog2(ERRQ_DEPTH+1)-1:0] errq_count_t;
+
+  bz_dma_err_t errq_r         [ERRQ_DEPTH];
+  errq_ptr_t   errq_wr_ptr_r;
+  errq_ptr_t   errq_rd_ptr_r;
+  errq_count_t errq_count_r;
+  errq_count_t errq_count_nxt;
+  errq_ptr_t   errq_second;
+  logic        errq_pop;
   logic        err_valid_r;
   bz_dma_err_t err_r;
-  logic        prefer_write_r;
 
-  bz_fifo #(
-      .WIDTH($bits(bz_dma_err_t)),
-      .DEPTH(ERRQ_DEPTH)
-  ) u_rd_errq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_valid(rd_err_valid),
-      .o_ready(rq_ready),
-      .i_data (rd_err),
-      .o_valid(rq_valid),
-      .i_ready(rq_valid && !take_write),
-      .o_data (rq_head),
-      .o_count(unused_rd_errq_count)
-  );
-
-  bz_fifo #(
-      .WIDTH($bits(bz_dma_err_t)),
-      .DEPTH(ERRQ_DEPTH)
-  ) u_wr_errq (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .i_valid(wr_err_valid),
-      .o_ready(wq_ready),
-      .i_data (wr_err),
-      .o_valid(wq_valid),
-      .i_ready(take_write),
-      .o_data (wq_head),
-      .o_count(unused_wr_errq_count)
-  );
-
-  assign take_write = wq_valid && (prefer_write_r || !rq_valid);
+  assign errq_pop = errq_count_r != '0;
+  assign errq_second = errq_wr_ptr_r + errq_ptr_t'(rd_err_valid);
+  assign errq_count_nxt = errq_count_r + errq_count_t'(rd_err_valid) +
+      errq_count_t'(wr_err_valid) - errq_count_t'(errq_pop);
+  assign report_room = errq_count_nxt <= errq_count_t'(ERRQ_DEPTH - 2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_valid_r    <= 1'b0;
-      prefer_write_r <= 1'b0;
+      errq_wr_ptr_r <= '0;
+      errq_rd_ptr_r <= '0;
+      errq_count_r  <= '0;
+      err_valid_r   <= 1'b0;
     end else begin
-      err_valid_r <= rq_valid || wq_valid;
-      if (rq_valid && wq_valid) begin
-        prefer_write_r <= !take_write;
-      end
+      errq_wr_ptr_r <= errq_wr_ptr_r + errq_ptr_t'(rd_err_valid) + errq_ptr_t'(wr_err_valid);
+      errq_rd_ptr_r <= errq_rd_ptr_r + errq_ptr_t'(errq_pop);
+      errq_count_r  <= errq_count_nxt;
+      err_valid_r   <= errq_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    err_r <= take_write ? wq_head : rq_head;
+    if (rd_err_valid) begin
+      errq_r[errq_wr_ptr_r] <= rd_err;
+    end
+    if (wr_err_valid) begin
+      errq_r[errq_second] <= wr_err;
+    end
+    if (errq_pop) begin
+      err_r <= errq_r[errq_rd_ptr_r];
+    end
   end
 
   assign o_err_valid = err_valid_r;
@@ -308,16 +296,18 @@ module bz_dma
   end
 
   assign o_count = count_r;
-  assign o_idle = rd_idle && wr_idle && !rd_err_valid && !wr_err_valid && !rq_valid && !wq_valid &&
+  assign o_idle = rd_idle && wr_idle && !rd_err_valid && !wr_err_valid && errq_count_r == '0 &&
       !err_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rd_errq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_err_valid |-> rq_ready);
+  a_errq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(errq_count_r) + 32'(rd_err_valid) + 32'(wr_err_valid) <= ERRQ_DEPTH + 32'(errq_pop));
 
-  a_wr_errq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_err_valid |-> wq_ready);
+  a_reports_held_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !report_room |-> !o_axi_rready && !o_axi_bready);
 
   a_quiet_in_reset :
   assert property (@(posedge clk)

@@ -37,6 +37,7 @@ module bz_dma_rd
     output logic                         o_fail,            // tensor R beat with an error
     output layer_tag_t                   o_fail_tag,
     input  logic                         i_write_fail,      // tensor B with an error
+    input  logic                         i_report_room,     // room for a report next cycle
     output logic                         o_idle,
     output logic                         o_beat,            // R handshake
     output logic                         o_ar_stall
@@ -281,7 +282,7 @@ module bz_dma_rd
   );
 
   // R CHANNEL
-  assign o_axi_rready = rst_n && (reads_r != '0);
+  assign o_axi_rready = rst_n && (reads_r != '0) && i_report_room;
   assign r_hs         = i_axi_rvalid && o_axi_rready;
   assign r_tensor     = i_axi_rid == AXI_ID_TENSOR;
   assign o_beat       = r_hs;
@@ -355,13 +356,16 @@ module bz_dma_rd
     end
   end
 
+  // Command ids wrap, so the id of the last report is forgotten at the flush.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_r <= 1'b0;
       err_seen_r  <= 1'b0;
     end else begin
       err_valid_r <= new_failure;
-      if (new_failure) begin
+      if (flushing) begin
+        err_seen_r <= 1'b0;
+      end else if (new_failure) begin
         err_seen_r <= 1'b1;
       end
     end
@@ -434,6 +438,9 @@ module bz_dma_rd
 
   a_r_only_when_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) o_axi_rready |-> reads_r != '0);
+
+  a_report_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) new_failure |-> i_report_room);
 
   a_tensor_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) r_hs && r_tensor |-> afifo_valid);

@@ -44,6 +44,7 @@ module bz_dma_wr
     input  logic                         i_read_fail,          // tensor R beat with an error
     input  layer_tag_t                   i_read_fail_tag,
     output logic                         o_fail,               // tensor B with an error
+    input  logic                         i_report_room,        // room for a report next cycle
     output logic                         o_idle,
     output logic                         o_beat,               // W handshake
     output logic                         o_stall               // AW or W refused
@@ -454,7 +455,7 @@ module bz_dma_wr
   logic        b_tensor;
   logic        b_layer_end;
 
-  assign o_axi_bready = rst_n && (accepted_r != '0);
+  assign o_axi_bready = rst_n && (accepted_r != '0) && i_report_room;
   assign b_hs = i_axi_bvalid && o_axi_bready;
   assign b_tensor = b_hs && !bq_head.record;
   assign b_layer_end = b_tensor && bq_head.cmd_last && bq_head.layer_last;
@@ -501,7 +502,9 @@ module bz_dma_wr
       // cycles later, and bz_cmd would retire it with an OK record meanwhile.
       layer_done_r <= b_layer_end && !i_axi_bresp[1] && !flushing && !kill_r[bq_head.tag];
       err_valid_r  <= new_failure;
-      if (new_failure) begin
+      if (flushing) begin
+        err_seen_r <= 1'b0;
+      end else if (new_failure) begin
         err_seen_r <= 1'b1;
       end
     end
@@ -538,6 +541,9 @@ module bz_dma_wr
 `ifndef SYNTHESIS
   a_b_only_when_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) o_axi_bready |-> bq_valid);
+
+  a_report_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) new_failure |-> i_report_room);
 
   a_bid_zero :
   assert property (@(posedge clk) disable iff (!rst_n) b_hs |-> i_axi_bid == AXI_ID_WRITE);
