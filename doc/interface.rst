@@ -397,6 +397,19 @@ Their partial output may be in memory, but none of their writes happened
 before every write of layer N was acknowledged. ``RESUME`` continues with the
 descriptor after N, which then runs exactly as on a freshly reset block.
 
+Layers can fail together, for instance when a read of layer N + 1 gets an
+error response while a write of layer N is still to get its own. Layer N is
+always the oldest layer with an error response before the block halts,
+whichever of them failed first. Its record and the error registers carry the
+first error response of layer N. If a read and a write error response of
+layer N come in the same cycle, the read counts as the first. A later layer
+writes no record even if it had an error response of its own, and ``RESUME``
+runs it again from its descriptor. The bounds above hold for each failing
+layer from its own first error response.
+
+While error responses come faster than the block can record them, ``RREADY``
+and ``BREADY`` can be low with a response waiting.
+
 An error response on a descriptor fetch or a record write halts the engine
 without a record and without advancing head, with ``ERROR`` and ``HALTED`` set
 and the error registers loaded (status ``READ_ERROR`` or ``WRITE_ERROR``).
