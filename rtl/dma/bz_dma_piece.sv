@@ -3,8 +3,9 @@ module bz_dma_piece
   import bz_pkg::*;
   import bz_dma_pkg::*;
 #(
-    parameter  int USER_W  = 1,
-    localparam int BEAT_W  = $clog2(AXI_STRB_W),
+    parameter int USER_W = 1,
+    parameter bit PAIR = 1'b0,  // a row end and the next row's start share an entry
+    localparam int BEAT_W = $clog2(AXI_STRB_W),
     localparam int COUNT_W = BEAT_W + 1
 ) (
     input  logic                 clk,
@@ -29,6 +30,9 @@ module bz_dma_piece
     output logic                 o_piece_row_last,
     output logic                 o_piece_cmd_first,
     output logic                 o_piece_cmd_last,
+    output logic                 o_piece_pair,         // a second piece starts a row
+    output logic [   BEAT_W-1:0] o_piece_lo2,
+    output logic [  COUNT_W-1:0] o_piece_count2,
     output logic [   USER_W-1:0] o_piece_user
 );
 
@@ -43,6 +47,9 @@ module bz_dma_piece
   logic                 piece_row_last_r;
   logic                 piece_cmd_first_r;
   logic                 piece_cmd_last_r;
+  logic                 piece_pair_r;
+  logic [   BEAT_W-1:0] piece_lo2_r;
+  logic [  COUNT_W-1:0] piece_count2_r;
   logic [   USER_W-1:0] piece_user_r;
 
   logic [   BEAT_W-1:0] lo;
@@ -51,29 +58,48 @@ module bz_dma_piece
   logic                 chunk_done;
   logic [  COUNT_W-1:0] count;
   logic                 load;
+  logic [   BEAT_W-1:0] next_lo;
+  logic [  COUNT_W-1:0] next_count;
+  logic                 next_goes_on;
+  logic                 share;
+  logic                 merge;
+  logic                 pair;
 
   // NEXT PIECE
   // After the first piece of a chunk every piece starts on a beat boundary.
-  assign lo            = inside_r ? '0 : i_chunk_offset;
-  assign left          = inside_r ? left_r : i_chunk_len;
-  assign room          = COUNT_W'(AXI_STRB_W) - COUNT_W'(lo);
-  assign chunk_done    = DMA_LEN_W'(room) >= left;
-  assign count         = chunk_done ? COUNT_W'(left) : room;
+  assign lo = inside_r ? '0 : i_chunk_offset;
+  assign left = inside_r ? left_r : i_chunk_len;
+  assign room = COUNT_W'(AXI_STRB_W) - COUNT_W'(lo);
+  assign chunk_done = DMA_LEN_W'(room) >= left;
+  assign count = chunk_done ? COUNT_W'(left) : room;
 
-  assign load          = i_chunk_valid && (!piece_valid_r || i_piece_ready);
+  assign load = i_chunk_valid && (!piece_valid_r || i_piece_ready);
   assign o_chunk_ready = load && chunk_done;
+
+  // BEAT SHARED WITH THE NEXT CHUNK
+  // When a chunk ends inside a beat and the next chunk of the command goes on
+  // from there past the beat end, the next chunk's first piece joins this
+  // entry, so a shared beat costs one entry. Every chunk of a command has the
+  // same length. Inside a row the two pieces simply merge. At a row end the
+  // second piece is kept apart for the realigner.
+  assign next_lo = lo + BEAT_W'(left);
+  assign next_count = COUNT_W'(AXI_STRB_W) - COUNT_W'(next_lo);
+  assign next_goes_on = i_chunk_len > DMA_LEN_W'(next_count);
+  assign share = PAIR && chunk_done && (count != room) && i_chunk_next_contig && next_goes_on;
+  assign merge = share && !i_chunk_row_last;
+  assign pair = share && i_chunk_row_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
       inside_r <= 1'b0;
     end else if (load) begin
-      inside_r <= !chunk_done;
+      inside_r <= !chunk_done || share;
     end
   end
 
   always_ff @(posedge clk) begin
     if (load) begin
-      left_r <= left - DMA_LEN_W'(count);
+      left_r <= share ? i_chunk_len - DMA_LEN_W'(next_count) : left - DMA_LEN_W'(count);
     end
   end
 
@@ -91,12 +117,15 @@ module bz_dma_piece
   always_ff @(posedge clk) begin
     if (load) begin
       piece_lo_r        <= lo;
-      piece_count_r     <= count;
-      piece_beat_end_r  <= (count == room) || (chunk_done && !i_chunk_next_contig);
+      piece_count_r     <= merge ? room : count;
+      piece_beat_end_r  <= (count == room) || (chunk_done && !i_chunk_next_contig) || share;
       piece_row_first_r <= i_chunk_row_first && !inside_r;
       piece_row_last_r  <= i_chunk_row_last && chunk_done;
       piece_cmd_first_r <= i_chunk_cmd_first && !inside_r;
       piece_cmd_last_r  <= i_chunk_cmd_last && chunk_done;
+      piece_pair_r      <= pair;
+      piece_lo2_r       <= next_lo;
+      piece_count2_r    <= next_count;
       piece_user_r      <= i_chunk_user;
     end
   end
@@ -109,6 +138,9 @@ module bz_dma_piece
   assign o_piece_row_last  = piece_row_last_r;
   assign o_piece_cmd_first = piece_cmd_first_r;
   assign o_piece_cmd_last  = piece_cmd_last_r;
+  assign o_piece_pair      = piece_pair_r;
+  assign o_piece_lo2       = piece_lo2_r;
+  assign o_piece_count2    = piece_count2_r;
   assign o_piece_user      = piece_user_r;
 
   // ASSERTIONS
@@ -117,6 +149,13 @@ module bz_dma_piece
   assert property (@(posedge clk) disable iff (!rst_n)
       o_piece_valid |-> o_piece_count != '0 &&
       32'(o_piece_lo) + 32'(o_piece_count) <= 32'(AXI_STRB_W));
+
+  a_pair_fills_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_piece_valid && o_piece_pair |->
+      32'(o_piece_lo) + 32'(o_piece_count) == 32'(o_piece_lo2) &&
+      32'(o_piece_lo2) + 32'(o_piece_count2) == 32'(AXI_STRB_W) && o_piece_row_last &&
+      !o_piece_cmd_last);
 
   a_piece_held :
   assert property (@(posedge clk) disable iff (!rst_n || i_flush)

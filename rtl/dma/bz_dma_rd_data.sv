@@ -68,6 +68,9 @@ module bz_dma_rd_data
   logic                                 piece_row_last;
   logic                                 piece_cmd_first;
   logic                                 piece_cmd_last;
+  logic                                 piece_pair;
+  logic      [              BEAT_W-1:0] piece_lo2;
+  logic      [             COUNT_W-1:0] piece_count2;
   row_user_t                            piece_user;
 
   // Ring bounds travel with every chunk, so the realigner wraps the words
@@ -107,7 +110,8 @@ module bz_dma_rd_data
   );
 
   bz_dma_piece #(
-      .USER_W($bits(row_user_t))
+      .USER_W($bits(row_user_t)),
+      .PAIR  (1'b1)
   ) u_piece (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -131,6 +135,9 @@ module bz_dma_rd_data
       .o_piece_row_last   (piece_row_last),
       .o_piece_cmd_first  (piece_cmd_first),
       .o_piece_cmd_last   (piece_cmd_last),
+      .o_piece_pair       (piece_pair),
+      .o_piece_lo2        (piece_lo2),
+      .o_piece_count2     (piece_count2),
       .o_piece_user       (piece_user)
   );
 
@@ -140,68 +147,112 @@ module bz_dma_rd_data
   // A piece lands at byte fill of the word being assembled. Bytes that pass
   // the word boundary wrap to the low end of the rotated beat and start the
   // next word. A row that ends with such an overflow needs a second push,
-  // which waits one cycle. Its data is already in the accumulator, which no
-  // piece changes meanwhile, so only its address and flags are kept.
-  logic       [BEAT_W-1:0] fill_r;
-  glb_word_t               acc_r;
-  glb_addr_t               glb_ptr_r;
-  logic                    failed_r;
-  logic                    carry_valid_r;
-  logic                    carry_write_r;
-  logic                    carry_done_r;
-  glb_addr_t               carry_addr_r;
+  // which waits one cycle. Its data is already in the accumulator, so only
+  // its address and flags are kept, and a piece that starts a row without
+  // finishing a word can be taken in that cycle.
+  //
+  // An entry of two pieces (the end of a row and the start of the next) is
+  // taken in one cycle when both need the same rotation, which holds when
+  // the first ends exactly where the next row starts in its word, and
+  // neither overflows nor finishes a second word. Otherwise the two are taken
+  // one after the other.
+  logic       [ BEAT_W-1:0] fill_r;
+  glb_word_t                acc_r;
+  glb_addr_t                glb_ptr_r;
+  logic                     failed_r;
+  logic                     half_r;  // first piece of a pair taken
+  logic                     carry_valid_r;
+  logic                     carry_write_r;
+  logic                     carry_done_r;
+  glb_addr_t                carry_addr_r;
 
-  logic                    outq_ready;
-  logic                    outq_valid;
-  out_entry_t              outq_head;
-  logic                    outq_push;
-  out_entry_t              outq_entry;
-  logic                    take_piece;
-  logic       [BEAT_W-1:0] start;
-  glb_word_t               acc_in;
-  glb_addr_t               word_addr;
-  logic                    failed;
-  logic       [BEAT_W-1:0] rotate;
-  logic       [  BEAT_W:0] fill_end;
-  logic       [  BEAT_W:0] piece_end;
-  glb_word_t               masked;
-  glb_word_t               rotated;
-  glb_word_t               current_part;
-  glb_word_t               next_part;
-  glb_word_t               word;
-  logic                    overflow;
-  logic                    emit;
-  glb_addr_t               next_addr;
-  glb_addr_t               after_carry;
+  logic                     outq_ready;
+  logic                     outq_valid;
+  out_entry_t               outq_head;
+  logic                     outq_push;
+  out_entry_t               outq_entry;
+  logic                     take_piece;
+  logic                     both;
+  logic                     entry_done;
+  logic                     beside_carry;
+  logic       [ BEAT_W-1:0] lo;
+  logic       [COUNT_W-1:0] count;
+  logic                     row_first;
+  logic                     row_last;
+  logic                     cmd_first;
+  logic                     cmd_last;
+  logic       [   BEAT_W:0] data_end;
+  logic       [ BEAT_W-1:0] offset;
+  logic       [ BEAT_W-1:0] start;
+  logic       [ BEAT_W-1:0] join_start;
+  logic                     join_room;
+  glb_word_t                acc_in;
+  glb_addr_t                word_addr;
+  logic                     failed;
+  logic       [ BEAT_W-1:0] rotate;
+  logic       [   BEAT_W:0] fill_end;
+  logic       [   BEAT_W:0] second_end;
+  glb_word_t                masked;
+  glb_word_t                rotated;
+  glb_word_t                current_part;
+  glb_word_t                next_part;
+  glb_word_t                second_part;
+  glb_word_t                word;
+  logic                     overflow;
+  logic                     emit;
+  glb_addr_t                next_addr;
+  glb_addr_t                after_carry;
 
   function automatic glb_addr_t step(glb_addr_t addr, logic ring, glb_addr_t base, glb_addr_t last);
     return (ring && addr == last) ? base : addr + 1'b1;
   endfunction
 
-  assign take_piece = !i_flush && piece_valid && i_beat_valid && !carry_valid_r && outq_ready;
-  assign piece_ready = take_piece;
-  assign o_beat_ready = i_beat_valid && (i_flush || (take_piece && piece_beat_end));
+  // Piece in hand
+  assign lo = half_r ? piece_lo2 : piece_lo;
+  assign count = half_r ? piece_count2 : piece_count;
+  assign row_first = half_r || piece_row_first;
+  assign row_last = !half_r && piece_row_last;
+  assign cmd_first = !half_r && piece_cmd_first;
+  assign cmd_last = !half_r && piece_cmd_last;
+  assign data_end = piece_pair ? (BEAT_W + 1)'(AXI_STRB_W) : (BEAT_W + 1)'(lo) + count;
+  assign offset = piece_user.glb_offset;
 
-  assign start = piece_row_first ? piece_user.glb_offset : fill_r;
-  assign acc_in = piece_row_first ? '0 : acc_r;
-  assign word_addr = piece_cmd_first ? piece_user.glb_addr : glb_ptr_r;
-  assign failed = (failed_r && !piece_cmd_first) || i_beat_err;
-  assign rotate = start - piece_lo;
-  assign piece_end = (BEAT_W + 1)'(piece_lo) + piece_count;
-  assign fill_end = (BEAT_W + 1)'(start) + piece_count;
+  assign start = row_first ? offset : fill_r;
+  assign acc_in = row_first ? '0 : acc_r;
+  assign word_addr = cmd_first ? piece_user.glb_addr : glb_ptr_r;
+  assign failed = (failed_r && !cmd_first) || i_beat_err;
+  assign rotate = start - lo;
+  assign fill_end = (BEAT_W + 1)'(start) + count;
   assign overflow = fill_end > (BEAT_W + 1)'(AXI_STRB_W);
-  assign emit = fill_end >= (BEAT_W + 1)'(AXI_STRB_W) || piece_row_last;
+  assign emit = fill_end >= (BEAT_W + 1)'(AXI_STRB_W) || row_last;
   assign next_addr = step(word_addr, piece_user.ring, piece_user.ring_base, piece_user.ring_last);
   assign after_carry = step(next_addr, piece_user.ring, piece_user.ring_base, piece_user.ring_last);
 
+  // Pair in one cycle
+  assign join_start = offset - BEAT_W'(piece_count);
+  assign join_room = (offset == '0 || (BEAT_W + 1)'(offset) >= piece_count) &&
+      ((BEAT_W + 1)'(offset) + piece_count2 < (BEAT_W + 1)'(AXI_STRB_W));
+  assign both = piece_pair && !half_r && join_room && (start == join_start);
+  assign second_end = (BEAT_W + 1)'(offset) + piece_count2;
+
+  assign beside_carry = row_first && !row_last &&
+      ((BEAT_W + 1)'(offset) + count < (BEAT_W + 1)'(AXI_STRB_W));
+  assign take_piece = !i_flush && piece_valid && i_beat_valid && outq_ready &&
+      (!carry_valid_r || beside_carry);
+  assign entry_done = !piece_pair || half_r || both;
+  assign piece_ready = take_piece && entry_done;
+  assign o_beat_ready = i_beat_valid && (i_flush || (take_piece && piece_beat_end && entry_done));
+
   always_comb begin
     for (int b = 0; b < AXI_STRB_W; b++) begin
-      masked[b*8+:8] = ((b >= int'(piece_lo)) && (b < int'(piece_end))) ? i_beat_data[b*8+:8] : 8'h00;
+      masked[b*8+:8] = ((b >= int'(lo)) && (b < int'(data_end))) ? i_beat_data[b*8+:8] : 8'h00;
     end
     rotated = GLB_WORD_W'(word_pair_t'({masked, masked} << {rotate, 3'b000}) >> GLB_WORD_W);
     for (int b = 0; b < AXI_STRB_W; b++) begin
-      current_part[b*8+:8] = (b >= int'(start)) ? rotated[b*8+:8] : 8'h00;
-      next_part[b*8+:8]    = (b < int'(start)) ? rotated[b*8+:8] : 8'h00;
+      current_part[b*8+:8] = ((b >= int'(start)) && (b < int'(fill_end))) ? rotated[b*8+:8] : 8'h00;
+      next_part[b*8+:8] = (b < int'(fill_end[BEAT_W-1:0])) ? rotated[b*8+:8] : 8'h00;
+      second_part[b*8+:8] = ((b >= int'(offset)) && (b < int'(second_end))) ? rotated[b*8+:8] :
+          8'h00;
     end
     word = acc_in | current_part;
   end
@@ -210,9 +261,11 @@ module bz_dma_rd_data
     if (!rst_n || i_flush) begin
       carry_valid_r <= 1'b0;
       failed_r      <= 1'b0;
+      half_r        <= 1'b0;
     end else if (take_piece) begin
-      carry_valid_r <= piece_row_last && overflow;
+      carry_valid_r <= row_last && overflow;
       failed_r      <= failed;
+      half_r        <= !entry_done;
     end else if (outq_ready) begin
       carry_valid_r <= 1'b0;
     end
@@ -220,15 +273,17 @@ module bz_dma_rd_data
 
   always_ff @(posedge clk) begin
     if (take_piece) begin
-      fill_r <= fill_end[BEAT_W-1:0];
-      if (piece_row_last && overflow) begin
+      fill_r <= both ? second_end[BEAT_W-1:0] : fill_end[BEAT_W-1:0];
+      if (row_last && overflow) begin
         glb_ptr_r <= after_carry;
       end else if (emit) begin
         glb_ptr_r <= next_addr;
       end else begin
         glb_ptr_r <= word_addr;
       end
-      if (overflow) begin
+      if (both) begin
+        acc_r <= second_part;
+      end else if (overflow) begin
         acc_r <= next_part;
       end else if (emit) begin
         acc_r <= '0;
@@ -236,7 +291,7 @@ module bz_dma_rd_data
         acc_r <= word;
       end
       carry_write_r <= !failed;
-      carry_done_r  <= piece_cmd_last;
+      carry_done_r  <= cmd_last;
       carry_addr_r  <= next_addr;
     end
   end
@@ -251,7 +306,7 @@ module bz_dma_rd_data
     end else begin
       outq_push        = take_piece && emit;
       outq_entry.write = !failed;
-      outq_entry.done  = piece_cmd_last && !(piece_row_last && overflow);
+      outq_entry.done  = cmd_last && !(row_last && overflow);
       outq_entry.addr  = word_addr;
       outq_entry.data  = word;
     end
@@ -299,6 +354,12 @@ module bz_dma_rd_data
 `ifndef SYNTHESIS
   a_piece_has_data :
   assert property (@(posedge clk) disable iff (!rst_n) take_piece |-> i_beat_valid && piece_valid);
+
+  a_no_push_beside_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_valid_r && take_piece |-> !emit);
+
+  a_pair_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n) both |-> emit && !overflow);
 
   a_ring_start_inside :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -44,6 +44,9 @@ module bz_dma_wr_data
   logic                           unused_piece_piece_cmd_first;
   logic                           unused_piece_piece_cmd_last;
   logic                           unused_piece_piece_user;
+  logic                           unused_piece_piece_pair;
+  logic [             BEAT_W-1:0] unused_piece_piece_lo2;
+  logic [            COUNT_W-1:0] unused_piece_piece_count2;
   logic [                    1:0] unused_wbeat_fifo_count;
   logic [$clog2(CMD_DEPTH+1)-1:0] unused_wcmd_fifo_count;
   logic [$clog2(CMD_DEPTH+1)-1:0] unused_gcmd_fifo_count;
@@ -349,6 +352,9 @@ module bz_dma_wr_data
       .o_piece_row_last   (piece_row_last),
       .o_piece_cmd_first  (unused_piece_piece_cmd_first),
       .o_piece_cmd_last   (unused_piece_piece_cmd_last),
+      .o_piece_pair       (unused_piece_piece_pair),
+      .o_piece_lo2        (unused_piece_piece_lo2),
+      .o_piece_count2     (unused_piece_piece_count2),
       .o_piece_user       (unused_piece_piece_user)
   );
 
