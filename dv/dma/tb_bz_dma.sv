@@ -29,6 +29,7 @@ module tb_bz_dma
   localparam int LOAD_SLOTS = 4;
   localparam int STORE_SLOT_BASE = 4096;
   localparam int WATCHDOG = 2_000_000;
+  localparam int LOAD_LATENCY = 24;  // cycles from an R beat to its GLB write
 
   logic clk;
   logic rst_n;
@@ -244,6 +245,7 @@ module tb_bz_dma
   axi_resp_e b_resp_q[$];
   logic b_tensor_q[$];
   int b_tag_q[$];
+  longint b_addr_q[$];
   int w_beat_index;
   int reads_out;
   int writes_out;  // AW accepted, B not yet sent
@@ -262,6 +264,9 @@ module tb_bz_dma
   int w_ready_pct;
   int r_gap_pct;
   int glb_ready_pct;
+  int resp_hold_until;  // no R or B response before this cycle
+  int flush_delay_min;  // cycles from the first error report to the flush
+  int flush_delay_max;
 
   // Counts
   int r_beats_tensor;
@@ -272,6 +277,7 @@ module tb_bz_dma
   logic prev_w_hs;
   logic prev_stall;
   int last_r_cycle;
+  int last_glb_write_cycle;
   int r_busy_beats;
 
   function automatic int offset_of(longint addr);
@@ -303,6 +309,7 @@ module tb_bz_dma
     int          next_word;
   } transfer_t;
 
+  transfer_t kept_stores[$];  // stores whose bytes must all be written before the flush
   transfer_t load_pending[$];  // not yet accepted
   transfer_t load_active[$];  // accepted, not done
   transfer_t store_pending[$];
@@ -360,6 +367,21 @@ module tb_bz_dma
   int quiet_after_bound;
   int writes_checked_late;
   logic last_aw_tag_valid;
+
+  // Ordered reports: every tensor error response opens one report, in the
+  // order of the responses, a read ahead of a write of the same cycle.
+  typedef struct {
+    logic      write;
+    int        tag;
+    longint    addr;
+    axi_resp_e resp;
+  } report_t;
+
+  logic order_check;
+  report_t report_expect_q[$];
+  int reports_in_order;
+  int held_back_cycles;  // RREADY or BREADY low with a transfer outstanding
+  int failing_bursts;  // tensor bursts presented that get an error response
 
   longint desc_pending_q[$];
   longint desc_expect_q[$];
@@ -553,7 +575,9 @@ module tb_bz_dma
       int choice[$];
       rvalid = 1'b0;
       for (int id = 0; id < 2; id++) if (r_queue[id].size() > 0) choice.push_back(id);
-      if (rst_n && choice.size() > 0 && $urandom_range(1, 100) > r_gap_pct) begin
+      if (rst_n && choice.size() > 0 && cycle >= resp_hold_until && $urandom_range(
+              1, 100
+          ) > r_gap_pct) begin
         int id = choice[$urandom_range(0, choice.size()-1)];
         burst_t b = r_queue[id][0];
         longint beat_addr = ((b.addr >> 5) << 5) + 32 * r_beat[id];
@@ -566,7 +590,7 @@ module tb_bz_dma
     end
 
     // B response
-    bvalid = rst_n && b_due.size() > 0 && b_due[0] <= cycle;
+    bvalid = rst_n && b_due.size() > 0 && b_due[0] <= cycle && cycle >= resp_hold_until;
     bid = '0;
     bresp = (b_resp_q.size() > 0) ? b_resp_q[0] : AXI_RESP_OKAY;
 
@@ -583,6 +607,8 @@ module tb_bz_dma
       `BZ_CHECK(!rready || reads_out > 0, "RREADY with no read outstanding")
       `BZ_CHECK(!bready || writes_out > 0, "BREADY with no write outstanding")
     end
+
+    if (rst_n && ((reads_out > 0 && !rready) || (writes_out > 0 && !bready))) held_back_cycles++;
 
     // Counters report the previous cycle
     if (rst_n && count_valid) begin
@@ -618,7 +644,10 @@ module tb_bz_dma
         for (int i = 0; i <= arlen; i++) begin
           bad |= in_range(((longint'(araddr) >> 5) << 5) + 32 * i, rd_err_lo, rd_err_hi);
         end
-        if (bad) err_burst_addr.push_back(longint'(araddr));
+        if (bad) begin
+          err_burst_addr.push_back(longint'(araddr));
+          failing_bursts++;
+        end
       end
     end
     while (ar_due.size() > 0 && ar_due[0] <= cycle) begin
@@ -631,7 +660,13 @@ module tb_bz_dma
     if (rvalid && rready) begin
       int id = int'(rid);
       if (id == 1 && rresp != AXI_RESP_OKAY) begin
-        if (!r_fail_cycle.exists(r_queue[1][0].addr)) r_fail_cycle[r_queue[1][0].addr] = cycle;
+        if (!r_fail_cycle.exists(r_queue[1][0].addr)) begin
+          r_fail_cycle[r_queue[1][0].addr] = cycle;
+          if (order_check) begin
+            report_expect_q.push_back('{1'b0, load_tag_of(r_queue[1][0].addr), r_queue[1][0].addr,
+                                      rresp});
+          end
+        end
         if (first_fail < 0) first_fail = cycle;
       end
       if (id == 1) begin
@@ -698,12 +733,16 @@ module tb_bz_dma
         for (int i = 0; i <= b.len; i++) begin
           bad |= in_range(((b.addr >> 5) << 5) + 32 * i, wr_err_lo, wr_err_hi);
         end
-        if (bad) err_burst_addr.push_back(b.addr);
+        if (bad) begin
+          err_burst_addr.push_back(b.addr);
+          failing_bursts++;
+        end
         void'(aw_queue.pop_front());
         b_due.push_back(cycle + write_latency);
         b_resp_q.push_back(bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
         b_tensor_q.push_back(b.id == 1);
         b_tag_q.push_back(b.tag);
+        b_addr_q.push_back(b.addr);
         w_beat_index = 0;
       end else begin
         w_beat_index++;
@@ -713,10 +752,12 @@ module tb_bz_dma
     // B
     if (bvalid && bready) begin
       int tag = b_tag_q.pop_front();
+      longint addr = b_addr_q.pop_front();
       void'(b_due.pop_front());
       if (b_tensor_q[0] && b_resp_q[0] != AXI_RESP_OKAY) begin
         if (fail_cycle[tag] < 0) fail_cycle[tag] = cycle;
         if (first_fail < 0) first_fail = cycle;
+        if (order_check) report_expect_q.push_back('{1'b1, tag, addr, b_resp_q[0]});
       end
       if (b_tensor_q.pop_front() && b_resp_q[0] != AXI_RESP_OKAY) layer_failing = 1'b1;
       void'(b_resp_q.pop_front());
@@ -725,6 +766,7 @@ module tb_bz_dma
 
     // GLB load port
     if (glb_load_valid && glb_load_ready) begin
+      last_glb_write_cycle = cycle;
       `BZ_CHECK(glb_load_req.we, "load port request without write enable")
       check_glb_write(int'(glb_load_req.addr), glb_load_req.wdata);
       glb[glb_load_req.addr] = glb_load_req.wdata;
@@ -777,6 +819,15 @@ module tb_bz_dma
       errors++;
     end
     return last_aw_tag;
+  endfunction
+
+  function automatic int load_tag_of(longint addr);
+    foreach (load_active[i]) begin
+      if (spans(load_active[i].cmd, addr)) return int'(load_active[i].cmd.tag);
+    end
+    $display("FAIL at %0t: read burst at %h belongs to no load", $time, addr);
+    errors++;
+    return -1;
   endfunction
 
   // A load writes only words of its own region, in order, with the right data.
@@ -963,7 +1014,20 @@ module tb_bz_dma
       end
       `BZ_CHECK(known, $sformatf("error reported at %h, not a failing burst", err.addr))
       `BZ_CHECK(err.resp == AXI_RESP_SLVERR, "error response is not SLVERR")
-      if (!forgiven) begin
+      if (order_check) begin
+        `BZ_CHECK(report_expect_q.size() > 0,
+                  $sformatf("error report at %h with no error response left to report", err.addr))
+        if (report_expect_q.size() > 0) begin
+          report_t want = report_expect_q.pop_front();
+          `BZ_CHECK(
+              err.write == want.write && int'(err.tag) == want.tag && longint'(err.addr) == want.addr && err.resp == want.resp,
+              $sformatf(
+                  "error report write %0d tag %0d at %h resp %0d, expected write %0d tag %0d at %h resp %0d",
+                  err.write, err.tag, err.addr, err.resp, want.write, want.tag, want.addr,
+                  want.resp))
+          reports_in_order++;
+        end
+      end else if (!forgiven) begin
         `BZ_CHECK(err_tag_matches(err), $sformatf("error at %h carries tag %0d", err.addr, err.tag))
       end
       if (err.write) errors_seen_wr++;
@@ -981,7 +1045,7 @@ module tb_bz_dma
       // bz_cmd flushes once the earlier layers are done, which can take a while
       if (!error_stopped) begin
         error_stopped = 1'b1;
-        flush_due = cycle + $urandom_range(3, 200);
+        flush_due = cycle + $urandom_range(flush_delay_min, flush_delay_max);
       end
     end
   endtask
@@ -1163,6 +1227,13 @@ module tb_bz_dma
     longint desc_pending[$];
     longint desc_expect[$];
     int start;
+    foreach (kept_stores[i]) check_store_bytes(kept_stores[i].cmd);
+    kept_stores.delete();
+    if (order_check) begin
+      `BZ_CHECK(report_expect_q.size() == 0,
+                $sformatf("%0d error responses not reported by the flush", report_expect_q.size()))
+      report_expect_q.delete();
+    end
     flush_request = 1'b1;
     repeat (3) step();
     flush_request = 1'b0;
@@ -1221,6 +1292,7 @@ module tb_bz_dma
     b_resp_q.delete();
     b_tensor_q.delete();
     b_tag_q.delete();
+    b_addr_q.delete();
     w_beat_index = 0;
     reads_out = 0;
     writes_out = 0;
@@ -1290,10 +1362,166 @@ module tb_bz_dma
     `BZ_CHECK(bad == 0, $sformatf("%0d DRAM bytes differ", bad))
   endtask
 
+  // Every byte of one store, against the expected image.
+  task automatic check_store_bytes(bz_dma_cmd_t c);
+    int bad = 0;
+    for (int i3 = 0; i3 < c.cnt3; i3++) begin
+      for (int i2 = 0; i2 < c.cnt2; i2++) begin
+        for (int i1 = 0; i1 < c.cnt1; i1++) begin
+          longint chunk = longint'(c.addr) + i3 * longint'(c.stride3) +
+              i2 * longint'(c.stride2) + i1 * longint'(c.stride1);
+          for (int j = 0; j < c.len0; j++) begin
+            if (dram[offset_of(chunk+j)] != dram_exp[offset_of(chunk+j)]) bad++;
+          end
+        end
+      end
+    end
+    `BZ_CHECK(bad == 0, $sformatf("%0d bytes of the store at %h not written", bad, c.addr))
+  endtask
+
+  // A load or store of one chunk inside one beat.
+  function automatic transfer_t single_beat(longint addr, int len, int glb_addr, layer_tag_t tag,
+                                            logic last);
+    transfer_t t;
+    glb_word_t words[$];
+    t.cmd = '0;
+    t.cmd.addr = AXI_ADDR_W'(addr);
+    t.cmd.len0 = DMA_LEN_W'(len);
+    t.cmd.cnt1 = 1;
+    t.cmd.cnt2 = 1;
+    t.cmd.cnt3 = 1;
+    t.cmd.stride1 = len;
+    t.cmd.stride2 = len;
+    t.cmd.stride3 = len;
+    t.cmd.glb_addr = glb_addr_t'(glb_addr);
+    t.cmd.tag = tag;
+    t.cmd.last = last;
+    expect_load(t.cmd, words);
+    t.words = words.size();
+    t.beats = 1;
+    t.slot = 0;
+    t.fails = 1'b1;
+    t.glb_writes = 0;
+    t.next_word = 0;
+    return t;
+  endfunction
+
+  // Both engines fail on many single-beat commands at once. Responses are
+  // held back until every engine has its full count of bursts in flight and
+  // then come back to back, two reports a cycle against one taken.
+  task automatic error_storm(input int commands);
+    int start;
+    longint load_base = DRAM_BASE + LOAD_AREA + 200000;
+    longint store_base = DRAM_BASE + STORE_AREA + 200000;
+    layer_tag_t store_tag = next_tag;
+    layer_tag_t load_tag = next_tag + 1'b1;
+    held_back_cycles = 0;
+    reports_in_order = 0;
+    failing_bursts   = 0;
+    err_burst_addr.delete();
+    order_check = 1'b1;
+    rd_err_lo = load_base;
+    rd_err_hi = load_base + 64 * commands;
+    wr_err_lo = store_base;
+    wr_err_hi = store_base + 64 * commands;
+    resp_hold_until = cycle + 500;
+    flush_delay_min = 300;
+    flush_delay_max = 300;
+    for (int n = 0; n < commands; n++) begin
+      transfer_t t;
+      t = single_beat(load_base + 64 * n + n % 16, 1 + n % 16, n % SLOT_WORDS, load_tag, 1'b0);
+      load_pending.push_back(t);
+      t = single_beat(store_base + 64 * n + n % 8, 1 + n % 24, STORE_SLOT_BASE + n, store_tag,
+                      n == commands - 1);
+      expect_store(t.cmd);
+      store_pending.push_back(t);
+    end
+    next_tag += 2'd2;
+    start = cycle;
+    while ((!traffic_done() || error_stopped || !idle) && cycle - start < 20000) begin
+      if (error_stopped && cycle >= flush_due) flush_after_error();
+      step();
+    end
+    `BZ_CHECK(traffic_done() && idle, "error storm did not settle")
+    $display("error storm: %0d reports in response order, responses held back for %0d cycles",
+             reports_in_order, held_back_cycles);
+    `BZ_CHECK(reports_in_order == failing_bursts && err_burst_addr.size() == 0,
+              $sformatf("%0d reports in the storm, %0d failing bursts", reports_in_order,
+                        failing_bursts))
+    `BZ_CHECK(failing_bursts >= 32, $sformatf("only %0d failing bursts in the storm",
+                                              failing_bursts))
+    `BZ_CHECK(held_back_cycles > 0, "the storm never filled the report queue")
+    order_check = 1'b0;
+    resp_hold_until = 0;
+    flush_delay_min = 3;
+    flush_delay_max = 200;
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+  endtask
+
+  // Layer N's two stores fail on their last write response while a load of
+  // layer N + 1 fails too, both before the one flush. Both errors are
+  // reported, in the order of their responses, every byte of layer N is
+  // written, layer N ends without its done pulse and layer N + 1's store
+  // never reaches AW.
+  task automatic two_layers_fail(input logic read_first);
+    logic       taken;
+    transfer_t  t;
+    int         done_before = layers_done;
+    longint     load_addr = DRAM_BASE + LOAD_AREA + 150000 + $urandom_range(0, 31);
+    layer_tag_t later;
+    reports_in_order = 0;
+    order_check = 1'b1;
+    // A store takes at most about 1,300 cycles here, and bz_cmd flushes only
+    // after the earlier layer's own report
+    if (read_first) begin
+      read_latency  = 30;
+      write_latency = 200;
+    end else begin
+      read_latency  = 5000;
+      write_latency = 20;
+    end
+    flush_delay_min = 6000;
+    flush_delay_max = 6000;
+    stores_in_layer = 0;
+    last_mode = LAST_NEVER;
+    queue_store(taken);
+    kept_stores.push_back(store_pending[$]);
+    last_mode = LAST_ALWAYS;
+    queue_store(taken);
+    kept_stores.push_back(store_pending[$]);
+    wr_err_lo = ((end_of(store_pending[$].cmd) - 1) >> 5) << 5;
+    wr_err_hi = wr_err_lo + 32;
+    `BZ_CHECK(!touches(store_pending[0].cmd, wr_err_lo, wr_err_hi),
+                  "the first store reaches the last beat of the layer")
+    store_pending[$].fails = 1'b1;
+    later = next_tag;
+    rd_err_lo = (load_addr >> 5) << 5;
+    rd_err_hi = rd_err_lo + 32;
+    t = single_beat(load_addr, 32 - int'(load_addr % 32), 0, later, 1'b0);
+    load_pending.push_back(t);
+    queue_store(taken);
+    store_area_next += 4096;
+    prev_store_end = 0;
+    run_random(0, 100000);
+    `BZ_CHECK(reports_in_order == 2, $sformatf("%0d error reports, expected 2", reports_in_order))
+    `BZ_CHECK(layers_done == done_before, "a failed layer pulsed its layer done")
+    order_check = 1'b0;
+    last_mode = LAST_RANDOM;
+    flush_delay_min = 3;
+    flush_delay_max = 200;
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+  endtask
+
   // Four loads of cnt1 contiguous rows, one per GLB slot, timed from the
-  // first tensor R beat to the last.
-  task automatic measure_reads(input int row_bytes, input int rows, output int beats,
-                               output int cycles);
+  // first tensor R beat to the last R beat and to the last GLB write.
+  task automatic measure_reads(input int row_bytes, input int rows, input int glb_offset,
+                               output int beats, output int cycles, output int load_cycles);
     int start;
     first_r_cycle = -1;
     r_busy_beats  = 0;
@@ -1301,13 +1529,14 @@ module tb_bz_dma
       transfer_t t;
       glb_word_t words[$];
       t.cmd = '0;
-      t.cmd.addr = AXI_ADDR_W'(DRAM_BASE + LOAD_AREA + s * 32768 + 7);
+      t.cmd.addr = AXI_ADDR_W'(DRAM_BASE + LOAD_AREA + s * 60000 + 7);
       t.cmd.len0 = DMA_LEN_W'(row_bytes);
       t.cmd.cnt1 = DMA_CNT_W'(rows);
       t.cmd.stride1 = row_bytes;
       t.cmd.cnt2 = 1;
       t.cmd.cnt3 = 1;
       t.cmd.glb_addr = glb_addr_t'(s * SLOT_WORDS);
+      t.cmd.glb_offset = 5'(glb_offset);
       t.cmd.tag = next_tag;
       expect_load(t.cmd, words);
       t.words = words.size();
@@ -1322,17 +1551,21 @@ module tb_bz_dma
     start = cycle;
     while (!traffic_done() && cycle - start < 50000) step();
     `BZ_CHECK(traffic_done(), "bandwidth loads did not finish")
-    beats  = r_busy_beats;
+    beats = r_busy_beats;
     cycles = last_r_cycle - first_r_cycle + 1;
-    $display("read bandwidth, %0d rows of %0d bytes: %0d beats in %0d cycles, %0d.%0d%% busy",
-             4 * rows, row_bytes, beats, cycles, 100 * beats / cycles,
-             (1000 * beats / cycles) % 10);
+    load_cycles = last_glb_write_cycle - first_r_cycle + 1;
+    $display(
+        "read bandwidth, %0d rows of %0d bytes at GLB offset %0d: %0d beats in %0d cycles, %0d.%0d%% busy, loaded in %0d cycles, %0d.%0d%% of a beat per cycle",
+        4 * rows, row_bytes, glb_offset, beats, cycles, 100 * beats / cycles,
+        (1000 * beats / cycles) % 10, load_cycles, 100 * beats / load_cycles,
+        (1000 * beats / load_cycles) % 10);
   endtask
 
   // TEST SEQUENCE
   initial begin
     int   measured_beats;
     int   measured_cycles;
+    int   measured_load;
     int   phase_start;
     int   w_beats_start;
     logic dropped;
@@ -1361,6 +1594,13 @@ module tb_bz_dma
     w_first = 0;
     quiet_after_bound = 0;
     writes_checked_late = 0;
+    resp_hold_until = 0;
+    flush_delay_min = 3;
+    flush_delay_max = 200;
+    order_check = 1'b0;
+    reports_in_order = 0;
+    held_back_cycles = 0;
+    failing_bursts = 0;
     clear_failures();
     descs_done = 0;
     desc_errors = 0;
@@ -1489,6 +1729,20 @@ module tb_bz_dma
     wr_err_lo = 0;
     wr_err_hi = 0;
 
+    $display("phase: error storm");
+    set_knobs(100, 100, 0);
+    error_storm(40);
+    check_store_area();
+
+    $display("phase: two layers failing before one flush, the later one first");
+    set_knobs(30, 100, 0);
+    two_layers_fail(1'b1);
+    check_store_area();
+    $display("phase: two layers failing before one flush, the earlier one first");
+    set_knobs(30, 100, 0);
+    two_layers_fail(1'b0);
+    check_store_area();
+
     // Flush under traffic, then clean traffic
     $display("phase: flush");
     set_knobs(60, 80, 10);
@@ -1540,11 +1794,23 @@ module tb_bz_dma
     // R channel use on long contiguous reads
     $display("phase: read bandwidth");
     set_knobs(200, 100, 0);
-    measure_reads(SLOT_WORDS * GLB_WORD_BYTES - 32, 1, measured_beats, measured_cycles);
+    measure_reads(SLOT_WORDS * GLB_WORD_BYTES - 32, 1, 0, measured_beats, measured_cycles,
+                  measured_load);
     `BZ_CHECK(100 * measured_beats >= 95 * measured_cycles, "R channel busy below 95%")
 
-    // Contiguous 112-byte rows, each starting a GLB row, are reported only
-    measure_reads(112, 200, measured_beats, measured_cycles);
+    // Unaligned contiguous rows of whole words share a beat at every row
+    // boundary and must load at one beat per cycle, apart from the fixed
+    // latency from the first R beat to the first GLB write.
+    measure_reads(224, 200, 0, measured_beats, measured_cycles, measured_load);
+    `BZ_CHECK(
+        measured_load <= measured_beats + LOAD_LATENCY, $sformatf(
+        "%0d beats loaded in %0d cycles, below one beat per cycle", measured_beats, measured_load))
+    `BZ_CHECK(measured_cycles <= measured_beats + 2, "R channel not busy on the row loads")
+
+    // Rows that need more GLB words than beats are bound by the GLB port and
+    // are reported only: 112-byte rows, and 224-byte rows behind 4 zero bytes
+    measure_reads(112, 200, 0, measured_beats, measured_cycles, measured_load);
+    measure_reads(224, 200, 4, measured_beats, measured_cycles, measured_load);
 
     $display(
         "%0d cycles, loads %0d, stores %0d, layers %0d, descriptors %0d, records %0d, W beats %0d",
