@@ -24,3 +24,8 @@ $(eval $(call BZ_VL_TEST,lib_rr_arb_n8,tb_bz_rr_arb,dv/lib/lib.f,+seed=11,-GN=8)
 
 $(eval $(call BZ_VL_TEST,lib_ram_sp_256x256,tb_bz_ram_sp_256x256,dv/lib/lib.f,,))
 $(eval $(call BZ_VL_TEST,lib_ram_rf_64x64,tb_bz_ram_rf_64x64,dv/lib/lib.f,,))
+
+# The register-file FIFO with one output entry, and with both head entries shown
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_out1_d4,tb_bz_fifo,dv/lib/lib.f,+seed=9,-GRF=1 -GOUT_DEPTH=1 -GDEPTH=4 -GWIDTH=70))
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_out1_d8,tb_bz_fifo,dv/lib/lib.f,+seed=10,-GRF=1 -GOUT_DEPTH=1 -GDEPTH=8 -GWIDTH=200))
+$(eval $(call BZ_VL_TEST,lib_fifo_rf_heads2_d10,tb_bz_fifo,dv/lib/lib.f,+seed=12,-GRF=1 -GHEADS=2 -GDEPTH=10 -GWIDTH=256))
