@@ -1,4 +1,4 @@
-// Cuts chunks at AXI beat boundaries into pieces for the byte realigners.
+// Walks the chunks of a DMA command from its queue and cuts them at AXI beat boundaries.
 module bz_dma_piece
   import bz_pkg::*;
   import bz_dma_pkg::*;
@@ -8,33 +8,70 @@ module bz_dma_piece
     localparam int BEAT_W = $clog2(AXI_STRB_W),
     localparam int COUNT_W = BEAT_W + 1
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 i_flush,
-    input  logic                 i_chunk_valid,
-    output logic                 o_chunk_ready,
-    input  logic [   BEAT_W-1:0] i_chunk_offset,       // chunk address within its beat
-    input  logic [DMA_LEN_W-1:0] i_chunk_len,
-    input  logic                 i_chunk_row_first,
-    input  logic                 i_chunk_row_last,
-    input  logic                 i_chunk_cmd_first,
-    input  logic                 i_chunk_cmd_last,
-    input  logic                 i_chunk_next_contig,
-    input  logic [   USER_W-1:0] i_chunk_user,
-    output logic                 o_piece_valid,
-    input  logic                 i_piece_ready,
-    output logic [   BEAT_W-1:0] o_piece_lo,           // first byte within the beat
-    output logic [  COUNT_W-1:0] o_piece_count,        // 1..32 bytes
-    output logic                 o_piece_beat_end,     // last piece of its beat
-    output logic                 o_piece_row_first,
-    output logic                 o_piece_row_last,
-    output logic                 o_piece_cmd_first,
-    output logic                 o_piece_cmd_last,
-    output logic                 o_piece_pair,         // a second piece starts a row
-    output logic [   BEAT_W-1:0] o_piece_lo2,
-    output logic [  COUNT_W-1:0] o_piece_count2,
-    output logic [   USER_W-1:0] o_piece_user
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      i_flush,
+    input  logic                      i_cmd_valid,        // held until o_cmd_ready
+    output logic                      o_cmd_ready,
+    input  bz_dma_cmd_t               i_cmd,
+    input  logic        [ USER_W-1:0] i_user,
+    output logic                      o_piece_valid,
+    input  logic                      i_piece_ready,
+    output logic        [ BEAT_W-1:0] o_piece_lo,         // first byte within the beat
+    output logic        [COUNT_W-1:0] o_piece_count,      // 1..32 bytes
+    output logic                      o_piece_beat_end,   // last piece of its beat
+    output logic                      o_piece_row_first,
+    output logic                      o_piece_row_last,
+    output logic                      o_piece_cmd_first,
+    output logic                      o_piece_cmd_last,
+    output logic                      o_piece_pair,       // a second piece starts a row
+    output logic        [ BEAT_W-1:0] o_piece_lo2,
+    output logic        [COUNT_W-1:0] o_piece_count2,
+    output logic        [ USER_W-1:0] o_piece_user,
+    output logic                      o_idle
 );
+
+  // CHUNKS
+  logic                  chunk_valid;
+  logic                  chunk_ready;
+  logic [AXI_ADDR_W-1:0] chunk_addr;
+  logic [ DMA_LEN_W-1:0] chunk_len;
+  logic                  chunk_row_first;
+  logic                  chunk_row_last;
+  logic                  chunk_cmd_first;
+  logic                  chunk_cmd_last;
+  logic                  chunk_next_contig;
+  logic [    USER_W-1:0] chunk_user;
+  logic [    BEAT_W-1:0] chunk_offset;  // chunk address within its beat
+  logic                  unused_chunk_addr_high;
+  logic                  walk_idle;
+
+  bz_dma_agen #(
+      .USER_W  (USER_W),
+      .HOLD_CMD(1'b1)
+  ) u_agen (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_flush            (i_flush),
+      .i_cmd_valid        (i_cmd_valid),
+      .o_cmd_ready        (o_cmd_ready),
+      .i_cmd              (i_cmd),
+      .i_user             (i_user),
+      .o_chunk_valid      (chunk_valid),
+      .i_chunk_ready      (chunk_ready),
+      .o_chunk_addr       (chunk_addr),
+      .o_chunk_len        (chunk_len),
+      .o_chunk_row_first  (chunk_row_first),
+      .o_chunk_row_last   (chunk_row_last),
+      .o_chunk_cmd_first  (chunk_cmd_first),
+      .o_chunk_cmd_last   (chunk_cmd_last),
+      .o_chunk_next_contig(chunk_next_contig),
+      .o_chunk_user       (chunk_user),
+      .o_idle             (walk_idle)
+  );
+
+  assign chunk_offset = chunk_addr[BEAT_W-1:0];
+  assign unused_chunk_addr_high = ^chunk_addr[AXI_ADDR_W-1:BEAT_W];
 
   logic                 inside_r;
   logic [DMA_LEN_W-1:0] left_r;
@@ -67,14 +104,14 @@ module bz_dma_piece
 
   // NEXT PIECE
   // After the first piece of a chunk every piece starts on a beat boundary.
-  assign lo = inside_r ? '0 : i_chunk_offset;
-  assign left = inside_r ? left_r : i_chunk_len;
+  assign lo = inside_r ? '0 : chunk_offset;
+  assign left = inside_r ? left_r : chunk_len;
   assign room = COUNT_W'(AXI_STRB_W) - COUNT_W'(lo);
   assign chunk_done = DMA_LEN_W'(room) >= left;
   assign count = chunk_done ? COUNT_W'(left) : room;
 
-  assign load = i_chunk_valid && (!piece_valid_r || i_piece_ready);
-  assign o_chunk_ready = load && chunk_done;
+  assign load = chunk_valid && (!piece_valid_r || i_piece_ready);
+  assign chunk_ready = load && chunk_done;
 
   // BEAT SHARED WITH THE NEXT CHUNK
   // When a chunk ends inside a beat and the next chunk of the command goes on
@@ -84,10 +121,10 @@ module bz_dma_piece
   // second piece is kept apart for the realigner.
   assign next_lo = lo + BEAT_W'(left);
   assign next_count = COUNT_W'(AXI_STRB_W) - COUNT_W'(next_lo);
-  assign next_goes_on = i_chunk_len > DMA_LEN_W'(next_count);
-  assign share = PAIR && chunk_done && (count != room) && i_chunk_next_contig && next_goes_on;
-  assign merge = share && !i_chunk_row_last;
-  assign pair = share && i_chunk_row_last;
+  assign next_goes_on = chunk_len > DMA_LEN_W'(next_count);
+  assign share = PAIR && chunk_done && (count != room) && chunk_next_contig && next_goes_on;
+  assign merge = share && !chunk_row_last;
+  assign pair = share && chunk_row_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
@@ -99,7 +136,7 @@ module bz_dma_piece
 
   always_ff @(posedge clk) begin
     if (load) begin
-      left_r <= share ? i_chunk_len - DMA_LEN_W'(next_count) : left - DMA_LEN_W'(count);
+      left_r <= share ? chunk_len - DMA_LEN_W'(next_count) : left - DMA_LEN_W'(count);
     end
   end
 
@@ -118,15 +155,15 @@ module bz_dma_piece
     if (load) begin
       piece_lo_r        <= lo;
       piece_count_r     <= merge ? room : count;
-      piece_beat_end_r  <= (count == room) || (chunk_done && !i_chunk_next_contig) || share;
-      piece_row_first_r <= i_chunk_row_first && !inside_r;
-      piece_row_last_r  <= i_chunk_row_last && chunk_done;
-      piece_cmd_first_r <= i_chunk_cmd_first && !inside_r;
-      piece_cmd_last_r  <= i_chunk_cmd_last && chunk_done;
+      piece_beat_end_r  <= (count == room) || (chunk_done && !chunk_next_contig) || share;
+      piece_row_first_r <= chunk_row_first && !inside_r;
+      piece_row_last_r  <= chunk_row_last && chunk_done;
+      piece_cmd_first_r <= chunk_cmd_first && !inside_r;
+      piece_cmd_last_r  <= chunk_cmd_last && chunk_done;
       piece_pair_r      <= pair;
       piece_lo2_r       <= next_lo;
       piece_count2_r    <= next_count;
-      piece_user_r      <= i_chunk_user;
+      piece_user_r      <= chunk_user;
     end
   end
 
@@ -142,6 +179,7 @@ module bz_dma_piece
   assign o_piece_lo2       = piece_lo2_r;
   assign o_piece_count2    = piece_count2_r;
   assign o_piece_user      = piece_user_r;
+  assign o_idle            = walk_idle && !piece_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -64,9 +64,6 @@ module bz_dma_rd
   } ar_entry_t;
 
   // UNUSED OUTPUTS
-  logic unused_agen_ar_chunk_cmd_first;
-  logic unused_agen_ar_chunk_row_first;
-  logic unused_agen_ar_chunk_row_last;
   logic unused_burst_ar_burst_cmd_last;
   logic [$clog2(RCMD_DEPTH+1)-1:0] unused_rcmd_fifo_count;
 
@@ -87,7 +84,7 @@ module bz_dma_rd
   end
 
   // COMMAND INTAKE
-  logic        agen_ar_ready;
+  logic        burst_ar_ready;
   logic        rcmd_ready;
   logic        rcmd_valid;
   bz_dma_cmd_t rcmd;
@@ -95,7 +92,7 @@ module bz_dma_rd
   cmd_id_t     cmd_id_r;
   logic        load_take;
 
-  assign o_load_ready = rst_n && !flushing && agen_ar_ready && rcmd_ready;
+  assign o_load_ready = rst_n && !flushing && burst_ar_ready && rcmd_ready;
   assign load_take    = i_load_valid && o_load_ready;
 
   always_ff @(posedge clk) begin
@@ -106,9 +103,10 @@ module bz_dma_rd
     end
   end
 
-  bz_dma_cmdq #(
-      .WIDTH($bits(bz_dma_cmd_t)),
-      .DEPTH(RCMD_DEPTH)
+  bz_fifo_rf #(
+      .WIDTH    ($bits(bz_dma_cmd_t)),
+      .DEPTH    (RCMD_DEPTH),
+      .OUT_DEPTH(1)
   ) u_rcmd_fifo (
       .clk    (clk),
       .rst_n  (rst_n && !flushing),
@@ -121,15 +119,7 @@ module bz_dma_rd
       .o_count(unused_rcmd_fifo_count)
   );
 
-  // AR SIDE CHUNKS AND BURSTS
-  logic                     ar_chunk_valid;
-  logic                     ar_chunk_ready;
-  addr_t                    ar_chunk_addr;
-  logic     [DMA_LEN_W-1:0] ar_chunk_len;
-  logic                     ar_chunk_cmd_last;
-  logic                     ar_chunk_next_contig;
-  ar_user_t                 ar_chunk_user;
-  logic                     agen_ar_idle;
+  // AR BURSTS
   logic                     tb_valid;
   logic                     tb_ready;
   addr_t                    tb_addr;
@@ -137,49 +127,23 @@ module bz_dma_rd
   ar_user_t                 tb_user;
   logic                     burst_idle;
 
-  bz_dma_agen #(
-      .USER_W($bits(ar_user_t))
-  ) u_agen_ar (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (flushing),
-      .i_cmd_valid        (i_load_valid && rcmd_ready && !flushing),
-      .o_cmd_ready        (agen_ar_ready),
-      .i_cmd              (i_load_cmd),
-      .i_user             ({i_load_cmd.tag, cmd_id_r}),
-      .o_chunk_valid      (ar_chunk_valid),
-      .i_chunk_ready      (ar_chunk_ready),
-      .o_chunk_addr       (ar_chunk_addr),
-      .o_chunk_len        (ar_chunk_len),
-      .o_chunk_row_first  (unused_agen_ar_chunk_row_first),
-      .o_chunk_row_last   (unused_agen_ar_chunk_row_last),
-      .o_chunk_cmd_first  (unused_agen_ar_chunk_cmd_first),
-      .o_chunk_cmd_last   (ar_chunk_cmd_last),
-      .o_chunk_next_contig(ar_chunk_next_contig),
-      .o_chunk_user       (ar_chunk_user),
-      .o_idle             (agen_ar_idle)
-  );
-
   bz_dma_burst #(
       .USER_W($bits(ar_user_t))
   ) u_burst_ar (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (flushing),
-      .i_chunk_valid      (ar_chunk_valid),
-      .o_chunk_ready      (ar_chunk_ready),
-      .i_chunk_addr       (ar_chunk_addr),
-      .i_chunk_len        (ar_chunk_len),
-      .i_chunk_cmd_last   (ar_chunk_cmd_last),
-      .i_chunk_next_contig(ar_chunk_next_contig),
-      .i_chunk_user       (ar_chunk_user),
-      .o_burst_valid      (tb_valid),
-      .i_burst_ready      (tb_ready),
-      .o_burst_addr       (tb_addr),
-      .o_burst_len        (tb_len),
-      .o_burst_cmd_last   (unused_burst_ar_burst_cmd_last),
-      .o_burst_user       (tb_user),
-      .o_idle             (burst_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_flush         (flushing),
+      .i_cmd_valid     (i_load_valid && rcmd_ready && !flushing),
+      .o_cmd_ready     (burst_ar_ready),
+      .i_cmd           (i_load_cmd),
+      .i_user          ({i_load_cmd.tag, cmd_id_r}),
+      .o_burst_valid   (tb_valid),
+      .i_burst_ready   (tb_ready),
+      .o_burst_addr    (tb_addr),
+      .o_burst_len     (tb_len),
+      .o_burst_cmd_last(unused_burst_ar_burst_cmd_last),
+      .o_burst_user    (tb_user),
+      .o_idle          (burst_idle)
   );
 
   // AR CHANNEL
@@ -326,15 +290,25 @@ module bz_dma_rd
   assign o_desc_resp = desc_resp_r;
 
   // READ ERRORS
-  logic        err_valid_r;
-  bz_dma_err_t err_r;
-  logic        err_seen_r;
-  cmd_id_t     err_cmd_r;
-  logic        r_fail;
-  logic        new_failure;
+  logic r_fail;
 
-  assign r_fail      = r_hs && r_tensor && i_axi_rresp[1];
-  assign new_failure = r_fail && !flushing && !(err_seen_r && err_cmd_r == afifo_head.id);
+  assign r_fail = r_hs && r_tensor && i_axi_rresp[1];
+
+  bz_dma_report #(
+      .WRITE   (1'b0),
+      .CMD_ID_W(CMD_ID_W)
+  ) u_report (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_flush    (flushing),
+      .i_fail     (r_fail),
+      .i_cmd_id   (afifo_head.id),
+      .i_tag      (afifo_head.tag),
+      .i_resp     (i_axi_rresp),
+      .i_addr     (afifo_head.addr),
+      .o_err_valid(o_err_valid),
+      .o_err      (o_err)
+  );
 
   // Hold back every tensor burst from the first error response on, read or
   // write, until the flush. Only the failing layer and later ones can be
@@ -355,34 +329,6 @@ module bz_dma_rd
       stop_r <= 1'b1;
     end
   end
-
-  // Command ids wrap, so the id of the last report is forgotten at the flush.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_r <= 1'b0;
-      err_seen_r  <= 1'b0;
-    end else begin
-      err_valid_r <= new_failure;
-      if (flushing) begin
-        err_seen_r <= 1'b0;
-      end else if (new_failure) begin
-        err_seen_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (new_failure) begin
-      err_cmd_r   <= afifo_head.id;
-      err_r.tag   <= afifo_head.tag;
-      err_r.write <= 1'b0;
-      err_r.resp  <= i_axi_rresp;
-      err_r.addr  <= afifo_head.addr;
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err       = err_r;
 
   // READ BUFFER
   logic                  buf_valid;
@@ -427,7 +373,7 @@ module bz_dma_rd
   // IDLE
   assign tensor_quiet = afifo_count == '0 && buf_empty;
   assign o_idle = tensor_quiet && !flush_hold_r && !ar_valid_r && !desc_pending_r &&
-      desc_inflight_r == '0 && !desc_valid_r && agen_ar_idle && burst_idle && !rcmd_valid &&
+      desc_inflight_r == '0 && !desc_valid_r && burst_idle && !rcmd_valid &&
       data_idle && reads_r == '0;
 
   // ASSERTIONS
@@ -440,7 +386,7 @@ module bz_dma_rd
   assert property (@(posedge clk) disable iff (!rst_n) o_axi_rready |-> reads_r != '0);
 
   a_report_only_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) new_failure |-> i_report_room);
+  assert property (@(posedge clk) disable iff (!rst_n) r_fail |-> i_report_room);
 
   a_tensor_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) r_hs && r_tensor |-> afifo_valid);

@@ -25,7 +25,6 @@ module bz_dma_rd_data
   localparam int COUNT_W = BEAT_W + 1;
   localparam int OUTQ_DEPTH = 2;
 
-  typedef logic [AXI_ADDR_W-1:0] addr_t;
   typedef logic [2*GLB_WORD_W-1:0] word_pair_t;
 
   typedef struct packed {
@@ -46,19 +45,7 @@ module bz_dma_rd_data
   // UNUSED OUTPUTS
   logic      [$clog2(OUTQ_DEPTH+1)-1:0] unused_outq_count;
 
-  // R SIDE CHUNKS AND PIECES
-  logic                                 row_chunk_valid;
-  logic                                 row_chunk_ready;
-  addr_t                                row_chunk_addr;
-  logic                                 unused_row_chunk_addr_high;
-  logic      [           DMA_LEN_W-1:0] row_chunk_len;
-  logic                                 row_chunk_row_first;
-  logic                                 row_chunk_row_last;
-  logic                                 row_chunk_cmd_first;
-  logic                                 row_chunk_cmd_last;
-  logic                                 row_chunk_next_contig;
-  row_user_t                            row_chunk_user;
-  logic                                 agen_row_idle;
+  // PIECES
   logic                                 piece_valid;
   logic                                 piece_ready;
   logic      [              BEAT_W-1:0] piece_lo;
@@ -72,6 +59,7 @@ module bz_dma_rd_data
   logic      [              BEAT_W-1:0] piece_lo2;
   logic      [             COUNT_W-1:0] piece_count2;
   row_user_t                            piece_user;
+  logic                                 pieces_idle;
 
   // Ring bounds travel with every chunk, so the realigner wraps the words
   // of a command while the walker already runs the next one.
@@ -85,63 +73,32 @@ module bz_dma_rd_data
     cmd_user.ring_last  = GLB_ADDR_W'(i_cmd.ring_base + i_cmd.ring_size - 1'b1);
   end
 
-  bz_dma_agen #(
-      .USER_W  ($bits(row_user_t)),
-      .HOLD_CMD(1'b1)
-  ) u_agen_row (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (i_flush),
-      .i_cmd_valid        (i_cmd_valid),
-      .o_cmd_ready        (o_cmd_ready),
-      .i_cmd              (i_cmd),
-      .i_user             (cmd_user),
-      .o_chunk_valid      (row_chunk_valid),
-      .i_chunk_ready      (row_chunk_ready),
-      .o_chunk_addr       (row_chunk_addr),
-      .o_chunk_len        (row_chunk_len),
-      .o_chunk_row_first  (row_chunk_row_first),
-      .o_chunk_row_last   (row_chunk_row_last),
-      .o_chunk_cmd_first  (row_chunk_cmd_first),
-      .o_chunk_cmd_last   (row_chunk_cmd_last),
-      .o_chunk_next_contig(row_chunk_next_contig),
-      .o_chunk_user       (row_chunk_user),
-      .o_idle             (agen_row_idle)
-  );
-
   bz_dma_piece #(
       .USER_W($bits(row_user_t)),
       .PAIR  (1'b1)
   ) u_piece (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (i_flush),
-      .i_chunk_valid      (row_chunk_valid),
-      .o_chunk_ready      (row_chunk_ready),
-      .i_chunk_offset     (row_chunk_addr[BEAT_W-1:0]),
-      .i_chunk_len        (row_chunk_len),
-      .i_chunk_row_first  (row_chunk_row_first),
-      .i_chunk_row_last   (row_chunk_row_last),
-      .i_chunk_cmd_first  (row_chunk_cmd_first),
-      .i_chunk_cmd_last   (row_chunk_cmd_last),
-      .i_chunk_next_contig(row_chunk_next_contig),
-      .i_chunk_user       (row_chunk_user),
-      .o_piece_valid      (piece_valid),
-      .i_piece_ready      (piece_ready),
-      .o_piece_lo         (piece_lo),
-      .o_piece_count      (piece_count),
-      .o_piece_beat_end   (piece_beat_end),
-      .o_piece_row_first  (piece_row_first),
-      .o_piece_row_last   (piece_row_last),
-      .o_piece_cmd_first  (piece_cmd_first),
-      .o_piece_cmd_last   (piece_cmd_last),
-      .o_piece_pair       (piece_pair),
-      .o_piece_lo2        (piece_lo2),
-      .o_piece_count2     (piece_count2),
-      .o_piece_user       (piece_user)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_flush          (i_flush),
+      .i_cmd_valid      (i_cmd_valid),
+      .o_cmd_ready      (o_cmd_ready),
+      .i_cmd            (i_cmd),
+      .i_user           (cmd_user),
+      .o_piece_valid    (piece_valid),
+      .i_piece_ready    (piece_ready),
+      .o_piece_lo       (piece_lo),
+      .o_piece_count    (piece_count),
+      .o_piece_beat_end (piece_beat_end),
+      .o_piece_row_first(piece_row_first),
+      .o_piece_row_last (piece_row_last),
+      .o_piece_cmd_first(piece_cmd_first),
+      .o_piece_cmd_last (piece_cmd_last),
+      .o_piece_pair     (piece_pair),
+      .o_piece_lo2      (piece_lo2),
+      .o_piece_count2   (piece_count2),
+      .o_piece_user     (piece_user),
+      .o_idle           (pieces_idle)
   );
-
-  assign unused_row_chunk_addr_high = ^row_chunk_addr[AXI_ADDR_W-1:BEAT_W];
 
   // REALIGNMENT
   // A piece lands at byte fill of the word being assembled. Bytes that pass
@@ -348,7 +305,7 @@ module bz_dma_rd_data
   assign o_load_done = load_done_r;
 
   // IDLE
-  assign o_idle = agen_row_idle && !piece_valid && !carry_valid_r && !outq_valid;
+  assign o_idle = pieces_idle && !carry_valid_r && !outq_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

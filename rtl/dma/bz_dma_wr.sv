@@ -81,9 +81,6 @@ module bz_dma_wr
 
 
   // UNUSED OUTPUTS
-  logic unused_agen_aw_chunk_cmd_first;
-  logic unused_agen_aw_chunk_row_first;
-  logic unused_agen_aw_chunk_row_last;
   logic [$clog2(WRITES+1)-1:0] unused_bq_count;
   logic unused_recq_count;
   logic unused_rec_aw_count;
@@ -107,12 +104,12 @@ module bz_dma_wr
   end
 
   // COMMAND INTAKE
-  logic    agen_aw_ready;
+  logic    burst_aw_ready;
   logic    data_cmd_ready;
   logic    store_take;
   cmd_id_t cmd_id_r;
 
-  assign o_store_ready = rst_n && !flushing && agen_aw_ready && data_cmd_ready;
+  assign o_store_ready = rst_n && !flushing && burst_aw_ready && data_cmd_ready;
   assign store_take    = i_store_valid && o_store_ready;
 
   always_ff @(posedge clk) begin
@@ -123,15 +120,7 @@ module bz_dma_wr
     end
   end
 
-  // AW SIDE CHUNKS AND BURSTS
-  logic                     aw_chunk_valid;
-  logic                     aw_chunk_ready;
-  addr_t                    aw_chunk_addr;
-  logic     [DMA_LEN_W-1:0] aw_chunk_len;
-  logic                     aw_chunk_cmd_last;
-  logic                     aw_chunk_next_contig;
-  aw_user_t                 aw_chunk_user;
-  logic                     agen_aw_idle;
+  // AW BURSTS
   logic                     tb_valid;
   logic                     tb_ready;
   addr_t                    tb_addr;
@@ -140,49 +129,23 @@ module bz_dma_wr
   aw_user_t                 tb_user;
   logic                     burst_idle;
 
-  bz_dma_agen #(
-      .USER_W($bits(aw_user_t))
-  ) u_agen_aw (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (flushing),
-      .i_cmd_valid        (i_store_valid && data_cmd_ready && !flushing),
-      .o_cmd_ready        (agen_aw_ready),
-      .i_cmd              (i_store_cmd),
-      .i_user             ({i_store_cmd.tag, i_store_cmd.last, cmd_id_r}),
-      .o_chunk_valid      (aw_chunk_valid),
-      .i_chunk_ready      (aw_chunk_ready),
-      .o_chunk_addr       (aw_chunk_addr),
-      .o_chunk_len        (aw_chunk_len),
-      .o_chunk_row_first  (unused_agen_aw_chunk_row_first),
-      .o_chunk_row_last   (unused_agen_aw_chunk_row_last),
-      .o_chunk_cmd_first  (unused_agen_aw_chunk_cmd_first),
-      .o_chunk_cmd_last   (aw_chunk_cmd_last),
-      .o_chunk_next_contig(aw_chunk_next_contig),
-      .o_chunk_user       (aw_chunk_user),
-      .o_idle             (agen_aw_idle)
-  );
-
   bz_dma_burst #(
       .USER_W($bits(aw_user_t))
   ) u_burst_aw (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (flushing),
-      .i_chunk_valid      (aw_chunk_valid),
-      .o_chunk_ready      (aw_chunk_ready),
-      .i_chunk_addr       (aw_chunk_addr),
-      .i_chunk_len        (aw_chunk_len),
-      .i_chunk_cmd_last   (aw_chunk_cmd_last),
-      .i_chunk_next_contig(aw_chunk_next_contig),
-      .i_chunk_user       (aw_chunk_user),
-      .o_burst_valid      (tb_valid),
-      .i_burst_ready      (tb_ready),
-      .o_burst_addr       (tb_addr),
-      .o_burst_len        (tb_len),
-      .o_burst_cmd_last   (tb_cmd_last),
-      .o_burst_user       (tb_user),
-      .o_idle             (burst_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_flush         (flushing),
+      .i_cmd_valid     (i_store_valid && data_cmd_ready && !flushing),
+      .o_cmd_ready     (burst_aw_ready),
+      .i_cmd           (i_store_cmd),
+      .i_user          ({i_store_cmd.tag, i_store_cmd.last, cmd_id_r}),
+      .o_burst_valid   (tb_valid),
+      .i_burst_ready   (tb_ready),
+      .o_burst_addr    (tb_addr),
+      .o_burst_len     (tb_len),
+      .o_burst_cmd_last(tb_cmd_last),
+      .o_burst_user    (tb_user),
+      .o_idle          (burst_idle)
   );
 
   // RECORD INTAKE
@@ -442,26 +405,37 @@ module bz_dma_wr
   assign o_stall      = (o_axi_awvalid && !i_axi_awready) || (o_axi_wvalid && !i_axi_wready);
 
   // B CHANNEL
-  logic        rec_done_r;
-  axi_resp_e   rec_resp_r;
-  logic        store_done_r;
-  logic        layer_done_r;
-  layer_tag_t  layer_tag_r;
-  logic        err_valid_r;
-  bz_dma_err_t err_r;
-  logic        err_seen_r;
-  cmd_id_t     err_cmd_r;
-  logic        new_failure;
-  logic        b_tensor;
-  logic        b_layer_end;
+  logic       rec_done_r;
+  axi_resp_e  rec_resp_r;
+  logic       store_done_r;
+  logic       layer_done_r;
+  layer_tag_t layer_tag_r;
+  logic       b_tensor;
+  logic       b_fail;
+  logic       b_layer_end;
 
   assign o_axi_bready = rst_n && (accepted_r != '0) && i_report_room;
   assign b_hs = i_axi_bvalid && o_axi_bready;
   assign b_tensor = b_hs && !bq_head.record;
   assign b_layer_end = b_tensor && bq_head.cmd_last && bq_head.layer_last;
-  assign new_failure  = b_tensor && i_axi_bresp[1] && !flushing &&
-      !(err_seen_r && err_cmd_r == bq_head.id);
-  assign o_fail = b_tensor && i_axi_bresp[1] && !flushing;
+  assign b_fail = b_tensor && i_axi_bresp[1];
+  assign o_fail = b_fail && !flushing;
+
+  bz_dma_report #(
+      .WRITE   (1'b1),
+      .CMD_ID_W(CMD_ID_W)
+  ) u_report (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_flush    (flushing),
+      .i_fail     (b_fail),
+      .i_cmd_id   (bq_head.id),
+      .i_tag      (bq_head.tag),
+      .i_resp     (i_axi_bresp),
+      .i_addr     (bq_head.addr),
+      .o_err_valid(o_err_valid),
+      .o_err      (o_err)
+  );
 
   // FAILED LAYERS
   // From the cycle after an error response of a layer, its bursts that have
@@ -493,20 +467,12 @@ module bz_dma_wr
       rec_done_r   <= 1'b0;
       store_done_r <= 1'b0;
       layer_done_r <= 1'b0;
-      err_valid_r  <= 1'b0;
-      err_seen_r   <= 1'b0;
     end else begin
       rec_done_r   <= b_hs && bq_head.record;
       store_done_r <= b_tensor && bq_head.cmd_last && !flushing && !kill_r[bq_head.tag];
       // A failed layer never reports done. Its error report comes a few
       // cycles later, and bz_cmd would retire it with an OK record meanwhile.
       layer_done_r <= b_layer_end && !i_axi_bresp[1] && !flushing && !kill_r[bq_head.tag];
-      err_valid_r  <= new_failure;
-      if (flushing) begin
-        err_seen_r <= 1'b0;
-      end else if (new_failure) begin
-        err_seen_r <= 1'b1;
-      end
     end
   end
 
@@ -515,13 +481,6 @@ module bz_dma_wr
       rec_resp_r  <= i_axi_bresp;
       layer_tag_r <= bq_head.tag;
     end
-    if (new_failure) begin
-      err_cmd_r   <= bq_head.id;
-      err_r.tag   <= bq_head.tag;
-      err_r.write <= 1'b1;
-      err_r.resp  <= i_axi_bresp;
-      err_r.addr  <= bq_head.addr;
-    end
   end
 
   assign o_rec_done = rec_done_r;
@@ -529,12 +488,10 @@ module bz_dma_wr
   assign o_store_done = store_done_r;
   assign o_layer_wr_done = layer_done_r;
   assign o_layer_wr_done_tag = layer_tag_r;
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
 
   // IDLE
   assign write_quiet = !bq_valid && !w_valid_r && data_glb_quiet;
-  assign o_idle = write_quiet && !flush_hold_r && !aw_valid_r && agen_aw_idle && burst_idle &&
+  assign o_idle = write_quiet && !flush_hold_r && !aw_valid_r && burst_idle &&
       data_idle && !beat_valid && !wo_valid && !recq_valid && !rec_aw_valid;
 
   // ASSERTIONS
@@ -543,7 +500,7 @@ module bz_dma_wr
   assert property (@(posedge clk) disable iff (!rst_n) o_axi_bready |-> bq_valid);
 
   a_report_only_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) new_failure |-> i_report_room);
+  assert property (@(posedge clk) disable iff (!rst_n) b_fail |-> i_report_room);
 
   a_bid_zero :
   assert property (@(posedge clk) disable iff (!rst_n) b_hs |-> i_axi_bid == AXI_ID_WRITE);

@@ -38,9 +38,6 @@ module bz_dma_wr_data
   // UNUSED OUTPUTS
   logic [         AXI_ADDR_W-1:0] unused_agen_glb_chunk_addr;
   logic                           unused_agen_glb_chunk_next_contig;
-  logic                           unused_agen_w_chunk_cmd_first;
-  logic                           unused_agen_w_chunk_cmd_last;
-  logic                           unused_agen_w_chunk_user;
   logic                           unused_piece_piece_cmd_first;
   logic                           unused_piece_piece_cmd_last;
   logic                           unused_piece_piece_user;
@@ -92,9 +89,10 @@ module bz_dma_wr_data
   assign o_cmd_ready = wcmd_ready && gcmd_ready;
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
 
-  bz_dma_cmdq #(
-      .WIDTH($bits(walk_t)),
-      .DEPTH(CMD_DEPTH)
+  bz_fifo_rf #(
+      .WIDTH    ($bits(walk_t)),
+      .DEPTH    (CMD_DEPTH),
+      .OUT_DEPTH(1)
   ) u_wcmd_fifo (
       .clk(clk),
       .rst_n(rst_n && !i_flush),
@@ -117,9 +115,10 @@ module bz_dma_wr_data
       .o_count(unused_wcmd_fifo_count)
   );
 
-  bz_dma_cmdq #(
-      .WIDTH($bits(shape_t)),
-      .DEPTH(CMD_DEPTH)
+  bz_fifo_rf #(
+      .WIDTH    ($bits(shape_t)),
+      .DEPTH    (CMD_DEPTH),
+      .OUT_DEPTH(1)
   ) u_gcmd_fifo (
       .clk    (clk),
       .rst_n  (rst_n && !i_flush),
@@ -268,97 +267,64 @@ module bz_dma_wr_data
   // oldest and can retire both at once.
   logic      [1:0] wordq_pop;
   logic      [1:0] window_count;
+  logic      [1:0] window_valid;
   glb_word_t       word_cur;
   glb_word_t       word_nxt;
+  logic            wordq_ready;
 
-  bz_dma_wordq #(
-      .DEPTH(WORDQ_DEPTH)
+  bz_fifo_rf #(
+      .WIDTH(GLB_WORD_W),
+      .DEPTH(WORDQ_DEPTH),
+      .HEADS(2)
   ) u_wordq (
-      .clk     (clk),
-      .rst_n   (rst_n && !i_flush),
-      .i_valid (i_glb_store_rvalid),
-      .i_data  (i_glb_store_rdata),
-      .o_first (word_cur),
-      .o_second(word_nxt),
-      .o_shown (window_count),
-      .i_pop   (wordq_pop),
-      .o_count (wordq_count)
+      .clk    (clk),
+      .rst_n  (rst_n && !i_flush),
+      .i_valid(i_glb_store_rvalid),
+      .o_ready(wordq_ready),
+      .i_data (i_glb_store_rdata),
+      .o_valid(window_valid),
+      .i_ready({wordq_pop == 2'd2, wordq_pop != '0}),
+      .o_data ({word_nxt, word_cur}),
+      .o_count(wordq_count)
   );
 
-  // W SIDE CHUNKS AND PIECES
-  logic                  w_chunk_valid;
-  logic                  w_chunk_ready;
-  addr_t                 w_chunk_addr;
-  logic                  unused_w_chunk_addr_high;
-  logic  [DMA_LEN_W-1:0] w_chunk_len;
-  logic                  w_chunk_row_first;
-  logic                  w_chunk_row_last;
-  logic                  w_chunk_next_contig;
-  logic                  agen_w_idle;
-  logic                  piece_valid;
-  logic                  piece_ready;
-  logic  [   BEAT_W-1:0] piece_lo;
-  logic  [  COUNT_W-1:0] piece_count;
-  logic                  piece_beat_end;
-  logic                  piece_row_first;
-  logic                  piece_row_last;
+  assign window_count = 2'(window_valid[0]) + 2'(window_valid[1]);
 
-  bz_dma_agen #(
-      .USER_W  (1),
-      .HOLD_CMD(1'b1)
-  ) u_agen_w (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (i_flush),
-      .i_cmd_valid        (wcmd_valid),
-      .o_cmd_ready        (wcmd_take),
-      .i_cmd              (wcmd),
-      .i_user             (1'b0),
-      .o_chunk_valid      (w_chunk_valid),
-      .i_chunk_ready      (w_chunk_ready),
-      .o_chunk_addr       (w_chunk_addr),
-      .o_chunk_len        (w_chunk_len),
-      .o_chunk_row_first  (w_chunk_row_first),
-      .o_chunk_row_last   (w_chunk_row_last),
-      .o_chunk_cmd_first  (unused_agen_w_chunk_cmd_first),
-      .o_chunk_cmd_last   (unused_agen_w_chunk_cmd_last),
-      .o_chunk_next_contig(w_chunk_next_contig),
-      .o_chunk_user       (unused_agen_w_chunk_user),
-      .o_idle             (agen_w_idle)
-  );
+  // W PIECES
+  logic               pieces_idle;
+  logic               piece_valid;
+  logic               piece_ready;
+  logic [ BEAT_W-1:0] piece_lo;
+  logic [COUNT_W-1:0] piece_count;
+  logic               piece_beat_end;
+  logic               piece_row_first;
+  logic               piece_row_last;
 
   bz_dma_piece #(
       .USER_W(1)
   ) u_piece (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .i_flush            (i_flush),
-      .i_chunk_valid      (w_chunk_valid),
-      .o_chunk_ready      (w_chunk_ready),
-      .i_chunk_offset     (w_chunk_addr[BEAT_W-1:0]),
-      .i_chunk_len        (w_chunk_len),
-      .i_chunk_row_first  (w_chunk_row_first),
-      .i_chunk_row_last   (w_chunk_row_last),
-      .i_chunk_cmd_first  (1'b0),
-      .i_chunk_cmd_last   (1'b0),
-      .i_chunk_next_contig(w_chunk_next_contig),
-      .i_chunk_user       (1'b0),
-      .o_piece_valid      (piece_valid),
-      .i_piece_ready      (piece_ready),
-      .o_piece_lo         (piece_lo),
-      .o_piece_count      (piece_count),
-      .o_piece_beat_end   (piece_beat_end),
-      .o_piece_row_first  (piece_row_first),
-      .o_piece_row_last   (piece_row_last),
-      .o_piece_cmd_first  (unused_piece_piece_cmd_first),
-      .o_piece_cmd_last   (unused_piece_piece_cmd_last),
-      .o_piece_pair       (unused_piece_piece_pair),
-      .o_piece_lo2        (unused_piece_piece_lo2),
-      .o_piece_count2     (unused_piece_piece_count2),
-      .o_piece_user       (unused_piece_piece_user)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_flush          (i_flush),
+      .i_cmd_valid      (wcmd_valid),
+      .o_cmd_ready      (wcmd_take),
+      .i_cmd            (wcmd),
+      .i_user           (1'b0),
+      .o_piece_valid    (piece_valid),
+      .i_piece_ready    (piece_ready),
+      .o_piece_lo       (piece_lo),
+      .o_piece_count    (piece_count),
+      .o_piece_beat_end (piece_beat_end),
+      .o_piece_row_first(piece_row_first),
+      .o_piece_row_last (piece_row_last),
+      .o_piece_cmd_first(unused_piece_piece_cmd_first),
+      .o_piece_cmd_last (unused_piece_piece_cmd_last),
+      .o_piece_pair     (unused_piece_piece_pair),
+      .o_piece_lo2      (unused_piece_piece_lo2),
+      .o_piece_count2   (unused_piece_piece_count2),
+      .o_piece_user     (unused_piece_piece_user),
+      .o_idle           (pieces_idle)
   );
-
-  assign unused_w_chunk_addr_high = ^w_chunk_addr[AXI_ADDR_W-1:BEAT_W];
 
   // REALIGNMENT
   // Byte o of the beat takes GLB byte (o - lo + fill) of the two-word window.
@@ -447,12 +413,15 @@ module bz_dma_wr_data
 
   // STATUS
   assign o_glb_quiet = inflight_r == '0;
-  assign o_idle = !wcmd_valid && !gcmd_valid && agen_g_idle && agen_w_idle && !piece_valid &&
+  assign o_idle = !wcmd_valid && !gcmd_valid && agen_g_idle && pieces_idle &&
       !cmd_end_r && (rd_addr_r == limit_r) && wordq_count == '0 &&
       !o_beat_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Reads are issued only with room for their words, so the queue is never full
+  a_wordq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i_glb_store_rvalid |-> wordq_ready);
   a_wordq_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(wordq_count) + 32'(inflight_r) <= WORDQ_DEPTH);
