@@ -382,6 +382,7 @@ module tb_bz_dma
   int reports_in_order;
   int held_back_cycles;  // RREADY or BREADY low with a transfer outstanding
   int failing_bursts;  // tensor bursts presented that get an error response
+  int pairs_joined;  // load realigner cycles that take a row end and the next row's start
 
   longint desc_pending_q[$];
   longint desc_expect_q[$];
@@ -517,11 +518,13 @@ module tb_bz_dma
         c.cnt1 = 1;
         c.cnt3 = 1;
       end
+      // Loads of whole-word rows take a row end and the next row's start together
+      if (load && $urandom_range(0, 4) == 0) c.len0 = DMA_LEN_W'(32 * $urandom_range(1, 9));
       // Contiguous rows are common, gaps and back-to-back groups too
       c.stride1 = (($urandom_range(0, 2) == 0) ? c.len0 + $urandom_range(1, 100) : c.len0);
       c.stride2 = c.cnt1 * c.stride1 + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 700));
       c.stride3 = c.cnt2 * c.stride2 + $urandom_range(0, 300);
-      c.glb_offset = load ? 5'($urandom_range(0, 31)) : 5'd0;
+      c.glb_offset = (load && $urandom_range(0, 2) != 0) ? 5'($urandom_range(0, 31)) : 5'd0;
       rows = c.pack1 ? c.cnt2 * c.cnt3 : c.cnt1 * c.cnt2 * c.cnt3;
       row_bytes = int'(c.glb_offset) + (c.pack1 ? c.cnt1 * c.len0 : c.len0);
       words = rows * ((row_bytes + GLB_WORD_BYTES - 1) / GLB_WORD_BYTES);
@@ -609,6 +612,7 @@ module tb_bz_dma
     end
 
     if (rst_n && ((reads_out > 0 && !rready) || (writes_out > 0 && !bready))) held_back_cycles++;
+    if (rst_n && u_dut.u_rd.u_data.take_piece && u_dut.u_rd.u_data.both) pairs_joined++;
 
     // Counters report the previous cycle
     if (rst_n && count_valid) begin
@@ -1601,6 +1605,7 @@ module tb_bz_dma
     reports_in_order = 0;
     held_back_cycles = 0;
     failing_bursts = 0;
+    pairs_joined = 0;
     clear_failures();
     descs_done = 0;
     desc_errors = 0;
@@ -1790,6 +1795,10 @@ module tb_bz_dma
     `BZ_CHECK(load_active.size() == 1, "load not accepted in the first cycle after reset")
     run_random(TRANSFERS / 4, 200000);
     check_store_area();
+
+    // Random loads must have taken some pairs in one cycle
+    $display("%0d row ends taken with the next row's start", pairs_joined);
+    `BZ_CHECK(pairs_joined > 0, "no row end taken with the next row's start")
 
     // R channel use on long contiguous reads
     $display("phase: read bandwidth");
