@@ -24,25 +24,34 @@ of the command. They walk from the queue's output register and retire the
 entry with the last chunk, a few cycles per command. We instantiate
 it five times rather than store chunks, because a replayed walk costs a few
 hundred flops, while a chunk queue must hold the chunks of a whole burst
-before the burst can be issued, up to 512 of them.
+before the burst can be issued, up to 512 of them. Four of the walkers sit
+inside ``bz_dma_burst`` and ``bz_dma_piece``, which take commands, and the
+fifth walks the GLB side of a store.
 
 * ``bz_dma_burst`` merges contiguous chunks into INCR bursts that stay inside
   one 512-byte block. A burst therefore has at most 16 beats and never crosses
   4 KiB. The burst address is the first byte of the transfer, which need not
   be beat aligned.
 * ``bz_fifo_rf`` (in ``rtl/lib``) is a FIFO on ``bz_ram_rf_64x64`` macros,
-  one macro per 64 bits of width and up to 64 entries. A two-entry output
-  queue hides the macro read latency. An entry bypasses the macros while they
-  hold nothing older, so ``o_valid`` is high whenever the count is not zero,
-  and ``o_ready`` is a registered flag as in ``bz_fifo``.
-* ``bz_dma_cmdq`` holds commands on the same macros behind a single output
-  register, which the macro read or an entry from the input fills. It passes
-  at most one entry every two cycles, which is enough for commands, and
-  saves the second output register of ``bz_fifo_rf``.
+  one macro per 64 bits of width and up to 64 entries. An output queue of
+  ``OUT_DEPTH`` flop entries hides the macro read latency, and an entry
+  bypasses the macros while they hold nothing older. ``o_ready`` is a
+  registered flag as in ``bz_fifo``. With two output entries ``o_valid`` is
+  high whenever the count is not zero and the queue moves one entry per
+  cycle. With one it moves at most one entry every two cycles, which is
+  enough for commands, and saves the second output register. With
+  ``HEADS`` of two it shows both output entries and can retire both in one
+  cycle.
+* ``bz_dma_report`` turns the error responses of an engine into reports,
+  one per failing command.
 * ``bz_dma_piece`` cuts chunks at beat boundaries. A piece is the part of one
   chunk that lies in one AXI beat, with its first byte and length, and says
   whether it ends its beat and its row. Contiguous chunks that share a beat
-  give two pieces of that beat.
+  give two pieces of that beat. In the load path (``PAIR``) both go into one
+  entry when the second chunk runs on past the beat: inside a row they merge
+  into one piece, and at a row end the entry carries the next row's first
+  piece beside the last one. Every chunk of a command has the same length,
+  so the next chunk's first piece is known before the walker shows it.
 
 Read engine
 -----------
@@ -66,8 +75,16 @@ the returning beats into pieces.
 * The realigner rotates each piece to the byte where the GLB word being
   assembled is filled up to, and merges it. A row starts with ``glb_offset``
   zero bytes and its last word is zero-filled. When the last piece of a row
-  also spills into a new word, the second word waits one cycle in a carry
-  register.
+  also spills into a new word, the second word is pushed in the next cycle
+  from the accumulator. A piece that starts a row without finishing a word
+  is taken in that same cycle.
+* An entry with a row end and the next row's start is taken in one cycle
+  when one rotation serves both pieces and only one word is finished. The
+  rotations match when the row end leaves the fill at the next row's
+  ``glb_offset``. With ``glb_offset`` zero this holds at every shared beat of
+  rows that are a multiple of 32 bytes long. Other entries take two cycles.
+  The check compares the fill register with a value from the entry's own
+  fields, so it adds only a 5-bit compare ahead of the beat pop.
 * Finished words go through a two-entry queue to the GLB load port. Words
   are written at consecutive addresses from ``glb_addr``. ``o_load_done``
   follows the handshake of the command's last word.
@@ -96,11 +113,12 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
   ``o_store_read_done`` pulses. Reads are issued only while the word queue
   has room for the data, because GLB data cannot be held back.
 * The W walker keeps its own copy of each command's DRAM side in a
-  four-deep ``bz_dma_cmdq`` on four macros, because it runs up to four
-  commands behind the GLB reader. The GLB reader's copy of the row shape
-  sits in another one on two macros.
-* The GLB words wait in ``bz_dma_wordq``, ten words on four macros whose
-  two oldest words sit in registers that the W realigner reads directly.
+  four-deep ``bz_fifo_rf`` with one output entry on four macros, because it
+  runs up to four commands behind the GLB reader. The GLB reader's copy of
+  the row shape sits in another one on two macros.
+* The GLB words wait in a ``bz_fifo_rf`` of ten words on four macros that
+  shows its two oldest words (``HEADS`` of two), which the W realigner reads
+  directly.
   Byte ``o`` of a piece that starts at beat byte ``lo`` takes byte
   ``o - lo + fill`` of that two-word window, and ``WSTRB`` marks exactly the
   bytes of the piece. One funnel shift of the window by ``fill - lo`` bytes
@@ -118,8 +136,8 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
   flag, and once for B, with its layer, command and address. Both queues are
   ``bz_fifo_rf`` queues on one macro each, like the read engine's queue of
   tensor bursts in flight. The read engine's eight-entry queue of load
-  commands is a ``bz_dma_cmdq`` on four macros. W beats may precede the AW handshake of their
-  burst. ``WLAST`` comes from the burst length, not from the data path.
+  commands is a ``bz_fifo_rf`` with one output entry on four macros. W beats
+  may precede the AW handshake of their burst. ``WLAST`` comes from the burst length, not from the data path.
 
 Write responses return in order on ID 0. A record's response pulses
 ``o_rec_done``. The response to the last burst of a store pulses
@@ -213,11 +231,11 @@ beats included) and ``stall_axi`` is set when ``ARVALID``, ``AWVALID`` or
 Limits
 ------
 
-* The read realigner and the W realigner handle one piece per cycle. A load
-  of contiguous rows that each start a GLB row costs one extra cycle for every
-  beat that holds a row boundary, and a load row whose last piece spills into a
-  new word costs one more. The R channel still runs at full rate until the
-  read buffer fills.
+* The load realigner takes one beat per cycle on contiguous unaligned rows
+  of whole words, and is otherwise bound by the GLB port's one word per cycle
+  or by the second cycle of a shared beat it cannot take at once (rows that
+  are not a multiple of 32 bytes). The W realigner handles one piece per
+  cycle. The R channel still runs at full rate until the read buffer fills.
 * The AR and AW registers are refilled only when empty, which cuts the ready
   path from the interconnect back to the command ports. Each channel issues at
   most one burst every two cycles, which is enough for 16-beat bursts.
@@ -268,10 +286,16 @@ register and the record data. None of them can move into a macro. Each is
 a stage of one or two entries that the macro's read latency would stall, or
 it is read as a whole. The rest
 are the AR and AW walkers, which copy their command from the port, the two
-burst builders and the error queues. Smaller steps would change interfaces:
+burst builders and the error report queue. Smaller steps would change interfaces:
 returning the descriptor beat by beat into bz_cmd's own queue would save
 its 1,024 flip-flops, and building the W beats from whole bursts and a
 packed GLB byte stream would remove the W walker and piece cutter.
+
+The figures were not measured again after the single error report queue,
+the paired load pieces and the move of the command and word queues onto
+``bz_fifo_rf``. The queues keep their logic, the report queue holds four
+reports instead of eight, and the pairs add about 30 flip-flops and a second
+output mask to the load realigner.
 
 Verification
 ------------
@@ -304,6 +328,21 @@ the command. The testbench checks the following.
   next clean phase.
 * One error report per failing command, with its tag and a failing burst's
   address, and a descriptor returned with SLVERR.
+* An error storm. Forty failing single-beat loads and forty failing
+  single-beat stores are issued with every response held back, then all
+  responses return back to back, two error responses per cycle. Every burst
+  with an error response must give exactly one report, in the order of the
+  responses (a read ahead of a write of the same cycle) with its tag,
+  write flag, response and burst address, and ``RREADY`` or ``BREADY`` must
+  have been held low at least once. The old pair of four-entry queues fails
+  this phase.
+* Two layers failing before one flush, in both orders. Layer N has two
+  stores whose last write response fails, and layer N + 1 a failing
+  single-beat load and a store. With read latency 30 and write latency 200
+  the later layer fails first, with 5,000 and 20 the earlier one does. Both
+  reports must arrive in response order, every byte of layer N must be
+  written, layer N must end without ``o_layer_wr_done``, and the store of
+  layer N + 1 must not reach AW.
 * The error bounds of the interface note. From the cycle after the first
   error response, read or write, no tensor AR is presented for the first
   time, and no AW and no strobed W beat of a layer with an error response is
@@ -321,10 +360,22 @@ the command. The testbench checks the following.
   ``o_layer_wr_done``.
 
 The sequence runs random traffic, then 200-cycle latency, then error ranges,
-the error on a layer's last write response, a flush under traffic, a reset under traffic followed by a load and a
-descriptor request in the first cycle after reset, and last the bandwidth
-runs. Bandwidth is timed from the first tensor R beat to the last with
-200-cycle latency and no backpressure.
+the error on a layer's last write response, the error storm, the two
+failing layers, a flush under traffic, a reset under traffic followed by a
+load and a descriptor request in the first cycle after reset, and last the
+bandwidth runs. Bandwidth runs use 200-cycle latency and no backpressure,
+four loads of contiguous rows each starting a GLB row, DRAM bases 7 bytes
+past a beat. The R channel is timed from the first tensor R beat to the
+last, and the load from the first tensor R beat to the last GLB write. The
+224-byte rows must load at one beat per cycle, within 24 cycles of latency,
+and fail the test otherwise. The other row loads need more GLB words than
+beats and are reported only.
+
+The figures below are from ``make test-dma_random_s1``. The forms of
+``bz_fifo_rf`` that the DMA uses are also tested alone against a reference
+queue, with random pushes, pops and resets: one output entry
+(``lib_fifo_rf_out1_d4``, ``lib_fifo_rf_out1_d8``) and two shown entries
+retired one or two at a time (``lib_fifo_rf_heads2_d10``).
 
 .. list-table::
    :header-rows: 1
@@ -344,6 +395,12 @@ runs. Bandwidth is timed from the first tensor R beat to the last with
    * - R channel, four 32,736-byte rows
      - 4,096 beats in 4,096 cycles
      - 100% busy, at least 95% required
-   * - R channel, 800 contiguous 112-byte rows, one GLB row each
-     - 2,804 beats in 3,493 cycles
-     - 80.2% busy, reported only
+   * - load, 800 contiguous 224-byte rows, ``glb_offset`` 0
+     - 5,604 beats in 5,614 cycles (R channel 5,604)
+     - one beat per cycle, required
+   * - load, 800 contiguous 224-byte rows, ``glb_offset`` 4
+     - 5,604 beats in 6,411 cycles (R channel 6,042)
+     - 87.4% of a beat per cycle, GLB-word bound 87.6%, reported only
+   * - load, 800 contiguous 112-byte rows, ``glb_offset`` 0
+     - 2,804 beats in 3,610 cycles (R channel 3,168)
+     - 77.6% of a beat per cycle, GLB-word bound 87.6%, reported only

@@ -186,17 +186,12 @@ and its record (about 2,300 cycles).
   `make test-top_fc_wide`) and 6.7% low at batch 16, where it assumes a
   fully busy read channel (`make test-top_fc_bw`).
 - The first pass waits for the whole weight load and the whole first ifmap
-  tile unless the tensors are 32-byte aligned, and the DMA load realigner
-  takes one piece per cycle, so rows that share a beat load at about 0.75
-  beats per cycle.
+  tile unless the tensors are 32-byte aligned.
 - With a residual add, the PPU's finishing stage moves about one word every
   two cycles, which is below the element path's rate only in rows of fewer
   than eight pixels.
 - The `STALL_GLB` counter counts GLB requests that wait in the buffer's
   request skids. The reference model does not predict stall counters.
-- The DMA's error report queues hold four reports per engine. An assertion
-  guards them against a storm of failing single-beat commands from both
-  engines at once, which no test produces.
 - In Verilator 5.052 a seed given with `+seed` does not reach the stimulus
   that the top-level test classes draw, so the top-level tests other than the
   random chains run one stimulus each. The random chains use their own seeded
@@ -205,9 +200,6 @@ and its record (about 2,300 cycles).
   as a known survivor of `make mutants`: like M17 it changes the reset value
   of a decode register that the legality check loads before it reads it.
   None of the three has an `eqy` proof.
-- Three FIFOs on register-file macros are written separately: `bz_fifo_rf`
-  (with its head in flops or at the macro port), and the DMA's command
-  queue `bz_dma_cmdq` and word queue `bz_dma_wordq`.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
 - Coverage and formal targets do not exist yet. The GLB's arbitration bound
