@@ -62,8 +62,9 @@ the returning beats into pieces.
 
 * A tensor burst is loaded into the AR register only when the read buffer has
   credit for all of its beats and fewer than 32 tensor bursts are in flight.
-  ``RREADY`` is therefore high whenever a read is outstanding, and a GLB bank
-  conflict never stops the R channel.
+  A GLB bank conflict therefore never stops the R channel, and ``RREADY``
+  falls with a read outstanding only while error reports are held back
+  (see "Errors").
 * The read buffer (``bz_dma_rbuf``) holds 512 beats (16 KiB) in 32
   ``bz_ram_rf_64x64`` macros, eight deep and four wide, with a two-entry
   output queue that hides the macro latency. We use the two-port register
