@@ -138,7 +138,8 @@ GLB reads and the W beats in the data path (``bz_dma_wr_data``).
   ``bz_fifo_rf`` queues on one macro each, like the read engine's queue of
   tensor bursts in flight. The read engine's eight-entry queue of load
   commands is a ``bz_fifo_rf`` with one output entry on four macros. W beats
-  may precede the AW handshake of their burst. ``WLAST`` comes from the burst length, not from the data path.
+  may precede the AW handshake of their burst. ``WLAST`` comes from the
+  burst length, not from the data path.
 
 Write responses return in order on ID 0. A record's response pulses
 ``o_rec_done``. The response to the last burst of a store pulses
