@@ -345,6 +345,9 @@ the command. The testbench checks the following.
   reports must arrive in response order, every byte of layer N must be
   written, layer N must end without ``o_layer_wr_done``, and the store of
   layer N + 1 must not reach AW.
+* Command numbers that wrap. For each engine, a failing single-beat command
+  is followed by its flush, 63 clean commands and another failing command,
+  which has the first one's number modulo 64. Both must be reported.
 * The error bounds of the interface note. From the cycle after the first
   error response, read or write, no tensor AR is presented for the first
   time, and no AW and no strobed W beat of a layer with an error response is
@@ -363,7 +366,7 @@ the command. The testbench checks the following.
 
 The sequence runs random traffic, then 200-cycle latency, then error ranges,
 the error on a layer's last write response, the error storm, the two
-failing layers, a flush under traffic, a reset under traffic followed by a
+failing layers, the wrapping command numbers, a flush under traffic, a reset under traffic followed by a
 load and a descriptor request in the first cycle after reset, and last the
 bandwidth runs. Bandwidth runs use 200-cycle latency and no backpressure,
 four loads of contiguous rows each starting a GLB row, DRAM bases 7 bytes

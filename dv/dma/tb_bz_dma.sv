@@ -1522,6 +1522,47 @@ module tb_bz_dma
     wr_err_hi = 0;
   endtask
 
+  // A failing command, its flush, 63 clean commands and one more failing
+  // command. The engines number their commands modulo 64, so the last one
+  // has the number of the first, and it must be reported all the same.
+  task automatic ids_wrap(input logic write);
+    int     seen_before = write ? errors_seen_wr : errors_seen_rd;
+    longint base = write ? DRAM_BASE + STORE_AREA + 150016 : DRAM_BASE + LOAD_AREA + 210016;
+    if (write) begin
+      wr_err_lo = base;
+      wr_err_hi = base + 32;
+    end else begin
+      rd_err_lo = base;
+      rd_err_hi = base + 32;
+    end
+    for (int n = 0; n < 65; n++) begin
+      transfer_t t;
+      logic      fails = (n == 0 || n == 64);
+      longint    addr = fails ? base + 5 : base + 64 * (n + 1) + n % 8;
+      if (write) begin
+        t = single_beat(addr, 20, STORE_SLOT_BASE + n, next_tag, 1'b1);
+        t.fails = fails;
+        next_tag++;
+        expect_store(t.cmd);
+        store_pending.push_back(t);
+      end else begin
+        t = single_beat(addr, 20, n, next_tag, 1'b0);
+        t.fails = fails;
+        load_pending.push_back(t);
+      end
+      // The first failure is flushed before the clean commands are taken
+      if (n == 0) run_random(0, 20000);
+    end
+    run_random(0, 50000);
+    `BZ_CHECK((write ? errors_seen_wr : errors_seen_rd) == seen_before + 2,
+              $sformatf("%0d reports for two failing commands 64 commands apart",
+                        (write ? errors_seen_wr : errors_seen_rd) - seen_before))
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+  endtask
+
   // Four loads of cnt1 contiguous rows, one per GLB slot, timed from the
   // first tensor R beat to the last R beat and to the last GLB write.
   task automatic measure_reads(input int row_bytes, input int rows, input int glb_offset,
@@ -1746,6 +1787,12 @@ module tb_bz_dma
     $display("phase: two layers failing before one flush, the earlier one first");
     set_knobs(30, 100, 0);
     two_layers_fail(1'b0);
+    check_store_area();
+
+    $display("phase: command numbers wrapping after an error");
+    set_knobs(30, 90, 5);
+    ids_wrap(1'b0);
+    ids_wrap(1'b1);
     check_store_area();
 
     // Flush under traffic, then clean traffic
