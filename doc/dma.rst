@@ -347,7 +347,9 @@ the command. The testbench checks the following.
   layer N + 1 must not reach AW.
 * Command numbers that wrap. For each engine, a failing single-beat command
   is followed by its flush, 63 clean commands and another failing command,
-  which has the first one's number modulo 64. Both must be reported.
+  which has the first one's number modulo 64. Both must be reported. A copy
+  of ``bz_dma_report`` that keeps the last number through the flush fails
+  this phase.
 * The error bounds of the interface note. From the cycle after the first
   error response, read or write, no tensor AR is presented for the first
   time, and no AW and no strobed W beat of a layer with an error response is
