@@ -33,7 +33,8 @@ Structure
      - walk over the array index that builds a pass, row intervals, ring
        position, the commands of the pass
    * - ``bz_seq_load``
-     - load sequence, tile buffer reuse, stores
+     - load sequence, tile buffer reuse, stores, a two-entry skid buffer
+       from which the load command leaves
    * - ``bz_seq_tile``
      - convolution rows, pooled rows and stored ifmap rows of one tile, seven
        pipeline stages
@@ -183,9 +184,9 @@ the ``R`` filter rows and every row configuration has ``g = 0``. The blocks
 are the ``C4`` channel groups. The job iterator also keeps the group's offset
 in the tile buffer, stepping by one group pitch per block, and the walk takes
 ``dg``, ``g_lo``, ``g_hi`` and the ifmap base from the jobs instead of the
-pairs. A weight block is ``ceil(S / 8)`` words. Everything else, including
-the loads, the release counts and the row intervals, is shared with
-``CONV``.
+pairs. A weight block is ``ceil(S / 8)`` words. The loads, the release
+counts and the rest of the walk are shared with ``CONV``, except that the
+weights are one load and each channel group gets its own rows (below).
 
 Padded rows of a pass
 ~~~~~~~~~~~~~~~~~~~~~
@@ -209,6 +210,21 @@ interval 0 is the lower one. Rows with filter rows between ``r_min`` and
 larger than ``R``, are sent although no PE takes them. The feeder reads each
 sent row of each pair group from ``g_lo`` to ``g_hi``, so the ``GLB`` counter
 depends on this rule.
+
+A ``DWCONV`` pass gives each channel group only the rows of its own jobs.
+The first group's jobs start at ``e_a``, the last group's end at ``e_b``, and
+every group in between holds the whole tile. The command carries this in the
+same two intervals with another meaning:
+
+* interval 0 is ``[e_a U + r_min, e_b U + r_max]``;
+* interval 1 is the whole tile, ``[e0 U + r_min, (e0 + Et - 1) U + r_max]``;
+* group ``g`` starts at ``h_lo[0]`` if it is ``g_lo`` and at ``h_lo[1]``
+  otherwise, and ends at ``h_hi[0]`` if it is ``g_hi`` and at ``h_hi[1]``
+  otherwise.
+
+A group that is cut between two passes sends the rows that both halves use
+in both passes. Before this rule every group of a pass got the rows of the
+whole pass, which for a pass over two groups sent most of the tile to each.
 
 Ifmap buffer layout
 ~~~~~~~~~~~~~~~~~~~
@@ -396,11 +412,11 @@ Loads are issued in the order the passes consume them:
 #. the parameters, one load;
 #. the weights of the blocks that the first horizontal pass uses (block 0,
    and block 1 when the pass has more jobs than tile 0 has rows), one load per
-   block;
+   block, or all weights in one load for ``DWCONV``;
 #. the ifmap of tile 0, one load per stored group, then with ``RESIDUAL``
    its residual rows, one load;
 #. the weights of the other blocks, one load per block;
-#. the ifmap of each later tile, one load with ``cnt2 = C4``, and its
+#. the ifmap of each later tile, split into groups as tile 0 is, and its
    residual rows.
 
 A split is only made where every piece starts on a 32-byte DRAM boundary,
@@ -408,6 +424,19 @@ because then the pieces read exactly the beats of the unsplit transfer of
 "DRAM transfers". The weights are split when their address is aligned, tile 0
 when the ifmap address and the group stride are. Otherwise the weights, or
 tile 0, are one load. Every load row starts with ``4 pad_left`` zero bytes.
+
+A later tile's groups start ``y_lo`` row strides into each group. The tile
+holds fewer rows than the image, so no run continues from one group into
+the next, and the pieces again read the beats of the unsplit transfer. With
+split tiles the first pass of a tile waits only for its own groups, so it
+can start while the DMA still loads the rest of the tile.
+
+Depthwise weights are never split. A depthwise pass over all columns holds
+several channel groups, so the second pass of tile 0 already needs a block
+past the early ones, and late blocks load only after the whole of tile 0.
+The weights of a depthwise layer are a few words per group (48 words for a
+3x3 kernel on 64 channels), so one load ahead of tile 0 costs less than
+that wait.
 
 ``o_load_done`` pulses in order, so the sequencer counts them. Each filter and
 ifmap command carries the count it needs, worked out from the list above and
@@ -417,6 +446,20 @@ until the count is reached. A PPU command needs the parameters, and with
 therefore starts once its own weight blocks and groups have landed, not the
 whole layer. For the 3x3 layer of the conv target with one tile, ``p = 16``
 and 16 rows, that is about 900 beats instead of 2,700.
+
+An unsplit load still lands step by step, one ``cnt2`` iteration after the
+other: block by block for the weights and group by group for tile 0. The
+sequencer counts the ``i_load_part`` pulses of the oldest load that is not
+done and clears the count with every ``o_load_done``. A filter command of an
+unsplit weight load also carries the steps it needs (its last block plus
+one), and so does an ifmap command of an unsplit tile 0 (its last stored
+group plus one). Such a command goes as soon as every load before its own is
+done and the count has reached its steps, so an unaligned layer starts as
+early as an aligned one without reading a shared beat twice. The pulse is
+specified for ``bz_dma`` as one per landed step of a load, in order, the last
+one at the latest with the load's completion. ``bz_top`` ties the input low
+until the DMA drives it, and the sequencer then waits for whole loads as
+before.
 
 .. list-table::
    :header-rows: 1
@@ -461,8 +504,9 @@ INT8 and 4-bit weights, every ``ce`` that passes the scratchpad rule, any
 ``rows``, ``cols`` and ``tile_h``, ``RESIDUAL`` and ``POOL`` on request,
 shuffled regions with single and double buffers, aligned and unaligned
 tensors) and runs them back to back. Behavioural responders complete loads,
-store reads and stores after random delays in order, take commands with
-random ready, pulse ``i_ppu_done`` only after every command of the pass has
+store reads and stores after random delays in order, report the steps of the
+oldest load one at a time with the last one at its completion, take commands
+with random ready, pulse ``i_ppu_done`` only after every command of the pass has
 been taken and ``i_ppu_pool_done`` only after every earlier PPU command. The
 testbench checks:
 
@@ -470,7 +514,8 @@ testbench checks:
   passes", in loop-nest order, with every pair and job of a tile covered
   exactly once;
 * that every GLB word a feeder, PPU or store command reads is where a
-  completed load or PPU command of the same tile put it, by inverting the
+  completed load, or a landed step of one, or a PPU command of the same tile
+  put it, by inverting the
   load's chunk arithmetic, and that no load or PPU command overwrites data
   still in use. This covers the residual word of every output word and the
   convolution rows that a pooling command reads;
@@ -513,8 +558,9 @@ and that a streamed filter command starts on a full slot.
      - Run
      - Result
    * - ``seq_conv``
-     - 80 layers, ready 70%, delays up to 40 cycles
-     - passes
+     - 80 layers, ready 70%, delays up to 40 cycles. Fails unless some pass
+       reads the landed steps of a load before the load completes
+     - passes, 3,840 GLB words read on steps
    * - ``seq_conv_busy``
      - 40 layers, ready 30%, delays up to 200 cycles
      - passes
@@ -537,8 +583,14 @@ and that a streamed filter command starts on a full slot.
      - 60 layers on a 4x4 array with 4 banks
      - passes
    * - ``seq_dw``
-     - 60 layers, 60% of them ``DWCONV``, the rest ``CONV``
-     - passes
+     - 60 layers, 60% of them ``DWCONV``, the rest ``CONV``. The first two are
+       the layer of the depthwise target with tiles of 14 and 7 rows, whose
+       passes cover two and three or more channel groups. Every group's rows
+       are checked against its own jobs, and the run fails without passes over
+       two and over three groups, or without a pass that reads the landed
+       steps of a load
+     - passes, 1,036 depthwise passes (819 over one group, 171 over two, 46
+       over three or more), 964 GLB words read on steps
    * - ``seq_dw_small``
      - 40 layers, 60% ``DWCONV``, on a 4x4 array with 4 banks
      - passes
@@ -600,8 +652,9 @@ Limits
   testbench draws them in a quarter of its layers.
 * The weights and tile 0 are split into one load per block and per group
   only when every piece starts on a 32-byte DRAM boundary. Otherwise the
-  first pass waits for the whole weight load and the whole first tile. With
-  a single tile, as in the conv target layer, that is the whole ifmap.
+  first pass waits for the whole weight load and the whole first tile until
+  ``bz_dma`` reports the steps of a load. With a single tile, as in the conv
+  target layer, that is the whole ifmap.
 * ``bz_ppu`` must neither read parameters nor write output for a group at or
   above ``M4``. The last block of a layer whose ``M4`` is not a multiple of
   ``p4`` names such groups, and their words would fall past the output tile
