@@ -34,6 +34,18 @@ class bz_tb_top_base;
   int counted_descriptors;  // put into the ring since the counters were cleared
   longint unsigned counted_desc_beats;  // descriptor R beats when they were cleared
 
+  // Unit tensors: ones for inputs and weights, and parameters that pass
+  // acc + unit_bias through requantization unchanged
+  bit unit_fill = 1'b0;
+  int unit_bias = 0;
+  int fold_preset[4];  // p4, ce, rows, cols for folding mode 6, zero keeps a field
+
+  // Layout overrides: row strides in bytes and the byte offsets of the next
+  // tensors from their guard area, zero or empty for random ones
+  int if_row_stride_preset = 0;
+  int out_row_stride_preset = 0;
+  int base_offsets[$];
+
   // REGISTER ACCESS
   task reg_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, bit expect_error = 1'b0,
                  logic [APB_STRB_W-1:0] strb = '1);
@@ -85,6 +97,8 @@ class bz_tb_top_base;
   function longint unsigned allocate(longint unsigned bytes);
     longint unsigned addr;
     addr = next_tensor + longint'(GUARD_BYTES) + longint'(4 * $urandom_range(0, 7));
+    if (base_offsets.size() > 0)
+      addr = next_tensor + longint'(GUARD_BYTES + base_offsets.pop_front());
     next_tensor = ((addr + bytes + longint'(GUARD_BYTES) + PAGE_BYTES - 1) / PAGE_BYTES + 1) *
         PAGE_BYTES;
     return addr;
@@ -131,6 +145,11 @@ class bz_tb_top_base;
     end
     out_row_stride = 4 * out_f +
         (!dense && $urandom_range(0, 2) == 0 ? 4 * $urandom_range(1, 9) : 0);
+    if (fresh_ifmap && if_row_stride_preset != 0) begin
+      if_row_stride   = if_row_stride_preset;
+      if_group_stride = if_row_stride * shape.h;
+    end
+    if (out_row_stride_preset != 0) out_row_stride = out_row_stride_preset;
     out_group_stride = out_row_stride * out_e + (dense ? 0 : 32 * $urandom_range(0, 1));
 
     foreach (desc[i]) desc[i] = 0;
@@ -206,7 +225,7 @@ class bz_tb_top_base;
       for (int k = 0; k < 4; k++) begin
         longint unsigned addr;
         addr = ifmap_addr + longint'(g * if_group_stride + y * if_row_stride + 4 * x + k);
-        put_byte(addr, (x < shape.w && 4 * g + k < shape.c) ? int'($urandom) : 0);
+        put_byte(addr, (x < shape.w && 4 * g + k < shape.c) ? (unit_fill ? 1 : int'($urandom)) : 0);
       end
     end
 
@@ -216,13 +235,15 @@ class bz_tb_top_base;
 
     // Parameters; the shift keeps typical sums inside the INT8 range
     kernel = (depthwise ? 1 : shape.c) * shape.r * shape.s;
-    for (int m = 0; m < 4 * m4; m++) begin
-      int shift;
-      shift = 20 + $clog2(kernel) / 2 + $urandom_range(0, 2) - (nibbles ? 4 : 0);
-      put_word(param_addr + longint'(8 * m), $urandom_range(0, 8191) - 4096);
-      put_word(param_addr + longint'(8 * m + 4), {8'h00, 8'(shift), 16'($urandom_range(8192, 65535))
-               });
-    end
+    if (unit_fill) put_unit_parameters(param_addr, m4);
+    else
+      for (int m = 0; m < 4 * m4; m++) begin
+        int shift;
+        shift = 20 + $clog2(kernel) / 2 + $urandom_range(0, 2) - (nibbles ? 4 : 0);
+        put_word(param_addr + longint'(8 * m), $urandom_range(0, 8191) - 4096);
+        put_word(param_addr + longint'(8 * m + 4), {
+                 8'h00, 8'(shift), 16'($urandom_range(8192, 65535))});
+      end
 
     // Residual tensor, random bytes over its whole span
     if (resid_addr != 0)
@@ -258,6 +279,20 @@ class bz_tb_top_base;
     return shape.opcode == OP_DWCONV ? OP_DWCONV : OP_CONV;
   endfunction
 
+  // Ones of a unit FC position: channels below C less (product + position)
+  // mod 4 when C is above 4, so the sums tell positions apart
+  function int unit_channels(int c, int product, int position);
+    return c > 4 ? c - (product + position) % 4 : c;
+  endfunction
+
+  // Bias unit_bias, multiplier 1 and shift 0 for every channel
+  function void put_unit_parameters(longint unsigned param_addr, int m4);
+    for (int m = 0; m < 4 * m4; m++) begin
+      put_word(param_addr + longint'(8 * m), unit_bias);
+      put_word(param_addr + longint'(8 * m + 4), 32'h0000_0001);
+    end
+  endfunction
+
   // Pooled size of one convolution output dimension
   function int pooled_size(int size, shape_t shape);
     return (size + 2 * shape.pool_pad - shape.pool_window) / shape.pool_stride + 1;
@@ -290,8 +325,8 @@ class bz_tb_top_base;
           for (int h = 0; h < 2; h++) begin
             int low;
             int high;
-            low  = c + 2 * h < shape.c ? $urandom_range(0, 15) : 0;
-            high = c + 2 * h + 1 < shape.c ? $urandom_range(0, 15) : 0;
+            low  = c + 2 * h < shape.c ? (unit_fill ? 1 : $urandom_range(0, 15)) : 0;
+            high = c + 2 * h + 1 < shape.c ? (unit_fill ? 1 : $urandom_range(0, 15)) : 0;
             put_byte(block_addr + longint'(((((q * shape.s + s) * ce + k) * 2 + h) * 4) + l),
                      16 * high + low);
           end
@@ -299,7 +334,7 @@ class bz_tb_top_base;
           for (int ch = 0; ch < 4; ch++)
           if (c + ch < shape.c)
             put_byte(block_addr + longint'(((((q * shape.s + s) * ce + k) * 4 + ch) * 4) + l),
-                     int'($urandom));
+                     unit_fill ? 1 : int'($urandom));
         end
       end
     end
@@ -314,7 +349,8 @@ class bz_tb_top_base;
       for (int i = 0; i < 32 * block_words; i++) put_byte(block_addr + longint'(i), 0);
       for (int s = 0; s < shape.s; s++)
       for (int l = 0; l < 4; l++)
-      if (4 * b + l < shape.c) put_byte(block_addr + longint'(4 * s + l), int'($urandom));
+      if (4 * b + l < shape.c)
+        put_byte(block_addr + longint'(4 * s + l), unit_fill ? 1 : int'($urandom));
     end
   endfunction
 
@@ -324,6 +360,7 @@ class bz_tb_top_base;
   //   3: a horizontal pass that wraps over two output-channel blocks
   //   4: at least two output-row tiles
   //   5: every column, so a pass holds as many jobs as it can
+  //   6: the non-zero fields of fold_preset
   function void bend_folding(inout desc_t desc, input int mode, input int glb_start);
     int c4, m4, r, e, p4, ce, rows, cols, tile_h, pairs, jobs, last;
     c4 = ceil_div(int'(field(desc[W_CHANNELS], 0, 16)), 4);
@@ -366,6 +403,12 @@ class bz_tb_top_base;
         desc[W_TILE] = with_field(desc[W_TILE], 0, 16, tile_h);
       end
       5: cols = min_int(array_cols, min_int(tile_h, e) * ceil_div(m4, p4));
+      6: begin
+        if (fold_preset[0] != 0) p4 = fold_preset[0];
+        if (fold_preset[1] != 0) ce = fold_preset[1];
+        if (fold_preset[2] != 0) rows = fold_preset[2];
+        if (fold_preset[3] != 0) cols = fold_preset[3];
+      end
       default: ;
     endcase
     desc[W_FOLD] = with_field(desc[W_FOLD], 0, 3, p4);

@@ -445,6 +445,8 @@ class bz_tb_top_env extends bz_tb_top_fc;
     fraction = cycles > 0 ? real'(macs) / (real'(cycles) * real'(peak)) : 0.0;
     $display("%s: %0d cycles from descriptor fetch to interrupt, %0.1f%% of %0d MACs per cycle",
              what, cycles, 100.0 * fraction, peak);
+    $display("%s: R channel busy in %0.1f%% of those cycles (%0d beats)", what,
+             cycles > 0 ? 100.0 * real'(r_beats) / real'(cycles) : 0.0, r_beats);
   endtask
 
   // TOP_CONV_PERF

@@ -119,8 +119,12 @@ class bz_tb_top_fc extends bz_tb_top_base;
       put_byte(addr, int'($urandom));
       for (int b = 0; b < shape.batch; b++)
       for (int n = 0; n < shape.n; n++)
-      for (int k = shape.c; k < 4 * c4; k++)
-      put_byte(ifmap_addr + longint'(b) * if_mat + longint'(n * if_batch + k), 0);
+      for (int k = 0; k < 4 * c4; k++) begin
+        longint unsigned addr;
+        addr = ifmap_addr + longint'(b) * if_mat + longint'(n * if_batch + k);
+        if (unit_fill) put_byte(addr, k < unit_channels(shape.c, b, n) ? 1 : 0);
+        else if (k >= shape.c) put_byte(addr, 0);
+      end
     end
 
     // Weights, the CONV blocks with R = S = 1 for each product
@@ -128,13 +132,15 @@ class bz_tb_top_fc extends bz_tb_top_base;
     put_weights(shape, weight_addr + longint'(b) * weight_mat, p4, ce, passes.block_words, nibbles);
 
     // Parameters; the shift keeps typical sums inside the INT8 range
-    for (int m = 0; m < 4 * m4; m++) begin
-      int shift;
-      shift = 20 + $clog2(shape.c) / 2 + $urandom_range(0, 2) - (nibbles ? 4 : 0);
-      put_word(param_addr + longint'(8 * m), $urandom_range(0, 8191) - 4096);
-      put_word(param_addr + longint'(8 * m + 4), {8'h00, 8'(shift), 16'($urandom_range(8192, 65535))
-               });
-    end
+    if (unit_fill) put_unit_parameters(param_addr, m4);
+    else
+      for (int m = 0; m < 4 * m4; m++) begin
+        int shift;
+        shift = 20 + $clog2(shape.c) / 2 + $urandom_range(0, 2) - (nibbles ? 4 : 0);
+        put_word(param_addr + longint'(8 * m), $urandom_range(0, 8191) - 4096);
+        put_word(param_addr + longint'(8 * m + 4), {
+                 8'h00, 8'(shift), 16'($urandom_range(8192, 65535))});
+      end
 
     if (resid_addr != 0)
       for (longint unsigned addr = resid_addr; addr < resid_addr + out_bytes; addr++)

@@ -11,10 +11,12 @@ interface bz_tb_top_if
     input logic psel,
     input logic penable,
     input logic arvalid,
+    input logic arready,
     input logic [AXI_ID_W-1:0] arid,
     input logic awvalid,
     input logic rvalid,
     input logic rready,
+    input logic rlast,
     input logic [AXI_ID_W-1:0] rid
 );
 
@@ -29,6 +31,14 @@ interface bz_tb_top_if
   bit first_setup_seen;
   logic rst_n_r;
 
+  // Tensor load streaming: R beats of ID 1, and cycles from the first beat
+  // of a window of outstanding tensor reads to its end
+  bit load_watch;
+  int tensor_open;  // tensor read bursts accepted and not finished
+  bit streaming;
+  longint unsigned stream_beats;
+  longint unsigned stream_cycles;
+
   initial begin
     rst_n_nxt = 1'b0;
     cycle = 0;
@@ -40,6 +50,11 @@ interface bz_tb_top_if
     measured_r_beats = 0;
     first_setup_seen = 1'b0;
     rst_n_r = 1'b0;
+    load_watch = 1'b0;
+    tensor_open = 0;
+    streaming = 1'b0;
+    stream_beats = 0;
+    stream_cycles = 0;
   end
 
   always @(posedge clk) begin
@@ -57,6 +72,20 @@ interface bz_tb_top_if
     if (measure && irq_cycle == 0 && irq) irq_cycle <= cycle;
     if (measure && desc_fetch_cycle != 0 && irq_cycle == 0 && rvalid && rready)
       measured_r_beats <= measured_r_beats + 1;
+  end
+
+  always @(posedge clk) begin
+    int open;
+    bit beat;
+    open = tensor_open;
+    beat = rst_n && rvalid && rready && rid == AXI_ID_TENSOR;
+    if (rst_n && arvalid && arready && arid == AXI_ID_TENSOR) open++;
+    if (beat && rlast) open--;
+    if (load_watch && (streaming || beat)) stream_cycles <= stream_cycles + 1;
+    if (load_watch && beat) stream_beats <= stream_beats + 1;
+    if (!rst_n) open = 0;
+    streaming   <= open > 0 && (streaming || beat);
+    tensor_open <= open;
   end
 
 endinterface

@@ -610,5 +610,7 @@ package bz_tb_top_pkg;
   `include "bz_tb_top_env.svh"
   `include "bz_tb_top_err.svh"
   `include "bz_tb_top_random.svh"
+  `include "bz_tb_top_field.svh"
+  `include "bz_tb_top_dma.svh"
 
 endpackage

@@ -74,9 +74,7 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   endtask
 
   // SHAPES
-  // The chain generator is seeded from +chain_seed. Class methods of this
-  // simulator draw $urandom from a generator that a seed argument does not
-  // reach, so the chains use their own xorshift generator.
+  // Chain generator, seeded from +chain_seed or else +seed
   longint unsigned chain_state;
 
   function int pick(int low, int high);
@@ -595,13 +593,14 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   endtask
 
   // TOP_RANDOM
-  // The chain seed picks shapes, foldings, placements and traffic, so each
+  // The seed picks shapes, foldings, placements and traffic, so each
   // registered test runs its own fixed set of chains. Chains are added until
   // every kind has run.
   task test_random();
     int unsigned chain_seed;
     int chains;
-    if (!$value$plusargs("chain_seed=%d", chain_seed)) chain_seed = 1;
+    if (!$value$plusargs("chain_seed=%d", chain_seed))
+      if (!$value$plusargs("seed=%d", chain_seed)) chain_seed = 1;
     if (!$value$plusargs("chains=%d", chains)) chains = 3;
     chain_state = 64'h9e37_79b9_7f4a_7c15 * (longint'(chain_seed) + 1);
     tally = '{default: 0};

@@ -241,10 +241,12 @@ module tb_bz_top
       .psel   (psel),
       .penable(penable),
       .arvalid(arvalid),
+      .arready(arready),
       .arid   (arid),
       .awvalid(awvalid),
       .rvalid (rvalid),
       .rready (rready),
+      .rlast  (rlast),
       .rid    (rid)
   );
 
@@ -263,9 +265,15 @@ module tb_bz_top
 
   // MAIN
   initial begin
-    bz_tb_top_random_env env;
+    bz_tb_top_dma_env env;
     int errors;
+    int unsigned seed;
     `BZ_SEED
+
+    // $urandom(seed) reseeds the simulator's shared generator, but the test
+    // classes draw from this process's own one, so it is seeded here as well.
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_conv_one";
     apb.port.vif = top_if;
     env = new(top_if, mem.store, apb.port, ARRAY_ROWS, ARRAY_COLS, GLB_BANKS, PPU_LANES);

@@ -14,13 +14,21 @@ $(BUILD)/test/$(1)/sim: FORCE
 		-CFLAGS "-I$(CURDIR)/dv/model"
 endef
 
+# A test runs on the seed given as its fourth argument, or on BZ_SEED when
+# that is set on the command line.
+bz_top_seed = $(if $(filter command line environment,$(origin BZ_SEED)),$(BZ_SEED),$(or $(strip $(1)),1))
+
 define BZ_TOP_TEST
 BZ_TESTS += $(1)
+BZ_TOP_TESTS += $(1)
+BZ_TOP_ARGS_$(1) := +test=$(1) $(3)
+BZ_TOP_BUILD_$(1) := $(2)
 $(call BZ_LINK_SIM,$(1),$(BUILD)/test/$(2)/sim)
 
 $(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
 	@scripts/run_test.sh $(1) $(BUILD)/test $(BZ_TIMEOUT) \
-		+test=$(1) $(3) +seed=$(BZ_SEED) +verilator+seed+$(BZ_SEED) $(VL_RUN_ARGS)
+		+test=$(1) $(3) +seed=$(call bz_top_seed,$(4)) +verilator+seed+$(call bz_top_seed,$(4)) \
+		$(VL_RUN_ARGS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/test/$(1).result
@@ -57,10 +65,19 @@ $(eval $(call BZ_TOP_TEST,top_fc_ring,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_fc_b2b,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_fc_bw,top_build_full,+watchdog=400000))
 $(eval $(call BZ_TOP_TEST,top_fc_perf,top_build_full,+watchdog=400000))
-$(eval $(call BZ_TOP_TEST,top_random_s1,top_build_full,+watchdog=3000000 +chain_seed=1 +chains=6))
-$(eval $(call BZ_TOP_TEST,top_random_s2,top_build_full,+watchdog=3000000 +chain_seed=2 +chains=6))
-$(eval $(call BZ_TOP_TEST,top_random_small_s1,top_build_small,+watchdog=3000000 +chain_seed=3 +chains=30))
-$(eval $(call BZ_TOP_TEST,top_random_small_s2,top_build_small,+watchdog=3000000 +chain_seed=4 +chains=30))
+$(eval $(call BZ_TOP_TEST,top_random_s1,top_build_full,+watchdog=3000000 +chains=6,1))
+$(eval $(call BZ_TOP_TEST,top_random_s2,top_build_full,+watchdog=3000000 +chains=6,2))
+$(eval $(call BZ_TOP_TEST,top_random_small_s1,top_build_small,+watchdog=3000000 +chains=30,3))
+$(eval $(call BZ_TOP_TEST,top_random_small_s2,top_build_small,+watchdog=3000000 +chains=30,4))
+$(eval $(call BZ_TOP_TEST,top_field_vertical,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_field_horizontal,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_field_wrap,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_field_tiles,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_field_strides,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_field_depthwise,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_field_fc_width,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_field_pool,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_dma_unaligned,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
 include dv/top/err.mk

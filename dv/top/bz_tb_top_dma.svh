@@ -1,0 +1,249 @@
+// Unaligned-tensor and error-storm tests of the top-level testbench.
+class bz_tb_top_dma_env extends bz_tb_top_field_env;
+
+  // One R beat per cycle while a tensor load streams
+  localparam real LOAD_RATE_TARGET = 0.95;
+  localparam int STORM_ROUNDS = 3;
+
+  function new(virtual bz_tb_top_if top_vif, bz_tb_axi_store axi_store, bz_tb_apb_port apb_port,
+               int rows, int cols, int banks, int lanes);
+    super.new(top_vif, axi_store, apb_port, rows, cols, banks, lanes);
+  endfunction
+
+  virtual task run_test(string name);
+    case (name)
+      "top_dma_unaligned": test_dma_unaligned();
+      "top_err_storm": test_err_storm();
+      "top_err_two_layers": test_err_two_layers();
+      default: super.run_test(name);
+    endcase
+  endtask
+
+  // TOP_DMA_UNALIGNED
+  // Every tensor of the layer starts on an odd byte, with rows packed so
+  // that neighbouring rows share a beat. Reads return after 8 cycles with no
+  // gaps, so the DMA alone sets the load rate. A second layer has odd row
+  // strides with gaps between rows under the specification's traffic.
+  task test_dma_unaligned();
+    bz_tb_layer layer;
+    shape_t shape;
+    real rate;
+
+    ring_program(2);
+    store.set_traffic(8, 8, 0, 0, 1'b0);
+    dense = 1'b1;
+    base_offsets = '{5, 13, 2, 27, 9};
+    shape = conv_shape(16, 16, 20, 13, 3, 1, 1);
+    shape.residual = 1'b1;
+    layer = make_layer("unaligned packed", shape, FLAG_IRQ, 0, 0, 0, 0, 0, CLAMP_NONE);
+    dense = 1'b0;
+    check_offsets(layer, '{5, 13, 2, 27, 9});
+    show_layer(layer, shape, passes_of(layer.desc));
+    ring_put(layer);
+    vif.stream_beats = 0;
+    vif.stream_cycles = 0;
+    vif.load_watch = 1'b1;
+    run_queued(watchdog_cycles, layer.name);
+    vif.load_watch = 1'b0;
+    expect_irq(32'h1 << IRQ_DONE, layer.name);
+    rate = vif.stream_cycles > 0 ? real'(vif.stream_beats) / real'(vif.stream_cycles) : 0.0;
+    $display("%s: %0d tensor R beats in %0d streaming cycles, %0.3f beats per cycle", layer.name,
+             vif.stream_beats, vif.stream_cycles, rate);
+    `BZ_CHECK(rate >= LOAD_RATE_TARGET, $sformatf(
+                                            "%s: load rate %0.3f beats per cycle is below %0.2f",
+                                            layer.name, rate, LOAD_RATE_TARGET))
+
+    store.set_traffic(200, 200, 10, 10, 1'b1);
+    base_offsets = '{31, 7, 17, 3, 22};
+    shape = conv_shape(12, 8, 11, 9, 3, 1, 1);
+    shape.residual = 1'b1;
+    if_row_stride_preset = 4 * 9 + 7;
+    out_row_stride_preset = 4 * 9 + 13;
+    layer = make_layer("unaligned strided", shape, FLAG_IRQ, 0, 0, 0, 0, 0, CLAMP_NONE);
+    if_row_stride_preset = 0;
+    out_row_stride_preset = 0;
+    check_offsets(layer, '{31, 7, 17, 3, 22});
+    show_layer(layer, shape, passes_of(layer.desc));
+    ring_put(layer);
+    run_queued(watchdog_cycles, layer.name);
+    expect_irq(32'h1 << IRQ_DONE, layer.name);
+  endtask
+
+  // Offsets within the 32-byte beat of ifmap, weights, parameters, residual and output
+  function void check_offsets(bz_tb_layer layer, int offsets[5]);
+    int words[5];
+    words = '{W_IFMAP_ADDR, W_WEIGHT_ADDR, W_PARAM_ADDR, W_RESID_ADDR, W_OUT_ADDR};
+    foreach (words[i])
+      `BZ_CHECK(int'(layer.desc[words[i]] % 32) == offsets[i], $sformatf(
+                "%s: descriptor word %0d is %h, expected offset %0d",
+                layer.name,
+                words[i],
+                layer.desc[words[i]],
+                offsets[i]
+                ))
+  endfunction
+
+  // TWO FAILING LAYERS
+  // Layer A stores while layer B loads. Every write of A and every read of
+  // B's ifmap gets an error response, and B has no BARRIER. A's write
+  // responses are held until the chosen moment, so the order of the two
+  // failures is set:
+  //   load_first: B's first read error returns, then A's writes are answered
+  //   otherwise:  B has presented a read, then A's writes are answered while
+  //               B's reads wait out a long latency
+  // A is the earliest failing layer, so A's record carries its write error,
+  // B and C write no record, head stops after A and RESUME runs B and C as
+  // on a fresh block.
+  task two_failures(string what, shape_t shape_a, shape_t shape_b, bit load_first, int if_stride_b,
+                    int out_stride_a);
+    bz_tb_layer first;
+    bz_tb_layer a;
+    bz_tb_layer b;
+    bz_tb_layer c;
+    bz_tb_layer rerun [$];
+    longint unsigned a_low, a_high, b_low, b_high, start, write_error, read_error;
+    bit halted;
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    longint unsigned addr;
+
+    random_traffic(40);
+    store.read_latency = load_first ? 20 : 400;
+    ring_program(3);
+    faults.events.delete();
+    first = make_conv({what, " first"}, conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
+    // Rows of 16 bytes from byte 8 of a beat stay inside it
+    out_row_stride_preset = out_stride_a;
+    if (out_stride_a != 0) base_offsets = '{0, 0, 0, 8};
+    a = make_conv({what, " A"}, shape_a, 0, out_stride_a != 0 ? 0 : 4);
+    out_row_stride_preset = 0;
+    if_row_stride_preset = if_stride_b;
+    if (if_stride_b != 0) base_offsets = '{8};
+    b = make_conv({what, " B"}, shape_b, 0, 0);
+    if_row_stride_preset = 0;
+    base_offsets.delete();
+    c = make_conv({what, " C"}, conv_shape(12, 8, 7, 7, 3, 1, 1), FLAG_IRQ, 0);
+    put(first);
+    put(a);
+    put(b);
+    put(c);
+
+    a_low  = a.out_addr;
+    a_high = a.out_addr + longint'(a.m4 * a.out_group_stride);
+    b_low  = ifmap_addr_of(b);
+    b_high = b_low + ifmap_bytes_of(b);
+    store.add_error(a_low, a_high, AXI_RESP_SLVERR, 1'b1);
+    store.add_error(b_low, b_high, AXI_RESP_DECERR, 1'b0);
+    a.has_output = 1'b0;
+    a.record[0]  = {6'h0, AXI_RESP_SLVERR, 8'd3, 16'(a.slot)};
+    a.error_low  = a_low & ~(BURST_BLOCK - 1);
+    a.error_high = a_high;
+    faults.hold_responses(a_low & ~longint'(31), a_high);
+    doorbell();
+
+    // Release A's responses at the chosen point
+    start = vif.cycle;
+    while (vif.cycle - start < ERROR_LIMIT) begin
+      if (load_first ? first_read_error_in(
+              b_low, b_high
+          ) != 0 : first_event(
+              EV_AR, b_low, b_high
+          ) != 0)
+        break;
+      @(posedge vif.clk);
+    end
+    `BZ_CHECK(vif.cycle - start < ERROR_LIMIT,
+              $sformatf("%s: B never %s while A's write responses were held", what,
+                        load_first ? "got a read error" : "presented a read"))
+    repeat (load_first ? 32 : 4) @(posedge vif.clk);
+    $display("%s: A's write responses held for %0d cycles, %0d writes outstanding", what,
+             faults.b_held_cycles, store.writes_outstanding);
+    faults.release_holds();
+
+    wait_status(STATUS_HALTED, ERROR_LIMIT, what);
+    repeat (8) @(posedge vif.clk);
+    write_error = first_write_error_in(a_low, a_high);
+    read_error  = first_read_error_in(b_low, b_high);
+    $display("%s: A's first write error in cycle %0d, B's first read error in cycle %0d", what,
+             write_error, read_error);
+    `BZ_CHECK(write_error != 0, $sformatf("%s: no write of A was answered with an error", what))
+    if (load_first)
+      `BZ_CHECK(read_error != 0 && read_error < write_error, $sformatf(
+                "%s: B's read error did not come first", what))
+    else
+      `BZ_CHECK(read_error == 0 || write_error < read_error, $sformatf(
+                "%s: A's write error did not come first", what))
+
+    reg_expect(REG_RING_HEAD, a.slot + 1, {what, " RING_HEAD"});
+    check_error_report(a, 3, AXI_RESP_SLVERR, 1'b1, 1'b1, 0, what);
+    reg_read(REG_ERR_ADDR_LO, low);
+    reg_read(REG_ERR_ADDR_HI, high);
+    addr = {high, low};
+    `BZ_CHECK(in_span(addr, a_low & ~longint'(31), a_high),
+                  $sformatf("%s: ERR_ADDR %h is not an address of A's output", what, addr))
+    check_completed(a.slot + 1);
+    check_record_order(first, a);
+    check_no_record(b);
+    check_no_record(c);
+    check_write_order(a, b);
+    if (load_first) void'(check_stopped(a, b, c, read_error, {what, " after B's error"}));
+    void'(check_stopped(first, a, b, write_error, {what, " after A's error"}));
+    check_partial_output(a, what);
+    expect_irq(32'h1 << IRQ_ERROR, what);
+    counters_clear();
+
+    store.clear_errors();
+    reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
+    wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, $sformatf("%s: halted after RESUME", what))
+    expect_irq(32'h1 << IRQ_DONE, {what, " after RESUME"});
+    check_queued();
+    rerun.push_back(b);
+    rerun.push_back(c);
+    predict_rerun(rerun, what);
+    $display("%s: %0d error responses returned", what, store.errors_returned);
+  endtask
+
+  function longint unsigned first_read_error_in(longint unsigned low, longint unsigned high);
+    foreach (faults.events[i])
+    if (faults.events[i].kind == EV_R && faults.events[i].resp != 0 && in_span(
+            faults.events[i].addr, low & ~longint'(31), high
+        ))
+      return faults.events[i].first_cycle;
+    return 0;
+  endfunction
+
+  function longint unsigned first_write_error_in(longint unsigned low, longint unsigned high);
+    foreach (faults.events[i])
+    if (faults.events[i].kind == EV_B && faults.events[i].resp != 0 && in_span(
+            faults.events[i].addr, low & ~longint'(31), high
+        ))
+      return faults.events[i].cycle;
+    return 0;
+  endfunction
+
+  // TOP_ERR_TWO_LAYERS
+  task test_err_two_layers();
+    two_failures("load error first", conv_shape(8, 12, 9, 9, 3, 1, 1), conv_shape(
+                 12, 8, 9, 9, 3, 1, 1), 1'b1, 0, 0);
+    two_failures("store error first", conv_shape(8, 12, 9, 9, 3, 1, 1), conv_shape(
+                 12, 8, 9, 9, 3, 1, 1), 1'b0, 0, 0);
+  endtask
+
+  // TOP_ERR_STORM
+  // Rows of 16 bytes, 64 bytes apart, make every output row of A and every
+  // ifmap row of B a single-beat burst, so both engines get error responses
+  // on many bursts at once: A's held write responses are released into the
+  // stream of B's read errors. A's 24 writes stay below the 32 write bursts
+  // that can be outstanding, so A's store ends while its responses are held.
+  task test_err_storm();
+    for (int round = 0; round < STORM_ROUNDS; round++) begin
+      shape_t shape_a;
+      shape_t shape_b;
+      shape_a = conv_shape(8, 8, 12, 4, 3, 1, 1);
+      shape_b = conv_shape(64, 8, 12, 4, 3, 1, 1);
+      two_failures($sformatf("storm %0d", round), shape_a, shape_b, 1'b1, 64, 64);
+    end
+  endtask
+
+endclass
