@@ -79,7 +79,9 @@ The seven predicted counters follow ``interface.rst``: ``DRAM_RD`` and
 sets of "Ifmap rows of a pass", and ``ARRAY``, ``RF`` and ``MACS`` from the
 counting points of "Counters". The model walks the tiles, horizontal passes
 and vertical passes of "Mapping and passes" and adds each pass's terms. With ``POOL`` each tile computes the convolution rows its windows need,
-so rows shared by two tiles count twice.
+so rows shared by two tiles count twice. A ``DWCONV`` pass reads for each of
+its channel groups only the rows of that group's own jobs, so a pass that cuts
+a group reads fewer rows than the pass's whole row set.
 
 A DRAM transfer is a 4-D list of chunks. Chunks that continue the previous one
 in DRAM merge into a run, and each run costs 32 bytes for every aligned

@@ -797,6 +797,25 @@ static unsigned sent_data_rows(const bz_layer_t *l, unsigned e0, unsigned et, un
   return total;
 }
 
+/* Rows that a DWCONV pass sends with data, summed over its channel groups.
+   Group b gets the rows of its own jobs, from e_a in the first group and e0
+   in the others to e_b in the last group and the tile's last row in the
+   others, with the rows between jobs. */
+static unsigned dw_group_rows(const bz_layer_t *l, unsigned e0, unsigned et, unsigned j0,
+                              unsigned cols, unsigned k0, unsigned rows) {
+  unsigned r_min = k0, r_max = k0 + rows - 1;
+  unsigned e_a = e0 + j0 % et, e_b = e0 + (j0 + cols - 1) % et;
+  unsigned b_a = j0 / et, b_b = (j0 + cols - 1) / et;
+  unsigned data_lo = l->pad_top, data_hi = l->pad_top + l->h - 1, total = 0;
+  for (unsigned b = b_a; b <= b_b; b++) {
+    unsigned lo = (b == b_a ? e_a : e0) * l->u + r_min;
+    unsigned hi = (b == b_b ? e_b : e0 + et - 1) * l->u + r_max;
+    unsigned a = max_u(lo, data_lo), z = min_u(hi, data_hi);
+    if (a <= z) total += z - a + 1;
+  }
+  return total;
+}
+
 /* Parts of a count: the transfers of every tile, those made once per layer,
    and everything inside the block. */
 enum { COUNT_TILES = 1, COUNT_ONCE = 2, COUNT_ONCHIP = 4, COUNT_ALL = 7 };
@@ -1057,12 +1076,18 @@ static void count_layer(const bz_layer_t *l, layer_count_t *count, int parts) {
         count->rf += pes * (mac_cycles * (ifmap_bytes + 4) + 32ull * d.block_words +
                             4ull * npos * l->ce + 32ull * chain_words);
 
-        /* Ifmap rows sent with data, each read by every pair group of the pass */
-        unsigned g_lo = dw ? b_first : k0 / l->r;
-        unsigned g_hi = dw ? b_last : (k0 + rows - 1) / l->r;
-        unsigned data_rows = sent_data_rows(l, e0, et, j0, cols, k0, rows);
-        unsigned long long ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows *
-                                         ifmap_row_words(l, p4, npos, d.ipitch);
+        /* Ifmap rows sent with data, each read by every pair group of a
+           CONV pass, and by its own channel group of a DWCONV pass */
+        unsigned long long ifmap_words;
+        if (dw) {
+          ifmap_words = (unsigned long long)dw_group_rows(l, e0, et, j0, cols, k0, rows) *
+                        ifmap_row_words(l, p4, npos, d.ipitch);
+        } else {
+          unsigned g_lo = k0 / l->r, g_hi = (k0 + rows - 1) / l->r;
+          unsigned data_rows = sent_data_rows(l, e0, et, j0, cols, k0, rows);
+          ifmap_words = (unsigned long long)(g_hi - g_lo + 1) * data_rows *
+                        ifmap_row_words(l, p4, npos, d.ipitch);
+        }
         count->glb += 32ull * ifmap_words;
         count->glb += 32ull * rows * blocks_in_pass * d.block_words;
 

@@ -615,8 +615,8 @@ static void test_onchip(void) {
          (long long)counts[BZ_CNT_MACS], (long long)(pes * mac_cycles * 4));
   rf = pes * (mac_cycles * (4 + 4) + 8 * 4 * 1 + 4 * 8 + 2 * 16 * 6);
   expect(counts[BZ_CNT_RF] == rf, "dwconv RF", (long long)counts[BZ_CNT_RF], (long long)rf);
-  /* Two blocks that wrap with e_b + 1 >= e_a: the whole tile, rows 0 to 7,
-     for each of the two groups */
+  /* The jobs of each of the two groups cover the whole tile, so each group
+     gets rows 0 to 7 */
   glb = 32ull * (2 + 6 + 2 * 8 + 2 * 6 + 3 * 2 * 1 + 2 * 8 + 12 + 12);
   expect(counts[BZ_CNT_GLB] == glb, "dwconv GLB", (long long)counts[BZ_CNT_GLB],
          (long long)glb);
@@ -730,8 +730,24 @@ static void brute_count(const bz_layer_t *l, brute_t *out) {
         }
         unsigned data_rows = 0;
         for (unsigned h = l->pad_top; h < l->pad_top + l->h; h++) data_rows += sent[h];
-        unsigned groups =
-            dw ? b_hi - b_lo + 1 : ((k0 + rows - 1) / l->r - k0 / l->r + 1) * row_copies;
+        unsigned groups = ((k0 + rows - 1) / l->r - k0 / l->r + 1) * row_copies;
+
+        /* A depthwise group gets the rows of its own jobs only */
+        if (dw) {
+          groups = 1;
+          data_rows = 0;
+          for (unsigned b = b_lo; b <= b_hi; b++) {
+            memset(sent, 0, sizeof(sent));
+            for (unsigned j = 0; j < cols; j++) {
+              if ((j0 + j) / et != b) continue;
+              unsigned e = e0 + (j0 + j) % et;
+              for (unsigned h = e * l->u + r_lo; h <= e * l->u + r_hi; h++) sent[h] = true;
+              if (j + 1 < cols && (j0 + j + 1) / et == b)
+                for (unsigned h = e * l->u + r_hi; h <= (e + 1) * l->u + r_lo; h++) sent[h] = true;
+            }
+            for (unsigned h = l->pad_top; h < l->pad_top + l->h; h++) data_rows += sent[h];
+          }
+        }
         out->glb += (unsigned long long)groups * data_rows * row_words;
 
         /* Psum and PPU */
