@@ -131,6 +131,8 @@ endef
 
 define BZ_VL_TEST
 BZ_TESTS += $(1)
+BZ_SEEDED_TESTS += $(1)
+BZ_RUN_ARGS_$(1) := $(4)
 $(call bz_build_once,$(call bz_build_key,$(2),$(5)),$(1),$(2),$(3),$(5))
 $(call BZ_LINK_SIM,$(1),$(BUILD)/vl/$(call bz_build_key,$(2),$(5))/sim)
 

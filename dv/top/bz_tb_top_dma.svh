@@ -91,9 +91,9 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   //   load_first: B's first read error returns, then A's writes are answered
   //   otherwise:  B has presented a read, then A's writes are answered while
   //               B's reads wait out a long latency
-  // A is the earliest failing layer, so A's record carries its write error,
-  // B and C write no record, head stops after A and RESUME runs B and C as
-  // on a fresh block.
+  // A is the oldest failing layer whichever failed first, so A's record and
+  // the error registers carry A's first error response, B and C write no
+  // record, head stops after A and RESUME runs B and C as on a fresh block.
   task two_failures(string what, shape_t shape_a, shape_t shape_b, bit load_first, int if_stride_b,
                     int out_stride_a);
     bz_tb_layer first;
@@ -174,8 +174,10 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
       `BZ_CHECK(read_error == 0 || write_error < read_error, $sformatf(
                 "%s: A's write error did not come first", what))
 
+    // The record and the registers carry A's first error response
     reg_expect(REG_RING_HEAD, a.slot + 1, {what, " RING_HEAD"});
-    check_error_report(a, 3, AXI_RESP_SLVERR, 1'b1, 1'b1, 0, what);
+    check_error_report(a, 3, AXI_RESP_SLVERR, 1'b1, 1'b1, first_write_error_addr(a_low, a_high),
+                       what);
     reg_read(REG_ERR_ADDR_LO, low);
     reg_read(REG_ERR_ADDR_HI, high);
     addr = {high, low};
@@ -210,6 +212,15 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
             faults.events[i].addr, low & ~longint'(31), high
         ))
       return faults.events[i].first_cycle;
+    return 0;
+  endfunction
+
+  function longint unsigned first_write_error_addr(longint unsigned low, longint unsigned high);
+    foreach (faults.events[i])
+    if (faults.events[i].kind == EV_B && faults.events[i].resp != 0 && in_span(
+            faults.events[i].addr, low & ~longint'(31), high
+        ))
+      return faults.events[i].addr;
     return 0;
   endfunction
 

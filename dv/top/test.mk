@@ -21,8 +21,8 @@ bz_top_seed = $(if $(filter command line environment,$(origin BZ_SEED)),$(BZ_SEE
 define BZ_TOP_TEST
 BZ_TESTS += $(1)
 BZ_TOP_TESTS += $(1)
-BZ_TOP_ARGS_$(1) := +test=$(1) $(3)
-BZ_TOP_BUILD_$(1) := $(2)
+BZ_SEEDED_TESTS += $(1)
+BZ_RUN_ARGS_$(1) := +test=$(1) $(3)
 $(call BZ_LINK_SIM,$(1),$(BUILD)/test/$(2)/sim)
 
 $(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
@@ -81,6 +81,7 @@ $(eval $(call BZ_TOP_TEST,top_dma_unaligned,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
 
 include dv/top/err.mk
+include dv/top/regress.mk
 
 # Make starts the jobs of make test in the order of its list and comes back
 # to a test whose build is still running only at the end of the list. So the
