@@ -22,9 +22,25 @@ under test, and around it:
 
 A test is selected with ``+test=<name>``. All tests share one Verilator build
 per configuration, run with assertions on, start from random register state
-(``--x-initial unique``) on a fixed seed, and end on a cycle watchdog
+(``--x-initial unique``), and end on a cycle watchdog
 (``+watchdog=<cycles>``). A test prints ``PASS <name>`` or ``FAIL`` lines and
 exits non-zero on failure.
+
+Every draw of a test comes from ``+seed=<n>``, which the test prints first
+(``seed <n>``). The seed also goes to ``+verilator+seed``, which sets the
+random register state. Verilator's ``$urandom(seed)`` reseeds only the
+simulator's shared generator, while class methods draw from the generator of
+the process that calls them, so ``tb_bz_top`` seeds its main process with
+``process::self().srandom``. The random chains draw their layers from their
+own generator, seeded from the same value. Each test runs in ``make test`` on
+the seed written as the fourth argument of its line in ``dv/top/test.mk`` or
+``dv/top/err.mk`` (1 where none is written), and ``BZ_SEED=<n>`` on the
+command line overrides it. ``make regress SEEDS=<n>`` runs every seeded unit
+and top-level test, except the five performance tests, on seeds 1001 to
+1000 + n outside ``make test`` and lists the runs that failed with their
+seeds. With seed 1 and seed 2 ``top_conv_one`` draws different strides and
+tensor offsets (640 and 960 bytes compared) and passes on both, also when
+only ``+seed`` changes.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -261,8 +277,10 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
      - full
      - the 3x3 stride-2 pad-1 depthwise layer on 56x56x64 with the traffic of
        ``top_conv_perf``
-     - output, record, counters; prints the cycles and the fraction of 1,024
-       MACs per cycle and fails below 45% (at most 980 cycles)
+     - output, record, counters; prints the cycles, the fraction of 1,024
+       MACs per cycle and the fraction of those cycles with an R handshake
+       (the R channel's busy fraction, counted at the ports), and fails below
+       45% of peak (at most 980 cycles)
    * - ``top_w4_perf``
      - full
      - the 3x3 stride-1 28x28x64 to 64 convolution with pad 1 and ``W4``, with
@@ -338,10 +356,58 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
        chain seeds 3 and 4
      - as above
 
+   * - ``top_field_vertical``, ``top_field_horizontal``, ``top_field_wrap``,
+       ``top_field_tiles``, ``top_field_strides``, ``top_field_depthwise``,
+       ``top_field_fc_width``, ``top_field_pool``
+     - full
+     - unit layers (see "Receptive field") folded for one case each: five,
+       two and three vertical passes (``ce`` 1 and 2, ``W4``); eight and two
+       horizontal passes on whole blocks; passes that wrap from one
+       output-channel block to the next, alone and with three vertical
+       passes; five and four row tiles with padding on every side, also
+       uneven; strides 2, 3 and 4 with tiles and vertical passes and an
+       11x11 stride-4 kernel; depthwise passes over several channel groups
+       and over three vertical passes; ``FC`` width tiles, the last one
+       short, with two products and four vertical passes, and with streamed
+       weights; pooled-row tiles whose windows share convolution rows
+       (3x3/2 and 2x2/1 average, 3x3/2 max)
+     - outputs, records and counters against the model, the folding case
+       present in the descriptor, and every output equal to its tap count
+   * - ``top_dma_unaligned``
+     - full
+     - every tensor (ifmap, weights, parameters, residual, output) on an
+       odd byte offset in its beat, with packed rows that share beats and a
+       one-tile ifmap of 2,400 beats, 8-cycle read latency and no
+       backpressure; then odd row strides with gaps under the traffic of
+       ``top_conv_perf``
+     - every output byte and its guard bytes, records, counters, the
+       descriptor offsets, and the load rate: R beats of ID 1 per cycle over
+       the cycles from the first beat of a window of outstanding tensor
+       reads to its last, at least 0.95 (one beat per cycle)
+
 ``top_conv_perf``, ``top_dw_perf``, ``top_fc_bw`` and ``top_fc_perf`` fail
 below their targets. The depthwise target cannot be met through the port,
 which bounds that layer at about 6.8% of peak, so ``top_dw_perf`` is listed
 as a known failure.
+
+Receptive field
+~~~~~~~~~~~~~~~
+
+The invariant that every output sums its receptive field exactly once across
+all folds is checked with unit layers. Every ifmap entry of a channel below
+``C`` is one, every weight of a channel below ``M`` and ``C`` is one, and the
+parameters give ``mult`` 1, ``shift`` 0 and a common ``bias``, so that
+``y = acc + bias`` passes requantization unchanged. The testbench counts,
+from the layer shape alone, the taps of each output that fall inside the
+image (times ``C`` for ``CONV``), picks the bias that centres these counts in
+the INT8 range and fails the test if they span more than 255. A pass added
+twice, a pass left out or a tap taken from the wrong row moves the count. For
+pooled layers the counts are pooled as "Arithmetic" prescribes, and average
+pooling makes every convolution output of a window move the pooled value. An
+``FC`` position ``n`` of product ``b`` holds ones in its first ``C - (n + b)
+mod 4`` channels (all ``C`` when ``C`` is 4 or less), so positions of one
+tile differ. The outputs are also compared with the model, and the counters
+with its prediction.
 
 FC layers
 ~~~~~~~~~
@@ -691,6 +757,25 @@ see only what crosses the ports.
      - layer N+1 finished its loads at least 1,000 cycles before the error
        and presented no AW and no W beat before it; N's ``WRITE_ERROR``
        record; N+1 and N+2 correct after ``RESUME``
+   * - ``top_err_two_layers``
+     - a clean layer, then layer A whose every output write gets SLVERR and
+       layer B (no ``BARRIER``) whose every ifmap read gets DECERR, then a
+       clean layer C. A's write responses are held until B's first read
+       error has returned (first round) or until B has presented a read
+       while its reads wait 400 cycles (second round)
+     - the order of the two first error responses as intended; A's
+       ``WRITE_ERROR`` record and ``ERR_INFO``, ``ERR_INDEX`` and
+       ``ERR_ADDR`` with the address of A's first error response
+       (``interface.rst`` "Errors", layers that fail together); head after
+       A; no record of B or C; the stop bounds from B's own first error for B
+       and C and from A's for A; A's output span holds old or model bytes;
+       ``RESUME`` runs B and C with correct output and counters
+   * - ``top_err_storm``
+     - the first round of ``top_err_two_layers`` with single-beat commands
+       on both engines: 24 output rows of A and 192 ifmap rows of B of 16
+       bytes, 64 bytes apart, then twice ``FC`` layers of one position per
+       width tile (A 28 stores, B 64 loads of 8 and 16 channels)
+     - the checks of ``top_err_two_layers``
    * - ``top_abort_random``
      - two back-to-back layers, aborted at six points spread over their run
      - see the abort checks below

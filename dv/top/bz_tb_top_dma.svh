@@ -22,7 +22,9 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   // TOP_DMA_UNALIGNED
   // Every tensor of the layer starts on an odd byte, with rows packed so
   // that neighbouring rows share a beat. Reads return after 8 cycles with no
-  // gaps, so the DMA alone sets the load rate. A second layer has odd row
+  // gaps, so the DMA alone sets the load rate. The ifmap is one tile of
+  // 2,400 beats, several times the read buffer, so the rate is that of the
+  // load path and not of the buffer filling. A second layer has odd row
   // strides with gaps between rows under the specification's traffic.
   task test_dma_unaligned();
     bz_tb_layer layer;
@@ -33,8 +35,9 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     store.set_traffic(8, 8, 0, 0, 1'b0);
     dense = 1'b1;
     base_offsets = '{5, 13, 2, 27, 9};
-    shape = conv_shape(16, 16, 20, 13, 3, 1, 1);
+    shape = conv_shape(64, 8, 40, 30, 3, 1, 1);
     shape.residual = 1'b1;
+    shape.tile_h = 40;
     layer = make_layer("unaligned packed", shape, FLAG_IRQ, 0, 0, 0, 0, 0, CLAMP_NONE);
     dense = 1'b0;
     check_offsets(layer, '{5, 13, 2, 27, 9});
@@ -94,11 +97,9 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   // A is the oldest failing layer whichever failed first, so A's record and
   // the error registers carry A's first error response, B and C write no
   // record, head stops after A and RESUME runs B and C as on a fresh block.
-  task two_failures(string what, shape_t shape_a, shape_t shape_b, bit load_first, int if_stride_b,
-                    int out_stride_a);
+  // The caller builds A and B after setting the traffic.
+  task two_failures(string what, bz_tb_layer a, bz_tb_layer b, bit load_first);
     bz_tb_layer first;
-    bz_tb_layer a;
-    bz_tb_layer b;
     bz_tb_layer c;
     bz_tb_layer rerun [$];
     longint unsigned a_low, a_high, b_low, b_high, start, write_error, read_error;
@@ -107,31 +108,21 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     logic [APB_DATA_W-1:0] high;
     longint unsigned addr;
 
-    random_traffic(40);
     store.read_latency = load_first ? 20 : 400;
     ring_program(3);
     faults.events.delete();
     first = make_conv({what, " first"}, conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
-    // Rows of 16 bytes from byte 8 of a beat stay inside it
-    out_row_stride_preset = out_stride_a;
-    if (out_stride_a != 0) base_offsets = '{0, 0, 0, 8};
-    a = make_conv({what, " A"}, shape_a, 0, out_stride_a != 0 ? 0 : 4);
-    out_row_stride_preset = 0;
-    if_row_stride_preset = if_stride_b;
-    if (if_stride_b != 0) base_offsets = '{8};
-    b = make_conv({what, " B"}, shape_b, 0, 0);
-    if_row_stride_preset = 0;
-    base_offsets.delete();
     c = make_conv({what, " C"}, conv_shape(12, 8, 7, 7, 3, 1, 1), FLAG_IRQ, 0);
     put(first);
     put(a);
     put(b);
     put(c);
 
-    a_low  = a.out_addr;
-    a_high = a.out_addr + longint'(a.m4 * a.out_group_stride);
-    b_low  = ifmap_addr_of(b);
-    b_high = b_low + ifmap_bytes_of(b);
+    a_low = a.out_addr;
+    a_high = a.span_high - longint'(GUARD_BYTES);
+    b_low = ifmap_addr_of(b);
+    b_high = b_low +
+        (b.fc ? longint'(b.f) * longint'(b.desc[W_IF_BATCH_STRIDE]) : ifmap_bytes_of(b));
     store.add_error(a_low, a_high, AXI_RESP_SLVERR, 1'b1);
     store.add_error(b_low, b_high, AXI_RESP_DECERR, 1'b0);
     a.has_output = 1'b0;
@@ -167,12 +158,13 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     $display("%s: A's first write error in cycle %0d, B's first read error in cycle %0d", what,
              write_error, read_error);
     `BZ_CHECK(write_error != 0, $sformatf("%s: no write of A was answered with an error", what))
-    if (load_first)
-      `BZ_CHECK(read_error != 0 && read_error < write_error, $sformatf(
-                "%s: B's read error did not come first", what))
-    else
+    if (load_first) begin
+      `BZ_CHECK(read_error != 0 && read_error < write_error,
+                $sformatf("%s: B's read error did not come first", what))
+    end else begin
       `BZ_CHECK(read_error == 0 || write_error < read_error, $sformatf(
                 "%s: A's write error did not come first", what))
+    end
 
     // The record and the registers carry A's first error response
     reg_expect(REG_RING_HEAD, a.slot + 1, {what, " RING_HEAD"});
@@ -203,7 +195,7 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     rerun.push_back(b);
     rerun.push_back(c);
     predict_rerun(rerun, what);
-    $display("%s: %0d error responses returned", what, store.errors_returned);
+    $display("%s: %0d read error beats returned", what, store.errors_returned);
   endtask
 
   function longint unsigned first_read_error_in(longint unsigned low, longint unsigned high);
@@ -235,25 +227,55 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
 
   // TOP_ERR_TWO_LAYERS
   task test_err_two_layers();
-    two_failures("load error first", conv_shape(8, 12, 9, 9, 3, 1, 1), conv_shape(
-                 12, 8, 9, 9, 3, 1, 1), 1'b1, 0, 0);
-    two_failures("store error first", conv_shape(8, 12, 9, 9, 3, 1, 1), conv_shape(
-                 12, 8, 9, 9, 3, 1, 1), 1'b0, 0, 0);
+    for (int round = 0; round < 2; round++) begin
+      bz_tb_layer a;
+      bz_tb_layer b;
+      string what;
+      what = round == 0 ? "load error first" : "store error first";
+      random_traffic(40);
+      a = make_conv({what, " A"}, conv_shape(8, 12, 9, 9, 3, 1, 1), 0, 4);
+      b = make_conv({what, " B"}, conv_shape(12, 8, 9, 9, 3, 1, 1), 0, 0);
+      two_failures(what, a, b, round == 0);
+    end
   endtask
 
   // TOP_ERR_STORM
-  // Rows of 16 bytes, 64 bytes apart, make every output row of A and every
-  // ifmap row of B a single-beat burst, so both engines get error responses
-  // on many bursts at once: A's held write responses are released into the
-  // stream of B's read errors. A's 24 writes stay below the 32 write bursts
-  // that can be outstanding, so A's store ends while its responses are held.
+  // Both engines get error responses on many single-beat commands at once:
+  // A's held write responses are released into the stream of B's read
+  // errors. In the first round every output row of A and every ifmap row of
+  // B is a single-beat burst (rows of 16 bytes, 64 bytes apart). In the
+  // others A and B are FC layers of one position per width tile, so every
+  // load and store command of them is one beat. A's 24 or 28 write bursts
+  // stay below the 32 that can be outstanding, so A's store ends while its
+  // responses are held.
   task test_err_storm();
     for (int round = 0; round < STORM_ROUNDS; round++) begin
-      shape_t shape_a;
-      shape_t shape_b;
-      shape_a = conv_shape(8, 8, 12, 4, 3, 1, 1);
-      shape_b = conv_shape(64, 8, 12, 4, 3, 1, 1);
-      two_failures($sformatf("storm %0d", round), shape_a, shape_b, 1'b1, 64, 64);
+      bz_tb_layer a;
+      bz_tb_layer b;
+      string what;
+      what = $sformatf("storm %0d", round);
+      random_traffic(40);
+      if (round == 0) begin
+        // Rows of 16 bytes from byte 8 of a beat stay inside it
+        out_row_stride_preset = 64;
+        base_offsets = '{0, 0, 0, 8};
+        a = make_conv({what, " A"}, conv_shape(8, 8, 12, 4, 3, 1, 1), 0, 0);
+        out_row_stride_preset = 0;
+        if_row_stride_preset = 64;
+        base_offsets = '{8};
+        b = make_conv({what, " B"}, conv_shape(64, 8, 12, 4, 3, 1, 1), 0, 0);
+        if_row_stride_preset = 0;
+        base_offsets.delete();
+      end else begin
+        fc_fold_t preset;
+        preset = '{default: 0};
+        preset.tile_w = 1;
+        a = make_fc({what, " A"}, fc_shape(8, 8, 28, 1), 0, 0, preset);
+        b = make_fc({what, " B"}, fc_shape(8 * round, 8, 64, 1), 0, 0, preset);
+        `BZ_CHECK(fc_passes_of(a.desc).width_tiles == 28 && fc_passes_of(b.desc).width_tiles == 64,
+                  $sformatf("%s: FC layers not cut into single positions", what))
+      end
+      two_failures(what, a, b, 1'b1);
     end
   endtask
 
