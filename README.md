@@ -146,10 +146,17 @@ and its record (about 2,300 cycles).
 ## Known issues
 
 - The depthwise target is missed: 3.0% of peak (`make test-top_dw_perf`,
-  a known failure of `make test`). The 256-bit port bounds the layer at
+  a known failure of `make test`), with the R channel busy in 47.8% of the
+  layer's cycles. The 256-bit port bounds the layer at
   about 6.8%. The layer also runs at about half the port's rate, because
   every channel group of a depthwise pass is sent the row set of the whole
-  pass. Per-group row sets are not built.
+  pass. Per-group row sets are not built, so the block's `GLB` count of a
+  depthwise pass that cuts a channel group exceeds the specification's, and
+  `top_dwconv` and `top_field_depthwise` are known failures on that counter
+  alone.
+- Packed unaligned rows load at 0.89 R beats per cycle instead of one
+  (`make test-top_dma_unaligned`, a known failure), because the DMA load
+  realigner does not take a row end and the next row's start in one cycle.
 - All timing of the full-size block is before placement (`make synth`).
   The PPU's GLB read request leaves `bz_ppu` through its read arbiter and
   address multiplexer rather than from a register, and ends in the GLB's
