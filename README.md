@@ -154,9 +154,9 @@ and its record (about 2,300 cycles).
   depthwise pass that cuts a channel group exceeds the specification's, and
   `top_dwconv` and `top_field_depthwise` are known failures on that counter
   alone.
-- Packed unaligned rows load at 0.89 R beats per cycle instead of one
-  (`make test-top_dma_unaligned`, a known failure), because the DMA load
-  realigner does not take a row end and the next row's start in one cycle.
+- Packed unaligned rows, whose neighbours share a beat, load at 0.89 R
+  beats per cycle instead of one, measured at the ports with 8-cycle read
+  latency (`make test-top_dma_unaligned`, a known failure).
 - All timing of the full-size block is before placement (`make synth`).
   The PPU's GLB read request leaves `bz_ppu` through its read arbiter and
   address multiplexer rather than from a register, and ends in the GLB's
