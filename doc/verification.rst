@@ -555,7 +555,8 @@ of the RTL and the testbench on.
      - passes. 21,979 cycles, 64.2% of 2,048 MACs per cycle
    * - ``top_dw_perf``
      - fails as expected, listed as a known failure. 14,651 cycles, 3.0% of
-       1,024 MACs per cycle against the target of 45% (980 cycles). The port
+       1,024 MACs per cycle against the target of 45% (980 cycles), with the
+       R channel busy in 47.8% of those cycles (6,998 beats). The port
        alone allows about 6.8%, and the layer runs at about half the port's
        rate because every channel group of a pass is sent the row set of the
        whole pass
@@ -599,6 +600,35 @@ of the RTL and the testbench on.
        the layer and every counter equal to the model. On earlier builds,
        without the ring slots freed and the PPU told that a pass is ``FC``,
        FC outputs failed beyond one column or one position per tile
+   * - ``top_field_vertical``, ``top_field_horizontal``, ``top_field_wrap``,
+       ``top_field_tiles``, ``top_field_strides``, ``top_field_fc_width``,
+       ``top_field_pool``
+     - pass (this row and the five below were run one by one with the
+       arguments of ``make test-<name>``, on seed 1). Every output of the 20 layers equals its tap count, for example
+       800, 1,188 and 576 outputs over five, two and three vertical passes
+       and 144 outputs of the 11x11 stride-4 layer (counts 72 to 242)
+   * - ``top_field_depthwise``
+     - known failure on the ``GLB`` counter alone (29,632 against 29,312 and
+       20,992 against 20,480 on the two layers whose passes cut a channel
+       group). Every output equals its tap count, and the other counters
+       match
+   * - ``top_dwconv``
+     - known failure on the ``GLB`` counter alone, in six of its counter
+       comparisons, for the same reason
+   * - ``top_dma_unaligned``
+     - known failure on the load rate: 0.893 R beats per cycle (2,898 beats
+       in 3,245 streaming cycles) against 0.95. Every output byte, record and
+       counter of both layers matches
+   * - ``top_err_two_layers``
+     - passes. B's first read error came 42 cycles before A's first write
+       error in the first round, and A's 417 cycles before B's in the
+       second, and both gave A's record and registers
+   * - ``top_err_storm``
+     - passes. In the first round 24 write bursts of A were held and 32
+       single-beat reads of B failed; in the two ``FC`` rounds 28 single-beat
+       store commands of A failed, but only 3 single-beat loads of B had been
+       presented when B's first error came, because B's loads wait for free
+       tile buffers
 
 The mapper's time estimate of the two FC targets, against the window from
 the descriptor fetch to the interrupt, and of the wide layer against its
