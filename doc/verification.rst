@@ -40,7 +40,10 @@ and top-level test, except the five performance tests, on seeds 1001 to
 1000 + n outside ``make test`` and lists the runs that failed with their
 seeds. With seed 1 and seed 2 ``top_conv_one`` draws different strides and
 tensor offsets (640 and 960 bytes compared) and passes on both, also when
-only ``+seed`` changes.
+only ``+seed`` changes. ``top_field_tiles``, ``top_field_fc_width``,
+``top_err_two_layers`` and ``top_err_storm`` also pass on seed 2, with other
+row strides and error timing than on seed 1. ``make regress`` itself has not
+been run here.
 
 Reference model
 ~~~~~~~~~~~~~~~
