@@ -152,7 +152,8 @@ and its record (about 2,300 cycles).
   every channel group of a depthwise pass is sent the row set of the whole
   pass. Per-group row sets are not built, so the block's `GLB` count of a
   depthwise pass that cuts a channel group exceeds the specification's, and
-  `top_dwconv` and `top_field_depthwise` are known failures on that counter
+  `top_dwconv`, `top_field_depthwise`, `top_conv_pool` and the four random
+  chain tests, which hold such layers, are known failures on that counter
   alone.
 - Packed unaligned rows, whose neighbours share a beat, load at 0.89 R
   beats per cycle instead of one, measured at the ports with 8-cycle read
