@@ -622,8 +622,10 @@ of the RTL and the testbench on.
        ``top_random_small_s2`` (two to four chains each) fail on the ``GLB``
        counter alone where a batch or chain holds such a depthwise layer, and
        are listed as known failures too. With the model's earlier count, in
-       which every group of a pass reads the pass's whole row set, all of
-       them passed on seed 1
+       which every group of a pass reads the pass's whole row set,
+       ``top_dwconv``, ``top_conv_pool``, ``top_random_s1`` and
+       ``top_random_s2`` passed on their seeds (the reduced-build chains were
+       not run with it)
    * - ``top_dma_unaligned``
      - known failure on the load rate: 0.893 R beats per cycle (2,898 beats
        in 3,245 streaming cycles) against 0.95. Every output byte, record and
