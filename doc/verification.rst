@@ -510,7 +510,12 @@ Results
 
 The results in the table were measured with ``make test`` on seed 1, with
 the six predicted counters compared at every idle point and every assertion
-of the RTL and the testbench on.
+of the RTL and the testbench on. After the seeding of the test classes
+changed (see "Testbench"), the 43 tests of the full build that existed before
+passed again, one by one with the arguments of ``make test-<name>`` and
+their own seeds, and ``top_dw_perf`` failed as before. That run used the
+model's earlier depthwise count (see ``top_dwconv`` below). On the reduced
+build ``top_smoke`` passes with the present model.
 
 .. list-table::
    :header-rows: 1
