@@ -2,6 +2,8 @@
 # make regress SEEDS=N runs every seeded unit and top-level test on the N
 # seeds after REGRESS_FIRST - 1, outside make test, and lists the seeds that
 # failed. The performance tests measure one fixed layer each and are left out.
+# The seed goes ahead of a test's own arguments, because a plusarg read with
+# $value$plusargs takes its first match and some tests fix their +seed.
 SEEDS ?= 20
 REGRESS_FIRST ?= 1001
 REGRESS_SKIP := top_conv_perf top_dw_perf top_w4_perf top_fc_bw top_fc_perf
@@ -13,7 +15,7 @@ $(BUILD)/regress/$(2)/$(1).result: $(BUILD)/test/$(1)/sim
 	@mkdir -p $(BUILD)/regress/$(2)/$(1)
 	@ln -sfn $$(abspath $(BUILD)/test/$(1)/sim) $(BUILD)/regress/$(2)/$(1)/sim
 	@scripts/run_test.sh $(1) $(BUILD)/regress/$(2) $$(or $$($(1)_TIMEOUT),$(BZ_TIMEOUT)) \
-		$(BZ_RUN_ARGS_$(1)) +seed=$(2) +verilator+seed+$(2) $(VL_RUN_ARGS)
+		+seed=$(2) +verilator+seed+$(2) $(BZ_RUN_ARGS_$(1)) $(VL_RUN_ARGS)
 endef
 
 ifneq ($(filter regress,$(MAKECMDGOALS)),)
