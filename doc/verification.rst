@@ -634,7 +634,10 @@ build ``top_smoke`` passes with the present model.
    * - ``top_dma_unaligned``
      - known failure on the load rate: 0.893 R beats per cycle (2,898 beats
        in 3,245 streaming cycles) against 0.95. Every output byte, record and
-       counter of both layers matches
+       counter of both layers matches. The DMA takes two cycles for a beat
+       shared by two rows, which the DMA note gives as a miss of the one-beat
+       rate. The test does not yet check the per-load cycle bound that the
+       DMA's specification text derives from the rows
    * - ``top_err_two_layers``
      - passes. B's first read error came 42 cycles before A's first write
        error in the first round, and A's 417 cycles before B's in the
