@@ -150,6 +150,7 @@ KNOWN_FAIL_REASON_$(1) := $(2)
 endef
 
 include $(sort $(wildcard dv/*/test.mk))
+include dv/formal/formal.mk
 
 # IMPLEMENTATION
 # make synth and make pnr run outside CI.

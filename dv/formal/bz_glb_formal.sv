@@ -1,0 +1,315 @@
+// Formal harness of the global buffer arbitration and same-word order.
+module bz_glb_formal
+  import bz_pkg::*;
+  import bz_glb_pkg::*;
+  import bz_csr_pkg::*;
+#(
+    parameter int GLB_BANKS = 8
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       i_flush,
+    input logic          [           GLB_PORTS-1:0]   i_req_valid,
+    input logic          [           GLB_PORTS-1:0]   i_req_we,
+    input glb_addr_t     [           GLB_PORTS-1:0]   i_req_addr,
+    input glb_word_t     [           GLB_PORTS-1:0]   i_req_wdata,
+    input logic          [      GLB_PORT_IDX_W-1:0]   i_first_port,   // taken during reset
+    input logic          [      GLB_PORT_IDX_W-1:0]   i_second_port,  // taken during reset
+    input logic                                       i_pick_first,
+    input logic                                       i_pick_second
+);
+
+  localparam int WORDS = GLB_BANKS * GLB_BANK_WORDS;
+  localparam int BANK_W = (GLB_BANKS > 1) ? $clog2(GLB_BANKS) : 1;
+  localparam int BOUND = 2 * GLB_PORTS * GLB_PORTS;
+  localparam int AGE_W = $clog2(BOUND + 1);
+
+  // DESIGN
+  bz_glb_req_t   [GLB_PORTS-1:0] req;
+  logic          [GLB_PORTS-1:0] req_ready;
+  logic          [GLB_PORTS-1:0] rvalid;
+  glb_word_t     [GLB_PORTS-1:0] rdata;
+  bz_count_inc_t                 count;
+  logic          [GLB_PORTS-1:0] push;
+  logic          [GLB_PORTS-1:0] granted;
+
+  always_comb begin
+    for (int p = 0; p < GLB_PORTS; p++) begin
+      req[p].we    = i_req_we[p];
+      req[p].addr  = i_req_addr[p];
+      req[p].wdata = i_req_wdata[p];
+    end
+  end
+
+  bz_glb #(
+      .GLB_BANKS(GLB_BANKS)
+  ) u_glb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .i_flush    (i_flush),
+      .i_req_valid(i_req_valid),
+      .o_req_ready(req_ready),
+      .i_req      (req),
+      .o_rvalid   (rvalid),
+      .o_rdata    (rdata),
+      .o_count    (count)
+  );
+
+  logic unused_outputs;
+
+  assign unused_outputs = ^{rvalid, rdata, count};
+  assign push    = i_req_valid & req_ready;
+  assign granted = u_glb.granted;
+
+  // REQUESTER RULES
+  // The rules of the port handshake in the buffer note, and nothing more:
+  // addresses in range, writes on writer ports only, and a refused request
+  // held with the same write flag and address unless the flush is high.
+  // Write data is left free, as no property depends on it.
+  // Formal runs start from this value, and a simulation starts in reset.
+  // verilator lint_off PROCASSINIT
+  logic                                 started_r = 1'b0;
+  // verilator lint_on PROCASSINIT
+  logic      [GLB_PORTS-1:0]            refused_r;
+  logic      [GLB_PORTS-1:0]            last_we_r;
+  glb_addr_t [GLB_PORTS-1:0]            last_addr_r;
+
+  always_ff @(posedge clk) begin
+    started_r <= 1'b1;
+    if (!rst_n) begin
+      refused_r <= '0;
+    end else begin
+      refused_r <= i_req_valid & ~req_ready;
+    end
+    last_we_r   <= i_req_we;
+    last_addr_r <= i_req_addr;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!rst_n);
+    end
+    for (int p = 0; p < GLB_PORTS; p++) begin
+      assume (!rst_n || !i_req_valid[p] || 32'(i_req_addr[p]) < 32'(WORDS));
+      if (!GLB_WRITE_PORTS[p]) begin
+        assume (!rst_n || !i_req_valid[p] || !i_req_we[p]);
+      end
+      if (rst_n && refused_r[p] && !i_flush) begin
+        assume (i_req_valid[p] && i_req_we[p] == last_we_r[p] && i_req_addr[p] == last_addr_r[p]);
+      end
+    end
+  end
+
+  // OUTSTANDING REQUESTS
+  // Handshakes less grants, per port, counted at the ports alone
+  logic [GLB_PORTS-1:0][1:0] open_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_r <= '0;
+    end else begin
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        open_r[p] <= open_r[p] + 2'(push[p]) - 2'(granted[p]);
+      end
+    end
+  end
+
+  // TRACKED REQUESTS
+  // The first is any handshake on the first port. The second is a later
+  // handshake on the second port to the same word while the first waits,
+  // when either of them writes. Each knows its grant by the number of
+  // requests of its port ahead of it.
+  logic [GLB_PORT_IDX_W-1:0]                 first_port_r;
+  logic [GLB_PORT_IDX_W-1:0]                 second_port_r;
+  logic                                      first_start;
+  logic                                      first_grant;
+  logic                                      first_wait_r;
+  logic [               1:0]                 first_ahead_r;
+  logic [         AGE_W-1:0]                 first_age_r;
+  logic                                      first_we_r;
+  glb_addr_t                                 first_addr_r;
+  logic                                      second_start;
+  logic                                      second_grant;
+  logic                                      second_wait_r;
+  logic [               1:0]                 second_ahead_r;
+  logic [     GLB_PORTS-1:0][1:0]            open_after;  // requests left after this cycle's grants
+  logic [     GLB_PORTS-1:0][1:0]            older_r;  // other ports' requests ahead of the first
+  logic                                      progress;
+  logic [               4:0]                 older_sum;
+  logic [               4:0]                 remaining;
+  logic [               4:0]                 initial_r;
+  logic [               3:0]                 stall_r;
+  logic                                      check_access_r;
+  logic                                      check_we_r;
+  logic [GLB_BANK_ADDR_W+BANK_W-1:0]         check_addr_r;  // bank and word
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_port_r  <= i_first_port;
+      second_port_r <= i_second_port;
+    end
+  end
+
+  always_comb begin
+    older_sum = '0;
+    remaining = 5'(first_ahead_r);
+    for (int p = 0; p < GLB_PORTS; p++) begin
+      open_after[p] = open_r[p] - 2'(granted[p]);
+      remaining += 5'(older_r[p]);
+      if (3'(p) != first_port_r) begin
+        older_sum += 5'(open_after[p]);
+      end
+    end
+  end
+
+  assign first_start = rst_n && !first_wait_r && i_pick_first && push[first_port_r];
+  assign first_grant = first_wait_r && granted[first_port_r] && first_ahead_r == '0;
+  assign second_start = rst_n && first_wait_r && !second_wait_r && i_pick_second
+      && push[second_port_r] && i_req_addr[second_port_r] == first_addr_r
+      && (i_req_we[second_port_r] || first_we_r);
+  assign second_grant = second_wait_r && granted[second_port_r] && second_ahead_r == '0;
+
+  // Progress is a grant of a request that waited before the first, or of the
+  // first itself. Its own port grants in order, so any grant there counts.
+  always_comb begin
+    progress = granted[first_port_r];
+    for (int p = 0; p < GLB_PORTS; p++) begin
+      progress |= granted[p] && older_r[p] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_wait_r   <= 1'b0;
+      first_ahead_r  <= '0;
+      first_age_r    <= '0;
+      older_r        <= '0;
+      initial_r      <= '0;
+      stall_r        <= '0;
+      second_wait_r  <= 1'b0;
+      second_ahead_r <= '0;
+      check_access_r <= 1'b0;
+    end else begin
+      if (first_start) begin
+        first_wait_r  <= 1'b1;
+        first_ahead_r <= open_after[first_port_r];
+        first_age_r   <= '0;
+        first_we_r    <= i_req_we[first_port_r];
+        first_addr_r  <= i_req_addr[first_port_r];
+        initial_r     <= 5'(open_after[first_port_r]) + older_sum;
+        stall_r       <= '0;
+        for (int p = 0; p < GLB_PORTS; p++) begin
+          older_r[p] <= (3'(p) == first_port_r) ? '0 : open_after[p];
+        end
+      end else if (first_grant) begin
+        first_wait_r <= 1'b0;
+      end else if (first_wait_r) begin
+        first_age_r <= first_age_r + 1'b1;
+        stall_r     <= progress ? '0 : stall_r + 1'b1;
+        if (granted[first_port_r]) begin
+          first_ahead_r <= first_ahead_r - 1'b1;
+        end
+        for (int p = 0; p < GLB_PORTS; p++) begin
+          if (granted[p] && older_r[p] != '0) begin
+            older_r[p] <= older_r[p] - 1'b1;
+          end
+        end
+      end
+
+      // The order is settled once the first is granted
+      if (first_grant) begin
+        second_wait_r <= 1'b0;
+      end else if (second_start) begin
+        second_wait_r  <= 1'b1;
+        second_ahead_r <= open_after[second_port_r];
+      end else if (second_grant) begin
+        second_wait_r <= 1'b0;
+      end else if (second_wait_r && granted[second_port_r]) begin
+        second_ahead_r <= second_ahead_r - 1'b1;
+      end
+
+      check_access_r <= first_grant;
+    end
+    check_we_r   <= first_we_r;
+    check_addr_r <= first_addr_r[GLB_BANK_ADDR_W+BANK_W-1:0];
+  end
+
+  // FORMAL PROPERTIES
+  // Immediate assertions, the form that the proof engine reads. The bound is
+  // proved in two steps. The first shows that some request that was ahead of
+  // the tracked one, or the tracked one itself, is granted in every eight
+  // cycles. The second counts: with at most 15 requests ahead, 16 spells of
+  // at most eight cycles give the bound of 128.
+  logic [BANK_W-1:0] check_bank;
+
+  assign check_bank = check_addr_r[GLB_BANK_ADDR_W+:BANK_W];
+
+  always_comb begin
+    if (rst_n) begin
+`ifdef BZ_FORMAL_COUNT
+      assume (!first_wait_r || stall_r < 4'(GLB_PORTS));
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        assume (open_r[p] <= 2'd2);
+        assume (!granted[p] || open_r[p] != '0);
+      end
+
+      assert (!first_wait_r || (remaining <= initial_r && initial_r <= 5'(2 * GLB_PORTS - 1)));
+      assert (!first_wait_r
+          || 32'(first_age_r) <= GLB_PORTS * 32'(initial_r - remaining) + 32'(stall_r));
+      assert (!first_wait_r || first_age_r < AGE_W'(BOUND));
+`else
+      // Progress among the requests ahead of the tracked one
+      assert (!first_wait_r || stall_r < 4'(GLB_PORTS));
+
+      // Same-word order between ports
+      assert (!(second_grant && first_wait_r));
+
+      // The grant reaches the tracked word's bank with its address and write flag
+      assert (!check_access_r || (u_glb.bank_ce_r[check_bank]
+          && u_glb.bank_we_r[check_bank] == check_we_r
+          && u_glb.bank_addr_r[check_bank] == check_addr_r[GLB_BANK_ADDR_W-1:0]));
+
+      // A grant needs a request, and a port holds at most its two entries
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        assert (!granted[p] || open_r[p] != '0);
+        assert (open_r[p] <= 2'd2);
+      end
+`endif
+    end
+  end
+
+  // SIMULATION PROPERTIES
+  // The same properties as sequences, for Verilator
+`ifdef VERILATOR
+  a_first_granted_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) first_start |-> ##[1:BOUND] first_grant);
+
+  a_progress_within_eight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_wait_r && !progress |-> ##[1:GLB_PORTS-1] (progress || !first_wait_r));
+
+  a_second_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_start |-> !second_grant until first_grant);
+
+  a_ahead_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_wait_r |-> initial_r <= 5'(2 * GLB_PORTS - 1) && 32'(first_addr_r) < WORDS);
+
+  a_access_at_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_grant |=> u_glb.bank_ce_r[check_bank] && u_glb.bank_we_r[check_bank] == $past(first_we_r)
+      && u_glb.bank_addr_r[check_bank] == $past(first_addr_r[GLB_BANK_ADDR_W-1:0]));
+
+  for (genvar p = 0; p < GLB_PORTS; p++) begin : gen_port_sva
+    a_grant_needs_request :
+    assert property (@(posedge clk) disable iff (!rst_n) granted[p] |-> open_r[p] != '0);
+
+    m_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_req_valid[p] && !req_ready[p] |=> i_flush
+        || (i_req_valid[p] && $stable(i_req_we[p]) && $stable(i_req_addr[p])));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,35 @@
+# FORMAL
+#
+# Each proof is one SymbiYosys task. A task passes only when sby reports
+# PASS, so a failed, undecided or timed-out proof fails the target.
+FORMAL_PROOFS := glb-progress glb-count noc
+SBY ?= sby
+
+formal_sby = dv/formal/$(firstword $(subst -, ,$(1))).sby
+formal_task = $(word 2,$(subst -, ,$(1)))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) $(foreach t,$(FORMAL_SIMS),test-$(t))
+
+formal-%: FORCE
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$*
+	@start=$$(date +%s); \
+	status=0; \
+	TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal/$* $(call formal_sby,$*) $(call formal_task,$*) \
+		> $(BUILD)/formal/$*.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [[ $$status == 0 ]] && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then \
+		echo "PASS formal-$* ($${seconds} s)" | tee $(BUILD)/formal/$*.result; \
+	else \
+		echo "FAIL formal-$* ($${seconds} s, sby status $$status, see $(BUILD)/formal/$*.log)" \
+			| tee $(BUILD)/formal/$*.result; \
+		exit 1; \
+	fi
+
+# SIMULATION OF THE HARNESSES
+# The concurrent versions of the properties run in Verilator under random
+# stimulus that keeps the same requester rules.
+FORMAL_SIMS := formal_glb_sim
+$(eval $(call BZ_VL_TEST,formal_glb_sim,tb_bz_glb_formal,dv/formal/glb_sim.f,,-GGLB_BANKS=8))
+FORMAL_SIMS += formal_noc_sim
+$(eval $(call BZ_VL_TEST,formal_noc_sim,tb_bz_noc_formal,dv/formal/noc_sim.f,,-GARRAY_ROWS=2 -GARRAY_COLS=2))
