@@ -139,6 +139,8 @@ module bz_glb_formal
   logic [               4:0]                 remaining;
   logic [               4:0]                 initial_r;
   logic [               3:0]                 stall_r;
+  logic                                      first_slot_r;  // skid entry of the first
+  logic                                      second_slot_r;
   logic                                      check_access_r;
   logic                                      check_we_r;
   logic [GLB_BANK_ADDR_W+BANK_W-1:0]         check_addr_r;  // bank and word
@@ -196,6 +198,7 @@ module bz_glb_formal
         first_age_r   <= '0;
         first_we_r    <= i_req_we[first_port_r];
         first_addr_r  <= i_req_addr[first_port_r];
+        first_slot_r  <= u_glb.tail_r[first_port_r];
         initial_r     <= 5'(open_after[first_port_r]) + older_sum;
         stall_r       <= '0;
         for (int p = 0; p < GLB_PORTS; p++) begin
@@ -222,6 +225,7 @@ module bz_glb_formal
       end else if (second_start) begin
         second_wait_r  <= 1'b1;
         second_ahead_r <= open_after[second_port_r];
+        second_slot_r  <= u_glb.tail_r[second_port_r];
       end else if (second_grant) begin
         second_wait_r <= 1'b0;
       end else if (second_wait_r && granted[second_port_r]) begin
@@ -234,6 +238,54 @@ module bz_glb_formal
     check_addr_r <= first_addr_r[GLB_BANK_ADDR_W+BANK_W-1:0];
   end
 
+  // AGE ORDER
+  // rank_r[e] counts the requests in other entries that came before the one
+  // in entry e. The progress proof needs it, because an entry waits only for
+  // older ones, so the oldest request ahead of the tracked one is free.
+  // Requests that arrive in one cycle share a rank.
+  localparam int ENTRIES = 2 * GLB_PORTS;
+  localparam int RANK_W = $clog2(ENTRIES);
+
+  logic [ENTRIES-1:0][RANK_W-1:0] rank_r;
+  logic [ RANK_W:0]               staying;
+
+  always_comb begin
+    staying = '0;
+    for (int o = 0; o < ENTRIES; o++) begin
+      staying += (RANK_W + 1)'(u_glb.entry_valid_r[o] && !u_glb.entry_leave[o]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_r <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_glb.entry_push[e]) begin
+          rank_r[e] <= RANK_W'(staying);
+        end else begin
+          logic [RANK_W:0] gone;
+
+          gone = '0;
+          for (int o = 0; o < ENTRIES; o++) begin
+            gone += (RANK_W + 1)'(u_glb.entry_leave[o] && rank_r[o] < rank_r[e]);
+          end
+          rank_r[e] <= rank_r[e] - RANK_W'(gone);
+        end
+      end
+    end
+  end
+
+  // Arbiter pointers are runs of ones up to the top requester
+  logic [GLB_BANKS-1:0] pointer_ok;
+
+  for (genvar b = 0; b < GLB_BANKS; b++) begin : gen_pointer
+    logic [GLB_PORTS-1:0] mask;
+
+    assign mask = u_glb.gen_arb[b].u_arb.mask_r;
+    assign pointer_ok[b] = GLB_PORTS'(mask + (mask & (~mask + 1'b1))) == '0;
+  end
+
   // FORMAL PROPERTIES
   // Immediate assertions, the form that the proof engine reads. The bound is
   // proved in two steps. The first shows that some request that was ahead of
@@ -244,8 +296,16 @@ module bz_glb_formal
 
   assign check_bank = check_addr_r[GLB_BANK_ADDR_W+:BANK_W];
 
+  // Skid entries of the tracked requests and the state of every port's skid
+  logic [GLB_PORT_IDX_W:0] first_entry;
+  logic [GLB_PORT_IDX_W:0] second_entry;
+
+  assign first_entry  = {first_port_r, first_slot_r};
+  assign second_entry = {second_port_r, second_slot_r};
+
   always_comb begin
     if (rst_n) begin
+      assume (first_port_r != second_port_r);
 `ifdef BZ_FORMAL_COUNT
       assume (!first_wait_r || stall_r < 4'(GLB_PORTS));
       for (int p = 0; p < GLB_PORTS; p++) begin
@@ -257,10 +317,56 @@ module bz_glb_formal
       assert (!first_wait_r
           || 32'(first_age_r) <= GLB_PORTS * 32'(initial_r - remaining) + 32'(stall_r));
       assert (!first_wait_r || first_age_r < AGE_W'(BOUND));
-`else
+`elsif BZ_FORMAL_PROGRESS
+      // Proved by the order task
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        assume (open_r[p] <= 2'd2);
+        assume (!granted[p] || open_r[p] != '0);
+        assume (open_r[p] == 2'(u_glb.entry_valid_r[2*p]) + 2'(u_glb.entry_valid_r[2*p+1]));
+        assume (u_glb.ready_r[p] == !(&u_glb.entry_valid_r[2*p+:2]));
+        assume ((open_r[p] == 2'd1) == (u_glb.head_r[p] != u_glb.tail_r[p]));
+        assume (open_r[p] != 2'd1 || u_glb.entry_valid_r[{3'(p), u_glb.head_r[p]}]);
+      end
+      if (first_wait_r) begin
+        assume (u_glb.entry_valid_r[first_entry]);
+        assume ((first_ahead_r == '0) == (u_glb.head_r[first_port_r] == first_slot_r));
+        assume (first_ahead_r <= 2'd1);
+      end
+
       // Progress among the requests ahead of the tracked one
       assert (!first_wait_r || stall_r < 4'(GLB_PORTS));
 
+      // Invariants that make progress inductive. The rank of an entry is the
+      // number of older entries, the younger entry of a port is behind its
+      // head, waits follow age, and the requests counted ahead of the
+      // tracked one are the entries older than it.
+      assert (pointer_ok == '1);
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_glb.entry_valid_r[e]) begin
+          logic [RANK_W:0] older;
+
+          older = '0;
+          for (int o = 0; o < ENTRIES; o++) begin
+            older += (RANK_W + 1)'(u_glb.entry_valid_r[o] && rank_r[o] < rank_r[e]);
+            assert (!u_glb.entry_wait[e][o] || (u_glb.entry_valid_r[o] && rank_r[o] < rank_r[e]));
+          end
+          assert (older == (RANK_W + 1)'(rank_r[e]));
+        end
+      end
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        if (open_r[p] == 2'd2) begin
+          assert (rank_r[{3'(p), u_glb.head_r[p]}] < rank_r[{3'(p), !u_glb.head_r[p]}]);
+        end
+        if (first_wait_r && 3'(p) != first_port_r) begin
+          assert (older_r[p] == 2'(u_glb.entry_valid_r[2*p] && rank_r[2*p] < rank_r[first_entry])
+              + 2'(u_glb.entry_valid_r[2*p+1] && rank_r[2*p+1] < rank_r[first_entry]));
+        end
+      end
+      if (first_wait_r) begin
+        assert (first_ahead_r == 2'(u_glb.entry_valid_r[{first_port_r, !first_slot_r}]
+            && rank_r[{first_port_r, !first_slot_r}] < rank_r[first_entry]));
+      end
+`else
       // Same-word order between ports
       assert (!(second_grant && first_wait_r));
 
@@ -273,6 +379,32 @@ module bz_glb_formal
       for (int p = 0; p < GLB_PORTS; p++) begin
         assert (!granted[p] || open_r[p] != '0);
         assert (open_r[p] <= 2'd2);
+      end
+
+      // Invariants that make the order inductive. The skid of each port
+      // matches its request count, and each tracked request sits in the entry
+      // it was pushed to, behind the count of requests ahead of it. The
+      // second waits on the first.
+      for (int p = 0; p < GLB_PORTS; p++) begin
+        assert (open_r[p] == 2'(u_glb.entry_valid_r[2*p]) + 2'(u_glb.entry_valid_r[2*p+1]));
+        assert (u_glb.ready_r[p] == !(&u_glb.entry_valid_r[2*p+:2]));
+        assert ((open_r[p] == 2'd1) == (u_glb.head_r[p] != u_glb.tail_r[p]));
+        assert (open_r[p] != 2'd1 || u_glb.entry_valid_r[{3'(p), u_glb.head_r[p]}]);
+        if (!GLB_WRITE_PORTS[p]) begin
+          assert ((u_glb.entry_valid_r[2*p+:2] & u_glb.entry_we_r[2*p+:2]) == '0);
+        end
+      end
+      if (first_wait_r) begin
+        assert (u_glb.entry_valid_r[first_entry] && u_glb.entry_we_r[first_entry] == first_we_r
+            && u_glb.entry_addr_r[first_entry] == first_addr_r);
+        assert ((first_ahead_r == '0) == (u_glb.head_r[first_port_r] == first_slot_r));
+        assert (first_ahead_r <= 2'd1);
+      end
+      if (second_wait_r) begin
+        assert (first_wait_r && u_glb.entry_valid_r[second_entry]);
+        assert ((second_ahead_r == '0) == (u_glb.head_r[second_port_r] == second_slot_r));
+        assert (second_ahead_r <= 2'd1);
+        assert (u_glb.entry_wait[second_entry][first_entry]);
       end
 `endif
     end

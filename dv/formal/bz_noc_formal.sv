@@ -31,6 +31,16 @@ module bz_noc_formal
   localparam int BEATS = GLB_WORD_W / BEAT_W;
   localparam int HALF_W = $bits(ifmap_half_t);
   localparam int HALF_COLS = MAX_COLS / 2;
+`ifdef BZ_FORMAL_FILTER
+  localparam bit CHECK_IFMAP = 1'b0;
+`else
+  localparam bit CHECK_IFMAP = 1'b1;
+`endif
+`ifdef BZ_FORMAL_IFMAP
+  localparam bit CHECK_FILTER = 1'b0;
+`else
+  localparam bit CHECK_FILTER = 1'b1;
+`endif
   localparam int ROW_SEL_W = (ARRAY_ROWS > 1) ? $clog2(ARRAY_ROWS) : 1;
   localparam int COL_SEL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1;
 
@@ -346,7 +356,8 @@ module bz_noc_formal
 
   bz_noc_formal_track #(
       .UNITS (2),
-      .UNIT_W(HALF_W)
+      .UNIT_W(HALF_W),
+      .CHECK (CHECK_IFMAP)
   ) u_if_track (
       .clk          (clk),
       .clear_n      (clear_n),
@@ -363,7 +374,8 @@ module bz_noc_formal
 
   bz_noc_formal_track #(
       .UNITS (BEATS),
-      .UNIT_W(BEAT_W)
+      .UNIT_W(BEAT_W),
+      .CHECK (CHECK_FILTER)
   ) u_flt_track (
       .clk          (clk),
       .clear_n      (clear_n),

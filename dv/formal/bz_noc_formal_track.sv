@@ -1,7 +1,8 @@
 // Follows two marked data words of one bus to one PE and checks their deliveries.
 module bz_noc_formal_track #(
     parameter int UNITS = 2,  // halves or beats of a word
-    parameter int UNIT_W = 128
+    parameter int UNIT_W = 128,
+    parameter bit CHECK = 1'b1  // the proof of the other bus leaves this one out
 ) (
     input logic clk,
     input logic clear_n,
@@ -78,6 +79,7 @@ module bz_noc_formal_track #(
       if (first_pick) begin
         first_r        <= TRACK_WAIT;
         first_expect_r <= i_match;
+        first_count_r  <= '0;
       end else if (first_unit) begin
         first_count_r <= first_count_r + 1'b1;
         if (first_count_r == INDEX_W'(UNITS - 1)) begin
@@ -87,6 +89,7 @@ module bz_noc_formal_track #(
       if (second_pick) begin
         second_r        <= TRACK_WAIT;
         second_expect_r <= i_match;
+        second_count_r  <= '0;
       end else if (second_unit) begin
         second_count_r <= second_count_r + 1'b1;
         if (second_count_r == INDEX_W'(UNITS - 1)) begin
@@ -104,7 +107,7 @@ module bz_noc_formal_track #(
   assign second_owed = second_r == TRACK_WAIT && second_expect_r;
 
   always_comb begin
-    if (clear_n) begin
+    if (CHECK && clear_n) begin
       // Only to a matching PE, once, units in order
       assert (!first_unit || (first_owed && unit_index == first_count_r));
       assert (!second_unit || (second_owed && unit_index == second_count_r));

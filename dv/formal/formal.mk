@@ -2,7 +2,7 @@
 #
 # Each proof is one SymbiYosys task. A task passes only when sby reports
 # PASS, so a failed, undecided or timed-out proof fails the target.
-FORMAL_PROOFS := glb-progress glb-count noc
+FORMAL_PROOFS := glb-order glb-progress glb-count noc-row_ifmap noc-row_filter noc-global_ifmap noc-global_filter
 SBY ?= sby
 
 formal_sby = dv/formal/$(firstword $(subst -, ,$(1))).sby
@@ -33,3 +33,13 @@ FORMAL_SIMS := formal_glb_sim
 $(eval $(call BZ_VL_TEST,formal_glb_sim,tb_bz_glb_formal,dv/formal/glb_sim.f,,-GGLB_BANKS=8))
 FORMAL_SIMS += formal_noc_sim
 $(eval $(call BZ_VL_TEST,formal_noc_sim,tb_bz_noc_formal,dv/formal/noc_sim.f,,-GARRAY_ROWS=2 -GARRAY_COLS=2))
+
+# DELIBERATE FAULTS
+# Each row of dv/formal/mutants.txt is applied to a copy of rtl/, and its
+# proof must fail on it.
+FORMAL_MUTANTS := $(shell grep -v '^\#' dv/formal/mutants.txt | cut -d'|' -f1)
+
+formal-mutants: $(addprefix formal-mutant-,$(FORMAL_MUTANTS))
+
+formal-mutant-%: FORCE
+	@dv/formal/mutant.sh $* $(BUILD)
