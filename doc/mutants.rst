@@ -240,3 +240,52 @@ pass builder was split out, with their text unchanged.
      - ``pending_r <= pending_r - FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);``
      - feed_random
      - killed
+
+Deliberate faults of the formal proofs
+--------------------------------------
+
+Each formal proof also gets one deliberate fault of its own, planted in a
+copy of ``rtl/`` like the rows above. The fault must make the proof's
+assertions fail. ``make formal-mutant-<name>`` applies it from
+``dv/formal/mutants.txt`` and runs the proof's assertions as BMC from reset to
+a depth of 16, so that a caught fault comes with a trace rather than a failed
+induction step. ``make formal-mutants`` runs all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - File
+     - Line
+     - Old text
+     - New text
+     - Proof
+     - Result
+   * - glb_order_read
+     - ``rtl/glb/bz_glb.sv``
+     - 123
+     - ``(i_req[e/SLOTS].we || entry_we_r[o])``
+     - ``(i_req[e/SLOTS].we && entry_we_r[o])``
+     - ``formal-glb-order``
+     - caught, the second request is granted first
+   * - glb_fixed_priority
+     - ``rtl/glb/bz_glb.sv``
+     - 184
+     - ``.i_accept   (|bank_req[b]),``
+     - ``.i_accept   (1'b0),``
+     - ``formal-glb-progress_pdr``
+     - caught, eight cycles without progress
+   * - noc_dw_group
+     - ``rtl/noc/bz_noc_row.sv``
+     - 196
+     - ``assign row_match = dw_r || group_r == if_head.row_tag;``
+     - ``assign row_match = group_r == if_head.row_tag;``
+     - ``formal-noc-row_ifmap``
+     - caught, a depthwise word is dropped while a later word is delivered
+   * - noc_sent_lost
+     - ``rtl/noc/bz_noc.sv``
+     - 123
+     - ``filter_sent_r <= filter_sent_r | (filter_offer & i_row_filter_ready);``
+     - ``filter_sent_r <= filter_offer & i_row_filter_ready;``
+     - ``formal-noc-global_filter``
+     - caught, the row takes one word twice

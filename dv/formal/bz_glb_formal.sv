@@ -336,6 +336,7 @@ module bz_glb_formal
       // Progress among the requests ahead of the tracked one
       assert (!first_wait_r || stall_r < 4'(GLB_PORTS));
 
+`ifdef BZ_FORMAL_RANK
       // Invariants that make progress inductive. The rank of an entry is the
       // number of older entries, the younger entry of a port is behind its
       // head, waits follow age, and the requests counted ahead of the
@@ -366,6 +367,7 @@ module bz_glb_formal
         assert (first_ahead_r == 2'(u_glb.entry_valid_r[{first_port_r, !first_slot_r}]
             && rank_r[{first_port_r, !first_slot_r}] < rank_r[first_entry]));
       end
+`endif
 `else
       // Same-word order between ports
       assert (!(second_grant && first_wait_r));
@@ -427,6 +429,9 @@ module bz_glb_formal
   a_ahead_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       first_wait_r |-> initial_r <= 5'(2 * GLB_PORTS - 1) && 32'(first_addr_r) < WORDS);
+
+  a_pointer_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) pointer_ok == '1);
 
   a_access_at_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

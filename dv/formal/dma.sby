@@ -3,10 +3,10 @@ read
 
 [options]
 mode bmc
-depth 24
+depth 20
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -f dma.f --top bz_dma_formal

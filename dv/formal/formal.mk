@@ -2,7 +2,10 @@
 #
 # Each proof is one SymbiYosys task. A task passes only when sby reports
 # PASS, so a failed, undecided or timed-out proof fails the target.
-FORMAL_PROOFS := glb-order glb-progress glb-count noc-row_ifmap noc-row_filter noc-global_ifmap noc-global_filter
+# glb-progress (k-induction over entry ranks) is kept for further work and is
+# not part of the target, as it does not finish.
+FORMAL_PROOFS := glb-order glb-progress_pdr glb-count noc-global_ifmap noc-global_filter \
+	noc-row_ifmap noc-row_filter dma-read
 SBY ?= sby
 
 formal_sby = dv/formal/$(firstword $(subst -, ,$(1))).sby
@@ -18,7 +21,16 @@ formal-%: FORCE
 	TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal/$* $(call formal_sby,$*) $(call formal_task,$*) \
 		> $(BUILD)/formal/$*.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	if [[ $$status == 0 ]] && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then \
+	proved=0; \
+	if grep -q 'summary: successful proof' $(BUILD)/formal/$*.log \
+		|| grep -q 'abc pdr) returned pass' $(BUILD)/formal/$*.log; then \
+		proved=1; \
+	fi; \
+	if [[ $$status == 0 && $$proved == 0 ]] && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then \
+		echo "FAIL formal-$* (bounded check passed to depth $$(sed -n 's/^depth //p' \
+			$(call formal_sby,$*)), which is no proof, $${seconds} s)" | tee $(BUILD)/formal/$*.result; \
+		exit 1; \
+	elif [[ $$status == 0 ]] && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log; then \
 		echo "PASS formal-$* ($${seconds} s)" | tee $(BUILD)/formal/$*.result; \
 	else \
 		echo "FAIL formal-$* ($${seconds} s, sby status $$status, see $(BUILD)/formal/$*.log)" \

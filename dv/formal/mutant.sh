@@ -33,7 +33,7 @@ subtask=${task#*-}
 # Only the copied sources change, the file lists inside the run stay as they
 # are. The run is a plain BMC of the same assertions, so that a caught fault
 # comes with a trace from reset rather than a failed induction step.
-sed -E -e "/^\[files\]/,\$ s#^rtl(/|\$)#$dir/rtl\1#" -e "s/^mode prove/mode bmc/" \
+sed -E -e "/^\[files\]/,\$ s#^rtl(/|\$)#$dir/rtl\1#" -e "s/^mode prove/mode bmc\ndepth $MUTANT_DEPTH/" -e "s/smtbmc bitwuzla|abc pdr/abc bmc3/" \
   -e "s/^((\w+: )?depth) [0-9]+/\1 $MUTANT_DEPTH/" "dv/formal/$proof.sby" > "$dir/$proof.sby"
 
 status=0

@@ -6,7 +6,8 @@ global_filter global
 
 [options]
 mode prove
-depth 2
+row: depth 2
+global: depth 2
 
 [engines]
 smtbmc bitwuzla
