@@ -128,8 +128,10 @@ Checks
 The assertions at the end of ``bz_glb`` are listed below. They run in every
 simulation that contains the buffer, the top-level tests included. Each is
 a single clocked expression, the form that Yosys reads for a formal run
-(``read_slang -U SYNTHESIS``), and the module elaborates in that mode. No
-formal target exists yet.
+(``read_slang -U SYNTHESIS``), and the module elaborates in that mode. The
+formal note gives the proofs of same-word order and of the 128-cycle bound
+from the eight-cycle progress step, which are run on a harness and not on
+these assertions.
 
 .. list-table::
    :header-rows: 1

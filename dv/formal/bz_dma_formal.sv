@@ -44,56 +44,56 @@ module bz_dma_formal
   localparam int READS_W = $clog2(GLB_PORT_READS + 1);
 
   // DESIGN
-  logic [   AXI_ID_W-1:0] axi_awid;
-  logic [ AXI_ADDR_W-1:0] axi_awaddr;
-  logic [  AXI_LEN_W-1:0] axi_awlen;
-  logic [ AXI_SIZE_W-1:0] axi_awsize;
-  logic [AXI_BURST_W-1:0] axi_awburst;
-  logic                   axi_awlock;
-  logic [            3:0] axi_awcache;
-  logic [            2:0] axi_awprot;
-  logic [            3:0] axi_awqos;
-  logic                   axi_awvalid;
-  glb_word_t              axi_wdata;
-  logic [ AXI_STRB_W-1:0] axi_wstrb;
-  logic                   axi_wlast;
-  logic                   axi_wvalid;
-  logic                   axi_bready;
-  logic [   AXI_ID_W-1:0] axi_arid;
-  logic [ AXI_ADDR_W-1:0] axi_araddr;
-  logic [  AXI_LEN_W-1:0] axi_arlen;
-  logic [ AXI_SIZE_W-1:0] axi_arsize;
-  logic [AXI_BURST_W-1:0] axi_arburst;
-  logic                   axi_arlock;
-  logic [            3:0] axi_arcache;
-  logic [            2:0] axi_arprot;
-  logic [            3:0] axi_arqos;
-  logic                   axi_arvalid;
-  logic                   axi_rready;
-  logic [   AXI_ID_W-1:0] axi_rid;
-  logic                   axi_rlast;
-  logic                   desc_req_ready;
-  logic                   desc_valid;
-  bz_desc_t               desc_data;
-  axi_resp_e              desc_resp;
-  logic                   rec_ready;
-  logic                   rec_done;
-  axi_resp_e              rec_resp;
-  logic                   load_ready;
-  logic                   load_done;
-  logic                   store_ready;
-  logic                   store_read_done;
-  logic                   store_done;
-  logic                   layer_wr_done;
-  layer_tag_t             layer_wr_done_tag;
-  logic                   err_valid;
-  bz_dma_err_t            err;
-  logic                   glb_load_valid;
-  bz_glb_req_t            glb_load_req;
-  logic                   glb_store_valid;
-  bz_glb_req_t            glb_store_req;
-  logic                   idle;
-  bz_count_inc_t          count;
+  logic          [   AXI_ID_W-1:0] axi_awid;
+  logic          [ AXI_ADDR_W-1:0] axi_awaddr;
+  logic          [  AXI_LEN_W-1:0] axi_awlen;
+  logic          [ AXI_SIZE_W-1:0] axi_awsize;
+  logic          [AXI_BURST_W-1:0] axi_awburst;
+  logic                            axi_awlock;
+  logic          [            3:0] axi_awcache;
+  logic          [            2:0] axi_awprot;
+  logic          [            3:0] axi_awqos;
+  logic                            axi_awvalid;
+  glb_word_t                       axi_wdata;
+  logic          [ AXI_STRB_W-1:0] axi_wstrb;
+  logic                            axi_wlast;
+  logic                            axi_wvalid;
+  logic                            axi_bready;
+  logic          [   AXI_ID_W-1:0] axi_arid;
+  logic          [ AXI_ADDR_W-1:0] axi_araddr;
+  logic          [  AXI_LEN_W-1:0] axi_arlen;
+  logic          [ AXI_SIZE_W-1:0] axi_arsize;
+  logic          [AXI_BURST_W-1:0] axi_arburst;
+  logic                            axi_arlock;
+  logic          [            3:0] axi_arcache;
+  logic          [            2:0] axi_arprot;
+  logic          [            3:0] axi_arqos;
+  logic                            axi_arvalid;
+  logic                            axi_rready;
+  logic          [   AXI_ID_W-1:0] axi_rid;
+  logic                            axi_rlast;
+  logic                            desc_req_ready;
+  logic                            desc_valid;
+  bz_desc_t                        desc_data;
+  axi_resp_e                       desc_resp;
+  logic                            rec_ready;
+  logic                            rec_done;
+  axi_resp_e                       rec_resp;
+  logic                            load_ready;
+  logic                            load_done;
+  logic                            store_ready;
+  logic                            store_read_done;
+  logic                            store_done;
+  logic                            layer_wr_done;
+  layer_tag_t                      layer_wr_done_tag;
+  logic                            err_valid;
+  bz_dma_err_t                     err;
+  logic                            glb_load_valid;
+  bz_glb_req_t                     glb_load_req;
+  logic                            glb_store_valid;
+  bz_glb_req_t                     glb_store_req;
+  logic                            idle;
+  bz_count_inc_t                   count;
 
   assign axi_rid = i_axi_rid_tensor ? AXI_ID_TENSOR : AXI_ID_DESC;
 
@@ -205,12 +205,12 @@ module bz_dma_formal
   // beats from a beat-aligned address into whole GLB words, so that beat k
   // of a command is GLB word glb_addr + k. The commands' other fields take
   // any legal value.
-  logic                 load_busy_r;
-  logic                 store_busy_r;
-  bz_dma_cmd_t          load_cmd_r;
-  bz_dma_cmd_t          store_cmd_r;
-  logic                 load_take;
-  logic                 store_take;
+  logic        load_busy_r;
+  logic        store_busy_r;
+  bz_dma_cmd_t load_cmd_r;
+  bz_dma_cmd_t store_cmd_r;
+  logic        load_take;
+  logic        store_take;
 
   assign load_take  = i_load_valid && load_ready;
   assign store_take = i_store_valid && store_ready;
@@ -245,25 +245,25 @@ module bz_dma_formal
   // AXI READ SLAVE
   // Bursts of one ID return in order, with RLAST on the last beat. Two IDs
   // interleave freely. A presented beat is held until taken.
-  logic [BURSTS-1:0][AXI_LEN_W-1:0]  ar_len_r;
-  logic [BURSTS-1:0][AXI_ADDR_W-1:0] ar_addr_r;
-  logic [BURSTS-1:0]                 ar_tensor_r;
-  logic [BURST_IDX_W:0]              ar_count_r;
-  logic [AXI_LEN_W-1:0]              desc_beat_r;
-  logic [AXI_LEN_W-1:0]              tensor_beat_r;
-  logic                              r_hs;
-  logic                              ar_hs;
-  logic                              r_refused_r;
-  logic                              r_tensor_last_r;
-  glb_word_t                         r_data_last_r;
-  axi_resp_e                         r_resp_last_r;
+  logic      [   BURSTS-1:0][ AXI_LEN_W-1:0] ar_len_r;
+  logic      [   BURSTS-1:0][AXI_ADDR_W-1:0] ar_addr_r;
+  logic      [   BURSTS-1:0]                 ar_tensor_r;
+  logic      [BURST_IDX_W:0]                 ar_count_r;
+  logic      [AXI_LEN_W-1:0]                 desc_beat_r;
+  logic      [AXI_LEN_W-1:0]                 tensor_beat_r;
+  logic                                      r_hs;
+  logic                                      ar_hs;
+  logic                                      r_refused_r;
+  logic                                      r_tensor_last_r;
+  glb_word_t                                 r_data_last_r;
+  axi_resp_e                                 r_resp_last_r;
 
   assign ar_hs = axi_arvalid && i_axi_arready;
   assign r_hs  = i_axi_rvalid && axi_rready;
 
   // Oldest open burst of each ID
-  logic                  desc_open;
-  logic                  tensor_open;
+  logic                   desc_open;
+  logic                   tensor_open;
   logic [BURST_IDX_W-1:0] desc_head;
   logic [BURST_IDX_W-1:0] tensor_head;
 
@@ -286,7 +286,7 @@ module bz_dma_formal
   end
 
   logic [BURST_IDX_W-1:0] r_burst;
-  logic [AXI_LEN_W-1:0]   r_beat;
+  logic [  AXI_LEN_W-1:0] r_beat;
 
   assign r_burst   = i_axi_rid_tensor ? tensor_head : desc_head;
   assign r_beat    = i_axi_rid_tensor ? tensor_beat_r : desc_beat_r;
@@ -310,8 +310,8 @@ module bz_dma_formal
         end
       end
       if (ar_hs) begin
-        ar_len_r[BURST_IDX_W'(ar_count_r - BURST_IDX_W'(r_hs && axi_rlast))]    <= axi_arlen;
-        ar_addr_r[BURST_IDX_W'(ar_count_r - BURST_IDX_W'(r_hs && axi_rlast))]   <= axi_araddr;
+        ar_len_r[BURST_IDX_W'(ar_count_r-BURST_IDX_W'(r_hs&&axi_rlast))] <= axi_arlen;
+        ar_addr_r[BURST_IDX_W'(ar_count_r-BURST_IDX_W'(r_hs&&axi_rlast))] <= axi_araddr;
         ar_tensor_r[BURST_IDX_W'(ar_count_r - BURST_IDX_W'(r_hs && axi_rlast))] <=
             axi_arid == AXI_ID_TENSOR;
       end
@@ -332,11 +332,11 @@ module bz_dma_formal
 
   // AXI WRITE SLAVE
   // A response only for a burst whose address and last data beat are in
-  logic [BURST_IDX_W+1:0] aw_open_r;
-  logic [BURST_IDX_W+1:0] w_open_r;
-  logic                   b_hs;
-  logic                   b_refused_r;
-  axi_resp_e              b_resp_last_r;
+  logic      [BURST_IDX_W+1:0] aw_open_r;
+  logic      [BURST_IDX_W+1:0] w_open_r;
+  logic                        b_hs;
+  logic                        b_refused_r;
+  axi_resp_e                   b_resp_last_r;
 
   assign b_hs = i_axi_bvalid && axi_bready;
 
@@ -359,13 +359,13 @@ module bz_dma_formal
   // Any tensor beat of the current load, marked by bit 0 of its data. The
   // read engine looks at tensor data only to move it, so one marked beat
   // stands for any beat.
-  logic            beat_pick;
-  logic            beat_wait_r;
-  logic            beat_ok_r;  // OKAY, and no error beat of its load before it
-  glb_addr_t       beat_glb_r;
-  logic [1:0]      beat_writes_r;
-  logic            load_error_r;
-  logic [AXI_ADDR_W-1:0] r_addr;
+  logic                       beat_pick;
+  logic                       beat_wait_r;
+  logic                       beat_ok_r;  // OKAY, and no error beat of its load before it
+  glb_addr_t                  beat_glb_r;
+  logic      [           1:0] beat_writes_r;
+  logic                       load_error_r;
+  logic      [AXI_ADDR_W-1:0] r_addr;
 
   assign r_addr = ar_addr_r[r_burst] + AXI_ADDR_W'({r_beat, 5'b0});
   assign beat_pick = r_hs && i_axi_rid_tensor && i_pick_beat && !beat_wait_r && load_busy_r

@@ -6,17 +6,17 @@ module bz_glb_formal
 #(
     parameter int GLB_BANKS = 8
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       i_flush,
-    input logic          [           GLB_PORTS-1:0]   i_req_valid,
-    input logic          [           GLB_PORTS-1:0]   i_req_we,
-    input glb_addr_t     [           GLB_PORTS-1:0]   i_req_addr,
-    input glb_word_t     [           GLB_PORTS-1:0]   i_req_wdata,
-    input logic          [      GLB_PORT_IDX_W-1:0]   i_first_port,   // taken during reset
-    input logic          [      GLB_PORT_IDX_W-1:0]   i_second_port,  // taken during reset
-    input logic                                       i_pick_first,
-    input logic                                       i_pick_second
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           i_flush,
+    input logic      [     GLB_PORTS-1:0] i_req_valid,
+    input logic      [     GLB_PORTS-1:0] i_req_we,
+    input glb_addr_t [     GLB_PORTS-1:0] i_req_addr,
+    input glb_word_t [     GLB_PORTS-1:0] i_req_wdata,
+    input logic      [GLB_PORT_IDX_W-1:0] i_first_port,   // taken during reset
+    input logic      [GLB_PORT_IDX_W-1:0] i_second_port,  // taken during reset
+    input logic                           i_pick_first,
+    input logic                           i_pick_second
 );
 
   localparam int WORDS = GLB_BANKS * GLB_BANK_WORDS;
@@ -68,11 +68,11 @@ module bz_glb_formal
   // Write data is left free, as no property depends on it.
   // Formal runs start from this value, and a simulation starts in reset.
   // verilator lint_off PROCASSINIT
-  logic                                 started_r = 1'b0;
+  logic                      started_r = 1'b0;
   // verilator lint_on PROCASSINIT
-  logic      [GLB_PORTS-1:0]            refused_r;
-  logic      [GLB_PORTS-1:0]            last_we_r;
-  glb_addr_t [GLB_PORTS-1:0]            last_addr_r;
+  logic      [GLB_PORTS-1:0] refused_r;
+  logic      [GLB_PORTS-1:0] last_we_r;
+  glb_addr_t [GLB_PORTS-1:0] last_addr_r;
 
   always_ff @(posedge clk) begin
     started_r <= 1'b1;
@@ -119,31 +119,31 @@ module bz_glb_formal
   // handshake on the second port to the same word while the first waits,
   // when either of them writes. Each knows its grant by the number of
   // requests of its port ahead of it.
-  logic [GLB_PORT_IDX_W-1:0]                 first_port_r;
-  logic [GLB_PORT_IDX_W-1:0]                 second_port_r;
-  logic                                      first_start;
-  logic                                      first_grant;
-  logic                                      first_wait_r;
-  logic [               1:0]                 first_ahead_r;
-  logic [         AGE_W-1:0]                 first_age_r;
-  logic                                      first_we_r;
-  glb_addr_t                                 first_addr_r;
-  logic                                      second_start;
-  logic                                      second_grant;
-  logic                                      second_wait_r;
-  logic [               1:0]                 second_ahead_r;
-  logic [     GLB_PORTS-1:0][1:0]            open_after;  // requests left after this cycle's grants
-  logic [     GLB_PORTS-1:0][1:0]            older_r;  // other ports' requests ahead of the first
-  logic                                      progress;
-  logic [               4:0]                 older_sum;
-  logic [               4:0]                 remaining;
-  logic [               4:0]                 initial_r;
-  logic [               3:0]                 stall_r;
-  logic                                      first_slot_r;  // skid entry of the first
-  logic                                      second_slot_r;
-  logic                                      check_access_r;
-  logic                                      check_we_r;
-  logic [GLB_BANK_ADDR_W+BANK_W-1:0]         check_addr_r;  // bank and word
+  logic [GLB_PORT_IDX_W-1:0] first_port_r;
+  logic [GLB_PORT_IDX_W-1:0] second_port_r;
+  logic first_start;
+  logic first_grant;
+  logic first_wait_r;
+  logic [1:0] first_ahead_r;
+  logic [AGE_W-1:0] first_age_r;
+  logic first_we_r;
+  glb_addr_t first_addr_r;
+  logic second_start;
+  logic second_grant;
+  logic second_wait_r;
+  logic [1:0] second_ahead_r;
+  logic [GLB_PORTS-1:0][1:0] open_after;  // requests left after this cycle's grants
+  logic [GLB_PORTS-1:0][1:0] older_r;  // other ports' requests ahead of the first
+  logic progress;
+  logic [4:0] older_sum;
+  logic [4:0] remaining;
+  logic [4:0] initial_r;
+  logic [3:0] stall_r;
+  logic first_slot_r;  // skid entry of the first
+  logic second_slot_r;
+  logic check_access_r;
+  logic check_we_r;
+  logic [GLB_BANK_ADDR_W+BANK_W-1:0] check_addr_r;  // bank and word
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,7 +247,7 @@ module bz_glb_formal
   localparam int RANK_W = $clog2(ENTRIES);
 
   logic [ENTRIES-1:0][RANK_W-1:0] rank_r;
-  logic [ RANK_W:0]               staying;
+  logic [   RANK_W:0]             staying;
 
   always_comb begin
     staying = '0;
@@ -435,8 +435,11 @@ module bz_glb_formal
 
   a_access_at_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_grant |=> u_glb.bank_ce_r[check_bank] && u_glb.bank_we_r[check_bank] == $past(first_we_r)
-      && u_glb.bank_addr_r[check_bank] == $past(first_addr_r[GLB_BANK_ADDR_W-1:0]));
+      first_grant |=> u_glb.bank_ce_r[check_bank] && u_glb.bank_we_r[check_bank] == $past(
+      first_we_r
+  ) && u_glb.bank_addr_r[check_bank] == $past(
+      first_addr_r[GLB_BANK_ADDR_W-1:0]
+  ));
 
   for (genvar p = 0; p < GLB_PORTS; p++) begin : gen_port_sva
     a_grant_needs_request :
@@ -445,7 +448,11 @@ module bz_glb_formal
     m_request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         i_req_valid[p] && !req_ready[p] |=> i_flush
-        || (i_req_valid[p] && $stable(i_req_we[p]) && $stable(i_req_addr[p])));
+        || (i_req_valid[p] && $stable(
+        i_req_we[p]
+    ) && $stable(
+        i_req_addr[p]
+    )));
   end
 `endif
 

@@ -21,7 +21,7 @@ module bz_noc_formal
     input logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] i_pe_fcfg_ready,
     input logic [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] i_pe_flt_ready,
 
-    input logic [ROW_IDX_W-1:0] i_row,  // tracked PE, taken during reset
+    input logic [ROW_IDX_W-1:0] i_row,         // tracked PE, taken during reset
     input logic [COL_IDX_W-1:0] i_col,
     input logic [          1:0] i_pick_ifmap,  // first and second tracked word
     input logic [          1:0] i_pick_filter
@@ -45,38 +45,38 @@ module bz_noc_formal
   localparam int COL_SEL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1;
 
   // DESIGN
-  logic                  filter_ready;
-  logic                  ifmap_ready;
-  logic [ARRAY_ROWS-1:0] row_filter_valid;
-  logic [ARRAY_ROWS-1:0] row_filter_ready;
-  bz_filter_word_t       row_filter;
-  logic [ARRAY_ROWS-1:0] row_ifmap_valid;
-  logic [ARRAY_ROWS-1:0] row_ifmap_ready;
-  bz_ifmap_word_t        row_ifmap;
-  logic                  noc_idle;
+  logic                                             filter_ready;
+  logic                                             ifmap_ready;
+  logic            [ARRAY_ROWS-1:0]                 row_filter_valid;
+  logic            [ARRAY_ROWS-1:0]                 row_filter_ready;
+  bz_filter_word_t                                  row_filter;
+  logic            [ARRAY_ROWS-1:0]                 row_ifmap_valid;
+  logic            [ARRAY_ROWS-1:0]                 row_ifmap_ready;
+  bz_ifmap_word_t                                   row_ifmap;
+  logic                                             noc_idle;
 
-  logic         [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_cfg_valid;
-  bz_pe_cfg_t   [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_cfg;
-  logic         [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_if_valid;
-  ifmap_half_t  [ARRAY_ROWS-1:0]                 pe_if_data;
-  logic         [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_fcfg_valid;
-  bz_pe_fcfg_t  [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_fcfg;
-  logic         [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_flt_valid;
-  filter_beat_t [ARRAY_ROWS-1:0]                 pe_flt_data;
-  logic         [ARRAY_ROWS-1:0]                 row_idle;
+  logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_cfg_valid;
+  bz_pe_cfg_t      [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_cfg;
+  logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_if_valid;
+  ifmap_half_t     [ARRAY_ROWS-1:0]                 pe_if_data;
+  logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_fcfg_valid;
+  bz_pe_fcfg_t     [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_fcfg;
+  logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_flt_valid;
+  filter_beat_t    [ARRAY_ROWS-1:0]                 pe_flt_data;
+  logic            [ARRAY_ROWS-1:0]                 row_idle;
 
   // Psum engine outputs, unused here
-  logic [ARRAY_COLS-1:0] col_psum_valid;
-  lane_word_t [ARRAY_COLS-1:0] col_psum;
-  logic [ARRAY_COLS-1:0] col_out_ready;
-  logic psum_cmd_ready;
-  logic glb_prd_valid;
-  bz_glb_req_t glb_prd_req;
-  logic glb_pwr_valid;
-  bz_glb_req_t glb_pwr_req;
-  logic ppu_valid;
-  bz_psum_word_t ppu;
-  logic unused_outputs;
+  logic            [ARRAY_COLS-1:0]                 col_psum_valid;
+  lane_word_t      [ARRAY_COLS-1:0]                 col_psum;
+  logic            [ARRAY_COLS-1:0]                 col_out_ready;
+  logic                                             psum_cmd_ready;
+  logic                                             glb_prd_valid;
+  bz_glb_req_t                                      glb_prd_req;
+  logic                                             glb_pwr_valid;
+  bz_glb_req_t                                      glb_pwr_req;
+  logic                                             ppu_valid;
+  bz_psum_word_t                                    ppu;
+  logic                                             unused_outputs;
 
   assign unused_outputs = ^{col_psum_valid, col_psum, col_out_ready, psum_cmd_ready, glb_prd_valid, glb_prd_req, glb_pwr_valid, glb_pwr_req, ppu_valid, ppu, noc_idle, row_idle, pe_cfg_valid, pe_cfg, pe_fcfg_valid, pe_fcfg};
 
@@ -234,30 +234,30 @@ module bz_noc_formal
   // REFERENCE CONFIGURATION
   // The tracked PE's IDs as the bus words program them, pending until the
   // marker and committed at it, in the order the feeder sends them.
-  bz_pass_cfg_t     if_pass;
-  bz_rows_cfg_t     if_rows;
-  bz_cols_half_t    if_cols;
-  bz_filter_cfg_t   flt_cfg;
-  logic             pend_dw_r;
-  logic [ROW_CNT_W-1:0] pend_rows_r;
-  logic [COL_CNT_W-1:0] pend_cols_r;
-  logic [STRIDE_W-1:0]  pend_u_r;
-  logic [GROUP_W-1:0]   pend_g_r;
-  logic [KERNEL_W-1:0]  pend_r_r;
-  logic [GROUP_W-1:0]   pend_dg_r;
-  logic [IMG_W-1:0]     pend_e_r;
-  logic                 pend_flt_active_r;
-  logic [MBLK_W-1:0]    pend_mb_r;
-  logic                 if_active_r;
-  logic                 if_dw_r;
-  logic [GROUP_W-1:0]   if_g_r;
-  logic [GROUP_W-1:0]   if_col_grp_r;
-  logic [IMG_W-1:0]     if_col_row_r;
-  logic                 flt_active_r;
-  logic [MBLK_W-1:0]    flt_mb_r;
-  logic                 if_match;
-  logic                 flt_match;
-  logic [IMG_W-1:0]     pend_col_row;
+  bz_pass_cfg_t                   if_pass;
+  bz_rows_cfg_t                   if_rows;
+  bz_cols_half_t                  if_cols;
+  bz_filter_cfg_t                 flt_cfg;
+  logic                           pend_dw_r;
+  logic           [ROW_CNT_W-1:0] pend_rows_r;
+  logic           [COL_CNT_W-1:0] pend_cols_r;
+  logic           [ STRIDE_W-1:0] pend_u_r;
+  logic           [  GROUP_W-1:0] pend_g_r;
+  logic           [ KERNEL_W-1:0] pend_r_r;
+  logic           [  GROUP_W-1:0] pend_dg_r;
+  logic           [    IMG_W-1:0] pend_e_r;
+  logic                           pend_flt_active_r;
+  logic           [   MBLK_W-1:0] pend_mb_r;
+  logic                           if_active_r;
+  logic                           if_dw_r;
+  logic           [  GROUP_W-1:0] if_g_r;
+  logic           [  GROUP_W-1:0] if_col_grp_r;
+  logic           [    IMG_W-1:0] if_col_row_r;
+  logic                           flt_active_r;
+  logic           [   MBLK_W-1:0] flt_mb_r;
+  logic                           if_match;
+  logic                           flt_match;
+  logic           [    IMG_W-1:0] pend_col_row;
 
   assign if_pass = bz_pass_cfg_t'(i_ifmap.data[$bits(bz_pass_cfg_t)-1:0]);
   assign if_rows = bz_rows_cfg_t'(i_ifmap.data[$bits(bz_rows_cfg_t)-1:0]);
@@ -394,11 +394,15 @@ module bz_noc_formal
 `ifdef VERILATOR
   m_filter_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      i_filter_valid && !filter_ready |=> i_filter_valid && $stable(i_filter));
+      i_filter_valid && !filter_ready |=> i_filter_valid && $stable(
+      i_filter
+  ));
 
   m_ifmap_held :
   assert property (@(posedge clk) disable iff (!clear_n)
-      i_ifmap_valid && !ifmap_ready |=> i_ifmap_valid && $stable(i_ifmap));
+      i_ifmap_valid && !ifmap_ready |=> i_ifmap_valid && $stable(
+      i_ifmap
+  ));
 `endif
 
 endmodule

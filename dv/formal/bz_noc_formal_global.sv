@@ -20,7 +20,7 @@ module bz_noc_formal_global
     input logic [ARRAY_ROWS-1:0] i_row_filter_ready,
     input logic [ARRAY_ROWS-1:0] i_row_ifmap_ready,
 
-    input logic [ROW_IDX_W-1:0] i_row,  // tracked row, taken during reset
+    input logic [ROW_IDX_W-1:0] i_row,         // tracked row, taken during reset
     input logic [          1:0] i_pick_ifmap,
     input logic [          1:0] i_pick_filter
 );
@@ -38,25 +38,25 @@ module bz_noc_formal_global
 `endif
 
   // DESIGN
-  logic                               filter_ready;
-  logic                               ifmap_ready;
-  logic            [ARRAY_ROWS-1:0]   row_filter_valid;
-  bz_filter_word_t                    row_filter;
-  logic            [ARRAY_ROWS-1:0]   row_ifmap_valid;
-  bz_ifmap_word_t                     row_ifmap;
-  logic                               noc_idle;
-  logic            [ARRAY_COLS-1:0]   col_psum_valid;
-  lane_word_t      [ARRAY_COLS-1:0]   col_psum;
-  logic            [ARRAY_COLS-1:0]   col_out_ready;
-  logic                               psum_cmd_ready;
-  logic                               glb_prd_valid;
-  bz_glb_req_t                        glb_prd_req;
-  logic                               glb_pwr_valid;
-  bz_glb_req_t                        glb_pwr_req;
-  logic                               ppu_valid;
-  bz_psum_word_t                      ppu;
-  logic            [ ROW_IDX_W-1:0]   row_r;
-  logic            [ ROW_SEL_W-1:0]   row_sel;  // in range by the assumption below
+  logic                             filter_ready;
+  logic                             ifmap_ready;
+  logic            [ARRAY_ROWS-1:0] row_filter_valid;
+  bz_filter_word_t                  row_filter;
+  logic            [ARRAY_ROWS-1:0] row_ifmap_valid;
+  bz_ifmap_word_t                   row_ifmap;
+  logic                             noc_idle;
+  logic            [ARRAY_COLS-1:0] col_psum_valid;
+  lane_word_t      [ARRAY_COLS-1:0] col_psum;
+  logic            [ARRAY_COLS-1:0] col_out_ready;
+  logic                             psum_cmd_ready;
+  logic                             glb_prd_valid;
+  bz_glb_req_t                      glb_prd_req;
+  logic                             glb_pwr_valid;
+  bz_glb_req_t                      glb_pwr_req;
+  logic                             ppu_valid;
+  bz_psum_word_t                    ppu;
+  logic            [ ROW_IDX_W-1:0] row_r;
+  logic            [ ROW_SEL_W-1:0] row_sel;  // in range by the assumption below
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,8 +237,8 @@ module bz_noc_formal_global
     bz_filter_word_t       word;
   } flt_entry_t;
 
-  if_entry_t  if_head;
-  if_entry_t  if_next;
+  if_entry_t if_head;
+  if_entry_t if_next;
   flt_entry_t flt_head;
   flt_entry_t flt_next;
   logic [1:0] if_count;
@@ -282,11 +282,16 @@ module bz_noc_formal_global
         assert (u_if_track.second_r == 2'd0 || u_if_track.first_r != 2'd0);
         assert (u_if_track.first_r != 2'd1 || u_if_track.first_count_r == '0);
         assert (u_if_track.second_r != 2'd1 || u_if_track.second_count_r == '0);
-        assert (if_count == '0 || marks_fit(if_head.word.data, 1'b1,
-                                            u_noc.ifmap_sent_r[row_sel], u_if_track.first_r,
-                                            u_if_track.second_r));
-        assert (if_count != 2'd2 || marks_fit(if_next.word.data, 1'b0, 1'b0, u_if_track.first_r,
-                                              u_if_track.second_r));
+        assert (if_count == '0 || marks_fit(
+            if_head.word.data,
+            1'b1,
+            u_noc.ifmap_sent_r[row_sel],
+            u_if_track.first_r,
+            u_if_track.second_r
+        ));
+        assert (if_count != 2'd2 || marks_fit(
+            if_next.word.data, 1'b0, 1'b0, u_if_track.first_r, u_if_track.second_r
+        ));
         assert (if_count != 2'd2 || !(if_head.word.data[0] && if_next.word.data[0]));
         assert (if_count != 2'd2 || !(if_head.word.data[1] && if_next.word.data[1]));
         assert (if_count != 2'd2 || !(if_head.word.data[1] && if_next.word.data[0]));
@@ -324,11 +329,16 @@ module bz_noc_formal_global
         assert (u_flt_track.second_r == 2'd0 || u_flt_track.first_r != 2'd0);
         assert (u_flt_track.first_r != 2'd1 || u_flt_track.first_count_r == '0);
         assert (u_flt_track.second_r != 2'd1 || u_flt_track.second_count_r == '0);
-        assert (flt_count == '0 || marks_fit(flt_head.word.data, 1'b1,
-                                             u_noc.filter_sent_r[row_sel], u_flt_track.first_r,
-                                             u_flt_track.second_r));
-        assert (flt_count != 2'd2 || marks_fit(flt_next.word.data, 1'b0, 1'b0,
-                                               u_flt_track.first_r, u_flt_track.second_r));
+        assert (flt_count == '0 || marks_fit(
+            flt_head.word.data,
+            1'b1,
+            u_noc.filter_sent_r[row_sel],
+            u_flt_track.first_r,
+            u_flt_track.second_r
+        ));
+        assert (flt_count != 2'd2 || marks_fit(
+            flt_next.word.data, 1'b0, 1'b0, u_flt_track.first_r, u_flt_track.second_r
+        ));
         assert (flt_count != 2'd2 || !(flt_head.word.data[0] && flt_next.word.data[0]));
         assert (flt_count != 2'd2 || !(flt_head.word.data[1] && flt_next.word.data[1]));
         assert (flt_count != 2'd2 || !(flt_head.word.data[1] && flt_next.word.data[0]));

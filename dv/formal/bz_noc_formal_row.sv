@@ -22,8 +22,8 @@ module bz_noc_formal_row
 
     input logic [ROW_IDX_W-1:0] i_row,  // row of the stage and tracked column, taken during reset
     input logic [COL_IDX_W-1:0] i_col,
-    input logic [          1:0] i_pick_ifmap,
-    input logic [          1:0] i_pick_filter
+    input logic [1:0] i_pick_ifmap,
+    input logic [1:0] i_pick_filter
 );
 
   localparam int BEAT_W = $bits(filter_beat_t);
@@ -42,20 +42,20 @@ module bz_noc_formal_row
 `endif
 
   // DESIGN
-  logic                        ifmap_ready;
-  logic                        filter_ready;
+  logic                          ifmap_ready;
+  logic                          filter_ready;
   logic         [ARRAY_COLS-1:0] pe_cfg_valid;
   bz_pe_cfg_t   [ARRAY_COLS-1:0] pe_cfg;
   logic         [ARRAY_COLS-1:0] pe_if_valid;
-  ifmap_half_t                 pe_if_data;
+  ifmap_half_t                   pe_if_data;
   logic         [ARRAY_COLS-1:0] pe_fcfg_valid;
   bz_pe_fcfg_t  [ARRAY_COLS-1:0] pe_fcfg;
   logic         [ARRAY_COLS-1:0] pe_flt_valid;
-  filter_beat_t                pe_flt_data;
-  logic                        row_idle;
-  logic         [ROW_IDX_W-1:0] row_r;
-  logic         [COL_IDX_W-1:0] col_r;
-  logic         [COL_SEL_W-1:0] col_sel;  // in range by the assumption below
+  filter_beat_t                  pe_flt_data;
+  logic                          row_idle;
+  logic         [ ROW_IDX_W-1:0] row_r;
+  logic         [ COL_IDX_W-1:0] col_r;
+  logic         [ COL_SEL_W-1:0] col_sel;  // in range by the assumption below
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,52 +215,52 @@ module bz_noc_formal_row
   // the reference IDs, and a tracked word in the queue expects exactly what
   // the IDs in force when it reaches the head give it.
 `ifdef FORMAL
-  if_ids_t         if_row_ids;
-  if_ids_t         if_head_ids;
-  if_ids_t         if_tail_ids;
-  bz_ifmap_word_t  if_head;
-  bz_ifmap_word_t  if_next;
-  logic      [1:0] if_count;
-  flt_ids_t        flt_row_ids;
-  flt_ids_t        flt_head_ids;
-  flt_ids_t        flt_tail_ids;
-  bz_filter_word_t flt_head;
-  bz_filter_word_t flt_next;
-  logic      [1:0] flt_count;
+  if_ids_t               if_row_ids;
+  if_ids_t               if_head_ids;
+  if_ids_t               if_tail_ids;
+  bz_ifmap_word_t        if_head;
+  bz_ifmap_word_t        if_next;
+  logic            [1:0] if_count;
+  flt_ids_t              flt_row_ids;
+  flt_ids_t              flt_head_ids;
+  flt_ids_t              flt_tail_ids;
+  bz_filter_word_t       flt_head;
+  bz_filter_word_t       flt_next;
+  logic            [1:0] flt_count;
 
   always_comb begin
     if_count = u_row.u_ifmap_queue.count_r;
-    if_head  = u_row.u_ifmap_queue.slot_r[u_row.u_ifmap_queue.rd_ptr_r];
-    if_next  = u_row.u_ifmap_queue.slot_r[!u_row.u_ifmap_queue.rd_ptr_r];
+    if_head = u_row.u_ifmap_queue.slot_r[u_row.u_ifmap_queue.rd_ptr_r];
+    if_next = u_row.u_ifmap_queue.slot_r[!u_row.u_ifmap_queue.rd_ptr_r];
 
-    if_row_ids.pend_dw   = u_row.pend_pass_r.mode == PE_MODE_DW;
+    if_row_ids.pend_dw = u_row.pend_pass_r.mode == PE_MODE_DW;
     if_row_ids.pend_rows = u_row.pend_pass_r.rows;
     if_row_ids.pend_cols = u_row.pend_pass_r.cols;
-    if_row_ids.pend_u    = u_row.pend_pass_r.u;
-    if_row_ids.pend_g    = u_row.pend_group_r;
-    if_row_ids.pend_r    = u_row.pend_filter_row_r;
-    if_row_ids.pend_dg   = u_row.pend_dw_group_r[col_sel];
-    if_row_ids.pend_e    = u_row.pend_out_row_r[col_sel];
-    if_row_ids.active    = u_row.active_r[col_sel];
-    if_row_ids.dw        = u_row.dw_r;
-    if_row_ids.g         = u_row.group_r;
-    if_row_ids.col_grp   = u_row.col_group_r[col_sel];
-    if_row_ids.col_row   = u_row.col_row_r[col_sel];
-    if_head_ids          = if_apply(if_row_ids, if_head, row_r, col_r);
-    if_tail_ids          = (if_count == 2'd2) ? if_apply(if_head_ids, if_next, row_r, col_r)
-        : (if_count == 2'd1) ? if_head_ids : if_row_ids;
+    if_row_ids.pend_u = u_row.pend_pass_r.u;
+    if_row_ids.pend_g = u_row.pend_group_r;
+    if_row_ids.pend_r = u_row.pend_filter_row_r;
+    if_row_ids.pend_dg = u_row.pend_dw_group_r[col_sel];
+    if_row_ids.pend_e = u_row.pend_out_row_r[col_sel];
+    if_row_ids.active = u_row.active_r[col_sel];
+    if_row_ids.dw = u_row.dw_r;
+    if_row_ids.g = u_row.group_r;
+    if_row_ids.col_grp = u_row.col_group_r[col_sel];
+    if_row_ids.col_row = u_row.col_row_r[col_sel];
+    if_head_ids = if_apply(if_row_ids, if_head, row_r, col_r);
+    if_tail_ids = (if_count == 2'd2) ? if_apply(if_head_ids, if_next, row_r, col_r) :
+        (if_count == 2'd1) ? if_head_ids : if_row_ids;
 
     flt_count = u_row.u_filter_queue.count_r;
-    flt_head  = u_row.u_filter_queue.slot_r[u_row.u_filter_queue.rd_ptr_r];
-    flt_next  = u_row.u_filter_queue.slot_r[!u_row.u_filter_queue.rd_ptr_r];
+    flt_head = u_row.u_filter_queue.slot_r[u_row.u_filter_queue.rd_ptr_r];
+    flt_next = u_row.u_filter_queue.slot_r[!u_row.u_filter_queue.rd_ptr_r];
 
     flt_row_ids.pend_active = u_row.flt_pend_r.rows[row_r] && u_row.flt_pend_r.cols[col_r];
-    flt_row_ids.pend_mb     = u_row.flt_pend_r.mb[col_r];
-    flt_row_ids.active      = u_row.flt_active_r[col_sel];
-    flt_row_ids.mb          = u_row.flt_block_r[col_sel];
-    flt_head_ids            = flt_apply(flt_row_ids, flt_head, row_r, col_r);
-    flt_tail_ids            = (flt_count == 2'd2) ? flt_apply(flt_head_ids, flt_next, row_r, col_r)
-        : (flt_count == 2'd1) ? flt_head_ids : flt_row_ids;
+    flt_row_ids.pend_mb = u_row.flt_pend_r.mb[col_r];
+    flt_row_ids.active = u_row.flt_active_r[col_sel];
+    flt_row_ids.mb = u_row.flt_block_r[col_sel];
+    flt_head_ids = flt_apply(flt_row_ids, flt_head, row_r, col_r);
+    flt_tail_ids = (flt_count == 2'd2) ? flt_apply(flt_head_ids, flt_next, row_r, col_r) :
+        (flt_count == 2'd1) ? flt_head_ids : flt_row_ids;
   end
 
   // Marks of a queued word. Every data word has consistent marks in all its
@@ -324,10 +324,12 @@ module bz_noc_formal_row
         assert ((u_row.u_ifmap_queue.wr_ptr_r == u_row.u_ifmap_queue.rd_ptr_r)
             == (if_count != 2'd1));
         assert (if_ids_r == if_tail_ids);
-        assert (if_count == '0 || if_marks_fit(if_head, u_if_track.first_r == 2'd1,
-                                               u_if_track.second_r == 2'd1));
-        assert (if_count != 2'd2 || if_marks_fit(if_next, u_if_track.first_r == 2'd1,
-                                                 u_if_track.second_r == 2'd1));
+        assert (if_count == '0 || if_marks_fit(
+            if_head, u_if_track.first_r == 2'd1, u_if_track.second_r == 2'd1
+        ));
+        assert (if_count != 2'd2 || if_marks_fit(
+            if_next, u_if_track.first_r == 2'd1, u_if_track.second_r == 2'd1
+        ));
         assert (!u_row.if_half_r || (if_count != '0 && if_head.kind == NOC_DATA
             && u_row.if_target != '0));
         assert (u_if_track.first_r != 2'd3 && u_if_track.second_r != 2'd3);
@@ -367,10 +369,12 @@ module bz_noc_formal_row
         assert ((u_row.u_filter_queue.wr_ptr_r == u_row.u_filter_queue.rd_ptr_r)
             == (flt_count != 2'd1));
         assert (flt_ids_r == flt_tail_ids);
-        assert (flt_count == '0 || flt_marks_fit(flt_head, u_flt_track.first_r == 2'd1,
-                                                 u_flt_track.second_r == 2'd1));
-        assert (flt_count != 2'd2 || flt_marks_fit(flt_next, u_flt_track.first_r == 2'd1,
-                                                   u_flt_track.second_r == 2'd1));
+        assert (flt_count == '0 || flt_marks_fit(
+            flt_head, u_flt_track.first_r == 2'd1, u_flt_track.second_r == 2'd1
+        ));
+        assert (flt_count != 2'd2 || flt_marks_fit(
+            flt_next, u_flt_track.first_r == 2'd1, u_flt_track.second_r == 2'd1
+        ));
         assert (u_row.flt_beat_r == '0 || (flt_count != '0 && flt_head.kind == NOC_DATA
             && u_row.flt_target != '0));
         assert (u_flt_track.first_r != 2'd3 && u_flt_track.second_r != 2'd3);

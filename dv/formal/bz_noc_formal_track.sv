@@ -1,18 +1,18 @@
 // Follows two marked data words of one bus to one PE and checks their deliveries.
 module bz_noc_formal_track #(
-    parameter int UNITS = 2,  // halves or beats of a word
+    parameter int UNITS  = 2,    // halves or beats of a word
     parameter int UNIT_W = 128,
-    parameter bit CHECK = 1'b1  // the proof of the other bus leaves this one out
+    parameter bit CHECK  = 1'b1  // the proof of the other bus leaves this one out
 ) (
     input logic clk,
     input logic clear_n,
 
-    input  logic                   i_take,   // data word accepted from the feeder
-    input  logic                   i_match,  // its IDs match the PE
-    input  logic                   i_pick_first,
-    input  logic                   i_pick_second,
+    input  logic                    i_take,         // data word accepted from the feeder
+    input  logic                    i_match,        // its IDs match the PE
+    input  logic                    i_pick_first,
+    input  logic                    i_pick_second,
     input  logic [UNITS*UNIT_W-1:0] i_data,
-    output logic                   o_marks_ok,  // marks of the word taken
+    output logic                    o_marks_ok,     // marks of the word taken
 
     input logic              i_deliver,  // a unit handed to the PE
     input logic [UNIT_W-1:0] i_unit,
@@ -30,12 +30,12 @@ module bz_noc_formal_track #(
   // MARKS
   // Bit 0 of every unit marks the first word, bit 1 the second, and the bits
   // above hold the unit index. Every other word carries neither mark.
-  track_e               first_r;
-  track_e               second_r;
-  logic                 first_pick;
-  logic                 second_pick;
+  track_e first_r;
+  track_e second_r;
+  logic   first_pick;
+  logic   second_pick;
 
-  assign first_pick  = i_take && i_pick_first && first_r == TRACK_IDLE;
+  assign first_pick = i_take && i_pick_first && first_r == TRACK_IDLE;
   assign second_pick = i_take && i_pick_second && !first_pick && first_r != TRACK_IDLE
       && second_r == TRACK_IDLE;
 

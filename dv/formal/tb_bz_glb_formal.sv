@@ -12,21 +12,21 @@ module tb_bz_glb_formal
   localparam int RESET_EVERY = 2500;
   localparam int HOT_WORDS = 4;
 
-  logic                                         clk;
-  logic                                         rst_n = 1'b0;
-  logic                                         flush;
-  logic      [     GLB_PORTS-1:0]               req_valid;
-  logic      [     GLB_PORTS-1:0]               req_we;
-  glb_addr_t [     GLB_PORTS-1:0]               req_addr;
-  glb_word_t [     GLB_PORTS-1:0]               req_wdata;
-  logic      [GLB_PORT_IDX_W-1:0]               first_port;
-  logic      [GLB_PORT_IDX_W-1:0]               second_port;
-  logic                                         pick_first;
-  logic                                         pick_second;
-  int                                           errors;
-  int                                           first_grants;
-  int                                           second_grants;
-  int                                           worst_age;
+  logic                           clk;
+  logic                           rst_n = 1'b0;
+  logic                           flush;
+  logic      [     GLB_PORTS-1:0] req_valid;
+  logic      [     GLB_PORTS-1:0] req_we;
+  glb_addr_t [     GLB_PORTS-1:0] req_addr;
+  glb_word_t [     GLB_PORTS-1:0] req_wdata;
+  logic      [GLB_PORT_IDX_W-1:0] first_port;
+  logic      [GLB_PORT_IDX_W-1:0] second_port;
+  logic                           pick_first;
+  logic                           pick_second;
+  int                             errors;
+  int                             first_grants;
+  int                             second_grants;
+  int                             worst_age;
 
   bz_glb_formal #(
       .GLB_BANKS(GLB_BANKS)
@@ -103,15 +103,15 @@ module tb_bz_glb_formal
       first_port = GLB_PORT_IDX_W'($urandom_range(GLB_PORTS - 1));
       do begin
         second_port = GLB_PORT_IDX_W'($urandom_range(GLB_PORTS - 1));
-      end while (second_port == first_port
-          || !(GLB_WRITE_PORTS[first_port] || GLB_WRITE_PORTS[second_port]));
+      end while (second_port == first_port ||
+                 !(GLB_WRITE_PORTS[first_port] || GLB_WRITE_PORTS[second_port]));
       rst_n = 1'b0;
       repeat (2) @(posedge clk);
       rst_n <= 1'b1;
       repeat (RESET_EVERY - 2) @(posedge clk);
     end
-    $display("tracked grants %0d, ordered pairs %0d, worst age %0d", first_grants,
-             second_grants, worst_age);
+    $display("tracked grants %0d, ordered pairs %0d, worst age %0d", first_grants, second_grants,
+             worst_age);
     `BZ_CHECK(first_grants > 1000, "too few tracked grants")
     `BZ_CHECK(second_grants > 100, "too few ordered pairs")
     `BZ_FINISH("tb_bz_glb_formal")

@@ -15,26 +15,26 @@ module tb_bz_noc_formal
   localparam int BEAT_W = $bits(filter_beat_t);
   localparam int BEATS = GLB_WORD_W / BEAT_W;
 
-  logic                                          clk;
-  logic                                          rst_n = 1'b0;
-  logic                                          flush;
-  logic                                          filter_valid;
-  bz_filter_word_t                               filter;
-  logic                                          ifmap_valid;
-  bz_ifmap_word_t                                ifmap;
+  logic                                             clk;
+  logic                                             rst_n = 1'b0;
+  logic                                             flush;
+  logic                                             filter_valid;
+  bz_filter_word_t                                  filter;
+  logic                                             ifmap_valid;
+  bz_ifmap_word_t                                   ifmap;
   logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_cfg_ready;
   logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_if_ready;
   logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_fcfg_ready;
   logic            [ARRAY_ROWS-1:0][ARRAY_COLS-1:0] pe_flt_ready;
-  logic            [ROW_IDX_W-1:0]                 row;
-  logic            [COL_IDX_W-1:0]                 col;
-  logic            [1:0]                           if_role;  // first, second tracked word
-  logic            [1:0]                           flt_role;
-  int                                            errors;
-  int                                            if_whole;
-  int                                            flt_whole;
-  int                                            if_ordered;
-  int                                            flt_ordered;
+  logic            [ ROW_IDX_W-1:0]                 row;
+  logic            [ COL_IDX_W-1:0]                 col;
+  logic            [           1:0]                 if_role;  // first, second tracked word
+  logic            [           1:0]                 flt_role;
+  int                                               errors;
+  int                                               if_whole;
+  int                                               flt_whole;
+  int                                               if_ordered;
+  int                                               flt_ordered;
 
   bz_noc_formal #(
       .ARRAY_ROWS(ARRAY_ROWS),
@@ -148,8 +148,8 @@ module tb_bz_noc_formal
       word.col_tag = MBLK_W'($urandom_range(1));
       word.data    = {8{$urandom}};
       for (int beat = 0; beat < BEATS; beat++) begin
-        word.data[beat*BEAT_W]     = first;
-        word.data[beat*BEAT_W+1]   = second;
+        word.data[beat*BEAT_W]      = first;
+        word.data[beat*BEAT_W+1]    = second;
         word.data[beat*BEAT_W+2+:2] = 2'(beat);
       end
     end
@@ -214,18 +214,24 @@ module tb_bz_noc_formal
     end else begin
       flush <= flush_nxt;
       if (!ifmap_valid || u_harness.ifmap_ready || flush_nxt) begin
-        if_role[0]  <= if_new_role && if_first_free && !flush_nxt && !flush;
-        if_role[1]  <= if_new_role && if_second_free && !flush_nxt && !flush;
+        if_role[0] <= if_new_role && if_first_free && !flush_nxt && !flush;
+        if_role[1] <= if_new_role && if_second_free && !flush_nxt && !flush;
         ifmap_valid <= $urandom_range(99) < 80;
-        ifmap       <= aim_ifmap(random_ifmap(if_new_role && if_first_free && !flush_nxt && !flush,
-                                              if_new_role && if_second_free && !flush_nxt && !flush));
+        ifmap <= aim_ifmap(
+            random_ifmap(
+                if_new_role && if_first_free && !flush_nxt && !flush,
+                if_new_role && if_second_free && !flush_nxt && !flush)
+        );
       end
       if (!filter_valid || u_harness.filter_ready || flush_nxt) begin
-        flt_role[0]  <= flt_new_role && flt_first_free && !flush_nxt && !flush;
-        flt_role[1]  <= flt_new_role && flt_second_free && !flush_nxt && !flush;
+        flt_role[0] <= flt_new_role && flt_first_free && !flush_nxt && !flush;
+        flt_role[1] <= flt_new_role && flt_second_free && !flush_nxt && !flush;
         filter_valid <= $urandom_range(99) < 80;
-        filter       <= aim_filter(random_filter(flt_new_role && flt_first_free && !flush_nxt && !flush,
-                                                 flt_new_role && flt_second_free && !flush_nxt && !flush));
+        filter <= aim_filter(
+            random_filter(
+                flt_new_role && flt_first_free && !flush_nxt && !flush,
+                flt_new_role && flt_second_free && !flush_nxt && !flush)
+        );
       end
     end
     pe_cfg_ready  <= ($urandom_range(3) == 0) ? '0 : '1;
