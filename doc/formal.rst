@@ -82,11 +82,18 @@ changes nothing else in the ordering logic, which compares whole word
 addresses. The progress step is about a single bank's arbiter, so two banks,
 one contended and one elsewhere, cover it.
 
-The progress step does not close yet. PDR on it ran past 40 minutes without a
-result on this machine. A k-induction variant with the age order of all
-sixteen entries as a rank per entry (``formal-glb-progress``, depth 10) was
-too slow to finish as well. The 128-cycle bound therefore rests on the
-counting proof and on the assertions of the buffer in simulation.
+The progress step does not close yet. The PDR run of
+``formal-glb-progress_pdr`` was stopped after about 50 minutes on this
+machine without a result. We also wrote the age order of the sixteen entries
+as a rank per entry (the number of older entries) with the invariants that
+make the step inductive: waits follow rank, the younger entry of a port is
+behind its head, and the requests counted ahead of the tracked one are the
+entries of lower rank. Its own k-induction (``formal-glb-rank``, depth 2)
+did not finish within ten minutes either, so it is kept in ``glb.sby`` for
+further work and is not part of ``make formal``. The 128-cycle bound
+therefore rests on the counting proof, the assertions of the buffer in
+simulation and the harness simulation below. ``make formal`` fails on the
+progress step until it closes.
 
 Multicast
 ---------
@@ -175,9 +182,12 @@ load had an error response, and it is written by the time the load is done.
 The W side (one GLB read per W beat) is not written yet.
 
 This is a bounded check, not a proof. ``formal-dma-read`` runs BMC to a
-depth of 20 cycles from reset, which takes a load through one or two bursts
-and far from 32 reads in flight, so it does not cover the design's longest
-sequence. The DMA beat property set is open.
+depth of 12 cycles from reset with no counterexample, which took about five
+minutes. We did not check that a tensor beat can reach the GLB within that
+depth, so the check may be vacuous. It is far from 32 reads in flight and
+does not cover the design's longest sequence, so the target reports it as a
+failure. The DMA beat property set is open, and the harness fits the read
+engine that is being changed, as its ports are unchanged.
 
 Simulation of the harnesses
 ---------------------------
@@ -205,8 +215,10 @@ The DMA harness has no simulation yet.
 Results
 -------
 
-Wall-clock times are from one run of each target on the shared machine, one
-core per task, as ``make formal-<proof>-<task>`` prints them.
+Wall-clock times are from one run of each target on the shared machine, as
+``make formal-<proof>-<task>`` prints them. A k-induction task runs its base
+case and its induction step on two cores. ``make formal`` runs outside CI,
+because it does not pass yet.
 
 .. list-table::
    :header-rows: 1
@@ -216,28 +228,28 @@ core per task, as ``make formal-<proof>-<task>`` prints them.
      - Time
    * - ``formal-glb-order``
      - pass
-     - RESULT_GLB_ORDER
+     - 23 s
    * - ``formal-glb-count``
      - pass
-     - RESULT_GLB_COUNT
+     - 12 s
    * - ``formal-glb-progress_pdr``
-     - RESULT_GLB_PROGRESS
-     - 
+     - undecided
+     - stopped after about 50 minutes
    * - ``formal-noc-global_ifmap``
      - pass
-     - RESULT_NOC_GI
+     - 4 s
    * - ``formal-noc-global_filter``
      - pass
-     - RESULT_NOC_GF
+     - 4 s
    * - ``formal-noc-row_ifmap``
      - pass
-     - RESULT_NOC_RI
+     - 34 s
    * - ``formal-noc-row_filter``
      - pass
-     - RESULT_NOC_RF
+     - 7 s
    * - ``formal-dma-read``
-     - RESULT_DMA
-     - 
+     - bounded only, no counterexample to depth 12
+     - about 5 minutes
 
 Each proof also fails on a deliberate fault in a copy of the RTL
 (``make formal-mutants``, listed in the mutation note).

@@ -333,14 +333,17 @@ module bz_glb_formal
         assume (first_ahead_r <= 2'd1);
       end
 
+`ifndef BZ_FORMAL_RANK
       // Progress among the requests ahead of the tracked one
       assert (!first_wait_r || stall_r < 4'(GLB_PORTS));
+`endif
 
 `ifdef BZ_FORMAL_RANK
       // Invariants that make progress inductive. The rank of an entry is the
       // number of older entries, the younger entry of a port is behind its
       // head, waits follow age, and the requests counted ahead of the
-      // tracked one are the entries older than it.
+      // tracked one are the entries older than it. They are meant to be
+      // assumed by the progress step once the rank task proves them.
       assert (pointer_ok == '1);
       for (int e = 0; e < ENTRIES; e++) begin
         if (u_glb.entry_valid_r[e]) begin

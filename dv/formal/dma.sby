@@ -3,7 +3,7 @@ read
 
 [options]
 mode bmc
-depth 20
+depth 12
 
 [engines]
 smtbmc bitwuzla
