@@ -186,8 +186,10 @@ depth of 12 cycles from reset with no counterexample, which took about five
 minutes. We did not check that a tensor beat can reach the GLB within that
 depth, so the check may be vacuous. It is far from 32 reads in flight and
 does not cover the design's longest sequence, so the target reports it as a
-failure. The DMA beat property set is open, and the harness fits the read
-engine that is being changed, as its ports are unchanged.
+failure. The DMA beat property set is open. The harness uses the ports of
+``bz_dma`` alone, and it also elaborates and passes a four-cycle BMC on the
+reworked read and write engines that replace the command and word queues
+with ``bz_fifo_rf``.
 
 Simulation of the harnesses
 ---------------------------
