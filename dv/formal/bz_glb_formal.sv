@@ -339,12 +339,17 @@ module bz_glb_formal
 `endif
 
 `ifdef BZ_FORMAL_RANK
+      `define BZ_RANK_CHECK assert
+`elsif BZ_FORMAL_RANK_ASSUME
+      `define BZ_RANK_CHECK assume
+`endif
+`ifdef BZ_RANK_CHECK
       // Invariants that make progress inductive. The rank of an entry is the
       // number of older entries, the younger entry of a port is behind its
       // head, waits follow age, and the requests counted ahead of the
-      // tracked one are the entries older than it. They are meant to be
-      // assumed by the progress step once the rank task proves them.
-      assert (pointer_ok == '1);
+      // tracked one are the entries older than it. The rank task proves
+      // them, and the conditional progress run assumes them.
+      `BZ_RANK_CHECK(pointer_ok == '1);
       for (int e = 0; e < ENTRIES; e++) begin
         if (u_glb.entry_valid_r[e]) begin
           logic [RANK_W:0] older;
@@ -352,24 +357,28 @@ module bz_glb_formal
           older = '0;
           for (int o = 0; o < ENTRIES; o++) begin
             older += (RANK_W + 1)'(u_glb.entry_valid_r[o] && rank_r[o] < rank_r[e]);
-            assert (!u_glb.entry_wait[e][o] || (u_glb.entry_valid_r[o] && rank_r[o] < rank_r[e]));
+            `BZ_RANK_CHECK(
+                !u_glb.entry_wait[e][o] || (u_glb.entry_valid_r[o] && rank_r[o] < rank_r[e]));
           end
-          assert (older == (RANK_W + 1)'(rank_r[e]));
+          `BZ_RANK_CHECK(older == (RANK_W + 1)'(rank_r[e]));
         end
       end
       for (int p = 0; p < GLB_PORTS; p++) begin
         if (open_r[p] == 2'd2) begin
-          assert (rank_r[{3'(p), u_glb.head_r[p]}] < rank_r[{3'(p), !u_glb.head_r[p]}]);
+          `BZ_RANK_CHECK(rank_r[{3'(p), u_glb.head_r[p]}] < rank_r[{3'(p), !u_glb.head_r[p]}]);
         end
         if (first_wait_r && 3'(p) != first_port_r) begin
-          assert (older_r[p] == 2'(u_glb.entry_valid_r[2*p] && rank_r[2*p] < rank_r[first_entry])
+          `BZ_RANK_CHECK(
+              older_r[p] == 2'(u_glb.entry_valid_r[2*p] && rank_r[2*p] < rank_r[first_entry])
               + 2'(u_glb.entry_valid_r[2*p+1] && rank_r[2*p+1] < rank_r[first_entry]));
         end
       end
       if (first_wait_r) begin
-        assert (first_ahead_r == 2'(u_glb.entry_valid_r[{first_port_r, !first_slot_r}]
+        `BZ_RANK_CHECK(
+            first_ahead_r == 2'(u_glb.entry_valid_r[{first_port_r, !first_slot_r}]
             && rank_r[{first_port_r, !first_slot_r}] < rank_r[first_entry]));
       end
+      `undef BZ_RANK_CHECK
 `endif
 `else
       // Same-word order between ports

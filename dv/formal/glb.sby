@@ -2,6 +2,7 @@
 order
 rank
 progress_pdr
+progress_ranked
 count
 
 [options]
@@ -12,6 +13,7 @@ count: depth 4
 
 [engines]
 progress_pdr: abc pdr
+progress_ranked: abc pdr
 rank: smtbmc bitwuzla
 order: smtbmc bitwuzla
 count: smtbmc bitwuzla
@@ -20,6 +22,7 @@ count: smtbmc bitwuzla
 order: read_slang -D SYNTHESIS --blackboxed-module fakeram7_256x256 bz_pkg.sv bz_desc_pkg.sv bz_glb_pkg.sv bz_noc_pkg.sv bz_csr_pkg.sv bz_rr_arb.sv fakeram7_256x256.sv bz_ram_sp_256x256.sv bz_glb.sv bz_glb_formal.sv --top bz_glb_formal
 rank: read_slang -G GLB_BANKS=2 -D SYNTHESIS -D BZ_FORMAL_PROGRESS -D BZ_FORMAL_RANK --blackboxed-module fakeram7_256x256 bz_pkg.sv bz_desc_pkg.sv bz_glb_pkg.sv bz_noc_pkg.sv bz_csr_pkg.sv bz_rr_arb.sv fakeram7_256x256.sv bz_ram_sp_256x256.sv bz_glb.sv bz_glb_formal.sv --top bz_glb_formal
 progress_pdr: read_slang -G GLB_BANKS=2 -D SYNTHESIS -D BZ_FORMAL_PROGRESS --blackboxed-module fakeram7_256x256 bz_pkg.sv bz_desc_pkg.sv bz_glb_pkg.sv bz_noc_pkg.sv bz_csr_pkg.sv bz_rr_arb.sv fakeram7_256x256.sv bz_ram_sp_256x256.sv bz_glb.sv bz_glb_formal.sv --top bz_glb_formal
+progress_ranked: read_slang -G GLB_BANKS=2 -D SYNTHESIS -D BZ_FORMAL_PROGRESS -D BZ_FORMAL_RANK_ASSUME --blackboxed-module fakeram7_256x256 bz_pkg.sv bz_desc_pkg.sv bz_glb_pkg.sv bz_noc_pkg.sv bz_csr_pkg.sv bz_rr_arb.sv fakeram7_256x256.sv bz_ram_sp_256x256.sv bz_glb.sv bz_glb_formal.sv --top bz_glb_formal
 count: read_slang -D SYNTHESIS -D BZ_FORMAL_COUNT --blackboxed-module fakeram7_256x256 bz_pkg.sv bz_desc_pkg.sv bz_glb_pkg.sv bz_noc_pkg.sv bz_csr_pkg.sv bz_rr_arb.sv fakeram7_256x256.sv bz_ram_sp_256x256.sv bz_glb.sv bz_glb_formal.sv --top bz_glb_formal
 prep -top bz_glb_formal
 cutpoint -blackbox
