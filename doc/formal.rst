@@ -83,14 +83,16 @@ addresses. The progress step is about a single bank's arbiter, so two banks,
 one contended and one elsewhere, cover it.
 
 The progress step does not close yet. The PDR run of
-``formal-glb-progress_pdr`` was stopped after about 50 minutes on this
+``formal-glb-progress_pdr`` was stopped after about 35 minutes on this
 machine without a result. We also wrote the age order of the sixteen entries
 as a rank per entry (the number of older entries) with the invariants that
 make the step inductive: waits follow rank, the younger entry of a port is
 behind its head, and the requests counted ahead of the tracked one are the
 entries of lower rank. Its own k-induction (``formal-glb-rank``, depth 2)
-did not finish within ten minutes either, so it is kept in ``glb.sby`` for
-further work and is not part of ``make formal``. The 128-cycle bound
+did not finish within ten minutes either. A PDR run of the progress step
+that assumes these invariants (``formal-glb-progress_ranked``) was stopped
+after 15 minutes without a result. Both are kept in ``glb.sby`` for further
+work and are not part of ``make formal``. The 128-cycle bound
 therefore rests on the counting proof, the assertions of the buffer in
 simulation and the harness simulation below. ``make formal`` fails on the
 progress step until it closes.
@@ -236,7 +238,7 @@ because it does not pass yet.
      - 12 s
    * - ``formal-glb-progress_pdr``
      - undecided
-     - stopped after about 50 minutes
+     - stopped after about 35 minutes
    * - ``formal-noc-global_ifmap``
      - pass
      - 4 s

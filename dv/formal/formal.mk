@@ -2,8 +2,8 @@
 #
 # Each proof is one SymbiYosys task. A task passes only when sby reports
 # PASS, so a failed, undecided or timed-out proof fails the target.
-# glb-rank (k-induction of the entry ranks that glb-progress_pdr assumes) is
-# kept for further work and is not part of the target, as it does not finish.
+# glb-rank and glb-progress_ranked (the progress step on the entry ranks) are
+# kept for further work and are not part of the target, as they do not finish.
 FORMAL_PROOFS := glb-order glb-progress_pdr glb-count noc-global_ifmap noc-global_filter \
 	noc-row_ifmap noc-row_filter dma-read
 SBY ?= sby
