@@ -9,8 +9,10 @@ checks immediate assertions, the form that Yosys takes. The RTL is read with
 proofs. Internal signals are read by hierarchical reference, never changed.
 
 Every proof task is one make target ``formal-<proof>-<task>``. A task passes
-only when sby reports PASS. A failed, undecided or timed-out task fails the
-target, and ``make formal`` runs them all and the two harness simulations.
+only when sby reports PASS by a proof. A failed or undecided task, a task
+that runs past ``FORMAL_TIMEOUT`` (1,800 s), and a bounded check that passes
+all fail the target. ``make formal`` runs them all and the two harness
+simulations.
 
 Tracked requests and words
 --------------------------

@@ -7,6 +7,8 @@
 FORMAL_PROOFS := glb-order glb-progress_pdr glb-count noc-global_ifmap noc-global_filter \
 	noc-row_ifmap noc-row_filter dma-read
 SBY ?= sby
+# Wall-clock limit of one task in seconds
+FORMAL_TIMEOUT ?= 1800
 
 formal_sby = dv/formal/$(firstword $(subst -, ,$(1))).sby
 formal_task = $(word 2,$(subst -, ,$(1)))
@@ -18,7 +20,7 @@ formal-%: FORCE
 	@rm -rf $(BUILD)/formal/$*
 	@start=$$(date +%s); \
 	status=0; \
-	TMPDIR=/tmp $(SBY) -f -d $(BUILD)/formal/$* $(call formal_sby,$*) $(call formal_task,$*) \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/$* $(call formal_sby,$*) $(call formal_task,$*) \
 		> $(BUILD)/formal/$*.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	proved=0; \
