@@ -54,6 +54,7 @@ $(eval $(call BZ_VL_TEST,formal_noc_sim,tb_bz_noc_formal,dv/formal/noc_sim.f,,-G
 FORMAL_MUTANTS := $(shell grep -v '^\#' dv/formal/mutants.txt | cut -d'|' -f1)
 
 formal-mutants: $(addprefix formal-mutant-,$(FORMAL_MUTANTS))
+	@echo "formal-mutants: every fault caught"
 
 formal-mutant-%: FORCE
 	@dv/formal/mutant.sh $* $(BUILD)
