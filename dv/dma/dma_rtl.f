@@ -2,7 +2,6 @@
 rtl/lib/bz_fifo.sv
 rtl/lib/bz_fifo_rf.sv
 rtl/ram/bz_ram_rf_64x64.sv
-rtl/ram/bz_ram_rf_64x64_mask.sv
 rtl/ram/model/fakeregfile_64x64.sv
 rtl/dma/bz_dma_cmdq.sv
 rtl/dma/bz_dma_agen.sv

@@ -24,3 +24,4 @@ $(eval $(call BZ_VL_TEST,lib_rr_arb_n8,tb_bz_rr_arb,dv/lib/lib.f,+seed=11,-GN=8)
 
 $(eval $(call BZ_VL_TEST,lib_ram_sp_256x256,tb_bz_ram_sp_256x256,dv/lib/lib.f,,))
 $(eval $(call BZ_VL_TEST,lib_ram_rf_64x64,tb_bz_ram_rf_64x64,dv/lib/lib.f,,))
+$(eval $(call BZ_VL_TEST,lib_ram_rf_64x64_mask,tb_bz_ram_rf_64x64,dv/lib/lib.f,+seed=2,-GWRITE_MASK=1))

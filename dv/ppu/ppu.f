@@ -6,7 +6,6 @@ rtl/lib/bz_rr_arb.sv
 rtl/ppu/bz_ppu_lane.sv
 rtl/ppu/bz_ppu_param.sv
 rtl/ram/bz_ram_rf_64x64.sv
-rtl/ram/bz_ram_rf_64x64_mask.sv
 rtl/ram/model/fakeregfile_64x64.sv
 rtl/ppu/bz_ppu_queue.sv
 rtl/ppu/bz_ppu_pack.sv

@@ -66,6 +66,7 @@ module bz_dma_cmdq #(
         .i_wen  (store),
         .i_waddr(wr_ptr_r),
         .i_wdata(wdata[c*MACRO_W+:MACRO_W]),
+        .i_wmask('1),
         .i_ren  (fetch),
         .i_raddr(rd_ptr_r),
         .o_rdata(rdata[c*MACRO_W+:MACRO_W])

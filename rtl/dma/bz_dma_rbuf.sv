@@ -73,7 +73,9 @@ module bz_dma_rbuf
   assign near       = stored_r < COUNT_W'(FLAG_W);
   assign flag_clash = same_word && !near && i_valid;
 
-  bz_ram_rf_64x64_mask u_flags (
+  bz_ram_rf_64x64 #(
+      .WRITE_MASK(1'b1)
+  ) u_flags (
       .clk    (clk),
       .i_wen  (i_valid),
       .i_waddr(wr_ptr_r[PTR_W-1:FLAG_SEL_W]),
@@ -118,6 +120,7 @@ module bz_dma_rbuf
           .i_wen  (i_valid && (wr_ptr_r[PTR_W-1:WORD_W] == ROW_W'(r))),
           .i_waddr(wr_ptr_r[WORD_W-1:0]),
           .i_wdata(i_data[c*MACRO_W+:MACRO_W]),
+          .i_wmask('1),
           .i_ren  (fetch && (rd_ptr_r[PTR_W-1:WORD_W] == ROW_W'(r))),
           .i_raddr(rd_ptr_r[WORD_W-1:0]),
           .o_rdata(row_rdata[r][c*MACRO_W+:MACRO_W])

@@ -314,6 +314,7 @@ module bz_feed_pipe
           .i_wen  (clear_n && tail_valid && tail.block),
           .i_waddr({2'b00, block_half_r, lane_word[lane]}),
           .i_wdata(64'(lane_wdata[lane])),
+          .i_wmask('1),
           .i_ren  (clear_n && drain_read),
           .i_raddr({2'b00, drain_half_r, drain_word_r}),
           .o_rdata(rdata)

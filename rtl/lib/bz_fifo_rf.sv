@@ -50,6 +50,7 @@ module bz_fifo_rf #(
         .i_wen  (store),
         .i_waddr(wr_ptr_r),
         .i_wdata(wdata[c*MACRO_W+:MACRO_W]),
+        .i_wmask('1),
         .i_ren  (fetch),
         .i_raddr(raddr),
         .o_rdata(rdata[c*MACRO_W+:MACRO_W])

@@ -196,6 +196,7 @@ module bz_pe_weight
       .i_wen  (beat),
       .i_waddr(wr_addr_r),
       .i_wdata(i_flt_data),
+      .i_wmask('1),
       .i_ren  (i_rd_en),
       .i_raddr(rd_addr),
       .o_rdata(o_rd_data)

@@ -118,7 +118,9 @@ module bz_ppu_pack
   // Enables are held low in reset, before the flops that drive them are known.
   for (genvar b = 0; b < 2; b++) begin : gen_bank
     for (genvar m = 0; m < MACROS; m++) begin : gen_macro
-      bz_ram_rf_64x64_mask u_ram (
+      bz_ram_rf_64x64 #(
+          .WRITE_MASK(1'b1)
+      ) u_ram (
           .clk    (clk),
           .i_wen  (rst_n && bank_wen[b][m]),
           .i_waddr(bank_waddr[b][m]),

@@ -254,6 +254,7 @@ module bz_ppu_param
             .i_wen(rst_n && i_return && 32'(write_addr[ADDR_W-1:RF_ADDR_W]) == d),
             .i_waddr(write_addr[RF_ADDR_W-1:0]),
             .i_wdata(i_glb_rdata[l*RECORD_W+:RECORD_W]),
+            .i_wmask('1),
             .i_ren(rst_n && i_rd_valid && 32'(read_addr[c][ADDR_W-1:RF_ADDR_W]) == d),
             .i_raddr(read_addr[c][RF_ADDR_W-1:0]),
             .o_rdata(record[c][d][l])

@@ -89,6 +89,7 @@ module bz_ppu_queue
           .i_wen  (rst_n && bank_write[b]),
           .i_waddr(6'(bank_addr[b])),
           .i_wdata(bank_data[b][s*RF_W+:RF_W]),
+          .i_wmask('1),
           .i_ren  (rst_n && read && read_ptr_r[0] == 1'(b)),
           .i_raddr(6'(read_ptr_r[PTR_W-1:1])),
           .o_rdata(bank_rdata[b][s*RF_W+:RF_W])
