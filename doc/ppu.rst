@@ -301,9 +301,11 @@ tile in group, pooled row and word order.
 The element path has the write port first, so the column tails do not wait
 for pooling, except that a pooled word once presented keeps the port until
 the GLB takes it. Parameter, residual and pooling reads share the read port
-in round-robin order, and a read once presented likewise keeps the port
-until it is taken. Both ports thus hold every request unchanged until its
-handshake (``a_write_request_held``, ``a_read_request_held``).
+in round-robin order. The winner moves into a request register whenever the
+register is empty or the GLB takes its request in that cycle, so the read
+request leaves the unit from flops at one read per cycle and costs one cycle
+of latency. Both ports hold every request unchanged until its handshake
+(``a_write_request_held``, ``a_read_request_held``).
 
 GLB reads return in request order, at least ``GLB_RD_LATENCY`` cycles after
 the handshake but not at a fixed time. A queue of reader numbers, pushed at

@@ -357,60 +357,59 @@ module bz_ppu
 
   // READ PORT
   // Parameter, residual and pooling reads share the port in round-robin
-  // order. Each reader queues the tags of its own reads. A read that is
-  // presented and not taken keeps the port, because a request may not change
-  // before its handshake and the arbiter would move to a new requester.
+  // order. The winner moves into the request register whenever the register
+  // is empty or taken, so the port is driven from flops and a request stays
+  // unchanged until its handshake.
   localparam int READERS = 3;
 
   logic      [READERS-1:0] rd_request;
-  logic      [READERS-1:0] rd_offer;
   logic      [READERS-1:0] rd_grant;
   logic      [        1:0] rd_grant_idx;
-  logic                    rd_locked_r;
-  logic      [READERS-1:0] rd_locked_grant_r;
-  glb_addr_t               rd_addr;
+  logic                    rd_load;
+  logic                    rd_valid_r;
+  logic      [        1:0] rd_reader_r;
+  glb_addr_t               rd_addr_r;
 
   assign rd_request = {pool_rd_valid, res_rd_valid, param_rd_valid};
-  assign rd_offer   = rd_locked_r ? rd_request & rd_locked_grant_r : rd_request;
-
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      rd_locked_r <= 1'b0;
-    end else begin
-      rd_locked_r <= o_glb_rd_valid && !i_glb_rd_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rd_locked_grant_r <= rd_grant;
-  end
+  assign rd_load    = !rd_valid_r || i_glb_rd_ready;
 
   bz_rr_arb #(
       .N(READERS)
   ) u_rd_arb (
       .clk        (clk),
       .rst_n      (clear_n),
-      .i_req      (rd_offer),
-      .i_accept   (o_glb_rd_valid && i_glb_rd_ready),
+      .i_req      (rd_request),
+      .i_accept   (rd_load && rd_request != '0),
       .o_grant    (rd_grant),
       .o_grant_idx(rd_grant_idx)
   );
 
-  always_comb begin
-    unique case (rd_grant_idx)
-      2'd1:    rd_addr = res_rd_addr;
-      2'd2:    rd_addr = pool_rd_addr;
-      default: rd_addr = param_rd_addr;
-    endcase
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      rd_valid_r <= 1'b0;
+    end else if (rd_load) begin
+      rd_valid_r <= rd_request != '0;
+    end
   end
 
-  assign o_glb_rd_valid     = rd_request != '0;
+  always_ff @(posedge clk) begin
+    if (rd_load && rd_request != '0) begin
+      rd_reader_r <= rd_grant_idx;
+      unique case (rd_grant_idx)
+        2'd1:    rd_addr_r <= res_rd_addr;
+        2'd2:    rd_addr_r <= pool_rd_addr;
+        default: rd_addr_r <= param_rd_addr;
+      endcase
+    end
+  end
+
+  assign o_glb_rd_valid     = rd_valid_r;
   assign o_glb_rd_req.we    = 1'b0;
-  assign o_glb_rd_req.addr  = rd_addr;
+  assign o_glb_rd_req.addr  = rd_addr_r;
   assign o_glb_rd_req.wdata = '0;
-  assign param_rd_ready     = i_glb_rd_ready && rd_grant[0];
-  assign res_rd_ready       = i_glb_rd_ready && rd_grant[1];
-  assign pool_rd_ready      = i_glb_rd_ready && rd_grant[2];
+  assign param_rd_ready     = rd_load && rd_grant[0];
+  assign res_rd_ready       = rd_load && rd_grant[1];
+  assign pool_rd_ready      = rd_load && rd_grant[2];
 
   // Reads return in request order, at least GLB_RD_LATENCY cycles after the
   // handshake, so a queue of reader numbers routes the data. Reads still in
@@ -456,7 +455,7 @@ module bz_ppu
       .rst_n  (clear_n),
       .i_valid(rd_issue),
       .o_ready(reader_ready),
-      .i_data (rd_grant_idx),
+      .i_data (rd_reader_r),
       .o_valid(reader_valid),
       .i_ready(live_return),
       .o_data (return_reader),
@@ -484,14 +483,15 @@ module bz_ppu
     end
   end
 
-  assign o_glb_wr_valid     = elem_wr_valid || pool_wr_valid;
-  assign o_glb_wr_req.we    = 1'b1;
-  assign o_glb_wr_req.addr  = pool_wr_select ? pool_wr_addr : elem_wr_addr;
+  assign o_glb_wr_valid = elem_wr_valid || pool_wr_valid;
+  assign o_glb_wr_req.we = 1'b1;
+  assign o_glb_wr_req.addr = pool_wr_select ? pool_wr_addr : elem_wr_addr;
   assign o_glb_wr_req.wdata = pool_wr_select ? pool_wr_data : elem_wr_data;
-  assign elem_wr_ready      = i_glb_wr_ready && !pool_wr_select;
-  assign pool_wr_ready      = i_glb_wr_ready && pool_wr_select;
+  assign elem_wr_ready = i_glb_wr_ready && !pool_wr_select;
+  assign pool_wr_ready = i_glb_wr_ready && pool_wr_select;
 
-  assign o_idle             = slot_valid == '0 && param_idle && finish_idle && pool_idle && fc_idle;
+  assign o_idle = slot_valid == '0 && !rd_valid_r && param_idle && finish_idle &&
+      pool_idle && fc_idle;
 
   // ASSERTIONS
   if (PPU_LANES < ELEMENT_LANES) begin : gen_lanes_check
