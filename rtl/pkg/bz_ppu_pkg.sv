@@ -98,7 +98,9 @@ package bz_ppu_pkg;
   // port, before the residual add and the clamp. A done marker has write
   // clear and last set. The channel mask applies to every entry of a
   // convolution word and only to entry fill of an FC word, which holds the
-  // groups of one position.
+  // groups of one position. The write queue keeps the fields and the data
+  // in separate macros, so the finishing stage reads them at different
+  // times.
   typedef struct packed {
     logic                                write;
     logic                                last;       // last word of its command
@@ -109,7 +111,11 @@ package bz_ppu_pkg;
     logic [$clog2(ENTRIES_PER_WORD)-1:0] fill;       // last entry written, later ones are zero
     glb_addr_t                           addr;
     glb_addr_t                           res_addr;
-    glb_word_t                           data;
+  } bz_ppu_meta_t;
+
+  typedef struct packed {
+    bz_ppu_meta_t meta;
+    glb_word_t    data;
   } bz_ppu_word_t;
 
 endpackage

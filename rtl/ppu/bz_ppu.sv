@@ -120,7 +120,8 @@ module bz_ppu
   );
 
   // SUM INTAKE
-  logic                       write_pop;
+  logic                       word_read;
+  logic                       word_depart;
   logic                       fc_read;
   logic                       fc_done;
   logic                       fc_hold;
@@ -160,7 +161,7 @@ module bz_ppu
       .o_rd_slot      (read_slot),
       .o_rd_col       (read_col),
       .o_rd_group     (read_group),
-      .i_pop          (write_pop),
+      .i_pop          (word_depart),
       .i_emit         (fc_read),
       .i_fc_done      (fc_done),
       .i_fc_hold      (fc_hold),
@@ -221,7 +222,7 @@ module bz_ppu
   // FC POSITIONS
   logic                                fc_bank;
   logic         [PPU_STAGE_ADDR_W-1:0] fc_addr;
-  bz_ppu_word_t                        fc_word;
+  bz_ppu_meta_t                        fc_word;
   logic                                fc_idle;
 
   bz_ppu_fc #(
@@ -248,7 +249,8 @@ module bz_ppu
   logic         [COUNT_W-1:0]              queue_count;
   logic                                    word_avail;
   logic                                    word_rvalid;
-  bz_ppu_word_t                            word;
+  bz_ppu_meta_t                            word_meta;
+  glb_word_t                               head_data;
   glb_addr_t    [        1:0]              res_offset;
 
   assign entry = lane_y;
@@ -273,9 +275,11 @@ module bz_ppu
       .i_fc_addr   (fc_addr),
       .i_fc_word   (fc_word),
       .o_avail     (word_avail),
-      .i_read      (write_pop),
+      .i_read      (word_read),
       .o_rvalid    (word_rvalid),
-      .o_rword     (word),
+      .o_rmeta     (word_meta),
+      .i_depart    (word_depart),
+      .o_head_data (head_data),
       .o_count     (queue_count)
   );
 
@@ -303,9 +307,11 @@ module bz_ppu
       .rst_n      (rst_n),
       .i_flush    (i_flush),
       .i_avail    (word_avail),
-      .o_read     (write_pop),
+      .o_read     (word_read),
       .i_rvalid   (word_rvalid),
-      .i_rword    (word),
+      .i_rmeta    (word_meta),
+      .o_depart   (word_depart),
+      .i_head_data(head_data),
       .i_clamp_lo (clamp_lo),
       .i_clamp_hi (clamp_hi),
       .o_rd_valid (res_rd_valid),

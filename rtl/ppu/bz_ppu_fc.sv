@@ -21,7 +21,7 @@ module bz_ppu_fc
     output logic o_read,
     output logic o_bank,
     output logic [STAGE_ADDR_W-1:0] o_addr,
-    output bz_ppu_word_t o_word,
+    output bz_ppu_meta_t o_word,
     output logic o_done,  // last word of the pass read
     output logic o_hold,
     output logic [IMG_W-1:0] o_position,  // oldest position not emitted

@@ -6,10 +6,12 @@ module bz_ppu_finish
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    i_flush,
-    input  logic                    i_avail,      // the write queue holds a word
+    input  logic                    i_avail,      // the write queue holds a word not taken
     output logic                    o_read,
-    input  logic                    i_rvalid,     // queue read data
-    input  bz_ppu_word_t            i_rword,
+    input  logic                    i_rvalid,     // queue read fields
+    input  bz_ppu_meta_t            i_rmeta,
+    output logic                    o_depart,     // the oldest queued word leaves
+    input  glb_word_t               i_head_data,  // data of the oldest queued word
     input  logic         [1:0][7:0] i_clamp_lo,   // per command slot
     input  logic         [1:0][7:0] i_clamp_hi,
     output logic                    o_rd_valid,
@@ -29,6 +31,8 @@ module bz_ppu_finish
   localparam int PTR_W = $clog2(HOLD_DEPTH);
   localparam int COUNT_W = $clog2(HOLD_DEPTH + 1);
   localparam int POS_W = $clog2(ENTRIES_PER_WORD);
+  localparam int RF_W = 64;
+  localparam int RF_SLICES = GLB_WORD_W / RF_W;
   localparam logic signed [8:0] INT8_MAX = 9'sd127;
   localparam logic signed [8:0] INT8_MIN = -9'sd128;
 
@@ -37,16 +41,18 @@ module bz_ppu_finish
   assign clear_n = rst_n && !i_flush;
 
   // HOLD QUEUE
-  // Words are read from the write queue into the hold entries while there
-  // is room, counted without this cycle's pop to keep the write port's ready
-  // out of the queue's read enable. A scan pointer issues the residual read
-  // of each entry in order, and the head leaves once it has been scanned and
-  // its residual has been added. Reads return in order, so each read queues
-  // its entry and its return takes the oldest.
-  bz_ppu_word_t hold_r[HOLD_DEPTH];
+  // The fields of the queued words are taken into the hold entries while
+  // there is room, counted without this cycle's departure to keep the write
+  // port's ready out of the queue's read enable. Their data stays in the
+  // write queue until the word leaves. A scan pointer issues the residual
+  // read of each entry in order, and the head leaves once it has been
+  // scanned and its residual is in the residual macros. Reads return in
+  // order, so each read queues its entry and its return takes the oldest.
+  bz_ppu_meta_t hold_r[HOLD_DEPTH];
   logic [HOLD_DEPTH-1:0] res_valid_r;
   logic [PTR_W-1:0] write_ptr_r;
   logic [PTR_W-1:0] read_ptr_r;
+  logic [PTR_W-1:0] read_ptr_nxt;
   logic [PTR_W-1:0] scan_ptr_r;
   logic [PTR_W-1:0] tag_r[HOLD_DEPTH];
   logic [PTR_W-1:0] tag_write_r;
@@ -55,6 +61,8 @@ module bz_ppu_finish
   logic [COUNT_W-1:0] scanned_r;  // entries from the head whose read is issued or not needed
   logic [COUNT_W-1:0] pending_r;  // residual reads in flight
   logic [PTR_W-1:0] return_tag;
+  logic returned_r;  // a residual was written in the last cycle
+  logic [PTR_W-1:0] returned_tag_r;
   logic issued;
   logic take;
   logic scan;
@@ -63,12 +71,11 @@ module bz_ppu_finish
   logic returned;
   logic head_ready;
   logic pop;
-  // The head and the scanned entry each use part of the word.
+  // The head and the scanned entry each use part of the fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  bz_ppu_word_t head;
-  bz_ppu_word_t scan_word;
+  bz_ppu_meta_t head;
+  bz_ppu_meta_t scan_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  glb_word_t sum;
 
   assign take       = i_rvalid;
   assign o_read     = i_avail && count_r + COUNT_W'(take) < COUNT_W'(HOLD_DEPTH);
@@ -93,40 +100,23 @@ module bz_ppu_finish
       tag_write_r <= '0;
       tag_read_r  <= '0;
       res_valid_r <= '0;
+      returned_r  <= 1'b0;
     end else begin
       write_ptr_r <= write_ptr_r + PTR_W'(take);
-      read_ptr_r  <= read_ptr_r + PTR_W'(pop);
+      read_ptr_r  <= read_ptr_nxt;
       scan_ptr_r  <= scan_ptr_r + PTR_W'(scan);
       count_r     <= count_r + COUNT_W'(take) - COUNT_W'(pop);
       scanned_r   <= scanned_r + COUNT_W'(scan) - COUNT_W'(pop);
       pending_r   <= pending_r + COUNT_W'(issued) - COUNT_W'(returned);
       tag_write_r <= tag_write_r + PTR_W'(issued);
       tag_read_r  <= tag_read_r + PTR_W'(returned);
+      returned_r  <= returned;
       for (int h = 0; h < HOLD_DEPTH; h++) begin
         if (take && write_ptr_r == PTR_W'(h)) begin
-          res_valid_r[h] <= !(i_rword.write && i_rword.residual);
+          res_valid_r[h] <= !(i_rmeta.write && i_rmeta.residual);
         end else if (returned && return_tag == PTR_W'(h)) begin
           res_valid_r[h] <= 1'b1;
         end
-      end
-    end
-  end
-
-  // RESIDUAL ADD
-  glb_word_t         waiting;
-  logic signed [8:0] total;
-
-  assign waiting = hold_r[return_tag].data;
-
-  always_comb begin
-    for (int b = 0; b < GLB_WORD_BYTES; b++) begin
-      total = 9'($signed(waiting[b*8+:8])) + 9'($signed(i_rd_rdata[b*8+:8]));
-      if (total > INT8_MAX) begin
-        sum[b*8+:8] = 8'(INT8_MAX);
-      end else if (total < INT8_MIN) begin
-        sum[b*8+:8] = 8'(INT8_MIN);
-      end else begin
-        sum[b*8+:8] = total[7:0];
       end
     end
   end
@@ -136,17 +126,61 @@ module bz_ppu_finish
       tag_r[tag_write_r] <= scan_ptr_r;
     end
     if (take) begin
-      hold_r[write_ptr_r] <= i_rword;
+      hold_r[write_ptr_r] <= i_rmeta;
     end
-    if (returned) begin
-      hold_r[return_tag].data <= sum;
-    end
+    returned_tag_r <= return_tag;
   end
 
-  // Every read holds an entry, so the queue limits the reads in flight to
+  // RESIDUAL WORDS
+  // A returning residual word is written at its entry's address, and the
+  // macros are read in every cycle at the head that follows this cycle's
+  // departure. A residual written in the last cycle is not yet at the read
+  // port, so its entry waits one more cycle.
+  logic      read_res;
+  glb_word_t residual;
+
+  assign read_ptr_nxt = read_ptr_r + PTR_W'(pop);
+  assign read_res     = rst_n && !(returned && return_tag == read_ptr_nxt);
+
+  // Enables are held low in reset, before the flops that drive them are known.
+  for (genvar s = 0; s < RF_SLICES; s++) begin : gen_residual
+    bz_ram_rf_64x64 u_ram (
+        .clk    (clk),
+        .i_wen  (rst_n && returned),
+        .i_waddr(6'(return_tag)),
+        .i_wdata(i_rd_rdata[s*RF_W+:RF_W]),
+        .i_wmask('1),
+        .i_ren  (read_res),
+        .i_raddr(6'(read_ptr_nxt)),
+        .o_rdata(residual[s*RF_W+:RF_W])
+    );
+  end
+
+  // Every read holds an entry, so the hold limits the reads in flight to
   // four.
-  assign head       = hold_r[read_ptr_r];
-  assign head_ready = scanned_r != '0 && res_valid_r[read_ptr_r];
+  assign head = hold_r[read_ptr_r];
+  assign head_ready = scanned_r != '0 && res_valid_r[read_ptr_r] &&
+      !(returned_r && returned_tag_r == read_ptr_r);
+  assign o_depart = pop;
+
+  // RESIDUAL ADD
+  glb_word_t         sum;
+  logic signed [8:0] total;
+
+  always_comb begin
+    for (int b = 0; b < GLB_WORD_BYTES; b++) begin
+      total = 9'($signed(i_head_data[b*8+:8])) + 9'($signed(residual[b*8+:8]));
+      if (!head.residual) begin
+        sum[b*8+:8] = i_head_data[b*8+:8];
+      end else if (total > INT8_MAX) begin
+        sum[b*8+:8] = 8'(INT8_MAX);
+      end else if (total < INT8_MIN) begin
+        sum[b*8+:8] = 8'(INT8_MIN);
+      end else begin
+        sum[b*8+:8] = total[7:0];
+      end
+    end
+  end
 
   // CLAMP STAGE
   // The head is clamped and masked on its way into the write register.
@@ -171,7 +205,7 @@ module bz_ppu_finish
     high = $signed(i_clamp_hi[head.slot]);
     for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
       for (int l = 0; l < LANES; l++) begin
-        bounded = $signed(head.data[(e*LANES+l)*8+:8]);
+        bounded = $signed(sum[(e*LANES+l)*8+:8]);
         if (bounded < low) begin
           bounded = low;
         end
@@ -230,6 +264,10 @@ module bz_ppu_finish
   a_return_has_word :
   assert property (@(posedge clk) disable iff (!clear_n)
       returned |-> pending_r != '0 && count_r != '0 && !res_valid_r[return_tag]);
+
+  a_residual_not_read_while_written :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      pop && head.write && head.residual |-> !(returned_r && returned_tag_r == read_ptr_r));
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!clear_n)

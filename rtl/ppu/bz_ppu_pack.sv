@@ -20,11 +20,13 @@ module bz_ppu_pack
     input logic i_fc_read,  // FC emitter reads a whole staged word
     input logic i_fc_bank,
     input logic [STAGE_ADDR_W-1:0] i_fc_addr,
-    input bz_ppu_word_t i_fc_word,  // every field but the data
+    input bz_ppu_meta_t i_fc_word,
     output logic o_avail,
     input logic i_read,
     output logic o_rvalid,
-    output bz_ppu_word_t o_rword,
+    output bz_ppu_meta_t o_rmeta,
+    input logic i_depart,
+    output glb_word_t o_head_data,
     output logic [COUNT_W-1:0] o_count
 );
 
@@ -201,8 +203,8 @@ module bz_ppu_pack
   logic         [1:0] push;
   logic               marker_r;
   bz_ppu_word_t [1:0] pushed;
-  bz_ppu_word_t [1:0] pushed_r;  // every field but the data
-  bz_ppu_word_t       fc_word_r;
+  bz_ppu_meta_t [1:0] pushed_r;
+  bz_ppu_meta_t       fc_word_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
@@ -223,7 +225,6 @@ module bz_ppu_pack
       pushed_r[c].fill      <= entry[c];
       pushed_r[c].addr      <= i_side.addr[c];
       pushed_r[c].res_addr  <= i_side.addr[c] + i_res_offset[i_side.slot];
-      pushed_r[c].data      <= '0;
     end
     pushed_r[0].write <= valid[0] && complete[0];
     pushed_r[0].last  <= last && !(valid[1] && complete[1]);
@@ -233,12 +234,12 @@ module bz_ppu_pack
   assign push = {done_r[1], done_r[0] || marker_r || fc_read_r};
 
   always_comb begin
-    pushed = pushed_r;
     for (int c = 0; c < 2; c++) begin
+      pushed[c].meta = pushed_r[c];
       pushed[c].data = finished[c];
     end
     if (fc_read_r) begin
-      pushed[0]      = fc_word_r;
+      pushed[0].meta = fc_word_r;
       pushed[0].data = fc_finished;
     end
   end
@@ -254,7 +255,9 @@ module bz_ppu_pack
       .o_avail (o_avail),
       .i_read  (i_read),
       .o_rvalid(o_rvalid),
-      .o_rword (o_rword),
+      .o_rmeta (o_rmeta),
+      .i_depart(i_depart),
+      .o_data  (o_head_data),
       .o_count (o_count)
   );
 
@@ -278,7 +281,7 @@ module bz_ppu_pack
       fc_read_r |-> done_r == '0 && !marker_r);
 
   a_marker_is_last :
-  assert property (@(posedge clk) disable iff (!rst_n || i_flush) o_rvalid && !o_rword.write |-> o_rword.last);
+  assert property (@(posedge clk) disable iff (!rst_n || i_flush) o_rvalid && !o_rmeta.write |-> o_rmeta.last);
 `endif
 
 endmodule
