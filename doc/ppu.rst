@@ -36,9 +36,11 @@ Structure
    * - ``bz_ppu_fc``
      - ``FC`` position counters and the word emitter
    * - ``bz_ppu_queue``
-     - write queue of 128 words in ``fakeregfile_64x64`` macros
+     - write queue of 128 words in ``fakeregfile_64x64`` macros, with the
+       fields and the data of a word in separate macros
    * - ``bz_ppu_finish``
-     - residual read and add, clamp and channel mask (steps 5 to 7)
+     - residual read, residual macros, add, clamp and channel mask (steps 5
+       to 7)
    * - ``bz_ppu_pool``
      - pooling commands, read sequence and column stage
    * - ``bz_ppu_pool_window``
@@ -125,7 +127,7 @@ Element pipeline
    * - pack + 1
      - word assembly, residual address, queue push
    * - hold
-     - residual read, saturating add into the hold entry on return
+     - residual read, residual word into the residual macros on return
    * - clamp
      - clamp, channel and row-end zeros into the write register
 
@@ -170,8 +172,11 @@ The even and odd buffers let the next word of a ``(j, q)`` start while the
 finished one is read.
 
 Two words can finish in one cycle, so the queue takes two pushes, into two
-banks of macros that alternate by entry. The finishing stage reads it one
-word per cycle straight into its hold entries (see below). A psum word is accepted only when the queue has room for every word
+banks of macros that alternate by entry. The fields of a word (addresses,
+flags and masks) and its data sit in separate macros. The finishing stage
+reads the fields when it takes the word into a hold entry and the data when
+the word leaves (see below), so a word counts against the queue until it
+leaves. A psum word is accepted only when the queue has room for every word
 that it can finish, counting the words still in the pipeline, and the
 pipeline itself never stalls.
 
@@ -247,24 +252,35 @@ of the last position, at most 15 cycles, once per ``FC`` pass.
 Residual and clamp
 ------------------
 
-The finishing stage reads the write queue in order into four hold entries,
-while the entries and the read in flight leave room, not counting this
-cycle's departure so that the write port's ready stays out of the queue's
-read enable. A scan pointer walks the entries in order, and for a word of a
-pass with ``residual`` set it reads the residual word at the residual
-address. The data returns at least ``GLB_RD_LATENCY`` cycles after the read.
-Every read carries its hold entry through that latency, and the returning
-bytes are added with saturation into the entry's own data, so no separate
-residual words are kept. The head leaves once it has been scanned and, for a
-residual word, in the cycle after its data returns. On its way into the write
-register it is clamped to ``[clamp_lo, clamp_hi]``, and the channels at or
-above ``m`` and the entries past the row end are zeroed. Without a residual the stage moves one word per cycle. With a residual an
-entry is held for its scan, the read latency and one more cycle, so four
-entries keep about one word every two cycles at the minimum latency. That is
-more than the element path produces, one word per four psum words, except
-in rows of fewer than eight pixels. The result waits in the write register for the
-port, and ``o_done`` pulses in the cycle after the last word of a pass is
-written, so the GLB ready does not reach ``bz_seq`` through this unit.
+The finishing stage takes the fields of the queued words in order into four
+hold entries, while the entries and the read in flight leave room, not
+counting this cycle's departure so that the write port's ready stays out of
+the queue's field read. A scan pointer walks the entries in order, and for a
+word of a pass with ``residual`` set it reads the residual word at the
+residual address. The data returns at least ``GLB_RD_LATENCY`` cycles after
+the read. Every read carries its hold entry through that latency, and the
+returning word is written into four residual macros at the address of its
+entry. The head leaves once it has been scanned and, for a residual word,
+two cycles after its data returns, when the word is at the residual macros'
+read port.
+
+The queue's data macros and the residual macros are read in every cycle at
+the head that follows this cycle's departure, so the head's data and residual
+are at the read ports whenever it leaves. The two are added byte by byte with
+saturation on the way into the write register, the sum is clamped to
+``[clamp_lo, clamp_hi]``, and the channels at or above ``m`` and the entries
+past the row end are zeroed. The departure depends on the GLB write ready,
+which therefore reaches the read address of these macros. The ready comes
+from a register in the GLB.
+
+Without a residual the stage moves one word per cycle. With a residual an
+entry is held for its scan, the read request register, the read latency and
+two more cycles, so four entries keep about one word every two cycles at the
+minimum latency. That is more than the element path produces, one word per
+four psum words, except in rows of fewer than eight pixels. The result waits
+in the write register for the port, and ``o_done`` pulses in the cycle after
+the last word of a pass is written, so the GLB ready does not reach
+``bz_seq`` through this unit.
 
 Pooling
 -------
@@ -281,7 +297,10 @@ tile in group, pooled row and word order.
   word, and padding rows leave nothing behind.
 * Column stage. The window rows of one word are combined per element, as the
   maximum or as a 10-bit sum, and the number of rows read is kept. The result
-  goes into a two-entry queue, and reads are started only while it has room.
+  goes into a three-entry queue in ``fakeregfile_64x64`` macros
+  (``bz_fifo_rf`` with its head at the read port), and reads are started only
+  while it has room. An entry shows at the head two cycles after its push,
+  and the third entry covers that cycle.
 * Window stage. Four slots hold the column words ``v stride - 1`` to ``v
   stride + 2`` of output word ``v``, padding outside the row. The window of
   output entry ``k`` is slot columns ``k stride - pad + 8`` onwards, and

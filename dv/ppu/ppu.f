@@ -2,6 +2,7 @@
 -f rtl/pkg/pkg.f
 rtl/lib/bz_skid.sv
 rtl/lib/bz_fifo.sv
+rtl/lib/bz_fifo_rf.sv
 rtl/lib/bz_rr_arb.sv
 rtl/ppu/bz_ppu_lane.sv
 rtl/ppu/bz_ppu_param.sv

@@ -31,7 +31,7 @@ module bz_ppu_pool
   localparam int ROW_W = IMG_W + 1;  // signed row index
   localparam int ELEMENTS = ENTRIES_PER_WORD * LANES;
   localparam int VALUE_W = POOL_VALUE_W;
-  localparam int VFIFO_DEPTH = 2;
+  localparam int VFIFO_DEPTH = 3;
   localparam int CREDIT_W = 3;
 
   logic clear_n;
@@ -285,34 +285,31 @@ module bz_ppu_pool
   assign vpush = arrived_valid && arrived.last;
 
   // Column words wait here for the window stage. Credits taken at issue
-  // keep the queue from overflowing.
-  vword_t                             vfifo_r       [VFIFO_DEPTH];
-  logic                               vfifo_wr_r;
-  logic                               vfifo_rd_r;
-  logic   [$clog2(VFIFO_DEPTH+1)-1:0] vfifo_count_r;
-  vword_t                             vhead;
-  logic                               vhead_valid;
+  // keep the queue from overflowing. The queue sits in register-file macros
+  // with its head at the read port, where an entry shows two cycles after
+  // its push, so three entries keep the full rate.
+  vword_t vhead;
+  logic vhead_valid;
+  logic vfifo_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(VFIFO_DEPTH+1)-1:0] vfifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk) begin
-    if (!clear_n) begin
-      vfifo_wr_r    <= 1'b0;
-      vfifo_rd_r    <= 1'b0;
-      vfifo_count_r <= '0;
-    end else begin
-      vfifo_wr_r    <= vfifo_wr_r ^ vpush;
-      vfifo_rd_r    <= vfifo_rd_r ^ vpop;
-      vfifo_count_r <= vfifo_count_r + 2'(vpush) - 2'(vpop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (vpush) begin
-      vfifo_r[vfifo_wr_r] <= column;
-    end
-  end
-
-  assign vhead       = vfifo_r[vfifo_rd_r];
-  assign vhead_valid = vfifo_count_r != '0;
+  bz_fifo_rf #(
+      .WIDTH    ($bits(vword_t)),
+      .DEPTH    (VFIFO_DEPTH),
+      .FLOP_HEAD(1'b0)
+  ) u_vfifo (
+      .clk    (clk),
+      .rst_n  (clear_n),
+      .i_valid(vpush),
+      .o_ready(vfifo_ready),
+      .i_data (column),
+      .o_valid(vhead_valid),
+      .i_ready(vpop),
+      .o_data (vhead),
+      .o_count(vfifo_count)
+  );
 
   // WINDOW AND WRITE STAGES
   bz_ppu_pool_window #(
@@ -373,8 +370,7 @@ module bz_ppu_pool
   assert property (@(posedge clk) disable iff (!clear_n) vpush |-> column.rows != '0);
 
   a_vfifo_room :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      vpush |-> vfifo_count_r < 2'(VFIFO_DEPTH) || vpop);
+  assert property (@(posedge clk) disable iff (!clear_n) vpush |-> vfifo_ready);
 
   a_step_room :
   assert property (@(posedge clk) disable iff (!clear_n) o_rd_valid && i_rd_ready |-> step_ready);
