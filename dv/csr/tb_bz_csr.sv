@@ -110,17 +110,18 @@ module tb_bz_csr #(
     end
   endfunction
 
-  function automatic bit is_counter(logic [11:0] addr, output int index, output bit high);
-    index = (int'(addr) - 'h100) / 8;
-    high  = addr[2];
+  function automatic bit is_counter(logic [11:0] addr);
     return addr >= 12'h100 && addr < 12'h100 + 12'(8 * NUM_COUNTERS) && addr[1:0] == 2'b00;
   endfunction
 
-  // Readable value of a plain register, with bit ok clear for unlisted addresses.
-  function automatic logic [31:0] model_read(logic [11:0] addr, output bit ok);
+  function automatic int counter_index(logic [11:0] addr);
+    return (int'(addr) - 'h100) / 8;
+  endfunction
+
+  // Readable value of a plain register, zero for unlisted addresses.
+  function automatic logic [31:0] model_read(logic [11:0] addr);
     logic [31:0] value;
     value = '0;
-    ok = 1'b1;
     case (addr)
       12'h000: value = 32'h425A_0100;
       12'h004: value = {8'(PPU_LANES), 8'(GLB_BANKS), 8'(ARRAY_COLS), 8'(ARRAY_ROWS)};
@@ -139,18 +140,34 @@ module tb_bz_csr #(
       12'h044: value = {16'd0, m_err_index};
       12'h048: value = m_err_addr[31:0];
       12'h04C: value = {24'd0, m_err_addr[39:32]};
-      default: ok = 1'b0;
+      default: value = '0;
     endcase
     return value;
   endfunction
 
+  // The register functions below use case lists, which the gate-level run
+  // in Icarus Verilog compiles.
+  function automatic bit model_listed(logic [11:0] addr);
+    case (addr)
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024,
+          12'h028, 12'h030, 12'h034, 12'h040, 12'h044, 12'h048, 12'h04C:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic bit model_writable(logic [11:0] addr);
-    return addr inside {12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h024, 12'h028, 12'h030,
-        12'h034};
+    case (addr)
+      12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h024, 12'h028, 12'h030, 12'h034: return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic bit model_locked(logic [11:0] addr);
-    return addr inside {12'h010, 12'h014, 12'h018, 12'h024, 12'h028};
+    case (addr)
+      12'h010, 12'h014, 12'h018, 12'h024, 12'h028: return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic logic [4:0] clamp_log2(logic [4:0] data);
@@ -191,23 +208,25 @@ module tb_bz_csr #(
 
   // A counter read returns the value of some cycle close to the access. The
   // values that match a lower-half read are kept for the next upper-half read.
-  logic [63:0] lo_candidates[$];
+  logic [63:0] lo_candidates[HISTORY];
+  int lo_count;
 
   function automatic bit check_counter_read(logic [3:0] index, bit high, logic [31:0] data);
     bit found;
     found = 1'b0;
     if (!high) begin
-      lo_candidates.delete();
+      lo_count = 0;
       for (int h = 0; h < HISTORY; h++) begin
         if (m_count_history[h][index][31:0] == data) begin
-          lo_candidates.push_back(m_count_history[h][index]);
+          lo_candidates[lo_count] = m_count_history[h][index];
+          lo_count++;
           found = 1'b1;
         end
       end
       m_latch_valid = found;
     end else begin
       if (!m_latch_valid) return 1'b1;
-      foreach (lo_candidates[k]) begin
+      for (int k = 0; k < lo_count; k++) begin
         if (lo_candidates[k][63:32] == data) found = 1'b1;
       end
     end
@@ -238,7 +257,9 @@ module tb_bz_csr #(
                   "o_irq %0b, status %b enable %b", irq, m_irq_status, m_irq_enable))
 
         // counter history, newest first
-        for (int h = HISTORY - 1; h > 0; h--) m_count_history[h] = m_count_history[h-1];
+        for (int h = HISTORY - 1; h > 0; h--) begin
+          for (int i = 0; i < NUM_COUNTERS; i++) m_count_history[h][i] = m_count_history[h-1][i];
+        end
         for (int i = 0; i < NUM_COUNTERS; i++) m_count_history[0][i] = m_count[i];
 
         m_abort = 1'b0;
@@ -254,8 +275,11 @@ module tb_bz_csr #(
           logic [31:0] value;
           bit error;
 
-          value = model_read(paddr, ok);
-          counter = is_counter(paddr, index, high);
+          value = model_read(paddr);
+          ok = model_listed(paddr);
+          counter = is_counter(paddr);
+          index = counter_index(paddr);
+          high = paddr[2];
           error = !(ok || counter) || (pwrite && (!model_writable(paddr) || pstrb != 4'hf ||
                                                   (model_locked(paddr) && status.busy)));
           if (access_cycle < 2) begin
@@ -493,10 +517,9 @@ module tb_bz_csr #(
   int          wraps_seen;
 
   task automatic check_reset_values();
-    bit unused_ok;
     for (int i = 0; i < listed.size(); i++) begin
       apb_read(listed[i], data);
-      `BZ_CHECK(data == model_read(listed[i], unused_ok), $sformatf(
+      `BZ_CHECK(data == model_read(listed[i]), $sformatf(
                 "reset value of 0x%03h is 0x%08h", listed[i], data))
     end
     for (int i = 0; i < 2 * NUM_COUNTERS; i++) begin
@@ -528,6 +551,7 @@ module tb_bz_csr #(
     count_dma = '0;
     count_glb = '0;
     count_arr = '0;
+    status = '0;
     rst_n = 1'b0;
     model_reset();
     idle(5);
