@@ -93,3 +93,21 @@ pnr: syn-flow-check
 	done; \
 	if [[ -n "$$failed" ]]; then echo "pnr failed:$$failed"; exit 1; fi; \
 	echo "pnr: every unit passed"
+
+# CELLS BY MODULE
+# make synth-modules runs the synthesis of one design with every module kept
+# and prints the cells of each module instance. Kept modules are not
+# optimized across their ports, so the total is above that of make synth.
+SYN_MODULES_WORK := $(abspath $(BUILD))/syn-modules
+
+.PHONY: synth-modules
+
+synth-modules: syn-flow-check
+	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) --no-print-directory \
+		-f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_MODULES_WORK) \
+		NUM_CORES=$(SYN_CORES) BZ_DESIGN=$(BZ_DESIGN) BZ_SIZE=$(BZ_SIZE) SYNTH_HIERARCHICAL=1 \
+		$(SYN_MODULES_WORK)/results/asap7/$(BZ_DESIGN)/$(BZ_SIZE)/1_2_yosys.v
+	@awk '/=== design hierarchy ===/ { on = 1 } on && $$1 ~ /^[0-9]+$$/ && $$NF !~ /^bz_ram_/' \
+		$(SYN_MODULES_WORK)/reports/asap7/$(BZ_DESIGN)/$(BZ_SIZE)/synth_stat.txt
+
+include syn/gls.mk

@@ -1,0 +1,48 @@
+# GATE-LEVEL SIMULATION
+# make gls runs outside CI, after make pnr. It simulates the final netlist of
+# one laid-out unit of the reduced build in Icarus Verilog with the PDK's
+# cell models, which start every flop unknown, against the unit's own
+# testbench. A shell module under the unit's name stands in for it, checks
+# its outputs for unknown bits and instantiates the netlist, renamed.
+IVERILOG ?= iverilog
+VVP ?= vvp
+GLS_UNIT ?= bz_csr
+GLS_NETLIST ?= $(call syn_results,$(GLS_UNIT),small)/6_final.v
+GLS_WORK = $(abspath $(BUILD))/gls/$(GLS_UNIT)
+GLS_TIMEOUT ?= 7200
+GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_PARAMS := ARRAY_ROWS=4 ARRAY_COLS=4 GLB_BANKS=4 PPU_LANES=8
+
+# Testbench top, files after the packages, and run arguments of each unit
+GLS_TOP_bz_csr := tb_bz_csr
+GLS_FILES_bz_csr := dv/csr/gls_bz_csr.sv dv/csr/tb_bz_csr.sv
+GLS_ARGS_bz_csr := +seed=5
+
+.PHONY: gls
+
+# The cell models name no timescale, so one is given ahead of every file.
+gls: syn-flow-check
+	@test -n "$(GLS_TOP_$(GLS_UNIT))" || { echo "gls: no testbench for $(GLS_UNIT)"; exit 1; }
+	@test -f $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) is missing, run make pnr"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	sed -E -e 's/^module $(GLS_UNIT)( |\()/module $(GLS_UNIT)_netlist\1/' $(GLS_NETLIST) > $(GLS_WORK)/netlist.v
+	@grep -Eq '^module $(GLS_UNIT)_netlist( |\()' $(GLS_WORK)/netlist.v || \
+		{ echo "gls: no module $(GLS_UNIT) in $(GLS_NETLIST)"; exit 1; }
+	echo '`timescale 1ns/1ps' > $(GLS_WORK)/timescale.v
+	$(IVERILOG) -g2012 -o $(GLS_WORK)/sim -s $(GLS_TOP_$(GLS_UNIT)) -Idv/lib -Irtl/pkg \
+		$(foreach p,$(GLS_PARAMS),-P$(GLS_TOP_$(GLS_UNIT)).$(p)) $(GLS_WORK)/timescale.v \
+		$$(cat rtl/pkg/pkg.f) $(GLS_WORK)/netlist.v $(GLS_CELLS) $(GLS_FILES_$(GLS_UNIT)) \
+		> $(GLS_WORK)/compile.log 2>&1 || { cat $(GLS_WORK)/compile.log; exit 1; }
+	@status=0; \
+	timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_WORK)/sim $(GLS_ARGS_$(GLS_UNIT)) \
+		> $(GLS_WORK)/sim.log 2>&1 || status=$$?; \
+	grep -E '^(PASS|FAIL)|^gate level' $(GLS_WORK)/sim.log || true; \
+	if (( status != 0 )) || grep -q FAIL $(GLS_WORK)/sim.log || \
+		! grep -q '^PASS $(GLS_TOP_$(GLS_UNIT))' $(GLS_WORK)/sim.log || \
+		! grep -Eq '^gate level: [1-9][0-9]* edges with known outputs after reset, 0 edges' \
+			$(GLS_WORK)/sim.log; then \
+		echo "gls $(GLS_UNIT): FAIL (exit status $$status, see $(GLS_WORK)/sim.log)"; \
+		exit 1; \
+	fi; \
+	echo "gls $(GLS_UNIT): PASS"
