@@ -107,7 +107,8 @@ synth-modules: syn-flow-check
 		-f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_MODULES_WORK) \
 		NUM_CORES=$(SYN_CORES) BZ_DESIGN=$(BZ_DESIGN) BZ_SIZE=$(BZ_SIZE) SYNTH_HIERARCHICAL=1 \
 		$(SYN_MODULES_WORK)/results/asap7/$(BZ_DESIGN)/$(BZ_SIZE)/1_2_yosys.v
-	@awk '/=== design hierarchy ===/ { on = 1 } on && $$1 ~ /^[0-9]+$$/ && $$NF !~ /^bz_ram_/' \
+	@awk '/=== design hierarchy ===/ { on = 1; next } on && / wires$$/ { exit } \
+		on && $$1 ~ /^[0-9]+$$/ && $$NF !~ /^bz_ram_/' \
 		$(SYN_MODULES_WORK)/reports/asap7/$(BZ_DESIGN)/$(BZ_SIZE)/synth_stat.txt
 
 include syn/gls.mk
