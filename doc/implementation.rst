@@ -328,10 +328,12 @@ chain through two arcs, ``rst_n`` through the gated DMA store valid and the
 GLB ready into the PPU (-74 ps). None of these fails with the registered
 ready.
 
-The PPU read request leaves ``bz_ppu`` about 1,140 ps after the clock,
-because the read arbiter and the address multiplexer sit behind the
-registers. It now ends in the GLB skid with +515 ps, but it is the one GLB
-request that is not driven from a register.
+In the run above the PPU read request left ``bz_ppu`` about 1,140 ps after
+the clock, because the read arbiter and the address multiplexer sat behind
+the registers, and it ended in the GLB skid with +515 ps. The arbiter now
+loads a request register, so every GLB request is driven from a register
+(``ppu.rst``, "Pooling"). The full-size block has not been synthesized again
+since, so the table above is from the RTL before that change.
 
 Timing is before placement, so wires will take more from every path above.
 
@@ -340,8 +342,9 @@ Reduced build
 
 The reduced build has a 4x4 array, 4 banks and 8 PPU lanes. We synthesize
 each unit alone with ``make synth BZ_DESIGN=<unit> BZ_SIZE=small``, one run
-at a time. ``bz_ppu``, ``bz_dma``, ``bz_seq`` and ``bz_feed`` were measured on
-the RTL of this release. ``bz_noc``, ``bz_glb`` and ``bz_csr`` were measured
+at a time. ``bz_ppu`` was measured on its RTL with the changes of "PPU
+cells" below, and ``bz_dma``, ``bz_seq`` and ``bz_feed`` on the RTL of the
+last release. ``bz_noc``, ``bz_glb`` and ``bz_csr`` were measured
 on a tree whose RTL of those units differs from this release only in one
 assertion of ``bz_glb``. ``bz_pe`` has no size parameter, so its reduced
 netlist is its full-size one. ``bz_dma``, ``bz_seq`` and ``bz_feed`` do not
@@ -355,8 +358,8 @@ full-size ones.
      - Cells
      - Worst slack
    * - ``bz_ppu``
-     - 92,107
-     - +140
+     - 83,548
+     - +249
    * - ``bz_dma``
      - 54,167
      - +509
@@ -385,8 +388,9 @@ size ``bz_cmd`` has 29,382 cells.
 Three units stay above the 40,000 cells of a unit-by-unit layout:
 
 - ``bz_ppu`` keeps eight requantization lanes in every build, because the
-  psum-out rate of two chain words per cycle needs them. They take about
-  34,600 cells, and most of the rest is datapath one GLB word wide.
+  psum-out rate of two chain words per cycle needs them. They take 34,824
+  cells. Its cells by module and the blocks it could be laid out as are
+  below.
 - ``bz_dma`` has no size parameter. More than half of its flip-flops hold
   256-bit words that must move at one beat per cycle, in stages of one or
   two entries that a macro's read latency would stall (``dma.rst``, "Size").
@@ -400,6 +404,124 @@ memories (``feed.rst``, "Size and timing").
 
 ``bz_arr`` holds the PEs of the array and is never laid out as a unit. Its PE
 is laid out on its own.
+
+PPU cells
+~~~~~~~~~
+
+``make synth-modules BZ_DESIGN=bz_ppu BZ_SIZE=small`` runs the synthesis of
+``make synth`` with every module kept and prints the cells of each module
+instance. A kept module is not optimized across its ports and gets buffers
+at them, so its total is above that of the flat run (103,358 against 92,107
+before the changes below). The table gives the own cells of each module, the
+modules below it not included. A ``fakeregfile_64x64`` macro is one cell,
+and the total also counts the tie cells at the macros.
+
+.. list-table:: ``bz_ppu`` by module, reduced build, ``make synth-modules``
+   :header-rows: 1
+
+   * - Module
+     - Job
+     - Before
+     - Now
+   * - ``bz_ppu_lane``, 8 instances
+     - requantization, 4,353 each
+     - 34,824
+     - 34,824
+   * - ``bz_ppu_pool_window``
+     - pooling window, average and write stages
+     - 17,031
+     - 17,044
+   * - ``bz_ppu_pool``
+     - pooling commands, read sequence, column stage and column queue
+     - 12,939
+     - 10,068
+   * - ``bz_ppu_finish``
+     - hold entries, residual add, clamp and write register
+     - 15,382
+     - 8,099
+   * - ``bz_ppu_intake``
+     - command slots, column table, psum slice, counters, sideband
+     - 7,835
+     - 7,826
+   * - ``bz_ppu_pack``
+     - staging and word assembly
+     - 7,189
+     - 7,222
+   * - ``bz_ppu_queue``
+     - write queue control
+     - 2,217
+     - 2,657
+   * - ``bz_ppu_fc``
+     - ``FC`` positions and emitter
+     - 2,259
+     - 1,932
+   * - ``bz_ppu``
+     - sideband pipe, read and write port sharing
+     - 1,966
+     - 1,983
+   * - ``bz_ppu_param``
+     - column walk and parameter loader
+     - 1,672
+     - 1,673
+   * - macros
+     - ``fakeregfile_64x64``
+     - 26
+     - 36
+   * - total
+     -
+     - 103,358
+     - 93,392
+
+Two parts held whole GLB words in flip-flops where a macro serves:
+
+- The finishing stage copied each queued word, with its 256 data bits, into
+  one of four hold entries, added the residual into any of the four when it
+  returned, and read the head and the returning entry through two
+  four-way multiplexers of whole words. The hold entries now keep only the
+  fields of a word. Its data stays in the write queue, whose fields and data
+  sit in separate macros, and a returning residual is written into four
+  residual macros. Both are read at the head as it leaves.
+- The pooling column queue kept two 322-bit column words in flip-flops. It
+  is now a three-entry ``bz_fifo_rf`` in six macros.
+
+The read request register adds 17 cells to ``bz_ppu``. At full size the unit
+now has 44 macros, ten more than the memory table above gives for the RTL
+before these changes. The rest of the
+datapath one GLB word wide does its job at the size it has:
+
+- the pooling window stage keeps four column words of 32 10-bit sums, which
+  every window of a pooled word needs, and only its averaging is
+  ``PPU_LANES`` wide,
+- the pooling column stage combines a whole GLB word per read, at the rate
+  of one read per cycle,
+- the intake holds two psum words in its slice and one in its stage
+  register, and the staging reads two finished words per cycle from eight
+  macros.
+
+``bz_ppu`` stays above 40,000 cells. Its submodules could be laid out as
+separate blocks, each below the limit, with these sizes from the table:
+
+.. list-table:: Blocks of ``bz_ppu``, reduced build, ``make synth-modules``
+   :header-rows: 1
+
+   * - Block
+     - Modules
+     - Cells
+   * - requantization lane
+     - ``bz_ppu_lane``, laid out once and placed eight times, as ``bz_pe``
+       is in ``bz_arr``
+     - 4,353
+   * - pooling engine
+     - ``bz_ppu_pool``, ``bz_ppu_pool_window`` and six macros
+     - 27,118
+   * - element path
+     - ``bz_ppu``, ``bz_ppu_intake``, ``bz_ppu_param``, ``bz_ppu_pack``,
+       ``bz_ppu_queue``, ``bz_ppu_fc``, ``bz_ppu_finish`` and 30 macros
+     - 31,422
+
+These blocks have not been laid out. The pooling engine talks to the rest
+through the pooling command, the pass count, one read and one write request
+and the read data.
 
 Layout
 ------
@@ -439,3 +561,29 @@ PEs are far past the limit. Its PE is laid out on its own.
 
 The ``bz_csr`` run took 31 minutes on three cores, 19 of them in detailed
 routing, and peaked at 3.3 GB. The other units have not been laid out yet.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs outside CI, after ``make pnr``. It takes the final netlist
+of one laid-out unit of the reduced build (``GLS_UNIT``, ``bz_csr`` by
+default) from ``build/syn/results/asap7/<unit>/small/6_final.v`` and
+simulates it in Icarus Verilog with the PDK's standard-cell Verilog models
+against the unit's own testbench. The models keep the state of every flop
+in a user-defined primitive, which starts unknown, so every flop of the
+netlist starts at X. ``GLS_NETLIST`` names another netlist of the same unit,
+for instance the synthesized ``1_2_yosys.v``.
+
+- The module of the netlist is renamed, and a shell under the unit's name
+  (``dv/csr/gls_bz_csr.sv``) instantiates it in place of the RTL. From the
+  first clock edge with ``rst_n`` low, the shell requires every control
+  output (``o_apb_pready``, ``o_apb_pslverr``, ``o_ctrl``, ``o_irq``) to be
+  known at every edge, and ``o_apb_prdata`` whenever a read completes,
+  because the testbench's compares let unknown bits pass.
+- ``tb_bz_csr`` runs with the parameters of the reduced build and seed 5, as
+  in ``csr_small``. Icarus Verilog does not compile ``inside``, output
+  arguments of functions or queues, so the testbench uses case lists, plain
+  arrays and loops instead. ``csr_full`` and ``csr_small`` run the same file
+  in Verilator.
+- The run passes when the testbench prints its pass line, no check fails and
+  the shell reports no edge with an unknown output.

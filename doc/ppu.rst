@@ -380,10 +380,9 @@ We measure the reduced build (``ARRAY_COLS = 4``, ``PPU_LANES = 8``) with
 ``make synth BZ_DESIGN=bz_ppu BZ_SIZE=small``, which maps it to ASAP7 and
 times it at the slow corner before placement with a 1,876 ps clock. The run
 passes the flow's memory check, so no inferred memory is above 4,096 bits in
-this build. The first column is the RTL before the changes listed below, the
-second the RTL with them and with ``o_psum_hold``. The worst input-to-output
-paths are listed as the report gives them. The full-size unit has not been
-synthesized since either.
+this build. The first column is the RTL of the last release, the second the
+RTL with the request register, the hold entries without data and the
+column queue in macros. The full-size unit has not been synthesized since.
 
 .. list-table::
    :header-rows: 1
@@ -393,40 +392,26 @@ synthesized since either.
      - Now
      - Budget
    * - cells, with the ``fakeregfile_64x64`` macros
-     - 105,856
-     - 92,562
+     - 92,107
+     - 83,548
      - 40,000
+   * - ``fakeregfile_64x64`` macros
+     - 26
+     - 36
+     -
    * - worst slack
-     - +47.5 ps, sideband to the write data of a staging macro
-     - +192.1 ps, parameter loader to the read port address
+     - +140 ps
+     - +248.5 ps, sideband to the write mask of a staging macro
      - +150 ps
    * - input to output
-     - ``rst_n`` and ``i_cmd`` to ``o_cmd_ready``, ``rst_n`` to ``o_psum_ready``
      - ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready``
+     - ``i_cmd`` (``kind``) to ``o_cmd_ready``, ``rst_n`` to ``o_psum_ready``
      - no path from ``i_flush`` or a GLB ready
 
-These changes removed logic without changing what the unit does:
-
-* the residual address is formed in the packer from the output address, so
-  neither the column table nor the sideband carries it,
-* the residual is added into its hold entry when it returns, so the
-  finishing stage keeps no residual words and has one stage less,
-* the finishing stage reads the write queue straight into its hold entries,
-  so the queue has no output buffer,
-* the pooling column stage uses one adder per element for both the maximum
-  and the sum,
-* the window stage picks the span of slot columns of the current chunk
-  before the taps, instead of a shifter over all 32 slot columns per tap.
-  This matters only where a pooled word takes several chunks, as in the
-  reduced build.
-
-The unit stays above the budget. The eight requantization lanes are needed
-in every build for one psum word per cycle, and one lane synthesized alone
-with the same configuration maps to 4,325 cells, so the lanes take about
-34,600. The other 58,000 cells are mostly datapath one GLB word wide (the
-staging assembly, the hold entries with their residual add and clamp, and
-the pooling column and window stages), which has no array whose accesses a
-1R1W macro could serve.
+The cells of each module, before and after, and the blocks the unit could be
+laid out as are in ``implementation.rst``, "PPU cells". The unit stays above
+the budget, because the eight requantization lanes alone take 34,824 cells
+and are needed in every build for one psum word per cycle.
 
 Verification
 ------------
@@ -506,14 +491,14 @@ convolution tile.
    * - ``ppu_random``
      - 1
      - 16 columns, 32 lanes
-     - 13,216 psum words in 13,216 cycles
+     - 12,896 psum words in 12,896 cycles
    * - ``ppu_random_s5``
      - 5
      - 16 columns, 32 lanes
-     - 13,056 psum words in 13,056 cycles
+     - 12,896 psum words in 12,896 cycles
    * - ``ppu_small``
      - 3
      - ``ARRAY_COLS = 4``, 8 lanes
-     - 3,216 psum words in 3,216 cycles
+     - 3,248 psum words in 3,248 cycles
 
 Run a test with ``make test-<name>``.
