@@ -43,7 +43,7 @@ module bz_ppu_finish
   // HOLD QUEUE
   // The fields of the queued words are taken into the hold entries while
   // there is room, counted without this cycle's departure to keep the write
-  // port's ready out of the queue's read enable. Their data stays in the
+  // port's ready out of the queue's field read. Their data stays in the
   // write queue until the word leaves. A scan pointer issues the residual
   // read of each entry in order, and the head leaves once it has been
   // scanned and its residual is in the residual macros. Reads return in
