@@ -587,3 +587,24 @@ for instance the synthesized ``1_2_yosys.v``.
   in Verilator.
 - The run passes when the testbench prints its pass line, no check fails and
   the shell reports no edge with an unknown output.
+
+.. list-table:: ``bz_csr``, reduced build, ``make gls``
+   :header-rows: 1
+
+   * - Netlist
+     - Edges after reset
+     - Testbench
+     - Result
+   * - synthesized by ``make pnr`` (``1_2_yosys.v``, given as
+       ``GLS_NETLIST``)
+     - 167,614, none with an unknown output
+     - pass, 4,371 accesses
+     - pass
+   * - after layout (``6_final.v``)
+     - not run
+     - not run
+     - the layout of ``bz_csr`` on this RTL was still routing
+
+Before the first reset edge the control outputs are unknown, as they must be
+with every flop at X. The run of the synthesized netlist took 24 minutes on
+a loaded machine, about 115 clock cycles per second.
