@@ -36,9 +36,11 @@ Structure
    * - ``bz_ppu_fc``
      - ``FC`` position counters and the word emitter
    * - ``bz_ppu_queue``
-     - write queue of 128 words in ``fakeregfile_64x64`` macros
+     - write queue of 128 words in ``fakeregfile_64x64`` macros, with the
+       fields and the data of a word in separate macros
    * - ``bz_ppu_finish``
-     - residual read and add, clamp and channel mask (steps 5 to 7)
+     - residual read, residual macros, add, clamp and channel mask (steps 5
+       to 7)
    * - ``bz_ppu_pool``
      - pooling commands, read sequence and column stage
    * - ``bz_ppu_pool_window``
@@ -125,7 +127,7 @@ Element pipeline
    * - pack + 1
      - word assembly, residual address, queue push
    * - hold
-     - residual read, saturating add into the hold entry on return
+     - residual read, residual word into the residual macros on return
    * - clamp
      - clamp, channel and row-end zeros into the write register
 
@@ -170,8 +172,11 @@ The even and odd buffers let the next word of a ``(j, q)`` start while the
 finished one is read.
 
 Two words can finish in one cycle, so the queue takes two pushes, into two
-banks of macros that alternate by entry. The finishing stage reads it one
-word per cycle straight into its hold entries (see below). A psum word is accepted only when the queue has room for every word
+banks of macros that alternate by entry. The fields of a word (addresses,
+flags and masks) and its data sit in separate macros. The finishing stage
+reads the fields when it takes the word into a hold entry and the data when
+the word leaves (see below), so a word counts against the queue until it
+leaves. A psum word is accepted only when the queue has room for every word
 that it can finish, counting the words still in the pipeline, and the
 pipeline itself never stalls.
 
@@ -247,24 +252,35 @@ of the last position, at most 15 cycles, once per ``FC`` pass.
 Residual and clamp
 ------------------
 
-The finishing stage reads the write queue in order into four hold entries,
-while the entries and the read in flight leave room, not counting this
-cycle's departure so that the write port's ready stays out of the queue's
-read enable. A scan pointer walks the entries in order, and for a word of a
-pass with ``residual`` set it reads the residual word at the residual
-address. The data returns at least ``GLB_RD_LATENCY`` cycles after the read.
-Every read carries its hold entry through that latency, and the returning
-bytes are added with saturation into the entry's own data, so no separate
-residual words are kept. The head leaves once it has been scanned and, for a
-residual word, in the cycle after its data returns. On its way into the write
-register it is clamped to ``[clamp_lo, clamp_hi]``, and the channels at or
-above ``m`` and the entries past the row end are zeroed. Without a residual the stage moves one word per cycle. With a residual an
-entry is held for its scan, the read latency and one more cycle, so four
-entries keep about one word every two cycles at the minimum latency. That is
-more than the element path produces, one word per four psum words, except
-in rows of fewer than eight pixels. The result waits in the write register for the
-port, and ``o_done`` pulses in the cycle after the last word of a pass is
-written, so the GLB ready does not reach ``bz_seq`` through this unit.
+The finishing stage takes the fields of the queued words in order into four
+hold entries, while the entries and the read in flight leave room, not
+counting this cycle's departure so that the write port's ready stays out of
+the queue's field read. A scan pointer walks the entries in order, and for a
+word of a pass with ``residual`` set it reads the residual word at the
+residual address. The data returns at least ``GLB_RD_LATENCY`` cycles after
+the read. Every read carries its hold entry through that latency, and the
+returning word is written into four residual macros at the address of its
+entry. The head leaves once it has been scanned and, for a residual word,
+two cycles after its data returns, when the word is at the residual macros'
+read port.
+
+The queue's data macros and the residual macros are read in every cycle at
+the head that follows this cycle's departure, so the head's data and residual
+are at the read ports whenever it leaves. The two are added byte by byte with
+saturation on the way into the write register, the sum is clamped to
+``[clamp_lo, clamp_hi]``, and the channels at or above ``m`` and the entries
+past the row end are zeroed. The departure depends on the GLB write ready,
+which therefore reaches the read address of these macros. The ready comes
+from a register in the GLB.
+
+Without a residual the stage moves one word per cycle. With a residual an
+entry is held for its scan, the read request register, the read latency and
+two more cycles, so four entries keep about one word every two cycles at the
+minimum latency. That is more than the element path produces, one word per
+four psum words, except in rows of fewer than eight pixels. The result waits
+in the write register for the port, and ``o_done`` pulses in the cycle after
+the last word of a pass is written, so the GLB ready does not reach
+``bz_seq`` through this unit.
 
 Pooling
 -------
@@ -281,7 +297,10 @@ tile in group, pooled row and word order.
   word, and padding rows leave nothing behind.
 * Column stage. The window rows of one word are combined per element, as the
   maximum or as a 10-bit sum, and the number of rows read is kept. The result
-  goes into a two-entry queue, and reads are started only while it has room.
+  goes into a three-entry queue in ``fakeregfile_64x64`` macros
+  (``bz_fifo_rf`` with its head at the read port), and reads are started only
+  while it has room. An entry shows at the head two cycles after its push,
+  and the third entry covers that cycle.
 * Window stage. Four slots hold the column words ``v stride - 1`` to ``v
   stride + 2`` of output word ``v``, padding outside the row. The window of
   output entry ``k`` is slot columns ``k stride - pad + 8`` onwards, and
@@ -301,9 +320,11 @@ tile in group, pooled row and word order.
 The element path has the write port first, so the column tails do not wait
 for pooling, except that a pooled word once presented keeps the port until
 the GLB takes it. Parameter, residual and pooling reads share the read port
-in round-robin order, and a read once presented likewise keeps the port
-until it is taken. Both ports thus hold every request unchanged until its
-handshake (``a_write_request_held``, ``a_read_request_held``).
+in round-robin order. The winner moves into a request register whenever the
+register is empty or the GLB takes its request in that cycle, so the read
+request leaves the unit from flops at one read per cycle and costs one cycle
+of latency. Both ports hold every request unchanged until its handshake
+(``a_write_request_held``, ``a_read_request_held``).
 
 GLB reads return in request order, at least ``GLB_RD_LATENCY`` cycles after
 the handshake but not at a fixed time. A queue of reader numbers, pushed at
@@ -359,10 +380,9 @@ We measure the reduced build (``ARRAY_COLS = 4``, ``PPU_LANES = 8``) with
 ``make synth BZ_DESIGN=bz_ppu BZ_SIZE=small``, which maps it to ASAP7 and
 times it at the slow corner before placement with a 1,876 ps clock. The run
 passes the flow's memory check, so no inferred memory is above 4,096 bits in
-this build. The first column is the RTL before the changes listed below, the
-second the RTL with them and with ``o_psum_hold``. The worst input-to-output
-paths are listed as the report gives them. The full-size unit has not been
-synthesized since either.
+this build. The first column is the RTL of the last release, the second the
+RTL with the request register, the hold entries without data and the
+column queue in macros. The full-size unit has not been synthesized since.
 
 .. list-table::
    :header-rows: 1
@@ -372,40 +392,26 @@ synthesized since either.
      - Now
      - Budget
    * - cells, with the ``fakeregfile_64x64`` macros
-     - 105,856
-     - 92,562
+     - 92,107
+     - 83,548
      - 40,000
+   * - ``fakeregfile_64x64`` macros
+     - 26
+     - 36
+     -
    * - worst slack
-     - +47.5 ps, sideband to the write data of a staging macro
-     - +192.1 ps, parameter loader to the read port address
+     - +140 ps
+     - +248.5 ps, sideband to the write mask of a staging macro
      - +150 ps
    * - input to output
-     - ``rst_n`` and ``i_cmd`` to ``o_cmd_ready``, ``rst_n`` to ``o_psum_ready``
      - ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready``
+     - ``i_cmd`` (``kind``) to ``o_cmd_ready``, ``rst_n`` to ``o_psum_ready``
      - no path from ``i_flush`` or a GLB ready
 
-These changes removed logic without changing what the unit does:
-
-* the residual address is formed in the packer from the output address, so
-  neither the column table nor the sideband carries it,
-* the residual is added into its hold entry when it returns, so the
-  finishing stage keeps no residual words and has one stage less,
-* the finishing stage reads the write queue straight into its hold entries,
-  so the queue has no output buffer,
-* the pooling column stage uses one adder per element for both the maximum
-  and the sum,
-* the window stage picks the span of slot columns of the current chunk
-  before the taps, instead of a shifter over all 32 slot columns per tap.
-  This matters only where a pooled word takes several chunks, as in the
-  reduced build.
-
-The unit stays above the budget. The eight requantization lanes are needed
-in every build for one psum word per cycle, and one lane synthesized alone
-with the same configuration maps to 4,325 cells, so the lanes take about
-34,600. The other 58,000 cells are mostly datapath one GLB word wide (the
-staging assembly, the hold entries with their residual add and clamp, and
-the pooling column and window stages), which has no array whose accesses a
-1R1W macro could serve.
+The cells of each module, before and after, and the blocks the unit could be
+laid out as are in ``implementation.rst``, "PPU cells". The unit stays above
+the budget, because the eight requantization lanes alone take 34,824 cells
+and are needed in every build for one psum word per cycle.
 
 Verification
 ------------
@@ -485,14 +491,14 @@ convolution tile.
    * - ``ppu_random``
      - 1
      - 16 columns, 32 lanes
-     - 13,216 psum words in 13,216 cycles
+     - 12,896 psum words in 12,896 cycles
    * - ``ppu_random_s5``
      - 5
      - 16 columns, 32 lanes
-     - 13,056 psum words in 13,056 cycles
+     - 12,896 psum words in 12,896 cycles
    * - ``ppu_small``
      - 3
      - ``ARRAY_COLS = 4``, 8 lanes
-     - 3,216 psum words in 3,216 cycles
+     - 3,248 psum words in 3,248 cycles
 
 Run a test with ``make test-<name>``.

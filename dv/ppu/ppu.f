@@ -2,11 +2,11 @@
 -f rtl/pkg/pkg.f
 rtl/lib/bz_skid.sv
 rtl/lib/bz_fifo.sv
+rtl/lib/bz_fifo_rf.sv
 rtl/lib/bz_rr_arb.sv
 rtl/ppu/bz_ppu_lane.sv
 rtl/ppu/bz_ppu_param.sv
 rtl/ram/bz_ram_rf_64x64.sv
-rtl/ram/bz_ram_rf_64x64_mask.sv
 rtl/ram/model/fakeregfile_64x64.sv
 rtl/ppu/bz_ppu_queue.sv
 rtl/ppu/bz_ppu_pack.sv
