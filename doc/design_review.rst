@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added cases D1 to D4, the design of fully connected layers added D5, and the changes for the block's timing and error stops added D6 to D8. Each row gives the
+show. A second reading of the plan added cases D1 to D4, the design of fully connected layers added D5, the changes for the block's timing and error stops added D6 to D8, and the lossless error reports added D9 and D10. Each row gives the
 failing case, its severity, the fix that the architecture and
 ``interface.rst`` now carry, and the test or run that covers it. "Not yet"
 means that the test does not exist in this release, and the README lists it
@@ -67,7 +67,7 @@ as a known issue.
      - The depthwise target needs the ifmap faster than the AXI port can deliver it.
      - high
      - None possible. Measured as stated and listed as a known issue with its bound of about 6.8%.
-     - ``top_dw_perf`` measures the layer and fails below the target, a known failure in the README
+     - ``top_dw_perf`` measures the layer from descriptor fetch to completion interrupt, prints the R channel's busy fraction and fails below the target, a known failure in the README; ``seq_dw`` checks the per-group row sets of depthwise passes and ``noc_mcast`` the depthwise bus rate of one word per cycle
    * - R11
      - With 11-tap kernels the ifmap FIFO cannot hold a lookahead block.
      - medium
@@ -77,7 +77,7 @@ as a known issue.
      - Layout of the reduced build with a 32-lane PPU is far past the router's capacity.
      - high
      - ``make pnr`` runs unit by unit with an 8-lane PPU in the reduced build.
-     - not yet
+     - ``make pnr`` on the units below the cell limit, results in ``implementation.rst`` "Layout"; ``bz_ppu``, ``bz_dma`` and ``bz_seq`` are still above the limit and not laid out
    * - R13
      - Each 112-byte ifmap row issued as its own burst caps the read channel at 0.62 beats per cycle.
      - medium
@@ -123,3 +123,13 @@ as a known issue.
      - medium
      - The DMA holds back layer N and later layers from the cycle after the error response, and the bound is given in ``interface.rst`` ("Errors").
      - ``dma_random_s1`` to ``s3`` (bound check); ``top_err_weight`` and the other ``top_err_*`` tests check the one-cycle bound
+   * - D9
+     - A read of layer N + 1 gets SLVERR while a write of layer N is still to get its own error response, or the other way round. The specification did not say which layer gets the record, and the two engines' report queues drained in turn rather than in response order, so the record could carry a later error response than the first.
+     - high
+     - Layer N, the oldest layer with an error response before the halt, always gets the record and the error registers, carrying its own first error response. A read and a write error of one layer in the same cycle count the read first. Later layers write no record and run again after ``RESUME`` (``interface.rst``, "Errors").
+     - ``top_err_two_layers`` (both orders, forced by holding layer N's write responses); ``dma_random_s1`` to ``s3`` (two layers failing before one flush, both reports in response order, layer N's bytes all written, layer N + 1's store never on AW)
+   * - D10
+     - Both engines fail on many single-beat commands at once. Four report entries per engine overflowed, guarded only by an assertion, and a command number reported once was never cleared, so a failing command 64 commands later was not reported and the DMA stayed stopped.
+     - high
+     - One report queue for both engines in response order. An engine takes an R or B beat only while the queue has room for two more reports, so ``RREADY`` and ``BREADY`` can be low with a response waiting. The flush clears the last reported command number.
+     - ``top_err_storm`` (single-beat transfers on both engines); ``dma_random_s1`` to ``s3`` (storm of 41 failing single-beat bursts with every report checked, command numbers wrapping)
