@@ -66,15 +66,27 @@ constrained against ``clk`` with separate minimum and maximum delays.
      - Maximum delay
      - Minimum delay
    * - inputs, ``rst_n`` included
-     - 563 ps (30%)
-     - 94 ps (5%)
+     - 763 ps (30% + 200 ps)
+     - 294 ps (5% + 200 ps)
    * - outputs
-     - 563 ps (30%)
-     - 94 ps (5%)
+     - 363 ps (30% - 200 ps)
+     - -106 ps (5% - 200 ps)
 
 The maximum delays leave the SoC side 30% of the period for its own logic and
 wires. The minimum delays stand for a clock-to-output time and a short wire
 outside the block. There are no timing exceptions.
+
+The port delays are referenced to the ideal clock, while from clock tree
+synthesis on the registers behind a port are clocked through the unit's own
+tree. We take the neighbouring unit's tree to be as long as this one's, about
+200 ps at the slow corner for a unit of 30,000 cells (``bz_csr`` measured 85
+to 167 ps, ``bz_cmd`` needed more), so every input is launched 200 ps later and
+every output is captured 200 ps later than the ideal clock. After clock tree
+synthesis this cancels the unit's own insertion delay. Before it, with ideal
+clocks inside the unit, input paths are 200 ps tighter and output paths 200 ps
+looser than they will be. Without the shift, the first layout of ``bz_cmd``
+failed hold by 158 ps on every descriptor register loaded straight from its
+input, and the hold repair stopped at its buffer limit after 6,279 buffers.
 
 The same file constrains a unit synthesized alone. There the port budgets
 are only a stand-in for the neighbouring units, so a unit's worst slack is
