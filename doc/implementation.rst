@@ -136,11 +136,14 @@ it.
 Results
 -------
 
-Slacks are in ps at the slow corner before placement, with the port budgets
-above. Cells include the macros. ``make synth`` runs
-``make synth BZ_DESIGN=<unit>`` for every unit, so one run gives every figure
-of the full-size table, and the table below is from one such run on the RTL
-of this release.
+Slacks are in ps at the slow corner before placement. Cells include the
+macros. ``make synth`` runs ``make synth BZ_DESIGN=<unit>`` for every unit, so
+one run gives every figure of the full-size table. The table below is from
+one such run on the RTL before the changes to ``bz_dma``, ``bz_seq``,
+``bz_feed``, ``bz_noc`` and ``bz_ppu`` listed in the README, and with the
+port delays before the 200 ps shift (30% and 5% of the period). Register to
+register figures do not depend on the port delays, and port paths move by up
+to 200 ps. ``make synth`` has not been run at full size on the current RTL.
 
 .. list-table:: Full size, ``make synth``
    :header-rows: 1
