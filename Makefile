@@ -31,7 +31,7 @@ SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null)
 .PHONY: help lint elab test format format-check mutants mutants-draw clean FORCE
 
 help:
-	@echo "targets: lint elab test test-<name> format format-check mutants mutants-draw clean"
+	@echo "targets: lint elab test test-<name> format format-check mutants mutants-draw coverage regress clean"
 
 # LINT
 
@@ -149,6 +149,7 @@ KNOWN_FAIL += $(1)
 KNOWN_FAIL_REASON_$(1) := $(2)
 endef
 
+include dv/cov.mk
 include $(sort $(wildcard dv/*/test.mk))
 
 # IMPLEMENTATION

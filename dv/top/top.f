@@ -9,3 +9,4 @@ dv/top/bz_tb_axi_check.sv
 dv/top/bz_tb_apb_master.sv
 dv/top/bz_tb_apb_check.sv
 dv/top/tb_bz_top.sv
+dv/top/bz_tb_top_cov.sv

@@ -1,0 +1,70 @@
+# COVERAGE AND SEED REGRESSION
+# Both run outside CI. This file is read before the test lists, because a
+# coverage build changes the Verilator flags and run arguments that the test
+# macros take in when they are called.
+#
+# make coverage runs the unit tests and COV_TOP_TESTS in a build folder of
+# their own, $(BUILD)/cov, with line and user coverage. Each run writes
+# dat/<test>.dat there, and scripts/coverage_report.py merges them and prints
+# the figures per RTL folder and the functional bins.
+#
+# make regress SEEDS=N runs every Verilator unit test and REGRESS_TOP_TESTS on
+# the seeds REGRESS_BASE+1 to REGRESS_BASE+N, on the normal builds.
+
+COV_BUILD ?= $(BUILD)/cov
+COV_JOBS ?= 1
+COV_TIMEOUT ?= 5400
+
+# Representative top-level subset. The reduced build, the longest layers and
+# the performance runs are left out to keep the run near an hour.
+COV_TOP_TESTS ?= top_regs top_conv_shapes top_conv_b2b top_reset top_illegal top_axi_error \
+	top_conv_strided top_conv_pointwise top_conv_w4 top_dwconv top_conv_pool top_pool_d2 \
+	top_residual top_fc_shapes top_fc_directed top_fc_ring top_fc_bw top_random_s1 \
+	top_err_desc top_err_ifmap top_err_weight top_err_param top_err_output top_err_record \
+	top_err_late_write top_err_residual top_err_wstrb top_abort_random top_abort_drain \
+	top_abort_record top_abort_wstrb top_ring_wrap top_reset_kinds top_illegal_rules
+
+ifeq ($(BZ_COVERAGE),1)
+# Toggle coverage of the whole design would instrument every PE register, so
+# the ports of bz_top are watched by cover properties in bz_tb_top_cov instead.
+VL_SIM_FLAGS += --coverage-line --coverage-user +define+BZ_COVERAGE
+BZ_TIMEOUT := $(COV_TIMEOUT)
+bz_cov_run_args := $(VL_RUN_ARGS)
+VL_RUN_ARGS = $(bz_cov_run_args) +verilator+coverage+file+$(abspath $(BUILD))/dat/$(1).dat
+endif
+
+bz_lp := (
+
+# Verilator unit tests of the lists, without the C, Python and known-failing ones
+bz_list_tests = $(shell sed -n 's/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call $(1),\([a-z0-9_]*\),.*/\1/p' $(2))
+COV_UNIT_TESTS = $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_VL_TEST,$(wildcard dv/*/test.mk)))
+COV_TESTS = $(COV_UNIT_TESTS) $(filter-out $(KNOWN_FAIL),$(COV_TOP_TESTS))
+
+.PHONY: coverage regress
+
+# Each test writes its own data file, so a stale file cannot stand in for a run.
+coverage:
+	@rm -rf $(COV_BUILD)/dat $(COV_BUILD)/test/*.result
+	@mkdir -p $(COV_BUILD)/dat
+	-$(MAKE) --no-print-directory -k -j $(COV_JOBS) BUILD=$(COV_BUILD) BZ_COVERAGE=1 VL_JOBS=$(VL_JOBS) \
+		$(patsubst %,$(COV_BUILD)/test/%.result,$(filter top_%,$(COV_TESTS)) $(filter-out top_%,$(COV_TESTS)))
+	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD) --tests $(COV_TESTS) \
+		--rtl rtl --out $(COV_BUILD)/report
+
+# REGRESSION
+SEEDS ?= 20
+REGRESS_BASE ?= 1000
+REGRESS_JOBS ?= 2
+REGRESS_UNIT_TESTS = $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_VL_TEST,$(wildcard dv/*/test.mk)))
+REGRESS_TOP_TESTS ?= $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_TOP_TEST,dv/top/test.mk dv/top/err.mk))
+REGRESS_TESTS ?= $(REGRESS_UNIT_TESTS) $(REGRESS_TOP_TESTS)
+
+# The seed arguments go first, because a test's own +seed or +chain_seed
+# would otherwise be the first match of $value$plusargs.
+regress:
+	-$(MAKE) --no-print-directory -k -j $(REGRESS_JOBS) $(patsubst %,$(BUILD)/test/%/sim,$(REGRESS_TESTS))
+	scripts/regress.sh $(BUILD)/test $(BUILD)/regress $(REGRESS_JOBS) $(BZ_TIMEOUT) \
+		"$$(seq -s ' ' $$(($(REGRESS_BASE) + 1)) $$(($(REGRESS_BASE) + $(SEEDS))))" \
+		"$(KNOWN_FAIL)" $(REGRESS_TESTS) \
+		< <(sed -n 's/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call BZ_VL_TEST,\([a-z0-9_]*\),[^,]*,[^,]*,\([^,]*\),.*/\1 \2/p; s/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call BZ_TOP_TEST,\([a-z0-9_]*\),[^,]*,\([^,)]*\)).*/\1 +test=\1 \2/p' \
+			$(wildcard dv/*/test.mk) dv/top/err.mk)

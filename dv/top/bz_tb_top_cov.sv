@@ -1,0 +1,602 @@
+// Functional coverage of the layers, errors, aborts and AXI traffic seen at the ports of bz_top.
+`ifdef BZ_COVERAGE
+
+/* verilator lint_off UNUSEDSIGNAL */
+// Each sample argument of a covergroup is also made a member, which warns.
+/* verilator lint_off VARHIDDEN */
+// Descriptor slots and read queues are updated in place within a cycle.
+/* verilator lint_off BLKSEQ */
+
+module bz_tb_top_cov
+  import bz_pkg::*;
+  import bz_desc_pkg::*;
+  import bz_csr_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [   AXI_ID_W-1:0] awid,
+    input logic [ AXI_ADDR_W-1:0] awaddr,
+    input logic [  AXI_LEN_W-1:0] awlen,
+    input logic [ AXI_SIZE_W-1:0] awsize,
+    input logic [AXI_BURST_W-1:0] awburst,
+    input logic                   awlock,
+    input logic [            3:0] awcache,
+    input logic [            2:0] awprot,
+    input logic [            3:0] awqos,
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic [ AXI_DATA_W-1:0] wdata,
+    input logic [ AXI_STRB_W-1:0] wstrb,
+    input logic                   wlast,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic [   AXI_ID_W-1:0] bid,
+    input logic [ AXI_RESP_W-1:0] bresp,
+    input logic                   bvalid,
+    input logic                   bready,
+    input logic [   AXI_ID_W-1:0] arid,
+    input logic [ AXI_ADDR_W-1:0] araddr,
+    input logic [  AXI_LEN_W-1:0] arlen,
+    input logic [ AXI_SIZE_W-1:0] arsize,
+    input logic [AXI_BURST_W-1:0] arburst,
+    input logic                   arlock,
+    input logic [            3:0] arcache,
+    input logic [            2:0] arprot,
+    input logic [            3:0] arqos,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic [   AXI_ID_W-1:0] rid,
+    input logic [ AXI_DATA_W-1:0] rdata,
+    input logic [ AXI_RESP_W-1:0] rresp,
+    input logic                   rlast,
+    input logic                   rvalid,
+    input logic                   rready,
+    input logic                   psel,
+    input logic                   penable,
+    input logic                   pwrite,
+    input logic [ APB_ADDR_W-1:0] paddr,
+    input logic [ APB_DATA_W-1:0] pwdata,
+    input logic [ APB_STRB_W-1:0] pstrb,
+    input logic [            2:0] pprot,
+    input logic [ APB_DATA_W-1:0] prdata,
+    input logic                   pready,
+    input logic                   pslverr,
+    input logic                   irq
+);
+
+  typedef enum int {
+    LAYER_CONV,
+    LAYER_POINTWISE,
+    LAYER_DEPTHWISE,
+    LAYER_FC,
+    LAYER_BATCHED
+  } layer_kind_e;
+
+  typedef enum int {
+    KERNEL_1,
+    KERNEL_2_3,
+    KERNEL_4_7,
+    KERNEL_8_11
+  } kernel_class_e;
+
+  typedef enum int {
+    PAD_NONE,
+    PAD_BELOW_STRIDE,
+    PAD_AT_OR_ABOVE_STRIDE
+  } pad_class_e;
+
+  typedef enum int {
+    ACT_NONE,
+    ACT_RELU,
+    ACT_RELU6,
+    ACT_CLIP
+  } activation_e;
+
+  typedef enum int {
+    ACCESS_DESCRIPTOR,
+    ACCESS_WEIGHT,
+    ACCESS_IFMAP,
+    ACCESS_PARAMETER,
+    ACCESS_RESIDUAL,
+    ACCESS_OUTPUT,
+    ACCESS_RECORD
+  } access_e;
+
+  typedef enum int {
+    PHASE_FETCH,
+    PHASE_LOAD,
+    PHASE_STORE,
+    PHASE_RECORD,
+    PHASE_QUIET
+  } abort_phase_e;
+
+  typedef enum int {
+    CHANNEL_AW,
+    CHANNEL_W,
+    CHANNEL_B,
+    CHANNEL_AR,
+    CHANNEL_R
+  } channel_e;
+
+  // COVERGROUPS
+  covergroup cg_conv with function sample (
+      bit w4, int stride, kernel_class_e kernel, pad_class_e pad
+  );
+    cp_weight: coverpoint w4 {bins int8 = {0}; bins w4 = {1};}
+    cp_stride: coverpoint stride {bins u1 = {1}; bins u2 = {2}; bins u3 = {3}; bins u4 = {4};}
+    cp_kernel: coverpoint kernel {
+      bins k2_3 = {KERNEL_2_3}; bins k4_7 = {KERNEL_4_7}; bins k8_11 = {KERNEL_8_11};
+    }
+    cp_pad: coverpoint pad {
+      bins none = {PAD_NONE};
+      bins below = {PAD_BELOW_STRIDE};
+      bins above = {PAD_AT_OR_ABOVE_STRIDE};
+    }
+    x_layer: cross cp_weight, cp_stride, cp_kernel, cp_pad;
+  endgroup
+
+  covergroup cg_pointwise with function sample (bit w4, int stride);
+    cp_weight: coverpoint w4 {bins int8 = {0}; bins w4 = {1};}
+    cp_stride: coverpoint stride {bins u1 = {1}; bins u2 = {2}; bins u3 = {3}; bins u4 = {4};}
+    x_layer: cross cp_weight, cp_stride;
+  endgroup
+
+  covergroup cg_depthwise with function sample (int stride, kernel_class_e kernel, pad_class_e pad);
+    cp_stride: coverpoint stride {bins u1 = {1}; bins u2 = {2}; bins u3 = {3}; bins u4 = {4};}
+    cp_kernel: coverpoint kernel {
+      bins k1 = {KERNEL_1};
+      bins k2_3 = {KERNEL_2_3};
+      bins k4_7 = {KERNEL_4_7};
+      bins k8_11 = {KERNEL_8_11};
+    }
+    cp_pad: coverpoint pad {
+      bins none = {PAD_NONE};
+      bins below = {PAD_BELOW_STRIDE};
+      bins above = {PAD_AT_OR_ABOVE_STRIDE};
+    }
+    x_layer: cross cp_stride, cp_kernel, cp_pad;
+  endgroup
+
+  covergroup cg_fc with function sample (bit w4, bit batched);
+    cp_weight: coverpoint w4 {bins int8 = {0}; bins w4 = {1};}
+    cp_batched: coverpoint batched {bins single = {0}; bins batched = {1};}
+    x_layer: cross cp_weight, cp_batched;
+  endgroup
+
+  covergroup cg_pool with function sample (bit average, int window, int stride);
+    cp_kind: coverpoint average {bins max = {0}; bins average = {1};}
+    cp_window: coverpoint window {bins w2 = {2}; bins w3 = {3};}
+    cp_stride: coverpoint stride {bins p1 = {1}; bins p2 = {2};}
+    x_pool: cross cp_kind, cp_window, cp_stride;
+  endgroup
+
+  covergroup cg_post with function sample (
+      layer_kind_e kind, bit residual, activation_e activation
+  );
+    cp_kind: coverpoint kind {
+      bins conv = {LAYER_CONV};
+      bins pointwise = {LAYER_POINTWISE};
+      bins depthwise = {LAYER_DEPTHWISE};
+      bins fc = {LAYER_FC};
+      bins batched = {LAYER_BATCHED};
+    }
+    cp_residual: coverpoint residual {bins off = {0}; bins on = {1};}
+    cp_activation: coverpoint activation {
+      bins none = {ACT_NONE};
+      bins relu = {ACT_RELU};
+      bins relu6 = {ACT_RELU6};
+      bins clip = {ACT_CLIP};
+    }
+    x_residual: cross cp_kind, cp_residual;
+    x_activation: cross cp_kind, cp_activation;
+  endgroup
+
+  covergroup cg_channels with function sample (layer_kind_e kind, bit c_partial, bit m_partial);
+    cp_kind: coverpoint kind {
+      bins conv = {LAYER_CONV};
+      bins pointwise = {LAYER_POINTWISE};
+      bins depthwise = {LAYER_DEPTHWISE};
+      bins fc = {LAYER_FC};
+      bins batched = {LAYER_BATCHED};
+    }
+    cp_c_partial: coverpoint c_partial {bins c_partial = {1};}
+    cp_m_partial: coverpoint m_partial {bins m_partial = {1};}
+    x_c: cross cp_kind, cp_c_partial;
+    x_m: cross cp_kind, cp_m_partial;
+  endgroup
+
+  covergroup cg_error with function sample (access_e access, logic [AXI_RESP_W-1:0] resp);
+    cp_access: coverpoint access {
+      bins descriptor = {ACCESS_DESCRIPTOR};
+      bins weight = {ACCESS_WEIGHT};
+      bins ifmap = {ACCESS_IFMAP};
+      bins param = {ACCESS_PARAMETER};
+      bins residual = {ACCESS_RESIDUAL};
+      bins ofmap = {ACCESS_OUTPUT};
+      bins record = {ACCESS_RECORD};
+    }
+    cp_resp: coverpoint resp {bins slverr = {2'b10}; bins decerr = {2'b11};}
+    x_error: cross cp_access, cp_resp;
+  endgroup
+
+  covergroup cg_abort with function sample (abort_phase_e phase);
+    cp_phase: coverpoint phase {
+      bins fetch = {PHASE_FETCH};
+      bins load = {PHASE_LOAD};
+      bins store = {PHASE_STORE};
+      bins record = {PHASE_RECORD};
+      bins quiet = {PHASE_QUIET};
+    }
+  endgroup
+
+  covergroup cg_read_latency with function sample (int cycles);
+    cp_latency: coverpoint cycles {
+      bins l1_15 = {[1 : 15]};
+      bins l16_63 = {[16 : 63]};
+      bins l64_199 = {[64 : 199]};
+      bins l200_499 = {[200 : 499]};
+      bins l500_up = {[500 : 1_000_000]};
+    }
+  endgroup
+
+  covergroup cg_backpressure with function sample (channel_e channel);
+    cp_channel: coverpoint channel {
+      bins aw = {CHANNEL_AW};
+      bins w = {CHANNEL_W};
+      bins b = {CHANNEL_B};
+      bins ar = {CHANNEL_AR};
+      bins r = {CHANNEL_R};
+    }
+  endgroup
+
+  covergroup cg_outstanding with function sample (int reads);
+    cp_reads: coverpoint reads {
+      bins r1_15 = {[1 : 15]}; bins r16_31 = {[16 : 31]}; bins r32 = {AXI_MAX_READS};
+    }
+  endgroup
+
+  cg_conv conv_cg = new;
+  cg_pointwise pointwise_cg = new;
+  cg_depthwise depthwise_cg = new;
+  cg_fc fc_cg = new;
+  cg_pool pool_cg = new;
+  cg_post post_cg = new;
+  cg_channels channels_cg = new;
+  cg_error error_cg = new;
+  cg_abort abort_cg = new;
+  cg_read_latency read_latency_cg = new;
+  cg_backpressure backpressure_cg = new;
+  cg_outstanding outstanding_cg = new;
+
+  // CLASSIFICATION
+  function automatic kernel_class_e kernel_class(int size);
+    if (size <= 1) return KERNEL_1;
+    if (size <= 3) return KERNEL_2_3;
+    if (size <= 7) return KERNEL_4_7;
+    return KERNEL_8_11;
+  endfunction
+
+  function automatic pad_class_e pad_class(bz_desc_t desc);
+    int pad;
+    pad = int'(desc.pad_top);
+    if (int'(desc.pad_bottom) > pad) pad = int'(desc.pad_bottom);
+    if (int'(desc.pad_left) > pad) pad = int'(desc.pad_left);
+    if (int'(desc.pad_right) > pad) pad = int'(desc.pad_right);
+    if (pad == 0) return PAD_NONE;
+    if (pad < int'(desc.u)) return PAD_BELOW_STRIDE;
+    return PAD_AT_OR_ABOVE_STRIDE;
+  endfunction
+
+  // ReLU6 is taken as a clamp to [0, 96], the scale of the interface note.
+  function automatic activation_e activation(bz_desc_t desc);
+    logic signed [7:0] low;
+    logic signed [7:0] high;
+    low  = desc.clamp_lo;
+    high = desc.clamp_hi;
+    if (low == -8'sd128 && high == 8'sd127) return ACT_NONE;
+    if (low == 8'sd0 && high == 8'sd127) return ACT_RELU;
+    if (low == 8'sd0 && high == 8'sd96) return ACT_RELU6;
+    return ACT_CLIP;
+  endfunction
+
+  function automatic layer_kind_e layer_kind(bz_desc_t desc);
+    if (desc.opcode == OP_DWCONV) return LAYER_DEPTHWISE;
+    if (desc.opcode == OP_FC) return desc.b1 != '0 ? LAYER_BATCHED : LAYER_FC;
+    if (desc.r == 4'd1 && desc.s == 4'd1) return LAYER_POINTWISE;
+    return LAYER_CONV;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] base_address(logic [7:0] high, logic [31:0] low);
+    return {high, low};
+  endfunction
+
+  // A tensor error is put in the region whose base is the highest one at or
+  // below the error address.
+  function automatic access_e tensor_access(bz_desc_t desc, logic [AXI_ADDR_W-1:0] address);
+    logic [AXI_ADDR_W-1:0] bases[5];
+    access_e kinds[5];
+    access_e best;
+    logic [AXI_ADDR_W-1:0] best_base;
+    bases = '{
+        base_address(desc.weight_addr_hi, desc.weight_addr_lo),
+        base_address(desc.ifmap_addr_hi, desc.ifmap_addr_lo),
+        base_address(desc.param_addr_hi, desc.param_addr_lo),
+        base_address(desc.resid_addr_hi, desc.resid_addr_lo),
+        base_address(desc.out_addr_hi, desc.out_addr_lo)
+    };
+    kinds = '{ACCESS_WEIGHT, ACCESS_IFMAP, ACCESS_PARAMETER, ACCESS_RESIDUAL, ACCESS_OUTPUT};
+    best = ACCESS_IFMAP;
+    best_base = '0;
+    for (int i = 0; i < 5; i++) begin
+      if (bases[i] <= address && bases[i] >= best_base) begin
+        if (i != 3 || desc.flags.residual) begin
+          best = kinds[i];
+          best_base = bases[i];
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  // REGISTER SNOOP
+  logic [AXI_ADDR_W-1:0] ring_base;
+  logic [AXI_ADDR_W-1:0] record_base;
+  logic [4:0] ring_log2;
+  logic apb_write;
+  logic abort_write;
+
+  assign apb_write   = psel && penable && pready && pwrite && !pslverr;
+  assign abort_write = apb_write && paddr == REG_CTRL && pwdata[CTRL_ABORT];
+
+  always @(posedge clk) begin
+    if (apb_write) begin
+      case (paddr)
+        REG_RING_BASE_LO: ring_base[31:0] <= pwdata;
+        REG_RING_BASE_HI: ring_base[AXI_ADDR_W-1:32] <= pwdata[AXI_ADDR_W-33:0];
+        REG_REC_BASE_LO: record_base[31:0] <= pwdata;
+        REG_REC_BASE_HI: record_base[AXI_ADDR_W-1:32] <= pwdata[AXI_ADDR_W-33:0];
+        REG_RING_SIZE: ring_log2 <= pwdata[4:0];
+        default: ;
+      endcase
+    end
+  end
+
+  function automatic logic is_record_address(logic [AXI_ADDR_W-1:0] address);
+    return address >= record_base
+        && address < record_base + (AXI_ADDR_W'(RECORD_BYTES) << ring_log2);
+  endfunction
+
+  // DESCRIPTORS
+  // Every descriptor fetch burst is split into 128-byte slots by address, and
+  // a slot is kept by its address once all four beats came back OKAY.
+  bz_desc_t descriptors[logic [AXI_ADDR_W-1:0]];
+  logic [AXI_ADDR_W-1:0] desc_bursts[$];
+  logic [AXI_ADDR_W-1:0] desc_beat_address;
+  logic [DESC_W-1:0] desc_bits;
+  logic desc_ok;
+  logic desc_in_burst;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_bursts.delete();
+      desc_in_burst <= 1'b0;
+    end else begin
+      if (arvalid && arready && arid == AXI_ID_DESC) desc_bursts.push_back(araddr);
+      if (rvalid && rready && rid == AXI_ID_DESC) begin
+        logic [AXI_ADDR_W-1:0] address;
+        logic [1:0] beat;
+        address = desc_in_burst ? desc_beat_address : desc_bursts[0];
+        beat = address[6:5];
+        desc_bits[beat*AXI_DATA_W+:AXI_DATA_W] = rdata;
+        desc_ok = (beat == 2'd0 || desc_ok) && rresp == 2'b00;
+        if (beat == 2'(DESC_BEATS - 1) && desc_ok) begin
+          descriptors[{address[AXI_ADDR_W-1:7], 7'd0}] = bz_desc_t'(desc_bits);
+        end
+        if (rresp[1]) error_cg.sample(ACCESS_DESCRIPTOR, rresp);
+        desc_beat_address <= address + AXI_ADDR_W'(AXI_DATA_W / 8);
+        desc_in_burst <= !rlast;
+        if (rlast) void'(desc_bursts.pop_front());
+      end
+    end
+  end
+
+  // RECORDS
+  // A record write is one beat at the record ring. Its index names the
+  // descriptor slot, and an OK record counts the layer as run.
+  logic [AXI_ADDR_W-1:0] write_bursts[$];
+  logic [AXI_ADDR_W-1:0] write_kinds[$];
+  logic [AXI_ADDR_W-1:0] b_addresses[$];
+  logic write_in_burst;
+
+  task automatic sample_layer(bz_desc_t desc);
+    layer_kind_e kind;
+    int size;
+    kind = layer_kind(desc);
+    size = int'(desc.r) > int'(desc.s) ? int'(desc.r) : int'(desc.s);
+    case (kind)
+      LAYER_CONV: conv_cg.sample(desc.flags.w4, int'(desc.u), kernel_class(size), pad_class(desc));
+      LAYER_POINTWISE: pointwise_cg.sample(desc.flags.w4, int'(desc.u));
+      LAYER_DEPTHWISE: depthwise_cg.sample(int'(desc.u), kernel_class(size), pad_class(desc));
+      default: fc_cg.sample(desc.flags.w4, kind == LAYER_BATCHED);
+    endcase
+    if (desc.flags.pool)
+      pool_cg.sample(desc.pool_avg, int'(desc.pool_window), int'(desc.pool_stride));
+    post_cg.sample(kind, desc.flags.residual, activation(desc));
+    channels_cg.sample(kind, desc.c[1:0] != 2'd0, desc.m[1:0] != 2'd0);
+  endtask
+
+  task automatic sample_record(bz_record_t record);
+    logic [AXI_ADDR_W-1:0] slot;
+    logic [AXI_ADDR_W-1:0] error_address;
+    slot = ring_base + ((AXI_ADDR_W'(record.index) & ((AXI_ADDR_W'(1) << ring_log2) - 1)) << 7);
+    if (!descriptors.exists(slot)) return;
+    error_address = {record.err_addr_hi, record.err_addr_lo};
+    case (record.status)
+      ST_OK: if (descriptors[slot].opcode != OP_FENCE) sample_layer(descriptors[slot]);
+      ST_READ_ERROR, ST_WRITE_ERROR:
+      error_cg.sample(tensor_access(descriptors[slot], error_address), record.resp);
+      default: ;
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_bursts.delete();
+      b_addresses.delete();
+      write_in_burst <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        write_bursts.push_back(awaddr);
+        b_addresses.push_back(awaddr);
+      end
+      if (wvalid && wready) begin
+        if (!write_in_burst && write_bursts.size() != 0 && is_record_address(write_bursts[0]))
+          sample_record(bz_record_t'(wdata[RECORD_W-1:0]));
+        write_in_burst <= !wlast;
+        if (wlast && write_bursts.size() != 0) void'(write_bursts.pop_front());
+      end
+      if (bvalid && bready && b_addresses.size() != 0) begin
+        if (bresp[1] && is_record_address(b_addresses[0])) error_cg.sample(ACCESS_RECORD, bresp);
+        void'(b_addresses.pop_front());
+      end
+    end
+  end
+
+  // ABORT PHASE
+  // Compute and psum drain move nothing on the bus, so they share one bin.
+  int reads_in_flight;
+  int record_writes_in_flight;
+  int tensor_writes_in_flight;
+  int desc_reads_in_flight;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_in_flight <= 0;
+      desc_reads_in_flight <= 0;
+      record_writes_in_flight <= 0;
+      tensor_writes_in_flight <= 0;
+    end else begin
+      reads_in_flight <= reads_in_flight + int'(arvalid && arready)
+          - int'(rvalid && rready && rlast);
+      desc_reads_in_flight <= desc_reads_in_flight + int'(arvalid && arready && arid == AXI_ID_DESC)
+          - int'(rvalid && rready && rlast && rid == AXI_ID_DESC);
+      record_writes_in_flight <= record_writes_in_flight
+          + int'(awvalid && awready && is_record_address(
+          awaddr
+      )) - int'(bvalid && bready && b_addresses.size() != 0 && is_record_address(
+          b_addresses[0]
+      ));
+      tensor_writes_in_flight <= tensor_writes_in_flight
+          + int'(awvalid && awready && !is_record_address(
+          awaddr
+      )) - int'(bvalid && bready && b_addresses.size() != 0 && !is_record_address(
+          b_addresses[0]
+      ));
+      if (abort_write) begin
+        if (record_writes_in_flight != 0) abort_cg.sample(PHASE_RECORD);
+        else if (tensor_writes_in_flight != 0) abort_cg.sample(PHASE_STORE);
+        else if (reads_in_flight > desc_reads_in_flight) abort_cg.sample(PHASE_LOAD);
+        else if (desc_reads_in_flight != 0) abort_cg.sample(PHASE_FETCH);
+        else abort_cg.sample(PHASE_QUIET);
+      end
+      if (arvalid && arready) outstanding_cg.sample(reads_in_flight + 1);
+    end
+  end
+
+  // AXI TRAFFIC
+  // Reads of one ID return in order, so each ID keeps a queue of request cycles.
+  longint unsigned cycle;
+  longint unsigned read_starts[2 ** AXI_ID_W][$];
+  logic read_in_burst[2 ** AXI_ID_W];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      for (int id = 0; id < 2 ** AXI_ID_W; id++) begin
+        read_starts[id].delete();
+        read_in_burst[id] = 1'b0;
+      end
+    end else begin
+      if (arvalid && arready) read_starts[arid].push_back(cycle);
+      if (rvalid && rready && read_starts[rid].size() != 0) begin
+        if (!read_in_burst[rid]) read_latency_cg.sample(int'(cycle - read_starts[rid][0]));
+        read_in_burst[rid] = !rlast;
+        if (rlast) void'(read_starts[rid].pop_front());
+      end
+      if (awvalid && !awready) backpressure_cg.sample(CHANNEL_AW);
+      if (wvalid && !wready) backpressure_cg.sample(CHANNEL_W);
+      if (bvalid && !bready) backpressure_cg.sample(CHANNEL_B);
+      if (arvalid && !arready) backpressure_cg.sample(CHANNEL_AR);
+      if (rvalid && !rready) backpressure_cg.sample(CHANNEL_R);
+    end
+  end
+
+  initial cycle = 0;
+
+  // PORT TOGGLES
+  // Each port bit has a rise and a fall cover point out of reset.
+  `define BZ_TOGGLE(SIGNAL) \
+  logic [$bits(SIGNAL)-1:0] SIGNAL``_v; \
+  logic [$bits(SIGNAL)-1:0] SIGNAL``_q; \
+  assign SIGNAL``_v = SIGNAL; \
+  always @(posedge clk) SIGNAL``_q <= SIGNAL``_v; \
+  for (genvar i = 0; i < $bits(SIGNAL); i++) begin : g_toggle_``SIGNAL \
+    rise : cover property (@(posedge clk) rst_n && SIGNAL``_v[i] && !SIGNAL``_q[i]); \
+    fall : cover property (@(posedge clk) rst_n && !SIGNAL``_v[i] && SIGNAL``_q[i]); \
+  end
+
+  `BZ_TOGGLE(awid)
+  `BZ_TOGGLE(awaddr)
+  `BZ_TOGGLE(awlen)
+  `BZ_TOGGLE(awsize)
+  `BZ_TOGGLE(awburst)
+  `BZ_TOGGLE(awlock)
+  `BZ_TOGGLE(awcache)
+  `BZ_TOGGLE(awprot)
+  `BZ_TOGGLE(awqos)
+  `BZ_TOGGLE(awvalid)
+  `BZ_TOGGLE(awready)
+  `BZ_TOGGLE(wdata)
+  `BZ_TOGGLE(wstrb)
+  `BZ_TOGGLE(wlast)
+  `BZ_TOGGLE(wvalid)
+  `BZ_TOGGLE(wready)
+  `BZ_TOGGLE(bid)
+  `BZ_TOGGLE(bresp)
+  `BZ_TOGGLE(bvalid)
+  `BZ_TOGGLE(bready)
+  `BZ_TOGGLE(arid)
+  `BZ_TOGGLE(araddr)
+  `BZ_TOGGLE(arlen)
+  `BZ_TOGGLE(arsize)
+  `BZ_TOGGLE(arburst)
+  `BZ_TOGGLE(arlock)
+  `BZ_TOGGLE(arcache)
+  `BZ_TOGGLE(arprot)
+  `BZ_TOGGLE(arqos)
+  `BZ_TOGGLE(arvalid)
+  `BZ_TOGGLE(arready)
+  `BZ_TOGGLE(rid)
+  `BZ_TOGGLE(rdata)
+  `BZ_TOGGLE(rresp)
+  `BZ_TOGGLE(rlast)
+  `BZ_TOGGLE(rvalid)
+  `BZ_TOGGLE(rready)
+  `BZ_TOGGLE(psel)
+  `BZ_TOGGLE(penable)
+  `BZ_TOGGLE(pwrite)
+  `BZ_TOGGLE(paddr)
+  `BZ_TOGGLE(pwdata)
+  `BZ_TOGGLE(pstrb)
+  `BZ_TOGGLE(pprot)
+  `BZ_TOGGLE(prdata)
+  `BZ_TOGGLE(pready)
+  `BZ_TOGGLE(pslverr)
+  `BZ_TOGGLE(irq)
+  `undef BZ_TOGGLE
+
+endmodule
+
+bind tb_bz_top bz_tb_top_cov cov (.*);
+
+`endif
