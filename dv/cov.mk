@@ -55,6 +55,7 @@ coverage:
 SEEDS ?= 20
 REGRESS_BASE ?= 1000
 REGRESS_JOBS ?= 2
+REGRESS_DIR ?= $(BUILD)/regress
 REGRESS_UNIT_TESTS = $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_VL_TEST,$(wildcard dv/*/test.mk)))
 REGRESS_TOP_TESTS ?= $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_TOP_TEST,dv/top/test.mk dv/top/err.mk))
 REGRESS_TESTS ?= $(REGRESS_UNIT_TESTS) $(REGRESS_TOP_TESTS)
@@ -63,7 +64,7 @@ REGRESS_TESTS ?= $(REGRESS_UNIT_TESTS) $(REGRESS_TOP_TESTS)
 # would otherwise be the first match of $value$plusargs.
 regress:
 	-$(MAKE) --no-print-directory -k -j $(REGRESS_JOBS) $(patsubst %,$(BUILD)/test/%/sim,$(REGRESS_TESTS))
-	scripts/regress.sh $(BUILD)/test $(BUILD)/regress $(REGRESS_JOBS) $(BZ_TIMEOUT) \
+	scripts/regress.sh $(BUILD)/test $(REGRESS_DIR) $(REGRESS_JOBS) $(BZ_TIMEOUT) \
 		"$$(seq -s ' ' $$(($(REGRESS_BASE) + 1)) $$(($(REGRESS_BASE) + $(SEEDS))))" \
 		"$(KNOWN_FAIL)" $(REGRESS_TESTS) \
 		< <(sed -n 's/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call BZ_VL_TEST,\([a-z0-9_]*\),[^,]*,[^,]*,\([^,]*\),.*/\1 \2/p; s/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call BZ_TOP_TEST,\([a-z0-9_]*\),[^,]*,\([^,)]*\)).*/\1 +test=\1 \2/p' \

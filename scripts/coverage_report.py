@@ -177,12 +177,11 @@ def main():
                 fail(f"covergroup point without a bin name: {name!r}")
             bins[f"{group}.{item}"].append((bin_name, count))
         elif fields["t"] == "user" and fields["f"] == TOGGLE_FILE:
-            match = re.search(r"g_toggle_(\w+)\[(\d+)\]", fields.get("o", "") + fields.get("h", ""))
-            if not match:
+            # Verilator folds the points of every bit of a port into one.
+            match = re.search(r"g_toggle_(\w+?)__BRA__", fields.get("h", ""))
+            if not match or fields.get("o") not in ("rise", "fall"):
                 fail(f"toggle point not understood: {fields}")
-            port, bit = match.group(1), int(match.group(2))
-            direction = "rise" if "rise" in fields.get("h", "") else "fall"
-            toggles[port].setdefault(bit, {})[direction] = count
+            toggles[match.group(1)][fields["o"]] = count
         elif fields["t"] == "user":
             covers[fields["f"]].append((fields.get("h", ""), count))
 
@@ -194,16 +193,15 @@ def main():
         missed_bins += [f"{name}.{bin_name}" for bin_name, count in bins[name] if not count]
 
     missed_toggles = []
-    both = 0
     for port in sorted(toggles):
-        for bit, seen in sorted(toggles[port].items()):
-            if seen.get("rise", 0) and seen.get("fall", 0):
-                both += 1
-            else:
-                missed_toggles.append(f"{port}[{bit}]")
-    bits = sum(len(value) for value in toggles.values())
+        seen = toggles[port]
+        if not (seen.get("rise", 0) and seen.get("fall", 0)):
+            missed_toggles.append(port)
     if toggles:
-        report.append(f"toggle bz_top ports: {both} of {bits} bits rose and fell")
+        report.append(
+            f"toggle bz_top ports: {len(toggles) - len(missed_toggles)} of {len(toggles)}"
+            " ports with a rising and a falling bit"
+        )
     for source in sorted(covers):
         hit = sum(1 for _, count in covers[source] if count)
         report.append(f"cover {source}: {hit} of {len(covers[source])} hit")

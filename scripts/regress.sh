@@ -33,7 +33,7 @@ for name in "$@"; do
       ln -s "$(readlink -f "$test_dir/$name/sim")" "$dir/$run/sim"
     fi
     echo "$run $dir $limit +seed=$seed +verilator+seed+$seed +chain_seed=$seed ${args[$name]}" \
-      "+verilator+rand+reset+2" >> "$dir/jobs"
+      "+verilator+rand+reset+2 +verilator+coverage+file+$dir/$run/coverage.dat" >> "$dir/jobs"
   done
 done
 
