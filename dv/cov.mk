@@ -12,7 +12,8 @@
 # the seeds REGRESS_BASE+1 to REGRESS_BASE+N, on the normal builds.
 
 COV_BUILD ?= $(BUILD)/cov
-COV_JOBS ?= 1
+COV_VL_JOBS ?= 2
+COV_RUN_JOBS ?= 3
 COV_TIMEOUT ?= 5400
 
 # Representative top-level subset. The reduced build, the longest layers and
@@ -42,12 +43,17 @@ COV_TESTS = $(COV_UNIT_TESTS) $(filter-out $(KNOWN_FAIL),$(COV_TOP_TESTS))
 
 .PHONY: coverage regress
 
-# Each test writes its own data file, so a stale file cannot stand in for a run.
+# Each test writes its own data file, so a stale file cannot stand in for a
+# run. The builds go one at a time, because the instrumented full top-level
+# build alone takes most of an hour, and the runs go in parallel.
+bz_cov_make = $(MAKE) --no-print-directory -k BUILD=$(COV_BUILD) BZ_COVERAGE=1 VL_JOBS=$(COV_VL_JOBS)
+
 coverage:
 	@rm -rf $(COV_BUILD)/dat $(COV_BUILD)/test/*.result
 	@mkdir -p $(COV_BUILD)/dat
-	-$(MAKE) --no-print-directory -k -j $(COV_JOBS) BUILD=$(COV_BUILD) BZ_COVERAGE=1 VL_JOBS=$(VL_JOBS) \
-		$(patsubst %,$(COV_BUILD)/test/%.result,$(filter top_%,$(COV_TESTS)) $(filter-out top_%,$(COV_TESTS)))
+	-$(bz_cov_make) -j 1 $(patsubst %,$(COV_BUILD)/test/%/sim,$(filter top_%,$(COV_TESTS)) \
+		$(filter-out top_%,$(COV_TESTS)))
+	-$(bz_cov_make) -j $(COV_RUN_JOBS) $(patsubst %,$(COV_BUILD)/test/%.result,$(COV_TESTS))
 	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD) --tests $(COV_TESTS) \
 		--rtl rtl --out $(COV_BUILD)/report
 
