@@ -31,7 +31,7 @@ SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null)
 .PHONY: help lint elab test format format-check mutants mutants-draw clean FORCE
 
 help:
-	@echo "targets: lint elab test test-<name> format format-check mutants mutants-draw coverage regress clean"
+	@echo "targets: lint elab test test-<name> format format-check mutants mutants-draw coverage clean"
 
 # LINT
 

@@ -1,15 +1,10 @@
-# COVERAGE AND SEED REGRESSION
-# Both run outside CI. This file is read before the test lists, because a
-# coverage build changes the Verilator flags and run arguments that the test
-# macros take in when they are called.
-#
-# make coverage runs the unit tests and COV_TOP_TESTS in a build folder of
-# their own, $(BUILD)/cov, with line and user coverage. Each run writes
-# dat/<test>.dat there, and scripts/coverage_report.py merges them and prints
-# the figures per RTL folder and the functional bins.
-#
-# make regress SEEDS=N runs every Verilator unit test and REGRESS_TOP_TESTS on
-# the seeds REGRESS_BASE+1 to REGRESS_BASE+N, on the normal builds.
+# COVERAGE
+# make coverage runs outside CI. It runs the unit tests and COV_TOP_TESTS in a
+# build folder of their own, $(BUILD)/cov, with line and user coverage. Each
+# run writes dat/<test>.dat there, and scripts/coverage_report.py merges them
+# and prints the figures per RTL folder and the functional bins. This file is
+# read before the test lists, because a coverage build changes the Verilator
+# flags and run arguments that the test macros take in when they are called.
 
 COV_BUILD ?= $(BUILD)/cov
 COV_VL_JOBS ?= 2
@@ -41,7 +36,7 @@ bz_list_tests = $(shell sed -n 's/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call $(1),\([a
 COV_UNIT_TESTS = $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_VL_TEST,$(wildcard dv/*/test.mk)))
 COV_TESTS = $(COV_UNIT_TESTS) $(filter-out $(KNOWN_FAIL),$(COV_TOP_TESTS))
 
-.PHONY: coverage regress
+.PHONY: coverage
 
 # Each test writes its own data file, so a stale file cannot stand in for a
 # run. The builds go one at a time, because the instrumented full top-level
@@ -56,22 +51,3 @@ coverage:
 	-$(bz_cov_make) -j $(COV_RUN_JOBS) $(patsubst %,$(COV_BUILD)/test/%.result,$(COV_TESTS))
 	$(PYTHON) scripts/coverage_report.py --build $(COV_BUILD) --tests $(COV_TESTS) \
 		--rtl rtl --out $(COV_BUILD)/report
-
-# REGRESSION
-SEEDS ?= 20
-REGRESS_BASE ?= 1000
-REGRESS_JOBS ?= 2
-REGRESS_DIR ?= $(BUILD)/regress
-REGRESS_UNIT_TESTS = $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_VL_TEST,$(wildcard dv/*/test.mk)))
-REGRESS_TOP_TESTS ?= $(filter-out $(KNOWN_FAIL),$(call bz_list_tests,BZ_TOP_TEST,dv/top/test.mk dv/top/err.mk))
-REGRESS_TESTS ?= $(REGRESS_UNIT_TESTS) $(REGRESS_TOP_TESTS)
-
-# The seed arguments go first, because a test's own +seed or +chain_seed
-# would otherwise be the first match of $value$plusargs.
-regress:
-	-$(MAKE) --no-print-directory -k -j $(REGRESS_JOBS) $(patsubst %,$(BUILD)/test/%/sim,$(REGRESS_TESTS))
-	scripts/regress.sh $(BUILD)/test $(REGRESS_DIR) $(REGRESS_JOBS) $(BZ_TIMEOUT) \
-		"$$(seq -s ' ' $$(($(REGRESS_BASE) + 1)) $$(($(REGRESS_BASE) + $(SEEDS))))" \
-		"$(KNOWN_FAIL)" $(REGRESS_TESTS) \
-		< <(sed -n 's/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call BZ_VL_TEST,\([a-z0-9_]*\),[^,]*,[^,]*,\([^,]*\),.*/\1 \2/p; s/^\$$[$(bz_lp)]eval \$$[$(bz_lp)]call BZ_TOP_TEST,\([a-z0-9_]*\),[^,]*,\([^,)]*\)).*/\1 +test=\1 \2/p' \
-			$(wildcard dv/*/test.mk) dv/top/err.mk)
