@@ -812,3 +812,476 @@ Counters are compared with the model for the layers that run after each
      - passes, 107 descriptors with details 1 to 8 reported 7, 24, 25, 7,
        19, 4, 17 and 4 times, seven of them ``FC`` or ``WSTREAM`` layers
 
+
+Coverage
+--------
+
+``make coverage`` builds every Verilator unit test and a subset of the
+top-level tests a second time in ``build/cov``, with Verilator's line
+coverage (``--coverage-line``) and user coverage (``--coverage-user``), and
+runs them with the plusargs and seeds of ``make test``. Each run writes its
+own data file. ``scripts/coverage_report.py`` merges the files with
+``verilator_coverage --write``, takes the lines from ``--write-info`` and the
+branches from the merged data, and prints the figures for every folder of
+``rtl/``, the bins hit in every covergroup and the misses, which it also
+writes to ``build/cov/report/missed.txt``. The target fails when a run fails
+or leaves no data file, and on any line of the data that it cannot parse.
+Coverage below the aim does not fail it.
+
+We count as follows:
+
+* A line is a source line that carries at least one Verilator line point. It
+  is covered when one of them was hit.
+* A branch is one arm of an ``if``, ``else if``, ``else`` or ``case`` item,
+  including the implicit ``else`` of an ``if``. Copies of an arm in generate
+  loops and in different instances count once, and the arm is covered when
+  any copy was hit.
+* Unit and top-level runs add to the same figures. The aim is 95% of lines
+  and 90% of branches in every unit.
+
+The unit builds are compiled with ``-O0``, as in ``make test``. The
+instrumented full top-level build took about 50 minutes with two compile jobs
+on the shared machine, so the top-level part is the subset in
+``COV_TOP_TESTS``: every test of ``dv/top/err.mk`` and the layer, register,
+reset and illegal-descriptor tests of ``dv/top/test.mk``, with
+``top_fc_bw`` as the one performance run and ``top_random_s1`` as the one
+random chain. Left out are ``top_conv_one``, ``top_conv_large``,
+``top_fc_wide``, ``top_fc_b2b``, ``top_random_s2``, the other performance
+runs and the reduced build (``top_smoke`` and the reduced chains). The two
+known failures, ``pe_straddle`` (a hang by design) and ``top_dw_perf``, are
+not run.
+
+Toggle coverage of the whole design would instrument every register of the
+256 PEs, so ``--coverage-toggle`` is not used. The coverage module instead
+puts a rise and a fall cover point on every bit of every ``bz_top`` port, out
+of reset. Verilator 5.052 folds the points of a generate loop into one point
+per source location, so the data only tells whether some bit of a port rose
+and some bit fell. A per-bit figure needs the points written out without a
+loop, which we have not done.
+
+Code coverage
+~~~~~~~~~~~~~
+
+The figures below come from one pass through the steps of ``make coverage``
+on this tree, with the 63 unit tests and the 34 top-level tests named above,
+every one of which passed under coverage. The unit builds and runs went one
+at a time through the target's inner make. The top-level runs were started
+by hand from the same build with the same command lines, three to ten at a
+time, to finish within the session. The report is that of
+``scripts/coverage_report.py`` with the target's arguments. ``make
+coverage`` has not yet been run from start to end in one call.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Lines
+     - Branches
+   * - ``rtl/arr``
+     - 20 of 35 (57.1%)
+     - 6 of 6 (100.0%)
+   * - ``rtl/cmd``
+     - 753 of 756 (99.6%)
+     - 315 of 318 (99.1%)
+   * - ``rtl/csr``
+     - 201 of 201 (100.0%)
+     - 57 of 57 (100.0%)
+   * - ``rtl/dma``
+     - 534 of 535 (99.8%)
+     - 194 of 195 (99.5%)
+   * - ``rtl/feed``
+     - 395 of 395 (100.0%)
+     - 114 of 114 (100.0%)
+   * - ``rtl/glb``
+     - 127 of 129 (98.4%)
+     - 30 of 30 (100.0%)
+   * - ``rtl/lib``
+     - 124 of 124 (100.0%)
+     - 45 of 45 (100.0%)
+   * - ``rtl/noc``
+     - 262 of 262 (100.0%)
+     - 81 of 81 (100.0%)
+   * - ``rtl/pe``
+     - 323 of 323 (100.0%)
+     - 97 of 97 (100.0%)
+   * - ``rtl/ppu``
+     - 863 of 863 (100.0%)
+     - 252 of 252 (100.0%)
+   * - ``rtl/ram``
+     - 14 of 15 (93.3%)
+     - 8 of 9 (88.9%)
+   * - ``rtl/seq``
+     - 787 of 797 (98.7%)
+     - 318 of 329 (96.7%)
+   * - all of ``rtl``
+     - 4403 of 4435 (99.3%)
+     - 1517 of 1533 (99.0%)
+
+``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they carry no line
+point and do not appear. Two folders are below the aim, and neither has a line that a test could
+reach:
+
+* ``rtl/arr``: ``bz_arr_count.sv`` lines 16 to 20, 22 and 25 to 34 are the
+  bodies of ``level_size`` and ``level_count``, the constant functions that
+  size the adder tree. Verilator evaluates them during elaboration, so their
+  line points never count. Every line that runs in simulation is covered.
+* ``rtl/ram``: ``model/fakeregfile_64x64.sv`` line 34 and the ``if`` arm at
+  line 30 scramble a read of the word being written in the same cycle. The
+  wrapper ``bz_ram_rf_64x64`` asserts that this never happens, and the
+  assertion is on in every run, so the arm is unreachable through it.
+
+The other misses are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Reason
+   * - ``rtl/cmd/bz_cmd_check.sv`` line 304 (``default`` of the result
+       write)
+     - Unreachable. The arithmetic unit is started only in the arithmetic
+       states, and the state moves on when it finishes, so it never finishes
+       in another state.
+   * - ``rtl/cmd/bz_cmd_check.sv`` line 537, ``rtl/cmd/bz_cmd_record.sv``
+       line 66, ``rtl/seq/bz_seq.sv`` line 185, ``rtl/seq/bz_seq_load.sv``
+       line 253, ``rtl/seq/bz_seq_pass.sv`` line 243,
+       ``rtl/seq/bz_seq_walk.sv`` line 157 (``default`` of a state case)
+     - Unreachable. The state register is reset to its idle state and only
+       ever loaded with named states, so the unused encodings never occur.
+   * - ``rtl/glb/bz_glb.sv`` lines 31 and 32 (``ordered_pair``)
+     - Unreachable at run time. The function is called only in generate
+       conditions and is evaluated during elaboration.
+   * - ``rtl/seq/bz_seq_tile.sv`` lines 62 to 65 (the arms of ``times_u``)
+     - Executed but not counted. The function is called on every tile
+       (lines 143 and 150 are covered), and ``top_conv_strided`` passes with
+       strides 2 to 4, yet Verilator 5.052 counts none of its arms. Each arm
+       ends in ``return``, which appears to skip the arm's counter.
+   * - ``rtl/dma/bz_dma.sv`` line 284 (``if`` arm at 283)
+     - Not yet exercised. A read error and a write error must wait in the
+       two error queues in the same cycle, which neither the DMA bench nor
+       the top-level error tests produce.
+   * - ``rtl/seq/bz_seq_pass.sv`` line 292 (``if`` arm at 291)
+     - Not yet exercised. A pass that steps to a further width tile.
+   * - ``rtl/seq/bz_seq_pass.sv`` ``else`` arm at line 238
+     - Not yet exercised. A tile whose mark finds the output side not ready.
+   * - ``rtl/seq/bz_seq_ring.sv`` line 86 (``if`` arm at 85)
+     - Not yet exercised. A weight ring that fills all 32 slots.
+
+The not-exercised misses are listed in the README known issues. We added no
+unit test for them in this round.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+``dv/top/bz_tb_top_cov.sv`` is bound into ``tb_bz_top`` in the coverage
+build only (``BZ_COVERAGE``) and looks at nothing but the ports. It keeps
+every descriptor that came back from a fetch with ``OKAY`` beats, by address,
+and the ring and record bases from the APB writes. When a record is written
+with status ``OK``, the layer of its slot is sampled. So a layer counts when
+the block completed it, and an illegal or failed layer does not. The groups
+are:
+
+* ``cg_conv``: weight width, stride, kernel class (2 to 3, 4 to 7, 8 to 11,
+  the larger of ``R`` and ``S``) and padding (none, largest pad below the
+  stride, at or above it) of ``CONV`` layers with a kernel above 1x1, crossed.
+* ``cg_pointwise``: weight width and stride of 1x1 ``CONV`` layers.
+* ``cg_depthwise``: stride, kernel class (1 included) and padding of
+  ``DWCONV`` layers.
+* ``cg_fc``: weight width of ``FC`` layers, single or batched (``B1`` above
+  zero).
+* ``cg_pool``: kind, window and stride of pooled layers.
+* ``cg_post``: residual add and activation per layer kind. The activation is
+  read from the clamp: none (-128, 127), ReLU (0, 127), ReLU6 (0, 96, the
+  scale of "Arithmetic" in the interface note) and any other clamp.
+* ``cg_channels``: layers whose ``C`` or ``M`` is not a multiple of four.
+* ``cg_error``: access kind crossed with ``SLVERR`` and ``DECERR``. Descriptor
+  errors are taken from R beats of ID 0 and record errors from B responses to
+  the record ring. A tensor error is taken from the record of the failing
+  layer, and put in the region (ifmap, weights, parameters, residual,
+  output) whose base is the highest one at or below the error address.
+* ``cg_abort``: what the bus was doing when ``ABORT`` was written: a record
+  write, a tensor write, a tensor read or a descriptor read outstanding, in
+  that order, or nothing. Compute and psum drain move nothing on the bus, so
+  they fall in the last bin together.
+* ``cg_read_latency``: cycles from the AR handshake to the first R beat of the
+  burst.
+* ``cg_backpressure``: a valid held without ready on each of the five AXI
+  channels.
+* ``cg_outstanding``: read bursts in flight, counted at each AR handshake.
+
+Folding features, ring wrap, resets by traffic kind and the legality rules
+have no covergroup yet.
+
+The layer groups do not count exactly. In the seven tests that print their
+layer count, the module sampled 20 of 20 (``top_conv_shapes``), 21 of 24
+(``top_conv_strided``), 19 of 22 (``top_conv_pointwise``), 22 of 23
+(``top_conv_w4``), 20 of 22 (``top_dwconv``), 22 of 21 (``top_conv_pool``)
+and 19 of 21 (``top_residual``). The likely cause is a W beat presented
+before the AW of its burst, which the interface allows and the module does
+not handle, so the module pairs later W beats with the wrong bursts until a
+reset. A hit bin means that a descriptor of that kind was fetched whole and,
+in all but a few samples, completed. A bin not hit may still have been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bins hit
+   * - ``cg_abort.cp_phase``
+     - 3 of 5
+   * - ``cg_backpressure.cp_channel``
+     - 3 of 5
+   * - ``cg_channels.cp_c_partial``
+     - 1 of 1
+   * - ``cg_channels.cp_kind``
+     - 5 of 5
+   * - ``cg_channels.cp_m_partial``
+     - 1 of 1
+   * - ``cg_channels.x_c``
+     - 5 of 5
+   * - ``cg_channels.x_m``
+     - 5 of 5
+   * - ``cg_conv.cp_kernel``
+     - 3 of 3
+   * - ``cg_conv.cp_pad``
+     - 3 of 3
+   * - ``cg_conv.cp_stride``
+     - 4 of 4
+   * - ``cg_conv.cp_weight``
+     - 2 of 2
+   * - ``cg_conv.x_layer``
+     - 20 of 72
+   * - ``cg_depthwise.cp_kernel``
+     - 2 of 4
+   * - ``cg_depthwise.cp_pad``
+     - 2 of 3
+   * - ``cg_depthwise.cp_stride``
+     - 4 of 4
+   * - ``cg_depthwise.x_layer``
+     - 6 of 48
+   * - ``cg_error.cp_access``
+     - 7 of 7
+   * - ``cg_error.cp_resp``
+     - 2 of 2
+   * - ``cg_error.x_error``
+     - 14 of 14
+   * - ``cg_fc.cp_batched``
+     - 2 of 2
+   * - ``cg_fc.cp_weight``
+     - 2 of 2
+   * - ``cg_fc.x_layer``
+     - 4 of 4
+   * - ``cg_outstanding.cp_reads``
+     - 3 of 3
+   * - ``cg_pointwise.cp_stride``
+     - 2 of 4
+   * - ``cg_pointwise.cp_weight``
+     - 2 of 2
+   * - ``cg_pointwise.x_layer``
+     - 3 of 8
+   * - ``cg_pool.cp_kind``
+     - 2 of 2
+   * - ``cg_pool.cp_stride``
+     - 2 of 2
+   * - ``cg_pool.cp_window``
+     - 2 of 2
+   * - ``cg_pool.x_pool``
+     - 8 of 8
+   * - ``cg_post.cp_activation``
+     - 3 of 4
+   * - ``cg_post.cp_kind``
+     - 5 of 5
+   * - ``cg_post.cp_residual``
+     - 2 of 2
+   * - ``cg_post.x_activation``
+     - 11 of 20
+   * - ``cg_post.x_residual``
+     - 10 of 10
+   * - ``cg_read_latency.cp_latency``
+     - 5 of 5
+   * - port toggles
+     - 34 of 48 ports with a rising and a falling bit
+
+Every bin that was not hit is listed below with its reason. A bin of
+a single coverpoint is listed too, although the crosses include it.
+
+* Not exercised by the top-level subset:
+
+  ``cg_abort.cp_phase.fetch``, ``cg_abort.cp_phase.load``,
+  ``cg_backpressure.cp_channel.r``,
+  ``cg_conv.x_layer.int8_x_u1_x_k8_11_x_none``,
+  ``cg_conv.x_layer.int8_x_u2_x_k2_3_x_above``,
+  ``cg_conv.x_layer.int8_x_u2_x_k2_3_x_none``,
+  ``cg_conv.x_layer.int8_x_u2_x_k4_7_x_below``,
+  ``cg_conv.x_layer.int8_x_u2_x_k4_7_x_none``,
+  ``cg_conv.x_layer.int8_x_u2_x_k8_11_x_above``,
+  ``cg_conv.x_layer.int8_x_u2_x_k8_11_x_below``,
+  ``cg_conv.x_layer.int8_x_u2_x_k8_11_x_none``,
+  ``cg_conv.x_layer.int8_x_u3_x_k2_3_x_none``,
+  ``cg_conv.x_layer.int8_x_u3_x_k4_7_x_none``,
+  ``cg_conv.x_layer.int8_x_u3_x_k8_11_x_above``,
+  ``cg_conv.x_layer.int8_x_u3_x_k8_11_x_below``,
+  ``cg_conv.x_layer.int8_x_u3_x_k8_11_x_none``,
+  ``cg_conv.x_layer.int8_x_u4_x_k2_3_x_below``,
+  ``cg_conv.x_layer.int8_x_u4_x_k2_3_x_none``,
+  ``cg_conv.x_layer.int8_x_u4_x_k4_7_x_none``,
+  ``cg_conv.x_layer.int8_x_u4_x_k8_11_x_above``,
+  ``cg_conv.x_layer.int8_x_u4_x_k8_11_x_below``,
+  ``cg_conv.x_layer.int8_x_u4_x_k8_11_x_none``,
+  ``cg_conv.x_layer.w4_x_u1_x_k2_3_x_above``,
+  ``cg_conv.x_layer.w4_x_u1_x_k2_3_x_none``,
+  ``cg_conv.x_layer.w4_x_u1_x_k4_7_x_none``,
+  ``cg_conv.x_layer.w4_x_u1_x_k8_11_x_above``,
+  ``cg_conv.x_layer.w4_x_u1_x_k8_11_x_none``,
+  ``cg_conv.x_layer.w4_x_u2_x_k2_3_x_none``,
+  ``cg_conv.x_layer.w4_x_u2_x_k4_7_x_none``,
+  ``cg_conv.x_layer.w4_x_u2_x_k8_11_x_above``,
+  ``cg_conv.x_layer.w4_x_u2_x_k8_11_x_below``,
+  ``cg_conv.x_layer.w4_x_u2_x_k8_11_x_none``,
+  ``cg_conv.x_layer.w4_x_u3_x_k2_3_x_none``,
+  ``cg_conv.x_layer.w4_x_u3_x_k4_7_x_none``,
+  ``cg_conv.x_layer.w4_x_u3_x_k8_11_x_above``,
+  ``cg_conv.x_layer.w4_x_u3_x_k8_11_x_below``,
+  ``cg_conv.x_layer.w4_x_u3_x_k8_11_x_none``,
+  ``cg_conv.x_layer.w4_x_u4_x_k2_3_x_below``,
+  ``cg_conv.x_layer.w4_x_u4_x_k2_3_x_none``,
+  ``cg_conv.x_layer.w4_x_u4_x_k4_7_x_above``,
+  ``cg_conv.x_layer.w4_x_u4_x_k4_7_x_below``,
+  ``cg_conv.x_layer.w4_x_u4_x_k4_7_x_none``,
+  ``cg_conv.x_layer.w4_x_u4_x_k8_11_x_above``,
+  ``cg_conv.x_layer.w4_x_u4_x_k8_11_x_below``,
+  ``cg_conv.x_layer.w4_x_u4_x_k8_11_x_none``, ``cg_depthwise.cp_kernel.k1``,
+  ``cg_depthwise.cp_kernel.k8_11``, ``cg_depthwise.cp_pad.none``,
+  ``cg_depthwise.x_layer.u1_x_k1_x_none``,
+  ``cg_depthwise.x_layer.u1_x_k2_3_x_above``,
+  ``cg_depthwise.x_layer.u1_x_k2_3_x_none``,
+  ``cg_depthwise.x_layer.u1_x_k4_7_x_none``,
+  ``cg_depthwise.x_layer.u1_x_k8_11_x_above``,
+  ``cg_depthwise.x_layer.u1_x_k8_11_x_none``,
+  ``cg_depthwise.x_layer.u2_x_k1_x_none``,
+  ``cg_depthwise.x_layer.u2_x_k2_3_x_above``,
+  ``cg_depthwise.x_layer.u2_x_k2_3_x_none``,
+  ``cg_depthwise.x_layer.u2_x_k4_7_x_below``,
+  ``cg_depthwise.x_layer.u2_x_k4_7_x_none``,
+  ``cg_depthwise.x_layer.u2_x_k8_11_x_above``,
+  ``cg_depthwise.x_layer.u2_x_k8_11_x_below``,
+  ``cg_depthwise.x_layer.u2_x_k8_11_x_none``,
+  ``cg_depthwise.x_layer.u3_x_k1_x_none``,
+  ``cg_depthwise.x_layer.u3_x_k2_3_x_below``,
+  ``cg_depthwise.x_layer.u3_x_k2_3_x_none``,
+  ``cg_depthwise.x_layer.u3_x_k4_7_x_below``,
+  ``cg_depthwise.x_layer.u3_x_k4_7_x_none``,
+  ``cg_depthwise.x_layer.u3_x_k8_11_x_above``,
+  ``cg_depthwise.x_layer.u3_x_k8_11_x_below``,
+  ``cg_depthwise.x_layer.u3_x_k8_11_x_none``,
+  ``cg_depthwise.x_layer.u4_x_k1_x_none``,
+  ``cg_depthwise.x_layer.u4_x_k2_3_x_below``,
+  ``cg_depthwise.x_layer.u4_x_k2_3_x_none``,
+  ``cg_depthwise.x_layer.u4_x_k4_7_x_none``,
+  ``cg_depthwise.x_layer.u4_x_k8_11_x_above``,
+  ``cg_depthwise.x_layer.u4_x_k8_11_x_below``,
+  ``cg_depthwise.x_layer.u4_x_k8_11_x_none``, ``cg_pointwise.cp_stride.u3``,
+  ``cg_pointwise.cp_stride.u4``, ``cg_pointwise.x_layer.int8_x_u3``,
+  ``cg_pointwise.x_layer.int8_x_u4``, ``cg_pointwise.x_layer.w4_x_u2``,
+  ``cg_pointwise.x_layer.w4_x_u3``, ``cg_pointwise.x_layer.w4_x_u4``,
+  ``cg_post.cp_activation.clip``, ``cg_post.x_activation.batched_x_clip``,
+  ``cg_post.x_activation.batched_x_relu6``,
+  ``cg_post.x_activation.conv_x_clip``,
+  ``cg_post.x_activation.depthwise_x_clip``,
+  ``cg_post.x_activation.depthwise_x_relu6``,
+  ``cg_post.x_activation.fc_x_clip``, ``cg_post.x_activation.fc_x_relu6``,
+  ``cg_post.x_activation.pointwise_x_clip``,
+  ``cg_post.x_activation.pointwise_x_relu6``
+
+* Unreachable: ``BREADY`` is high while a write burst is outstanding ("AXI usage" in the interface note), so a B response never waits:
+
+  ``cg_backpressure.cp_channel.b``
+
+* Unreachable: pads must be smaller than the kernel, so a 1x1 kernel has none:
+
+  ``cg_depthwise.x_layer.u1_x_k1_x_above``,
+  ``cg_depthwise.x_layer.u2_x_k1_x_above``,
+  ``cg_depthwise.x_layer.u2_x_k1_x_below``,
+  ``cg_depthwise.x_layer.u3_x_k1_x_above``,
+  ``cg_depthwise.x_layer.u3_x_k1_x_below``,
+  ``cg_depthwise.x_layer.u4_x_k1_x_above``,
+  ``cg_depthwise.x_layer.u4_x_k1_x_below``
+
+* Unreachable: pads must be smaller than the kernel, so none reaches the stride:
+
+  ``cg_conv.x_layer.int8_x_u3_x_k2_3_x_above``,
+  ``cg_conv.x_layer.int8_x_u4_x_k2_3_x_above``,
+  ``cg_conv.x_layer.w4_x_u3_x_k2_3_x_above``,
+  ``cg_conv.x_layer.w4_x_u4_x_k2_3_x_above``,
+  ``cg_depthwise.x_layer.u3_x_k2_3_x_above``,
+  ``cg_depthwise.x_layer.u4_x_k2_3_x_above``
+
+* Unreachable: with a stride of 1 no pad lies below the stride:
+
+  ``cg_conv.x_layer.int8_x_u1_x_k2_3_x_below``,
+  ``cg_conv.x_layer.int8_x_u1_x_k4_7_x_below``,
+  ``cg_conv.x_layer.int8_x_u1_x_k8_11_x_below``,
+  ``cg_conv.x_layer.w4_x_u1_x_k2_3_x_below``,
+  ``cg_conv.x_layer.w4_x_u1_x_k4_7_x_below``,
+  ``cg_conv.x_layer.w4_x_u1_x_k8_11_x_below``,
+  ``cg_depthwise.x_layer.u1_x_k1_x_below``,
+  ``cg_depthwise.x_layer.u1_x_k2_3_x_below``,
+  ``cg_depthwise.x_layer.u1_x_k4_7_x_below``,
+  ``cg_depthwise.x_layer.u1_x_k8_11_x_below``
+
+* Ports with no rising or no falling bit that are constant by "AXI usage" in
+  the interface note (INCR, 32-byte size, zero ``LOCK``, ``CACHE``, ``PROT``
+  and ``QOS``, and ID 0 on every write): ``arburst``, ``arcache``,
+  ``arlock``, ``arprot``, ``arqos``, ``arsize``, ``awburst``, ``awcache``,
+  ``awid``, ``awlock``, ``awprot``, ``awqos``, ``awsize``, ``bid``.
+
+
+Further seeds
+-------------
+
+We ran 20 further seeds (1001 to 1020) of a part of the unit tests on the
+coverage builds, each run with ``+seed``, ``+verilator+seed`` and
+``+chain_seed`` ahead of the test's own plusargs, so that they replace a seed
+fixed in the test list. ``make regress`` was not yet on this tree, so these
+runs name no make target. Note that a regression that puts the seed after a
+test's own plusargs runs the test's fixed seed again on every seed, because
+``$value$plusargs`` takes the first match.
+
+On the shared machine a unit run took 2 to 90 seconds, so we took one test
+per bench configuration where a bench has several, and stopped the first part
+after its fifth test. In all, 462 runs were made and 2 failed. Each test printed a different summary on each seed,
+except ``arr_count_5``, whose summary holds only fixed counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Runs
+     - Failed
+   * - ``cmd_full``, ``cmd_small``, ``csr_full``, ``csr_small``,
+       ``dma_random_s1``, and ``dma_random_s2`` on 1001 and 1002
+     - 102
+     - 0
+   * - ``feed_random``, ``glb_banks4``, ``lib_fifo_d3``, ``lib_fifo_rf_d32``,
+       ``lib_fifo_rf_head_d16``, ``lib_skid``, ``lib_slice``, ``lib_rr_arb_n5``
+     - 160
+     - 0
+   * - ``noc_mcast_4x4``, ``noc_psum_4x4``, ``arr_count_5``,
+       ``pe_random_row``, ``pe_interrupt``, ``ppu_small``
+     - 120
+     - 0
+   * - ``seq_small``, ``seq_fc_small``, ``seq_wstream_small``,
+       ``seq_dw_small``
+     - 80
+     - 2
+
+``seq_wstream_small`` failed on seeds 1010 and 1019 with the bench's own
+stimulus check, "no streamed pass kept whole from an unaligned base": the 40
+layers of those seeds drew no streamed pass of that kind. No output or order
+check failed. Both seeds are listed in the README known issues.
+
+Not run with further seeds: the other unit tests (``dma_random_s2`` and
+``s3``, ``feed_random_s7``, ``glb_banks32``, the other ``lib``, ``noc``,
+``pe``, ``ppu`` and ``seq`` configurations, ``model_dpi``) and every
+top-level test, the random chains included.
+

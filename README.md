@@ -55,6 +55,7 @@ make -j4 lint test elab
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven and multiply driven nets |
 | `make test-<name>` | one test |
 | `make mutants` | planted faults in copies of the RTL, see `doc/mutants.rst` |
+| `make coverage` | line, branch and functional coverage of the unit tests and a top-level subset, outside CI, see `doc/verification.rst` |
 
 `.ci/run` installs what the checks need and runs the test command, then
 `make mutants`, which reuses the verdicts of `make test` as baselines. The
@@ -120,6 +121,8 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 | Sequencer pass change | 13.6 cycles per pass on average | 20 | `make test-seq_rate` |
 | Full-size synthesis of each unit alone, slow corner before placement | every unit meets timing, the worst `bz_ppu` at +198.8 ps (`bz_glb` 182,519 cells, +530.3 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
 | Full-size block timed against the unit models, slow corner before placement | 7,236,618 cells, worst slack +364.2 ps, no failing path | no negative slack | `make synth` |
+| Line and branch coverage of `rtl`, unit tests and 34 top-level tests | 99.3% of lines, 99.0% of branches. Every folder at 95% and 90% except `rtl/arr` (57.1% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.3%, 88.9%, one arm that the wrapper's assertion excludes) | 90% | `make coverage` (steps run by hand, `doc/verification.rst`) |
+| Functional coverage of the same top-level runs (crosses and single groups) | 100 of 212 bins hit, the others listed with their reasons | every bin hit or explained | `make coverage` |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 27 of 30 killed, 2 waived and 1 known survivor, all three equivalent by reading | every one killed or proved equivalent | `make mutants` |
 
 The convolution target was first missed with a single output-row tile
@@ -210,6 +213,22 @@ and its record (about 2,300 cycles).
   queue `bz_dma_cmdq` and word queue `bz_dma_wordq`.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
-- Coverage and formal targets do not exist yet. The GLB's arbitration bound
+- Code coverage misses that no test reaches yet (`make coverage`, listed
+  in `doc/verification.rst`): a read and a write error waiting in the DMA's
+  two error queues in the same cycle, a sequencer pass stepping to a further
+  width tile, a tile mark that finds the output side not ready, and a weight
+  ring of all 32 slots. No unit test was added for them. Functional bins not
+  hit are listed there too, among them aborts during descriptor fetch and
+  tensor load, RREADY held low, and several stride, kernel and padding
+  crosses.
+- The coverage module misses or misplaces a few completed layers (21 of 24
+  in `top_conv_strided`), most likely because it pairs W beats with bursts
+  in order and does not handle a W beat ahead of its AW. It counts port toggles per port, not per
+  bit, because Verilator 5.052 folds the cover points of a generate loop.
+- `seq_wstream_small` fails on seeds 1010 and 1019 (of 1001 to 1020) with
+  its own stimulus check, "no streamed pass kept whole from an unaligned
+  base". No output or order check failed. Further seeds were run on a part
+  of the unit tests only (462 runs, `doc/verification.rst`).
+- The formal target does not exist yet. The GLB's arbitration bound
   (every request granted within 128 cycles of its handshake) and its
   same-word order are concurrent assertions checked in simulation only.
