@@ -28,10 +28,10 @@ VL_RUN_ARGS := +verilator+rand+reset+2
 
 SV_SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null)
 
-.PHONY: help lint elab test format format-check mutants mutants-draw clean FORCE
+.PHONY: help lint elab test format format-check mutants mutants-all mutants-draw clean FORCE
 
 help:
-	@echo "targets: lint elab test test-<name> format format-check mutants mutants-draw clean"
+	@echo "targets: lint elab test test-<name> format format-check mutants mutants-all mutants-draw clean"
 
 # LINT
 
@@ -177,18 +177,22 @@ test: $(BZ_FIRST_BUILDS) $(foreach t,$(BZ_TESTS),$(BUILD)/test/$(t).result)
 	[[ $$failed == 0 ]]
 
 # MUTATION TESTING
+# make mutants runs in CI, against the verdicts of an earlier make test in the
+# same build folder. make mutants-all runs the whole campaign outside CI.
 
 MUTANT_TABLE ?= doc/mutants.rst
-
-mutants-draw:
-	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE)
-
 MUTANT_JOBS ?= 4
 
-# Verdicts of an earlier make test in the same build folder serve as baselines.
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw --table $(MUTANT_TABLE) --work $(BUILD)/mutants
+
 mutants:
+	$(PYTHON) scripts/mutants.py run --ci --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
+		--root $(BUILD) --jobs $(MUTANT_JOBS)
+
+mutants-all:
 	$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
-		--results $(BUILD)/test --jobs $(MUTANT_JOBS)
+		--root $(BUILD) --jobs $(MUTANT_JOBS)
 
 # FORMATTING
 
