@@ -18,22 +18,23 @@ UNIT_ROWS["lib"] = 4
 SEED = "bozcaada-mutants"
 
 # Own tests of a unit, or of one file named by its stem, in the order they
-# run. A mutant that survives them goes on to TOP_TESTS.
+# run. A mutant that survives them goes on to TOP_TESTS. Each list stays on
+# one build of its bench, except in the library, whose builds take seconds.
 UNIT_TESTS = {
-    "csr": ["csr_full", "csr_small"],
-    "cmd": ["cmd_full", "cmd_small"],
-    "dma": ["dma_random_s1", "dma_random_s2", "dma_random_s3"],
-    "glb": ["glb_banks32", "glb_banks4"],
+    "csr": ["csr_full"],
+    "cmd": ["cmd_full", "cmd_err_info"],
+    "dma": ["dma_random_s1"],
+    "glb": ["glb_banks32"],
     "feed": ["feed_random", "feed_random_s7"],
     "noc": ["noc_mcast_4x4", "noc_psum_4x4"],
-    "bz_noc_psum_in": ["noc_psum_4x4", "noc_mcast_4x4"],
-    "bz_noc_psum_out": ["noc_psum_4x4", "noc_mcast_4x4"],
-    "pe": ["pe_random_head", "pe_random_row", "pe_shapes_head", "pe_fc_head", "pe_interrupt"],
+    "bz_noc_psum_in": ["noc_psum_4x4"],
+    "bz_noc_psum_out": ["noc_psum_4x4"],
+    "pe": ["pe_random_head", "pe_random_row", "pe_shapes_head", "pe_fc_head", "pe_interrupt",
+           "pe_stall"],
     "arr": [],
-    "bz_arr_count": ["arr_count_16", "arr_count_5", "arr_count_256"],
-    "seq": ["seq_conv", "seq_flush", "seq_reset", "seq_dw", "seq_pool", "seq_resid", "seq_fc",
-            "seq_wstream"],
-    "ppu": ["ppu_random_s5", "ppu_random", "ppu_small"],
+    "bz_arr_count": ["arr_count_16", "arr_count_5", "arr_count_256", "arr_count_idle"],
+    "seq": ["seq_conv", "seq_flush", "seq_dw", "seq_fc"],
+    "ppu": ["ppu_random_s5", "ppu_random"],
     "bz_fifo": ["lib_fifo_d3", "lib_fifo_d1", "lib_fifo_d4", "lib_fifo_d13"],
     "bz_fifo_rf": ["lib_fifo_rf_d32", "lib_fifo_rf_head_d16", "lib_fifo_rf_d2",
                    "lib_fifo_rf_head_d2"],
@@ -46,8 +47,10 @@ UNIT_TESTS = {
 TOP_TESTS = ["top_smoke", "top_random_small_s1", "top_random_small_s2"]
 
 # Units whose mutants make mutants runs in CI, against the unit test that
-# killed each of them in the last full run.
-CI_UNITS = ["cmd", "csr", "glb", "feed", "pe", "seq", "ppu", "lib"]
+# killed each of them in the last full run. The DMA and NoC rows stay out,
+# because each of them rebuilds most of its bench and together they would
+# double the CI share.
+CI_UNITS = ["cmd", "csr", "glb", "feed", "pe", "arr", "seq", "ppu", "lib"]
 
 OPERATORS = [
     "inverted condition",
@@ -665,10 +668,11 @@ def copy_tree(row, arguments):
     if not apply_mutant(row, copy):
         return None
 
-    # A fault often leaves a signal unused or a width changed, and such lint
-    # warnings would stop the build before any test ran.
+    # A fault often leaves a signal unused, a width changed or a loop through
+    # a dropped default, and such warnings would stop the build before any
+    # test ran.
     with open(os.path.join(copy, "lint", "verilator.vlt"), "a") as waivers:
-        waivers.write("\nlint_off\n")
+        waivers.write("\nlint_off\nlint_off -rule UNOPTFLAT\n")
     return copy
 
 
@@ -701,13 +705,11 @@ class Baselines:
         self.run_missing = run_missing
         self.sim_timeout = sim_timeout
         self.verdicts = {}
-        self.locks = {}
         self.lock = threading.Lock()
 
     def passes(self, test):
+        # Tests share builds, so baselines run one at a time.
         with self.lock:
-            lock = self.locks.setdefault(test, threading.Lock())
-        with lock:
             if test not in self.verdicts:
                 result = os.path.join(self.root, "test", f"{test}.result")
                 if not os.path.exists(result) and self.run_missing:
@@ -751,24 +753,85 @@ def run_mutant(row, tests, arguments, baselines):
     return verdict, killer, time.time() - start
 
 
+PORT_LINE = re.compile(r"^\s*(input|output)\s+(.*?)\s*\b(\w+)\s*,?\s*(//.*)?$")
+
+
+def harness(module, tree):
+    """A wrapper that holds the unit in reset in its first cycle and shows
+    its outputs only after that, so the proof starts from reset."""
+    path = next(iter(glob.glob(os.path.join(tree, "rtl", "*", f"{module}.sv"))))
+    with open(path) as source:
+        text = source.read()
+    header = text[text.index(f"module {module}"):]
+    header = header[:re.search(r"^\);", header, re.MULTILINE).start()]
+    imports = re.findall(r"^\s*import\s+[\w:*]+\s*;", header, re.MULTILINE)
+    parameters = re.findall(r"^\s*(parameter|localparam)\s+(.*?)\s*=\s*(.*?),?\s*$", header,
+                            re.MULTILINE)
+    ports = [PORT_LINE.match(line).groups()[:3] for line in header.split("\n")
+             if PORT_LINE.match(line)]
+
+    lines = ["module bz_eqy_wrap"] + [f"  {line.strip()}" for line in imports]
+    if parameters:
+        lines.append("#(")
+        lines.append(",\n".join(f"    {kind} {name} = {value}" for kind, name, value in parameters))
+        lines.append(")")
+    declarations = []
+    for direction, kind, name in ports:
+        if direction == "output":
+            declarations.append(f"    output logic [$bits({kind})-1:0] {name}")
+        else:
+            declarations.append(f"    input {kind} {name}")
+    lines += ["(", ",\n".join(declarations), ");"]
+    lines += ["  logic started = 1'b0;", "  always_ff @(posedge clk) started <= 1'b1;"]
+    connections = []
+    for direction, kind, name in ports:
+        if direction == "output":
+            lines.append(f"  {kind} unit_{name};")
+            lines.append(f"  assign {name} = started ? unit_{name} : '0;")
+            connections.append(f"      .{name}(unit_{name})")
+        elif name == "rst_n":
+            connections.append("      .rst_n(rst_n && started)")
+        else:
+            connections.append(f"      .{name}({name})")
+    names = [name.split()[-1] for kind, name, value in parameters if kind == "parameter"]
+    overrides = ", ".join(f".{name}({name})" for name in names)
+    lines.append(f"  {module} " + (f"#({overrides}) " if overrides else "") + "u_unit (")
+    lines.append(",\n".join(connections))
+    lines += ["  );", "endmodule", ""]
+    return "\n".join(lines)
+
+
 def prove(row, arguments):
     """Run the row's eqy proof of equivalence with the unchanged RTL."""
     script = os.path.abspath(os.path.join("dv", "eqy", f"{row['Id']}.eqy"))
-    if not os.path.exists(script):
-        return f"equivalence not proved: no {os.path.relpath(script)}"
     copy = copy_tree(row, arguments)
     if copy is None:
         return "text gone"
     shutil.copytree("rtl", os.path.join(copy, "gold", "rtl"))
+    with open(script) as config:
+        modules = set(re.findall(r"wrap_(\w+)\.sv", config.read()))
+    with open(os.path.join("rtl", "bz_full.f")) as full:
+        listing = full.read()
+    for side, prefix in (("gate", ""), ("gold", "gold/")):
+        with open(os.path.join(copy, f"{side}.f"), "w") as files:
+            files.write(re.sub(r"-y rtl/", f"-y {prefix}rtl/", listing).replace("rtl/top/bz_top.sv", ""))
+    for module in modules:
+        with open(os.path.join(copy, f"wrap_{module}.sv"), "w") as wrapper:
+            wrapper.write(harness(module, copy))
+    start = time.time()
     try:
-        result = subprocess.run(["eqy", "-f", script, "-d", "eqy"], cwd=copy, capture_output=True,
+        result = subprocess.run(["eqy", "-j", "1", "-f", script, "-d", "eqy"], cwd=copy,
+                                capture_output=True,
                                 text=True, timeout=arguments.timeout)
         output = result.stdout
     except subprocess.TimeoutExpired:
         output = ""
+    with open(os.path.join(arguments.build, f"{row['Id']}.eqy.log"), "w") as log:
+        log.write(output)
     if not arguments.keep:
         shutil.rmtree(copy, ignore_errors=True)
-    if "Successfully proved designs equivalent" in output:
+    print(f"{row['Id']} eqy {time.time() - start:.0f}s", flush=True)
+    if "Successfully proved designs equivalent" in output and "DONE (PASS" in output:
         return "equivalent, proved by eqy"
     return "equivalence not proved"
 
@@ -823,6 +886,9 @@ def run(arguments):
             write_table(arguments.table, preface, rows, rest)
 
     runnable = [row for row in selected if row["Id"] in plans]
+
+    # The command checker's proofs take longest, so they start last.
+    proofs.sort(key=lambda row: unit_of(row["File"]) == "cmd")
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         # The top-level baseline builds first, while the other jobs run unit tests.
         if not arguments.ci:
