@@ -23,3 +23,6 @@ $(eval $(call BZ_VL_TEST,pe_rate,tb_bz_pe,dv/pe/pe_tb.f,+mode=rate,))
 # these shapes (ce must be 1, 2, 4 or 8), and the test stays to show the hang.
 $(eval $(call BZ_VL_TEST,pe_straddle,tb_bz_pe,dv/pe/pe_tb.f,+mode=straddle,))
 $(eval $(call BZ_KNOWN_FAIL,pe_straddle,ce of 3 5 or 7 hangs the ifmap FIFO and the legality check refuses it))
+# The random bench with a bound check that stall events follow a configuration. The define
+# only gives the test a build of its own.
+$(eval $(call BZ_VL_TEST,pe_stall,tb_bz_pe,dv/pe/pe_stall.f,+mode=random +passes=1500 +row=0,-DBZ_PE_STALL))
