@@ -47,16 +47,19 @@ survivor then runs ``top_smoke``, ``top_random_small_s1`` and
 ``top_random_small_s2`` on the small top-level build, which contains every
 unit. A test kills the mutant when it fails on its own checks, an assertion
 or its cycle watchdog. A build error or a wall-clock time-out is no kill.
-Lint warnings are turned off in the copy, because a fault often leaves a
-signal unused and the warning would stop the build before any test ran.
+Lint warnings and Verilator's warning on combinational loops are turned off
+in the copy, because a fault often leaves a signal unused or a dropped
+default makes a loop, and the warning would stop the build before any test
+ran.
 
 The runner finds each row's old text at the line nearest its recorded line
 and moves the row there, so rows follow their lines when the RTL is edited.
 A row whose text is gone is reported and fails the run.
 
-The Test column names the test that killed the row. A row that is proved
-equivalent has its proof in ``dv/eqy`` and is listed under Equivalence
-proofs below.
+The Test column names the test that killed the row. For an open row it
+names a test that the mutant passed. A row that no existing test kills gets
+a new test or an eqy proof in ``dv/eqy``, and the sections below the table
+list both, with the rows that stay open.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +80,7 @@ proofs below.
      - ``if (accept) begin``
      - ``if (!(accept)) begin``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M02
      - ``rtl/ppu/bz_ppu_intake.sv``
      - 349
@@ -85,7 +88,7 @@ proofs below.
      - ``ready_r    <= 1'b0;``
      - ``ready_r    <= 1'b1;``
      - ppu_random_s5
-     - not yet run
+     - equivalent, proved by eqy
    * - M03
      - ``rtl/pe/bz_pe_chain.sv``
      - 188
@@ -93,7 +96,7 @@ proofs below.
      - ``if (send) begin``
      - ``if (!(send)) begin``
      - pe_random_head
-     - not yet run
+     - killed
    * - M05
      - ``rtl/dma/bz_dma_wr.sv``
      - 495
@@ -101,7 +104,7 @@ proofs below.
      - ``err_valid_r  <= 1'b0;``
      - ``err_valid_r  <= 1'b1;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M06
      - ``rtl/feed/bz_feed_ifmap.sv``
      - 149
@@ -109,7 +112,7 @@ proofs below.
      - ``if (!clear_n || cmd_pop) begin``
      - ``if (!(!clear_n || cmd_pop)) begin``
      - feed_random
-     - not yet run
+     - killed
    * - M07
      - ``rtl/dma/bz_dma_rd_data.sv``
      - 222
@@ -117,7 +120,7 @@ proofs below.
      - ``if (take_piece) begin``
      - ``if (!(take_piece)) begin``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M08
      - ``rtl/dma/bz_dma_wr.sv``
      - 245
@@ -125,7 +128,7 @@ proofs below.
      - ``aw_valid_r <= 1'b0;``
      - ``aw_valid_r <= 1'b1;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M12
      - ``rtl/seq/bz_seq_pass.sv``
      - 238
@@ -133,7 +136,7 @@ proofs below.
      - ``if (i_mark_ready) begin``
      - ``if (!(i_mark_ready)) begin``
      - seq_conv
-     - not yet run
+     - killed
    * - M16
      - ``rtl/seq/bz_seq_pass.sv``
      - 255
@@ -141,7 +144,7 @@ proofs below.
      - ``passes_r <= passes_r + 1'b1;``
      - ``passes_r <= passes_r + 1'b0;``
      - seq_conv
-     - not yet run
+     - killed
    * - M17
      - ``rtl/cmd/bz_cmd_check_decode.sv``
      - 130
@@ -149,7 +152,7 @@ proofs below.
      - ``a_is_fence      <= 1'b0;``
      - ``a_is_fence      <= 1'b1;``
      - cmd_full
-     - not yet run
+     - not closed, eqy proof unfinished
    * - M19
      - ``rtl/cmd/bz_cmd_check.sv``
      - 453
@@ -157,7 +160,7 @@ proofs below.
      - ``overlap_free = 1'b0;``
      - ``overlap_free = 1'b1;``
      - cmd_full
-     - not yet run
+     - killed
    * - M21
      - ``rtl/noc/bz_noc_row.sv``
      - 138
@@ -165,7 +168,7 @@ proofs below.
      - ``o_pe_cfg[col].tail    = pend_col_used[col] && pend_row_tail;``
      - ``o_pe_cfg[col].tail    = pend_col_used[col] || pend_row_tail;``
      - noc_mcast_4x4
-     - not yet run
+     - killed
    * - M22
      - ``rtl/noc/bz_noc_psum_out.sv``
      - 161
@@ -173,7 +176,7 @@ proofs below.
      - ``assign pair_full[col] = count_r >= COUNT_W'(2);``
      - ``assign pair_full[col] = count_r > COUNT_W'(2);``
      - noc_psum_4x4
-     - not yet run
+     - killed
    * - M23
      - ``rtl/feed/bz_feed_ifmap.sv``
      - 88
@@ -181,7 +184,7 @@ proofs below.
      - ``weave_log = 2'd0;``
      - ``weave_log = 2'd1;``
      - feed_random
-     - not yet run
+     - killed
    * - M24
      - ``rtl/pe/bz_pe_weight.sv``
      - 155
@@ -189,7 +192,7 @@ proofs below.
      - ``busy_r       <= 1'b0;``
      - ``busy_r       <= 1'b1;``
      - pe_random_head
-     - not yet run
+     - killed
    * - M25
      - ``rtl/seq/bz_seq_build.sv``
      - 365
@@ -197,7 +200,7 @@ proofs below.
      - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
      - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
      - seq_conv
-     - not yet run
+     - killed
    * - M26
      - ``rtl/dma/bz_dma_wr.sv``
      - 493
@@ -205,7 +208,7 @@ proofs below.
      - ``store_done_r <= 1'b0;``
      - ``store_done_r <= 1'b1;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M27
      - ``rtl/dma/bz_dma_wr.sv``
      - 458
@@ -213,7 +216,7 @@ proofs below.
      - ``assign b_hs = i_axi_bvalid && o_axi_bready;``
      - ``assign b_hs = i_axi_bvalid || o_axi_bready;``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M28
      - ``rtl/ppu/bz_ppu_intake.sv``
      - 91
@@ -221,7 +224,7 @@ proofs below.
      - ``slot_summed_nxt[sum_slot_r] = 1'b1;``
      - ``slot_summed_nxt[sum_slot_r] = 1'b0;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M29
      - ``rtl/ppu/bz_ppu_lane.sv``
      - 47
@@ -229,7 +232,7 @@ proofs below.
      - ``sum_r      <= i_acc + i_bias;``
      - ``sum_r      <= i_acc - i_bias;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M30
      - ``rtl/seq/bz_seq_load.sv``
      - 320
@@ -237,7 +240,7 @@ proofs below.
      - ``group_r      <= group_r + 1'b1;``
      - ``group_r      <= group_r + 1'b0;``
      - seq_conv
-     - not yet run
+     - killed
    * - M31
      - ``rtl/feed/bz_feed_pipe.sv``
      - 389
@@ -245,7 +248,7 @@ proofs below.
      - ``end else if (tail.read) begin``
      - ``end else if (!(tail.read)) begin``
      - feed_random
-     - not yet run
+     - killed
    * - M32
      - ``rtl/ppu/bz_ppu_param.sv``
      - 99
@@ -253,7 +256,7 @@ proofs below.
      - ``if (M4_W'(group_r) >= m4_r) begin``
      - ``if (!(M4_W'(group_r) >= m4_r)) begin``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M33
      - ``rtl/dma/bz_dma_wr_data.sv``
      - 211
@@ -261,7 +264,7 @@ proofs below.
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES - 1)) >> BEAT_W);``
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES + 1)) >> BEAT_W);``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M34
      - ``rtl/pe/bz_pe_ctrl.sv``
      - 110
@@ -269,7 +272,7 @@ proofs below.
      - ``running_r <= 1'b0;``
      - ``running_r <= 1'b1;``
      - pe_random_head
-     - not yet run
+     - killed
    * - M35
      - ``rtl/seq/bz_seq_tile.sv``
      - 106
@@ -277,7 +280,7 @@ proofs below.
      - ``last_r      <= 1'b0;``
      - ``last_r      <= 1'b1;``
      - seq_conv
-     - not yet run
+     - killed
    * - M36
      - ``rtl/cmd/bz_cmd.sv``
      - 422
@@ -285,7 +288,7 @@ proofs below.
      - ``err_pending_nxt = 1'b1;``
      - ``err_pending_nxt = 1'b0;``
      - cmd_full
-     - not yet run
+     - killed
    * - M37
      - ``rtl/pe/bz_pe.sv``
      - 307
@@ -293,7 +296,7 @@ proofs below.
      - ``if (issue) begin``
      - ``if (!(issue)) begin``
      - pe_random_head
-     - not yet run
+     - killed
    * - M38
      - ``rtl/cmd/bz_cmd_check_decode.sv``
      - 131
@@ -301,7 +304,7 @@ proofs below.
      - ``a_reserved_ok   <= 1'b0;``
      - ``a_reserved_ok   <= 1'b1;``
      - cmd_full
-     - not yet run
+     - survived, eqy proof unfinished
    * - M39
      - ``rtl/feed/bz_feed_pipe.sv``
      - 166
@@ -309,7 +312,7 @@ proofs below.
      - ``pending_r <= pending_r + FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);``
      - ``pending_r <= pending_r - FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);``
      - feed_random
-     - not yet run
+     - killed
    * - M40
      - ``rtl/cmd/bz_cmd_age.sv``
      - 18
@@ -317,15 +320,15 @@ proofs below.
      - ``end else if (i_restart) begin``
      - ``end else if (!(i_restart)) begin``
      - cmd_full
-     - not yet run
+     - killed
    * - M41
      - ``rtl/cmd/bz_cmd.sv``
      - 415
      - wrong operand
      - ``err_detail_nxt  = err_detail_r;``
      - ``err_detail_nxt = err_detail_nxt;``
-     - cmd_full
-     - not yet run
+     - cmd_err_info
+     - killed
    * - M42
      - ``rtl/cmd/bz_cmd_fetch.sv``
      - 100
@@ -333,7 +336,7 @@ proofs below.
      - ``assign o_launch_ready = !req_valid_r && ((32'(outstanding_r) + 32'(queue_count)) < DEPTH);``
      - ``assign o_launch_ready = !req_valid_r && ((32'(outstanding_r) + 32'(queue_count)) <= DEPTH);``
      - cmd_full
-     - not yet run
+     - killed
    * - M43
      - ``rtl/cmd/bz_cmd_check_decode.sv``
      - 271
@@ -341,7 +344,7 @@ proofs below.
      - ``c_bw <= 5'((b_p4_s_ce + 11'd3) >> 2);``
      - ``c_bw <= (5'((b_p4_s_ce + 11'd3) >> 2)) | 1'b1;``
      - cmd_full
-     - not yet run
+     - killed
    * - M44
      - ``rtl/csr/bz_csr.sv``
      - 266
@@ -349,7 +352,7 @@ proofs below.
      - ``pready_r        <= 1'b0;``
      - ``pready_r <= 1'b1;``
      - csr_full
-     - not yet run
+     - killed
    * - M45
      - ``rtl/csr/bz_csr.sv``
      - 349
@@ -357,7 +360,7 @@ proofs below.
      - ``ring_log2_r  <= ring_log2_wr;``
      - ``;``
      - csr_full
-     - not yet run
+     - killed
    * - M46
      - ``rtl/csr/bz_csr.sv``
      - 118
@@ -365,7 +368,7 @@ proofs below.
      - ``assign count_clear = write_done && (write_target_r == WR_CTRL) && i_apb_pwdata[CTRL_CNT_CLEAR];``
      - ``assign count_clear = write_done && (write_target_r != WR_CTRL) && i_apb_pwdata[CTRL_CNT_CLEAR];``
      - csr_full
-     - not yet run
+     - killed
    * - M47
      - ``rtl/csr/bz_csr.sv``
      - 223
@@ -373,7 +376,7 @@ proofs below.
      - ``read_data = {14'd0, err_resp_r, err_detail_r, err_status_r};``
      - ``read_data = {14'd0, err_resp_r, err_detail_r, err_detail_r};``
      - csr_full
-     - not yet run
+     - killed
    * - M48
      - ``rtl/csr/bz_csr.sv``
      - 309
@@ -381,7 +384,7 @@ proofs below.
      - ``if (ring_log2_wr < RING_LOG2_W'(RING_LOG2_MIN)) begin``
      - ``if (ring_log2_wr <= RING_LOG2_W'(RING_LOG2_MIN)) begin``
      - csr_full
-     - not yet run
+     - equivalent, proved by eqy
    * - M49
      - ``rtl/csr/bz_csr.sv``
      - 329
@@ -389,7 +392,7 @@ proofs below.
      - ``resume_r     <= 1'b0;``
      - ``resume_r <= 1'b1;``
      - csr_full
-     - not yet run
+     - killed
    * - M50
      - ``rtl/csr/bz_csr.sv``
      - 270
@@ -397,7 +400,7 @@ proofs below.
      - ``latch_pending_r <= 1'b0;``
      - ``latch_pending_r <= 1'b1;``
      - csr_full
-     - not yet run
+     - equivalent, proved by eqy
    * - M51
      - ``rtl/csr/bz_csr.sv``
      - 312
@@ -405,7 +408,7 @@ proofs below.
      - ``ring_log2_wr = RING_LOG2_W'(RING_LOG2_MAX);``
      - ``;``
      - csr_full
-     - not yet run
+     - killed
    * - M52
      - ``rtl/dma/bz_dma_rbuf.sv``
      - 96
@@ -413,7 +416,7 @@ proofs below.
      - ``end else if (i_valid) begin``
      - ``end else if (!(i_valid)) begin``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M53
      - ``rtl/dma/bz_dma_wr.sv``
      - 399
@@ -421,7 +424,7 @@ proofs below.
      - ``assign w_source = wo_head.record ? recq_valid : (w_quiet || beat_valid);``
      - ``assign w_source = wo_head.record ? recq_valid : (w_quiet || w_quiet);``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M54
      - ``rtl/glb/bz_glb.sv``
      - 62
@@ -429,7 +432,7 @@ proofs below.
      - ``entry_valid_nxt = (entry_valid_r & ~entry_leave) | entry_push;``
      - ``entry_valid_nxt = 1'b0;``
      - glb_banks32
-     - not yet run
+     - killed
    * - M55
      - ``rtl/glb/bz_glb.sv``
      - 260
@@ -437,7 +440,7 @@ proofs below.
      - ``read_s2_r[p] <= 1'b0;``
      - ``read_s2_r[p] <= 1'b1;``
      - glb_banks32
-     - not yet run
+     - killed
    * - M56
      - ``rtl/glb/bz_glb.sv``
      - 155
@@ -445,7 +448,7 @@ proofs below.
      - ``head_valid[p] = entry_valid_r[p*SLOTS+int'(head_r[p])];``
      - ``;``
      - glb_banks32
-     - not yet run
+     - killed
    * - M57
      - ``rtl/glb/bz_glb.sv``
      - 156
@@ -453,7 +456,7 @@ proofs below.
      - ``head_free[p]  = head_valid[p] && !entry_waits[p*SLOTS+int'(head_r[p])];``
      - ``head_free[p] = head_valid[p] && entry_waits[p*SLOTS+int'(head_r[p])];``
      - glb_banks32
-     - not yet run
+     - killed
    * - M58
      - ``rtl/glb/bz_glb.sv``
      - 72
@@ -461,7 +464,7 @@ proofs below.
      - ``entry_valid_r <= entry_valid_nxt;``
      - ``entry_valid_r <= entry_valid_r;``
      - glb_banks32
-     - not yet run
+     - killed
    * - M59
      - ``rtl/glb/bz_glb.sv``
      - 264
@@ -469,7 +472,7 @@ proofs below.
      - ``read_s2_r[p] <= read_s1_r[p];``
      - ``read_s2_r[p] <= (read_s1_r[p]) | 1'b1;``
      - glb_banks32
-     - not yet run
+     - killed
    * - M60
      - ``rtl/glb/bz_glb.sv``
      - 70
@@ -477,7 +480,7 @@ proofs below.
      - ``ready_r       <= '1;``
      - ``ready_r <= '0;``
      - glb_banks32
-     - not yet run
+     - killed
    * - M61
      - ``rtl/glb/bz_glb.sv``
      - 213
@@ -485,7 +488,7 @@ proofs below.
      - ``sel_addr  = '0;``
      - ``;``
      - glb_banks32
-     - not yet run
+     - killed
    * - M62
      - ``rtl/feed/bz_feed_filter.sv``
      - 138
@@ -493,7 +496,7 @@ proofs below.
      - ``FLT_CFG: state_nxt = FLT_MARK;``
      - ``FLT_CFG: state_nxt = FLT_DATA;``
      - feed_random
-     - not yet run
+     - killed
    * - M63
      - ``rtl/feed/bz_feed_filter.sv``
      - 267
@@ -501,7 +504,7 @@ proofs below.
      - ``assign credit = free != '0 && (state_r == FLT_DATA ? room : quiet);``
      - ``assign credit = free != '0 && (state_r != FLT_DATA ? room : quiet);``
      - feed_random
-     - not yet run
+     - killed
    * - M64
      - ``rtl/feed/bz_feed_ifmap.sv``
      - 294
@@ -509,7 +512,7 @@ proofs below.
      - ``assign last_word = word_r == (block_mode_r ? blocks_r : cmd.words) - 1'b1;``
      - ``assign last_word = word_r == (block_mode_r ? block_mode_r : cmd.words) - 1'b1;``
      - feed_random
-     - not yet run
+     - killed
    * - M65
      - ``rtl/feed/bz_feed_pipe.sv``
      - 315
@@ -517,7 +520,7 @@ proofs below.
      - ``.i_waddr({2'b00, block_half_r, lane_word[lane]}),``
      - ``.i_waddr({2'b01, block_half_r, lane_word[lane]}),``
      - feed_random
-     - not yet run
+     - killed
    * - M66
      - ``rtl/noc/bz_noc_row.sv``
      - 70
@@ -525,7 +528,7 @@ proofs below.
      - ``.i_ready(if_pop),``
      - ``.i_ready(1'b0),``
      - noc_mcast_4x4
-     - not yet run
+     - killed
    * - M67
      - ``rtl/noc/bz_noc_psum_out.sv``
      - 110
@@ -533,7 +536,7 @@ proofs below.
      - ``cur_words_r <= '0;``
      - ``cur_words_r <= '1;``
      - noc_psum_4x4
-     - not yet run
+     - survived, eqy proof unfinished
    * - M68
      - ``rtl/noc/bz_noc_psum_in.sv``
      - 300
@@ -541,7 +544,7 @@ proofs below.
      - ``credit_full[col] = credit_r[col] == CREDIT_W'(COL_DEPTH);``
      - ``;``
      - noc_psum_4x4
-     - not yet run
+     - survived
    * - M69
      - ``rtl/noc/bz_noc_row.sv``
      - 323
@@ -549,7 +552,7 @@ proofs below.
      - ``assign o_idle = !if_head_valid && !flt_head_valid;``
      - ``assign o_idle = !if_head_valid && flt_head_valid;``
      - noc_mcast_4x4
-     - not yet run
+     - killed
    * - M70
      - ``rtl/noc/bz_noc_row.sv``
      - 206
@@ -557,7 +560,7 @@ proofs below.
      - ``assign o_pe_if_valid = if_fire ? if_target : '0;``
      - ``assign o_pe_if_valid = if_fire ? if_fire : '0;``
      - noc_mcast_4x4
-     - not yet run
+     - killed
    * - M71
      - ``rtl/noc/bz_noc_row.sv``
      - 166
@@ -565,7 +568,7 @@ proofs below.
      - ``if (stride[2]) sum = sum + {out_row[IMG_W-3:0], 2'b00};``
      - ``if (stride[2]) sum = sum + {out_row[IMG_W-3:0], 2'b01};``
      - noc_mcast_4x4
-     - not yet run
+     - killed
    * - M72
      - ``rtl/pe/bz_pe.sv``
      - 200
@@ -573,23 +576,23 @@ proofs below.
      - ``.i_cfg_valid    (cfg_count_r != '0),``
      - ``.i_cfg_valid    (1'b1),``
      - pe_random_head
-     - not yet run
+     - killed
    * - M73
      - ``rtl/pe/bz_pe.sv``
      - 323
      - wrong reset value
      - ``ev_stall_r <= 1'b0;``
      - ``ev_stall_r <= 1'b1;``
-     - pe_random_head
-     - not yet run
+     - pe_stall
+     - killed
    * - M74
      - ``rtl/pe/bz_pe_ifmap.sv``
      - 157
      - dropped statement
      - ``busy_r         <= 1'b0;``
      - ``;``
-     - pe_random_head
-     - not yet run
+     - pe_interrupt
+     - killed
    * - M75
      - ``rtl/pe/bz_pe_ifmap.sv``
      - 86
@@ -597,15 +600,15 @@ proofs below.
      - ``assign finish = accept && left_halves_r == HALF_CNT_W'(1);``
      - ``assign finish = accept && left_halves_r != HALF_CNT_W'(1);``
      - pe_random_head
-     - not yet run
+     - killed
    * - M76
      - ``rtl/arr/bz_arr.sv``
      - 54
      - wrong operand
      - ``assign o_col_psum_ready        = chain_ready[0];``
      - ``assign o_col_psum_ready = chain_ready[1];``
-     - top_smoke
-     - not yet run
+     - top_random_small_s1
+     - killed
    * - M77
      - ``rtl/arr/bz_arr_count.sv``
      - 32
@@ -613,23 +616,23 @@ proofs below.
      - ``levels = levels + 1;``
      - ``levels = levels + 2;``
      - arr_count_16
-     - not yet run
+     - survived
    * - M78
      - ``rtl/arr/bz_arr.sv``
      - 52
      - stuck bit
      - ``assign chain_valid[0]          = i_col_psum_valid;``
      - ``assign chain_valid[0] = 1'b0;``
-     - top_smoke
-     - not yet run
+     - top_random_small_s1
+     - killed
    * - M79
      - ``rtl/arr/bz_arr_count.sv``
      - 70
      - wrong reset value
      - ``sum_r <= '0;``
      - ``sum_r <= '1;``
-     - arr_count_16
-     - not yet run
+     - arr_count_idle
+     - killed
    * - M80
      - ``rtl/arr/bz_arr_count.sv``
      - 61
@@ -637,7 +640,7 @@ proofs below.
      - ``if (node * FAN_IN + leaf < BELOW) begin``
      - ``if (!(node * FAN_IN + leaf < BELOW)) begin``
      - arr_count_16
-     - not yet run
+     - killed
    * - M81
      - ``rtl/arr/bz_arr_count.sv``
      - 62
@@ -645,7 +648,7 @@ proofs below.
      - ``sum_nxt[node] = sum_nxt[node] + below[node*FAN_IN+leaf];``
      - ``sum_nxt[node] = sum_r[node] + below[node*FAN_IN+leaf];``
      - arr_count_16
-     - not yet run
+     - killed
    * - M82
      - ``rtl/arr/bz_arr.sv``
      - 80
@@ -653,15 +656,15 @@ proofs below.
      - ``.i_ifmap_valid  (i_row_ifmap_valid[row]),``
      - ``.i_ifmap_valid  (1'b0),``
      - top_smoke
-     - not yet run
+     - killed
    * - M83
      - ``rtl/arr/bz_arr.sv``
      - 156
      - wrong reset value
      - ``out_bytes_r <= '0;``
      - ``out_bytes_r <= '1;``
-     - top_smoke
-     - not yet run
+     - top_random_small_s2
+     - survived
    * - M84
      - ``rtl/seq/bz_seq.sv``
      - 508
@@ -669,7 +672,7 @@ proofs below.
      - ``loads_done_r <= '0;``
      - ``;``
      - seq_conv
-     - not yet run
+     - killed
    * - M85
      - ``rtl/seq/bz_seq_tile.sv``
      - 151
@@ -677,15 +680,15 @@ proofs below.
      - ``y_lo_r <= (h0_r > ROW_WIDTH'(i_pad_top)) ? h0_r - ROW_WIDTH'(i_pad_top) : '0;``
      - ``y_lo_r <= !((h0_r > ROW_WIDTH'(i_pad_top))) ? h0_r - ROW_WIDTH'(i_pad_top) : '0;``
      - seq_conv
-     - not yet run
+     - killed
    * - M86
      - ``rtl/seq/bz_seq_load.sv``
      - 468
      - wrong operand
      - ``assign o_issue_counted = (start_floor == '0) && (o_fill_slots != '0);``
      - ``assign o_issue_counted = (start_floor == '0) && (start_floor != '0);``
-     - seq_conv
-     - not yet run
+     - top_random_small_s1
+     - killed
    * - M87
      - ``rtl/ppu/bz_ppu_intake.sv``
      - 209
@@ -693,7 +696,7 @@ proofs below.
      - ``assign before_last_x = cmd_r[sum_slot_r].f - IMG_W'(2);``
      - ``assign before_last_x = cmd_r[sum_slot_r].f - IMG_W'(3);``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M88
      - ``rtl/ppu/bz_ppu.sv``
      - 254
@@ -701,7 +704,7 @@ proofs below.
      - ``assign entry = lane_y;``
      - ``assign entry = (lane_y) | 1'b1;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M89
      - ``rtl/ppu/bz_ppu_finish.sv``
      - 87
@@ -709,7 +712,7 @@ proofs below.
      - ``write_ptr_r <= '0;``
      - ``write_ptr_r <= '1;``
      - ppu_random_s5
-     - not yet run
+     - killed
    * - M90
      - ``rtl/lib/bz_slice.sv``
      - 40
@@ -717,15 +720,15 @@ proofs below.
      - ``valid_r <= valid_nxt;``
      - ``;``
      - lib_slice
-     - not yet run
+     - killed
    * - M91
      - ``rtl/lib/bz_fifo_rf.sv``
      - 165
      - inverted condition
      - ``assign fetch   = !(push && raddr == wr_ptr_r);``
      - ``assign fetch = !(push && raddr != wr_ptr_r);``
-     - lib_fifo_rf_d32
-     - not yet run
+     - lib_fifo_rf_head_d16
+     - killed
    * - M92
      - ``rtl/lib/bz_rr_arb.sv``
      - 23
@@ -733,7 +736,7 @@ proofs below.
      - ``assign o_grant      = (masked_req != '0) ? masked_grant : plain_grant;``
      - ``assign o_grant = (masked_req != '0) ? masked_grant : masked_grant;``
      - lib_rr_arb_n5
-     - not yet run
+     - killed
    * - M93
      - ``rtl/lib/bz_fifo_rf.sv``
      - 107
@@ -741,4 +744,149 @@ proofs below.
      - ``assign fetch = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop));``
      - ``assign fetch = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd3 + 32'(pop));``
      - lib_fifo_rf_d32
-     - not yet run
+     - killed
+
+Results
+-------
+
+``make mutants-all MUTANT_JOBS=2`` ran on a shared, heavily loaded machine.
+The first run was stopped after 83 minutes with 66 rows done, and the runner
+was then started on the remaining rows, the survivors that had a new test
+and the rows with an eqy proof (``scripts/mutants.py run --ids ...``, 25
+minutes, stopped while the proofs of M17, M38 and M67 were still running).
+The proofs of M02, M48 and M50 come from a third run of the runner on those
+three rows. The table holds the verdicts of all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed by the unit's own tests
+     - 71
+   * - killed by a top-level test on the small build
+     - 4
+   * - equivalent, proved by eqy
+     - 3
+   * - open
+     - 6
+   * - total
+     - 84
+
+Every unit has eight rows and ``rtl/lib`` has four. M61 did not build in the
+first run, because its dropped default made a combinational loop that
+Verilator rejects, and it was killed once the copies waived that warning.
+
+The open rows are these:
+
+- M17 and M38 (reset values of two decode registers of the legality check)
+  are loaded in ``CHK_DEC_A`` before ``CHK_RULES`` reads them, so no test can
+  see them. Their eqy proofs did not finish, because the decode word that
+  carries the register also feeds the datapath, which pulls the whole check
+  into the partition of the state machine, and the induction over it ran
+  past 20 minutes.
+- M67 (reset value of the word count of ``bz_noc_psum_out``) is read only
+  while a command is open or a column holds words, and neither happens before
+  the first command loads it. Its proof at four columns had not finished when
+  the run was stopped.
+- M68 drops the comparison that drives ``credit_full`` in
+  ``bz_noc_psum_in``, so the psum-in path's idle output keeps its first value.
+  No bench checks that output, and a bound check that the path is idle from
+  reset until its first command did not fail on the mutant either, so it was
+  not kept. The cause was not found.
+- M77 adds a level to the event adder tree of ``bz_arr_count``, which only
+  delays the sums by one cycle. The counters sum over a layer, and the
+  interface note gives them no latency, so no test written from it can kill
+  the row, and eqy cannot prove it equivalent.
+- M83 sets the column output byte count of ``bz_arr`` to ones in reset, so
+  the ``ARRAY`` counter gains one spurious sum after a reset. Only the
+  full-size top-level tests compare the counters with the model, and they are
+  not run per mutant.
+
+New tests
+---------
+
+Each new test runs an existing bench with one concurrent assertion bound
+into the unit. The assertions follow from the interface note.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Row
+     - Assertion
+   * - ``cmd_err_info``
+     - M41
+     - the error detail and response in the command unit's status are zero
+       while its error status is zero (``ERR_INFO`` resets to zero, and an
+       error report sets all its fields)
+   * - ``pe_stall``
+     - M73
+     - a PE reports no stall before it has taken a pass configuration
+       (``STALL_PE`` counts only PEs in use)
+   * - ``arr_count_idle``
+     - M79
+     - the event sum of the adder tree stays zero until an event arrives
+
+Equivalence proofs
+------------------
+
+A row that no test kills counts as equivalent only when eqy proves it
+against the unchanged RTL. The runner writes a harness around the unit named
+in the row's ``dv/eqy`` file. The harness holds the unit in reset in its
+first cycle and shows the outputs only after that, so both copies start from
+reset and no proof rests on initial values. Gold and gate are read with
+``read_slang`` from the unchanged and the mutated tree and flattened. Every
+net is matched by name, except the mutated register and the nets that carry
+its value before it is used, which the file lists. The matched nets are
+grouped by name into a few partitions, so that the mutated register sits in
+one partition with the control that decides when it is read. Each partition
+is proved by temporal induction (``sat -tempinduct``) up to the depth in the
+file, and a partition that the induction leaves open goes to ``abc pdr``.
+Both are unbounded proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit compared
+     - Why the fault is not seen
+     - Result
+   * - M02
+     - ``bz_ppu_intake``
+     - the ready differs only in the cycle after a reset or flush, when the
+       psum slice that it drives is empty
+     - proved
+   * - M48
+     - ``bz_csr``
+     - the clamp gives the minimum when the written field equals it, as the
+       unchanged line does
+     - proved
+   * - M50
+     - ``bz_csr``
+     - a load of the upper counter half in the first cycle after reset reads
+       snapshot registers that the same reset has cleared
+     - proved
+   * - M17, M38
+     - ``bz_cmd_check``
+     - see the open rows above
+     - not finished
+   * - M67
+     - ``bz_noc_psum_out`` (four columns)
+     - see the open rows above
+     - not finished
+
+CI share
+--------
+
+``make mutants`` runs in CI after ``make test`` and reuses its builds and
+verdicts. It runs the rows of every unit except ``bz_dma`` and ``bz_noc``
+that a unit test killed, each against that test only, and fails when one of
+them survives or when a row's text is gone. These are 57 rows. The rows
+killed by top-level tests, the open rows, the equivalence proofs and the
+``bz_dma`` and ``bz_noc`` rows run in ``make mutants-all`` alone. The DMA and
+NoC rows stay out because each rebuilds most of its bench. In the full run
+their killing tests took 1,974 and 719 seconds, against 3,034 seconds for
+the 57 CI rows together, all measured on the loaded machine. ``make
+mutants`` itself was not run to completion for this table, so its wall time
+in CI is not given here.

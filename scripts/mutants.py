@@ -914,8 +914,15 @@ def run(arguments):
     for row in rows:
         word = row["Result"].split(",")[0]
         counts[word] = counts.get(word, 0) + 1
-    failed = [row["Id"] for row in rows
+    # CI answers for the rows it ran, and the full run for every row.
+    checked = runnable + proofs if arguments.ci else rows
+    failed = [row["Id"] for row in checked + gone
               if row["Result"] != "killed" and not row["Result"].startswith("equivalent, proved")]
+    failed = sorted(set(failed))
+    still_open = [row["Id"] for row in rows if row not in checked and row["Result"] != "killed"
+                  and not row["Result"].startswith("equivalent, proved")]
+    if still_open:
+        print("open rows outside this run: " + " ".join(still_open))
     print(f"{len(runnable)} run, {len(proofs)} proofs, {len(outside)} outside CI; "
           + ", ".join(f"{count} {word}" for word, count in sorted(counts.items())))
     for row in gone:
