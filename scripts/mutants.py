@@ -836,10 +836,6 @@ def prove(row, arguments):
     return "equivalence not proved"
 
 
-def is_unit_test(row, test):
-    return test in unit_tests(row["File"])
-
-
 def run(arguments):
     preface, rows, rest = read_table(arguments.table)
     baselines = Baselines(os.path.normpath(arguments.root), not arguments.ci, arguments.sim_timeout)
