@@ -887,6 +887,7 @@ killed by top-level tests, the open rows, the equivalence proofs and the
 ``bz_dma`` and ``bz_noc`` rows run in ``make mutants-all`` alone. The DMA and
 NoC rows stay out because each rebuilds most of its bench. In the full run
 their killing tests took 1,974 and 719 seconds, against 3,034 seconds for
-the 57 CI rows together, all measured on the loaded machine. ``make
-mutants`` itself was not run to completion for this table, so its wall time
-in CI is not given here.
+the 57 CI rows together, all measured on the loaded machine. ``make mutants
+MUTANT_JOBS=2`` took 623 seconds on the same machine, for the 57 rows and
+two open rows that it ran before open rows were left to the full run. CI
+runs it with four jobs.

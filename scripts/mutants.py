@@ -865,10 +865,10 @@ def run(arguments):
                 outside.append(row)
             elif row["Result"] == "killed" and row["Test"] in own:
                 plans[row["Id"]] = [row["Test"]]
-            elif row["Result"] == "killed":
-                outside.append(row)
-            else:
+            elif row["Result"] == "not yet run" and own:
                 plans[row["Id"]] = own
+            else:
+                outside.append(row)
         elif proof:
             proofs.append(row)
         else:
