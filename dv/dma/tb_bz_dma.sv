@@ -91,6 +91,7 @@ module tb_bz_dma
   logic load_ready;
   bz_dma_cmd_t load_cmd;
   logic load_done;
+  logic load_part;
   logic store_valid;
   logic store_ready;
   bz_dma_cmd_t store_cmd;
@@ -168,6 +169,7 @@ module tb_bz_dma
       .o_load_ready       (load_ready),
       .i_load_cmd         (load_cmd),
       .o_load_done        (load_done),
+      .o_load_part        (load_part),
       .i_store_valid      (store_valid),
       .o_store_ready      (store_ready),
       .i_store_cmd        (store_cmd),
@@ -307,6 +309,7 @@ module tb_bz_dma
     int          slot;
     int          glb_writes;
     int          next_word;
+    int          parts;       // step pulses seen
   } transfer_t;
 
   transfer_t kept_stores[$];  // stores whose bytes must all be written before the flush
@@ -315,6 +318,9 @@ module tb_bz_dma
   transfer_t store_pending[$];
   transfer_t store_active[$];
   glb_word_t load_expect[$][$];
+  int load_step_end[$][$];  // last row word of every outer step, in walk order
+  int load_parts;
+  int load_parts_early;  // step pulses ahead of their load's last word
   logic load_slot_busy[LOAD_SLOTS];
   logic store_slot_busy[4];
   int loads_done;
@@ -447,6 +453,21 @@ module tb_bz_dma
           end
         end
       end
+    end
+  endfunction
+
+  // Row word that holds the last bytes of every outer step.
+  function automatic void expect_steps(bz_dma_cmd_t c, ref int ends[$]);
+    int row_bytes;
+    int step_words;
+    int total;
+    row_bytes = int'(c.glb_offset) + (c.pack1 ? int'(c.cnt1) : 1) * int'(c.len0);
+    step_words = (c.pack1 ? 1 : int'(c.cnt1)) * ((row_bytes + GLB_WORD_BYTES - 1) / GLB_WORD_BYTES);
+    ends.delete();
+    total = 0;
+    for (int s = 0; s < int'(c.cnt2) * int'(c.cnt3); s++) begin
+      total += step_words;
+      ends.push_back(total - 1);
     end
   endfunction
 
@@ -909,12 +930,33 @@ module tb_bz_dma
 
   // Done pulses are registered, so they belong before this cycle's GLB writes.
   task automatic sample_done();
+    if (load_part) begin
+      `BZ_CHECK(load_active.size() > 0, "load step pulse with no load active")
+      if (load_active.size() > 0) begin
+        int part = load_active[0].parts;
+        `BZ_CHECK(part < load_step_end[0].size(),
+                  $sformatf("load step pulse %0d of a load with %0d steps", part + 1,
+                            load_step_end[0].size()))
+        if (part < load_step_end[0].size() && !load_active[0].fails) begin
+          `BZ_CHECK(load_active[0].next_word > load_step_end[0][part],
+                    $sformatf("step %0d pulsed after row word %0d, its last word is %0d", part,
+                              load_active[0].next_word - 1, load_step_end[0][part]))
+          if (load_active[0].next_word < load_active[0].words) load_parts_early++;
+        end
+        load_active[0].parts++;
+        load_parts++;
+      end
+    end
     if (load_done) begin
       transfer_t t;
       `BZ_CHECK(load_active.size() > 0, "load done with no load active")
       if (load_active.size() > 0) begin
         t = load_active.pop_front();
         void'(load_expect.pop_front());
+        `BZ_CHECK(t.parts == load_step_end[0].size(),
+                  $sformatf("load done after %0d step pulses, expected %0d", t.parts,
+                            load_step_end[0].size()))
+        void'(load_step_end.pop_front());
         if (!t.fails) begin
           `BZ_CHECK(t.glb_writes == t.words, $sformatf("load wrote %0d of %0d words", t.glb_writes,
                                                        t.words))
@@ -932,9 +974,14 @@ module tb_bz_dma
     if (load_valid && load_ready) begin
       transfer_t t = load_pending.pop_front();
       glb_word_t words[$];
+      int ends[$];
       expect_load(t.cmd, words);
+      expect_steps(t.cmd, ends);
+      `BZ_CHECK(ends[$] == words.size() - 1, "step ends disagree with the load's row words")
+      t.parts = 0;
       load_active.push_back(t);
       load_expect.push_back(words);
+      load_step_end.push_back(ends);
     end
     if (store_valid && store_ready) begin
       aw_cmd_beats_q.push_back(store_pending[0].beats);
@@ -1316,6 +1363,7 @@ module tb_bz_dma
     load_pending.delete();
     load_active.delete();
     load_expect.delete();
+    load_step_end.delete();
     store_pending.delete();
     store_active.delete();
     desc_pending_q.delete();
@@ -1647,6 +1695,8 @@ module tb_bz_dma
     held_back_cycles = 0;
     failing_bursts = 0;
     pairs_joined = 0;
+    load_parts = 0;
+    load_parts_early = 0;
     clear_failures();
     descs_done = 0;
     desc_errors = 0;
@@ -1846,6 +1896,9 @@ module tb_bz_dma
     // Random loads must have taken some pairs in one cycle
     $display("%0d row ends taken with the next row's start", pairs_joined);
     `BZ_CHECK(pairs_joined > 0, "no row end taken with the next row's start")
+    $display("%0d load step pulses, %0d of them before their load's last word", load_parts,
+             load_parts_early);
+    `BZ_CHECK(load_parts_early > 0, "no load step pulse ahead of its load's last word")
 
     // R channel use on long contiguous reads
     $display("phase: read bandwidth");

@@ -69,6 +69,7 @@ module bz_dma
     output logic        o_load_ready,
     input  bz_dma_cmd_t i_load_cmd,
     output logic        o_load_done,
+    output logic        o_load_part,          // one outer step of the oldest load is written
     input  logic        i_store_valid,
     output logic        o_store_ready,
     input  bz_dma_cmd_t i_store_cmd,
@@ -167,6 +168,7 @@ module bz_dma
       .o_load_ready    (o_load_ready),
       .i_load_cmd      (i_load_cmd),
       .o_load_done     (o_load_done),
+      .o_load_part     (o_load_part),
       .o_glb_load_valid(o_glb_load_valid),
       .i_glb_load_ready(i_glb_load_ready),
       .o_glb_load_req  (o_glb_load_req),

@@ -19,6 +19,7 @@ module bz_dma_agen
     output logic [DMA_LEN_W-1:0] o_chunk_len,
     output logic o_chunk_row_first,
     output logic o_chunk_row_last,
+    output logic o_chunk_step_last,  // last chunk of an outer step
     output logic o_chunk_cmd_first,
     output logic o_chunk_cmd_last,
     output logic o_chunk_next_contig,  // next chunk starts where this one ends
@@ -84,6 +85,7 @@ module bz_dma_agen
   assign o_chunk_len         = len;
   assign o_chunk_row_first   = !pack1 || (index1_r == '0);
   assign o_chunk_row_last    = !pack1 || walk_last1;
+  assign o_chunk_step_last   = walk_last1;
   assign o_chunk_cmd_first   = walk_first_r;
   assign o_chunk_cmd_last    = walk_cmd_last;
   assign o_chunk_next_contig = !walk_cmd_last && (next_addr == addr1_r + addr_t'(len));

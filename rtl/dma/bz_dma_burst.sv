@@ -39,6 +39,7 @@ module bz_dma_burst
   logic  [   USER_W-1:0] chunk_user;
   logic                  unused_chunk_row_first;
   logic                  unused_chunk_row_last;
+  logic                  unused_chunk_step_last;
   logic                  unused_chunk_cmd_first;
   logic                  walk_idle;
 
@@ -58,6 +59,7 @@ module bz_dma_burst
       .o_chunk_len        (chunk_len),
       .o_chunk_row_first  (unused_chunk_row_first),
       .o_chunk_row_last   (unused_chunk_row_last),
+      .o_chunk_step_last  (unused_chunk_step_last),
       .o_chunk_cmd_first  (unused_chunk_cmd_first),
       .o_chunk_cmd_last   (chunk_cmd_last),
       .o_chunk_next_contig(chunk_next_contig),

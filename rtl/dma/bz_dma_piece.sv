@@ -22,6 +22,7 @@ module bz_dma_piece
     output logic                      o_piece_beat_end,   // last piece of its beat
     output logic                      o_piece_row_first,
     output logic                      o_piece_row_last,
+    output logic                      o_piece_step_last,  // ends an outer step
     output logic                      o_piece_cmd_first,
     output logic                      o_piece_cmd_last,
     output logic                      o_piece_pair,       // a second piece starts a row
@@ -38,6 +39,7 @@ module bz_dma_piece
   logic [ DMA_LEN_W-1:0] chunk_len;
   logic                  chunk_row_first;
   logic                  chunk_row_last;
+  logic                  chunk_step_last;
   logic                  chunk_cmd_first;
   logic                  chunk_cmd_last;
   logic                  chunk_next_contig;
@@ -63,6 +65,7 @@ module bz_dma_piece
       .o_chunk_len        (chunk_len),
       .o_chunk_row_first  (chunk_row_first),
       .o_chunk_row_last   (chunk_row_last),
+      .o_chunk_step_last  (chunk_step_last),
       .o_chunk_cmd_first  (chunk_cmd_first),
       .o_chunk_cmd_last   (chunk_cmd_last),
       .o_chunk_next_contig(chunk_next_contig),
@@ -82,6 +85,7 @@ module bz_dma_piece
   logic                 piece_beat_end_r;
   logic                 piece_row_first_r;
   logic                 piece_row_last_r;
+  logic                 piece_step_last_r;
   logic                 piece_cmd_first_r;
   logic                 piece_cmd_last_r;
   logic                 piece_pair_r;
@@ -158,6 +162,7 @@ module bz_dma_piece
       piece_beat_end_r  <= (count == room) || (chunk_done && !chunk_next_contig) || share;
       piece_row_first_r <= chunk_row_first && !inside_r;
       piece_row_last_r  <= chunk_row_last && chunk_done;
+      piece_step_last_r <= chunk_step_last && chunk_done;
       piece_cmd_first_r <= chunk_cmd_first && !inside_r;
       piece_cmd_last_r  <= chunk_cmd_last && chunk_done;
       piece_pair_r      <= pair;
@@ -173,6 +178,7 @@ module bz_dma_piece
   assign o_piece_beat_end  = piece_beat_end_r;
   assign o_piece_row_first = piece_row_first_r;
   assign o_piece_row_last  = piece_row_last_r;
+  assign o_piece_step_last = piece_step_last_r;
   assign o_piece_cmd_first = piece_cmd_first_r;
   assign o_piece_cmd_last  = piece_cmd_last_r;
   assign o_piece_pair      = piece_pair_r;

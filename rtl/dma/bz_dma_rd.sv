@@ -29,6 +29,7 @@ module bz_dma_rd
     output logic                         o_load_ready,
     input  bz_dma_cmd_t                  i_load_cmd,
     output logic                         o_load_done,
+    output logic                         o_load_part,
     output logic                         o_glb_load_valid,
     input  logic                         i_glb_load_ready,
     output bz_glb_req_t                  o_glb_load_req,
@@ -367,6 +368,7 @@ module bz_dma_rd
       .i_glb_load_ready(i_glb_load_ready),
       .o_glb_load_req  (o_glb_load_req),
       .o_load_done     (o_load_done),
+      .o_load_part     (o_load_part),
       .o_idle          (data_idle)
   );
 

@@ -18,6 +18,7 @@ module bz_dma_rd_data
     input  logic                         i_glb_load_ready,
     output bz_glb_req_t                  o_glb_load_req,
     output logic                         o_load_done,
+    output logic                         o_load_part,       // an outer step of the load is written
     output logic                         o_idle
 );
 
@@ -38,6 +39,7 @@ module bz_dma_rd_data
   typedef struct packed {
     logic      write;  // clear for words of a failed command
     logic      done;   // last entry of the command
+    logic      step;   // last entry of an outer step
     glb_addr_t addr;
     glb_word_t data;
   } out_entry_t;
@@ -53,6 +55,7 @@ module bz_dma_rd_data
   logic                                 piece_beat_end;
   logic                                 piece_row_first;
   logic                                 piece_row_last;
+  logic                                 piece_step_last;
   logic                                 piece_cmd_first;
   logic                                 piece_cmd_last;
   logic                                 piece_pair;
@@ -91,6 +94,7 @@ module bz_dma_rd_data
       .o_piece_beat_end (piece_beat_end),
       .o_piece_row_first(piece_row_first),
       .o_piece_row_last (piece_row_last),
+      .o_piece_step_last(piece_step_last),
       .o_piece_cmd_first(piece_cmd_first),
       .o_piece_cmd_last (piece_cmd_last),
       .o_piece_pair     (piece_pair),
@@ -121,6 +125,7 @@ module bz_dma_rd_data
   logic                     carry_valid_r;
   logic                     carry_write_r;
   logic                     carry_done_r;
+  logic                     carry_step_r;
   glb_addr_t                carry_addr_r;
 
   logic                     outq_ready;
@@ -136,6 +141,7 @@ module bz_dma_rd_data
   logic       [COUNT_W-1:0] count;
   logic                     row_first;
   logic                     row_last;
+  logic                     step_last;
   logic                     cmd_first;
   logic                     cmd_last;
   logic       [   BEAT_W:0] data_end;
@@ -169,6 +175,7 @@ module bz_dma_rd_data
   assign count = half_r ? piece_count2 : piece_count;
   assign row_first = half_r || piece_row_first;
   assign row_last = !half_r && piece_row_last;
+  assign step_last = !half_r && piece_step_last;
   assign cmd_first = !half_r && piece_cmd_first;
   assign cmd_last = !half_r && piece_cmd_last;
   assign data_end = piece_pair ? (BEAT_W + 1)'(AXI_STRB_W) : (BEAT_W + 1)'(lo) + count;
@@ -249,6 +256,7 @@ module bz_dma_rd_data
       end
       carry_write_r <= !failed;
       carry_done_r  <= cmd_last;
+      carry_step_r  <= step_last;
       carry_addr_r  <= next_addr;
     end
   end
@@ -258,12 +266,14 @@ module bz_dma_rd_data
       outq_push        = outq_ready;
       outq_entry.write = carry_write_r;
       outq_entry.done  = carry_done_r;
+      outq_entry.step  = carry_step_r;
       outq_entry.addr  = carry_addr_r;
       outq_entry.data  = acc_r;
     end else begin
       outq_push        = take_piece && emit;
       outq_entry.write = !failed;
       outq_entry.done  = cmd_last && !(row_last && overflow);
+      outq_entry.step  = step_last && !(row_last && overflow);
       outq_entry.addr  = word_addr;
       outq_entry.data  = word;
     end
@@ -272,6 +282,7 @@ module bz_dma_rd_data
   // GLB WRITES
   logic outq_pop;
   logic load_done_r;
+  logic load_part_r;
 
   bz_fifo #(
       .WIDTH($bits(out_entry_t)),
@@ -297,12 +308,15 @@ module bz_dma_rd_data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_done_r <= 1'b0;
+      load_part_r <= 1'b0;
     end else begin
       load_done_r <= !i_flush && outq_pop && outq_head.done;
+      load_part_r <= !i_flush && outq_pop && outq_head.step;
     end
   end
 
   assign o_load_done = load_done_r;
+  assign o_load_part = load_part_r;
 
   // IDLE
   assign o_idle = pieces_idle && !carry_valid_r && !outq_valid;
@@ -314,6 +328,9 @@ module bz_dma_rd_data
 
   a_no_push_beside_carry :
   assert property (@(posedge clk) disable iff (!rst_n) carry_valid_r && take_piece |-> !emit);
+
+  a_done_ends_step :
+  assert property (@(posedge clk) disable iff (!rst_n) outq_valid && outq_head.done |-> outq_head.step);
 
   a_pair_one_word :
   assert property (@(posedge clk) disable iff (!rst_n) both |-> emit && !overflow);

@@ -38,6 +38,8 @@ module bz_dma_wr_data
   // UNUSED OUTPUTS
   logic [         AXI_ADDR_W-1:0] unused_agen_glb_chunk_addr;
   logic                           unused_agen_glb_chunk_next_contig;
+  logic                           unused_agen_glb_chunk_step_last;
+  logic                           unused_piece_piece_step_last;
   logic                           unused_piece_piece_cmd_first;
   logic                           unused_piece_piece_cmd_last;
   logic                           unused_piece_piece_user;
@@ -184,6 +186,7 @@ module bz_dma_wr_data
       .o_chunk_len        (g_chunk_len),
       .o_chunk_row_first  (g_chunk_row_first),
       .o_chunk_row_last   (g_chunk_row_last),
+      .o_chunk_step_last  (unused_agen_glb_chunk_step_last),
       .o_chunk_cmd_first  (g_chunk_cmd_first),
       .o_chunk_cmd_last   (g_chunk_cmd_last),
       .o_chunk_next_contig(unused_agen_glb_chunk_next_contig),
@@ -317,6 +320,7 @@ module bz_dma_wr_data
       .o_piece_beat_end (piece_beat_end),
       .o_piece_row_first(piece_row_first),
       .o_piece_row_last (piece_row_last),
+      .o_piece_step_last(unused_piece_piece_step_last),
       .o_piece_cmd_first(unused_piece_piece_cmd_first),
       .o_piece_cmd_last (unused_piece_piece_cmd_last),
       .o_piece_pair     (unused_piece_piece_pair),

@@ -120,6 +120,7 @@ module bz_top
   logic        load_ready;
   bz_dma_cmd_t load_cmd;
   logic        load_done;
+  logic        load_part;
   logic        store_valid;
   logic        store_ready;
   bz_dma_cmd_t store_cmd;
@@ -297,6 +298,7 @@ module bz_top
     .o_load_ready       (load_ready),
     .i_load_cmd         (load_cmd),
     .o_load_done        (load_done),
+    .o_load_part        (load_part),
     .i_store_valid      (store_valid),
     .o_store_ready      (store_ready),
     .i_store_cmd        (store_cmd),
@@ -349,7 +351,7 @@ module bz_top
     .i_load_ready      (load_ready),
     .o_load_cmd        (load_cmd),
     .i_load_done       (load_done),
-    .i_load_part       (1'b0),
+    .i_load_part       (load_part),
     .o_store_valid     (store_valid),
     .i_store_ready     (store_ready),
     .o_store_cmd       (store_cmd),
