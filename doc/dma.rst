@@ -89,6 +89,16 @@ the returning beats into pieces.
 * Finished words go through a two-entry queue to the GLB load port. Words
   are written at consecutive addresses from ``glb_addr``. ``o_load_done``
   follows the handshake of the command's last word.
+* ``o_load_part`` pulses once per outer step of a load (one ``(i2, i3)`` of
+  the walk, so ``cnt2 cnt3`` pulses per command), in walk order. The piece
+  cutter marks the last piece of every step, the realigner hands the mark to
+  the GLB word that holds the step's last bytes (the carry word when that
+  piece spills), and the pulse is registered from that word's handshake. A
+  step that ends inside a beat shared with the next step is therefore
+  signalled once its own last word is written, before the next step's bytes
+  of that beat have left the accumulator. The command's last step pulses in
+  the cycle of ``o_load_done``. A failing load pulses every step like
+  ``o_load_done``, and a flush drops the pulses with the words.
 * A load with a non-zero ``ring_size`` fills a ring of ``ring_size`` words at
   ``ring_base``, which is how streamed weights reach their slots. The word
   after ``ring_base + ring_size - 1`` is written at ``ring_base``. The

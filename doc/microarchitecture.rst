@@ -285,7 +285,7 @@ packed, index 0 lowest.
    * - ``i_rec_valid``, ``o_rec_ready``, ``i_rec_addr``, ``i_rec_data``, ``o_rec_done``, ``o_rec_resp``
      - 
      - record port
-   * - ``i_load_valid``, ``o_load_ready``, ``i_load_cmd``, ``o_load_done``
+   * - ``i_load_valid``, ``o_load_ready``, ``i_load_cmd``, ``o_load_done``, ``o_load_part``
      - 
      - ``bz_dma_cmd_t``
    * - ``i_store_valid``, ``o_store_ready``, ``i_store_cmd``, ``o_store_read_done``, ``o_store_done``
