@@ -601,9 +601,9 @@ for instance the synthesized ``1_2_yosys.v``.
      - pass, 4,371 accesses
      - pass
    * - after layout (``6_final.v``)
-     - not run
-     - not run
-     - the layout of ``bz_csr`` on this RTL was still routing
+     - not known
+     - not known
+     - compiles, the run had not finished when this table was written
 
 Before the first reset edge the control outputs are unknown, as they must be
 with every flop at X. The run of the synthesized netlist took 24 minutes on
