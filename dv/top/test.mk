@@ -79,14 +79,7 @@ $(eval $(call BZ_TOP_TEST,top_field_fc_width,top_build_full,+watchdog=2000000,1)
 $(eval $(call BZ_TOP_TEST,top_field_pool,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_TOP_TEST,top_dma_unaligned,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_KNOWN_FAIL,top_dma_unaligned,packed unaligned rows that share beats load at 0.89 R beats per cycle against one beat per cycle and the DMA takes two cycles per shared beat))
-$(eval $(call BZ_KNOWN_FAIL,top_field_depthwise,the block reads the row set of the whole pass for every depthwise channel group so GLB exceeds the per-group count of the model))
-$(eval $(call BZ_KNOWN_FAIL,top_dwconv,the block reads the row set of the whole pass for every depthwise channel group so GLB exceeds the per-group count of the model))
-$(eval $(call BZ_KNOWN_FAIL,top_conv_pool,depthwise layers in it read the row set of the whole pass for every channel group so GLB exceeds the per-group count of the model))
-$(eval $(call BZ_KNOWN_FAIL,top_random_s1,depthwise layers in it read the row set of the whole pass for every channel group so GLB exceeds the per-group count of the model))
-$(eval $(call BZ_KNOWN_FAIL,top_random_s2,depthwise layers in it read the row set of the whole pass for every channel group so GLB exceeds the per-group count of the model))
-$(eval $(call BZ_KNOWN_FAIL,top_random_small_s1,depthwise layers in it read the row set of the whole pass for every channel group so GLB exceeds the per-group count of the model))
-$(eval $(call BZ_KNOWN_FAIL,top_random_small_s2,depthwise layers in it read the row set of the whole pass for every channel group so GLB exceeds the per-group count of the model))
-$(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.0 percent))
+$(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 3.7 percent))
 
 include dv/top/err.mk
 include dv/top/regress.mk

@@ -7,21 +7,21 @@ package bz_csr_pkg;
   localparam logic [31:0] BZ_ID_VALUE = 32'h425a_0100;  // "BZ", version 1.0
 
   // REGISTER ADDRESSES
-  localparam logic [APB_ADDR_W-1:0] REG_ID          = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_CONFIG      = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_CTRL        = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS      = 12'h00c;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CONFIG = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00c;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_LO = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_RING_BASE_HI = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE   = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_RING_TAIL   = 12'h01c;
-  localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD   = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_SIZE = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_TAIL = 12'h01c;
+  localparam logic [APB_ADDR_W-1:0] REG_RING_HEAD = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_REC_BASE_LO = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_REC_BASE_HI = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS  = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE  = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO    = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_INDEX   = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_INDEX = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_LO = 12'h048;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_HI = 12'h04c;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 12'h100;  // LO at +8i, HI at +8i+4
@@ -45,16 +45,16 @@ package bz_csr_pkg;
 
   // COUNTERS
   typedef enum logic [3:0] {
-    CNT_CYCLES       = 4'd0,   // cycles with STATUS.BUSY set
-    CNT_DRAM_RD      = 4'd1,   // bytes of R beats
-    CNT_DRAM_WR      = 4'd2,   // bytes of W beats
-    CNT_GLB          = 4'd3,   // bytes of bank accesses
-    CNT_ARRAY        = 4'd4,   // bytes of NoC words accepted by PEs and of chain hops
-    CNT_RF           = 4'd5,   // bytes of scratchpad reads and writes
-    CNT_MACS         = 4'd6,   // multiply-accumulates
-    CNT_STALL_AXI    = 4'd7,   // cycles with an address or write beat refused
-    CNT_STALL_GLB    = 4'd8,   // requester-cycles refused by bank arbitration
-    CNT_STALL_PE     = 4'd9    // PE-cycles waiting for data or chain space
+    CNT_CYCLES    = 4'd0,  // cycles with STATUS.BUSY set
+    CNT_DRAM_RD   = 4'd1,  // bytes of R beats
+    CNT_DRAM_WR   = 4'd2,  // bytes of W beats
+    CNT_GLB       = 4'd3,  // bytes of bank accesses
+    CNT_ARRAY     = 4'd4,  // bytes of NoC words accepted by PEs and of chain hops
+    CNT_RF        = 4'd5,  // bytes of scratchpad reads and writes
+    CNT_MACS      = 4'd6,  // multiply-accumulates
+    CNT_STALL_AXI = 4'd7,  // cycles with an address or write beat refused
+    CNT_STALL_GLB = 4'd8,  // requester-cycles refused by bank arbitration
+    CNT_STALL_PE  = 4'd9   // PE-cycles waiting for data or chain space
   } counter_e;
   localparam int NUM_COUNTERS = 10;
   localparam int COUNTER_W = 64;
@@ -62,15 +62,15 @@ package bz_csr_pkg;
   // Per-cycle increments reported by the units. Widths hold the largest
   // increment of one cycle at full size.
   typedef struct packed {
-    logic [6:0]  dram_rd;     // 0 or 32
-    logic [6:0]  dram_wr;     // 0 or 32
-    logic [8:0]  glb;         // 32 per granted access, up to 8 ports
+    logic [6:0]  dram_rd;    // 0 or 32
+    logic [6:0]  dram_wr;    // 0 or 32
+    logic [8:0]  glb;        // 32 per granted access, up to 8 ports
     logic [15:0] array;
     logic [15:0] rf;
-    logic [12:0] macs;        // up to 2048
+    logic [12:0] macs;       // up to 2048
     logic        stall_axi;
-    logic [3:0]  stall_glb;   // up to 8 ports
-    logic [8:0]  stall_pe;    // up to 256 PEs
+    logic [3:0]  stall_glb;  // up to 8 ports
+    logic [8:0]  stall_pe;   // up to 256 PEs
   } bz_count_inc_t;
 
   // CSR TO CMD

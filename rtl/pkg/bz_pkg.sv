@@ -54,14 +54,14 @@ package bz_pkg;
   localparam int GLB_RD_LATENCY = 3;  // handshake cycle to o_rvalid
 
   typedef enum logic [GLB_PORT_IDX_W-1:0] {
-    GLB_PORT_LOAD     = 3'd0,  // DMA read engine writes loaded tensors
-    GLB_PORT_STORE    = 3'd1,  // DMA write engine reads output tiles
-    GLB_PORT_IFMAP    = 3'd2,  // feeder reads ifmap rows
-    GLB_PORT_FILTER   = 3'd3,  // feeder reads weight blocks
-    GLB_PORT_PSUM_RD  = 3'd4,  // psum-in reads
-    GLB_PORT_PSUM_WR  = 3'd5,  // psum-out writes
-    GLB_PORT_PPU_RD   = 3'd6,  // parameters, residual, pooling reads
-    GLB_PORT_PPU_WR   = 3'd7   // output and pooled writes
+    GLB_PORT_LOAD    = 3'd0,  // DMA read engine writes loaded tensors
+    GLB_PORT_STORE   = 3'd1,  // DMA write engine reads output tiles
+    GLB_PORT_IFMAP   = 3'd2,  // feeder reads ifmap rows
+    GLB_PORT_FILTER  = 3'd3,  // feeder reads weight blocks
+    GLB_PORT_PSUM_RD = 3'd4,  // psum-in reads
+    GLB_PORT_PSUM_WR = 3'd5,  // psum-out writes
+    GLB_PORT_PPU_RD  = 3'd6,  // parameters, residual, pooling reads
+    GLB_PORT_PPU_WR  = 3'd7   // output and pooled writes
   } glb_port_e;
 
   typedef logic [GLB_ADDR_W-1:0] glb_addr_t;
