@@ -600,11 +600,11 @@ for instance the synthesized ``1_2_yosys.v``.
      - 167,614, none with an unknown output
      - pass, 4,371 accesses
      - pass
-   * - after layout (``6_final.v``)
-     - not known
-     - not known
-     - compiles, the run had not finished when this table was written
+   * - after layout (``6_final.v``), ``make gls``
+     - 167,614, none with an unknown output
+     - pass, 4,371 accesses
+     - pass
 
-Before the first reset edge the control outputs are unknown, as they must be
-with every flop at X. The run of the synthesized netlist took 24 minutes on
-a loaded machine, about 115 clock cycles per second.
+Before the first reset edge the control outputs are unknown in both runs, as
+they must be with every flop at X. The run of the synthesized netlist took
+24 minutes on a loaded machine and that of the laid-out one 6 minutes.
