@@ -107,7 +107,7 @@ list both, with the rows that stay open.
      - killed
    * - M06
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 149
+     - 151
      - inverted condition
      - ``if (!clear_n || cmd_pop) begin``
      - ``if (!(!clear_n || cmd_pop)) begin``
@@ -115,7 +115,7 @@ list both, with the rows that stay open.
      - killed
    * - M07
      - ``rtl/dma/bz_dma_rd_data.sv``
-     - 222
+     - 239
      - inverted condition
      - ``if (take_piece) begin``
      - ``if (!(take_piece)) begin``
@@ -123,7 +123,7 @@ list both, with the rows that stay open.
      - killed
    * - M08
      - ``rtl/dma/bz_dma_wr.sv``
-     - 245
+     - 209
      - stuck bit
      - ``aw_valid_r <= 1'b0;``
      - ``aw_valid_r <= 1'b1;``
@@ -131,7 +131,7 @@ list both, with the rows that stay open.
      - killed
    * - M12
      - ``rtl/seq/bz_seq_pass.sv``
-     - 238
+     - 242
      - inverted condition
      - ``if (i_mark_ready) begin``
      - ``if (!(i_mark_ready)) begin``
@@ -139,7 +139,7 @@ list both, with the rows that stay open.
      - killed
    * - M16
      - ``rtl/seq/bz_seq_pass.sv``
-     - 255
+     - 259
      - wrong operator
      - ``passes_r <= passes_r + 1'b1;``
      - ``passes_r <= passes_r + 1'b0;``
@@ -179,7 +179,7 @@ list both, with the rows that stay open.
      - killed
    * - M23
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 88
+     - 89
      - off by one
      - ``weave_log = 2'd0;``
      - ``weave_log = 2'd1;``
@@ -195,7 +195,7 @@ list both, with the rows that stay open.
      - killed
    * - M25
      - ``rtl/seq/bz_seq_build.sv``
-     - 365
+     - 372
      - wrong operator
      - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
      - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
@@ -203,7 +203,7 @@ list both, with the rows that stay open.
      - killed
    * - M26
      - ``rtl/dma/bz_dma_wr.sv``
-     - 493
+     - 468
      - wrong reset value
      - ``store_done_r <= 1'b0;``
      - ``store_done_r <= 1'b1;``
@@ -211,7 +211,7 @@ list both, with the rows that stay open.
      - killed
    * - M27
      - ``rtl/dma/bz_dma_wr.sv``
-     - 458
+     - 418
      - wrong operator
      - ``assign b_hs = i_axi_bvalid && o_axi_bready;``
      - ``assign b_hs = i_axi_bvalid || o_axi_bready;``
@@ -235,7 +235,7 @@ list both, with the rows that stay open.
      - killed
    * - M30
      - ``rtl/seq/bz_seq_load.sv``
-     - 320
+     - 324
      - wrong operator
      - ``group_r      <= group_r + 1'b1;``
      - ``group_r      <= group_r + 1'b0;``
@@ -243,7 +243,7 @@ list both, with the rows that stay open.
      - killed
    * - M31
      - ``rtl/feed/bz_feed_pipe.sv``
-     - 389
+     - 376
      - inverted condition
      - ``end else if (tail.read) begin``
      - ``end else if (!(tail.read)) begin``
@@ -259,7 +259,7 @@ list both, with the rows that stay open.
      - killed
    * - M33
      - ``rtl/dma/bz_dma_wr_data.sv``
-     - 211
+     - 216
      - wrong operator
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES - 1)) >> BEAT_W);``
      - ``assign limit = base + glb_size_t'((row_pos + ROW_POS_W'(GLB_WORD_BYTES + 1)) >> BEAT_W);``
@@ -307,7 +307,7 @@ list both, with the rows that stay open.
      - survived, eqy proof unfinished
    * - M39
      - ``rtl/feed/bz_feed_pipe.sv``
-     - 166
+     - 162
      - wrong operator
      - ``pending_r <= pending_r + FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);``
      - ``pending_r <= pending_r - FLIGHT_W'(issued_read) - FLIGHT_W'(fresh);``
@@ -411,7 +411,7 @@ list both, with the rows that stay open.
      - killed
    * - M52
      - ``rtl/dma/bz_dma_rbuf.sv``
-     - 96
+     - 98
      - inverted condition
      - ``end else if (i_valid) begin``
      - ``end else if (!(i_valid)) begin``
@@ -419,7 +419,7 @@ list both, with the rows that stay open.
      - killed
    * - M53
      - ``rtl/dma/bz_dma_wr.sv``
-     - 399
+     - 363
      - wrong operand
      - ``assign w_source = wo_head.record ? recq_valid : (w_quiet || beat_valid);``
      - ``assign w_source = wo_head.record ? recq_valid : (w_quiet || w_quiet);``
@@ -491,7 +491,7 @@ list both, with the rows that stay open.
      - killed
    * - M62
      - ``rtl/feed/bz_feed_filter.sv``
-     - 138
+     - 143
      - wrong state transition
      - ``FLT_CFG: state_nxt = FLT_MARK;``
      - ``FLT_CFG: state_nxt = FLT_DATA;``
@@ -507,7 +507,7 @@ list both, with the rows that stay open.
      - killed
    * - M64
      - ``rtl/feed/bz_feed_ifmap.sv``
-     - 294
+     - 296
      - wrong operand
      - ``assign last_word = word_r == (block_mode_r ? blocks_r : cmd.words) - 1'b1;``
      - ``assign last_word = word_r == (block_mode_r ? block_mode_r : cmd.words) - 1'b1;``
@@ -515,7 +515,7 @@ list both, with the rows that stay open.
      - killed
    * - M65
      - ``rtl/feed/bz_feed_pipe.sv``
-     - 315
+     - 304
      - off by one
      - ``.i_waddr({2'b00, block_half_r, lane_word[lane]}),``
      - ``.i_waddr({2'b01, block_half_r, lane_word[lane]}),``
@@ -543,8 +543,8 @@ list both, with the rows that stay open.
      - dropped statement
      - ``credit_full[col] = credit_r[col] == CREDIT_W'(COL_DEPTH);``
      - ``;``
-     - noc_psum_4x4
-     - survived
+     - noc_psum_in_idle
+     - killed
    * - M69
      - ``rtl/noc/bz_noc_row.sv``
      - 323
@@ -663,11 +663,11 @@ list both, with the rows that stay open.
      - wrong reset value
      - ``out_bytes_r <= '0;``
      - ``out_bytes_r <= '1;``
-     - top_random_small_s2
-     - survived
+     - arr_reset
+     - killed
    * - M84
      - ``rtl/seq/bz_seq.sv``
-     - 508
+     - 530
      - dropped statement
      - ``loads_done_r <= '0;``
      - ``;``
@@ -683,7 +683,7 @@ list both, with the rows that stay open.
      - killed
    * - M86
      - ``rtl/seq/bz_seq_load.sv``
-     - 468
+     - 472
      - wrong operand
      - ``assign o_issue_counted = (start_floor == '0) && (o_fill_slots != '0);``
      - ``assign o_issue_counted = (start_floor == '0) && (start_floor != '0);``
@@ -699,7 +699,7 @@ list both, with the rows that stay open.
      - killed
    * - M88
      - ``rtl/ppu/bz_ppu.sv``
-     - 254
+     - 256
      - stuck bit
      - ``assign entry = lane_y;``
      - ``assign entry = (lane_y) | 1'b1;``
@@ -707,7 +707,7 @@ list both, with the rows that stay open.
      - killed
    * - M89
      - ``rtl/ppu/bz_ppu_finish.sv``
-     - 87
+     - 94
      - wrong reset value
      - ``write_ptr_r <= '0;``
      - ``write_ptr_r <= '1;``
@@ -723,7 +723,7 @@ list both, with the rows that stay open.
      - killed
    * - M91
      - ``rtl/lib/bz_fifo_rf.sv``
-     - 165
+     - 188
      - inverted condition
      - ``assign fetch   = !(push && raddr == wr_ptr_r);``
      - ``assign fetch = !(push && raddr != wr_ptr_r);``
@@ -755,7 +755,10 @@ was then started on the remaining rows, the survivors that had a new test
 and the rows with an eqy proof (``scripts/mutants.py run --ids ...``, 25
 minutes, stopped while the proofs of M17, M38 and M67 were still running).
 The proofs of M02, M48 and M50 come from a third run of the runner on those
-three rows. The table holds the verdicts of all three.
+three rows. M68 and M83 were run again on their own after the new tests
+``noc_psum_in_idle`` and ``arr_reset`` were added (``scripts/mutants.py run
+--ids M68 --top`` and the same for M83, so without the top-level tests).
+The table holds the verdicts of all these runs.
 
 .. list-table::
    :header-rows: 1
@@ -763,13 +766,13 @@ three rows. The table holds the verdicts of all three.
    * - Result
      - Rows
    * - killed by the unit's own tests
-     - 71
+     - 73
    * - killed by a top-level test on the small build
      - 4
    * - equivalent, proved by eqy
      - 3
    * - open
-     - 6
+     - 4
    * - total
      - 84
 
@@ -789,24 +792,15 @@ The open rows are these:
   while a command is open or a column holds words, and neither happens before
   the first command loads it. Its proof at four columns had not finished when
   the run was stopped.
-- M68 drops the comparison that drives ``credit_full`` in
-  ``bz_noc_psum_in``, so the psum-in path's idle output keeps its first value.
-  No bench checks that output, and a bound check that the path is idle from
-  reset until its first command did not fail on the mutant either, so it was
-  not kept. The cause was not found.
 - M77 adds a level to the event adder tree of ``bz_arr_count``, which only
   delays the sums by one cycle. The counters sum over a layer, and the
   interface note gives them no latency, so no test written from it can kill
   the row, and eqy cannot prove it equivalent.
-- M83 sets the column output byte count of ``bz_arr`` to ones in reset, so
-  the ``ARRAY`` counter gains one spurious sum after a reset. Only the
-  full-size top-level tests compare the counters with the model, and they are
-  not run per mutant.
 
 New tests
 ---------
 
-Each new test runs an existing bench with one concurrent assertion bound
+Most new tests run an existing bench with one concurrent assertion bound
 into the unit. The assertions follow from the interface note.
 
 .. list-table::
@@ -827,6 +821,26 @@ into the unit. The assertions follow from the interface note.
    * - ``arr_count_idle``
      - M79
      - the event sum of the adder tree stays zero until an event arrives
+   * - ``noc_psum_in_idle``
+     - M68
+     - the psum-in engine is not idle while a column head offers a word
+
+M68 leaves ``credit_full`` unassigned. It held all ones in the runs of the
+copy, because ``noc_psum_4x4`` still saw the NoC idle at its end, so the idle
+output of ``bz_noc_psum_in`` ignored the credits that
+are out. A check that the engine is idle from reset until its first command
+cannot see this, because the credits are all back before that command. The
+fault shows only after the last read of a command has been issued, while a
+column head still holds words that the array has not taken, and the psum
+bench reaches that state.
+
+``arr_reset`` is a bench of its own (``tb_bz_arr_reset`` at two rows and two
+columns), because no unit bench contains ``bz_arr``. It resets the array four
+times and keeps every input idle for 40 cycles after each reset, with random
+column ready and flush. No word enters the array, so the bench expects no
+column output and zero in every field of the counter increments from the
+first rising edge out of reset, and it checks them on every cycle. M83 fails
+it in the first cycle after each reset with an ``ARRAY`` increment of 65,535.
 
 Equivalence proofs
 ------------------
@@ -882,14 +896,14 @@ CI share
 ``make mutants`` runs in CI after ``make test`` and reuses its builds and
 verdicts. It runs the rows of every unit except ``bz_dma`` and ``bz_noc``
 that a unit test killed, each against that test only, and fails when one of
-them survives or when a row's text is gone. These are 57 rows. The rows
+them survives or when a row's text is gone. These are 58 rows. The rows
 killed by top-level tests, the open rows, the equivalence proofs and the
 ``bz_dma`` and ``bz_noc`` rows run in ``make mutants-all`` alone. The DMA and
 NoC rows stay out because each rebuilds most of its bench. In the full run
 their killing tests took 1,974 and 719 seconds, against 3,034 seconds for
 the 57 CI rows together, all measured on the loaded machine. ``make mutants
-MUTANT_JOBS=2`` took 623 seconds on the same machine, for the 57 rows and
-two open rows that it ran before open rows were left to the full run. CI
+MUTANT_JOBS=2`` took 623 seconds on the same machine, for the 57 rows of
+that time and two open rows that it ran before open rows were left to the full run. CI
 runs it with four jobs.
 
 Deliberate faults of the formal proofs
