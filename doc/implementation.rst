@@ -566,16 +566,20 @@ PEs are far past the limit. Its PE is laid out on its own.
      - Setup and hold at BC
      - Result
    * - ``bz_csr``
-     - 7,616
+     - 7,611
      - 2,712 um2
      - 0
      - 0
-     - +582 ps, +19 ps
-     - +671 ps, +48 ps
+     - +418.8 ps, +94.0 ps
+     - +665.2 ps, +18.9 ps
      - pass
-
-The ``bz_csr`` run took 31 minutes on three cores, 19 of them in detailed
-routing, and peaked at 3.3 GB. The other units have not been laid out yet.
+@PNRROWS@
+The table is from ``make pnr`` on the RTL of this release with the port
+delays of "Constraints", two cores per layout and two layouts at a time on a
+machine that was also running simulations. The ``bz_csr`` run took about 105
+minutes there, 13 of them in detailed routing. An earlier ``bz_csr`` layout
+with the unshifted port delays had passed too (WC +582 ps and +19 ps, BC
++671 ps and +48 ps). @PNRNOTE@
 
 Gate-level simulation
 ---------------------

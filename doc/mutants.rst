@@ -36,7 +36,11 @@ left when their lines were rewritten or removed (``bz_seq_layer.sv`` and
 ``bz_seq_div.sv`` were deleted, the weight-load condition of
 ``bz_seq_load.sv`` was rewritten, ``bz_cmd_window.sv`` was split out of
 ``bz_cmd.sv`` with its own port names, and the line of M13 in
-``bz_dma_wr.sv`` gained a second condition).
+``bz_dma_wr.sv`` gained a second condition). Rows M05, M63 and M93 left when
+the error report of the DMA engines moved into ``bz_dma_report.sv``, the
+filter stream of ``bz_feed_filter.sv`` got its return queue and
+``bz_fifo_rf.sv`` got its one-entry output queue, and M96 to M98 were drawn in
+their place.
 
 Running
 -------
@@ -96,14 +100,6 @@ list both, with the rows that stay open.
      - ``if (send) begin``
      - ``if (!(send)) begin``
      - pe_random_head
-     - killed
-   * - M05
-     - ``rtl/dma/bz_dma_wr.sv``
-     - 495
-     - wrong reset value
-     - ``err_valid_r  <= 1'b0;``
-     - ``err_valid_r  <= 1'b1;``
-     - dma_random_s1
      - killed
    * - M06
      - ``rtl/feed/bz_feed_ifmap.sv``
@@ -497,14 +493,6 @@ list both, with the rows that stay open.
      - ``FLT_CFG: state_nxt = FLT_DATA;``
      - feed_random
      - killed
-   * - M63
-     - ``rtl/feed/bz_feed_filter.sv``
-     - 267
-     - inverted condition
-     - ``assign credit = free != '0 && (state_r == FLT_DATA ? room : quiet);``
-     - ``assign credit = free != '0 && (state_r != FLT_DATA ? room : quiet);``
-     - feed_random
-     - killed
    * - M64
      - ``rtl/feed/bz_feed_ifmap.sv``
      - 296
@@ -737,14 +725,30 @@ list both, with the rows that stay open.
      - ``assign o_grant = (masked_req != '0) ? masked_grant : masked_grant;``
      - lib_rr_arb_n5
      - killed
-   * - M93
+   * - M96
+     - ``rtl/dma/bz_dma_rd.sv``
+     - 193
+     - inverted condition
+     - ``end else if (ar_hs) begin``
+     - ``end else if (!(ar_hs)) begin``
+     - dma_random_s1
+     - not yet run
+   * - M97
+     - ``rtl/feed/bz_feed_ifmap.sv``
+     - 298
+     - wrong operand
+     - ``assign block_count = last_word ? last_count_r : COUNT_W'(1) << weave_log;``
+     - ``assign block_count = last_word ? last_word : COUNT_W'(1) << weave_log;``
+     - feed_random
+     - not yet run
+   * - M98
      - ``rtl/lib/bz_fifo_rf.sv``
-     - 107
+     - 184
      - off by one
-     - ``assign fetch = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd2 + 32'(pop));``
-     - ``assign fetch = (stored_r != '0) && (32'(queue_count_r) + 32'(fetch_r) < 32'd3 + 32'(pop));``
+     - ``assign o_valid = HEADS'(count_r > COUNT_WIDTH'(fresh_r));``
+     - ``assign o_valid = HEADS'(count_r >= COUNT_WIDTH'(fresh_r));``
      - lib_fifo_rf_d32
-     - killed
+     - not yet run
 
 Results
 -------
