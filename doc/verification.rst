@@ -1091,18 +1091,35 @@ The other misses are:
        strides 2 to 4, yet Verilator 5.052 counts none of its arms. Each arm
        ends in ``return``, which appears to skip the arm's counter.
    * - ``rtl/dma/bz_dma.sv`` line 284 (``if`` arm at 283)
-     - Not yet exercised. A read error and a write error must wait in the
-       two error queues in the same cycle, which neither the DMA bench nor
-       the top-level error tests produce.
-   * - ``rtl/seq/bz_seq_pass.sv`` line 292 (``if`` arm at 291)
-     - Not yet exercised. A pass that steps to a further width tile.
-   * - ``rtl/seq/bz_seq_pass.sv`` ``else`` arm at line 238
-     - Not yet exercised. A tile whose mark finds the output side not ready.
+     - Reached since the DMA keeps one report queue for both engines. The
+       line belonged to the earlier pair of error queues. A read and a write
+       report of the same cycle now go to two adjacent slots (lines 272 to
+       277). The error storm of the DMA bench counts the cycles in which both
+       engines hand over a report and fails if there are none. There were 9
+       in each of ``dma_random_s1``, ``dma_random_s2`` and
+       ``dma_random_s3``. This is shown by the test's own counter, not by a new
+       coverage run.
+   * - ``rtl/seq/bz_seq_pass.sv`` line 296 (``if`` arm at 295)
+     - Unreachable for a legal layer. The pass steps to a further width tile
+       only while ``tile_w`` is below ``F``, but rule 5 (``FOLD``) of the
+       legality check in the interface note sets ``tile_w = F`` for
+       convolutions, and ``FC`` has ``F = 1`` and ``tile_w`` of at least 1.
+   * - ``rtl/seq/bz_seq_pass.sv`` ``else`` arm at line 242
+     - Not yet exercised. The mark waits only when the mark queue holds four
+       marks. ``tb_bz_seq`` counts the cycles in which a mark waits and
+       prints the count in every run. It stayed at zero in ``seq_conv`` and
+       in four runs of 20 layers with the store port ready 2% and 10% of
+       cycles (``+store_ready``), with and without ``FC`` layers. We think
+       the two-entry PPU command queue and the output buffer gate of the
+       command queues keep at most three marks queued, but this is not
+       proven.
    * - ``rtl/seq/bz_seq_ring.sv`` line 86 (``if`` arm at 85)
-     - Not yet exercised. A weight ring that fills all 32 slots.
+     - Unreachable for a legal layer. A ring of 32 slots is the whole buffer
+       at the largest size of 32 banks, and an ``FC`` layer also needs its
+       input, parameter and output regions, which rule 8 (``OVERLAP``) keeps
+       apart from the ring.
 
-The not-exercised misses are listed in the README known issues. We added no
-unit test for them in this round.
+The mark that waits is listed in the README known issues.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~

@@ -389,6 +389,7 @@ module tb_bz_dma
   int held_back_cycles;  // RREADY or BREADY low with a transfer outstanding
   int failing_bursts;  // tensor bursts presented that get an error response
   int pairs_joined;  // load realigner cycles that take a row end and the next row's start
+  int reports_together;  // cycles in which both engines hand a report to the queue
 
   longint desc_pending_q[$];
   longint desc_expect_q[$];
@@ -634,6 +635,7 @@ module tb_bz_dma
 
     if (rst_n && ((reads_out > 0 && !rready) || (writes_out > 0 && !bready))) held_back_cycles++;
     if (rst_n && u_dut.u_rd.u_data.take_piece && u_dut.u_rd.u_data.both) pairs_joined++;
+    if (rst_n && u_dut.rd_err_valid && u_dut.wr_err_valid) reports_together++;
 
     // Counters report the previous cycle
     if (rst_n && count_valid) begin
@@ -1470,6 +1472,7 @@ module tb_bz_dma
     held_back_cycles = 0;
     reports_in_order = 0;
     failing_bursts   = 0;
+    reports_together = 0;
     err_burst_addr.delete();
     order_check = 1'b1;
     rd_err_lo = load_base;
@@ -1503,6 +1506,8 @@ module tb_bz_dma
     `BZ_CHECK(failing_bursts >= 32, $sformatf("only %0d failing bursts in the storm",
                                               failing_bursts))
     `BZ_CHECK(held_back_cycles > 0, "the storm never filled the report queue")
+    $display("error storm: %0d cycles with a read and a write report together", reports_together);
+    `BZ_CHECK(reports_together > 0, "no read and write report arrived in the same cycle")
     order_check = 1'b0;
     resp_hold_until = 0;
     flush_delay_min = 3;

@@ -215,6 +215,7 @@ module tb_bz_seq
   int dw_percent;  // share of DWCONV layers
   int pool_percent;  // share of layers with POOL
   int resid_percent;  // share of layers with RESIDUAL
+  int store_percent;  // store port ready, in percent
   int pool_cmds;
   int disturb_cycle;
   int fc_percent;  // share of FC layers
@@ -245,6 +246,7 @@ module tb_bz_seq
   int glb_owner[GLB_WORDS];
   int glb_step[GLB_WORDS];  // step of that load that wrote it
   int early_reads;  // words read after their step landed but before their load completed
+  int marks_held;  // cycles a tile end mark waits for room in the mark queue
   longint out_owner[GLB_WORDS];
   int out_row[longint];
   bit covered[longint];
@@ -1189,6 +1191,7 @@ module tb_bz_seq
     if (!$value$plusargs("wstream=%d", wstream_percent)) wstream_percent = 0;
     if (!$value$plusargs("pool=%d", pool_percent)) pool_percent = 0;
     if (!$value$plusargs("resid=%d", resid_percent)) resid_percent = 0;
+    if (!$value$plusargs("store_ready=%d", store_percent)) store_percent = ready_percent;
 
     for (int w = 0; w < GLB_WORDS; w++) begin
       glb_owner[w] = -1;
@@ -1312,6 +1315,7 @@ module tb_bz_seq
              dw_group_passes[1], dw_group_passes[2]);
     $display("GLB words read after their step landed, before their load completed: %0d",
              early_reads);
+    $display("cycles a tile mark waited for the output side: %0d", marks_held);
     if ($test$plusargs("expect_early")) begin
       `BZ_CHECK(early_reads > 0, "no pass started before its load completed")
     end
@@ -1375,6 +1379,9 @@ module tb_bz_seq
   // and drives take effect after it.
   task automatic step();
     bit in_reset = !rst_n || flush;
+
+    // The mark queue is probed inside the sequencer, for coverage only
+    if (!in_reset && u_dut.gen_mark_valid && !u_dut.gen_mark_ready) marks_held++;
 
     // reset or flush in mid-traffic
     if ((flush_mode || reset_mode) && disturb_cycle < 0 && next_layer >= 2 && pass_seq > 0
@@ -1623,7 +1630,7 @@ module tb_bz_seq
         end
       end
     end
-    store_ready <= coin();
+    store_ready <= rate_mode || ($urandom % 100 < store_percent);
   endtask
 
 endmodule

@@ -213,11 +213,11 @@ and its record (about 2,300 cycles).
   None of the three has an `eqy` proof.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
-- Code coverage misses that no test reaches yet (`make coverage`, listed
-  in `doc/verification.rst`): a read and a write error waiting in the DMA's
-  two error queues in the same cycle, a sequencer pass stepping to a further
-  width tile, a tile mark that finds the output side not ready, and a weight
-  ring of all 32 slots. No unit test was added for them. Functional bins not
+- A code coverage miss that no test reaches yet (`make coverage`, listed
+  in `doc/verification.rst`): a tile mark that finds the sequencer's mark
+  queue full. The width tile step and the 32-slot weight ring are
+  unreachable for a legal layer, and the DMA's same-cycle error reports are
+  reached by the error storm of `dma_random_s1`. Functional bins not
   hit are listed there too, among them aborts during descriptor fetch and
   tensor load, RREADY held low, and several stride, kernel and padding
   crosses.
