@@ -1105,14 +1105,19 @@ The other misses are:
        legality check in the interface note sets ``tile_w = F`` for
        convolutions, and ``FC`` has ``F = 1`` and ``tile_w`` of at least 1.
    * - ``rtl/seq/bz_seq_pass.sv`` ``else`` arm at line 242
-     - Not yet exercised. The mark waits only when the mark queue holds four
-       marks. ``tb_bz_seq`` counts the cycles in which a mark waits and
-       prints the count in every run. It stayed at zero in ``seq_conv`` and
-       in four runs of 20 layers with the store port ready 2% and 10% of
-       cycles (``+store_ready``), with and without ``FC`` layers. We think
-       the two-entry PPU command queue and the output buffer gate of the
-       command queues keep at most three marks queued, but this is not
-       proven.
+     - Not yet exercised, and most likely unreachable. The mark waits only
+       when the mark queue already holds four marks. A tile pushes at least
+       one PPU command before its mark, the PPU command queue holds two,
+       and a PPU command leaves it only while its tile is at most two
+       tiles ahead of the last store read, whose mark has been taken. So at
+       most three marks are queued when the next one arrives. This argument
+       is not proven. ``tb_bz_seq`` counts the cycles in which a mark waits
+       and the most marks queued, and prints both in every run. In
+       ``seq_conv`` the queue reached four marks and no mark waited. In
+       eight further runs of 20 layers with the store port ready 1% to 10%
+       of cycles (``+store_ready``), with ``FC`` or pooled layers and long
+       PPU delays, no mark waited, and the four of them that recorded it
+       queued at most three marks.
    * - ``rtl/seq/bz_seq_ring.sv`` line 86 (``if`` arm at 85)
      - Unreachable for a legal layer. A ring of 32 slots is the whole buffer
        at the largest size of 32 banks, and an ``FC`` layer also needs its

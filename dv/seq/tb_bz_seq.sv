@@ -247,6 +247,7 @@ module tb_bz_seq
   int glb_step[GLB_WORDS];  // step of that load that wrote it
   int early_reads;  // words read after their step landed but before their load completed
   int marks_held;  // cycles a tile end mark waits for room in the mark queue
+  int marks_queued_max;
   longint out_owner[GLB_WORDS];
   int out_row[longint];
   bit covered[longint];
@@ -1315,7 +1316,8 @@ module tb_bz_seq
              dw_group_passes[1], dw_group_passes[2]);
     $display("GLB words read after their step landed, before their load completed: %0d",
              early_reads);
-    $display("cycles a tile mark waited for the output side: %0d", marks_held);
+    $display("cycles a tile mark waited for the output side: %0d, most marks queued %0d",
+             marks_held, marks_queued_max);
     if ($test$plusargs("expect_early")) begin
       `BZ_CHECK(early_reads > 0, "no pass started before its load completed")
     end
@@ -1382,6 +1384,8 @@ module tb_bz_seq
 
     // The mark queue is probed inside the sequencer, for coverage only
     if (!in_reset && u_dut.gen_mark_valid && !u_dut.gen_mark_ready) marks_held++;
+    if (!in_reset && int'(u_dut.mark_count) > marks_queued_max)
+      marks_queued_max = int'(u_dut.mark_count);
 
     // reset or flush in mid-traffic
     if ((flush_mode || reset_mode) && disturb_cycle < 0 && next_layer >= 2 && pass_seq > 0
