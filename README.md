@@ -227,27 +227,25 @@ through the realigner's two-cycle path for shared beats.
   The DMA beat set has a bounded read-side check to depth 12 and nothing for
   the write side. NoC columns 8 to 15 are covered in simulation only
   (`doc/formal.rst`).
-- Six mutants are open (`doc/mutants.rst`): the `eqy` proofs of M17, M38 and
-  M67 did not finish, M68 survives every test, M77 only delays the counter
-  sums by one cycle, which no test written from the interface can see and
-  `eqy` cannot prove equivalent, and M83 changes the `ARRAY` counter after
-  reset, which only the full-size top-level tests check and those are not run
-  per mutant. `make mutants-all` has not run as one complete run.
+- Four mutants are open (`doc/mutants.rst`): the `eqy` proofs of M17, M38
+  and M67 did not finish, and M77 only delays the counter sums by one cycle,
+  which no test written from the interface can see and `eqy` cannot prove
+  equivalent. `make mutants-all` has not run as one complete run.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
 - `seq_wstream_small` fails on seeds 1010 and 1019 (of 1001 to 1020) with
   its own stimulus check, "no streamed pass kept whole from an unaligned
   base". No output or order check failed. The top-level tests have not been
   run on further seeds.
-- Code coverage misses that no test reaches yet (`make coverage`, listed
-  in `doc/verification.rst`): a read and a write error waiting to be
-  reported in the same cycle, a sequencer pass stepping to a further width
-  tile, a tile mark that finds the output side not ready, and a weight ring
-  of all 32 slots. Functional bins not hit are listed there too, among them
-  aborts during descriptor fetch and tensor load, RREADY held low, and
-  several stride, kernel and padding crosses. The coverage was measured
-  before this release's RTL changes, and `make coverage` has not run as one
-  complete call.
+- A code coverage miss that no test reaches yet (`make coverage`, listed
+  in `doc/verification.rst`): a tile mark that finds the sequencer's mark
+  queue full. The width tile step and the 32-slot weight ring are
+  unreachable for a legal layer, and the DMA's same-cycle error reports are
+  reached by the error storm of `dma_random_s1`. Functional bins not hit are
+  listed there too, among them aborts during descriptor fetch and tensor
+  load, RREADY held low, and several stride, kernel and padding crosses. The
+  coverage was measured before this release's RTL changes, and
+  `make coverage` has not run as one complete call.
 - The coverage module misses or misplaces a few completed layers (21 of 24
   in `top_conv_strided`), most likely because it pairs W beats with bursts
   in order and does not handle a W beat ahead of its AW. It counts port
