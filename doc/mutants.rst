@@ -732,7 +732,7 @@ list both, with the rows that stay open.
      - ``end else if (ar_hs) begin``
      - ``end else if (!(ar_hs)) begin``
      - dma_random_s1
-     - not yet run
+     - killed
    * - M97
      - ``rtl/feed/bz_feed_ifmap.sv``
      - 298
@@ -740,15 +740,15 @@ list both, with the rows that stay open.
      - ``assign block_count = last_word ? last_count_r : COUNT_W'(1) << weave_log;``
      - ``assign block_count = last_word ? last_word : COUNT_W'(1) << weave_log;``
      - feed_random
-     - not yet run
+     - killed
    * - M98
      - ``rtl/lib/bz_fifo_rf.sv``
      - 184
      - off by one
      - ``assign o_valid = HEADS'(count_r > COUNT_WIDTH'(fresh_r));``
      - ``assign o_valid = HEADS'(count_r >= COUNT_WIDTH'(fresh_r));``
-     - lib_fifo_rf_d32
-     - not yet run
+     - lib_fifo_rf_head_d16
+     - killed
 
 Results
 -------
