@@ -573,13 +573,16 @@ PEs are far past the limit. Its PE is laid out on its own.
      - +418.8 ps, +94.0 ps
      - +665.2 ps, +18.9 ps
      - pass
-@PNRROWS@
 The table is from ``make pnr`` on the RTL of this release with the port
 delays of "Constraints", two cores per layout and two layouts at a time on a
 machine that was also running simulations. The ``bz_csr`` run took about 105
 minutes there, 13 of them in detailed routing. An earlier ``bz_csr`` layout
 with the unshifted port delays had passed too (WC +582 ps and +19 ps, BC
-+671 ps and +48 ps). @PNRNOTE@
++671 ps and +48 ps).
+
+Layouts of ``bz_cmd`` and ``bz_pe`` were still running when this note was
+written, and ``bz_glb``, ``bz_noc`` and ``bz_feed`` have not been laid out.
+The units over 40,000 cells are listed in the README.
 
 Gate-level simulation
 ---------------------

@@ -762,7 +762,9 @@ The proofs of M02, M48 and M50 come from a third run of the runner on those
 three rows. M68 and M83 were run again on their own after the new tests
 ``noc_psum_in_idle`` and ``arr_reset`` were added (``scripts/mutants.py run
 --ids M68 --top`` and the same for M83, so without the top-level tests).
-The table holds the verdicts of all these runs.
+M96 to M98 ran on their own with their unit's tests
+(``scripts/mutants.py run --ids M96 M97 M98 --top``), and all three were
+killed. The table holds the verdicts of all these runs.
 
 .. list-table::
    :header-rows: 1

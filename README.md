@@ -112,11 +112,11 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| 3x3 stride-1 conv, 28x28x64 to 64, 200-cycle read latency, 10% backpressure, mapper's folding | @CONV@ | 85% | `make test-top_conv_perf` |
-| The same layer with 4-bit weights | @W4@ | none | `make test-top_w4_perf` |
-| FC 512 to 512 at batch 256, same traffic, mapper's folding (streamed weights) | @FC@ | 80% | `make test-top_fc_perf` |
-| FC 1024 to 1024 at batch 16, same traffic, mapper's folding (streamed weights, 17-slot ring) | @FCBW@ | 90% | `make test-top_fc_bw` |
-| 3x3 stride-2 pad-1 depthwise on 56x56x64, same traffic | @DW@ | 45% | `make test-top_dw_perf` (known failure) |
+| 3x3 stride-1 conv, 28x28x64 to 64, 200-cycle read latency, 10% backpressure, mapper's folding | 31,203 cycles, 90.5% of 1,024 MACs per cycle | 85% | `make test-top_conv_perf` |
+| The same layer with 4-bit weights | 21,532 cycles, 65.5% of 2,048 MACs per cycle | none | `make test-top_w4_perf` |
+| FC 512 to 512 at batch 256, same traffic, mapper's folding (streamed weights) | 72,706 cycles, 90.1% of 1,024 MACs per cycle | 80% | `make test-top_fc_perf` |
+| FC 1024 to 1024 at batch 16, same traffic, mapper's folding (streamed weights, 17-slot ring) | 90.6% busy (33,798 R beats in 37,310 cycles) | 90% | `make test-top_fc_bw` |
+| 3x3 stride-2 pad-1 depthwise on 56x56x64, same traffic | 9,902 cycles, 4.5% of 1,024 MACs per cycle, R channel busy 70.7% | 45% | `make test-top_dw_perf` (known failure) |
 | Reference model against onnxruntime: `ConvInteger` and `MatMulInteger` exact, `QLinearConv`, `QLinearMatMul`, `MaxPool`, `AveragePool` and `QLinearAdd` within 1 LSB | 197 of 197 shapes agree | all | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc` |
 | Convolution, strided, large-kernel, pointwise, 4-bit, depthwise, pooled, residual, fully connected and batched layers through the RTL, descriptor to interrupt (about 20 shapes each plus directed cases) | every output byte, record and predicted counter matches the model | all | `make test-top_conv_shapes`, `make test-top_fc_shapes` and the other `top_*` mode tests |
 | Receptive field: all-ones inputs and weights, each raw sum checked against its tap count computed from the shape, for vertical, horizontal, wrapped, tiled, strided, depthwise, FC width and pooled foldings | every output equals its count | all | `make test-top_field_<kind>` |
@@ -133,12 +133,12 @@ and SDC) run outside CI and are described in `doc/implementation.rst`.
 | Full-size block timed against the unit models, same RTL and port delays | 7,236,618 cells, worst slack +364.2 ps, no failing path | no negative slack | `make synth` |
 | `bz_ppu` in the reduced build, this release | 83,548 cells, +248.5 ps | 40,000 cells for a layout | `make synth BZ_DESIGN=bz_ppu BZ_SIZE=small` |
 | Layout of `bz_csr`, reduced build, this release's config and SDC | 7,611 cells, 2,712 um2 die, every net routed, no DRC violation, WC setup +418.8 ps and hold +94.0 ps, BC setup +665.2 ps and hold +18.9 ps | sign-off of `doc/implementation.rst` | `make pnr PNR_UNITS=bz_csr` |
-@PNR@| Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test | passes, no unknown control output after reset (167,614 edges checked) | pass | `make gls` |
+| Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test | passes, no unknown control output after reset (167,614 edges checked) | pass | `make gls` |
 | Formal proofs (SymbiYosys, k-induction) | GLB same-word order and grant correctness (8 ports, 8 banks), NoC multicast delivery in the global and row stages (exactly the matching PEs, once, in order) proved unbounded; the GLB grant bound and the DMA beat tracking do not close | every property proved | `make formal` (fails, outside CI) |
 | Line and branch coverage of `rtl`, unit tests and 34 top-level tests, on the RTL before this release's DMA, sequencer, feeder, NoC and PPU changes | 99.3% of lines, 99.0% of branches. Every folder at 95% and 90% except `rtl/arr` (57.1% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.3%, 88.9%, one arm that the wrapper's assertion excludes) | 95% lines, 90% branches | `make coverage` (its steps run one by one, `doc/verification.rst`) |
 | Functional coverage of the same top-level runs (crosses and single groups) | 100 of 212 bins hit, the others listed with their reasons | every bin hit or explained | `make coverage` |
 | Further seeds of the randomized unit tests (1001 to 1020, 23 tests) | 462 runs, 2 failed (`seq_wstream_small`, seeds 1010 and 1019) | none failing | run one by one on the coverage builds before `make regress` existed (`doc/verification.rst`); `make regress` itself has not been run |
-| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 84 rows: 75 killed, 3 proved equivalent with `eqy`, 6 open | every one killed or proved equivalent | `make mutants-all` (57 rows in CI with `make mutants`) |
+| Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 84 rows: 77 killed, 3 proved equivalent with `eqy`, 4 open | every one killed or proved equivalent | `make mutants-all` (58 rows in CI with `make mutants`) |
 
 The convolution target was first missed with a single output-row tile
 (35,166 cycles). A probe of that run put 4,254 of the 6,956 cycles above the
@@ -161,25 +161,28 @@ last pass, its store and its record (about 2,300 cycles).
 
 The depthwise layer went from 3.0% (14,651 cycles, R channel busy 47.8%) to
 the figure above. Every channel group of a depthwise pass now gets only the
-rows of its own jobs, the NoC sends a depthwise word only to the rows whose
-filter row matches its padded row modulo the stride (a row stage spent a cycle
-on every word it did not take, which held the bus at 11 words per 16 cycles),
-and a pass starts on the landed steps of a load. A probe of the first attempt
-put the rest on the feeder and the folding: with the mapper's folding (3 rows,
-15 columns, 5-row tiles) each pass takes 270 cycles for 264 ifmap words, about
-8,140 feed cycles against 6,998 R beats, so the R channel can be at most about
-86% busy. The unaligned ifmap base of the test also makes every tile one load
-through the realigner's two-cycle path for shared beats.
+rows of its own jobs, and the NoC sends a depthwise word only to the rows
+whose filter row matches its padded row modulo the stride (a row stage spent
+a cycle on every word it did not take, which held the bus at 11 words per 16
+cycles). That gave 3.7% (11,941 cycles, R channel busy 58.6%). The DMA now
+pulses each landed step of a load, so the first pass starts on its own rows
+and weights also when the tensors are unaligned, which gave the figure above.
+A probe of the 3.7% run put the rest on the feeder and the folding: with the
+mapper's folding (3 rows, 15 columns, 5-row tiles) each pass takes 270 cycles
+for 264 ifmap words, about 8,140 feed cycles against 6,998 R beats, so the R
+channel can be at most about 86% busy. The unaligned ifmap base of the test
+also makes every tile one load through the realigner's two-cycle path for
+shared beats.
 
 ## Known issues
 
-- The depthwise target is missed: @DWSHORT@ (`make test-top_dw_perf`, a known
+- The depthwise target is missed: 4.5% of peak, with the R channel busy in 70.7% of the layer (`make test-top_dw_perf`, a known
   failure of `make test`). The 256-bit port bounds the layer at about 6.8%
   of peak. The R channel is below the 85% busy aim, for the reasons above.
 - Rows that are not a multiple of 32 bytes, or that start at a non-zero
   `glb_offset` (every padded ifmap load), take two cycles for a beat shared
   with the next row (`interface.rst`, "Load rate"). Packed unaligned rows
-  therefore load at 0.89 R beats per cycle instead of one
+  therefore load at 0.945 R beats per cycle instead of one
   (`make test-top_dma_unaligned`, a known failure). The load rate bound of
   the specification (`B + X + 2` cycles per load) is read from the RTL and no
   test measures it yet.
@@ -197,8 +200,10 @@ through the realigner's two-cycle path for shared beats.
   has not been done. `bz_seq` sizes its command queues and pass registers for
   the 16x16 array in every build, and `bz_seq_pass` and `bz_seq_load` each
   have their own instance of the tile walker.
-- `make pnr` has laid out @PNRDONE@ with this release's config and SDC.
-  @PNRLEFT@ The first layout of `bz_cmd`, before the
+- `make pnr` has laid out `bz_csr` with this release's config and SDC.
+  `bz_cmd` and `bz_pe` were still being laid out when this release was made,
+  and `bz_glb`, `bz_noc` and `bz_feed` have not been laid out. The first
+  layout of `bz_cmd`, before the
   port delays were shifted, failed hold by 158 ps on the descriptor registers
   and stopped in clock tree synthesis.
 - `i_flush` reaches valids and readies of `bz_seq`, `bz_feed` and `bz_noc`
