@@ -40,7 +40,9 @@ left when their lines were rewritten or removed (``bz_seq_layer.sv`` and
 the error report of the DMA engines moved into ``bz_dma_report.sv``, the
 filter stream of ``bz_feed_filter.sv`` got its return queue and
 ``bz_fifo_rf.sv`` got its one-entry output queue, and M96 to M98 were drawn in
-their place.
+their place. The depthwise branch of ``bz_seq_build.sv`` added a
+line with the same text as M25 nearer its recorded line, so M25 was moved by
+hand to the line of the wrapped pass that it was drawn on.
 
 Running
 -------
@@ -191,7 +193,7 @@ list both, with the rows that stay open.
      - killed
    * - M25
      - ``rtl/seq/bz_seq_build.sv``
-     - 372
+     - 381
      - wrong operator
      - ``low_hi_r <= IMG_W'(h0_r + eu_last_r + ROW_WIDTH'(r_max_r));``
      - ``low_hi_r <= IMG_W'(h0_r - eu_last_r + ROW_WIDTH'(r_max_r));``
