@@ -42,7 +42,7 @@ filter stream of ``bz_feed_filter.sv`` got its return queue and
 ``bz_fifo_rf.sv`` got its one-entry output queue, and M96 to M98 were drawn in
 their place. The depthwise branch of ``bz_seq_build.sv`` added a
 line with the same text as M25 nearer its recorded line, so M25 was moved by
-hand to the line of the wrapped pass that it was drawn on.
+hand back to the line of the wrapped pass on which the campaign had run it.
 
 Running
 -------
