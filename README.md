@@ -176,9 +176,10 @@ shared beats.
 
 ## Known issues
 
-- The depthwise target is missed: 4.5% of peak, with the R channel busy in 70.7% of the layer (`make test-top_dw_perf`, a known
-  failure of `make test`). The 256-bit port bounds the layer at about 6.8%
-  of peak. The R channel is below the 85% busy aim, for the reasons above.
+- The depthwise target is missed: 4.5% of peak, with the R channel busy in
+  70.7% of the layer (`make test-top_dw_perf`, a known failure of
+  `make test`). The 256-bit port bounds the layer at about 6.8% of peak. The
+  R channel is below the 85% busy aim, for the reasons above.
 - Rows that are not a multiple of 32 bytes, or that start at a non-zero
   `glb_offset` (every padded ifmap load), take two cycles for a beat shared
   with the next row (`interface.rst`, "Load rate"). Packed unaligned rows
@@ -203,9 +204,8 @@ shared beats.
 - `make pnr` has laid out `bz_csr` with this release's config and SDC.
   `bz_cmd` and `bz_pe` were still being laid out when this release was made,
   and `bz_glb`, `bz_noc` and `bz_feed` have not been laid out. The first
-  layout of `bz_cmd`, before the
-  port delays were shifted, failed hold by 158 ps on the descriptor registers
-  and stopped in clock tree synthesis.
+  layout of `bz_cmd`, before the port delays were shifted, failed hold by
+  158 ps on the descriptor registers and stopped in clock tree synthesis.
 - `i_flush` reaches valids and readies of `bz_seq`, `bz_feed` and `bz_noc`
   through gates. Registering it where it enters would move the cycle in which
   the units drop transfers, which the other units rely on.
