@@ -431,6 +431,7 @@ The list and the table above are from the RTL before the final ``bz_dma``
 and ``bz_seq``. On commit ``3ebfb3f`` ``make synth BZ_DESIGN=bz_seq
 BZ_SIZE=small`` gives 38,960 cells, under the limit. ``bz_dma`` has the same
 netlist at both sizes, 65,844 cells in the full-size run, and stays over it.
+It is laid out as blocks (see "DMA cells").
 
 ``bz_feed`` went below the limit when its ifmap blocks moved into eight lane
 memories (``feed.rst``, "Size and timing").
@@ -557,6 +558,163 @@ count, one read and one write request and the read data. ``make pnr`` lays
 out the lane and the pooling engine as blocks and the element path as their
 parent (see "Blocks" under "Layout").
 
+DMA cells
+~~~~~~~~~
+
+``make synth-modules BZ_DESIGN=bz_dma BZ_SIZE=small`` gives 67,912 cells for
+``bz_dma``. The flow keeps only modules above its minimum size, so the FIFOs,
+the error reports and the piece cutters count with the module that holds
+them. The cells of a row leave out its macros, which are counted in the
+last row with their tie cells.
+
+.. list-table:: ``bz_dma`` by module, reduced build, ``make synth-modules``
+   :header-rows: 1
+
+   * - Module
+     - Job
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``bz_dma_rd_data``
+     - load realigner: piece cutter, merge plan, rotators, accumulator and
+       GLB write queue
+     - 19,588
+     - 1,796
+     - 0
+   * - ``bz_dma_agen`` of the load pieces
+     - walker of the load piece cutter
+     - 2,565
+     - 170
+     - 0
+   * - ``bz_dma_rbuf``
+     - read buffer, beat error flags and output queue
+     - 6,846
+     - 563
+     - 33
+   * - ``bz_dma_rd``
+     - load command queue, AR register, bursts in flight, descriptor
+       collection, read errors and flush
+     - 5,958
+     - 1,603
+     - 5
+   * - ``bz_dma_burst`` and ``bz_dma_agen`` of AR
+     - AR walker and burst builder
+     - 4,046
+     - 492
+     - 0
+   * - ``bz_dma_wr_data``
+     - W realigner: command copies, GLB reads, word queue, piece cutter, beat
+       register and beat queue
+     - 14,632
+     - 1,847
+     - 10
+   * - two ``bz_dma_agen`` of ``bz_dma_wr_data``
+     - walkers of the GLB reads and of the W pieces
+     - 5,054
+     - 340
+     - 0
+   * - ``bz_dma_wr``
+     - AW register, record intake, W order, W register, B channel and failed
+       layers
+     - 4,003
+     - 914
+     - 2
+   * - ``bz_dma_burst`` and ``bz_dma_agen`` of AW
+     - AW walker and burst builder
+     - 3,969
+     - 494
+     - 0
+   * - ``bz_dma``
+     - error report queue and counters
+     - 1,152
+     - 237
+     - 0
+   * - macros
+     - 50 ``fakeregfile_64x64`` and 49 tie cells
+     - 99
+     -
+     - 50
+   * - total
+     -
+     - 67,912
+     - 8,456
+     - 50
+
+The read engine (``bz_dma_rd`` and everything below it) is 39,078 cells of
+this run and holds 38 of the 50 macros. The write engine is 27,682 cells with
+12 macros.
+
+A block routes no higher than M5, and the register-file macros block M1 to
+M4, so inside a block a wire can cross a macro only on M5. Every pin of the
+macro sits on one vertical edge. Where two such edges face each other, all
+their wires have to leave along the channel between them, and that is where
+``bz_ppu_pool`` failed global routing (see "Results" under "Layout"). The
+read engine alone is 38,810 cells, under the limit by 3%, and its read
+buffer is 32 macros in eight rows of four. We therefore keep the read buffer
+in the parent, where M6 and M7 pass over the macros, and lay out two blocks:
+
+- the load realigner ``bz_dma_rd_data``, which has no macro,
+- the write engine ``bz_dma_wr``, whose ports are nearly all ports of
+  ``bz_dma``, so the port budgets of the SDC are close to its real ones.
+
+No other split keeps every block free of macros. The load realigner is the
+only large module without one that has a single set of parameters, and the
+parent without it would be about 43,500 cells. ``bz_dma_wr`` therefore keeps
+its 12 queue macros under the M5 ceiling. It gets a macro halo of 6 um at the
+sides instead of 2 um (``syn/config.mk``), so that two facing pin edges have
+a 12 um channel. By our estimate some 210 wires cross the middle of such a
+channel (two edges of 208 pins, half leaving at each end), and 4 um offers
+about 145 tracks on M3 and M5 after the global router's derating of 25%,
+while 12 um offers about 435. At the core utilization of 40% the wider halo
+leaves the standard cells of the block 45% of the area beside the macros,
+against 32% with 2 um.
+
+``make synth-blocks BZ_DESIGN=bz_dma`` runs the synthesis of ``make pnr`` for
+the two blocks and for ``bz_dma`` with them as black boxes, and times each
+netlist at the slow corner before placement. The blocks are timed against
+the SDC of the units and the parent against models written from the blocks'
+netlists.
+
+.. list-table:: Blocks of ``bz_dma``, reduced build, ``make synth-blocks BZ_DESIGN=bz_dma``
+   :header-rows: 1
+
+   * - Design
+     - Contents
+     - Cells
+     - Macros
+     - Worst slack
+   * - ``bz_dma_rd_data`` (block)
+     - load realigner
+     - 22,192
+     - 0
+     - +141.7
+   * - ``bz_dma_wr`` (block)
+     - write engine
+     - 25,338
+     - 12
+     - +317.3
+   * - ``bz_dma`` (parent)
+     - read engine without its realigner, error report queue and the two
+       blocks, each counted as one cell
+     - 18,162
+     - 38
+     - +432.0
+
+The three netlists together hold 65,690 cells. The worst path of the load
+realigner runs from ``i_cmd`` into its piece cutter. In ``bz_dma`` that
+input comes from the flip-flop head of the load command queue, so the
+port budget of 763 ps is far later than the real arrival. Every path of
+the parent through a block starts at ``rst_n`` or at a register, and the
+worst, +513.9 ps, runs from ``rst_n`` through the gated ``o_store_ready`` of
+the write engine.
+
+The parent's netlist names ``bz_dma_wr`` as ``u_wr`` and ``bz_dma_rd_data``
+as ``u_rd.u_data``, with no parameter on either instance. OpenSTA reads it
+with the Verilog reader that OpenROAD uses. We also read it once in OpenROAD
+with the two block netlists in place of the abstracts, which linked 65,690
+instances and 50 macros without a warning, and a copy with one parameter
+put back on ``u_wr`` stopped the reader with a syntax error (STA-0171).
+
 Layout
 ------
 
@@ -579,10 +737,13 @@ log or line fails ``make pnr``.
 Blocks
 ~~~~~~
 
-``bz_ppu`` is over the limit, so it is laid out as three layouts (the blocks
-of "PPU cells"). ``bz_ppu_lane`` and ``bz_ppu_pool`` are laid out first as
-blocks, and the layout of ``bz_ppu`` places their abstracts as macros, in the
-way the ORFS hierarchical flow places its blocks:
+``bz_dma`` and ``bz_ppu`` are over the limit, so each is laid out as three
+layouts. Its blocks are laid out first, and the layout of the unit places
+their abstracts as macros, in the way the ORFS hierarchical flow places its
+blocks. The blocks of ``bz_dma`` are ``bz_dma_rd_data`` and ``bz_dma_wr``
+(see "DMA cells"), and those of ``bz_ppu`` are ``bz_ppu_lane`` and
+``bz_ppu_pool`` (see "PPU cells"). A block may sit anywhere below its
+parent, as ``bz_dma_rd_data`` sits inside ``bz_dma_rd``.
 
 - ``make pnr`` sets ``BZ_BLOCK`` for a block. A block ends its power grid on
   M5 pins, as the PDK's block strategy does, and routes no higher than M5,
@@ -608,7 +769,7 @@ way the ORFS hierarchical flow places its blocks:
   no abstract fails.
 
 A block is signed off with the same SDC as a unit, so its port budgets stand
-in for the rest of ``bz_ppu``.
+in for the rest of its unit.
 
 We checked the parent's grid on a trial floorplan of ``bz_ppu`` with only the
 lanes as blocks. Each lane got 98 vias per supply net from the M6 stripes to
@@ -686,7 +847,10 @@ No other design has reached sign-off:
   abstract. Its synthesis with the lanes as blocks and its floorplan and
   power grid were run as the trial above.
 - ``bz_seq`` is under the limit on its final RTL and has not been laid out.
-  ``bz_dma`` stays over it (see "Reduced build").
+- The blocks of ``bz_dma`` and its layout with them have not been run. Only
+  their synthesis has (see "DMA cells"). The run is
+  ``make pnr PNR_UNITS="bz_dma_rd_data bz_dma_wr bz_dma"``. The wider halo
+  of ``bz_dma_wr`` has not been tried in any layout.
 
 ``bz_ppu_pool`` failed global routing twice. The first run ended with an
 overflow of 107 (GRT-0116), all of it in the 4 um channel between two

@@ -24,6 +24,8 @@ export VERILOG_TOP_PARAMS = $(BZ_PARAMS_$(BZ_SIZE))
 BZ_FOLDERS_bz_arr = arr noc pe
 BZ_FOLDERS_bz_ppu_lane = ppu
 BZ_FOLDERS_bz_ppu_pool = ppu
+BZ_FOLDERS_bz_dma_rd_data = dma
+BZ_FOLDERS_bz_dma_wr = dma
 BZ_FOLDERS_bz_top = *
 BZ_FOLDERS = lib ram $(or $(BZ_FOLDERS_$(BZ_DESIGN)),$(patsubst bz_%,%,$(BZ_DESIGN)))
 BZ_PACKAGES := $(addprefix $(BZ_ROOT)/,$(shell cat $(BZ_ROOT)/rtl/pkg/pkg.f))
@@ -86,6 +88,15 @@ export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_ste
 endif
 ifneq ($(BZ_BLOCKS),)
 export PDN_TCL = $(BZ_ROOT)/syn/pdn.tcl
+endif
+
+# The write engine of bz_dma is a block with 12 register-file macros, whose
+# pins all sit on one vertical edge. Under the M5 ceiling the wires of two
+# facing pin edges can only run down the channel between them, and 4 um
+# holds about 145 tracks for some 210 wires. This block therefore keeps 6 um
+# free at the sides of each macro.
+ifeq ($(BZ_DESIGN),bz_dma_wr)
+export MACRO_PLACE_HALO = 6 2
 endif
 
 # CORNERS

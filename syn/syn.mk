@@ -15,14 +15,22 @@ syn_blackboxes_bz_arr := bz_pe
 syn_blackboxes_bz_top := bz_csr bz_cmd bz_dma bz_glb bz_feed bz_noc bz_arr bz_seq bz_ppu
 
 # bz_arr is left out, because its 16 PEs are far over the cell limit, and its
-# PE is laid out on its own. bz_ppu is over the limit too, so its lanes and
-# its pooling engine are laid out first as blocks, and its own layout places
-# their abstracts as macros. A block must come before its parent in the list.
-PNR_UNITS ?= bz_csr bz_cmd bz_dma bz_glb bz_feed bz_noc bz_pe bz_seq \
-	bz_ppu_lane bz_ppu_pool bz_ppu
+# PE is laid out on its own. bz_dma and bz_ppu are over the limit too, so
+# some of their submodules are laid out first as blocks, and the unit's own
+# layout places their abstracts as macros. A block must come before its
+# parent in the list.
+#
+# The read buffer of bz_dma stays in the parent with its 33 register-file
+# macros, because a block routes no higher than M5 and nothing can cross a
+# macro there except on M5. The load realigner has no macro and becomes a
+# block, and the write engine, whose ports are nearly all ports of the unit,
+# becomes the other one with its 12 queue macros.
+PNR_UNITS ?= bz_csr bz_cmd bz_dma_rd_data bz_dma_wr bz_dma bz_glb bz_feed bz_noc \
+	bz_pe bz_seq bz_ppu_lane bz_ppu_pool bz_ppu
 PNR_MAX_CELLS := 40000
+pnr_blocks_bz_dma := bz_dma_rd_data bz_dma_wr
 pnr_blocks_bz_ppu := bz_ppu_lane bz_ppu_pool
-pnr_block_designs := $(pnr_blocks_bz_ppu)
+pnr_block_designs := $(pnr_blocks_bz_dma) $(pnr_blocks_bz_ppu)
 
 # ORFS reads its settings from the environment, so the project's make flags
 # must not reach it.
@@ -118,6 +126,44 @@ pnr: syn-flow-check
 		failed="$$failed summary"; \
 	if [[ -n "$$failed" ]]; then echo "pnr failed:$$failed"; exit 1; fi; \
 	echo "pnr: every unit passed"
+
+# BLOCKS BEFORE LAYOUT
+# make synth-blocks BZ_DESIGN=<unit> runs the synthesis of make pnr for the
+# blocks of a unit and for the unit with them as black boxes, and times each
+# netlist at the slow corner before placement. The unit's own synth target
+# reads the abstracts of its blocks, which only their layouts write, so the
+# unit stops at its netlist and is timed against models written from the
+# blocks' netlists. That netlist is read as it is, so a parameter left on a
+# block instance stops the timing run as it would stop OpenROAD.
+blocks_models = $(SYN_WORK)/block_models/$(BZ_DESIGN)
+blocks_netlist = $(call syn_results,$(1),$(call pnr_variant,$(1)))/1_2_yosys.v
+blocks_sta = $(call syn_sta,$(1),small) BZ_BLOCKS="$(pnr_blocks_$(1))" \
+	BZ_BLOCK=$(if $(filter $(1),$(pnr_block_designs)),1) BZ_NETLIST=$(call blocks_netlist,$(1))
+blocks_list = $(foreach b,$(pnr_blocks_$(BZ_DESIGN)),$(b):small) $(BZ_DESIGN):small_blocks
+
+.PHONY: synth-blocks
+
+synth-blocks: syn-flow-check
+	@test -n "$(pnr_blocks_$(BZ_DESIGN))" || { echo "$(BZ_DESIGN) has no blocks"; exit 1; }
+	mkdir -p $(blocks_models)
+	$(foreach b,$(pnr_blocks_$(BZ_DESIGN)),$(call pnr_orfs,$(b)) synth && \
+		$(call blocks_sta,$(b)) BZ_TIMING_MODEL=$(blocks_models)/$(b).lib run && ) true
+	$(call pnr_orfs,$(BZ_DESIGN)) $(call blocks_netlist,$(BZ_DESIGN))
+	$(call blocks_sta,$(BZ_DESIGN)) BZ_BLOCK_WC_LIBS= \
+		BZ_BLOCK_MODELS="$(foreach b,$(pnr_blocks_$(BZ_DESIGN)),$(blocks_models)/$(b).lib)" run
+	@status=0; \
+	for entry in $(blocks_list); do \
+		design=$${entry%%:*}; \
+		variant=$${entry#*:}; \
+		cells=$$(awk '/ cells$$/ { print $$1; exit }' \
+			$(SYN_WORK)/reports/asap7/$$design/$$variant/synth_stat.txt); \
+		slack=$$(awk '/^worst slack max/ { print $$4; exit }' \
+			$(SYN_WORK)/logs/asap7/$$design/$$variant/synth_timing.log); \
+		printf "%-16s %8s cells, worst slack %s ps\n" $$design "$${cells:?no cell count}" \
+			"$${slack:?no slack}"; \
+		(( cells < $(PNR_MAX_CELLS) )) || { echo "$$design: over the layout limit"; status=1; }; \
+	done; \
+	exit $$status
 
 # CELLS BY MODULE
 # make synth-modules runs the synthesis of one design with every module kept
