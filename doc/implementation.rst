@@ -430,8 +430,10 @@ Three units stay above the 40,000 cells of a unit-by-unit layout:
 The list and the table above are from the RTL before the final ``bz_dma``
 and ``bz_seq``. On commit ``3ebfb3f`` ``make synth BZ_DESIGN=bz_seq
 BZ_SIZE=small`` gives 38,960 cells, under the limit. ``bz_dma`` has the same
-netlist at both sizes, 65,844 cells in the full-size run, and stays over it.
-It is laid out as blocks (see "DMA cells").
+netlist at both sizes, 65,844 cells in the full-size run and again in
+``make synth BZ_DESIGN=bz_dma BZ_SIZE=small`` on the RTL of this release
+(worst slack +332.7 ps), and stays over it. It is laid out as blocks (see
+"DMA cells").
 
 ``bz_feed`` went below the limit when its ifmap blocks moved into eight lane
 memories (``feed.rst``, "Size and timing").
@@ -562,10 +564,10 @@ DMA cells
 ~~~~~~~~~
 
 ``make synth-modules BZ_DESIGN=bz_dma BZ_SIZE=small`` gives 67,912 cells for
-``bz_dma``. The flow keeps only modules above its minimum size, so the FIFOs,
-the error reports and the piece cutters count with the module that holds
-them. The cells of a row leave out its macros, which are counted in the
-last row with their tie cells.
+``bz_dma``, against 65,844 flat. The flow keeps only modules above its
+minimum size, so the FIFOs, the error reports and the piece cutters count
+with the module that holds them. The cells of a row leave out its macros,
+which are counted in the last row with their tie cells.
 
 .. list-table:: ``bz_dma`` by module, reduced build, ``make synth-modules``
    :header-rows: 1
@@ -682,7 +684,7 @@ netlists.
      - Contents
      - Cells
      - Macros
-     - Worst slack
+     - Worst slack (ps)
    * - ``bz_dma_rd_data`` (block)
      - load realigner
      - 22,192
@@ -711,9 +713,10 @@ the write engine.
 The parent's netlist names ``bz_dma_wr`` as ``u_wr`` and ``bz_dma_rd_data``
 as ``u_rd.u_data``, with no parameter on either instance. OpenSTA reads it
 with the Verilog reader that OpenROAD uses. We also read it once in OpenROAD
-with the two block netlists in place of the abstracts, which linked 65,690
-instances and 50 macros without a warning, and a copy with one parameter
-put back on ``u_wr`` stopped the reader with a syntax error (STA-0171).
+with the two block netlists in place of the abstracts. It linked 65,690
+instances and 50 macros without a warning, with 286 signal nets of a single
+pin against 289 in the flat netlist. A copy with one parameter put back on
+``u_wr`` stopped the reader with a syntax error (STA-0171).
 
 Layout
 ------
@@ -773,7 +776,8 @@ in for the rest of its unit.
 
 We checked the parent's grid on a trial floorplan of ``bz_ppu`` with only the
 lanes as blocks. Each lane got 98 vias per supply net from the M6 stripes to
-its M5 pins, and no M5 stripe of the parent ran over it.
+its M5 pins, and no M5 stripe of the parent ran over it. The grid of
+``bz_dma`` over its blocks has not been checked in this way.
 
 Results
 ~~~~~~~
