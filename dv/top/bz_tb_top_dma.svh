@@ -246,22 +246,34 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   endtask
 
   // TOP_RREADY_LOW
-  // Every load and store command of the two layers is one beat: 1x1 layers
-  // of four channels, rows of 32 bytes and one row per tile. A's 30 store
-  // commands have their write responses held, and B's parameter, weight,
-  // ifmap and residual loads all fail. Reads take 100 cycles, so B presents
-  // all its first loads before A's first write error stops further reads,
-  // and A's responses are released 90 cycles after B's first read, so that
-  // they stream back while B's failing loads return. Two reports a cycle for
-  // a few cycles fill the block's report queue, which must then hold RREADY
-  // low with a beat waiting.
+  // A's 30 output rows are one-beat store commands with their write
+  // responses held. B has 64 channel groups, so its first tile leaves as 64
+  // one-beat group loads, every one of them failing. They fall due while the
+  // R channel still carries B's 32 weight beats, so the ones that the DMA has
+  // in flight return back to back. A's responses, one a cycle, are released
+  // so that A's first failing response comes two cycles before B's first
+  // failing group beat. The report queue then takes two reports a cycle and
+  // sends one, and must hold RREADY and BREADY low with a response waiting
+  // and raise them again. It can fill only in the few cycles between A's
+  // first report and the flush that bz_cmd starts for it, since the flush
+  // ends the reports, so the release is timed to the cycle.
   task test_rready_low();
     localparam int LATENCY = 100;
+    localparam int RELEASE_WAIT = LATENCY + 12;  // from B's first group address to A's release
+    localparam int GROUPS = 64;
     bz_tb_layer a;
     bz_tb_layer b;
     shape_t shape;
     longint unsigned r_waits;
     longint unsigned b_waits;
+    longint unsigned held_cycle;
+    longint unsigned resumed_cycle;
+    longint unsigned write_error;
+    longint unsigned read_error;
+    bit watching;
+    int read_errors;
+    int write_errors;
+
     store.set_traffic(LATENCY, 4, 0, 0, 1'b0);
     dense = 1'b1;
     out_row_stride_preset = 64;
@@ -271,7 +283,7 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     a = make_conv("rready A", shape, 0, 0);
     out_row_stride_preset = 0;
     base_offsets = '{0, 0, 0, 0, 0};
-    shape = conv_shape(4, 4, 8, 8, 1, 1, 0);
+    shape = conv_shape(4 * GROUPS, 4, 8, 8, 1, 1, 0);
     shape.tile_h = 1;
     shape.residual = 1'b1;
     b = make_conv("rready B", shape, 0, 0);
@@ -280,25 +292,50 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     `BZ_CHECK(passes_of(a.desc).tiles == 30 && passes_of(b.desc).tiles == 8,
                   $sformatf("rready: %0d and %0d tiles, expected one per output row", passes_of(
                             a.desc).tiles, passes_of(b.desc).tiles))
-    store.add_error(b.weight_addr, b.weight_addr + b.weight_bytes, AXI_RESP_SLVERR, 1'b0);
-    store.add_error(param_addr_of(b), param_addr_of(b) + 32, AXI_RESP_SLVERR, 1'b0);
-    store.add_error(resid_addr_of(b), resid_addr_of(b) + longint'(b.out_group_stride),
-                    AXI_RESP_SLVERR, 1'b0);
+
+    // First cycle with a beat refused, and the next R handshake
+    held_cycle = 0;
+    resumed_cycle = 0;
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        @(posedge vif.clk);
+        if (held_cycle == 0 && vif.rvalid && !vif.rready) held_cycle = vif.cycle;
+        if (held_cycle != 0 && resumed_cycle == 0 && vif.rvalid && vif.rready)
+          resumed_cycle = vif.cycle;
+      end
+    join_none
+
     r_waits = vif.r_waits;
     b_waits = vif.b_waits;
-    two_failures("rready", a, b, 1'b0, LATENCY - 10, LATENCY, 1'b1);
-    $display("rready: %0d cycles with RVALID and not RREADY, %0d with BVALID and not BREADY",
-             vif.r_waits - r_waits, vif.b_waits - b_waits);
+    two_failures("rready", a, b, 1'b0, RELEASE_WAIT, LATENCY);
+    watching = 1'b0;
+
+    read_errors = 0;
+    write_errors = 0;
     foreach (faults.events[i])
       if ((faults.events[i].kind == EV_R || faults.events[i].kind == EV_B) &&
-        faults.events[i].resp != 0)
+          faults.events[i].resp != 0) begin
+        if (faults.events[i].kind == EV_R) read_errors++;
+        else write_errors++;
         $display(
-            "rready: %s error response at %h in cycle %0d",
-            faults.events[i].kind.name(),
+            "rready: %s error response at %h in cycle %0d", faults.events[i].kind.name(),
             faults.events[i].addr,
-            faults.events[i].kind == EV_R ? faults.events[i].first_cycle : faults.events[i].cycle
-        );
+            faults.events[i].kind == EV_R ? faults.events[i].first_cycle : faults.events[i].cycle);
+      end
+    write_error = first_write_error_in(a.out_addr, a.span_high - longint'(GUARD_BYTES));
+    read_error  = first_read_error_in(ifmap_addr_of(b), ifmap_addr_of(b) + ifmap_bytes_of(b));
+    $display("rready: %0d failing read bursts and %0d failing write responses", read_errors,
+             write_errors);
+    $display("rready: B's first failing group beat %0d cycles after A's first failing response",
+             longint'(read_error) - longint'(write_error));
+    $display("rready: %0d cycles with RVALID and not RREADY, %0d with BVALID and not BREADY",
+             vif.r_waits - r_waits, vif.b_waits - b_waits);
+    $display("rready: first beat refused in cycle %0d, next R handshake in cycle %0d", held_cycle,
+             resumed_cycle);
     `BZ_CHECK(vif.r_waits > r_waits, "rready: RREADY never low with a beat waiting")
+    `BZ_CHECK(vif.b_waits > b_waits, "rready: BREADY never low with a response waiting")
+    `BZ_CHECK(resumed_cycle > held_cycle, "rready: no R handshake after RREADY fell")
   endtask
 
   // TOP_ERR_STORM
