@@ -937,12 +937,14 @@ see only what crosses the ports.
        ``CNT_CLEAR``. After an abort in a descriptor fetch no tensor request
        may appear and ``GLB``, ``ARRAY``, ``RF`` and ``MACS`` must be zero
    * - ``top_rready_low``
-     - two 1x1 layers whose every load and store command is one beat. The
-       30 stores of A have their write responses held, every load of B gets
-       SLVERR after 100 cycles, and A's responses are released 90 cycles
-       after B's first read is presented
-     - the checks of ``top_err_two_layers``, and at least one cycle with
-       ``RVALID`` high and ``RREADY`` low
+     - two 1x1 layers with rows of 32 bytes and one row per tile. The 30
+       one-beat stores of A have their write responses held. B has 64
+       channel groups, so its first tile leaves as 64 one-beat group loads,
+       and every ifmap read of B gets DECERR after 100 cycles. A's responses
+       are released 112 cycles after B's first group read is presented
+     - the checks of ``top_err_two_layers``, at least one cycle with
+       ``RVALID`` high and ``RREADY`` low and one with ``BVALID`` high and
+       ``BREADY`` low, and an R handshake after the first refused beat
    * - ``top_illegal_rules``
      - 107 descriptors made from legal layers, several per legality rule
        (every reserved field, every dimension limit, each folding limit,
@@ -1034,15 +1036,52 @@ Counters are compared with the model for the layers that run after each
        1,408 MACs before the end of the first pass, the fourth 10,112 MACs
        into the third, and the last one after the array had finished
    * - ``top_rready_low``
-     - known failure. A's 30 failing write responses came in cycles 3952 to
-       3981 and B's first four failing loads in 3961, 3963, 3978 and 3980,
-       yet ``RREADY`` and ``BREADY`` stayed high. By the DMA note ("Errors",
-       one report per command, one queue of four sent one a cycle) the
-       queue should have filled, unless A's stores report less than once
-       each
+     - passes. B's first failing group beat came two cycles after A's first
+       failing response, and ``RREADY`` and ``BREADY`` were each low for two
+       cycles with a response waiting ("Full report queue")
    * - ``top_illegal_rules``
      - passes, 107 descriptors with details 1 to 8 reported 7, 24, 25, 7,
        19, 4, 17 and 4 times, seven of them ``FC`` or ``WSTREAM`` layers
+
+
+Full report queue
+~~~~~~~~~~~~~~~~~
+
+Both DMA engines write their error reports into one queue of four entries,
+one report per tensor load or store command at its first error response and
+at most one per engine and cycle, and the queue sends one report a cycle to
+``bz_cmd`` (DMA note, "Errors"). Descriptor fetch and record write errors
+do not use it. The queue therefore grows only in cycles in which both
+engines report, and ``RREADY`` and ``BREADY`` fall once fewer than two
+entries would be free. Three rules of the notes limit how many reports can
+meet:
+
+* A layer's first write waits until every earlier write is acknowledged, so
+  the writes in flight belong to one layer, at most 32 bursts. The write
+  reports come from one-burst store commands of the failing layer.
+* After a read error no new tensor read is presented, the read engine holds
+  at most eight load commands, and the sequencer issues one load command
+  every two cycles. One-beat loads report in consecutive cycles only when
+  they wait behind a longer read on the R channel.
+* ``bz_cmd`` flushes as soon as the oldest failing layer has reported, and
+  the DMA makes no report during a flush. The queue can fill only in the few
+  cycles between that layer's first report and the flush.
+
+A full queue is therefore reachable from the ports. It needs a stream of
+failing write responses of one layer to meet failing one-beat loads of the
+next layer within a few cycles. In ``top_rready_low`` the 64 group loads of
+B's first tile fall due while the R channel still carries B's 32 weight
+beats. The seven in flight return back to back, two cycles after A's first
+failing write response. ``RREADY`` and ``BREADY`` are then each low for two
+cycles with a response waiting, on seed 1 and on seeds 1001 to 1010.
+
+We moved the release one cycle at a time on seed 1, in a build that took
+it as a plusarg. ``RREADY`` fell with a beat waiting only when A's first
+failing response came between four cycles before and four cycles after B's
+first failing group beat. The test keeps A's response first, as the order
+checks of ``top_err_two_layers`` expect. A change of DMA or sequencer
+latency can move the window, and the test then fails on its ``RREADY``
+check. We saw only the ports, not the reports inside the DMA.
 
 
 Coverage

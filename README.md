@@ -258,11 +258,12 @@ complete (below), so the known issues stand as listed.
   running), because the fault generators were kept line for line.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
-- `top_rready_low`, a known failure of `make test`, has not made `RREADY`
-  fall: failing load and store responses of two layers in the same cycles,
-  inside a stream of 30 failing store responses, left `RREADY` and `BREADY`
-  high, because a store reports once per command and the report queue never
-  filled. The interface note lets `RREADY` fall, and does not require it.
+- `top_rready_low` fills the DMA error report queue only because its
+  stimulus puts the first failing store response of one layer within about
+  four cycles of the first failing load beat of the next
+  (`doc/verification.rst`, "Full report queue"). A change of DMA or
+  sequencer latency can move that window, and the test then fails on its
+  `RREADY` check.
 - Coverage was measured before this release's changes to `bz_dma`, `bz_seq`
   and `bz_ppu_param`, and before `top_abort_phases`, `top_conv_crosses`,
   `top_dwconv_crosses`, `top_reset_states` and `top_rready_low` were added,
