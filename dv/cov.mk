@@ -12,13 +12,18 @@ COV_RUN_JOBS ?= 3
 COV_TIMEOUT ?= 5400
 
 # Representative top-level subset. The reduced build, the longest layers and
-# the performance runs are left out to keep the run near an hour.
+# the performance runs are left out to keep the run near two hours. The
+# known failure top_rready_low is left out as well, since KNOWN_FAIL would
+# filter it.
 COV_TOP_TESTS ?= top_regs top_conv_shapes top_conv_b2b top_reset top_illegal top_axi_error \
 	top_conv_strided top_conv_pointwise top_conv_w4 top_dwconv top_conv_pool top_pool_d2 \
 	top_residual top_fc_shapes top_fc_directed top_fc_ring top_fc_bw top_random_s1 \
 	top_err_desc top_err_ifmap top_err_weight top_err_param top_err_output top_err_record \
 	top_err_late_write top_err_residual top_err_wstrb top_abort_random top_abort_drain \
-	top_abort_record top_abort_wstrb top_ring_wrap top_reset_kinds top_illegal_rules
+	top_abort_record top_abort_wstrb top_ring_wrap top_reset_kinds top_illegal_rules \
+	top_abort_phases top_conv_crosses top_dwconv_crosses top_reset_states top_err_two_layers \
+	top_err_storm top_dma_unaligned top_field_vertical top_field_horizontal top_field_wrap \
+	top_field_tiles top_field_strides top_field_depthwise top_field_fc_width top_field_pool
 
 # Tests whose printed layer count covers every layer they run. The report
 # fails when the coverage monitor sampled a different number.

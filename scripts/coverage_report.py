@@ -105,9 +105,12 @@ def main():
         text = log.read_text(errors="replace") if log.exists() else ""
         sampled = re.findall(r"^coverage monitor: (\d+) layers sampled", text, re.M)
         ran = re.findall(r"^\S+ cover: (\d+) layers,", text, re.M)
-        if len(sampled) != 1:
-            problems.append(f"{test}: no layer count of the coverage monitor")
+        unmatched = re.findall(r"^coverage monitor: (\d+) error records without", text, re.M)
+        if len(sampled) != 1 or len(unmatched) != 1:
+            problems.append(f"{test}: no layer or error count of the coverage monitor")
             continue
+        if unmatched[0] != "0":
+            problems.append(f"{test}: {unmatched[0]} error records matched no error response")
         layer_counts.append(f"layers {test}: monitor {sampled[0]}, test {ran[0] if ran else '-'}")
         if test not in args.layer_tests:
             continue

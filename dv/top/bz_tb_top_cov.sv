@@ -105,10 +105,11 @@ module bz_tb_top_cov
   typedef enum int {
     PHASE_FETCH,
     PHASE_LOAD,
+    PHASE_COMPUTE,
     PHASE_STORE,
     PHASE_RECORD,
-    PHASE_QUIET
-  } abort_phase_e;
+    PHASE_IDLE
+  } bus_phase_e;
 
   typedef enum int {
     CHANNEL_AW,
@@ -219,14 +220,93 @@ module bz_tb_top_cov
     x_error: cross cp_access, cp_resp;
   endgroup
 
-  covergroup cg_abort with function sample (abort_phase_e phase);
+  covergroup cg_abort with function sample (bus_phase_e phase);
     cp_phase: coverpoint phase {
       bins fetch = {PHASE_FETCH};
       bins load = {PHASE_LOAD};
+      bins compute = {PHASE_COMPUTE};
       bins store = {PHASE_STORE};
       bins record = {PHASE_RECORD};
-      bins quiet = {PHASE_QUIET};
+      bins idle = {PHASE_IDLE};
     }
+  endgroup
+
+  covergroup cg_reset with function sample (bus_phase_e phase, bit apb_access);
+    cp_phase: coverpoint phase {
+      bins fetch = {PHASE_FETCH};
+      bins load = {PHASE_LOAD};
+      bins compute = {PHASE_COMPUTE};
+      bins store = {PHASE_STORE};
+      bins record = {PHASE_RECORD};
+      bins idle = {PHASE_IDLE};
+    }
+    cp_apb: coverpoint apb_access {bins quiet = {0}; bins access = {1};}
+  endgroup
+
+  // Tensor errors by the writes outstanding when the first error response
+  // of the failing burst arrived, other than the failing burst itself
+  covergroup cg_error_phase with function sample (
+      access_e access, logic [AXI_RESP_W-1:0] resp, bit writes_busy
+  );
+    cp_access: coverpoint access {
+      bins weight = {ACCESS_WEIGHT};
+      bins ifmap = {ACCESS_IFMAP};
+      bins param = {ACCESS_PARAMETER};
+      bins residual = {ACCESS_RESIDUAL};
+      bins ofmap = {ACCESS_OUTPUT};
+    }
+    cp_resp: coverpoint resp {bins slverr = {2'b10}; bins decerr = {2'b11};}
+    cp_writes: coverpoint writes_busy {bins none = {0}; bins busy = {1};}
+    x_error: cross cp_access, cp_resp, cp_writes;
+  endgroup
+
+  covergroup cg_illegal with function sample (int detail);
+    cp_rule: coverpoint detail {
+      bins opcode = {ILL_OPCODE};
+      bins reserved = {ILL_RESERVED};
+      bins dim = {ILL_DIM};
+      bins shape = {ILL_SHAPE};
+      bins fold = {ILL_FOLD};
+      bins spad = {ILL_SPAD};
+      bins region = {ILL_REGION};
+      bins overlap = {ILL_OVERLAP};
+    }
+  endgroup
+
+  // A layer whose previous layer in ring order sits at or past its own slot
+  covergroup cg_ring_wrap with function sample (bit dependent, bit barrier, bit fence_between);
+    cp_dependent: coverpoint dependent {bins independent = {0}; bins dependent = {1};}
+    cp_barrier: coverpoint barrier {bins off = {0}; bins on = {1};}
+    cp_fence: coverpoint fence_between {bins adjacent = {0}; bins fence = {1};}
+    x_wrap: cross cp_dependent, cp_barrier;
+  endgroup
+
+  covergroup cg_folding with function sample (
+      layer_kind_e kind,
+      bit vertical,
+      bit horizontal,
+      bit wrapped,
+      bit row_tiles,
+      bit width_tiles,
+      bit streamed,
+      bit depthwise_groups
+  );
+    cp_kind: coverpoint kind {
+      bins conv = {LAYER_CONV};
+      bins pointwise = {LAYER_POINTWISE};
+      bins depthwise = {LAYER_DEPTHWISE};
+      bins fc = {LAYER_FC};
+      bins batched = {LAYER_BATCHED};
+    }
+    cp_vertical: coverpoint vertical {bins several = {1};}
+    cp_horizontal: coverpoint horizontal {bins several = {1};}
+    cp_wrapped: coverpoint wrapped {bins wrapped = {1};}
+    cp_row_tiles: coverpoint row_tiles {bins several = {1};}
+    cp_width_tiles: coverpoint width_tiles {bins several = {1};}
+    cp_streamed: coverpoint streamed {bins streamed = {1};}
+    cp_depthwise_groups: coverpoint depthwise_groups {bins several = {1};}
+    x_vertical: cross cp_kind, cp_vertical;
+    x_horizontal: cross cp_kind, cp_horizontal;
   endgroup
 
   covergroup cg_read_latency with function sample (int cycles);
@@ -264,6 +344,11 @@ module bz_tb_top_cov
   cg_channels channels_cg = new;
   cg_error error_cg = new;
   cg_abort abort_cg = new;
+  cg_reset reset_cg = new;
+  cg_error_phase error_phase_cg = new;
+  cg_illegal illegal_cg = new;
+  cg_ring_wrap ring_wrap_cg = new;
+  cg_folding folding_cg = new;
   cg_read_latency read_latency_cg = new;
   cg_backpressure backpressure_cg = new;
   cg_outstanding outstanding_cg = new;
@@ -306,6 +391,53 @@ module bz_tb_top_cov
     return LAYER_CONV;
   endfunction
 
+  // FOLDING
+  // Pass and tile counts follow "Mapping and passes" of the interface note.
+  // Jobs and wraps are taken from the first output-row tile.
+  function automatic int ceil_div(int numerator, int denominator);
+    return (numerator + denominator - 1) / denominator;
+  endfunction
+
+  task automatic sample_folding(bz_desc_t desc, layer_kind_e kind);
+    int c4;
+    int m4;
+    int channel_blocks;
+    int pairs;
+    int tile_rows;
+    int total_rows;
+    int jobs;
+    bit fc;
+    bit depthwise;
+    bit wraps;
+    bit row_tiles;
+    bit width_tiles;
+    fc = desc.opcode == OP_FC;
+    depthwise = desc.opcode == OP_DWCONV;
+    c4 = ceil_div(int'(desc.c), 4);
+    m4 = ceil_div(int'(desc.m), 4);
+    channel_blocks = depthwise ? m4 : ceil_div(m4, int'(desc.p4));
+    pairs = depthwise ? int'(desc.r) : c4 / int'(desc.ce) * int'(desc.r);
+    total_rows = int'(desc.e);
+    tile_rows = int'(desc.tile_h) < total_rows ? int'(desc.tile_h) : total_rows;
+    if (desc.flags.pool) begin
+      total_rows = (int'(desc.e) + 2 * int'(desc.pool_pad) - int'(desc.pool_window))
+          / int'(desc.pool_stride) + 1;
+      tile_rows = (int'(desc.tile_h) - 1) * int'(desc.pool_stride) + int'(desc.pool_window)
+          - int'(desc.pool_pad);
+      if (tile_rows > int'(desc.e)) tile_rows = int'(desc.e);
+    end
+    if (fc) tile_rows = 1;
+    jobs = tile_rows * channel_blocks;
+
+    // A pass wraps when a channel block ends inside it
+    wraps = channel_blocks > 1 && tile_rows % int'(desc.cols) != 0;
+    row_tiles = !fc && int'(desc.tile_h) < total_rows;
+    width_tiles = fc && int'(desc.tile_w) < int'(desc.n);
+    folding_cg.sample(kind, pairs > int'(desc.rows), jobs > int'(desc.cols),
+                      wraps && !fc && !depthwise, row_tiles, width_tiles, desc.flags.wstream,
+                      wraps && depthwise);
+  endtask
+
   function automatic logic [AXI_ADDR_W-1:0] base_address(logic [7:0] high, logic [31:0] low);
     return {high, low};
   endfunction
@@ -338,6 +470,36 @@ module bz_tb_top_cov
     return best;
   endfunction
 
+  // TRACKING STATE
+  // Layers fetched and not yet recorded, by slot address. A record that is
+  // not OK drops them all, because the engine drops what it fetched after a
+  // failing descriptor and fetches it again after RESUME.
+  bit pending_slots[logic [AXI_ADDR_W-1:0]];
+
+  // Ring order of the layers recorded OK
+  bz_desc_t previous_layer;
+  int previous_layer_index;
+  bit previous_layer_valid;
+  bit fence_since_previous;
+
+  // Writes outstanding at the first error response, by burst address
+  bit read_error_writes_busy[logic [AXI_ADDR_W-1:0]];
+  bit write_error_writes_busy[logic [AXI_ADDR_W-1:0]];
+  int unmatched_errors;
+
+  // Transfers in flight
+  int reads_in_flight;
+  int record_writes_in_flight;
+  int tensor_writes_in_flight;
+  int desc_reads_in_flight;
+  logic rst_n_r;
+
+  task automatic forget_ring();
+    pending_slots.delete();
+    previous_layer_valid = 1'b0;
+    fence_since_previous = 1'b0;
+  endtask
+
   // REGISTER SNOOP
   logic [AXI_ADDR_W-1:0] ring_base;
   logic [AXI_ADDR_W-1:0] record_base;
@@ -351,7 +513,10 @@ module bz_tb_top_cov
   always @(posedge clk) begin
     if (apb_write) begin
       case (paddr)
-        REG_RING_BASE_LO: ring_base[31:0] <= pwdata;
+        REG_RING_BASE_LO: begin
+          ring_base[31:0] <= pwdata;
+          forget_ring();
+        end
         REG_RING_BASE_HI: ring_base[AXI_ADDR_W-1:32] <= pwdata[AXI_ADDR_W-33:0];
         REG_REC_BASE_LO: record_base[31:0] <= pwdata;
         REG_REC_BASE_HI: record_base[AXI_ADDR_W-1:32] <= pwdata[AXI_ADDR_W-33:0];
@@ -390,7 +555,11 @@ module bz_tb_top_cov
         desc_bits[beat*AXI_DATA_W+:AXI_DATA_W] = rdata;
         desc_ok = (beat == 2'd0 || desc_ok) && rresp == 2'b00;
         if (beat == 2'(DESC_BEATS - 1) && desc_ok) begin
-          descriptors[{address[AXI_ADDR_W-1:7], 7'd0}] = bz_desc_t'(desc_bits);
+          bz_desc_t desc;
+          desc = bz_desc_t'(desc_bits);
+          descriptors[{address[AXI_ADDR_W-1:7], 7'd0}] = desc;
+          if (desc.opcode inside {OP_CONV, OP_DWCONV, OP_FC})
+            pending_slots[{address[AXI_ADDR_W-1:7], 7'd0}] = 1'b1;
         end
         if (rresp[1]) error_cg.sample(ACCESS_DESCRIPTOR, rresp);
         desc_beat_address <= address + AXI_ADDR_W'(AXI_DATA_W / 8);
@@ -423,25 +592,69 @@ module bz_tb_top_cov
       pool_cg.sample(desc.pool_avg, int'(desc.pool_window), int'(desc.pool_stride));
     post_cg.sample(kind, desc.flags.residual, activation(desc));
     channels_cg.sample(kind, desc.c[1:0] != 2'd0, desc.m[1:0] != 2'd0);
+    sample_folding(desc, kind);
     layers_sampled++;
+  endtask
+
+  function automatic bit reads_output(bz_desc_t desc, bz_desc_t producer);
+    logic [AXI_ADDR_W-1:0] output_base;
+    output_base = base_address(producer.out_addr_hi, producer.out_addr_lo);
+    if (base_address(desc.ifmap_addr_hi, desc.ifmap_addr_lo) == output_base) return 1'b1;
+    if (!desc.flags.residual) return 1'b0;
+    return base_address(desc.resid_addr_hi, desc.resid_addr_lo) == output_base;
+  endfunction
+
+  task automatic sample_ring_order(bz_desc_t desc, int index);
+    if (desc.opcode == OP_FENCE) begin
+      fence_since_previous = 1'b1;
+      return;
+    end
+    if (previous_layer_valid && previous_layer_index >= index)
+      ring_wrap_cg.sample(reads_output(desc, previous_layer), desc.flags.barrier,
+                          fence_since_previous);
+    previous_layer = desc;
+    previous_layer_index = index;
+    previous_layer_valid = 1'b1;
+    fence_since_previous = 1'b0;
+  endtask
+
+  task automatic sample_tensor_error(bz_desc_t desc, bz_record_t record);
+    logic [AXI_ADDR_W-1:0] address;
+    access_e access;
+    address = {record.err_addr_hi, record.err_addr_lo};
+    access  = tensor_access(desc, address);
+    error_cg.sample(access, record.resp);
+    if (record.status == ST_READ_ERROR && read_error_writes_busy.exists(address)) begin
+      error_phase_cg.sample(access, record.resp, read_error_writes_busy[address]);
+    end else if (record.status == ST_WRITE_ERROR && write_error_writes_busy.exists(address)) begin
+      error_phase_cg.sample(access, record.resp, write_error_writes_busy[address]);
+    end else begin
+      $display("coverage monitor: error record at %h matches no error response", address);
+      unmatched_errors++;
+    end
   endtask
 
   // A record of a slot that was never fetched means that a W burst was
   // paired with the wrong address, so it fails the run.
   task automatic sample_record(bz_record_t record);
     logic [AXI_ADDR_W-1:0] slot;
-    logic [AXI_ADDR_W-1:0] error_address;
+    int index;
     records_sampled++;
-    slot = ring_base + ((AXI_ADDR_W'(record.index) & ((AXI_ADDR_W'(1) << ring_log2) - 1)) << 7);
+    index = int'(AXI_ADDR_W'(record.index) & ((AXI_ADDR_W'(1) << ring_log2) - 1));
+    slot  = ring_base + (AXI_ADDR_W'(index) << 7);
     if (!descriptors.exists(slot)) begin
       $display("FAIL coverage monitor: record of slot %h, which was never fetched", slot);
       return;
     end
-    error_address = {record.err_addr_hi, record.err_addr_lo};
+    pending_slots.delete(slot);
+    if (record.status != ST_OK) forget_ring();
     case (record.status)
-      ST_OK: if (descriptors[slot].opcode != OP_FENCE) sample_layer(descriptors[slot]);
-      ST_READ_ERROR, ST_WRITE_ERROR:
-      error_cg.sample(tensor_access(descriptors[slot], error_address), record.resp);
+      ST_OK: begin
+        if (descriptors[slot].opcode != OP_FENCE) sample_layer(descriptors[slot]);
+        sample_ring_order(descriptors[slot], index);
+      end
+      ST_ILLEGAL: illegal_cg.sample(int'(record.detail));
+      ST_READ_ERROR, ST_WRITE_ERROR: sample_tensor_error(descriptors[slot], record);
       default: ;
     endcase
   endtask
@@ -481,6 +694,8 @@ module bz_tb_top_cov
       end
       if (bvalid && bready && b_addresses.size() != 0) begin
         if (bresp[1] && is_record_address(b_addresses[0])) error_cg.sample(ACCESS_RECORD, bresp);
+        if (bresp[1] && !is_record_address(b_addresses[0]))
+          write_error_writes_busy[b_addresses[0]] = tensor_writes_in_flight > 1;
         void'(b_addresses.pop_front());
       end
     end
@@ -490,17 +705,28 @@ module bz_tb_top_cov
   final begin
     $display("coverage monitor: %0d layers sampled, %0d records of %0d record bursts",
              layers_sampled, records_sampled, record_bursts);
+    $display("coverage monitor: %0d error records without an error response", unmatched_errors);
   end
 
-  // ABORT PHASE
-  // Compute and psum drain move nothing on the bus, so they share one bin.
-  int reads_in_flight;
-  int record_writes_in_flight;
-  int tensor_writes_in_flight;
-  int desc_reads_in_flight;
+  // BUS PHASE
+  // Abort and reset are put in the phase of the oldest kind of transfer
+  // outstanding, in the order record, store, load, fetch. With nothing
+  // outstanding a layer that was fetched and not recorded counts as compute.
+  // Compute and psum drain move nothing on the bus, so they share that bin.
+  function automatic bus_phase_e bus_phase();
+    if (record_writes_in_flight != 0) return PHASE_RECORD;
+    if (tensor_writes_in_flight != 0) return PHASE_STORE;
+    if (reads_in_flight > desc_reads_in_flight) return PHASE_LOAD;
+    if (desc_reads_in_flight != 0) return PHASE_FETCH;
+    if (pending_slots.size() != 0) return PHASE_COMPUTE;
+    return PHASE_IDLE;
+  endfunction
 
   always @(posedge clk) begin
+    rst_n_r <= rst_n;
     if (!rst_n) begin
+      if (rst_n_r) reset_cg.sample(bus_phase(), psel);
+      forget_ring();
       reads_in_flight <= 0;
       desc_reads_in_flight <= 0;
       record_writes_in_flight <= 0;
@@ -523,11 +749,8 @@ module bz_tb_top_cov
           b_addresses[0]
       ));
       if (abort_write) begin
-        if (record_writes_in_flight != 0) abort_cg.sample(PHASE_RECORD);
-        else if (tensor_writes_in_flight != 0) abort_cg.sample(PHASE_STORE);
-        else if (reads_in_flight > desc_reads_in_flight) abort_cg.sample(PHASE_LOAD);
-        else if (desc_reads_in_flight != 0) abort_cg.sample(PHASE_FETCH);
-        else abort_cg.sample(PHASE_QUIET);
+        abort_cg.sample(bus_phase());
+        forget_ring();
       end
       if (arvalid && arready) outstanding_cg.sample(reads_in_flight + 1);
     end
@@ -537,21 +760,34 @@ module bz_tb_top_cov
   // Reads of one ID return in order, so each ID keeps a queue of request cycles.
   longint unsigned cycle;
   longint unsigned read_starts[2 ** AXI_ID_W][$];
+  logic [AXI_ADDR_W-1:0] read_addresses[2 ** AXI_ID_W][$];
   logic read_in_burst[2 ** AXI_ID_W];
+  logic read_error_seen[2 ** AXI_ID_W];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
       for (int id = 0; id < 2 ** AXI_ID_W; id++) begin
         read_starts[id].delete();
-        read_in_burst[id] = 1'b0;
+        read_addresses[id].delete();
+        read_in_burst[id]   = 1'b0;
+        read_error_seen[id] = 1'b0;
       end
     end else begin
-      if (arvalid && arready) read_starts[arid].push_back(cycle);
+      if (arvalid && arready) begin
+        read_starts[arid].push_back(cycle);
+        read_addresses[arid].push_back(araddr);
+      end
       if (rvalid && rready && read_starts[rid].size() != 0) begin
         if (!read_in_burst[rid]) read_latency_cg.sample(int'(cycle - read_starts[rid][0]));
-        read_in_burst[rid] = !rlast;
-        if (rlast) void'(read_starts[rid].pop_front());
+        if (rresp[1] && rid != AXI_ID_DESC && !read_error_seen[rid])
+          read_error_writes_busy[read_addresses[rid][0]] = tensor_writes_in_flight != 0;
+        read_error_seen[rid] = !rlast && (read_error_seen[rid] || rresp[1]);
+        read_in_burst[rid]   = !rlast;
+        if (rlast) begin
+          void'(read_starts[rid].pop_front());
+          void'(read_addresses[rid].pop_front());
+        end
       end
       if (awvalid && !awready) backpressure_cg.sample(CHANNEL_AW);
       if (wvalid && !wready) backpressure_cg.sample(CHANNEL_W);
@@ -566,6 +802,9 @@ module bz_tb_top_cov
     layers_sampled = 0;
     records_sampled = 0;
     record_bursts = 0;
+    unmatched_errors = 0;
+    previous_layer_valid = 1'b0;
+    fence_since_previous = 1'b0;
   end
 
   // PORT TOGGLES
