@@ -1074,14 +1074,15 @@ We count as follows:
 The unit builds are compiled with ``-O0``, as in ``make test``. The
 instrumented full top-level build took 20 to 50 minutes with two compile
 jobs on the shared machine, so the top-level part is the subset in
-``COV_TOP_TESTS``: every test of ``dv/top/err.mk`` and the layer, register,
-reset and illegal-descriptor tests of ``dv/top/test.mk``, with
-``top_fc_bw`` as the one performance run and ``top_random_s1`` as the one
-random chain. Left out are ``top_conv_one``, ``top_conv_large``,
-``top_fc_wide``, ``top_fc_b2b``, ``top_random_s2``, the other performance
-runs and the reduced build (``top_smoke`` and the reduced chains). The
-known failures (``pe_straddle``, a hang by design, ``top_dw_perf`` and
-``top_dma_unaligned``) are not run.
+``COV_TOP_TESTS``: every test of ``dv/top/err.mk``, the layer, register,
+reset, illegal-descriptor, cross and receptive-field tests of
+``dv/top/test.mk`` and ``top_dma_unaligned``, with ``top_fc_bw`` as the one
+performance run and ``top_random_s1`` as the one random chain. Left out are
+``top_conv_one``, ``top_conv_large``, ``top_fc_wide``, ``top_fc_b2b``,
+``top_random_s2``, the other performance runs and the reduced build
+(``top_smoke`` and the reduced chains). The known failures (``pe_straddle``,
+a hang by design, ``top_dw_perf`` and ``top_rready_low``) are filtered out
+of the list by ``KNOWN_FAIL`` and are not run.
 
 Toggle coverage of the whole design would instrument every register of the
 256 PEs, so ``--coverage-toggle`` is not used. The coverage module instead
@@ -1258,18 +1259,43 @@ are:
   the record ring. A tensor error is taken from the record of the failing
   layer, and put in the region (ifmap, weights, parameters, residual,
   output) whose base is the highest one at or below the error address.
-* ``cg_abort``: what the bus was doing when ``ABORT`` was written: a record
-  write, a tensor write, a tensor read or a descriptor read outstanding, in
-  that order, or nothing. Compute and psum drain move nothing on the bus, so
-  they fall in the last bin together.
+* ``cg_abort``: the phase of the bus when ``ABORT`` was written. It is the
+  oldest kind of transfer outstanding, in the order record write, tensor
+  write (store), tensor read (load) and descriptor read (fetch). With nothing
+  outstanding it is compute when a layer was fetched and has no record yet,
+  and idle otherwise. Compute and psum drain move nothing on the bus, so the
+  ports cannot tell them apart and they share the compute bin.
+* ``cg_reset``: the same phase when ``rst_n`` falls, and whether an APB
+  access was in progress (``PSEL`` high).
+* ``cg_error_phase``: tensor errors by access kind, response and whether
+  other tensor writes were outstanding at the first error response of the
+  failing burst. The burst is found by the record's address. A read error
+  with writes outstanding is a load that overlaps a store, of the same layer
+  or of an earlier one. The ports do not tell which layer a write belongs
+  to, so the two are not separated. An error record whose address matches no
+  error response is counted by the monitor, and the report fails when the
+  count is not zero.
+* ``cg_illegal``: the detail of every ``ILLEGAL`` record, one bin for each of
+  the eight rules of "Legality rules" in the interface note.
+* ``cg_ring_wrap``: a layer recorded ``OK`` whose previous layer in ring
+  order sits at the same or a later slot, so the ring wrapped between them.
+  It is crossed by whether the layer reads the previous layer's output (its
+  ifmap or residual base equals that output base) and by ``BARRIER``, and it
+  records whether a ``FENCE`` lay between them.
+* ``cg_folding``: the folding of every layer run, from its descriptor by the
+  pass and tile counts of "Mapping and passes" in the interface note. The
+  bins are several vertical passes and several horizontal passes (each
+  crossed with the layer kind), a horizontal pass that holds jobs of two
+  output-channel blocks, several output-row tiles, several width tiles of an
+  ``FC`` layer, ``WSTREAM`` weights and a depthwise pass that holds several
+  channel groups. Jobs and wraps are counted in the first output-row tile.
+  The reference model exports no pass counts through DPI, so the monitor
+  computes them itself and does not call the mapper.
 * ``cg_read_latency``: cycles from the AR handshake to the first R beat of the
   burst.
 * ``cg_backpressure``: a valid held without ready on each of the five AXI
   channels.
 * ``cg_outstanding``: read bursts in flight, counted at each AR handshake.
-
-Folding features, ring wrap, resets by traffic kind and the legality rules
-have no covergroup yet.
 
 Every write uses ID 0 and write data may lead its address, so the n-th W
 burst belongs to the n-th AW whichever comes first. The module keeps the

@@ -192,20 +192,6 @@ module bz_tb_top_cov
     x_activation: cross cp_kind, cp_activation;
   endgroup
 
-  covergroup cg_channels with function sample (layer_kind_e kind, bit c_partial, bit m_partial);
-    cp_kind: coverpoint kind {
-      bins conv = {LAYER_CONV};
-      bins pointwise = {LAYER_POINTWISE};
-      bins depthwise = {LAYER_DEPTHWISE};
-      bins fc = {LAYER_FC};
-      bins batched = {LAYER_BATCHED};
-    }
-    cp_c_partial: coverpoint c_partial {bins c_partial = {1};}
-    cp_m_partial: coverpoint m_partial {bins m_partial = {1};}
-    x_c: cross cp_kind, cp_c_partial;
-    x_m: cross cp_kind, cp_m_partial;
-  endgroup
-
   covergroup cg_error with function sample (access_e access, logic [AXI_RESP_W-1:0] resp);
     cp_access: coverpoint access {
       bins descriptor = {ACCESS_DESCRIPTOR};
@@ -220,18 +206,10 @@ module bz_tb_top_cov
     x_error: cross cp_access, cp_resp;
   endgroup
 
-  covergroup cg_abort with function sample (bus_phase_e phase);
-    cp_phase: coverpoint phase {
-      bins fetch = {PHASE_FETCH};
-      bins load = {PHASE_LOAD};
-      bins compute = {PHASE_COMPUTE};
-      bins store = {PHASE_STORE};
-      bins record = {PHASE_RECORD};
-      bins idle = {PHASE_IDLE};
-    }
-  endgroup
-
-  covergroup cg_reset with function sample (bus_phase_e phase, bit apb_access);
+  // Abort by the bus phase at the ABORT write, and reset by the phase when
+  // rst_n fell. The APB point counts an access other than the ABORT write.
+  covergroup cg_stop with function sample (bit reset, bus_phase_e phase, bit apb_access);
+    cp_cause: coverpoint reset {bins abort = {0}; bins reset = {1};}
     cp_phase: coverpoint phase {
       bins fetch = {PHASE_FETCH};
       bins load = {PHASE_LOAD};
@@ -241,6 +219,7 @@ module bz_tb_top_cov
       bins idle = {PHASE_IDLE};
     }
     cp_apb: coverpoint apb_access {bins quiet = {0}; bins access = {1};}
+    x_phase: cross cp_cause, cp_phase;
   endgroup
 
   // Tensor errors by the writes outstanding when the first error response
@@ -281,8 +260,11 @@ module bz_tb_top_cov
     x_wrap: cross cp_dependent, cp_barrier;
   endgroup
 
-  covergroup cg_folding with function sample (
+  // Channel counts and folding of each layer run
+  covergroup cg_layer with function sample (
       layer_kind_e kind,
+      bit c_partial,
+      bit m_partial,
       bit vertical,
       bit horizontal,
       bit wrapped,
@@ -298,6 +280,8 @@ module bz_tb_top_cov
       bins fc = {LAYER_FC};
       bins batched = {LAYER_BATCHED};
     }
+    cp_c_partial: coverpoint c_partial {bins c_partial = {1};}
+    cp_m_partial: coverpoint m_partial {bins m_partial = {1};}
     cp_vertical: coverpoint vertical {bins several = {1};}
     cp_horizontal: coverpoint horizontal {bins several = {1};}
     cp_wrapped: coverpoint wrapped {bins wrapped = {1};}
@@ -305,6 +289,8 @@ module bz_tb_top_cov
     cp_width_tiles: coverpoint width_tiles {bins several = {1};}
     cp_streamed: coverpoint streamed {bins streamed = {1};}
     cp_depthwise_groups: coverpoint depthwise_groups {bins several = {1};}
+    x_c: cross cp_kind, cp_c_partial;
+    x_m: cross cp_kind, cp_m_partial;
     x_vertical: cross cp_kind, cp_vertical;
     x_horizontal: cross cp_kind, cp_horizontal;
   endgroup
@@ -341,14 +327,12 @@ module bz_tb_top_cov
   cg_fc fc_cg = new;
   cg_pool pool_cg = new;
   cg_post post_cg = new;
-  cg_channels channels_cg = new;
+  cg_layer layer_cg = new;
   cg_error error_cg = new;
-  cg_abort abort_cg = new;
-  cg_reset reset_cg = new;
+  cg_stop stop_cg = new;
   cg_error_phase error_phase_cg = new;
   cg_illegal illegal_cg = new;
   cg_ring_wrap ring_wrap_cg = new;
-  cg_folding folding_cg = new;
   cg_read_latency read_latency_cg = new;
   cg_backpressure backpressure_cg = new;
   cg_outstanding outstanding_cg = new;
@@ -398,7 +382,7 @@ module bz_tb_top_cov
     return (numerator + denominator - 1) / denominator;
   endfunction
 
-  task automatic sample_folding(bz_desc_t desc, layer_kind_e kind);
+  task automatic sample_layer_shape(bz_desc_t desc, layer_kind_e kind);
     int c4;
     int m4;
     int channel_blocks;
@@ -433,9 +417,9 @@ module bz_tb_top_cov
     wraps = channel_blocks > 1 && tile_rows % int'(desc.cols) != 0;
     row_tiles = !fc && int'(desc.tile_h) < total_rows;
     width_tiles = fc && int'(desc.tile_w) < int'(desc.n);
-    folding_cg.sample(kind, pairs > int'(desc.rows), jobs > int'(desc.cols),
-                      wraps && !fc && !depthwise, row_tiles, width_tiles, desc.flags.wstream,
-                      wraps && depthwise);
+    layer_cg.sample(kind, desc.c[1:0] != 2'd0, desc.m[1:0] != 2'd0, pairs > int'(desc.rows),
+                    jobs > int'(desc.cols), wraps && !fc && !depthwise, row_tiles, width_tiles,
+                    desc.flags.wstream, wraps && depthwise);
   endtask
 
   function automatic logic [AXI_ADDR_W-1:0] base_address(logic [7:0] high, logic [31:0] low);
@@ -591,8 +575,7 @@ module bz_tb_top_cov
     if (desc.flags.pool)
       pool_cg.sample(desc.pool_avg, int'(desc.pool_window), int'(desc.pool_stride));
     post_cg.sample(kind, desc.flags.residual, activation(desc));
-    channels_cg.sample(kind, desc.c[1:0] != 2'd0, desc.m[1:0] != 2'd0);
-    sample_folding(desc, kind);
+    sample_layer_shape(desc, kind);
     layers_sampled++;
   endtask
 
@@ -722,11 +705,18 @@ module bz_tb_top_cov
     return PHASE_IDLE;
   endfunction
 
+  // The burst kinds are kept here and not taken from b_addresses, which the
+  // pairing block pops in the same time step.
+  bit write_is_record[$];
+  int record_delta;
+  int tensor_delta;
+
   always @(posedge clk) begin
     rst_n_r <= rst_n;
     if (!rst_n) begin
-      if (rst_n_r) reset_cg.sample(bus_phase(), psel);
+      if (rst_n_r) stop_cg.sample(1'b1, bus_phase(), psel);
       forget_ring();
+      write_is_record.delete();
       reads_in_flight <= 0;
       desc_reads_in_flight <= 0;
       record_writes_in_flight <= 0;
@@ -736,20 +726,21 @@ module bz_tb_top_cov
           - int'(rvalid && rready && rlast);
       desc_reads_in_flight <= desc_reads_in_flight + int'(arvalid && arready && arid == AXI_ID_DESC)
           - int'(rvalid && rready && rlast && rid == AXI_ID_DESC);
-      record_writes_in_flight <= record_writes_in_flight
-          + int'(awvalid && awready && is_record_address(
-          awaddr
-      )) - int'(bvalid && bready && b_addresses.size() != 0 && is_record_address(
-          b_addresses[0]
-      ));
-      tensor_writes_in_flight <= tensor_writes_in_flight
-          + int'(awvalid && awready && !is_record_address(
-          awaddr
-      )) - int'(bvalid && bready && b_addresses.size() != 0 && !is_record_address(
-          b_addresses[0]
-      ));
+      record_delta = 0;
+      tensor_delta = 0;
+      if (bvalid && bready && write_is_record.size() != 0) begin
+        if (write_is_record.pop_front()) record_delta--;
+        else tensor_delta--;
+      end
+      if (awvalid && awready) begin
+        write_is_record.push_back(is_record_address(awaddr));
+        if (is_record_address(awaddr)) record_delta++;
+        else tensor_delta++;
+      end
+      record_writes_in_flight <= record_writes_in_flight + record_delta;
+      tensor_writes_in_flight <= tensor_writes_in_flight + tensor_delta;
       if (abort_write) begin
-        abort_cg.sample(bus_phase());
+        stop_cg.sample(1'b0, bus_phase(), 1'b0);
         forget_ring();
       end
       if (arvalid && arready) outstanding_cg.sample(reads_in_flight + 1);
