@@ -1253,20 +1253,30 @@ are:
 * ``cg_post``: residual add and activation per layer kind. The activation is
   read from the clamp: none (-128, 127), ReLU (0, 127), ReLU6 (0, 96, the
   scale of "Arithmetic" in the interface note) and any other clamp.
-* ``cg_channels``: layers whose ``C`` or ``M`` is not a multiple of four.
+* ``cg_layer``: layers whose ``C`` or ``M`` is not a multiple of four, and
+  the folding of every layer, from its descriptor by the pass and tile counts
+  of "Mapping and passes" in the interface note. The folding bins are
+  several vertical passes and several horizontal passes (each crossed with
+  the layer kind), a horizontal pass that holds jobs of two output-channel
+  blocks, several output-row tiles, several width tiles of an ``FC`` layer,
+  ``WSTREAM`` weights and a depthwise pass that holds several channel
+  groups. Jobs and wraps are counted in the first output-row tile. The
+  reference model exports no pass counts through DPI, so the monitor
+  computes them itself and does not call the mapper.
 * ``cg_error``: access kind crossed with ``SLVERR`` and ``DECERR``. Descriptor
   errors are taken from R beats of ID 0 and record errors from B responses to
   the record ring. A tensor error is taken from the record of the failing
   layer, and put in the region (ifmap, weights, parameters, residual,
   output) whose base is the highest one at or below the error address.
-* ``cg_abort``: the phase of the bus when ``ABORT`` was written. It is the
-  oldest kind of transfer outstanding, in the order record write, tensor
-  write (store), tensor read (load) and descriptor read (fetch). With nothing
-  outstanding it is compute when a layer was fetched and has no record yet,
-  and idle otherwise. Compute and psum drain move nothing on the bus, so the
-  ports cannot tell them apart and they share the compute bin.
-* ``cg_reset``: the same phase when ``rst_n`` falls, and whether an APB
-  access was in progress (``PSEL`` high).
+* ``cg_stop``: aborts and resets by the phase of the bus when ``ABORT`` was
+  written or ``rst_n`` fell. The phase is the oldest kind of transfer
+  outstanding, in the order record write, tensor write (store), tensor read
+  (load) and descriptor read (fetch). With nothing outstanding it is compute
+  when a layer was fetched and has no record yet, and idle otherwise.
+  Compute and psum drain move nothing on the bus, so the ports cannot tell
+  them apart and they share the compute bin. A further point records
+  whether an APB access other than the ``ABORT`` write was in progress
+  (``PSEL`` high), which only a reset can hit.
 * ``cg_error_phase``: tensor errors by access kind, response and whether
   other tensor writes were outstanding at the first error response of the
   failing burst. The burst is found by the record's address. A read error
@@ -1282,15 +1292,6 @@ are:
   It is crossed by whether the layer reads the previous layer's output (its
   ifmap or residual base equals that output base) and by ``BARRIER``, and it
   records whether a ``FENCE`` lay between them.
-* ``cg_folding``: the folding of every layer run, from its descriptor by the
-  pass and tile counts of "Mapping and passes" in the interface note. The
-  bins are several vertical passes and several horizontal passes (each
-  crossed with the layer kind), a horizontal pass that holds jobs of two
-  output-channel blocks, several output-row tiles, several width tiles of an
-  ``FC`` layer, ``WSTREAM`` weights and a depthwise pass that holds several
-  channel groups. Jobs and wraps are counted in the first output-row tile.
-  The reference model exports no pass counts through DPI, so the monitor
-  computes them itself and does not call the mapper.
 * ``cg_read_latency``: cycles from the AR handshake to the first R beat of the
   burst.
 * ``cg_backpressure``: a valid held without ready on each of the five AXI
