@@ -1096,12 +1096,13 @@ Code coverage
 ~~~~~~~~~~~~~
 
 The figures below come from one complete call of ``make coverage
-COV_VL_JOBS=2 COV_RUN_JOBS=2`` on commit ``9ed26a6``, which is this tree's
-RTL with the pairing fix of the coverage module. It ran the 72 Verilator
-unit tests and the 34 top-level tests named above, every one of which passed
-under coverage, and it wrote 106 data files and passed. On the shared machine
-the call took 1 hour 54 minutes, of which the instrumented full top-level
-build took 20 minutes.
+COV_VL_JOBS=2 COV_RUN_JOBS=3`` on commit ``17c1f05``, whose RTL is that of
+this release. It ran the 73 Verilator unit tests and the 49 top-level tests
+of ``COV_TOP_TESTS``, every one of which passed under coverage. It wrote 122
+data files, the report parsed every line of them, and the call passed. On
+the shared machine it took 42 minutes 20 seconds. The builds took the first
+30 minutes, 11 of them for the instrumented full top-level build, which
+rebuilt an earlier instrumented build in place.
 
 .. list-table::
    :header-rows: 1
@@ -1110,8 +1111,8 @@ build took 20 minutes.
      - Lines
      - Branches
    * - ``rtl/arr``
-     - 20 of 35 (57.1%)
-     - 6 of 6 (100.0%)
+     - 29 of 44 (65.9%)
+     - 8 of 8 (100.0%)
    * - ``rtl/cmd``
      - 753 of 756 (99.6%)
      - 315 of 318 (99.1%)
@@ -1119,8 +1120,8 @@ build took 20 minutes.
      - 201 of 201 (100.0%)
      - 57 of 57 (100.0%)
    * - ``rtl/dma``
-     - 501 of 501 (100.0%)
-     - 180 of 180 (100.0%)
+     - 558 of 558 (100.0%)
+     - 202 of 202 (100.0%)
    * - ``rtl/feed``
      - 401 of 401 (100.0%)
      - 116 of 116 (100.0%)
@@ -1137,17 +1138,17 @@ build took 20 minutes.
      - 323 of 323 (100.0%)
      - 97 of 97 (100.0%)
    * - ``rtl/ppu``
-     - 860 of 860 (100.0%)
+     - 862 of 862 (100.0%)
      - 250 of 250 (100.0%)
    * - ``rtl/ram``
      - 15 of 16 (93.8%)
      - 8 of 9 (88.9%)
    * - ``rtl/seq``
-     - 810 of 820 (98.8%)
-     - 329 of 341 (96.5%)
+     - 833 of 843 (98.8%)
+     - 338 of 350 (96.6%)
    * - all of ``rtl``
-     - 4411 of 4445 (99.2%)
-     - 1511 of 1531 (98.7%)
+     - 4502 of 4536 (99.3%)
+     - 1544 of 1564 (98.7%)
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural code, so they carry no line
 point and do not appear. Two folders are below the aim, and neither has a
@@ -1176,9 +1177,9 @@ The other misses are:
        states, and the state moves on when it finishes, so it never finishes
        in another state.
    * - ``rtl/cmd/bz_cmd_check.sv`` line 537, ``rtl/cmd/bz_cmd_record.sv``
-       line 66, ``rtl/seq/bz_seq.sv`` line 189, ``rtl/seq/bz_seq_load.sv``
-       line 257, ``rtl/seq/bz_seq_pass.sv`` line 247,
-       ``rtl/seq/bz_seq_walk.sv`` line 157 (``default`` of a state case)
+       line 66, ``rtl/seq/bz_seq.sv`` line 193, ``rtl/seq/bz_seq_load.sv``
+       line 257, ``rtl/seq/bz_seq_pass.sv`` line 215,
+       ``rtl/seq/bz_seq_walk.sv`` line 181 (``default`` of a state case)
      - Unreachable. The state register is reset to its idle state and only
        ever loaded with named states, so the unused encodings never occur.
    * - ``rtl/glb/bz_glb.sv`` lines 31 and 32 (``ordered_pair``)
@@ -1195,18 +1196,17 @@ The other misses are:
        conditional expression, but not its branch.
    * - ``rtl/seq/bz_seq_load.sv`` implicit ``else`` of the ``if`` at line
        233
-     - Not yet exercised, a known gap. The arm is taken when the parameter
-       load command is not accepted in the first cycle of ``LD_PARAM``. It
-       was not among the misses of the previous pass through the coverage
-       steps, which ran on the RTL before this release's sequencer changes.
-       Whether it can still be reached has not been analysed.
-   * - ``rtl/seq/bz_seq_pass.sv`` line 296 (``if`` arm at 295)
+     - Not exercised, a known gap. The arm is taken when the parameter load
+       command is not accepted in the first cycle of ``LD_PARAM``. Whether
+       it can be reached has not been analysed.
+   * - ``rtl/seq/bz_seq_pass.sv`` line 264 (``if`` arm at 263)
      - Unreachable for a legal layer. The pass steps to a further width tile
        only while ``tile_w`` is below ``F``, but rule 5 (``FOLD``) of the
        legality check in the interface note sets ``tile_w = F`` for
        convolutions, and ``FC`` has ``F = 1`` and ``tile_w`` of at least 1.
-   * - ``rtl/seq/bz_seq_pass.sv`` ``else`` arm at line 242
-     - Not yet exercised, and most likely unreachable. The mark waits only
+   * - ``rtl/seq/bz_seq_pass.sv`` implicit ``else`` of the ``if`` at line
+       210
+     - Not exercised, and most likely unreachable. The mark waits only
        when the mark queue already holds four marks. A tile pushes at least
        one PPU command before its mark, the PPU command queue holds two,
        and a PPU command leaves it only while its tile is at most two
@@ -1225,10 +1225,10 @@ The other misses are:
        input, parameter and output regions, which rule 8 (``OVERLAP``) keeps
        apart from the ring.
 
-The DMA's same-cycle error reports (``rtl/dma/bz_dma.sv``), which the
-previous pass through the coverage steps had missed, are covered in this
-run. The mark that waits and the parameter load that waits are known
-issues of this release.
+Every miss is the same as in the previous complete run, on the RTL before
+this release's DMA, sequencer and PPU changes, moved to the new line
+numbers. We checked that each line is the construct that its reason names.
+The reasons themselves were carried over and not analysed again.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -1305,15 +1305,16 @@ and pairs the two in order. A record that names a slot whose descriptor was
 never fetched can only come from a wrong pairing, so the module prints a
 ``FAIL`` line for it, which fails the run.
 
-At the end of a run the module prints the number of layers it sampled. The
-report reads that line for every top-level run and, for the tests in
-``COV_LAYER_TESTS``, compares it with the layer count that the test prints
-itself. These are the tests whose printed count covers every layer they run,
-and a difference fails ``make coverage``. ``top_dwconv`` and
-``top_conv_pool`` run directed layers beyond their printed count, and most
-other tests print no count. Before the pairing was fixed, the module sampled
-21 of the 24 layers of ``top_conv_strided``. In the coverage run above it
-sampled every layer of every test with a printed count:
+At the end of a run the module prints the number of layers it sampled and
+the number of error records that matched no error response. The report
+reads both lines for every top-level run and fails when either is missing or
+the second is not zero. For the tests in ``COV_LAYER_TESTS`` it also
+compares the layer count with the one that the test prints itself. These are
+the tests whose printed count covers every layer they run, and a difference
+fails ``make coverage``. ``top_dwconv`` and ``top_conv_pool`` run directed
+layers beyond their printed count, and most other tests print no count. In
+the coverage run above the module sampled every layer of every test with a
+printed count, and no error record went unmatched:
 
 .. list-table::
    :header-rows: 1
@@ -1342,6 +1343,12 @@ sampled every layer of every test with a printed count:
    * - ``top_random_s1``
      - 27
      - 27 (not compared by the report)
+   * - ``top_conv_crosses``
+     - 70
+     - 70 (not compared by the report)
+   * - ``top_dwconv_crosses``
+     - 35
+     - 35 (not compared by the report)
    * - ``top_dwconv``
      - 24
      - 22 and two directed layers
@@ -1349,29 +1356,22 @@ sampled every layer of every test with a printed count:
      - 22
      - 21 and one directed layer
 
+``top_conv_crosses`` and ``top_dwconv_crosses`` were added to
+``COV_LAYER_TESTS`` after this run, since their printed counts cover every
+layer they run.
+
 In every top-level run the module decoded as many records as there were
-record bursts. The bins hit in that run are below, 109 of the 212 bins of
-the crosses and of the groups with a single coverpoint.
+record bursts. The bins hit in that run are below, 321 of the 359 bins of
+all coverpoints and crosses. A bin of a coverpoint counts also where a cross
+contains it.
 
 .. list-table::
    :header-rows: 1
 
    * - Group
      - Bins hit
-   * - ``cg_abort.cp_phase``
-     - 3 of 5
    * - ``cg_backpressure.cp_channel``
      - 3 of 5
-   * - ``cg_channels.cp_c_partial``
-     - 1 of 1
-   * - ``cg_channels.cp_kind``
-     - 5 of 5
-   * - ``cg_channels.cp_m_partial``
-     - 1 of 1
-   * - ``cg_channels.x_c``
-     - 5 of 5
-   * - ``cg_channels.x_m``
-     - 5 of 5
    * - ``cg_conv.cp_kernel``
      - 3 of 3
    * - ``cg_conv.cp_pad``
@@ -1381,35 +1381,73 @@ the crosses and of the groups with a single coverpoint.
    * - ``cg_conv.cp_weight``
      - 2 of 2
    * - ``cg_conv.x_layer``
-     - 23 of 72
+     - 62 of 72
    * - ``cg_depthwise.cp_kernel``
-     - 3 of 4
+     - 4 of 4
    * - ``cg_depthwise.cp_pad``
      - 3 of 3
    * - ``cg_depthwise.cp_stride``
      - 4 of 4
    * - ``cg_depthwise.x_layer``
-     - 11 of 48
+     - 35 of 48
    * - ``cg_error.cp_access``
      - 7 of 7
    * - ``cg_error.cp_resp``
      - 2 of 2
    * - ``cg_error.x_error``
      - 14 of 14
+   * - ``cg_error_phase.cp_access``
+     - 5 of 5
+   * - ``cg_error_phase.cp_resp``
+     - 2 of 2
+   * - ``cg_error_phase.cp_writes``
+     - 2 of 2
+   * - ``cg_error_phase.x_error``
+     - 11 of 20
    * - ``cg_fc.cp_batched``
      - 2 of 2
    * - ``cg_fc.cp_weight``
      - 2 of 2
    * - ``cg_fc.x_layer``
      - 4 of 4
+   * - ``cg_illegal.cp_rule``
+     - 8 of 8
+   * - ``cg_layer.cp_c_partial``
+     - 1 of 1
+   * - ``cg_layer.cp_depthwise_groups``
+     - 1 of 1
+   * - ``cg_layer.cp_horizontal``
+     - 1 of 1
+   * - ``cg_layer.cp_kind``
+     - 5 of 5
+   * - ``cg_layer.cp_m_partial``
+     - 1 of 1
+   * - ``cg_layer.cp_row_tiles``
+     - 1 of 1
+   * - ``cg_layer.cp_streamed``
+     - 1 of 1
+   * - ``cg_layer.cp_vertical``
+     - 1 of 1
+   * - ``cg_layer.cp_width_tiles``
+     - 1 of 1
+   * - ``cg_layer.cp_wrapped``
+     - 1 of 1
+   * - ``cg_layer.x_c``
+     - 5 of 5
+   * - ``cg_layer.x_horizontal``
+     - 5 of 5
+   * - ``cg_layer.x_m``
+     - 5 of 5
+   * - ``cg_layer.x_vertical``
+     - 5 of 5
    * - ``cg_outstanding.cp_reads``
      - 3 of 3
    * - ``cg_pointwise.cp_stride``
-     - 3 of 4
+     - 4 of 4
    * - ``cg_pointwise.cp_weight``
      - 2 of 2
    * - ``cg_pointwise.x_layer``
-     - 4 of 8
+     - 8 of 8
    * - ``cg_pool.cp_kind``
      - 2 of 2
    * - ``cg_pool.cp_stride``
@@ -1419,121 +1457,48 @@ the crosses and of the groups with a single coverpoint.
    * - ``cg_pool.x_pool``
      - 8 of 8
    * - ``cg_post.cp_activation``
-     - 3 of 4
+     - 4 of 4
    * - ``cg_post.cp_kind``
      - 5 of 5
    * - ``cg_post.cp_residual``
      - 2 of 2
    * - ``cg_post.x_activation``
-     - 11 of 20
+     - 16 of 20
    * - ``cg_post.x_residual``
      - 10 of 10
    * - ``cg_read_latency.cp_latency``
      - 5 of 5
+   * - ``cg_ring_wrap.cp_barrier``
+     - 2 of 2
+   * - ``cg_ring_wrap.cp_dependent``
+     - 2 of 2
+   * - ``cg_ring_wrap.cp_fence``
+     - 2 of 2
+   * - ``cg_ring_wrap.x_wrap``
+     - 4 of 4
+   * - ``cg_stop.cp_apb``
+     - 2 of 2
+   * - ``cg_stop.cp_cause``
+     - 2 of 2
+   * - ``cg_stop.cp_phase``
+     - 6 of 6
+   * - ``cg_stop.x_phase``
+     - 12 of 12
    * - port toggles
      - 34 of 48 ports with a rising and a falling bit
 
-Every bin that was not hit is listed below with its reason. A bin of
-a single coverpoint is listed too, although the crosses include it.
+The abort bins of earlier runs are not comparable with these. The monitor
+then took the kind of a write burst from the queue of write addresses when
+its response came, and the pairing block pops that queue in the same time
+step, so a record write could be counted as outstanding long after its
+response. In a probe of ``top_abort_phases`` with that way of counting, 12
+of its 14 aborts fell in the record bin. The monitor now keeps the burst
+kinds in a queue of its own.
 
-* Not exercised by the top-level subset of that run. ``top_conv_crosses``,
-  ``top_dwconv_crosses`` and ``top_abort_phases`` were written for the
-  ``cg_conv``, ``cg_depthwise``, ``cg_pointwise``, ``cg_post`` (clip and
-  ReLU6) and ``cg_abort`` bins of this list, and ``top_rready_low`` for
-  ``cg_backpressure.cp_channel.r``, but coverage has not been measured
-  again with them:
+Every bin that was not hit is listed below with its reason.
 
-  ``cg_abort.cp_phase.fetch``,
-  ``cg_abort.cp_phase.load``,
-  ``cg_backpressure.cp_channel.r``,
-  ``cg_conv.x_layer.int8_x_u1_x_k8_11_x_none``,
-  ``cg_conv.x_layer.int8_x_u2_x_k2_3_x_none``,
-  ``cg_conv.x_layer.int8_x_u2_x_k4_7_x_below``,
-  ``cg_conv.x_layer.int8_x_u2_x_k4_7_x_none``,
-  ``cg_conv.x_layer.int8_x_u2_x_k8_11_x_above``,
-  ``cg_conv.x_layer.int8_x_u2_x_k8_11_x_below``,
-  ``cg_conv.x_layer.int8_x_u2_x_k8_11_x_none``,
-  ``cg_conv.x_layer.int8_x_u3_x_k2_3_x_none``,
-  ``cg_conv.x_layer.int8_x_u3_x_k4_7_x_none``,
-  ``cg_conv.x_layer.int8_x_u3_x_k8_11_x_above``,
-  ``cg_conv.x_layer.int8_x_u3_x_k8_11_x_below``,
-  ``cg_conv.x_layer.int8_x_u3_x_k8_11_x_none``,
-  ``cg_conv.x_layer.int8_x_u4_x_k2_3_x_none``,
-  ``cg_conv.x_layer.int8_x_u4_x_k4_7_x_none``,
-  ``cg_conv.x_layer.int8_x_u4_x_k8_11_x_above``,
-  ``cg_conv.x_layer.int8_x_u4_x_k8_11_x_below``,
-  ``cg_conv.x_layer.int8_x_u4_x_k8_11_x_none``,
-  ``cg_conv.x_layer.w4_x_u1_x_k2_3_x_none``,
-  ``cg_conv.x_layer.w4_x_u1_x_k4_7_x_none``,
-  ``cg_conv.x_layer.w4_x_u1_x_k8_11_x_above``,
-  ``cg_conv.x_layer.w4_x_u1_x_k8_11_x_none``,
-  ``cg_conv.x_layer.w4_x_u2_x_k2_3_x_none``,
-  ``cg_conv.x_layer.w4_x_u2_x_k4_7_x_none``,
-  ``cg_conv.x_layer.w4_x_u2_x_k8_11_x_above``,
-  ``cg_conv.x_layer.w4_x_u2_x_k8_11_x_below``,
-  ``cg_conv.x_layer.w4_x_u2_x_k8_11_x_none``,
-  ``cg_conv.x_layer.w4_x_u3_x_k2_3_x_none``,
-  ``cg_conv.x_layer.w4_x_u3_x_k4_7_x_none``,
-  ``cg_conv.x_layer.w4_x_u3_x_k8_11_x_above``,
-  ``cg_conv.x_layer.w4_x_u3_x_k8_11_x_below``,
-  ``cg_conv.x_layer.w4_x_u3_x_k8_11_x_none``,
-  ``cg_conv.x_layer.w4_x_u4_x_k2_3_x_below``,
-  ``cg_conv.x_layer.w4_x_u4_x_k2_3_x_none``,
-  ``cg_conv.x_layer.w4_x_u4_x_k4_7_x_above``,
-  ``cg_conv.x_layer.w4_x_u4_x_k4_7_x_below``,
-  ``cg_conv.x_layer.w4_x_u4_x_k4_7_x_none``,
-  ``cg_conv.x_layer.w4_x_u4_x_k8_11_x_above``,
-  ``cg_conv.x_layer.w4_x_u4_x_k8_11_x_below``,
-  ``cg_conv.x_layer.w4_x_u4_x_k8_11_x_none``,
-  ``cg_depthwise.cp_kernel.k8_11``,
-  ``cg_depthwise.x_layer.u1_x_k1_x_none``,
-  ``cg_depthwise.x_layer.u1_x_k2_3_x_none``,
-  ``cg_depthwise.x_layer.u1_x_k4_7_x_none``,
-  ``cg_depthwise.x_layer.u1_x_k8_11_x_above``,
-  ``cg_depthwise.x_layer.u1_x_k8_11_x_none``,
-  ``cg_depthwise.x_layer.u2_x_k2_3_x_above``,
-  ``cg_depthwise.x_layer.u2_x_k2_3_x_none``,
-  ``cg_depthwise.x_layer.u2_x_k4_7_x_below``,
-  ``cg_depthwise.x_layer.u2_x_k4_7_x_none``,
-  ``cg_depthwise.x_layer.u2_x_k8_11_x_above``,
-  ``cg_depthwise.x_layer.u2_x_k8_11_x_below``,
-  ``cg_depthwise.x_layer.u2_x_k8_11_x_none``,
-  ``cg_depthwise.x_layer.u3_x_k1_x_none``,
-  ``cg_depthwise.x_layer.u3_x_k2_3_x_none``,
-  ``cg_depthwise.x_layer.u3_x_k4_7_x_none``,
-  ``cg_depthwise.x_layer.u3_x_k8_11_x_above``,
-  ``cg_depthwise.x_layer.u3_x_k8_11_x_below``,
-  ``cg_depthwise.x_layer.u3_x_k8_11_x_none``,
-  ``cg_depthwise.x_layer.u4_x_k1_x_none``,
-  ``cg_depthwise.x_layer.u4_x_k2_3_x_none``,
-  ``cg_depthwise.x_layer.u4_x_k4_7_x_none``,
-  ``cg_depthwise.x_layer.u4_x_k8_11_x_above``,
-  ``cg_depthwise.x_layer.u4_x_k8_11_x_below``,
-  ``cg_depthwise.x_layer.u4_x_k8_11_x_none``,
-  ``cg_pointwise.cp_stride.u4``,
-  ``cg_pointwise.x_layer.int8_x_u4``,
-  ``cg_pointwise.x_layer.w4_x_u2``,
-  ``cg_pointwise.x_layer.w4_x_u3``,
-  ``cg_pointwise.x_layer.w4_x_u4``,
-  ``cg_post.cp_activation.clip``,
-  ``cg_post.x_activation.batched_x_clip``,
-  ``cg_post.x_activation.batched_x_relu6``,
-  ``cg_post.x_activation.conv_x_clip``,
-  ``cg_post.x_activation.depthwise_x_clip``,
-  ``cg_post.x_activation.depthwise_x_relu6``,
-  ``cg_post.x_activation.fc_x_clip``,
-  ``cg_post.x_activation.fc_x_relu6``,
-  ``cg_post.x_activation.pointwise_x_clip``,
-  ``cg_post.x_activation.pointwise_x_relu6``
-
-* Not reached. "Errors" in the interface note lets ``BREADY`` fall while
-  error responses come faster than the block can record them, and the DMA
-  note says the DMA does so, but no top-level test has made it happen
-  (``top_rready_low`` did not):
-
-  ``cg_backpressure.cp_channel.b``
-
-* Unreachable: pads must be smaller than the kernel, so a 1x1 kernel has none:
+* Unreachable: pads must be smaller than the kernel, so a 1x1 kernel has
+  none:
 
   ``cg_depthwise.x_layer.u1_x_k1_x_above``,
   ``cg_depthwise.x_layer.u2_x_k1_x_above``,
@@ -1543,7 +1508,8 @@ a single coverpoint is listed too, although the crosses include it.
   ``cg_depthwise.x_layer.u4_x_k1_x_above``,
   ``cg_depthwise.x_layer.u4_x_k1_x_below``
 
-* Unreachable: pads must be smaller than the kernel, so none reaches the stride:
+* Unreachable: pads must be smaller than the kernel, so with a kernel of at
+  most 3 none reaches a stride of 3 or 4:
 
   ``cg_conv.x_layer.int8_x_u3_x_k2_3_x_above``,
   ``cg_conv.x_layer.int8_x_u4_x_k2_3_x_above``,
@@ -1564,6 +1530,41 @@ a single coverpoint is listed too, although the crosses include it.
   ``cg_depthwise.x_layer.u1_x_k2_3_x_below``,
   ``cg_depthwise.x_layer.u1_x_k4_7_x_below``,
   ``cg_depthwise.x_layer.u1_x_k8_11_x_below``
+
+* Not exercised. The per-kind error tests (``top_err_ifmap``,
+  ``top_err_weight``, ``top_err_param``, ``top_err_residual`` and
+  ``top_err_output``) fail their layer right after a clean layer whose
+  stores are still on AXI, with write responses 150 to 300 cycles late, and
+  no other test of the subset had a tensor error with no other tensor write
+  outstanding, except two output ``SLVERR`` responses:
+
+  ``cg_error_phase.x_error.ifmap_x_decerr_x_none``,
+  ``cg_error_phase.x_error.ifmap_x_slverr_x_none``,
+  ``cg_error_phase.x_error.ofmap_x_decerr_x_none``,
+  ``cg_error_phase.x_error.param_x_decerr_x_none``,
+  ``cg_error_phase.x_error.param_x_slverr_x_none``,
+  ``cg_error_phase.x_error.residual_x_decerr_x_none``,
+  ``cg_error_phase.x_error.residual_x_slverr_x_none``,
+  ``cg_error_phase.x_error.weight_x_decerr_x_none``,
+  ``cg_error_phase.x_error.weight_x_slverr_x_none``
+
+* Not exercised. No test of the subset runs ReLU6 or clip on a fully
+  connected or batched layer:
+
+  ``cg_post.x_activation.batched_x_clip``,
+  ``cg_post.x_activation.batched_x_relu6``,
+  ``cg_post.x_activation.fc_x_clip``,
+  ``cg_post.x_activation.fc_x_relu6``
+
+* Not reached. "Errors" in the interface note lets ``RREADY`` and
+  ``BREADY`` fall while error responses come faster than the block can
+  record them, and "AXI usage" lets ``RREADY`` fall while a buffer bank is
+  busy, but no test of the subset has made either happen. ``top_rready_low``
+  was written for it, did not make it happen, and is a known failure that
+  the coverage run leaves out:
+
+  ``cg_backpressure.cp_channel.b``,
+  ``cg_backpressure.cp_channel.r``
 
 * Ports with no rising or no falling bit that are constant by "AXI usage" in
   the interface note (INCR, 32-byte size, zero ``LOCK``, ``CACHE``, ``PROT``

@@ -28,7 +28,7 @@ COV_TOP_TESTS ?= top_regs top_conv_shapes top_conv_b2b top_reset top_illegal top
 # Tests whose printed layer count covers every layer they run. The report
 # fails when the coverage monitor sampled a different number.
 COV_LAYER_TESTS ?= top_conv_shapes top_conv_strided top_conv_pointwise top_conv_w4 top_residual \
-	top_fc_shapes
+	top_fc_shapes top_conv_crosses top_dwconv_crosses
 
 ifeq ($(BZ_COVERAGE),1)
 # Toggle coverage of the whole design would instrument every PE register, so
