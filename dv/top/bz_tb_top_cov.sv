@@ -171,28 +171,11 @@ module bz_tb_top_cov
     x_pool: cross cp_kind, cp_window, cp_stride;
   endgroup
 
-  covergroup cg_post with function sample (
-      layer_kind_e kind, bit residual, activation_e activation
+  // Errors by whether other tensor writes were outstanding at the first
+  // error response of the failing burst
+  covergroup cg_error with function sample (
+      access_e access, logic [AXI_RESP_W-1:0] resp, bit writes_busy
   );
-    cp_kind: coverpoint kind {
-      bins conv = {LAYER_CONV};
-      bins pointwise = {LAYER_POINTWISE};
-      bins depthwise = {LAYER_DEPTHWISE};
-      bins fc = {LAYER_FC};
-      bins batched = {LAYER_BATCHED};
-    }
-    cp_residual: coverpoint residual {bins off = {0}; bins on = {1};}
-    cp_activation: coverpoint activation {
-      bins none = {ACT_NONE};
-      bins relu = {ACT_RELU};
-      bins relu6 = {ACT_RELU6};
-      bins clip = {ACT_CLIP};
-    }
-    x_residual: cross cp_kind, cp_residual;
-    x_activation: cross cp_kind, cp_activation;
-  endgroup
-
-  covergroup cg_error with function sample (access_e access, logic [AXI_RESP_W-1:0] resp);
     cp_access: coverpoint access {
       bins descriptor = {ACCESS_DESCRIPTOR};
       bins weight = {ACCESS_WEIGHT};
@@ -203,7 +186,8 @@ module bz_tb_top_cov
       bins record = {ACCESS_RECORD};
     }
     cp_resp: coverpoint resp {bins slverr = {2'b10}; bins decerr = {2'b11};}
-    x_error: cross cp_access, cp_resp;
+    cp_writes: coverpoint writes_busy {bins none = {0}; bins busy = {1};}
+    x_error: cross cp_access, cp_resp, cp_writes;
   endgroup
 
   // Abort by the bus phase at the ABORT write, and reset by the phase when
@@ -220,23 +204,6 @@ module bz_tb_top_cov
     }
     cp_apb: coverpoint apb_access {bins quiet = {0}; bins access = {1};}
     x_phase: cross cp_cause, cp_phase;
-  endgroup
-
-  // Tensor errors by the writes outstanding when the first error response
-  // of the failing burst arrived, other than the failing burst itself
-  covergroup cg_error_phase with function sample (
-      access_e access, logic [AXI_RESP_W-1:0] resp, bit writes_busy
-  );
-    cp_access: coverpoint access {
-      bins weight = {ACCESS_WEIGHT};
-      bins ifmap = {ACCESS_IFMAP};
-      bins param = {ACCESS_PARAMETER};
-      bins residual = {ACCESS_RESIDUAL};
-      bins ofmap = {ACCESS_OUTPUT};
-    }
-    cp_resp: coverpoint resp {bins slverr = {2'b10}; bins decerr = {2'b11};}
-    cp_writes: coverpoint writes_busy {bins none = {0}; bins busy = {1};}
-    x_error: cross cp_access, cp_resp, cp_writes;
   endgroup
 
   covergroup cg_illegal with function sample (int detail);
@@ -260,9 +227,11 @@ module bz_tb_top_cov
     x_wrap: cross cp_dependent, cp_barrier;
   endgroup
 
-  // Channel counts and folding of each layer run
+  // Post-processing, channel counts and folding of each layer run
   covergroup cg_layer with function sample (
       layer_kind_e kind,
+      bit residual,
+      activation_e activation,
       bit c_partial,
       bit m_partial,
       bit vertical,
@@ -280,6 +249,13 @@ module bz_tb_top_cov
       bins fc = {LAYER_FC};
       bins batched = {LAYER_BATCHED};
     }
+    cp_residual: coverpoint residual {bins off = {0}; bins on = {1};}
+    cp_activation: coverpoint activation {
+      bins none = {ACT_NONE};
+      bins relu = {ACT_RELU};
+      bins relu6 = {ACT_RELU6};
+      bins clip = {ACT_CLIP};
+    }
     cp_c_partial: coverpoint c_partial {bins c_partial = {1};}
     cp_m_partial: coverpoint m_partial {bins m_partial = {1};}
     cp_vertical: coverpoint vertical {bins several = {1};}
@@ -289,6 +265,8 @@ module bz_tb_top_cov
     cp_width_tiles: coverpoint width_tiles {bins several = {1};}
     cp_streamed: coverpoint streamed {bins streamed = {1};}
     cp_depthwise_groups: coverpoint depthwise_groups {bins several = {1};}
+    x_residual: cross cp_kind, cp_residual;
+    x_activation: cross cp_kind, cp_activation;
     x_c: cross cp_kind, cp_c_partial;
     x_m: cross cp_kind, cp_m_partial;
     x_vertical: cross cp_kind, cp_vertical;
@@ -326,11 +304,9 @@ module bz_tb_top_cov
   cg_depthwise depthwise_cg = new;
   cg_fc fc_cg = new;
   cg_pool pool_cg = new;
-  cg_post post_cg = new;
   cg_layer layer_cg = new;
   cg_error error_cg = new;
   cg_stop stop_cg = new;
-  cg_error_phase error_phase_cg = new;
   cg_illegal illegal_cg = new;
   cg_ring_wrap ring_wrap_cg = new;
   cg_read_latency read_latency_cg = new;
@@ -417,9 +393,10 @@ module bz_tb_top_cov
     wraps = channel_blocks > 1 && tile_rows % int'(desc.cols) != 0;
     row_tiles = !fc && int'(desc.tile_h) < total_rows;
     width_tiles = fc && int'(desc.tile_w) < int'(desc.n);
-    layer_cg.sample(kind, desc.c[1:0] != 2'd0, desc.m[1:0] != 2'd0, pairs > int'(desc.rows),
-                    jobs > int'(desc.cols), wraps && !fc && !depthwise, row_tiles, width_tiles,
-                    desc.flags.wstream, wraps && depthwise);
+    layer_cg.sample(kind, desc.flags.residual, activation(desc), desc.c[1:0] != 2'd0,
+                    desc.m[1:0] != 2'd0, pairs > int'(desc.rows), jobs > int'(desc.cols),
+                    wraps && !fc && !depthwise, row_tiles, width_tiles, desc.flags.wstream,
+                    wraps && depthwise);
   endtask
 
   function automatic logic [AXI_ADDR_W-1:0] base_address(logic [7:0] high, logic [31:0] low);
@@ -545,7 +522,7 @@ module bz_tb_top_cov
           if (desc.opcode inside {OP_CONV, OP_DWCONV, OP_FC})
             pending_slots[{address[AXI_ADDR_W-1:7], 7'd0}] = 1'b1;
         end
-        if (rresp[1]) error_cg.sample(ACCESS_DESCRIPTOR, rresp);
+        if (rresp[1]) error_cg.sample(ACCESS_DESCRIPTOR, rresp, tensor_writes_in_flight != 0);
         desc_beat_address <= address + AXI_ADDR_W'(AXI_DATA_W / 8);
         desc_in_burst <= !rlast;
         if (rlast) void'(desc_bursts.pop_front());
@@ -574,7 +551,6 @@ module bz_tb_top_cov
     endcase
     if (desc.flags.pool)
       pool_cg.sample(desc.pool_avg, int'(desc.pool_window), int'(desc.pool_stride));
-    post_cg.sample(kind, desc.flags.residual, activation(desc));
     sample_layer_shape(desc, kind);
     layers_sampled++;
   endtask
@@ -606,11 +582,10 @@ module bz_tb_top_cov
     access_e access;
     address = {record.err_addr_hi, record.err_addr_lo};
     access  = tensor_access(desc, address);
-    error_cg.sample(access, record.resp);
     if (record.status == ST_READ_ERROR && read_error_writes_busy.exists(address)) begin
-      error_phase_cg.sample(access, record.resp, read_error_writes_busy[address]);
+      error_cg.sample(access, record.resp, read_error_writes_busy[address]);
     end else if (record.status == ST_WRITE_ERROR && write_error_writes_busy.exists(address)) begin
-      error_phase_cg.sample(access, record.resp, write_error_writes_busy[address]);
+      error_cg.sample(access, record.resp, write_error_writes_busy[address]);
     end else begin
       $display("coverage monitor: error record at %h matches no error response", address);
       unmatched_errors++;
@@ -676,7 +651,8 @@ module bz_tb_top_cov
         w_in_burst <= !wlast;
       end
       if (bvalid && bready && b_addresses.size() != 0) begin
-        if (bresp[1] && is_record_address(b_addresses[0])) error_cg.sample(ACCESS_RECORD, bresp);
+        if (bresp[1] && is_record_address(b_addresses[0]))
+          error_cg.sample(ACCESS_RECORD, bresp, tensor_writes_in_flight != 0);
         if (bresp[1] && !is_record_address(b_addresses[0]))
           write_error_writes_busy[b_addresses[0]] = tensor_writes_in_flight > 1;
         void'(b_addresses.pop_front());
