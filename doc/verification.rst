@@ -1071,8 +1071,8 @@ We count as follows:
 * Unit and top-level runs add to the same figures. The aim is 95% of lines
   and 90% of branches in every unit.
 
-The unit builds are compiled with ``-O0``, as in ``make test``. The
-instrumented full top-level build took 20 to 50 minutes with two compile
+The unit builds are compiled with ``-O0``, as in ``make test``. A fresh
+instrumented full top-level build takes 20 to 50 minutes with two compile
 jobs on the shared machine, so the top-level part is the subset in
 ``COV_TOP_TESTS``: every test of ``dv/top/err.mk``, the layer, register,
 reset, illegal-descriptor, cross and receptive-field tests of
@@ -1096,13 +1096,17 @@ Code coverage
 ~~~~~~~~~~~~~
 
 The figures below come from one complete call of ``make coverage
-COV_VL_JOBS=2 COV_RUN_JOBS=3`` on commit ``17c1f05``, whose RTL is that of
+COV_VL_JOBS=2 COV_RUN_JOBS=3`` on commit ``71048cf``, whose RTL is that of
 this release. It ran the 73 Verilator unit tests and the 49 top-level tests
 of ``COV_TOP_TESTS``, every one of which passed under coverage. It wrote 122
 data files, the report parsed every line of them, and the call passed. On
-the shared machine it took 42 minutes 20 seconds. The builds took the first
-30 minutes, 11 of them for the instrumented full top-level build, which
-rebuilt an earlier instrumented build in place.
+the shared machine it took 14 minutes 18 seconds, because it rebuilt the
+instrumented builds of an earlier call in place. The builds took the first
+7.5 minutes, and the instrumented full top-level build, which recompiled
+only the changed testbench code, took 7 of them. A call that rebuilt the
+unit builds as well, on the same RTL with an earlier form of the coverage
+module, took 42 minutes 20 seconds and gave the same code figures and
+misses.
 
 .. list-table::
    :header-rows: 1
@@ -1250,24 +1254,31 @@ are:
 * ``cg_fc``: weight width of ``FC`` layers, single or batched (``B1`` above
   zero).
 * ``cg_pool``: kind, window and stride of pooled layers.
-* ``cg_post``: residual add and activation per layer kind. The activation is
-  read from the clamp: none (-128, 127), ReLU (0, 127), ReLU6 (0, 96, the
-  scale of "Arithmetic" in the interface note) and any other clamp.
-* ``cg_layer``: layers whose ``C`` or ``M`` is not a multiple of four, and
-  the folding of every layer, from its descriptor by the pass and tile counts
-  of "Mapping and passes" in the interface note. The folding bins are
-  several vertical passes and several horizontal passes (each crossed with
-  the layer kind), a horizontal pass that holds jobs of two output-channel
-  blocks, several output-row tiles, several width tiles of an ``FC`` layer,
-  ``WSTREAM`` weights and a depthwise pass that holds several channel
-  groups. Jobs and wraps are counted in the first output-row tile. The
-  reference model exports no pass counts through DPI, so the monitor
-  computes them itself and does not call the mapper.
-* ``cg_error``: access kind crossed with ``SLVERR`` and ``DECERR``. Descriptor
-  errors are taken from R beats of ID 0 and record errors from B responses to
-  the record ring. A tensor error is taken from the record of the failing
-  layer, and put in the region (ifmap, weights, parameters, residual,
-  output) whose base is the highest one at or below the error address.
+* ``cg_layer``: per layer kind, the residual add, the activation, channel
+  counts that are not a multiple of four, and the folding. The activation
+  is read from the clamp: none (-128, 127), ReLU (0, 127), ReLU6 (0, 96, the
+  scale of "Arithmetic" in the interface note) and any other clamp. The
+  folding is worked out from the descriptor by the pass and tile counts of
+  "Mapping and passes" in the interface note. Its bins are several vertical
+  passes and several horizontal passes (each crossed with the layer kind), a
+  horizontal pass that holds jobs of two output-channel blocks, several
+  output-row tiles, several width tiles of an ``FC`` layer, ``WSTREAM``
+  weights and a depthwise pass that holds several channel groups. Jobs and
+  wraps are counted in the first output-row tile. The reference model
+  exports no pass counts through DPI, so the monitor computes them itself
+  and does not call the mapper.
+* ``cg_error``: access kind crossed with ``SLVERR`` and ``DECERR`` and with
+  whether other tensor writes were outstanding at the first error response
+  of the failing burst. Descriptor errors are taken from R beats of ID 0 and
+  record errors from B responses to the record ring. A tensor error is taken
+  from the record of the failing layer, and put in the region (ifmap,
+  weights, parameters, residual, output) whose base is the highest one at or
+  below the error address. Its burst is found by the record's address. A
+  read error with writes outstanding is a load that overlaps a store, of the
+  same layer or of an earlier one. The ports do not tell which layer a write
+  belongs to, so the two are not separated. An error record whose address
+  matches no error response is counted by the monitor, and the report fails
+  when the count is not zero.
 * ``cg_stop``: aborts and resets by the phase of the bus when ``ABORT`` was
   written or ``rst_n`` fell. The phase is the oldest kind of transfer
   outstanding, in the order record write, tensor write (store), tensor read
@@ -1277,14 +1288,6 @@ are:
   them apart and they share the compute bin. A further point records
   whether an APB access other than the ``ABORT`` write was in progress
   (``PSEL`` high), which only a reset can hit.
-* ``cg_error_phase``: tensor errors by access kind, response and whether
-  other tensor writes were outstanding at the first error response of the
-  failing burst. The burst is found by the record's address. A read error
-  with writes outstanding is a load that overlaps a store, of the same layer
-  or of an earlier one. The ports do not tell which layer a write belongs
-  to, so the two are not separated. An error record whose address matches no
-  error response is counted by the monitor, and the report fails when the
-  count is not zero.
 * ``cg_illegal``: the detail of every ``ILLEGAL`` record, one bin for each of
   the eight rules of "Legality rules" in the interface note.
 * ``cg_ring_wrap``: a layer recorded ``OK`` whose previous layer in ring
@@ -1361,7 +1364,7 @@ printed count, and no error record went unmatched:
 layer they run.
 
 In every top-level run the module decoded as many records as there were
-record bursts. The bins hit in that run are below, 321 of the 359 bins of
+record bursts. The bins hit in that run are below, 299 of the 341 bins of
 all coverpoints and crosses. A bin of a coverpoint counts also where a cross
 contains it.
 
@@ -1394,16 +1397,10 @@ contains it.
      - 7 of 7
    * - ``cg_error.cp_resp``
      - 2 of 2
+   * - ``cg_error.cp_writes``
+     - 2 of 2
    * - ``cg_error.x_error``
-     - 14 of 14
-   * - ``cg_error_phase.cp_access``
-     - 5 of 5
-   * - ``cg_error_phase.cp_resp``
-     - 2 of 2
-   * - ``cg_error_phase.cp_writes``
-     - 2 of 2
-   * - ``cg_error_phase.x_error``
-     - 11 of 20
+     - 15 of 28
    * - ``cg_fc.cp_batched``
      - 2 of 2
    * - ``cg_fc.cp_weight``
@@ -1412,6 +1409,8 @@ contains it.
      - 4 of 4
    * - ``cg_illegal.cp_rule``
      - 8 of 8
+   * - ``cg_layer.cp_activation``
+     - 4 of 4
    * - ``cg_layer.cp_c_partial``
      - 1 of 1
    * - ``cg_layer.cp_depthwise_groups``
@@ -1422,6 +1421,8 @@ contains it.
      - 5 of 5
    * - ``cg_layer.cp_m_partial``
      - 1 of 1
+   * - ``cg_layer.cp_residual``
+     - 2 of 2
    * - ``cg_layer.cp_row_tiles``
      - 1 of 1
    * - ``cg_layer.cp_streamed``
@@ -1432,12 +1433,16 @@ contains it.
      - 1 of 1
    * - ``cg_layer.cp_wrapped``
      - 1 of 1
+   * - ``cg_layer.x_activation``
+     - 16 of 20
    * - ``cg_layer.x_c``
      - 5 of 5
    * - ``cg_layer.x_horizontal``
      - 5 of 5
    * - ``cg_layer.x_m``
      - 5 of 5
+   * - ``cg_layer.x_residual``
+     - 10 of 10
    * - ``cg_layer.x_vertical``
      - 5 of 5
    * - ``cg_outstanding.cp_reads``
@@ -1456,16 +1461,6 @@ contains it.
      - 2 of 2
    * - ``cg_pool.x_pool``
      - 8 of 8
-   * - ``cg_post.cp_activation``
-     - 4 of 4
-   * - ``cg_post.cp_kind``
-     - 5 of 5
-   * - ``cg_post.cp_residual``
-     - 2 of 2
-   * - ``cg_post.x_activation``
-     - 16 of 20
-   * - ``cg_post.x_residual``
-     - 10 of 10
    * - ``cg_read_latency.cp_latency``
      - 5 of 5
    * - ``cg_ring_wrap.cp_barrier``
@@ -1538,23 +1533,33 @@ Every bin that was not hit is listed below with its reason.
   no other test of the subset had a tensor error with no other tensor write
   outstanding, except two output ``SLVERR`` responses:
 
-  ``cg_error_phase.x_error.ifmap_x_decerr_x_none``,
-  ``cg_error_phase.x_error.ifmap_x_slverr_x_none``,
-  ``cg_error_phase.x_error.ofmap_x_decerr_x_none``,
-  ``cg_error_phase.x_error.param_x_decerr_x_none``,
-  ``cg_error_phase.x_error.param_x_slverr_x_none``,
-  ``cg_error_phase.x_error.residual_x_decerr_x_none``,
-  ``cg_error_phase.x_error.residual_x_slverr_x_none``,
-  ``cg_error_phase.x_error.weight_x_decerr_x_none``,
-  ``cg_error_phase.x_error.weight_x_slverr_x_none``
+  ``cg_error.x_error.ifmap_x_decerr_x_none``,
+  ``cg_error.x_error.ifmap_x_slverr_x_none``,
+  ``cg_error.x_error.ofmap_x_decerr_x_none``,
+  ``cg_error.x_error.param_x_decerr_x_none``,
+  ``cg_error.x_error.param_x_slverr_x_none``,
+  ``cg_error.x_error.residual_x_decerr_x_none``,
+  ``cg_error.x_error.residual_x_slverr_x_none``,
+  ``cg_error.x_error.weight_x_decerr_x_none``,
+  ``cg_error.x_error.weight_x_slverr_x_none``
+
+* Not exercised. Every descriptor-fetch and record-write error of the
+  subset came with no tensor write outstanding. A fetch error during an
+  earlier layer's stores, or a record error while the next layer stores,
+  has no test:
+
+  ``cg_error.x_error.descriptor_x_decerr_x_busy``,
+  ``cg_error.x_error.descriptor_x_slverr_x_busy``,
+  ``cg_error.x_error.record_x_decerr_x_busy``,
+  ``cg_error.x_error.record_x_slverr_x_busy``
 
 * Not exercised. No test of the subset runs ReLU6 or clip on a fully
   connected or batched layer:
 
-  ``cg_post.x_activation.batched_x_clip``,
-  ``cg_post.x_activation.batched_x_relu6``,
-  ``cg_post.x_activation.fc_x_clip``,
-  ``cg_post.x_activation.fc_x_relu6``
+  ``cg_layer.x_activation.batched_x_clip``,
+  ``cg_layer.x_activation.batched_x_relu6``,
+  ``cg_layer.x_activation.fc_x_clip``,
+  ``cg_layer.x_activation.fc_x_relu6``
 
 * Not reached. "Errors" in the interface note lets ``RREADY`` and
   ``BREADY`` fall while error responses come faster than the block can
