@@ -715,6 +715,29 @@ class bz_tb_top_env extends bz_tb_top_fc;
     show_cover("dwconv_crosses", hits);
   endtask
 
+  // TOP_FC_ACTIVATION
+  // ReLU6 and clip on single and batched FC layers, one 4-bit
+  task test_fc_activation();
+    bz_tb_layer layers[$];
+    shape_t shapes[$];
+    int unsigned clamps[$];
+    ring_program(3);
+    clamps = '{CLAMP_RELU6, CLAMP_CLIP, CLAMP_RELU6, CLAMP_CLIP, CLAMP_CLIP};
+    shapes.push_back(fc_shape(96, 40, 9, 1));
+    shapes.push_back(fc_shape(37, 53, 6, 1));
+    shapes.push_back(fc_shape(64, 48, 5, 3));
+    shapes.push_back(fc_shape(40, 24, 3, 2));
+    shapes.push_back(fc_shape(61, 30, 4, 1));
+    shapes[4].w4 = 1'b1;
+    foreach (shapes[i]) begin
+      string name;
+      name = $sformatf("fc activation %0d", i);
+      layers.push_back(make_fc(name, shapes[i], 0, 0, '{default: 0}, 0, 1'b0, 1'b1, clamps[i]));
+    end
+    layers[$].desc[W_OPCODE] |= FLAG_IRQ;
+    run_fc_list("fc activation", layers, shapes);
+  endtask
+
   // TOP_RESIDUAL
   task test_residual();
     shape_t shapes[$];
@@ -833,6 +856,7 @@ class bz_tb_top_env extends bz_tb_top_fc;
       "top_dwconv_crosses": test_dwconv_crosses();
       "top_dw_perf": test_dw_perf();
       "top_w4_perf": test_w4_perf();
+      "top_fc_activation": test_fc_activation();
       default: super.run_test(name);
     endcase
   endtask

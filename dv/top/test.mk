@@ -80,6 +80,7 @@ $(eval $(call BZ_TOP_TEST,top_field_depthwise,top_build_full,+watchdog=2000000,1
 $(eval $(call BZ_TOP_TEST,top_field_fc_width,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_TOP_TEST,top_field_pool,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_TOP_TEST,top_dma_unaligned,top_build_full,+watchdog=2000000,1))
+$(eval $(call BZ_TOP_TEST,top_fc_activation,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 4.5 percent))
 
 include dv/top/err.mk
