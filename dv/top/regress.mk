@@ -17,7 +17,13 @@ REGRESS_SET ?= all
 regress_set_all = $(BZ_SEEDED_TESTS)
 regress_set_unit = $(filter-out $(BZ_TOP_TESTS),$(BZ_SEEDED_TESTS))
 regress_set_top = $(filter $(BZ_TOP_TESTS),$(BZ_SEEDED_TESTS))
-REGRESS_TESTS = $(filter-out $(REGRESS_SKIP),$(regress_set_$(REGRESS_SET)))
+# Every seed of a test runs before the next test starts, and the long tests
+# of test.mk go first, so that no long run is left for the tail. The two FC
+# shape tests are short in make test but take about a minute on most seeds.
+REGRESS_LONG := top_fc_wide top_fc_shapes top_fc_directed
+regress_long = $(UNIT_LONG_TESTS) $(REGRESS_LONG) $(filter-out $(REGRESS_LONG),$(TOP_LONG_TESTS))
+regress_order = $(strip $(foreach t,$(regress_long),$(filter $(t),$(1))) $(filter-out $(regress_long),$(1)))
+REGRESS_TESTS = $(call regress_order,$(filter-out $(REGRESS_SKIP),$(regress_set_$(REGRESS_SET))))
 REGRESS_SEEDS = $(shell seq $(REGRESS_FIRST) $$(($(REGRESS_FIRST) + $(SEEDS) - 1)))
 
 define BZ_REGRESS_RUN
@@ -39,7 +45,7 @@ $(foreach s,$(REGRESS_SEEDS),$(foreach t,$(REGRESS_LIST),$(eval $(call BZ_REGRES
 endif
 
 # A known failure still runs and is counted as failed, with its tag.
-regress-runs: $(foreach s,$(REGRESS_SEEDS),$(foreach t,$(REGRESS_LIST),$(BUILD)/regress/$(s)/$(t).result))
+regress-runs: $(foreach t,$(REGRESS_LIST),$(foreach s,$(REGRESS_SEEDS),$(BUILD)/regress/$(s)/$(t).result))
 	@runs=0; failed=0; known=0; \
 	for s in $(REGRESS_SEEDS); do \
 		for t in $(REGRESS_LIST); do \
