@@ -1631,7 +1631,71 @@ After that run the failures were settled as follows, each rerun with
 Top level
 ~~~~~~~~~
 
-We ran every seeded top-level test of ``dv/top/test.mk`` and
+We ran the 57 seeded top-level tests of ``dv/top/test.mk`` and
+``dv/top/err.mk`` on seeds 1001 to 1020, in a clean clone of RTL
+and benches at commit ``7ba69f0``. The five performance tests are left out,
+as ``make regress`` leaves them out, so ``top_dw_perf`` did not run. The
+command was::
+
+    make -j3 BZ_TIMEOUT=2400 REGRESS_SET=top SEEDS=20 REGRESS_FIRST=1001 \
+        REGRESS_LIST="<the 57 tests>" <the 1,140 result files> regress-runs
+
+The result files were named test by test, the longest tests of
+``make test`` first, because the ``regress.mk`` of that clone ordered the
+runs seed by seed. Make skips a goal while the build it depends on is being
+checked, so it ran 35 short tests first (12:05 to 12:22), the three
+reduced-build tests among them, and then the other 22 from ``top_fc_wide``
+down. ``regress.mk`` now orders the runs the same way, every seed of a test
+together and the long tests first, so ``make regress REGRESS_SET=top
+SEEDS=20 -j3`` makes the same 1,140 runs in about the same order. The new
+order was checked with ``make -n`` only.
+
+The wall-clock limit was raised from 900 to 2,400 seconds because two
+layouts shared the machine (a load average of 11 to 18 on 8 cores). The
+longest run took 442 seconds (``top_fc_wide``), so no run came near either
+limit. The whole run took 2 h 4 min (7,434 seconds, and 21,960 seconds
+summed over the runs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Tests run
+     - Runs
+     - Failed
+   * - ``test.mk``, full build
+     - 33
+     - 660
+     - 0
+   * - ``test.mk``, reduced build (``top_smoke``, ``top_random_small_s1``,
+       ``top_random_small_s2``)
+     - 3
+     - 60
+     - 0
+   * - ``err.mk`` except ``top_rready_low``
+     - 20
+     - 400
+     - 0
+   * - ``top_rready_low`` (known failure)
+     - 1
+     - 20
+     - 20
+
+Of the 1,140 runs, 20 failed, all of them the known failure
+``top_rready_low``. On every seed it stopped at its check "RREADY never low
+with a beat waiting", with no cycle of ``RVALID`` without ``RREADY`` and
+none of ``BVALID`` without ``BREADY``, which is its known issue. No other
+run failed, so no bench was changed and no new design fault was found. The
+longest runs per test were 442 seconds for ``top_fc_wide``, 190 and 176 for
+the two full-size random chains, 114 and 101 for ``top_fc_directed`` and
+``top_fc_shapes``, and under 60 for every other test.
+
+``top_regs`` wrote the same log on all 20 seeds. Its register sequence is
+fixed, and the seed reaches it only through the random register state of
+``+verilator+seed``. Every other test wrote a different log on at least 19
+of its 20 seeds (compared without the seed line and the run times).
+
+Before that run we ran every seeded top-level test of ``dv/top/test.mk`` and
 ``dv/top/err.mk`` except the five performance tests on seeds 1001 to 1003,
 and the 34 tests that took 20 seconds or less on seeds 1004 to 1010 as
 well. Each run was made as ``make regress`` makes it, with ``+seed`` and
