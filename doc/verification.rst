@@ -1648,7 +1648,9 @@ reduced-build tests among them, and then the other 22 from ``top_fc_wide``
 down. ``regress.mk`` now orders the runs the same way, every seed of a test
 together and the long tests first, so ``make regress REGRESS_SET=top
 SEEDS=20 -j3`` makes the same 1,140 runs in about the same order. The new
-order was checked with ``make -n`` only.
+order was checked with ``make -n``, and a six-run ``make regress`` of three
+short tests passed with the new file, but the full run was not repeated
+with it.
 
 The wall-clock limit was raised from 900 to 2,400 seconds because two
 layouts shared the machine (a load average of 11 to 18 on 8 cores). The
