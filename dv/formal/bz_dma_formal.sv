@@ -9,8 +9,11 @@ module bz_dma_formal
     parameter  int LOADS       = 2,   // load commands of a run
     parameter  int STORES      = 2,   // store commands of a run
     parameter  int DESCS       = 1,   // descriptor fetches of a run
-    parameter  int FREE_CYCLES = 4,   // cycles in which the environment may stall, flush and start
+    parameter  int FREE_CYCLES = 4,   // cycles in which the environment may flush and start
     parameter  int FLUSH_WAIT  = 8,   // cycles from an error report to its flush, at most
+    parameter  int STALLS      = 8,   // held cycles of a run, at most
+    parameter  int STALL_UNTIL = 64,  // first cycle in which nothing is held
+    parameter  bit ERRORS      = 1,   // error responses, else every response OKAY
     parameter  int DONE_BY     = 40,  // cycle by which every run has ended
     localparam int PAGE_BEAT_W = 7
 ) (
@@ -63,6 +66,7 @@ module bz_dma_formal
   localparam int BEAT_IDX_W = 4;
   localparam int GLB_READS_W = 4;
   localparam int FLUSH_WAIT_W = $clog2(FLUSH_WAIT + 1);
+  localparam int STALL_W = $clog2(STALLS + 1);
 
   // DESIGN
   bz_dma_cmd_t                     load_cmd;
@@ -222,9 +226,10 @@ module bz_dma_formal
 
   // SESSION
   // A run starts with one reset cycle, cycle 0, and cycle_r numbers the
-  // cycles after it. The environment may stall, flush and start commands
-  // before cycle FREE_CYCLES, and afterwards answers every request at once,
-  // so every run ends by cycle DONE_BY.
+  // cycles after it. The environment may flush and start commands before
+  // cycle FREE_CYCLES. It may hold back any ready, R beat, write response or
+  // GLB return in up to STALLS cycles before STALL_UNTIL, and afterwards
+  // answers every request at once, so every run ends by cycle DONE_BY.
   // Formal runs start from this value, and a simulation starts in reset.
   // verilator lint_off PROCASSINIT
   logic started_r = 1'b0;
@@ -517,6 +522,45 @@ module bz_dma_formal
     end
   end
 
+  // BACKPRESSURE
+  // A cycle is held when any channel has a request that is not taken, or a
+  // response that is due but not presented. Any pattern of held cycles is
+  // allowed up to the budget, so a stall can fall on any beat of a transfer.
+  logic r_withheld;
+  logic b_withheld;
+  logic glb_withheld;
+  logic held;
+  logic [STALL_W-1:0] stalls_r;
+  logic stall_ok;
+  logic r_withheld_r;
+  logic b_withheld_r;
+  logic glb_load_refused_r;
+  logic glb_store_refused_r;
+
+  assign r_withheld = (tensor_open || desc_open) && !i_axi_rvalid;
+  assign b_withheld = aw_open_r != '0 && w_open_r != '0 && !i_axi_bvalid;
+  assign glb_withheld = glb_due != '0 && !i_glb_store_rvalid;
+  assign held = (axi_arvalid && !i_axi_arready) || (axi_awvalid && !i_axi_awready)
+      || (axi_wvalid && !i_axi_wready) || (glb_load_valid && !i_glb_load_ready)
+      || (glb_store_valid && !i_glb_store_ready) || r_withheld || b_withheld || glb_withheld;
+  assign stall_ok = 32'(cycle_r) < STALL_UNTIL && 32'(stalls_r) < STALLS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stalls_r            <= '0;
+      r_withheld_r        <= 1'b0;
+      b_withheld_r        <= 1'b0;
+      glb_load_refused_r  <= 1'b0;
+      glb_store_refused_r <= 1'b0;
+    end else begin
+      stalls_r            <= stalls_r + STALL_W'(held);
+      r_withheld_r        <= r_withheld;
+      b_withheld_r        <= b_withheld;
+      glb_load_refused_r  <= glb_load_valid && !i_glb_load_ready;
+      glb_store_refused_r <= glb_store_valid && !i_glb_store_ready;
+    end
+  end
+
   // ERRORS AND FLUSH
   // After the free cycles a flush comes only after an error report, as
   // bz_cmd sends one, and at the latest FLUSH_WAIT cycles after it. The wait
@@ -738,8 +782,14 @@ module bz_dma_formal
         rules_ok &= (i_flush || !(err_pending_r && 32'(err_wait_r) >= FLUSH_WAIT));
       end
 
-      // Every answer at once after the free cycles
-      if (!free) begin
+      // Responses
+      if (!ERRORS) begin
+        rules_ok &= (!i_axi_rvalid || i_axi_rresp == AXI_RESP_OKAY);
+        rules_ok &= (!i_axi_bvalid || i_axi_bresp == AXI_RESP_OKAY);
+      end
+
+      // Every answer at once outside the stall budget
+      if (!stall_ok) begin
         rules_ok &= (i_axi_arready && i_axi_awready && i_axi_wready);
         rules_ok &= (i_glb_load_ready && i_glb_store_ready);
         rules_ok &= (i_axi_rvalid == (tensor_open || desc_open));
@@ -770,10 +820,15 @@ module bz_dma_formal
   logic ar_first;
   logic aw_first;
   logic w_first;
+  logic ended;  // nothing outstanding and nothing left to start
 
   assign ar_first = axi_arvalid && !ar_refused_r && axi_arid == AXI_ID_TENSOR;
   assign aw_first = axi_awvalid && !aw_refused_r;
-  assign w_first  = axi_wvalid && !w_refused_r;
+  assign w_first = axi_wvalid && !w_refused_r;
+
+  assign ended = idle && ar_count_r == '0 && aw_open_r == '0 && w_open_r == '0
+      && glb_open_r == '0 && !i_load_valid && !i_store_valid && !i_desc_req_valid
+      && !err_pending_r;
 
 `ifndef VERILATOR
   always_comb begin
@@ -811,23 +866,36 @@ module bz_dma_formal
     // Every run has ended by DONE_BY, with every write burst whose address
     // was presented given all its beats
     if (rst_n && 32'(cycle_r) >= DONE_BY) begin
-      assert (idle && ar_count_r == '0 && aw_open_r == '0 && w_open_r == '0 && glb_open_r == '0);
-      assert (!i_load_valid && !i_store_valid && !i_desc_req_valid && !err_pending_r);
+      assert (ended);
     end
   end
 
   // COVERS
-  // The tracked events are reached at the sizes that collide
+  // The tracked events are reached at the sizes that collide and, where
+  // stalls come late, under held readies, late responses and the whole budget
   always_comb begin
     if (clear_n && LOADS > 0) begin
       cover (beat_write && tensor_count == 3'd2);
       cover (beat_write && load_held_r == 2'b11);
       cover (ar_hs && axi_arid == AXI_ID_TENSOR && axi_arlen == AXI_LEN_W'(1) && tensor_count == 3'd1);
+      if (STALL_UNTIL > DONE_BY) begin
+        cover (ar_hs && ar_refused_r && axi_arid == AXI_ID_TENSOR && tensor_count == 3'd1);
+        cover (r_hs && i_axi_rid_tensor && axi_rlast && tensor_beat_r != '0 && r_withheld_r);
+        cover (beat_write && glb_load_refused_r);
+        cover (beat_write && 32'(stalls_r) == STALLS);
+      end
     end
     if (clear_n && STORES > 0) begin
       cover (word_send && aw_open_r == 4'd2);
       cover (word_send && store_held_r == 2'b11);
       cover (aw_hs && axi_awlen == AXI_LEN_W'(1) && aw_open_r == 4'd1);
+      if (STALL_UNTIL > DONE_BY) begin
+        cover (aw_hs && aw_refused_r && aw_open_r == 4'd1);
+        cover (word_send && axi_wlast && w_refused_r);
+        cover (word_pick && glb_store_refused_r);
+        cover (b_hs && b_withheld_r && aw_open_r == 4'd2);
+        cover (word_send && 32'(stalls_r) == STALLS);
+      end
     end
   end
 `endif
@@ -883,11 +951,24 @@ module bz_dma_formal
   c_two_beat_write :
   cover property (@(posedge clk) disable iff (!clear_n) aw_hs && axi_awlen == AXI_LEN_W'(1));
 
+  c_last_beat_after_withheld_r :
+  cover property (@(posedge clk) disable iff (!clear_n)
+      r_hs && i_axi_rid_tensor && axi_rlast && tensor_beat_r != '0 && r_withheld_r);
+
+  c_last_word_after_held_wready :
+  cover property (@(posedge clk) disable iff (!clear_n) word_send && axi_wlast && w_refused_r);
+
+  c_beat_after_held_glb :
+  cover property (@(posedge clk) disable iff (!clear_n) beat_write && glb_load_refused_r);
+
+  c_word_after_held_glb :
+  cover property (@(posedge clk) disable iff (!clear_n) word_pick && glb_store_refused_r);
+
+  c_response_after_withheld_b :
+  cover property (@(posedge clk) disable iff (!clear_n) b_hs && b_withheld_r && aw_open_r == 4'd2);
+
   a_run_ends :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(cycle_r) >= DONE_BY |-> idle && ar_count_r == '0 && aw_open_r == '0 && w_open_r == '0
-      && glb_open_r == '0 && !i_load_valid && !i_store_valid && !i_desc_req_valid
-      && !err_pending_r);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cycle_r) >= DONE_BY |-> ended);
 `endif
 
 endmodule

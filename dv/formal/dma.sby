@@ -1,21 +1,28 @@
 [tasks]
-read read_side bounded
-read_cover read_side cover
-write write_side bounded
-write_cover write_side cover
+read read_side bounded early
+read_cover read_side cover early
+write write_side bounded early
+write_cover write_side cover early
+read_stall read_stall_side bounded late
+read_stall_cover read_stall_side cover late
+write_stall write_stall_side bounded late
+write_stall_cover write_stall_side cover late
 
 [options]
 bounded: mode bmc
 cover: mode cover
-depth 37
+early: depth 37
+late: depth 45
 
 [engines]
 bounded: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_side: read_slang -D SYNTHESIS -G LOADS=2 -G STORES=0 -G DESCS=1 -G DONE_BY=36 -f dma.f --top bz_dma_formal
-write_side: read_slang -D SYNTHESIS -G LOADS=0 -G STORES=2 -G DESCS=0 -G DONE_BY=36 -f dma.f --top bz_dma_formal
+read_side: read_slang -D SYNTHESIS -G LOADS=2 -G STORES=0 -G DESCS=1 -G STALLS=3 -G STALL_UNTIL=4 -G DONE_BY=36 -f dma.f --top bz_dma_formal
+write_side: read_slang -D SYNTHESIS -G LOADS=0 -G STORES=2 -G DESCS=0 -G STALLS=3 -G STALL_UNTIL=4 -G DONE_BY=36 -f dma.f --top bz_dma_formal
+read_stall_side: read_slang -D SYNTHESIS -G LOADS=2 -G STORES=0 -G DESCS=1 -G STALLS=8 -G DONE_BY=44 -f dma.f --top bz_dma_formal
+write_stall_side: read_slang -D SYNTHESIS -G LOADS=0 -G STORES=2 -G DESCS=0 -G STALLS=8 -G DONE_BY=44 -f dma.f --top bz_dma_formal
 prep -top bz_dma_formal
 flatten
 

@@ -7,7 +7,9 @@ module tb_bz_dma_formal
 ;
 
   localparam int RUNS = 3000;
-  localparam int RUN_CYCLES = 40;
+  localparam int STALLS = 8;
+  localparam int DONE_BY = 44;
+  localparam int RUN_CYCLES = DONE_BY + 4;
   localparam int CYCLES = RUNS * RUN_CYCLES;
   localparam int PAGE_BEAT_W = 7;
 
@@ -44,12 +46,18 @@ module tb_bz_dma_formal
   int                          words_sent;
   int                          read_errors;
   int                          write_errors;
+  int                          stall_odds;
+  int                          longest_run;
+  int                          full_budget_runs;
+  int                          held_beats;
+  int                          held_words;
 
   bz_dma_formal #(
       .LOADS  (2),
       .STORES (2),
       .DESCS  (1),
-      .DONE_BY(36)
+      .STALLS (STALLS),
+      .DONE_BY(DONE_BY)
   ) u_harness (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -104,6 +112,7 @@ module tb_bz_dma_formal
   // cycle, so that every rule of the harness holds.
   always @(negedge clk) begin
     logic free;
+    logic spare;
     logic open_tensor;
     logic open_desc;
     logic write_ready;
@@ -120,6 +129,7 @@ module tb_bz_dma_formal
     flush <= flush_nxt;
 
     free        = u_harness.free;
+    spare       = 32'(u_harness.stalls_r) < STALLS;
     open_tensor = u_harness.tensor_open;
     open_desc   = u_harness.desc_open;
     write_ready = u_harness.aw_open_r != '0 && u_harness.w_open_r != '0;
@@ -145,7 +155,7 @@ module tb_bz_dma_formal
 
     // Read channel
     if (!u_harness.r_refused_r) begin
-      rvalid <= (open_tensor || open_desc) && (!free || $urandom_range(2) != 0);
+      rvalid <= (open_tensor || open_desc) && !(spare && $urandom_range(stall_odds) == 0);
       rid_tensor <= open_tensor && (!open_desc || $urandom_range(1) == 0);
       rresp <= random_resp();
     end
@@ -153,17 +163,17 @@ module tb_bz_dma_formal
 
     // Write channel
     if (!u_harness.b_refused_r) begin
-      bvalid <= write_ready && (!free || $urandom_range(2) != 0);
+      bvalid <= write_ready && !(spare && $urandom_range(stall_odds) == 0);
       bresp  <= random_resp();
     end
 
-    // Readies and GLB returns
-    arready          <= !free || $urandom_range(2) != 0;
-    awready          <= !free || $urandom_range(2) != 0;
-    wready           <= !free || $urandom_range(2) != 0;
-    glb_load_ready   <= !free || $urandom_range(2) != 0;
-    glb_store_ready  <= !free || $urandom_range(2) != 0;
-    glb_store_rvalid <= u_harness.glb_due != '0 && (!free || $urandom_range(2) != 0);
+    // Readies and GLB returns, held back at random until the budget is spent
+    arready          <= !(spare && $urandom_range(stall_odds) == 0);
+    awready          <= !(spare && $urandom_range(stall_odds) == 0);
+    wready           <= !(spare && $urandom_range(stall_odds) == 0);
+    glb_load_ready   <= !(spare && $urandom_range(stall_odds) == 0);
+    glb_store_ready  <= !(spare && $urandom_range(stall_odds) == 0);
+    glb_store_rvalid <= u_harness.glb_due != '0 && !(spare && $urandom_range(stall_odds) == 0);
     pick_word        <= $urandom_range(1) == 0;
   end
 
@@ -180,7 +190,13 @@ module tb_bz_dma_formal
     words_sent = 0;
     read_errors = 0;
     write_errors = 0;
+    longest_run = 0;
+    full_budget_runs = 0;
+    held_beats = 0;
+    held_words = 0;
     for (int run = 0; run < RUNS; run++) begin
+      // Dense stalls spend the budget early and sparse ones spread it out
+      stall_odds = $urandom_range(4);
       rst_n <= 1'b0;
       @(posedge clk);
       rst_n <= 1'b1;
@@ -188,9 +204,15 @@ module tb_bz_dma_formal
     end
     $display("tracked beats written %0d, tracked words sent %0d, read errors %0d, write errors %0d",
              beats_written, words_sent, read_errors, write_errors);
+    $display("runs that spent the stall budget %0d, longest run ended by cycle %0d",
+             full_budget_runs, longest_run);
+    $display("tracked beats after a held GLB ready %0d, tracked words after a held WREADY %0d",
+             held_beats, held_words);
     `BZ_CHECK(beats_written > RUNS / 4, "too few tracked beats written")
     `BZ_CHECK(words_sent > RUNS / 4, "too few tracked words sent")
     `BZ_CHECK(read_errors > 50 && write_errors > 50, "too few error responses")
+    `BZ_CHECK(full_budget_runs > RUNS / 4, "too few runs spent the stall budget")
+    `BZ_CHECK(held_beats > 50 && held_words > 50, "too few tracked transfers under backpressure")
     `BZ_FINISH("tb_bz_dma_formal")
   end
 
@@ -200,6 +222,14 @@ module tb_bz_dma_formal
       words_sent    <= words_sent + int'(u_harness.word_send);
       read_errors   <= read_errors + int'(u_harness.r_err);
       write_errors  <= write_errors + int'(u_harness.b_err);
+      held_beats    <= held_beats + int'(u_harness.beat_write && u_harness.glb_load_refused_r);
+      held_words    <= held_words + int'(u_harness.word_send && u_harness.w_refused_r);
+    end
+    if (rst_n && !u_harness.ended && int'(u_harness.cycle_r) + 1 > longest_run) begin
+      longest_run <= int'(u_harness.cycle_r) + 1;
+    end
+    if (rst_n && int'(u_harness.cycle_r) == DONE_BY && 32'(u_harness.stalls_r) == STALLS) begin
+      full_budget_runs <= full_budget_runs + 1;
     end
   end
 
