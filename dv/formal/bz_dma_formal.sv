@@ -13,7 +13,6 @@ module bz_dma_formal
     parameter  int FLUSH_WAIT  = 8,   // cycles from an error report to its flush, at most
     parameter  int STALLS      = 8,   // held cycles of a run, at most
     parameter  int STALL_UNTIL = 64,  // first cycle in which nothing is held
-    parameter  bit ERRORS      = 1,   // error responses, else every response OKAY
     parameter  int DONE_BY     = 40,  // cycle by which every run has ended
     localparam int PAGE_BEAT_W = 7
 ) (
@@ -524,8 +523,8 @@ module bz_dma_formal
 
   // BACKPRESSURE
   // A cycle is held when any channel has a request that is not taken, or a
-  // response that is due but not presented. Any pattern of held cycles is
-  // allowed up to the budget, so a stall can fall on any beat of a transfer.
+  // response that is due but not presented. Held cycles may come in any
+  // pattern, on any channels, within the budget.
   logic r_withheld;
   logic b_withheld;
   logic glb_withheld;
@@ -780,12 +779,6 @@ module bz_dma_formal
       if (!free) begin
         rules_ok &= (!i_flush || err_pending_r);
         rules_ok &= (i_flush || !(err_pending_r && 32'(err_wait_r) >= FLUSH_WAIT));
-      end
-
-      // Responses
-      if (!ERRORS) begin
-        rules_ok &= (!i_axi_rvalid || i_axi_rresp == AXI_RESP_OKAY);
-        rules_ok &= (!i_axi_bvalid || i_axi_bresp == AXI_RESP_OKAY);
       end
 
       // Every answer at once outside the stall budget
