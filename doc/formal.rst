@@ -216,6 +216,14 @@ The harness plays the units around the DMA by these rules:
   Responses are OKAY, SLVERR or DECERR, chosen freely.
 * The GLB store port returns read data in order, at least four cycles after
   the handshake, and reads issued before a flush still return.
+* ``ARREADY``, ``AWREADY``, ``WREADY``, both GLB readies and the cycles in
+  which an R beat, a write response or a GLB return is presented are free
+  within the rules above. A cycle in which any of them holds a transfer back
+  (a request not taken, or an open burst, a due write response or a due GLB
+  read with nothing presented) is a held cycle. A run may have up to
+  ``STALLS`` held cycles before cycle ``STALL_UNTIL``, in any pattern and on
+  any number of channels at once. From then on the slave and the buffer
+  answer every request as soon as the rules allow.
 * Commands are rows from beat-aligned addresses in the first 4 KiB page into
   whole GLB words, so beat ``k`` of a load is GLB word ``glb_addr + k`` and
   GLB word ``k`` of a store is its beat ``k``. A row there meets the 512-byte
@@ -224,13 +232,11 @@ The harness plays the units around the DMA by these rules:
   layer tag, on disjoint DRAM bytes and GLB words. The record port is idle.
 * Data words are zero except for their mark bit. No unit looks into tensor
   data, and tying the other bits off lets the data paths fold away.
-* A run starts with one reset cycle, cycle 0. In cycles 1 to 3 the readies,
-  the response times, command starts and the flush are free. From cycle 4 on
-  every ready is high, every response comes as soon as the rules allow and
-  no command starts. A flush then comes only after an error report, as
-  ``bz_cmd`` sends one, and at the latest eight cycles after it
-  (``FLUSH_WAIT``), so that everything in flight at the error reaches the
-  ports before the flush.
+* A run starts with one reset cycle, cycle 0. In cycles 1 to 3 command
+  starts and the flush are free. From cycle 4 on no new command starts, and
+  a refused one is held until it is taken. A flush then comes only after an
+  error report, as ``bz_cmd`` sends one, and at the latest eight cycles
+  after it (``FLUSH_WAIT``).
 
 A session is the time between flushes. The harness follows the commands of
 each session, and the responses to transfers cut by a flush belong to no
@@ -255,39 +261,66 @@ layer of the session. It checks these properties:
    * - both
      - No tensor read burst, no write burst and no W beat with a strobe set
        is presented for the first time after the cycle after the layer's
-       first error response, read or write. By cycle 36 the DMA is idle and
-       no command, AXI transaction, GLB read or error report is outstanding,
-       so every write burst whose address was presented got all its beats,
-       with zero strobes after an error.
+       first error response, read or write. By cycle ``DONE_BY`` the DMA is
+       idle and no command, AXI transaction, GLB read or error report is
+       outstanding, so every write burst whose address was presented got all
+       its beats, with zero strobes after an error.
 
 The W beats of bursts that a flush cut carry zero strobes and end before the
-next session's first command is taken, so they are not counted.
+next session's first command is taken, so they are not counted. This holds
+in the first pair of tasks below, in which WREADY is high whenever a flush
+can come. With backpressure in every cycle it does not (see "Backpressure in
+every cycle").
+
+The harness runs in two settings of its stall rule, each a pair of read and
+write tasks in ``dma.sby``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Held cycles
+     - ``DONE_BY``
+     - Depth
+   * - ``read``, ``write``
+     - any, in cycles 1 to 3 only (``STALL_UNTIL`` 4)
+     - 36
+     - 37
+   * - ``read_stall``, ``write_stall``
+     - up to 8, in any cycle
+     - 44
+     - 45
+
+``make formal-dma-read`` and ``make formal-dma-write`` run the first pair.
+The stall tasks free the readies in every cycle, so backpressure can come at
+any point of a transfer, but their checks do not finish on this machine (see
+"Backpressure in every cycle"), and they are not part of ``make formal``.
 
 These checks are bounded model checks, not proofs. A bounded task passes
-only under three conditions, which ``make formal-dma-<side>`` checks:
+only under three conditions, which ``make formal-dma-<task>`` checks:
 
 * It runs at the smallest size at which transfers collide, two reads in
   flight and two-beat bursts, set as parameters of the shipped RTL.
 * Its depth is at least the longest sequence that the harness can produce,
   from reset through the last response of the last transfer. The harness
-  asserts that every run has ended by cycle ``DONE_BY`` (36), and the same
-  run checks that assertion, so the depth of 37 cycles (0 to 36) holds every
+  asserts that every run has ended by cycle ``DONE_BY``, and the same run
+  checks that assertion, so a depth of ``DONE_BY + 1`` cycles holds every
   run. The make target fails when the depth is not above ``DONE_BY``.
-* Its cover task (``read_cover``, ``write_cover`` in ``dma.sby``) reaches
-  the tracked event within that depth, so the check is not vacuous.
+* Its cover task (``<task>_cover`` in ``dma.sby``) reaches the tracked event
+  within that depth, so the check is not vacuous.
 
-The value of ``DONE_BY`` comes from the longest path we traced, a run of two
-stores. The second store is offered in cycle 3, the last free cycle, and
-taken in cycle 4. Its GLB word is read in cycle 8, after the first store's
-words, and returns four cycles later, in cycle 12. Its W beat leaves in
-cycle 15 and its write response comes in cycle 16. An error on that response
-is reported two cycles later, the flush may wait eight cycles more, and the
-DMA needs a few cycles after the flush to become quiet, which ends the run
-near cycle 30. We set ``DONE_BY`` to 36 for margin, and the assertion, not
-the estimate, is what the target relies on. The read side, with two loads
-and a descriptor fetch, passes the same assertion. An earlier run with
-``DONE_BY`` at 18, and the flush in the cycle after the report, failed it
-on the write side with an error report still in flight.
+The value of ``DONE_BY`` for the first pair comes from the longest path we
+traced, a run of two stores. The second store is offered in cycle 3, the
+last free cycle, and taken in cycle 4. Its GLB word is read in cycle 8, after
+the first store's words, and returns four cycles later, in cycle 12. Its W
+beat leaves in cycle 15 and its write response comes in cycle 16. An error on
+that response is reported two cycles later, the flush may wait eight cycles
+more, and the DMA needs a few cycles after the flush to become quiet, which
+ends the run near cycle 30. We set ``DONE_BY`` to 36 for margin, and the
+assertion, not the estimate, is what the target relies on. The read side,
+with two loads and a descriptor fetch, passes the same assertion. An earlier
+run with ``DONE_BY`` at 18, and the flush in the cycle after the report,
+failed it on the write side with an error report still in flight.
 
 The covers and the cycles at which ``make formal-dma-<side>`` first reached
 them:
@@ -318,6 +351,75 @@ them:
      - the tracked word leaves on W while both stores are held
      - 11
 
+Backpressure in every cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stall tasks let the slave and the buffer hold back any transfer in any
+cycle. Eight held cycles are enough to stop every handshake of a two-beat
+store once (AW, two W beats, B, two GLB reads and their two returns), or to
+hold one handshake for as long as the flush may wait. We expect a held
+cycle to delay the rest of a run by about one cycle, which moves the end of
+the longest traced run from near cycle 30 to near 38. We set ``DONE_BY`` to
+44, the 36 of the first pair plus the eight held cycles, and the run-end
+assertion would check it at depth 45. In ``formal_dma_sim``, which runs this setting with both engines at
+once, the longest of 27,000 runs ended by cycle 37.
+
+Neither stall task passes. On ``read_stall``, ``abc bmc3`` found no
+counterexample in frames 0 to 14 and was stopped by its time-out (1,500 s)
+while frame 15 had run for 16 minutes. From frame 12 on each frame took two
+to four times as long as the one before (44 s, 90 s and 337 s for frames 12
+to 14), because the held cycles can fall anywhere in the run, so a depth of
+45 is far out of reach on this machine. Copies of the harness with a budget
+of two held cycles, or with OKAY responses only, grew the same way in the
+frames we ran.
+
+``write_stall`` failed in frame 18 after 600 s. The counterexample is a
+fault of the harness, not of the DMA:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected
+     - Observed
+   * - Two stores of two beats, each from beat 15 of the page, so each is
+       two one-beat bursts. The first write response, in cycle 12, is
+       SLVERR. The W beat of the second burst, which carries the tracked
+       word, is presented in cycle 13 with all strobes. WREADY is low in
+       cycles 13 to 17, the flush comes in cycle 16, and the beat is
+       accepted in cycle 18.
+     - The beat was first presented in the cycle after the error response,
+       which the error bound allows, so it must stay valid with its strobes
+       until it is accepted. It belongs to the session before the flush.
+     - The harness restarts its trackers with the flush and counts the beat
+       as a W beat of the new session that carries the tracked word, so the
+       assertions that a word leaves once and at its own beat fail.
+
+The harness would have to keep a W beat that was presented before the flush
+out of the new session. We have not made that change, and the write stall
+task has not been run past frame 18. The same assertions run in
+``formal_dma_sim``, which did not produce this case in its 27,000 runs. The
+stall setting runs to the end of a run only there.
+
+Their cover tasks add these covers to those above:
+
+* a tensor AR is accepted after ``ARREADY`` was held low, while another
+  tensor burst is open;
+* the last beat of a two-beat tensor burst is accepted after the slave held
+  an R beat back;
+* the tracked beat is written to the GLB in the cycle after its ready was
+  held low;
+* the tracked beat is written after the whole budget of eight held cycles;
+* an AW is accepted after ``AWREADY`` was held low, while another burst is
+  open;
+* the tracked word leaves as the last beat of its burst after ``WREADY`` was
+  held low;
+* the tracked word is read from the GLB after its ready was held low;
+* a write response comes after it was held back, with two bursts open;
+* the tracked word leaves after the whole budget of eight held cycles.
+
+PLACEHOLDER_STALL_COVERS
+
 The harness leaves out the record port, resets after cycle 0 (the DMA
 testbench resets under traffic), rows of several chunks, unaligned bases,
 ``glb_offset``, ``pack1`` and rings, more than one layer tag, and the full
@@ -346,25 +448,34 @@ its own ``a_granted_within_n``.
      - pass, 90 ifmap and 81 filter words delivered whole, 70 and 59 ordered
        pairs
    * - ``formal_dma_sim``
-     - 3,000 runs of 40 cycles
-     - pass, 1,091 tracked beats written, 1,162 tracked words sent, 158 read
-       and 123 write error responses, every run ended by cycle 36
+     - 3,000 runs of 48 cycles, up to 8 held cycles in any cycle
+     - pass, 1,180 tracked beats written, 1,205 tracked words sent, 201 read
+       and 110 write error responses, 1,078 runs that spent the whole
+       budget, 278 tracked beats written and 264 tracked words sent after a
+       held ready, every run ended by cycle 35
 
 ``formal_dma_sim`` runs both engines in one run, with two loads, two stores
-and a descriptor fetch, which the proof splits into two tasks. The harness
-checks its rules at the clock edge there, and its testbench resets it at the
-start of every run.
+and a descriptor fetch, which the proof splits into two tasks. It uses the
+stall rule of the stall tasks together with error responses. Each run draws
+its own stall rate, so some runs spend the budget early and others spread
+it over the run. The harness checks its rules at the clock edge there, and
+its testbench resets it at the start of every run. Seeds 2 to 9, run on the
+same build, also passed, and their longest run ended by cycle 37.
 
 Results
 -------
 
-Wall-clock times are from one ``make formal`` run on the shared machine, as
-each target printed them, while other jobs kept its load average near 24 on
-eight cores. A k-induction task runs its base case and its induction step on
-two cores, and a bounded DMA target runs its check and then its cover task.
-The whole target took 1,608 s for the proofs and a few seconds for the three
-simulations, whose builds already existed. That is over the ten minutes that
-CI aims at, so ``make formal`` runs outside CI.
+Wall-clock times are as each target printed them on the shared machine. The
+GLB and NoC rows and the whole-target time are from one ``make formal`` run,
+while other jobs kept the load average near 24 on eight cores. The DMA rows
+are from the targets run one at a time after the stall rule was added, at a
+load average near 15. A k-induction task runs its base case and its
+induction step on two cores, and a bounded DMA target runs its check and
+then its cover task. The stall targets ran with ``FORMAL_TIMEOUT`` at
+1,500 s (read) and 1,200 s (write). The whole target took 1,608 s for the
+proofs and a few seconds for the three simulations, whose builds already
+existed. That is over the ten minutes that CI aims at, so ``make formal``
+runs outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -398,11 +509,22 @@ CI aims at, so ``make formal`` runs outside CI.
      - 3 s
    * - ``formal-dma-read``
      - pass, bounded to depth 37, covers reached
-     - 829 s
+     - 910 s
    * - ``formal-dma-write``
      - pass, bounded to depth 37, covers reached
-     - 638 s
+     - 506 s
+   * - ``formal-dma-read_stall``
+     - fail, time-out in frame 15 of 45, no counterexample in frames 0 to 14
+     - 1,500 s
+   * - ``formal-dma-write_stall``
+     - fail, counterexample in frame 18, a fault of the harness
+     - 600 s
 
 Each proof also fails on a deliberate fault in a copy of the RTL
 (``make formal-mutants``, listed in the mutation note). All eight faults
-were caught in one run of 392 s.
+were caught in one run of 392 s. After the stall rule was added,
+``make formal-mutant-dma_wr_word_kept`` was caught again, in step 12. The
+row ``dma_rd_error_forgotten`` no longer applies, because its line of
+``bz_dma_rd_data.sv`` has moved to line 279 and now reads
+``plan_r.cmd_first``. The same fault, applied by hand to a copy at that line
+and run as the read task at depth 16, was caught in step 10.
