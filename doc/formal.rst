@@ -361,20 +361,24 @@ hold one handshake for as long as the flush may wait. We expect a held
 cycle to delay the rest of a run by about one cycle, which moves the end of
 the longest traced run from near cycle 30 to near 38. We set ``DONE_BY`` to
 44, the 36 of the first pair plus the eight held cycles, and the run-end
-assertion would check it at depth 45. In ``formal_dma_sim``, which runs this setting with both engines at
-once, the longest of 27,000 runs ended by cycle 37.
+assertion would check it at depth 45. In ``formal_dma_sim``, which runs this
+setting with both engines at once, the longest of 27,000 runs ended by cycle
+37.
 
 Neither stall task passes. On ``read_stall``, ``abc bmc3`` found no
 counterexample in frames 0 to 14 and was stopped by its time-out (1,500 s)
 while frame 15 had run for 16 minutes. From frame 12 on each frame took two
 to four times as long as the one before (44 s, 90 s and 337 s for frames 12
 to 14), because the held cycles can fall anywhere in the run, so a depth of
-45 is far out of reach on this machine. Copies of the harness with a budget
-of two held cycles, or with OKAY responses only, grew the same way in the
-frames we ran.
+45 is far out of reach on this machine. The 15 cycles checked do contain
+runs that spend the whole budget before the tracked beat is written (see
+the covers below), but not the ends of the longer runs. Copies of the
+harness with a budget of two held cycles, or with OKAY responses only, grew
+the same way in the frames we ran.
 
-``write_stall`` failed in frame 18 after 600 s. The counterexample is a
-fault of the harness, not of the DMA:
+``write_stall`` found no counterexample in frames 0 to 17 and failed in
+frame 18, after 600 s. The counterexample is a fault of the harness, not of
+the DMA:
 
 .. list-table::
    :header-rows: 1
@@ -384,10 +388,10 @@ fault of the harness, not of the DMA:
      - Observed
    * - Two stores of two beats, each from beat 15 of the page, so each is
        two one-beat bursts. The first write response, in cycle 12, is
-       SLVERR. The W beat of the second burst, which carries the tracked
-       word, is presented in cycle 13 with all strobes. WREADY is low in
-       cycles 13 to 17, the flush comes in cycle 16, and the beat is
-       accepted in cycle 18.
+       SLVERR. The W beat of the first store's second burst, which carries
+       the tracked word, is presented in cycle 13 with all strobes. WREADY
+       is low in cycles 13 to 17, the flush comes in cycle 16, and the beat
+       is accepted in cycle 18.
      - The beat was first presented in the cycle after the error response,
        which the error bound allows, so it must stay valid with its strobes
        until it is accepted. It belongs to the session before the flush.
@@ -401,24 +405,70 @@ task has not been run past frame 18. The same assertions run in
 ``formal_dma_sim``, which did not produce this case in its 27,000 runs. The
 stall setting runs to the end of a run only there.
 
-Their cover tasks add these covers to those above:
+The cover tasks of the stall setting have the covers of the first pair and
+the ones below. We ran them with ``sby`` alone, because the make target runs
+a cover task only after its check passes. ``read_stall_cover`` passed in
+349 s and ``write_stall_cover`` in 682 s, every cover reached.
 
-* a tensor AR is accepted after ``ARREADY`` was held low, while another
-  tensor burst is open;
-* the last beat of a two-beat tensor burst is accepted after the slave held
-  an R beat back;
-* the tracked beat is written to the GLB in the cycle after its ready was
-  held low;
-* the tracked beat is written after the whole budget of eight held cycles;
-* an AW is accepted after ``AWREADY`` was held low, while another burst is
-  open;
-* the tracked word leaves as the last beat of its burst after ``WREADY`` was
-  held low;
-* the tracked word is read from the GLB after its ready was held low;
-* a write response comes after it was held back, with two bursts open;
-* the tracked word leaves after the whole budget of eight held cycles.
+.. list-table::
+   :header-rows: 1
 
-PLACEHOLDER_STALL_COVERS
+   * - Task
+     - Cover
+     - Cycle
+   * - ``read_stall_cover``
+     - a two-beat tensor burst is accepted on AR while another is open
+     - 6
+   * - ``read_stall_cover``
+     - a tensor AR is accepted after ``ARREADY`` was held low, while another
+       tensor burst is open
+     - 7
+   * - ``read_stall_cover``
+     - the last beat of a two-beat tensor burst is accepted after the slave
+       held an R beat back
+     - 7
+   * - ``read_stall_cover``
+     - the tracked beat is written to the GLB while both loads are held
+     - 9
+   * - ``read_stall_cover``
+     - the tracked beat is written to the GLB while two tensor bursts are
+       open
+     - 9
+   * - ``read_stall_cover``
+     - the tracked beat is written to the GLB in the cycle after its ready
+       was held low
+     - 10
+   * - ``read_stall_cover``
+     - the tracked beat is written after all eight held cycles of the budget
+     - 12
+   * - ``write_stall_cover``
+     - the tracked word is read from the GLB in the cycle after the store
+       port's ready was held low
+     - 5
+   * - ``write_stall_cover``
+     - a two-beat write burst is accepted on AW while another is open
+     - 6
+   * - ``write_stall_cover``
+     - an AW is accepted after ``AWREADY`` was held low, while another
+       burst is open
+     - 7
+   * - ``write_stall_cover``
+     - the tracked word leaves on W while two write bursts are open
+     - 11
+   * - ``write_stall_cover``
+     - the tracked word leaves on W while both stores are held
+     - 11
+   * - ``write_stall_cover``
+     - the tracked word leaves as the last beat of its burst after ``WREADY``
+       was held low
+     - 12
+   * - ``write_stall_cover``
+     - the tracked word leaves after all eight held cycles of the budget
+     - 12
+   * - ``write_stall_cover``
+     - a write response is taken after the slave held it back, with two
+       bursts open
+     - 13
 
 The harness leaves out the record port, resets after cycle 0 (the DMA
 testbench resets under traffic), rows of several chunks, unaligned bases,
