@@ -480,9 +480,10 @@ Simulation of the harnesses
 ---------------------------
 
 The properties are also written as concurrent SVA in the harnesses and run
-in Verilator under random stimulus that keeps the same rules. The stimulus checks the harness assumptions as assertions. The
-arbiter's fairness runs in every simulation that contains ``bz_rr_arb``, as
-its own ``a_granted_within_n``.
+in Verilator under random stimulus that keeps the same rules. The stimulus
+checks the harness assumptions as assertions. The arbiter's fairness runs in
+every simulation that contains ``bz_rr_arb``, as its own
+``a_granted_within_n``.
 
 .. list-table::
    :header-rows: 1
