@@ -575,7 +575,6 @@ Each proof also fails on a deliberate fault in a copy of the RTL
 (``make formal-mutants``, listed in the mutation note). All eight faults
 were caught in one run of 392 s. After the stall rule was added,
 ``make formal-mutant-dma_wr_word_kept`` was caught again, in step 12. The
-row ``dma_rd_error_forgotten`` no longer applies, because its line of
-``bz_dma_rd_data.sv`` has moved to line 279 and now reads
-``plan_r.cmd_first``. The same fault, applied by hand to a copy at that line
-and run as the read task at depth 16, was caught in step 10.
+row ``dma_rd_error_forgotten`` now names line 279 of ``bz_dma_rd_data.sv``,
+where the line moved and now reads ``plan_r.cmd_first``, and
+``make formal-mutant-dma_rd_error_forgotten`` was caught by the read task.

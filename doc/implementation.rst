@@ -821,6 +821,15 @@ Results
      - +672.8 ps, +16.1 ps
      - 35 min
      - pass
+   * - ``bz_noc``
+     - 39,743
+     - 13,546 um2
+     - 0 of 40,410
+     - 0
+     - +439.7 ps, +92.5 ps
+     - +828.2 ps, +47.6 ps
+     - 195 min
+     - pass
 
 Every run used the RTL of this release, the port delays of "Constraints"
 and two cores. Up to eight layouts and the full-size synthesis ran at once
@@ -829,9 +838,14 @@ guide. The ``bz_pe`` figures were printed by ``syn/signoff.tcl`` run again on it
 final database, because its layout had started with the earlier script,
 which gave the same checks without the cells and the area. Its detailed
 router went from 5,958 violations after the first pass to none.
-``bz_pe`` and ``bz_ppu_lane`` were placed before the placement window of
-``syn/config.mk`` was widened, and no cell of either moved more than the
-default window allows (10.9 um and 0.7 um at most). The
+``bz_pe``, ``bz_ppu_lane`` and ``bz_noc`` were placed before the placement
+window of ``syn/config.mk`` was widened, and no cell of any of them moved
+more than the default window allows (10.9 um, 0.7 um and 1.0 um at most).
+The detailed routing of ``bz_noc`` was run again from its global route,
+after the earlier run had been stopped, on a netlist that its synthesis on
+the final RTL reproduces byte for byte. Its router went from 7,219
+violations after the first pass to none after the fifth, in 99 minutes, and
+it peaked at 12.9 GB. The
 ``bz_csr`` row is from the previous release. Its cell count was
 not printed by ``syn/signoff.tcl`` and may count other cells, and its run
 time is wall-clock time. An earlier ``bz_csr`` layout with the unshifted port
@@ -844,9 +858,6 @@ No other design has reached sign-off:
 - ``bz_glb`` was stopped at the start of detailed routing for the same
   reason. After global routing its worst setup slack was +168.6 ps and one
   hold path had -9.0 ps (``5_global_route.rpt``).
-- ``bz_noc`` (38,900 cells after synthesis) was stopped at 20% of the first
-  pass of detailed routing for the same reason. After global routing its
-  worst setup slack was +408.0 ps and its worst hold slack +48.3 ps.
 - ``bz_ppu`` has not been laid out, because its pooling block has no
   abstract. Its synthesis with the lanes as blocks and its floorplan and
   power grid were run as the trial above.

@@ -1009,8 +1009,8 @@ induction step. ``make formal-mutants`` runs all of them.
      - caught, the row takes one word twice
    * - dma_rd_error_forgotten
      - ``rtl/dma/bz_dma_rd_data.sv``
-     - 187
-     - ``assign failed = (failed_r && !cmd_first) || i_beat_err;``
+     - 279
+     - ``assign failed = (failed_r && !plan_r.cmd_first) || i_beat_err;``
      - ``assign failed = i_beat_err;``
      - ``formal-dma-read``
      - caught, the beat after an error beat of its load is written to the

@@ -61,6 +61,49 @@ class bz_tb_top_env extends bz_tb_top_fc;
     reg_write(REG_RING_TAIL, 32'hffff_1234);
     reg_expect(REG_RING_TAIL, 32'h1234, "RING_TAIL");
 
+    // Seeded writes to the read-write registers, read back in random order
+    begin
+      logic [APB_ADDR_W-1:0] addresses[7];
+      logic [APB_DATA_W-1:0] expected [7];
+      addresses = '{
+          REG_RING_BASE_LO,
+          REG_RING_BASE_HI,
+          REG_RING_SIZE,
+          REG_RING_TAIL,
+          REG_REC_BASE_LO,
+          REG_REC_BASE_HI,
+          REG_IRQ_ENABLE
+      };
+      expected = '{32'hffff_ff80, 32'hff, 7, 32'h1234, 32'hffff_ffe0, 32'h78, 0};
+      repeat (24) begin
+        int pick;
+        pick = $urandom_range(0, 6);
+        data = $urandom();
+        reg_write(addresses[pick], data);
+        case (addresses[pick])
+          REG_RING_BASE_LO: expected[pick] = data & 32'hffff_ff80;
+          REG_RING_BASE_HI, REG_REC_BASE_HI: expected[pick] = data & 32'hff;
+          REG_RING_SIZE:
+          expected[pick] = data[4:0] == 5'd0 ? 1 : data[4:0] > 5'd15 ? 15 : 32'(data[4:0]);
+          REG_RING_TAIL: expected[pick] = data & 32'hffff;
+          REG_REC_BASE_LO: expected[pick] = data & 32'hffff_ffe0;
+          default: expected[pick] = data & 32'h7;
+        endcase
+
+        // A ring base or size write clears head and tail
+        if (addresses[pick] inside {REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE})
+          expected[3] = 0;
+        if ($urandom_range(0, 2) == 0) begin
+          int check;
+          check = $urandom_range(0, 6);
+          reg_expect(addresses[check], expected[check], "seeded read-write register");
+        end
+      end
+      foreach (addresses[i]) reg_expect(addresses[i], expected[i], "seeded read-write register");
+      reg_expect(REG_RING_HEAD, 0, "RING_HEAD after seeded writes");
+      reg_write(REG_IRQ_ENABLE, 0);
+    end
+
     // With head equal to tail, ENABLE starts no fetch
     reg_write(REG_RING_TAIL, 0);
     reg_write(REG_CTRL, 32'h1 << CTRL_ENABLE);
