@@ -12,12 +12,22 @@ GLS_WORK = $(abspath $(BUILD))/gls/$(GLS_UNIT)
 GLS_TIMEOUT ?= 7200
 GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GLS_PARAMS := ARRAY_ROWS=4 ARRAY_COLS=4 GLB_BANKS=4 PPU_LANES=8
 
-# Testbench top, files after the packages, and run arguments of each unit
+# Testbench top, parameters, files after the packages, and run arguments of each unit
 GLS_TOP_bz_csr := tb_bz_csr
+GLS_PARAMS_bz_csr := ARRAY_ROWS=4 ARRAY_COLS=4 GLB_BANKS=4 PPU_LANES=8
 GLS_FILES_bz_csr := dv/csr/gls_bz_csr.sv dv/csr/tb_bz_csr.sv
 GLS_ARGS_bz_csr := +seed=5
+
+GLS_TOP_bz_pe := tb_bz_pe
+GLS_INCS_bz_pe := dv/pe
+GLS_FILES_bz_pe := rtl/ram/model/fakeregfile_64x64.sv dv/pe/gls_bz_pe.sv \
+	dv/pe/bz_pe_tb_pkg.sv dv/pe/tb_bz_pe.sv
+GLS_ARGS_bz_pe := +mode=random +passes=400 +row=5 +seed=2
+
+# Flops that a shell forces to seeded values until their first write. The
+# rule lists every bit of them found in the netlist for the shell to include.
+GLS_HELD_bz_pe := u_mac.acc_r
 
 .PHONY: gls
 
@@ -30,8 +40,17 @@ gls: syn-flow-check
 	@grep -Eq '^module $(GLS_UNIT)_netlist( |\()' $(GLS_WORK)/netlist.v || \
 		{ echo "gls: no module $(GLS_UNIT) in $(GLS_NETLIST)"; exit 1; }
 	echo '`timescale 1ns/1ps' > $(GLS_WORK)/timescale.v
-	$(IVERILOG) -g2012 -o $(GLS_WORK)/sim -s $(GLS_TOP_$(GLS_UNIT)) -Idv/lib -Irtl/pkg \
-		$(foreach p,$(GLS_PARAMS),-P$(GLS_TOP_$(GLS_UNIT)).$(p)) $(GLS_WORK)/timescale.v \
+	rm -f $(GLS_WORK)/gls_hold.svh $(GLS_WORK)/gls_release.svh
+	touch $(GLS_WORK)/gls_hold.svh $(GLS_WORK)/gls_release.svh
+	$(if $(GLS_HELD_$(GLS_UNIT)),grep -oE '\\$(subst .,\.,$(GLS_HELD_$(GLS_UNIT)))\[[0-9]+\]' \
+		$(GLS_WORK)/netlist.v | sort -u | \
+		awk '{ print "force u_netlist." $$0 " = held_start[" NR - 1 "];" > "$(GLS_WORK)/gls_hold.svh"; \
+		print "release u_netlist." $$0 " ;" > "$(GLS_WORK)/gls_release.svh" }'; \
+		test -s $(GLS_WORK)/gls_hold.svh || \
+		{ echo "gls: no flop $(GLS_HELD_$(GLS_UNIT)) in the netlist"; exit 1; })
+	$(IVERILOG) -g2012 -o $(GLS_WORK)/sim -s $(GLS_TOP_$(GLS_UNIT)) -Idv/lib -Irtl/pkg -I$(GLS_WORK) \
+		$(foreach d,$(GLS_INCS_$(GLS_UNIT)),-I$(d)) \
+		$(foreach p,$(GLS_PARAMS_$(GLS_UNIT)),-P$(GLS_TOP_$(GLS_UNIT)).$(p)) $(GLS_WORK)/timescale.v \
 		$$(cat rtl/pkg/pkg.f) $(GLS_WORK)/netlist.v $(GLS_CELLS) $(GLS_FILES_$(GLS_UNIT)) \
 		> $(GLS_WORK)/compile.log 2>&1 || { cat $(GLS_WORK)/compile.log; exit 1; }
 	@status=0; \
