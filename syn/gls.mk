@@ -31,7 +31,8 @@ GLS_HELD_bz_pe := u_mac.acc_r
 
 .PHONY: gls
 
-# The cell models name no timescale, so one is given ahead of every file.
+# The cell models name no timescale, so one is given ahead of every file. vvp
+# reports some run-time errors and carries on, so they fail the run as well.
 gls: syn-flow-check
 	@test -n "$(GLS_TOP_$(GLS_UNIT))" || { echo "gls: no testbench for $(GLS_UNIT)"; exit 1; }
 	@test -f $(GLS_NETLIST) || { echo "gls: $(GLS_NETLIST) is missing, run make pnr"; exit 1; }
@@ -57,7 +58,7 @@ gls: syn-flow-check
 	timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_WORK)/sim $(GLS_ARGS_$(GLS_UNIT)) \
 		> $(GLS_WORK)/sim.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL)|^gate level' $(GLS_WORK)/sim.log || true; \
-	if (( status != 0 )) || grep -q FAIL $(GLS_WORK)/sim.log || \
+	if (( status != 0 )) || grep -Eq 'FAIL|VVP ERROR' $(GLS_WORK)/sim.log || \
 		! grep -q '^PASS $(GLS_TOP_$(GLS_UNIT))' $(GLS_WORK)/sim.log || \
 		! grep -Eq '^gate level: [1-9][0-9]* edges with known outputs after reset, 0 edges' \
 			$(GLS_WORK)/sim.log; then \
