@@ -13,7 +13,8 @@ GLS_TIMEOUT ?= 7200
 GLS_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-# Testbench top, parameters, files after the packages, and run arguments of each unit
+# Testbench top, parameters, include folders, files after the packages and run
+# arguments of each unit
 GLS_TOP_bz_csr := tb_bz_csr
 GLS_PARAMS_bz_csr := ARRAY_ROWS=4 ARRAY_COLS=4 GLB_BANKS=4 PPU_LANES=8
 GLS_FILES_bz_csr := dv/csr/gls_bz_csr.sv dv/csr/tb_bz_csr.sv
