@@ -821,6 +821,15 @@ Results
      - +672.8 ps, +16.1 ps
      - 35 min
      - pass
+   * - ``bz_cmd``
+     - 29,882
+     - 10,612 um2
+     - 0 of 30,525
+     - 0
+     - +200.9 ps, +94.2 ps
+     - +715.8 ps, +47.9 ps
+     - 94 min
+     - pass
    * - ``bz_noc``
      - 39,743
      - 13,546 um2
@@ -831,21 +840,25 @@ Results
      - 195 min
      - pass
 
-Every run used the RTL of this release, the port delays of "Constraints"
-and two cores. Up to eight layouts and the full-size synthesis ran at once
+Every run used the RTL of this release and the port delays of
+"Constraints", with two cores unless said below. Up to eight layouts and the full-size synthesis ran at once
 on a machine that was also running simulations, so run times are only a
 guide. The ``bz_pe`` figures were printed by ``syn/signoff.tcl`` run again on its
 final database, because its layout had started with the earlier script,
 which gave the same checks without the cells and the area. Its detailed
 router went from 5,958 violations after the first pass to none.
-``bz_pe``, ``bz_ppu_lane`` and ``bz_noc`` were placed before the placement
-window of ``syn/config.mk`` was widened, and no cell of any of them moved
-more than the default window allows (10.9 um, 0.7 um and 1.0 um at most).
-The detailed routing of ``bz_noc`` was run again from its global route,
-after the earlier run had been stopped, on a netlist that its synthesis on
-the final RTL reproduces byte for byte. Its router went from 7,219
-violations after the first pass to none after the fifth, in 99 minutes, and
-it peaked at 12.9 GB. The
+``bz_pe``, ``bz_ppu_lane``, ``bz_cmd`` and ``bz_noc`` were placed before
+the placement window of ``syn/config.mk`` was widened, and no cell of any of
+them moved more than the default window allows (10.9 um, 0.7 um, 1.2 um and
+1.0 um at most). The detailed routing of ``bz_cmd`` and ``bz_noc`` was run
+again from their global routes, after the earlier runs had been stopped, on
+netlists that their synthesis on the final RTL reproduces byte for byte.
+The router of ``bz_noc`` went from 7,219 violations after the first pass to
+none after the fifth, in 99 minutes with four threads, and peaked at
+12.9 GB. That of ``bz_cmd`` went from 4,791 to none in six passes, in 40
+minutes with six threads, and peaked at 10.9 GB. Two earlier starts of the
+``bz_cmd`` route were stopped when the two routes together left less than
+1 GB of memory free. The
 ``bz_csr`` row is from the previous release. Its cell count was
 not printed by ``syn/signoff.tcl`` and may count other cells, and its run
 time is wall-clock time. An earlier ``bz_csr`` layout with the unshifted port
@@ -853,11 +866,12 @@ delays had passed too (WC +582 ps and +19 ps, BC +671 ps and +48 ps).
 
 No other design has reached sign-off:
 
-- ``bz_cmd`` was stopped at 70% of the first pass of detailed routing, 42
-  minutes into it and at 7.7 GB, to leave the memory to the other routes.
-- ``bz_glb`` was stopped at the start of detailed routing for the same
-  reason. After global routing its worst setup slack was +168.6 ps and one
-  hold path had -9.0 ps (``5_global_route.rpt``).
+- ``bz_glb`` was stopped at the start of detailed routing, to leave the
+  memory to the other routes. After global routing its worst setup slack
+  was +168.6 ps and one hold path had -9.0 ps (``5_global_route.rpt``).
+  Its detailed routing was started again from that global route beside the
+  ``bz_cmd`` route and stopped in pin access, because the machine could not
+  run it and the ``bz_cmd`` route to their ends in the time left.
 - ``bz_ppu`` has not been laid out, because its pooling block has no
   abstract. Its synthesis with the lanes as blocks and its floorplan and
   power grid were run as the trial above.
@@ -895,44 +909,116 @@ Gate-level simulation
 
 ``make gls`` runs outside CI, after ``make pnr``. It takes the final netlist
 of one laid-out unit of the reduced build (``GLS_UNIT``, ``bz_csr`` by
-default) from ``build/syn/results/asap7/<unit>/small/6_final.v`` and
-simulates it in Icarus Verilog with the PDK's standard-cell Verilog models
-against the unit's own testbench. The models keep the state of every flop
-in a user-defined primitive, which starts unknown, so every flop of the
-netlist starts at X. ``GLS_NETLIST`` names another netlist of the same unit,
-for instance the synthesized ``1_2_yosys.v``.
+default, or ``bz_pe``) from ``build/syn/results/asap7/<unit>/small/6_final.v``
+and simulates it in Icarus Verilog with the PDK's standard-cell Verilog
+models against the unit's own testbench. The models keep the state of every
+flop in a user-defined primitive, which starts unknown, so every flop of the
+netlist starts at X. Icarus Verilog runs them without delays, the clock
+tree included, so a capture race between flops on different clock buffers
+would show as a failing check. ``GLS_NETLIST`` names another netlist of the
+same unit, for instance the synthesized ``1_2_yosys.v`` or a copy of a
+layout made elsewhere.
 
 - The module of the netlist is renamed, and a shell under the unit's name
-  (``dv/csr/gls_bz_csr.sv``) instantiates it in place of the RTL. From the
-  first clock edge with ``rst_n`` low, the shell requires every control
-  output (``o_apb_pready``, ``o_apb_pslverr``, ``o_ctrl``, ``o_irq``) to be
-  known at every edge, and ``o_apb_prdata`` whenever a read completes,
-  because the testbench's compares let unknown bits pass.
-- ``tb_bz_csr`` runs with the parameters of the reduced build and seed 5, as
-  in ``csr_small``. Icarus Verilog does not compile ``inside``, output
-  arguments of functions or queues, so the testbench uses case lists, plain
-  arrays and loops instead. ``csr_full`` and ``csr_small`` run the same file
-  in Verilator.
-- The run passes when the testbench prints its pass line, no check fails and
-  the shell reports no edge with an unknown output.
+  (``dv/csr/gls_bz_csr.sv``, ``dv/pe/gls_bz_pe.sv``) instantiates it in place
+  of the RTL. From the first clock edge with ``rst_n`` low, the shell
+  requires the control outputs to be known at every edge and the data
+  outputs whenever they are valid, because the testbenches' compares let
+  unknown bits pass.
+- The run passes when the testbench prints its pass line, no check fails,
+  vvp reports no run-time error and the shell reports no edge with an
+  unknown output. vvp carries on after some errors, for instance a string
+  compared in a ``case`` statement, so its messages are looked for too.
 
-.. list-table:: ``bz_csr``, reduced build, ``make gls``
+.. list-table:: Outputs checked by the shells
    :header-rows: 1
 
-   * - Netlist
+   * - Unit
+     - At every edge after the first reset edge
+     - When valid
+   * - ``bz_csr``
+     - ``o_apb_pready``, ``o_apb_pslverr``, ``o_ctrl``, ``o_irq``
+     - ``o_apb_prdata`` when a read completes
+   * - ``bz_pe``
+     - every ready, ``o_ps_valid``, ``o_idle`` and the four event outputs
+     - ``o_ps_data`` while ``o_ps_valid`` is high
+
+``tb_bz_csr`` runs with the parameters of the reduced build and seed 5, as
+in ``csr_small``. Icarus Verilog does not compile ``inside``, output
+arguments of functions or queues, so the testbench uses case lists, plain
+arrays and loops instead. ``csr_full`` and ``csr_small`` run the same file
+in Verilator.
+
+``tb_bz_pe`` runs in random mode at row 5 with seed 2, as ``pe_random_row``
+does, but with 400 of its 1,500 passes, so the run takes about half an
+hour. Icarus Verilog draws other numbers from the same seed than Verilator,
+so the passes are not those of ``pe_random_row``. The testbench is the one
+that the ``pe_*`` tests run in Verilator. For Icarus Verilog it keeps the
+passes' class handles in fixed arrays, the rows, weights, chain inputs and
+expected words of every pass in queues of its package, and the mode in an
+``if`` chain.
+
+Accumulators of ``bz_pe``
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With every flop at X the ``bz_pe`` netlist fails on the first chain word,
+where ``o_ps_data`` has unknown bits (``+gls_strict`` added to
+``GLS_ARGS_bz_pe``, at 43 ns after 21 edges with known outputs). The X
+comes from the accumulators (``u_mac.acc_r``), which have no reset. The
+RTL adds ``product_first_r ? '0 : acc_r[l]`` to the product, so the first
+sum of a group does not depend on ``acc_r``. The synthesized adder spreads
+that mask over several gates. For bit 26 the flop input is an ``AO22x1``
+whose second term holds ``OAI21x1(acc_r[26], !product_valid_r,
+NAND2x1(product_first_r, acc_r[26]))``. With ``product_valid_r`` and
+``product_first_r`` high this is 1 for either value of ``acc_r[26]``, but
+three-valued evaluation gives X. The unknown sum is written to the psum
+scratchpad and leaves on the chain. The design is not at fault. In silicon
+the flops power up at 0 or 1, and either value gives the right sum.
+
+The shell therefore forces the 128 accumulator flops to seeded random bits
+(``+gls_seed``, 1 by default) until the negedge after the first accumulate
+edge, when every lane of ``acc_r`` is written, and then releases them. Every
+other flop starts at X. ``make gls`` lists the forced bits from the netlist
+(``GLS_HELD_bz_pe`` in ``syn/gls.mk``). A design that added ``acc_r``
+without the first flag would add the random bits to its first sum, and the
+testbench's compare would fail. No run with such a planted fault was made.
+The synthesized netlist gives the same result with ``+gls_seed=7``, and it
+passes the rate mode of ``tb_bz_pe`` (``+mode=rate``, 1,216 chain words at
+rows 0 and 7, no off-rate gap).
+
+.. list-table:: ``make gls``, reduced build
+   :header-rows: 1
+
+   * - Unit and netlist
      - Edges after reset
      - Testbench
      - Result
-   * - synthesized by ``make pnr`` (``1_2_yosys.v``, given as
+   * - ``bz_csr``, synthesized by ``make pnr`` (``1_2_yosys.v``, given as
        ``GLS_NETLIST``)
      - 167,614, none with an unknown output
      - pass, 4,371 accesses
      - pass
-   * - after layout (``6_final.v``), ``make gls``
+   * - ``bz_csr``, after layout (``6_final.v``)
      - 167,614, none with an unknown output
      - pass, 4,371 accesses
      - pass
+   * - ``bz_pe``, synthesized (``1_2_yosys.v``), accumulators held
+     - 100,338, none with an unknown output
+     - pass, 6,225 chain words and the event totals checked
+     - pass
+   * - ``bz_pe``, after layout (``6_final.v``), accumulators held
+     - 100,338, none with an unknown output
+     - pass, 6,225 chain words and the event totals checked
+     - pass
+   * - ``bz_pe``, either netlist, ``+gls_strict``
+     - 21, then ``o_ps_data`` unknown
+     - stopped by the shell
+     - fail
 
-Before the first reset edge the control outputs are unknown in both runs, as
-they must be with every flop at X. The run of the synthesized netlist took
-24 minutes on a loaded machine and that of the laid-out one 6 minutes.
+Before the first reset edge the control outputs are unknown in every run,
+as they must be with every flop at X. The run of the synthesized ``bz_csr``
+netlist took 24 minutes on a loaded machine and that of the laid-out one 6
+minutes. Both ``bz_pe`` netlists were copies given as ``GLS_NETLIST``. The
+run of the laid-out one took 23 minutes, and 35 minutes in an earlier run of
+the same stimulus, and that of the synthesized one 13 minutes, on a machine
+with a load of 11 to 19 on 8 cores.

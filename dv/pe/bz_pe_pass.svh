@@ -16,10 +16,10 @@ class bz_pe_pass;
   logic [COL_CNT_W-1:0] cols;
   bit tail;
 
-  logic [31:0] entries[];  // the row as sent, past npos * ce are filler
-  logic [7:0] weights[];  // words * 32 bytes as sent
-  lane_word_t psum_in[];
-  lane_word_t expected[];
+  int entry_base;  // row as sent, past npos * ce are filler
+  int weight_base;  // words * 32 bytes as sent
+  int psum_base;
+  int expected_base;
 
   function int k_steps();
     if (depthwise) return 1;
@@ -89,7 +89,7 @@ class bz_pe_pass;
   function ifmap_half_t half(int index);
     ifmap_half_t h;
     for (int e = 0; e < 4; e++) begin
-      h[e*32+:32] = entries[4*index+e];
+      h[e*32+:32] = pass_entries[entry_base+4*index+e];
     end
     return h;
   endfunction
@@ -97,66 +97,91 @@ class bz_pe_pass;
   function filter_beat_t beat(int index);
     filter_beat_t b;
     for (int i = 0; i < 8; i++) begin
-      b[i*8+:8] = weights[8*index+i];
+      b[i*8+:8] = pass_weights[weight_base+8*index+i];
     end
     return b;
   endfunction
 
+  function lane_word_t psum_in(int index);
+    return pass_psums[psum_base+index];
+  endfunction
+
+  function lane_word_t expected(int index);
+    return pass_expected[expected_base+index];
+  endfunction
+
   // REFERENCE
-  static function int signed activation(logic [31:0] entry, int channel);
+  function int signed activation(logic [31:0] entry, int channel);
     return int'($signed(entry[channel*8+:8]));
   endfunction
 
-  static function int signed nibble(logic [7:0] value, bit high);
+  function int signed weight(int index);
+    logic [7:0] value;
+    value = pass_weights[weight_base+index];
+    return int'($signed(value));
+  endfunction
+
+  function int signed nibble(int index, bit high);
+    logic [7:0] value;
     logic [3:0] n;
+    value = pass_weights[weight_base+index];
     n = high ? value[7:4] : value[3:0];
     return int'($signed(n));
   endfunction
 
   // Weight bytes are addressed with the block layout of the interface, not
-  // with the loop order of the RTL.
+  // with the loop order of the RTL. The loop indices are declared ahead of
+  // the loops, because Icarus Verilog 13 crashes on a method call inside a
+  // loop that declares its own index.
   function void compute(bit head_row);
-    expected = new[chain_words()];
-    for (int x = 0; x < f; x++) begin
-      for (int q = 0; q < p4; q++) begin
-        lane_word_t word;
-        for (int l = 0; l < 4; l++) begin
-          logic [31:0] sum;
+    lane_word_t word;
+    lane_word_t chain;
+    logic [31:0] sum;
+    logic [31:0] entry;
+    int x;
+    int q;
+    int l;
+    int tap;
+    int g;
+    int c;
+    expected_base = pass_expected.size();
+    for (x = 0; x < f; x++) begin
+      for (q = 0; q < p4; q++) begin
+        for (l = 0; l < 4; l++) begin
           sum = 0;
           if (active) begin
-            for (int tap = 0; tap < s; tap++) begin
-              for (int g = 0; g < ce; g++) begin
-                logic [31:0] entry;
-                entry = entries[(x*u+tap)*ce+g];
+            for (tap = 0; tap < s; tap++) begin
+              for (g = 0; g < ce; g++) begin
+                entry = pass_entries[entry_base+(x*u+tap)*ce+g];
                 if (depthwise) begin
-                  sum += activation(entry, l) * int'($signed(weights[(tap*ce+g)*4+l]));
+                  sum += activation(entry, l) * weight((tap * ce + g) * 4 + l);
                 end else if (w4) begin
-                  for (int c = 0; c < 4; c++) begin
-                    logic [7:0] b;
-                    b = weights[((((q*s+tap)*ce+g)*2+c/2)*4)+l];
-                    sum += activation(entry, c) * nibble(b, c[0]);
+                  for (c = 0; c < 4; c++) begin
+                    sum += activation(entry, c) *
+                        nibble(((((q * s + tap) * ce + g) * 2 + c / 2) * 4) + l, c[0]);
                   end
                 end else begin
-                  for (int c = 0; c < 4; c++) begin
+                  for (c = 0; c < 4; c++) begin
                     sum += activation(entry, c) *
-                        int'($signed(weights[((((q*s+tap)*ce+g)*4+c)*4)+l]));
+                        weight(((((q * s + tap) * ce + g) * 4 + c) * 4) + l);
                   end
                 end
               end
             end
           end
           if (takes_input(head_row)) begin
-            sum += psum_in[x*p4+q][l*32+:32];
+            chain = psum_in(x * p4 + q);
+            sum += chain[l*32+:32];
           end
           word[l*32+:32] = sum;
         end
-        expected[x*p4+q] = word;
+        pass_expected.push_back(word);
       end
     end
   endfunction
 
   // RANDOM PASSES
-  static function int pick_ce();
+  function int pick_ce();
     int r;
     r = $urandom_range(0, 99);
     if (r < 35) return 1;
@@ -220,14 +245,17 @@ class bz_pe_pass;
   endfunction
 
   function void fill(bit head_row);
-    int n;
-    n = 4 * halves();
-    entries = new[n];
-    foreach (entries[i]) entries[i] = $urandom;
-    weights = new[words * 32];
-    foreach (weights[i]) weights[i] = 8'($urandom);
-    psum_in = new[takes_input(head_row) ? chain_words() : 0];
-    foreach (psum_in[i]) psum_in[i] = {$urandom, $urandom, $urandom, $urandom};
+    int i;
+    entry_base = pass_entries.size();
+    for (i = 0; i < 4 * halves(); i++) pass_entries.push_back($urandom);
+    weight_base = pass_weights.size();
+    for (i = 0; i < words * 32; i++) pass_weights.push_back(8'($urandom));
+    psum_base = pass_psums.size();
+    if (takes_input(head_row)) begin
+      for (i = 0; i < chain_words(); i++) begin
+        pass_psums.push_back({$urandom, $urandom, $urandom, $urandom});
+      end
+    end
     compute(head_row);
   endfunction
 

@@ -7,6 +7,7 @@ module tb_bz_pe;
   import bz_pe_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int MAX_PASSES = 2000;
 
   int row;
   bit head_row;
@@ -80,7 +81,12 @@ module tb_bz_pe;
 
   // TEST STATE
   int errors;
-  bz_pe_pass passes[$];
+  // Icarus Verilog keeps class handles only in fixed arrays, and a handle is
+  // copied out of the array before a member is read.
+  bz_pe_pass passes[MAX_PASSES];
+  int pass_count;
+  bz_pe_pass list[MAX_PASSES];  // the next list, built before load
+  int list_size;
   lane_word_t expected[$];
   int expected_pass[$];
   int out_cycle[$];
@@ -110,6 +116,7 @@ module tb_bz_pe;
   initial begin
     forever begin
       int next;
+      bz_pe_pass p;
       @(posedge clk);
       if (!rst_n || restart || drop) begin
         cfg_valid <= 1'b0;
@@ -119,9 +126,10 @@ module tb_bz_pe;
         if (cfg_valid && cfg_ready) next++;
         cfg_sent <= next;
         if (!cfg_valid || cfg_ready) begin
-          if (next < passes.size() && !chance(gap_percent)) begin
+          if (next < pass_count && !chance(gap_percent)) begin
+            p = passes[next];
             cfg_valid <= 1'b1;
-            cfg_data  <= passes[next].cfg();
+            cfg_data  <= p.cfg();
           end else begin
             cfg_valid <= 1'b0;
           end
@@ -133,6 +141,7 @@ module tb_bz_pe;
   initial begin
     forever begin
       int next;
+      bz_pe_pass p;
       @(posedge clk);
       if (!rst_n || restart || drop) begin
         fcfg_valid <= 1'b0;
@@ -142,9 +151,10 @@ module tb_bz_pe;
         if (fcfg_valid && fcfg_ready) next++;
         fcfg_sent <= next;
         if (!fcfg_valid || fcfg_ready) begin
-          if (next < passes.size() && !chance(gap_percent)) begin
+          if (next < pass_count && !chance(gap_percent)) begin
+            p = passes[next];
             fcfg_valid <= 1'b1;
-            fcfg_data  <= passes[next].fcfg();
+            fcfg_data  <= p.fcfg();
           end else begin
             fcfg_valid <= 1'b0;
           end
@@ -162,6 +172,7 @@ module tb_bz_pe;
     forever begin
       int pass_index;
       int half_index;
+      bz_pe_pass p;
       @(posedge clk);
       if (!rst_n || restart || drop) begin
         if_valid <= 1'b0;
@@ -173,19 +184,25 @@ module tb_bz_pe;
         pass_index = if_pass;
         half_index = if_half;
         if (if_valid && if_ready) begin
+          p = passes[pass_index];
           half_index++;
-          if (half_index == passes[pass_index].halves()) begin
+          if (half_index == p.halves()) begin
             pass_index++;
             half_index = 0;
           end
         end
-        while (pass_index < passes.size() && !passes[pass_index].active) pass_index++;
+        while (pass_index < pass_count) begin
+          p = passes[pass_index];
+          if (p.active) break;
+          pass_index++;
+        end
         if_pass <= pass_index;
         if_half <= half_index;
         if (!if_valid || if_ready) begin
-          if (pass_index < passes.size() && cfg_sent > pass_index && !chance(gap_percent)) begin
+          if (pass_index < pass_count && cfg_sent > pass_index && !chance(gap_percent)) begin
+            p = passes[pass_index];
             if_valid <= 1'b1;
-            if_data  <= passes[pass_index].half(half_index);
+            if_data  <= p.half(half_index);
           end else begin
             if_valid <= 1'b0;
           end
@@ -202,6 +219,7 @@ module tb_bz_pe;
     forever begin
       int pass_index;
       int beat_index;
+      bz_pe_pass p;
       @(posedge clk);
       if (!rst_n || restart || drop) begin
         flt_valid <= 1'b0;
@@ -213,19 +231,25 @@ module tb_bz_pe;
         pass_index = flt_pass;
         beat_index = flt_beat;
         if (flt_valid && flt_ready) begin
+          p = passes[pass_index];
           beat_index++;
-          if (beat_index == passes[pass_index].beats()) begin
+          if (beat_index == p.beats()) begin
             pass_index++;
             beat_index = 0;
           end
         end
-        while (pass_index < passes.size() && !passes[pass_index].active) pass_index++;
+        while (pass_index < pass_count) begin
+          p = passes[pass_index];
+          if (p.active) break;
+          pass_index++;
+        end
         flt_pass <= pass_index;
         flt_beat <= beat_index;
         if (!flt_valid || flt_ready) begin
-          if (pass_index < passes.size() && fcfg_sent > pass_index && !chance(gap_percent)) begin
+          if (pass_index < pass_count && fcfg_sent > pass_index && !chance(gap_percent)) begin
+            p = passes[pass_index];
             flt_valid <= 1'b1;
-            flt_data  <= passes[pass_index].beat(beat_index);
+            flt_data  <= p.beat(beat_index);
           end else begin
             flt_valid <= 1'b0;
           end
@@ -242,6 +266,7 @@ module tb_bz_pe;
     forever begin
       int pass_index;
       int word_index;
+      bz_pe_pass p;
       @(posedge clk);
       if (!rst_n || restart || drop) begin
         ps_in_valid <= 1'b0;
@@ -253,23 +278,25 @@ module tb_bz_pe;
         pass_index = in_pass;
         word_index = in_word;
         if (ps_in_valid && ps_in_ready) begin
+          p = passes[pass_index];
           word_index++;
-          if (word_index == passes[pass_index].chain_words()) begin
+          if (word_index == p.chain_words()) begin
             pass_index++;
             word_index = 0;
           end
         end
-        while (pass_index < passes.size() && !passes[pass_index].takes_input(
-            head_row
-        )) begin
+        while (pass_index < pass_count) begin
+          p = passes[pass_index];
+          if (p.takes_input(head_row)) break;
           pass_index++;
         end
         in_pass <= pass_index;
         in_word <= word_index;
         if (!ps_in_valid || ps_in_ready) begin
-          if (pass_index < passes.size() && !chance(gap_percent)) begin
+          if (pass_index < pass_count && !chance(gap_percent)) begin
+            p = passes[pass_index];
             ps_in_valid <= 1'b1;
-            ps_in_data  <= passes[pass_index].psum_in[word_index];
+            ps_in_data  <= p.psum_in(word_index);
           end else begin
             ps_in_valid <= 1'b0;
           end
@@ -363,22 +390,29 @@ module tb_bz_pe;
   end
 
   // LIST CONTROL
-  task automatic load(input bz_pe_pass list[$]);
+  function automatic void add_pass(bz_pe_pass p);
+    if (list_size == MAX_PASSES) $fatal(1, "more than %0d passes in a list", MAX_PASSES);
+    list[list_size] = p;
+    list_size++;
+  endfunction
+
+  task automatic load();
     @(negedge clk);
     restart = 1'b1;
-    passes  = list;
+    for (int i = 0; i < list_size; i++) passes[i] = list[i];
+    pass_count = list_size;
     expected.delete();
     expected_pass.delete();
     out_cycle.delete();
     macs_model = 0;
     rf_model = 0;
     array_model = 0;
-    foreach (passes[i]) begin
+    for (int i = 0; i < pass_count; i++) begin
       bz_pe_pass p;
       p = passes[i];
       if (p.sends_words()) begin
-        foreach (p.expected[w]) begin
-          expected.push_back(p.expected[w]);
+        for (int w = 0; w < p.chain_words(); w++) begin
+          expected.push_back(p.expected(w));
           expected_pass.push_back(i);
         end
       end
@@ -401,7 +435,7 @@ module tb_bz_pe;
     int waited;
     waited = 0;
     while (!(out_count == expected.size() && idle && !cfg_valid && !fcfg_valid &&
-             if_pass >= passes.size() && flt_pass >= passes.size() && in_pass >= passes.size()))
+             if_pass >= pass_count && flt_pass >= pass_count && in_pass >= pass_count))
     begin
       @(negedge clk);
       waited++;
@@ -454,19 +488,19 @@ module tb_bz_pe;
 
   // TESTS
   task automatic run_random(int count, int max_f);
-    bz_pe_pass list[$];
+    list_size = 0;
     for (int i = 0; i < count; i++) begin
-      list.push_back(random_pass(chance(10) ? 5 * max_f : max_f));
+      add_pass(random_pass(chance(10) ? 5 * max_f : max_f));
     end
-    load(list);
+    load();
     wait_done(2_000_000, "random list");
     check_events("random list");
-    cover_shapes(list);
+    cover_shapes();
   endtask
 
   // Every kind of pass that the loops treat differently must appear in a
   // random list.
-  task automatic cover_shapes(input bz_pe_pass list[$]);
+  task automatic cover_shapes();
     int depthwise = 0;
     int w4 = 0;
     int whole = 0;
@@ -476,9 +510,9 @@ module tb_bz_pe;
     int through = 0;
     int idle_passes = 0;
     int input_sums = 0;
-    foreach (list[i]) begin
+    for (int i = 0; i < pass_count; i++) begin
       bz_pe_pass p;
-      p = list[i];
+      p = passes[i];
       if (p.active) begin
         if (p.depthwise) depthwise++;
         if (p.w4) w4++;
@@ -505,12 +539,11 @@ module tb_bz_pe;
   // Flush or reset lands at a random point of a list, and a clean list
   // follows right after.
   task automatic run_interrupted(int rounds);
-    bz_pe_pass list[$];
     for (int round = 0; round < rounds; round++) begin
       bit use_reset;
-      list.delete();
-      for (int i = 0; i < 6; i++) list.push_back(random_pass(10));
-      load(list);
+      list_size = 0;
+      for (int i = 0; i < 6; i++) add_pass(random_pass(10));
+      load();
       repeat ($urandom_range(5, 600)) @(negedge clk);
       use_reset = round % 2 == 1;
       drop = 1'b1;
@@ -521,9 +554,9 @@ module tb_bz_pe;
       flush = 1'b0;
       @(negedge clk);
       `BZ_CHECK(idle, $sformatf("not idle right after %s", use_reset ? "reset" : "flush"))
-      list.delete();
-      for (int i = 0; i < 5; i++) list.push_back(random_pass(8));
-      load(list);
+      list_size = 0;
+      for (int i = 0; i < 5; i++) add_pass(random_pass(8));
+      load();
       wait_done(100_000, "list after interruption");
       check_events("list after interruption");
     end
@@ -532,26 +565,26 @@ module tb_bz_pe;
   // With every input always present and no backpressure, chain words of a
   // pass are exactly S ce K cycles apart, across pass boundaries too.
   task automatic run_rate();
-    bz_pe_pass list[$];
     int group_cycles;
     int gaps;
     quiet_inputs();
-    list.push_back(directed_pass(0, 0, 4, 1, 3, 1, 40));
-    list.push_back(directed_pass(0, 0, 4, 1, 3, 1, 30));
-    list.push_back(directed_pass(0, 1, 2, 2, 3, 1, 30));
-    list.push_back(directed_pass(0, 0, 2, 8, 1, 1, 24));
-    list.push_back(directed_pass(0, 0, 1, 1, 1, 1, 40));
-    list.push_back(directed_pass(1, 0, 1, 1, 3, 2, 40));
-    list.push_back(directed_pass(1, 0, 1, 1, 1, 1, 60));
-    list.push_back(directed_pass(0, 1, 4, 1, 5, 1, 20));
-    load(list);
+    list_size = 0;
+    add_pass(directed_pass(0, 0, 4, 1, 3, 1, 40));
+    add_pass(directed_pass(0, 0, 4, 1, 3, 1, 30));
+    add_pass(directed_pass(0, 1, 2, 2, 3, 1, 30));
+    add_pass(directed_pass(0, 0, 2, 8, 1, 1, 24));
+    add_pass(directed_pass(0, 0, 1, 1, 1, 1, 40));
+    add_pass(directed_pass(1, 0, 1, 1, 3, 2, 40));
+    add_pass(directed_pass(1, 0, 1, 1, 1, 1, 60));
+    add_pass(directed_pass(0, 1, 4, 1, 5, 1, 20));
+    load();
     wait_done(100_000, "rate list");
     check_events("rate list");
     `BZ_CHECK(ready_low == 0, $sformatf("rate list: i_ps_ready low for %0d cycles", ready_low))
     gaps = 0;
     for (int w = 1; w < out_cycle.size(); w++) begin
       bz_pe_pass p;
-      p = list[expected_pass[w]];
+      p = passes[expected_pass[w]];
       group_cycles = p.s * p.ce * p.k_steps();
       if (out_cycle[w] - out_cycle[w-1] != group_cycles) begin
         gaps++;
@@ -568,18 +601,18 @@ module tb_bz_pe;
   // stride), 10 and 11 taps that leave no room for a lookahead block, woven
   // groups at the scratchpad limits and 4-bit weights filling the block.
   task automatic run_shapes();
-    bz_pe_pass list[$];
-    list.push_back(directed_pass(0, 0, 2, 1, 11, 4, 55));
-    list.push_back(directed_pass(0, 1, 4, 1, 11, 4, 55));
-    list.push_back(directed_pass(1, 0, 1, 1, 11, 4, 55));
-    list.push_back(directed_pass(0, 0, 1, 1, 10, 3, 20));
-    list.push_back(directed_pass(0, 0, 2, 2, 7, 2, 30));
-    list.push_back(directed_pass(0, 1, 4, 2, 7, 1, 16));
-    list.push_back(directed_pass(0, 0, 4, 8, 1, 1, 24));
-    list.push_back(directed_pass(0, 1, 4, 8, 2, 1, 20));
-    list.push_back(directed_pass(0, 0, 4, 4, 1, 1, 33));
-    list.push_back(directed_pass(1, 0, 1, 1, 3, 2, 28));
-    load(list);
+    list_size = 0;
+    add_pass(directed_pass(0, 0, 2, 1, 11, 4, 55));
+    add_pass(directed_pass(0, 1, 4, 1, 11, 4, 55));
+    add_pass(directed_pass(1, 0, 1, 1, 11, 4, 55));
+    add_pass(directed_pass(0, 0, 1, 1, 10, 3, 20));
+    add_pass(directed_pass(0, 0, 2, 2, 7, 2, 30));
+    add_pass(directed_pass(0, 1, 4, 2, 7, 1, 16));
+    add_pass(directed_pass(0, 0, 4, 8, 1, 1, 24));
+    add_pass(directed_pass(0, 1, 4, 8, 2, 1, 20));
+    add_pass(directed_pass(0, 0, 4, 4, 1, 1, 33));
+    add_pass(directed_pass(1, 0, 1, 1, 3, 2, 28));
+    load();
     wait_done(400_000, "shape list");
     check_events("shape list");
   endtask
@@ -589,32 +622,32 @@ module tb_bz_pe;
   // second with every input present, where each position must take exactly
   // T = p4 ce K cycles and chain words leave every ce K cycles.
   task automatic run_fc();
-    bz_pe_pass list[$];
     int ces[4] = '{1, 2, 4, 8};
     int gaps;
     int bubbles;
     int words;
+    list_size = 0;
     for (int i = 0; i < 48; i++) begin
       int ce;
       ce = (i % 2 == 0) ? 8 : ces[$urandom_range(3)];
-      list.push_back(
-          directed_pass(
-          0, 1'($urandom_range(1)), $urandom_range(MAX_P4, 1), ce, 1, 1, $urandom_range(40, 1)));
+      add_pass(directed_pass(
+               0, 1'($urandom_range(1)), $urandom_range(MAX_P4, 1), ce, 1, 1, $urandom_range(40, 1)
+               ));
     end
-    load(list);
+    load();
     wait_done(400_000, "fc list");
     check_events("fc list");
 
     quiet_inputs();
-    list.delete();
+    list_size = 0;
     for (int p4 = 1; p4 <= MAX_P4; p4++) begin
-      list.push_back(directed_pass(0, 0, p4, 8, 1, 1, 16));
-      list.push_back(directed_pass(0, 1, p4, 8, 1, 1, 16));
+      add_pass(directed_pass(0, 0, p4, 8, 1, 1, 16));
+      add_pass(directed_pass(0, 1, p4, 8, 1, 1, 16));
     end
-    list.push_back(directed_pass(0, 0, 2, 4, 1, 1, 9));
-    list.push_back(directed_pass(0, 1, 3, 2, 1, 1, 7));
-    list.push_back(directed_pass(0, 0, 4, 1, 1, 1, 1));
-    load(list);
+    add_pass(directed_pass(0, 0, 2, 4, 1, 1, 9));
+    add_pass(directed_pass(0, 1, 3, 2, 1, 1, 7));
+    add_pass(directed_pass(0, 0, 4, 1, 1, 1, 1));
+    load();
     wait_done(100_000, "fc rate list");
     check_events("fc rate list");
     `BZ_CHECK(ready_low == 0, $sformatf("fc rate list: i_ps_ready low for %0d cycles", ready_low))
@@ -625,10 +658,10 @@ module tb_bz_pe;
     for (int w = 1; w < out_cycle.size(); w++) begin
       bz_pe_pass p;
       bz_pe_pass previous;
-      p = list[expected_pass[w]];
-      previous = list[expected_pass[w-1]];
+      p = passes[expected_pass[w]];
+      previous = passes[expected_pass[w-1]];
       if (out_cycle[w] - out_cycle[w-1] != p.ce * p.k_steps()) begin
-        if (p != previous && (p.words > 8 || previous.words > 8)) begin
+        if (expected_pass[w] != expected_pass[w-1] && (p.words > 8 || previous.words > 8)) begin
           bubbles += out_cycle[w] - out_cycle[w-1] - p.ce * p.k_steps();
         end else begin
           gaps++;
@@ -643,20 +676,21 @@ module tb_bz_pe;
       end
     end
     words = 0;
-    foreach (list[i]) begin
+    for (int i = 0; i < pass_count; i++) begin
+      bz_pe_pass p;
       int first;
       int last;
+      p = passes[i];
       first = out_cycle[words];
-      last  = out_cycle[words+list[i].chain_words()-1];
-      `BZ_CHECK(last - first + list[i].ce * list[i].k_steps() == list[i].f * list[i].pixel_cycles(),
-                $sformatf(
+      last = out_cycle[words+p.chain_words()-1];
+      `BZ_CHECK(last - first + p.ce * p.k_steps() == p.f * p.pixel_cycles(), $sformatf(
                 "fc pass %0d took %0d cycles for %0d positions of T = %0d",
                 i,
-                last - first + list[i].ce * list[i].k_steps(),
-                list[i].f,
-                list[i].pixel_cycles()
+                last - first + p.ce * p.k_steps(),
+                p.f,
+                p.pixel_cycles()
                 ))
-      words += list[i].chain_words();
+      words += p.chain_words();
     end
     $display(
         "fc rate at row %0d: %0d chain words, %0d off-rate gaps, %0d cycles at changes to or from blocks above 256 bytes",
@@ -667,13 +701,12 @@ module tb_bz_pe;
   // straddle two positions (ce of 3, 5 or 7 with S ce above 13). Each list
   // must finish like any other.
   task automatic run_straddle();
-    bz_pe_pass list[$];
     int shapes[3][2] = '{'{3, 5}, '{5, 3}, '{7, 2}};
     quiet_inputs();
     foreach (shapes[i]) begin
-      list.delete();
-      list.push_back(directed_pass(0, 0, 1, shapes[i][0], shapes[i][1], 1, 6));
-      load(list);
+      list_size = 0;
+      add_pass(directed_pass(0, 0, 1, shapes[i][0], shapes[i][1], 1, 6));
+      load();
       wait_done(20_000, $sformatf("ce %0d with S %0d", shapes[i][0], shapes[i][1]));
       drop  = 1'b1;
       flush = 1'b1;
@@ -688,6 +721,8 @@ module tb_bz_pe;
     `BZ_SEED
     errors = 0;
     checked = 0;
+    pass_count = 0;
+    list_size = 0;
     cycle = 0;
     in_reset_r = 1'b0;
     rst_n = 1'b0;
@@ -706,23 +741,28 @@ module tb_bz_pe;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    case (mode)
-      "random": run_random(count, 12);
-      "interrupt": run_interrupted(count);
-      "straddle": run_straddle();
-      "shapes": run_shapes();
-      "fc": run_fc();
-      "rate": begin
-        run_rate();
-        rst_n = 1'b0;
-        repeat (2) @(negedge clk);
-        row = 7;
-        head_row = 1'b0;
-        rst_n = 1'b1;
-        run_rate();
-      end
-      default: `BZ_CHECK(0, $sformatf("unknown mode %s", mode))
-    endcase
+    // Icarus Verilog compares a string wrongly in a case statement.
+    if (mode == "random") begin
+      run_random(count, 12);
+    end else if (mode == "interrupt") begin
+      run_interrupted(count);
+    end else if (mode == "straddle") begin
+      run_straddle();
+    end else if (mode == "shapes") begin
+      run_shapes();
+    end else if (mode == "fc") begin
+      run_fc();
+    end else if (mode == "rate") begin
+      run_rate();
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      row = 7;
+      head_row = 1'b0;
+      rst_n = 1'b1;
+      run_rate();
+    end else begin
+      `BZ_CHECK(0, $sformatf("unknown mode %s", mode))
+    end
 
     $display("%0d chain words checked, %0d MACs in the last list, %0d stall cycles", checked,
              macs_seen, stall_seen);

@@ -3,6 +3,7 @@ class bz_tb_top_env extends bz_tb_top_fc;
 
   localparam int unsigned CLAMP_CLIP = 32'h0000_46d8;  // -40 to 70
   localparam int KERNEL_CLASS_TOP[4] = '{1, 3, 7, 11};  // largest R or S of each class
+  localparam int SEEDED_WRITES = 24;  // random register writes of top_regs
 
   int unsigned clamp_cycle[$];  // clamps taken in turn by run_batches when not empty
 
@@ -65,6 +66,7 @@ class bz_tb_top_env extends bz_tb_top_fc;
     begin
       logic [APB_ADDR_W-1:0] addresses[7];
       logic [APB_DATA_W-1:0] expected [7];
+      logic [APB_DATA_W-1:0] checksum;
       addresses = '{
           REG_RING_BASE_LO,
           REG_RING_BASE_HI,
@@ -75,10 +77,12 @@ class bz_tb_top_env extends bz_tb_top_fc;
           REG_IRQ_ENABLE
       };
       expected = '{32'hffff_ff80, 32'hff, 7, 32'h1234, 32'hffff_ffe0, 32'h78, 0};
-      repeat (24) begin
+      checksum = 0;
+      repeat (SEEDED_WRITES) begin
         int pick;
         pick = $urandom_range(0, 6);
         data = $urandom();
+        checksum = {checksum[APB_DATA_W-2:0], checksum[APB_DATA_W-1]} ^ data;
         reg_write(addresses[pick], data);
         case (addresses[pick])
           REG_RING_BASE_LO: expected[pick] = data & 32'hffff_ff80;
@@ -101,6 +105,7 @@ class bz_tb_top_env extends bz_tb_top_fc;
       end
       foreach (addresses[i]) reg_expect(addresses[i], expected[i], "seeded read-write register");
       reg_expect(REG_RING_HEAD, 0, "RING_HEAD after seeded writes");
+      $display("top_regs: %0d seeded register writes, data checksum %08h", SEEDED_WRITES, checksum);
       reg_write(REG_IRQ_ENABLE, 0);
     end
 
