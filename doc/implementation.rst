@@ -146,11 +146,14 @@ ran ``make synth`` for the whole block.
 
 One later change reaches synthesis. The parameter loader of ``bz_ppu`` now
 clamps the shift byte of each record at 48 (a compare and a six-bit
-multiplexer per lane and column), and ``bz_ppu`` and ``bz_top`` have not
-been synthesized again since. Every other RTL change after ``3ebfb3f`` is an
-assertion, which synthesis does not read.
+multiplexer per lane and column). ``make synth`` was run again on the final
+RTL (commit ``e72d601``, whose RTL is that of this release). ORFS found every
+other unit's netlist up to date, so it synthesized ``bz_ppu`` again and timed
+``bz_top`` against the new model, and the ``bz_ppu`` and ``bz_top`` rows are
+from that run. Every other RTL change after ``3ebfb3f`` is an assertion,
+which synthesis does not read.
 
-.. list-table:: Full size, ``make synth``, commit ``3ebfb3f``
+.. list-table:: Full size, ``make synth``, commits ``3ebfb3f`` and ``e72d601``
    :header-rows: 1
 
    * - Unit
@@ -174,10 +177,10 @@ assertion, which synthesis does not read.
      - +805
      - ``rst_n`` to ``o_req_ready``
    * - ``bz_ppu``
-     - 108,867
-     - +167
-     - +184
-     - ``i_glb_rd_rdata`` to ``u_pool.column_r``
+     - 108,436
+     - +51
+     - +51
+     - a register of ``u_intake`` to its ``ready_r``
    * - ``bz_noc``
      - 128,571
      - +196
@@ -209,10 +212,10 @@ assertion, which synthesis does not read.
      - +1,044
      - ``i_count_glb`` to ``inc_r``
    * - ``bz_top``
-     - 9 of its own, 7,243,305 with the units
-     - +143
+     - 9 of its own, 7,242,874 with the units
+     - +132
      - +523
-     - ``rst_n`` through ``u_glb`` ``o_req_ready`` to ``u_feed`` ``i_glb_if_ready``
+     - ``rst_n`` through ``u_glb`` ``o_req_ready`` to ``u_ppu`` ``i_glb_wr_ready``
 
 ``bz_cmd`` has the least margin. Its worst path is the record response
 input, which the shifted port delays made 200 ps tighter than in the
@@ -281,10 +284,11 @@ outside ``rtl/ram`` names a macro.
 Paths between units
 -------------------
 
-``make synth`` times ``bz_top`` against the units' models. On ``3ebfb3f`` the
-whole block is 7,243,305 cells, its worst slack is +143 ps and no path
+``make synth`` times ``bz_top`` against the units' models. On ``e72d601`` the
+whole block is 7,242,874 cells, its worst slack is +132 ps and no path
 fails. The worst path runs from ``rst_n`` through the request ready of
-``bz_glb`` into the ifmap feed. No path crosses the combinational arcs of
+``bz_glb`` into the write port of ``bz_ppu``, and the next one (+143 ps) into
+the ifmap feed. No path crosses the combinational arcs of
 two units.
 
 A unit output that has a combinational arc from an input can join a path
@@ -302,7 +306,7 @@ or, through ``i_flush``, at the control state register of ``bz_cmd``.
      - Start
    * - ``bz_glb`` ``o_req_ready``
      - the eight requesters
-     - +143 (ifmap feed) to +625 (psum read)
+     - +132 (PPU write) to +625 (psum read)
      - ``rst_n``
    * - ``bz_dma`` ``o_load_ready``, ``o_store_ready``
      - ``u_seq``
@@ -326,7 +330,7 @@ or, through ``i_flush``, at the control state register of ``bz_cmd``.
      - register
    * - ``bz_ppu`` ``o_psum_ready``, ``o_cmd_ready``
      - ``u_noc``, ``u_seq``
-     - +631, +772
+     - +629, +767
      - ``rst_n``
    * - ``bz_csr`` ``o_apb_pready``, ``o_irq``
      - ports
