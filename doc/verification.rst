@@ -1760,10 +1760,22 @@ longest runs per test were 442 seconds for ``top_fc_wide``, 190 and 176 for
 the two full-size random chains, 114 and 101 for ``top_fc_directed`` and
 ``top_fc_shapes``, and under 60 for every other test.
 
-``top_regs`` wrote the same log on all 20 seeds. Its register sequence is
-fixed, and the seed reaches it only through the random register state of
+``top_regs`` wrote the same log on all 20 seeds. Its register sequence was
+fixed, and the seed reached it only through the random register state of
 ``+verilator+seed``. Every other test wrote a different log on at least 19
 of its 20 seeds (compared without the seed line and the run times).
+
+Three benches changed after that run, so their earlier runs no longer
+stand for them:
+
+* ``top_regs`` now writes 24 random values to random read-write registers
+  and checks each against the register map's masks and limits, and prints a
+  checksum of what it wrote. ``make regress REGRESS_TESTS=top_regs SEEDS=20``
+  passed on seeds 1001 to 1020 with 20 different checksums.
+* ``top_rready_low`` got its new stimulus ("Full report queue"), so the 20
+  failures above are those of the earlier stimulus. The new one passed on
+  seeds 1001 to 1010.
+* ``top_fc_activation`` is new and was not in the run.
 
 Before that run we ran every seeded top-level test of ``dv/top/test.mk`` and
 ``dv/top/err.mk`` except the five performance tests on seeds 1001 to 1003,

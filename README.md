@@ -60,12 +60,13 @@ make -j4 lint test elab
 | `make regress SEEDS=N` | every seeded unit and top-level test on N further seeds (`REGRESS_SET=unit` or `top` for one side), outside CI, listing the seeds that failed |
 | `make formal` | SymbiYosys proofs of `dv/formal`, outside CI, see `doc/formal.rst` |
 | `make synth`, `make pnr`, `make gls` | synthesis, layout unit by unit (and block by block for a unit past 40,000 cells) and a gate-level run of a laid-out netlist, outside CI, see `doc/implementation.rst` |
+| `make synth-blocks BZ_DESIGN=<unit>` | synthesis and timing before placement of a unit's blocks and of the unit with them as black boxes, outside CI |
 
 `.ci/run` installs what the checks need and runs the test command, then
 `make mutants`, which reuses the verdicts of `make test` as baselines. The
 implementation targets `make synth` (full size) and `make pnr` (unit by unit
 on the reduced build, 4x4 array, 4 banks and an 8-lane PPU, from one config
-and SDC, with `bz_ppu` as three blocks) run outside CI and are described in
+and SDC, with `bz_dma` and `bz_ppu` as three layouts each) run outside CI and are described in
 `doc/implementation.rst`.
 
 ## Features in this release
@@ -137,18 +138,22 @@ of this release.
 | Psum-in and psum-out | 1.99 column words per cycle | 2 | `make test-noc_psum` |
 | PPU element path with every column ending a row together | one psum word per cycle (12,896 in 12,896 cycles) | psum-out rate | `make test-ppu_random` |
 | Sequencer pass change | 13.1 cycles per pass on average | 20 | `make test-seq_rate` |
-| Full-size synthesis of each unit alone, slow corner before placement, on the final `bz_dma` and `bz_seq` (before the PPU shift clamp) | every unit meets timing, the worst `bz_cmd` at +11.2 ps (`bz_glb` 182,519 cells, +530.3 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
-| Full-size block timed against the unit models, same RTL | 7,243,305 cells, worst slack +143.3 ps, no failing path | no negative slack | `make synth` |
+| Full-size synthesis of each unit alone, slow corner before placement, on the RTL of this release | every unit meets timing, the worst `bz_cmd` at +11.2 ps and `bz_ppu` at +51.3 ps (`bz_glb` 182,519 cells, +530.3 ps) | no negative slack | `make synth BZ_DESIGN=<unit>` |
+| Full-size block timed against the unit models, same RTL | 7,242,874 cells, worst slack +132.0 ps, no failing path | no negative slack | `make synth` |
 | Reduced build, cells of the units over the layout limit | `bz_seq` 38,960 (was 51,969), `bz_dma` 65,844, `bz_ppu` 83,548 | 40,000 cells per layout | `make synth BZ_DESIGN=<unit> BZ_SIZE=small` |
+| Blocks of `bz_dma`, reduced build, before placement | `bz_dma_rd_data` 22,192 cells (+141.7 ps), `bz_dma_wr` 25,338 (+317.3 ps), parent 18,162 (+432.0 ps against the blocks' models) | 40,000 cells per layout | `make synth-blocks BZ_DESIGN=bz_dma` |
 | Layout of `bz_pe`, reduced build, this release's SDC and its config before the wider placement window | 24,122 cells, 9,187 um2 die, 0 of 24,180 nets unrouted, no DRC violation, WC setup +322.5 ps and hold +63.6 ps, BC setup +856.8 ps and hold +11.5 ps | sign-off of `doc/implementation.rst` | `make pnr PNR_UNITS=bz_pe` |
+| Layout of `bz_cmd`, same SDC, placed with the config before the wider placement window | 29,882 cells, 10,612 um2 die, 0 of 30,525 nets unrouted, no DRC violation, WC setup +200.9 ps and hold +94.2 ps, BC setup +715.8 ps and hold +47.9 ps | sign-off | `make pnr PNR_UNITS=bz_cmd` |
+| Layout of `bz_noc`, same SDC, placed with the config before the wider placement window | 39,743 cells, 13,546 um2 die, 0 of 40,410 nets unrouted, no DRC violation, WC setup +439.7 ps and hold +92.5 ps, BC setup +828.2 ps and hold +47.6 ps | sign-off | `make pnr PNR_UNITS=bz_noc` |
 | Layout of the PPU lane block (`bz_ppu_lane`), same config and SDC | 4,285 cells, 1,522 um2 die, 0 of 4,342 nets unrouted, no DRC violation, WC +145.3 ps and +66.9 ps, BC +672.8 ps and +16.1 ps | sign-off | `make pnr PNR_UNITS=bz_ppu_lane` |
 | Layout of `bz_csr`, reduced build, config and SDC of the previous release | 7,611 cells, 2,712 um2 die, every net routed, no DRC violation, WC setup +418.8 ps and hold +94.0 ps, BC setup +665.2 ps and hold +18.9 ps | sign-off | `make pnr PNR_UNITS=bz_csr` |
 | Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test | passes, no unknown control output after reset (167,614 edges checked) | pass | `make gls` |
+| Gate-level run of the laid-out `bz_pe` netlist in Icarus against `tb_bz_pe` (random mode, row 5, seed 2, 400 passes), every flop starting at X except the 128 accumulator flops, which start at seeded random bits until their first write (`doc/implementation.rst`, "Accumulators of bz_pe") | passes, no unknown output after reset (100,338 edges checked, 6,225 chain words and the event totals compared), 23 min. The synthesized netlist passes the same run | pass | `make gls GLS_UNIT=bz_pe` |
 | Formal (SymbiYosys) | GLB same-word order, grant correctness and the 128-cycle grant bound (8 ports, 8 banks, the bound split into the arbiter's fairness and the skids' age order) and NoC multicast delivery in the global and row stages proved by k-induction; DMA beat tracking on the read and W sides checked by bounded model checking at two reads and two write bursts in flight to depth 37, which holds every run of its harness, with its covers reached | every property proved or bounded as `doc/formal.rst` states | `make formal` (passes in 1,608 s, outside CI; the DMA tasks passed again on this release's DMA) |
 | Line and branch coverage of `rtl`, unit tests and 34 top-level tests, on the RTL before this release's DMA, sequencer and PPU changes | 99.2% of lines, 98.7% of branches. Every folder at 95% and 90% except `rtl/arr` (57.1% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.8%, 88.9%, one arm that the wrapper's assertion excludes) | 95% lines, 90% branches | `make coverage` (one complete run, 1 h 54 min) |
 | Functional coverage of the same top-level runs | 109 of 212 bins hit, the others listed with their reasons | every bin hit or explained | `make coverage` |
 | Further seeds of the unit tests (1001 to 1020, 75 tests) | 1,500 runs, 46 failed (20 the known `pe_straddle`). Every other failure was in a bench and was fixed, and its seeds pass | none failing | `make regress REGRESS_SET=unit SEEDS=20` (`doc/verification.rst`, "Further seeds") |
-| Further seeds of the top-level tests (1001 to 1003 for every seeded test, 1001 to 1010 for the 34 short ones), on the RTL before this release's changes | 394 runs, 13 failed: `top_dma_unaligned` on the old realigner, `top_err_param` and `top_ring_wrap`, both fixed (design review D11, D12). On the final RTL 50 runs of twelve tests, the failing seeds included, all passed | none failing | by hand as `make regress` runs them, and `make regress REGRESS_TESTS=...` on the final RTL (`doc/verification.rst`) |
+| Further seeds of the top-level tests (1001 to 1020, the 57 seeded tests, the five performance tests left out), on the RTL of this release | 1,140 runs, 20 failed, all of them `top_rready_low` with its earlier stimulus, then a known failure. Its reworked stimulus passes on seeds 1001 to 1010 | none failing | `make regress REGRESS_SET=top SEEDS=20 -j3` (`doc/verification.rst`, "Further seeds") |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 84 rows: 78 killed, 6 proved equivalent with `eqy`, none waived | every one killed or proved equivalent | `make mutants-all` (one complete run of 84 rows, M77 and M99 run alone after it; 59 rows in CI with `make mutants`) |
 
 The convolution target was first missed with a single output-row tile
