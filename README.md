@@ -200,30 +200,34 @@ complete (below), so the known issues stand as listed.
   failure of `make test`). The 256-bit port bounds the layer at about 6.8% of
   peak. The R channel is below the 85% busy aim, for the reasons above, after
   two attempts.
-- Layout of the reduced build is not complete. `bz_pe`, the PPU lane block and (with the
-  previous release's config) `bz_csr` pass sign-off. `bz_feed` failed twice
-  in placement legalization (DPL-0036, tie cells of a lane memory between
-  macros lined up with only their halos between them; the wider placement
-  window of `syn/config.mk` fixed detailed placement but not the
-  legalization inside clock tree synthesis). The pooling block
-  (`bz_ppu_pool`) failed twice in global routing (overflow in a 4 um channel
-  between two macros under the block's M5 ceiling), so the `bz_ppu` parent,
-  which places the block abstracts, was not laid out. `bz_cmd`, `bz_glb` and
-  `bz_noc` were stopped in detailed routing to free memory for the other
-  runs and have no sign-off (after global routing `bz_cmd` +210.4 ps,
-  `bz_glb` +168.6 ps with one hold path at -9.0 ps, `bz_noc` +408.0 ps). `bz_seq`
-  is now under the limit and has not been laid out. A gate-level run of a
-  second netlist was not made. `bz_cmd` has +11.2 ps at full size on
-  `i_rec_resp` to `head_rec_addr_r`, because the 200 ps port-delay shift
-  falls on that path, and `bz_ppu` shows a combinational arc from `i_cmd` to
-  `o_cmd_ready`.
-- In the reduced build `bz_dma` (65,844 cells) and `bz_ppu` (83,548 cells)
-  are over the 40,000 cells of one layout. `bz_ppu` is laid out as three
-  blocks. `bz_dma` has no block layout yet. Its new load realigner, with a
-  second rotator, a plan register and two more queue words, added to its
-  cells, and the repeats between its read and write engines (`duplicates`)
-  are a flush-hold register, a command counter and port lists, too small to
-  bring it under the limit.
+- Layout of the reduced build is not complete. `bz_cmd`, `bz_noc`, `bz_pe`,
+  the PPU lane block and (with the previous release's config) `bz_csr` pass
+  sign-off. `bz_cmd` and `bz_noc` were placed before the placement window of
+  `syn/config.mk` was widened, and no cell of either moved more than the
+  default window allows. `bz_feed` failed twice in placement legalization
+  (DPL-0036, tie cells of a lane memory between macros lined up with only
+  their halos between them; the wider placement window fixed detailed
+  placement but not the legalization inside clock tree synthesis). The
+  pooling block (`bz_ppu_pool`) failed twice in global routing (overflow in a
+  4 um channel between two macros under the block's M5 ceiling), so the
+  `bz_ppu` parent, which places the block abstracts, was not laid out.
+  `bz_glb` has no sign-off: its detailed routing was stopped twice to leave
+  the memory to other routes (after global routing +168.6 ps, with one hold
+  path at -9.0 ps). `bz_seq` (38,960 cells) has not been routed. `bz_dma` is
+  split into two blocks and a parent, all under the limit
+  (`make synth-blocks BZ_DESIGN=bz_dma`), and none of them has been laid out.
+  Its write-engine block keeps 12 register-file macros under the block's M5
+  ceiling, where the pooling block failed, and its parent holds 38 macros,
+  as many as the tie cells of `bz_feed` could not stand. One detailed route
+  of these units needs 9 to 13 GB, so two at most run side by side here.
+- `bz_cmd` has +11.2 ps at full size on `i_rec_resp` to `head_rec_addr_r`,
+  because the 200 ps port-delay shift falls on that path, and `bz_ppu` shows
+  a combinational arc from `i_cmd` to `o_cmd_ready`.
+- The gate-level run of the `bz_pe` netlist holds its 128 accumulator flops
+  at seeded random bits until their first write. With every flop at X the
+  accumulate adder's gates pass X through the first-product mask, which
+  three-valued simulation cannot resolve, and the first chain word is
+  unknown. No run with a planted fault checked that hold.
 - Timing of the full-size block is before placement (`make synth`, see
   `doc/implementation.rst`). The port delays assume that a neighbouring
   unit's clock tree is 200 ps long; the real figure comes from the top-level
@@ -255,6 +259,11 @@ complete (below), so the known issues stand as listed.
 - The DMA beat checks of `make formal` are bounded, at two reads and two
   write bursts in flight with single-row commands of one layer, and the
   harness's AXI and GLB readies are free only in its first three cycles.
+  Its stall tasks, which hold readies and responses back in any cycle (up to
+  eight held cycles), do not pass: `make formal-dma-read_stall` timed out
+  with frames 0 to 14 of 45 clean, and `make formal-dma-write_stall` failed
+  in frame 18 on a harness fault, a W beat held across a flush
+  (`doc/formal.rst`). They are not part of `make formal`.
   NoC columns 8 to 15 are covered in simulation only (`doc/formal.rst`).
   `make formal` takes about 27 minutes on a loaded machine, over the ten
   minutes CI aims at, so it runs outside CI.
@@ -279,6 +288,7 @@ complete (below), so the known issues stand as listed.
   layer-count mismatch of the coverage monitor fails `make coverage` but not
   the simulation run itself. Port toggles are counted per port, not per bit,
   because Verilator 5.052 folds the cover points of a generate loop.
-- The top-level further-seed runs were made on the RTL before this release's
-  changes. `top_fc_wide` took up to 900 s of wall clock on a loaded machine,
-  at its limit.
+- The top-level further-seed run predates the seeded writes of `top_regs`,
+  the new stimulus of `top_rready_low` and `top_fc_activation`, which were
+  run on 20, 10 and 20 further seeds on their own (`doc/verification.rst`,
+  "Further seeds").
