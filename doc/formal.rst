@@ -523,7 +523,10 @@ are from the targets run one at a time after the stall rule was added, at a
 load average near 15. A k-induction task runs its base case and its
 induction step on two cores, and a bounded DMA target runs its check and
 then its cover task. The stall targets ran with ``FORMAL_TIMEOUT`` at
-1,500 s (read) and 1,200 s (write). The whole target took 1,608 s for the
+1,500 s (read) and 1,200 s (write). They are not in ``FORMAL_PROOFS``, so
+``make formal`` does not run them. The two DMA rows of ``make formal`` ran on
+a harness that still had an ``ERRORS`` parameter with no effect, which was
+removed afterwards without a new run of those two targets. The whole target took 1,608 s for the
 proofs and a few seconds for the three simulations, whose builds already
 existed. That is over the ten minutes that CI aims at, so ``make formal``
 runs outside CI.
