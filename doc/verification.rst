@@ -329,6 +329,15 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
        ``W4`` and ``WSTREAM``, eight products of 64 to 64 at ``N = 16``)
      - outputs, records, interrupts, counters, a single width tile for
        ``N = 1``, non-zero matrix strides
+   * - ``top_fc_activation``
+     - full
+     - five ``FC`` layers with the mapper's folding in one batch, with
+       8-cycle latencies, 10% ready stalls and R gaps and interleaving. ReLU6
+       (``clamp_hi`` 96) runs on 96 to 40 at ``N = 9`` and on 64 to 48 at
+       ``N = 5`` with ``B = 3``, and a clip of -40 to 70 on 37 to 53 at
+       ``N = 6``, on 40 to 24 at ``N = 3`` with ``B = 2`` and on 61 to 30 at
+       ``N = 4`` with ``W4``
+     - outputs, records, the interrupt, counters
    * - ``top_fc_wide``
      - full
      - 1024 to 1024 at ``N = 256`` with the mapper's folding
@@ -647,6 +656,9 @@ build ``top_smoke`` passes with the present model.
        of four. 142 CPU seconds
    * - ``top_fc_directed``
      - passes, 139 CPU seconds
+   * - ``top_fc_activation``
+     - passes, five layers in one counter comparison, 1.4 CPU seconds. The
+       test does not count how many outputs the clamp changed
    * - ``top_random_s1``, ``top_random_s2``
      - pass: 27 and 36 layers in six chains, every kind at least twice, 4 and
        7 linked, 4 and 5 fences, every layer placed at random, 25 and 35
@@ -1119,9 +1131,9 @@ reset, illegal-descriptor, cross and receptive-field tests of
 performance run and ``top_random_s1`` as the one random chain. Left out are
 ``top_conv_one``, ``top_conv_large``, ``top_fc_wide``, ``top_fc_b2b``,
 ``top_random_s2``, the other performance runs and the reduced build
-(``top_smoke`` and the reduced chains). The known failures (``pe_straddle``,
-a hang by design, ``top_dw_perf`` and ``top_rready_low``) are filtered out
-of the list by ``KNOWN_FAIL`` and are not run.
+(``top_smoke`` and the reduced chains). Known failures are filtered out of
+both lists by ``KNOWN_FAIL``, so ``pe_straddle`` (a hang by design) is not
+run.
 
 Toggle coverage of the whole design would instrument every register of the
 256 PEs, so ``--coverage-toggle`` is not used. The coverage module instead
@@ -1135,17 +1147,20 @@ Code coverage
 ~~~~~~~~~~~~~
 
 The figures below come from one complete call of ``make coverage
-COV_VL_JOBS=2 COV_RUN_JOBS=3`` on commit ``71048cf``, whose RTL is that of
-this release. It ran the 73 Verilator unit tests and the 49 top-level tests
-of ``COV_TOP_TESTS``, every one of which passed under coverage. It wrote 122
-data files, the report parsed every line of them, and the call passed. On
-the shared machine it took 14 minutes 18 seconds, because it rebuilt the
+COV_VL_JOBS=2 COV_RUN_JOBS=3`` on commit ``bcf2e59``, whose RTL is that of
+this release. It ran the 73 Verilator unit tests and the 51 top-level tests
+of ``COV_TOP_TESTS``, ``top_fc_activation`` and ``top_rready_low``
+included, and every one of them passed under coverage. It wrote 124 data
+files, the report parsed every line of them, and the call passed. On the
+shared machine it took 17 minutes 31 seconds, because it rebuilt the
 instrumented builds of an earlier call in place. The builds took the first
-7.5 minutes, and the instrumented full top-level build, which recompiled
-only the changed testbench code, took 7 of them. A call that rebuilt the
-unit builds as well, on the same RTL with an earlier form of the coverage
-module, took 42 minutes 20 seconds and gave the same code figures and
-misses.
+7.5 minutes, almost all of it the instrumented full top-level build, which
+recompiled only the changed testbench code. The runs took the next 10
+minutes, while a normal full top-level build compiled beside them. The
+previous complete call, on commit ``71048cf`` with the same RTL and without
+the two tests, gave the same code figures and misses. A call that rebuilt
+the unit builds as well, on the same RTL with an earlier form of the
+coverage module, took 42 minutes 20 seconds and also gave them.
 
 .. list-table::
    :header-rows: 1
@@ -1268,10 +1283,11 @@ The other misses are:
        input, parameter and output regions, which rule 8 (``OVERLAP``) keeps
        apart from the ring.
 
-Every miss is the same as in the previous complete run, on the RTL before
-this release's DMA, sequencer and PPU changes, moved to the new line
-numbers. We checked that each line is the construct that its reason names.
-The reasons themselves were carried over and not analysed again.
+Every miss is the same as in the complete run on the RTL before this
+release's DMA, sequencer and PPU changes, moved to the new line numbers. We
+checked that each line is the construct that its reason names. The reasons
+themselves were carried over and not analysed again, and the two tests
+added since then hit none of the misses.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -1399,7 +1415,7 @@ printed count, and no error record went unmatched:
      - 21 and one directed layer
 
 In every top-level run the module decoded as many records as there were
-record bursts. The bins hit in that run are below, 299 of the 341 bins of
+record bursts. The bins hit in that run are below, 305 of the 341 bins of
 all coverpoints and crosses. A bin of a coverpoint counts also where a cross
 contains it.
 
@@ -1409,7 +1425,7 @@ contains it.
    * - Group
      - Bins hit
    * - ``cg_backpressure.cp_channel``
-     - 3 of 5
+     - 5 of 5
    * - ``cg_conv.cp_kernel``
      - 3 of 3
    * - ``cg_conv.cp_pad``
@@ -1469,7 +1485,7 @@ contains it.
    * - ``cg_layer.cp_wrapped``
      - 1 of 1
    * - ``cg_layer.x_activation``
-     - 16 of 20
+     - 20 of 20
    * - ``cg_layer.x_c``
      - 5 of 5
    * - ``cg_layer.x_horizontal``
@@ -1524,6 +1540,13 @@ step, so a record write could be counted as outstanding long after its
 response. In a probe of ``top_abort_phases`` with that way of counting, 12
 of its 14 aborts fell in the record bin. The monitor now keeps the burst
 kinds in a queue of its own.
+
+The four ReLU6 and clip bins of ``cg_layer.x_activation`` for ``FC`` and
+batched layers were hit by ``top_fc_activation`` alone, with one or two
+layers each. The ``R`` and ``B`` bins of ``cg_backpressure`` were hit by
+``top_rready_low`` alone, in two cycles each, which are the cycles of the
+full report queue described in "Full report queue" above. No other test of
+the subset lowers ``RREADY`` or ``BREADY``.
 
 Every bin that was not hit is listed below with its reason.
 
@@ -1587,24 +1610,6 @@ Every bin that was not hit is listed below with its reason.
   ``cg_error.x_error.descriptor_x_slverr_x_busy``,
   ``cg_error.x_error.record_x_decerr_x_busy``,
   ``cg_error.x_error.record_x_slverr_x_busy``
-
-* Not exercised. No test of the subset runs ReLU6 or clip on a fully
-  connected or batched layer:
-
-  ``cg_layer.x_activation.batched_x_clip``,
-  ``cg_layer.x_activation.batched_x_relu6``,
-  ``cg_layer.x_activation.fc_x_clip``,
-  ``cg_layer.x_activation.fc_x_relu6``
-
-* Not reached. "Errors" in the interface note lets ``RREADY`` and
-  ``BREADY`` fall while error responses come faster than the block can
-  record them, and "AXI usage" lets ``RREADY`` fall while a buffer bank is
-  busy, but no test of the subset has made either happen. ``top_rready_low``
-  was written for it, did not make it happen, and is a known failure that
-  the coverage run leaves out:
-
-  ``cg_backpressure.cp_channel.b``,
-  ``cg_backpressure.cp_channel.r``
 
 * Ports with no rising or no falling bit that are constant by "AXI usage" in
   the interface note (INCR, 32-byte size, zero ``LOCK``, ``CACHE``, ``PROT``

@@ -12,9 +12,7 @@ COV_RUN_JOBS ?= 3
 COV_TIMEOUT ?= 5400
 
 # Representative top-level subset. The reduced build, the longest layers and
-# the performance runs are left out to keep the run near two hours. The
-# known failure top_rready_low is left out as well, since KNOWN_FAIL would
-# filter it.
+# all performance runs but top_fc_bw are left out to keep the run short.
 COV_TOP_TESTS ?= top_regs top_conv_shapes top_conv_b2b top_reset top_illegal top_axi_error \
 	top_conv_strided top_conv_pointwise top_conv_w4 top_dwconv top_conv_pool top_pool_d2 \
 	top_residual top_fc_shapes top_fc_directed top_fc_ring top_fc_bw top_random_s1 \
