@@ -658,7 +658,11 @@ build ``top_smoke`` passes with the present model.
      - passes, 139 CPU seconds
    * - ``top_fc_activation``
      - passes, five layers in one counter comparison, 1.4 CPU seconds. The
-       test does not count how many outputs the clamp changed
+       test does not count the outputs that the clamp changed. A probe copy
+       of it read every output back from the AXI memory after the run, and
+       on seed 1 and seeds 1001 to 1003 between 22% and 52% of each layer's
+       outputs sat at the lower bound, between 13% and 31% at the upper
+       bound, and none outside
    * - ``top_random_s1``, ``top_random_s2``
      - pass: 27 and 36 layers in six chains, every kind at least twice, 4 and
        7 linked, 4 and 5 fences, every layer placed at random, 25 and 35
