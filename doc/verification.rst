@@ -686,28 +686,19 @@ build ``top_smoke`` passes with the present model.
        800, 1,188 and 576 outputs over five, two and three vertical passes
        and 144 outputs of the 11x11 stride-4 layer (counts 72 to 242)
    * - ``top_field_depthwise``
-     - known failure on the ``GLB`` counter alone (29,632 against 29,312 and
-       20,992 against 20,480 on the two layers whose passes cut a channel
-       group). Every output equals its tap count, and the other counters
-       match
+     - passes. Every output equals its tap count, and every counter equals
+       the model's. It was a known failure on the ``GLB`` counter alone (29,632
+       against 29,312 and 20,992 against 20,480 on the two layers whose passes
+       cut a channel group) until each channel group of a depthwise pass got
+       only the rows of its own jobs
    * - ``top_dwconv``
-     - known failure on the ``GLB`` counter alone, in six of its counter
-       comparisons, for the same reason. ``top_conv_pool`` (one comparison),
-       ``top_random_s1``, ``top_random_s2``, ``top_random_small_s1`` and
-       ``top_random_small_s2`` (two to four chains each) fail on the ``GLB``
-       counter alone where a batch or chain holds such a depthwise layer, and
-       are listed as known failures too. With the model's earlier count, in
-       which every group of a pass reads the pass's whole row set,
-       ``top_dwconv``, ``top_conv_pool``, ``top_random_s1`` and
-       ``top_random_s2`` passed on their seeds (the reduced-build chains were
-       not run with it)
+     - passes, and ``top_conv_pool`` and the four random chains with it. They
+       failed on the ``GLB`` counter alone for the reason of the row above
    * - ``top_dma_unaligned``
-     - known failure on the load rate: 0.893 R beats per cycle (2,898 beats
-       in 3,245 streaming cycles) against 0.95. Every output byte, record and
-       counter of both layers matches. The DMA takes two cycles for a beat
-       shared by two rows, which the DMA note gives as a miss of the one-beat
-       rate. The test does not yet check the per-load cycle bound that the
-       DMA's specification text derives from the rows
+     - passes, 0.998 R beats per cycle (2,898 beats in 2,903 streaming cycles)
+       against 0.95, with every output byte, record and counter of both
+       layers equal to the model's. It was a known failure at 0.893 beats
+       per cycle while the DMA took two cycles for a beat shared by two rows
    * - ``top_err_two_layers``
      - passes. B's first read error came 42 cycles before A's first write
        error in the first round, and A's 417 cycles before B's in the
