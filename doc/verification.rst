@@ -1773,9 +1773,14 @@ stand for them:
   checksum of what it wrote. ``make regress REGRESS_TESTS=top_regs SEEDS=20``
   passed on seeds 1001 to 1020 with 20 different checksums.
 * ``top_rready_low`` got its new stimulus ("Full report queue"), so the 20
-  failures above are those of the earlier stimulus. The new one passed on
-  seeds 1001 to 1010.
+  failures above are those of the earlier stimulus.
 * ``top_fc_activation`` is new and was not in the run.
+
+``make -j2 regress REGRESS_TESTS="top_fc_activation top_rready_low" SEEDS=20
+REGRESS_FIRST=1001`` then made 40 runs, and all passed. On every seed
+``top_rready_low`` held ``RREADY`` and ``BREADY`` low for two cycles each with
+a response waiting, with A's first failing write response two cycles before
+B's first failing read beat.
 
 Before that run we ran every seeded top-level test of ``dv/top/test.mk`` and
 ``dv/top/err.mk`` except the five performance tests on seeds 1001 to 1003,

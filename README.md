@@ -150,10 +150,10 @@ of this release.
 | Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test | passes, no unknown control output after reset (167,614 edges checked) | pass | `make gls` |
 | Gate-level run of the laid-out `bz_pe` netlist in Icarus against `tb_bz_pe` (random mode, row 5, seed 2, 400 passes), every flop starting at X except the 128 accumulator flops, which start at seeded random bits until their first write (`doc/implementation.rst`, "Accumulators of bz_pe") | passes, no unknown output after reset (100,338 edges checked, 6,225 chain words and the event totals compared), 23 min. The synthesized netlist passes the same run | pass | `make gls GLS_UNIT=bz_pe` |
 | Formal (SymbiYosys) | GLB same-word order, grant correctness and the 128-cycle grant bound (8 ports, 8 banks, the bound split into the arbiter's fairness and the skids' age order) and NoC multicast delivery in the global and row stages proved by k-induction; DMA beat tracking on the read and W sides checked by bounded model checking at two reads and two write bursts in flight to depth 37, which holds every run of its harness, with its covers reached | every property proved or bounded as `doc/formal.rst` states | `make formal` (passes in 1,608 s, outside CI; the DMA tasks passed again on this release's DMA) |
-| Line and branch coverage of `rtl`, unit tests and 34 top-level tests, on the RTL before this release's DMA, sequencer and PPU changes | 99.2% of lines, 98.7% of branches. Every folder at 95% and 90% except `rtl/arr` (57.1% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.8%, 88.9%, one arm that the wrapper's assertion excludes) | 95% lines, 90% branches | `make coverage` (one complete run, 1 h 54 min) |
-| Functional coverage of the same top-level runs | 109 of 212 bins hit, the others listed with their reasons | every bin hit or explained | `make coverage` |
+| Line and branch coverage of `rtl`, 73 unit tests and 51 top-level tests, on the RTL of this release | 99.3% of lines (4,502 of 4,536), 98.7% of branches (1,544 of 1,564). Every folder at 95% and 90% except `rtl/arr` (65.9% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.8%, 88.9%, one arm that the wrapper's assertion excludes) | 95% lines, 90% branches | `make coverage` (one complete run, 17 min 31 s on instrumented builds kept from an earlier call) |
+| Functional coverage of the same top-level runs | 305 of 341 bins hit. The 36 others, 23 stride, kernel and pad crosses that the legality rules exclude and 13 error crosses that no test exercises, are listed with their reasons. 34 of 48 `bz_top` ports rose and fell, and the other 14 are constant by "AXI usage" | every bin hit or explained | `make coverage` |
 | Further seeds of the unit tests (1001 to 1020, 75 tests) | 1,500 runs, 46 failed (20 the known `pe_straddle`). Every other failure was in a bench and was fixed, and its seeds pass | none failing | `make regress REGRESS_SET=unit SEEDS=20` (`doc/verification.rst`, "Further seeds") |
-| Further seeds of the top-level tests (1001 to 1020, the 57 seeded tests, the five performance tests left out), on the RTL of this release | 1,140 runs, 20 failed, all of them `top_rready_low` with its earlier stimulus, then a known failure. Its reworked stimulus passes on seeds 1001 to 1010 | none failing | `make regress REGRESS_SET=top SEEDS=20 -j3` (`doc/verification.rst`, "Further seeds") |
+| Further seeds of the top-level tests (1001 to 1020, the 57 seeded tests, the five performance tests left out), on the RTL of this release | 1,140 runs, 20 failed, all of them `top_rready_low` with its earlier stimulus, then a known failure. Its reworked stimulus and the new `top_fc_activation` pass on seeds 1001 to 1020, and `top_regs` with its seeded writes too | none failing | `make regress REGRESS_SET=top SEEDS=20 -j3` (`doc/verification.rst`, "Further seeds") |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 84 rows: 78 killed, 6 proved equivalent with `eqy`, none waived | every one killed or proved equivalent | `make mutants-all` (one complete run of 84 rows, M77 and M99 run alone after it; 59 rows in CI with `make mutants`) |
 
 The convolution target was first missed with a single output-row tile
@@ -278,17 +278,22 @@ complete (below), so the known issues stand as listed.
   (`doc/verification.rst`, "Full report queue"). A change of DMA or
   sequencer latency can move that window, and the test then fails on its
   `RREADY` check.
-- Coverage was measured before this release's changes to `bz_dma`, `bz_seq`
-  and `bz_ppu_param`, and before `top_abort_phases`, `top_conv_crosses`,
-  `top_dwconv_crosses`, `top_reset_states` and `top_rready_low` were added,
-  so the bins that these tests aim at are still listed as not hit
-  (`doc/verification.rst`). Two code misses are open there: the else arm of
-  the parameter load in `bz_seq_load` (not yet exercised) and the `default`
-  arms of `stride_phase` in `bz_noc`, which Verilator counts as zero. A
-  layer-count mismatch of the coverage monitor fails `make coverage` but not
-  the simulation run itself. Port toggles are counted per port, not per bit,
-  because Verilator 5.052 folds the cover points of a generate loop.
+- Thirteen crosses of `cg_error` are not exercised: a tensor error of each
+  kind with no other tensor write outstanding (nine bins), and a
+  descriptor-fetch or record-write error while tensor writes are outstanding
+  (four bins) (`doc/verification.rst`, "Functional coverage"). The `R` and
+  `B` backpressure bins are hit only by `top_rready_low`, two cycles each, so
+  they depend on the same timing window as the entry above. Code misses
+  still open there: the else arm of the parameter load in `bz_seq_load`
+  (not yet exercised), the else arm of the mark wait in `bz_seq_pass` (most
+  likely unreachable, not proven), and the `default` arms of `stride_phase`
+  in `bz_noc` and `times_u` in `bz_seq_tile`, which Verilator counts as zero.
+  A layer-count mismatch of the coverage monitor fails `make coverage` but
+  not the simulation run itself. Port toggles are counted per port, not per
+  bit, because Verilator 5.052 folds the cover points of a generate loop.
+  `top_fc_activation` does not itself check that its clamps changed an
+  output (a probe found 13% to 52% of each layer's outputs at a bound).
 - The top-level further-seed run predates the seeded writes of `top_regs`,
   the new stimulus of `top_rready_low` and `top_fc_activation`, which were
-  run on 20, 10 and 20 further seeds on their own (`doc/verification.rst`,
+  run on 20 further seeds each on their own (`doc/verification.rst`,
   "Further seeds").
