@@ -879,7 +879,12 @@ No other design has reached sign-off:
 - ``bz_ppu`` has not been laid out, because its pooling block has no
   abstract. Its synthesis with the lanes as blocks and its floorplan and
   power grid were run as the trial above.
-- ``bz_seq`` is under the limit on its final RTL and has not been laid out.
+- ``bz_seq`` (38,960 cells after synthesis) was placed, given its clock tree
+  and globally routed with the present config. After global routing its
+  worst setup slack was +94.0 ps and its worst hold slack +41.7 ps, with no
+  hold violation (``5_global_route.rpt``). Its detailed routing has not been
+  run, because the memory held two routes at most and those went to
+  ``bz_cmd`` and ``bz_noc``.
 - The blocks of ``bz_dma`` and its layout with them have not been run. Only
   their synthesis has (see "DMA cells"). The run is
   ``make pnr PNR_UNITS="bz_dma_rd_data bz_dma_wr bz_dma"``. The wider halo

@@ -213,7 +213,7 @@ complete (below), so the known issues stand as listed.
   `bz_ppu` parent, which places the block abstracts, was not laid out.
   `bz_glb` has no sign-off: its detailed routing was stopped twice to leave
   the memory to other routes (after global routing +168.6 ps, with one hold
-  path at -9.0 ps). `bz_seq` (38,960 cells) has not been routed. `bz_dma` is
+  path at -9.0 ps). `bz_seq` (38,960 cells) was globally routed (+94.0 ps setup, +41.7 ps hold) but not detail-routed. `bz_dma` is
   split into two blocks and a parent, all under the limit
   (`make synth-blocks BZ_DESIGN=bz_dma`), and none of them has been laid out.
   Its write-engine block keeps 12 register-file macros under the block's M5
