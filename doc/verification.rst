@@ -1696,6 +1696,13 @@ After that run the failures were settled as follows, each rerun with
   whole from an unaligned base, and the 16 sequencer tests on seeds 1001 to
   1020 gave 320 passing runs (``seq.rst``).
 
+The PE testbench was later rewritten to keep each pass's data in queues of
+its package, so that Icarus Verilog compiles it for the gate-level run
+(``implementation.rst``, "Gate-level simulation"). With the rewritten bench
+every PE test wrote the same log on its own seed as before, and ``make -j2
+regress REGRESS_TESTS="<the nine PE tests other than pe_straddle>" SEEDS=20
+REGRESS_FIRST=1001`` made 180 runs, and all passed.
+
 Top level
 ~~~~~~~~~
 
