@@ -524,9 +524,8 @@ load average near 15. A k-induction task runs its base case and its
 induction step on two cores, and a bounded DMA target runs its check and
 then its cover task. The stall targets ran with ``FORMAL_TIMEOUT`` at
 1,500 s (read) and 1,200 s (write). They are not in ``FORMAL_PROOFS``, so
-``make formal`` does not run them. The two DMA rows of ``make formal`` ran on
-a harness that still had an ``ERRORS`` parameter with no effect, which was
-removed afterwards without a new run of those two targets. The whole target took 1,608 s for the
+``make formal`` does not run them. The two DMA rows of ``make formal`` are from
+runs on the final harness, side by side on the loaded machine. The whole target took 1,608 s for the
 proofs and a few seconds for the three simulations, whose builds already
 existed. That is over the ten minutes that CI aims at, so ``make formal``
 runs outside CI.
@@ -563,10 +562,10 @@ runs outside CI.
      - 3 s
    * - ``formal-dma-read``
      - pass, bounded to depth 37, covers reached
-     - 910 s
+     - 930 s
    * - ``formal-dma-write``
      - pass, bounded to depth 37, covers reached
-     - 506 s
+     - 695 s
    * - ``formal-dma-read_stall``
      - fail, time-out in frame 15 of 45, no counterexample in frames 0 to 14
      - 1,500 s
