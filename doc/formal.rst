@@ -519,8 +519,8 @@ Results
 Wall-clock times are as each target printed them on the shared machine. The
 GLB and NoC rows and the whole-target time are from one ``make formal`` run,
 while other jobs kept the load average near 24 on eight cores. The DMA rows
-are from the targets run one at a time after the stall rule was added, at a
-load average near 15. A k-induction task runs its base case and its
+are from the targets run after the stall rule was added, at a load average
+near 15, the stall targets one at a time. A k-induction task runs its base case and its
 induction step on two cores, and a bounded DMA target runs its check and
 then its cover task. The stall targets ran with ``FORMAL_TIMEOUT`` at
 1,500 s (read) and 1,200 s (write). They are not in ``FORMAL_PROOFS``, so
