@@ -875,7 +875,9 @@ No other design has reached sign-off:
   was +168.6 ps and one hold path had -9.0 ps (``5_global_route.rpt``).
   Its detailed routing was started again from that global route beside the
   ``bz_cmd`` route and stopped in pin access, because the machine could not
-  run it and the ``bz_cmd`` route to their ends in the time left.
+  run it and the ``bz_cmd`` route to their ends in the time left. A third
+  start, after the ``bz_cmd`` route had ended, had not finished its first
+  pass when the figures of this release were taken.
 - ``bz_ppu`` has not been laid out, because its pooling block has no
   abstract. Its synthesis with the lanes as blocks and its floorplan and
   power grid were run as the trial above.
