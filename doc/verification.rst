@@ -796,11 +796,15 @@ comparable with a quiet run. The 16 tests of ``dv/top/err.mk`` took 3.2 CPU
 minutes together (``make test-<name>`` each), ``top_illegal_rules`` and
 ``top_abort_random`` the longest.
 
-A clean-checkout ``.ci/run`` of an earlier release, with the random chains added,
-took 18 minutes 38 seconds while two synthesis runs shared the machine for
-its first part. ``make -j4 lint test elab`` gave 113 passed, 0 failed and two
-known failures, and ``make mutants`` ran 28 rows with 27 killed and M38 left
-as its known survivor.
+A clean-checkout ``.ci/run`` of this release (with ``CI=true`` and an empty
+``HOME``) took 20 minutes while a detailed route, a coverage run and two
+formal proofs shared the machine. Lint and ``make elab`` were clean,
+``make -j4 lint test elab`` gave 144 passed, 0 failed and the two known
+failures ``pe_straddle`` and ``top_dw_perf``, and ``make mutants`` ran 59
+rows with 59 killed. A clean-checkout run of an earlier release, with the
+random chains added, took 18 minutes 38 seconds and gave 113 passed, 0
+failed and two known failures, with 27 of 28 mutant rows killed and M38
+left as its known survivor.
 
 Not covered yet
 ---------------
