@@ -797,7 +797,7 @@ minutes together (``make test-<name>`` each), ``top_illegal_rules`` and
 ``top_abort_random`` the longest.
 
 A clean-checkout ``.ci/run`` of this release (with ``CI=true`` and an empty
-``HOME``) took 20 minutes while a detailed route, a coverage run and two
+``HOME``) took 20 minutes while a detailed route, further-seed runs and two
 formal proofs shared the machine. Lint and ``make elab`` were clean,
 ``make -j4 lint test elab`` gave 144 passed, 0 failed and the two known
 failures ``pe_straddle`` and ``top_dw_perf``, and ``make mutants`` ran 59
