@@ -212,15 +212,15 @@ complete (below), so the known issues stand as listed.
   4 um channel between two macros under the block's M5 ceiling), so the
   `bz_ppu` parent, which places the block abstracts, was not laid out.
   `bz_glb` has no sign-off: its detailed routing has not run to its end,
-  because the memory went to the other routes (after global routing +168.6 ps, with one hold
-  path at -9.0 ps). `bz_seq` (38,960 cells) was globally routed (+94.0 ps
-  setup, +41.7 ps hold) but not detail-routed. `bz_dma` is split into two
-  blocks and a parent, all under the limit (`make synth-blocks
+  because the memory went to the other routes (after global routing +168.6
+  ps, with one hold path at -9.0 ps). `bz_seq` (38,960 cells) was globally
+  routed (+94.0 ps setup, +41.7 ps hold) but not detail-routed. `bz_dma` is
+  split into two blocks and a parent, all under the limit (`make synth-blocks
   BZ_DESIGN=bz_dma`), and none of them has been laid out. Its write-engine
   block keeps 12 register-file macros under the block's M5 ceiling, where the
-  pooling block failed, and its parent holds 38 macros, more than the 28
-  of `bz_feed`, whose tie cells failed legalization. One detailed route of these units needs
-  9 to 13 GB, so two at most run side by side here.
+  pooling block failed, and its parent holds 38 macros, more than the 28 of
+  `bz_feed`, whose tie cells failed legalization. One detailed route of these
+  units needs 9 to 13 GB, so two at most run side by side here.
 - `bz_cmd` has +11.2 ps at full size on `i_rec_resp` to `head_rec_addr_r`,
   because the 200 ps port-delay shift falls on that path, and `bz_ppu` shows
   a combinational arc from `i_cmd` to `o_cmd_ready`.
