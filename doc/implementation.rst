@@ -375,8 +375,8 @@ Reduced build
 The reduced build has a 4x4 array, 4 banks and 8 PPU lanes. We synthesize
 each unit alone with ``make synth BZ_DESIGN=<unit> BZ_SIZE=small``, one run
 at a time. ``bz_ppu`` was measured on its RTL with the changes of "PPU
-cells" below, and ``bz_dma``, ``bz_seq`` and ``bz_feed`` on the RTL of the
-last release. ``bz_noc``, ``bz_glb`` and ``bz_csr`` were measured
+cells" below, ``bz_dma`` and ``bz_seq`` on the RTL of this release, and
+``bz_feed`` on the RTL of the last release. ``bz_noc``, ``bz_glb`` and ``bz_csr`` were measured
 on a tree whose RTL of those units differs from this release only in one
 assertion of ``bz_glb``. ``bz_pe`` has no size parameter, so its reduced
 netlist is its full-size one. ``bz_dma``, ``bz_seq`` and ``bz_feed`` do not
@@ -393,11 +393,11 @@ full-size ones.
      - 83,548
      - +249
    * - ``bz_dma``
-     - 54,167
-     - +509
+     - 65,844
+     - +333
    * - ``bz_seq``
-     - 51,969
-     - +315
+     - 38,960
+     - +394
    * - ``bz_noc``
      - 38,171
      - +686
@@ -417,7 +417,8 @@ full-size ones.
 ``bz_cmd`` and ``bz_arr`` were not measured in the reduced build. At full
 size ``bz_cmd`` has 29,382 cells.
 
-Three units stay above the 40,000 cells of a unit-by-unit layout:
+Two units stay above the 40,000 cells of a unit-by-unit layout, and a
+third was above it before its final RTL:
 
 - ``bz_ppu`` keeps eight requantization lanes in every build, because the
   psum-out rate of two chain words per cycle needs them. They take 34,824
@@ -426,14 +427,13 @@ Three units stay above the 40,000 cells of a unit-by-unit layout:
 - ``bz_dma`` has no size parameter. More than half of its flip-flops hold
   256-bit words that must move at one beat per cycle, in stages of one or
   two entries that a macro's read latency would stall (``dma.rst``, "Size").
-- ``bz_seq`` keeps each of its four pass commands in a two-entry flip-flop
-  queue, and the ifmap queue alone is about 2,000 of its flip-flops. Its
-  cells have not been split by module, so the rest of the excess is not
-  attributed.
+- ``bz_seq`` kept each of its four pass commands in a two-entry flip-flop
+  queue, and the ifmap queue alone was about 2,000 of its flip-flops, which
+  gave 51,969 cells in the reduced build on the last release's RTL.
 
-The list and the table above are from the RTL before the final ``bz_dma``
-and ``bz_seq``. On commit ``3ebfb3f`` ``make synth BZ_DESIGN=bz_seq
-BZ_SIZE=small`` gives 38,960 cells, under the limit. ``bz_dma`` has the same
+On the RTL of this release ``make synth BZ_DESIGN=bz_seq BZ_SIZE=small``
+gives 38,960 cells (+393.8 ps), under the limit, with one tile walker and
+its queues sized from the array parameters. ``bz_dma`` has the same
 netlist at both sizes, 65,844 cells in the full-size run and again in
 ``make synth BZ_DESIGN=bz_dma BZ_SIZE=small`` on the RTL of this release
 (worst slack +332.7 ps), and stays over it. It is laid out as blocks (see
