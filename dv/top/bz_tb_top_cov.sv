@@ -354,10 +354,6 @@ module bz_tb_top_cov
   // FOLDING
   // Pass and tile counts follow "Mapping and passes" of the interface note.
   // Jobs and wraps are taken from the first output-row tile.
-  function automatic int ceil_div(int numerator, int denominator);
-    return (numerator + denominator - 1) / denominator;
-  endfunction
-
   task automatic sample_layer_shape(bz_desc_t desc, layer_kind_e kind);
     int c4;
     int m4;
@@ -373,9 +369,9 @@ module bz_tb_top_cov
     bit width_tiles;
     fc = desc.opcode == OP_FC;
     depthwise = desc.opcode == OP_DWCONV;
-    c4 = ceil_div(int'(desc.c), 4);
-    m4 = ceil_div(int'(desc.m), 4);
-    channel_blocks = depthwise ? m4 : ceil_div(m4, int'(desc.p4));
+    c4 = bz_tb_top_pkg::ceil_div(int'(desc.c), 4);
+    m4 = bz_tb_top_pkg::ceil_div(int'(desc.m), 4);
+    channel_blocks = depthwise ? m4 : bz_tb_top_pkg::ceil_div(m4, int'(desc.p4));
     pairs = depthwise ? int'(desc.r) : c4 / int'(desc.ce) * int'(desc.r);
     total_rows = int'(desc.e);
     tile_rows = int'(desc.tile_h) < total_rows ? int'(desc.tile_h) : total_rows;
