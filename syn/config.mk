@@ -99,6 +99,14 @@ ifeq ($(BZ_DESIGN),bz_dma_wr)
 export MACRO_PLACE_HALO = 6 2
 endif
 
+# The write data of the GLB banks reaches the RAM macros' inputs with little
+# more than their hold time. Hold repair after global routing closes it with
+# no margin, and the extraction after detailed routing then left -5.9 ps at
+# the fast corner, so this unit repairs hold with 20 ps to spare.
+ifeq ($(BZ_DESIGN),bz_glb)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
