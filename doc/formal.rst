@@ -197,6 +197,77 @@ path is covered by simulation only.
 The end-to-end harness ``bz_noc_formal`` joins the global stage and two row
 stages of a 2 x 2 array. It is not proved, but it runs in simulation.
 
+Sequencer tile marks
+--------------------
+
+At the end of every tile ``bz_seq_pass`` offers a tile mark to the four-entry
+mark queue of ``bz_seq`` and waits in ``ST_MARK`` while the queue is full.
+The store side takes a mark once the PPU has finished its tile, and a PPU
+command of tile ``t`` leaves its two-entry queue only while ``t`` is less than
+one or two tiles (``out_buffers``) ahead of the store reads. We prove that
+the wait never happens, so the mark is always taken in its first cycle.
+
+``bz_seq_pass_formal`` instantiates ``bz_seq_pass`` (with ``bz_seq_build``),
+``bz_seq_queue`` and the mark queue as ``bz_seq`` connects them, at full size
+(16 x 16 array, the counter widths of ``bz_seq``). The layer, its derived
+counts, the walker's tile and valid, every command ready, the load counts and
+the ring ready are free in every cycle. The store side is played by two free
+inputs. One takes the oldest mark in any cycle. The other ends a store read
+in any cycle in which fewer reads than taken marks have ended, so the read
+count never passes the marks taken, as in ``bz_seq``. The other rules are:
+
+* reset in the first cycle;
+* a layer starts only while the pass generator is idle and every command
+  queue and the mark queue are empty, because ``bz_seq`` accepts the next
+  layer only after the last store of the previous one;
+* the read count is cleared at the start. ``bz_seq`` clears it at the
+  handover, a few cycles later, but the walker gives the layer no tile
+  before the handover, so no PPU command waits on the count in between.
+
+The harness reads the tiles of the PPU queue from its slots and states the
+argument as invariants, with ``T`` the pass generator's tile and ``s`` the
+store reads:
+
+* the marks queued are ``T`` less the marks taken, and ``s`` is at most the
+  marks taken;
+* every tile before ``T`` had a PPU command before its mark, and the tile
+  reaches ``ST_MARK`` only after one of its own (``last_vpass`` changes only
+  in ``ST_SPAN``, so the push before ``ST_NEXT`` carried it);
+* the newest queued command is of tile ``T``, or of ``T - 1`` before tile
+  ``T`` has pushed one, and the two queued commands are at most one tile
+  apart;
+* the oldest queued tile is at most two ahead of ``s``, and with the queue
+  empty ``T`` is at most one ahead (two before tile ``T`` has pushed a
+  command).
+
+At the mark of tile ``T`` the queue therefore holds only tiles ``T - 1`` and
+``T``, ``s`` is at least ``T - 3``, and at most three marks wait. The flags of
+both queues are asserted too, because the RTL's own assertions are left out
+of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Property
+     - Size
+     - Method
+   * - ``formal-seq-mark``
+     - A mark offered by ``bz_seq_pass`` is taken in the same cycle, with the
+       invariants above.
+     - 16 x 16, full counter widths
+     - k-induction, depth 4
+   * - ``formal-seq-mark_reach``
+     - A mark arrives with three marks queued and the PPU queue full, so the
+       bound is tight. Yosys covers did not reach that depth in minutes, so
+       the task asserts the opposite and passes only on the counterexample
+       of ``abc bmc3`` for that assertion.
+     - the same
+     - bounded model check, depth 45
+
+The simulation form of the property is ``a_mark_never_waits`` in
+``tb_bz_seq``, which every sequencer unit test runs.
+
 DMA beats
 ---------
 

@@ -53,6 +53,30 @@ formal-%: FORCE
 		exit 1; \
 	fi
 
+# SEQUENCER TILE MARKS
+# The mark proof is a k-induction task. Its reach task asserts that the bound
+# is never reached and passes only when that assertion, and no other, fails.
+FORMAL_PROOFS += seq-mark seq-mark_reach
+
+formal-seq-mark_reach: FORCE
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/seq-mark_reach
+	@start=$$(date +%s); status=0; log=$(BUILD)/formal/seq-mark_reach.log; \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/seq-mark_reach \
+		dv/formal/seq.sby mark_reach > $$log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	failed=$$(grep -c 'summary: *failed assertion' $$log || true); \
+	if grep -q 'DONE (FAIL' $$log && [[ $$failed == 1 ]] \
+		&& grep 'summary: *failed assertion' $$log | grep -q reach_three_marks; then \
+		step=$$(sed -n 's/.*failed assertion.*reach_three_marks.* step \([0-9]*\)$$/\1/p' $$log); \
+		echo "PASS formal-seq-mark_reach ($${seconds} s, bound reached$${step:+ in step $$step})" \
+			| tee $(BUILD)/formal/seq-mark_reach.result; \
+	else \
+		echo "FAIL formal-seq-mark_reach ($${seconds} s, sby status $$status, see $$log)" \
+			| tee $(BUILD)/formal/seq-mark_reach.result; \
+		exit 1; \
+	fi
+
 # SIMULATION OF THE HARNESSES
 # The concurrent versions of the properties run in Verilator under random
 # stimulus that keeps the same requester rules.

@@ -1649,4 +1649,17 @@ module tb_bz_seq
     store_ready <= rate_mode || ($urandom % 100 < store_percent);
   endtask
 
+  // SEQUENCER PROPERTIES
+  // The mark wait of bz_seq_pass is proved never to happen by the seq-mark
+  // proof of make formal, and this is its simulation form. Every load of a
+  // layer has been taken by the DMA before the next layer is accepted, so
+  // the parameter load never waits in its first cycle.
+  a_mark_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      u_dut.gen_mark_valid |-> u_dut.gen_mark_ready);
+
+  a_loads_taken_at_accept :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      layer_valid && layer_ready |-> !load_valid);
+
 endmodule
