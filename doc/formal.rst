@@ -197,15 +197,16 @@ path is covered by simulation only.
 The end-to-end harness ``bz_noc_formal`` joins the global stage and two row
 stages of a 2 x 2 array. It is not proved, but it runs in simulation.
 
-Sequencer tile marks
---------------------
+Sequencer
+---------
 
 At the end of every tile ``bz_seq_pass`` offers a tile mark to the four-entry
 mark queue of ``bz_seq`` and waits in ``ST_MARK`` while the queue is full.
 The store side takes a mark once the PPU has finished its tile, and a PPU
-command of tile ``t`` leaves its two-entry queue only while ``t`` is less than
-one or two tiles (``out_buffers``) ahead of the store reads. We prove that
-the wait never happens, so the mark is always taken in its first cycle.
+command of tile ``t`` leaves its two-entry queue only while ``t`` less the
+store reads is below ``out_buffers`` (2 with a double output buffer, else
+1). We prove that the wait never happens, so the mark is always taken in
+its first cycle.
 
 ``bz_seq_pass_formal`` instantiates ``bz_seq_pass`` (with ``bz_seq_build``),
 ``bz_seq_queue`` and the mark queue as ``bz_seq`` connects them, at full size
@@ -236,14 +237,30 @@ store reads:
 * the newest queued command is of tile ``T``, or of ``T - 1`` before tile
   ``T`` has pushed one, and the two queued commands are at most one tile
   apart;
-* the oldest queued tile is at most two ahead of ``s``, and with the queue
-  empty ``T`` is at most one ahead (two before tile ``T`` has pushed a
-  command).
+* the oldest queued tile is at most two tiles ahead of ``s``, and with the
+  queue empty ``T`` is at most one tile ahead of ``s`` (two before tile
+  ``T`` has pushed a command).
 
 At the mark of tile ``T`` the queue therefore holds only tiles ``T - 1`` and
 ``T``, ``s`` is at least ``T - 3``, and at most three marks wait. The flags of
 both queues are asserted too, because the RTL's own assertions are left out
 of the proof.
+
+The parameter load of ``bz_seq_load`` is the first load of a layer. The
+load unit enters ``LD_PARAM`` from ``LD_IDLE`` through ``LD_HANDOVER``, and
+it waits there only if its output slice still holds a load or the slot ring
+has no room to track one. ``bz_seq_load_formal`` instantiates
+``bz_seq_load`` and ``bz_seq_ring`` as ``bz_seq`` connects them, at 32
+banks, with every other input free. Its one rule beyond reset is that a
+layer starts only while the load unit is idle and offers no load. That rule
+is the premise that the DMA has taken every load of the previous layer
+before ``bz_seq`` accepts the next one. It is argued in the verification
+note ("Code coverage"), asserted in ``tb_bz_seq``, and not proved. The
+invariants say that the slice's ready is the inverse of its valid out of
+reset, that the slice and the ring's in-flight queue are empty in
+``LD_HANDOVER`` and ``LD_PARAM``, and that ``LD_RING`` returns only to a
+state that ``next_tile`` names. Without the rule, a bounded run of the same
+harness finds the parameter load waiting in step 8.
 
 .. list-table::
    :header-rows: 1
@@ -264,9 +281,22 @@ of the proof.
        of ``abc bmc3`` for that assertion.
      - the same
      - bounded model check, depth 45
+   * - ``formal-seq-param``
+     - The parameter load is accepted in the first cycle of ``LD_PARAM``,
+       given the start rule above.
+     - 32 banks
+     - k-induction, depth 4
 
-The simulation form of the property is ``a_mark_never_waits`` in
-``tb_bz_seq``, which every sequencer unit test runs.
+The simulation form of the mark property is ``a_mark_never_waits`` in
+``tb_bz_seq``, which every sequencer unit test runs, and the premise of the
+parameter-load proof is ``a_loads_taken_at_accept`` there.
+
+We ran each proof once on a deliberate fault as well, by hand and outside
+``make formal-mutants``. With the PPU release gate of ``bz_seq_queue``
+widened from two tiles to three in a copy of the RTL, a bounded run of the
+mark harness found a mark waiting in step 46, and the same harness passed
+that run on the unchanged RTL. The run without the start rule above is the
+check of the parameter-load proof.
 
 DMA beats
 ---------

@@ -1253,9 +1253,25 @@ The other misses are:
        conditional expression, but not its branch.
    * - ``rtl/seq/bz_seq_load.sv`` implicit ``else`` of the ``if`` at line
        233
-     - Not exercised, a known gap. The arm is taken when the parameter load
-       command is not accepted in the first cycle of ``LD_PARAM``. Whether
-       it can be reached has not been analysed.
+     - Not exercised, and unreachable given a premise that is argued here
+       and not proved. The arm is taken when the parameter load is not
+       accepted in the first cycle of ``LD_PARAM``. ``make
+       formal-seq-param`` proves (k-induction, 2 s, see "Sequencer" in the
+       formal note) that this never happens when the load unit offers no
+       load at the layer start, and a bounded run without that rule finds
+       the wait in step 8, with the previous layer's last load still in the
+       output slice. The premise holds because ``bz_seq`` accepts a layer
+       only after the previous layer's last store, or after a flush or
+       reset, which empty the slice. That store waits for the PPU to finish
+       the last tile, the PPU finishes a pass only after the feeder has
+       taken the pass's commands, and each command waits for the loads it
+       needs, counted in issue order. The last load of a layer (an ifmap
+       group, a late weight block or the residual rows of the last tile) is
+       needed by such a command, so every load has been taken. No unit or
+       top-level stimulus can therefore take the arm. ``tb_bz_seq`` asserts
+       the premise in every sequencer test (``a_loads_taken_at_accept``, no
+       load offered when a layer is accepted), and in ``seq_conv`` under
+       coverage each of the 80 layers left ``LD_PARAM`` in its first cycle.
    * - ``rtl/seq/bz_seq_pass.sv`` line 264 (``if`` arm at 263)
      - Unreachable for a legal layer. The pass steps to a further width tile
        only while ``tile_w`` is below ``F``, but rule 5 (``FOLD``) of the
@@ -1263,19 +1279,13 @@ The other misses are:
        convolutions, and ``FC`` has ``F = 1`` and ``tile_w`` of at least 1.
    * - ``rtl/seq/bz_seq_pass.sv`` implicit ``else`` of the ``if`` at line
        210
-     - Not exercised, and most likely unreachable. The mark waits only
-       when the mark queue already holds four marks. A tile pushes at least
-       one PPU command before its mark, the PPU command queue holds two,
-       and a PPU command leaves it only while its tile is at most two
-       tiles ahead of the last store read, whose mark has been taken. So at
-       most three marks are queued when the next one arrives. This argument
-       is not proven. ``tb_bz_seq`` counts the cycles in which a mark waits
-       and the most marks queued, and prints both in every run. In
-       ``seq_conv`` the queue reached four marks and no mark waited. In
-       eight further runs of 20 layers with the store port ready 1% to 10%
-       of cycles (``+store_ready``), with ``FC`` or pooled layers and long
-       PPU delays, no mark waited, and the four of them that recorded it
-       queued at most three marks.
+     - Unreachable, proved by ``make formal-seq-mark`` (k-induction on
+       ``bz_seq_pass`` with its queues at full size, 6 s, see "Sequencer
+       tile marks" in the formal note). A mark finds at most three marks
+       queued, and ``make formal-seq-mark_reach`` shows three reached in
+       step 37. ``tb_bz_seq`` asserts the same (``a_mark_never_waits``) in
+       every sequencer test, and the 16 tests of ``dv/seq/test.mk`` queued
+       at most three marks.
    * - ``rtl/seq/bz_seq_ring.sv`` line 86 (``if`` arm at 85)
      - Unreachable for a legal layer. A ring of 32 slots is the whole buffer
        at the largest size of 32 banks, and an ``FC`` layer also needs its

@@ -53,10 +53,11 @@ formal-%: FORCE
 		exit 1; \
 	fi
 
-# SEQUENCER TILE MARKS
-# The mark proof is a k-induction task. Its reach task asserts that the bound
-# is never reached and passes only when that assertion, and no other, fails.
-FORMAL_PROOFS += seq-mark seq-mark_reach
+# SEQUENCER
+# The mark and parameter-load proofs are k-induction tasks. The reach task
+# asserts that the bound of the mark proof is never reached, and passes only
+# when that assertion, and no other, fails.
+FORMAL_PROOFS += seq-mark seq-mark_reach seq-param
 
 formal-seq-mark_reach: FORCE
 	@mkdir -p $(BUILD)/formal
