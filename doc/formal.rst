@@ -287,6 +287,11 @@ harness finds the parameter load waiting in step 8.
      - 32 banks
      - k-induction, depth 4
 
+The three targets were run alone, one after the other, at a load average
+near 13, and not in a whole ``make formal`` call. ``formal-seq-mark``
+passed in 5 s, ``formal-seq-mark_reach`` in 25 s with its assertion failing
+in step 37, and ``formal-seq-param`` in 1 s.
+
 The simulation form of the mark property is ``a_mark_never_waits`` in
 ``tb_bz_seq``, which every sequencer unit test runs, and the premise of the
 parameter-load proof is ``a_loads_taken_at_accept`` there.

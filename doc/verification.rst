@@ -1245,18 +1245,31 @@ The other misses are:
    * - ``rtl/seq/bz_seq_tile.sv`` lines 62 to 65 (the arms of ``times_u``)
        and ``rtl/noc/bz_noc.sv`` lines 206 to 209 (the arms of
        ``stride_phase``)
-     - Executed but not counted. Both functions are evaluated on every
-       tile or every ifmap word, and the ``default`` arms (a stride of 1)
-       run in most layers of every top-level test, yet Verilator 5.052
-       counts none of the arms. Each arm ends in ``return``, which appears
-       to skip the arm's counter. Line 207 is counted through its
-       conditional expression, but not its branch.
+     - Executed but never counted. Neither case is exhaustive without its
+       ``default``: the stride field is three bits, the arms name 2, 3 and
+       4, and the ``default`` is the arm of ``U = 1``, which rule 3
+       (``DIM``) allows, so it runs in every stride-1 layer (``tb_bz_seq``
+       draws ``U`` from 1 to 4 and checks every tile's rows, which
+       ``times_u`` computes). The other values of the field are illegal.
+       The counts say nothing either way. In the C++ that Verilator 5.052
+       generated for the instrumented ``tb_bz_seq`` the four points of
+       ``times_u`` are registered but never incremented, while the ``if``
+       arms around its two calls were hit in every tile of ``seq_conv``.
+       In the C++ of an instrumented ``tb_bz_noc_mcast`` at 4 x 4 (its
+       compile was stopped by the memory guard, the generated code was
+       complete) the four line points of ``stride_phase`` have no increment
+       either, and only the conditional-expression points of line 207 have
+       one. A small probe outside the tree, a function with ``return`` in
+       each ``case`` arm beside one that assigns a variable in each arm,
+       got increments only in the second, so Verilator 5.052 drops the
+       counter of a ``case`` arm that ends in ``return``. The arms were
+       left as they are, as the RTL is not changed for coverage.
    * - ``rtl/seq/bz_seq_load.sv`` implicit ``else`` of the ``if`` at line
        233
      - Not exercised, and unreachable given a premise that is argued here
        and not proved. The arm is taken when the parameter load is not
        accepted in the first cycle of ``LD_PARAM``. ``make
-       formal-seq-param`` proves (k-induction, 2 s, see "Sequencer" in the
+       formal-seq-param`` proves (k-induction, 1 s, see "Sequencer" in the
        formal note) that this never happens when the load unit offers no
        load at the layer start, and a bounded run without that rule finds
        the wait in step 8, with the previous layer's last load still in the
@@ -1280,8 +1293,8 @@ The other misses are:
    * - ``rtl/seq/bz_seq_pass.sv`` implicit ``else`` of the ``if`` at line
        210
      - Unreachable, proved by ``make formal-seq-mark`` (k-induction on
-       ``bz_seq_pass`` with its queues at full size, 6 s, see "Sequencer
-       tile marks" in the formal note). A mark finds at most three marks
+       ``bz_seq_pass`` with its queues at full size, 5 s, see "Sequencer"
+       in the formal note). A mark finds at most three marks
        queued, and ``make formal-seq-mark_reach`` shows three reached in
        step 37. ``tb_bz_seq`` asserts the same (``a_mark_never_waits``) in
        every sequencer test, and the 16 tests of ``dv/seq/test.mk`` queued
@@ -1296,7 +1309,11 @@ Every miss is the same as in the complete run on the RTL before this
 release's DMA, sequencer and PPU changes, moved to the new line numbers. We
 checked that each line is the construct that its reason names. The reasons
 themselves were carried over and not analysed again, and the two tests
-added since then hit none of the misses.
+added since then hit none of the misses. The exceptions are the rows of
+``times_u`` and ``stride_phase``, the parameter load and the mark wait,
+whose reasons were worked out afterwards on the same RTL with the proofs,
+assertions and generated code named in them. No complete ``make coverage``
+call has run since, so the figures above are unchanged.
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
