@@ -259,8 +259,7 @@ note ("Code coverage"), asserted in ``tb_bz_seq``, and not proved. The
 invariants say that the slice's ready is the inverse of its valid out of
 reset, that the slice and the ring's in-flight queue are empty in
 ``LD_HANDOVER`` and ``LD_PARAM``, and that ``LD_RING`` returns only to a
-state that ``next_tile`` names. Without the rule, a bounded run of the same
-harness finds the parameter load waiting in step 8.
+state that ``next_tile`` names.
 
 .. list-table::
    :header-rows: 1
@@ -276,8 +275,8 @@ harness finds the parameter load waiting in step 8.
      - k-induction, depth 4
    * - ``formal-seq-mark_reach``
      - A mark arrives with three marks queued and the PPU queue full, so the
-       bound is tight. Yosys covers did not reach that depth in minutes, so
-       the task asserts the opposite and passes only on the counterexample
+       bound is tight. An sby cover task took 80 s to reach step 16, so
+       this task asserts the opposite and passes only on the counterexample
        of ``abc bmc3`` for that assertion.
      - the same
      - bounded model check, depth 45
@@ -296,12 +295,17 @@ The simulation form of the mark property is ``a_mark_never_waits`` in
 ``tb_bz_seq``, which every sequencer unit test runs, and the premise of the
 parameter-load proof is ``a_loads_taken_at_accept`` there.
 
-We ran each proof once on a deliberate fault as well, by hand and outside
-``make formal-mutants``. With the PPU release gate of ``bz_seq_queue``
-widened from two tiles to three in a copy of the RTL, a bounded run of the
-mark harness found a mark waiting in step 46, and the same harness passed
-that run on the unchanged RTL. The run without the start rule above is the
-check of the parameter-load proof.
+We ran each harness once against a fault as well, by hand with ``abc
+bmc3`` and outside ``make formal-mutants``:
+
+* with the PPU release gate of ``bz_seq_queue`` widened from two tiles to
+  three in a copy of the RTL, the mark harness failed in step 28 on the
+  invariant of the empty PPU queue. With its invariants taken out, it found
+  a mark waiting in step 46, and that reduced harness passed 56 steps on
+  the unchanged RTL;
+* without its start rule, the parameter-load harness failed in step 7 on
+  the invariant of the slice, and with its invariants taken out it found
+  the parameter load waiting in step 8, behind the previous layer's load.
 
 DMA beats
 ---------

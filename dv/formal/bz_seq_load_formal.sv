@@ -201,10 +201,7 @@ module bz_seq_load_formal
   // load of the previous layer, so no load is offered at the start. That
   // premise is argued in the verification note and asserted in tb_bz_seq,
   // not proved here.
-  // Formal runs start from this value, and a simulation starts in reset.
-  // verilator lint_off PROCASSINIT
-  logic started_r = 1'b0;
-  // verilator lint_on PROCASSINIT
+  logic started_r = 1'b0;  // formal runs start from this value
   logic out_of_reset_r;
   logic load_idle;
   logic load_handover;

@@ -279,10 +279,7 @@ module bz_seq_pass_formal
   // previous layer's last store, so the pass generator is idle and every
   // mark and PPU command has left. The layer, its derived counts and the
   // tile are left free in every cycle, as no property depends on them.
-  // Formal runs start from this value, and a simulation starts in reset.
-  // verilator lint_off PROCASSINIT
-  logic started_r = 1'b0;
-  // verilator lint_on PROCASSINIT
+  logic started_r = 1'b0;  // formal runs start from this value
 
   always_ff @(posedge clk) begin
     started_r <= 1'b1;
