@@ -1266,25 +1266,25 @@ The other misses are:
        left as they are, as the RTL is not changed for coverage.
    * - ``rtl/seq/bz_seq_load.sv`` implicit ``else`` of the ``if`` at line
        233
-     - Not exercised, and unreachable given a premise that is argued here
-       and not proved. The arm is taken when the parameter load is not
-       accepted in the first cycle of ``LD_PARAM``. ``make
-       formal-seq-param`` proves (k-induction, 1 s, see "Sequencer" in the
-       formal note) that this never happens when the load unit offers no
-       load at the layer start, and a bounded run without that rule finds
+     - Not exercised, and unreachable given a premise that is argued here and
+       not proved. The arm is taken when the parameter load is not accepted in
+       the first cycle of ``LD_PARAM``. ``make formal-seq-param`` proves
+       (k-induction, 1 s, see "Sequencer" in the formal note) that this never
+       happens when the load unit offers no load at the layer start. With the
+       rule and the invariants taken out, a bounded run of the harness finds
        the wait in step 8, with the previous layer's last load still in the
-       output slice. The premise holds because ``bz_seq`` accepts a layer
-       only after the previous layer's last store, or after a flush or
-       reset, which empty the slice. That store waits for the PPU to finish
-       the last tile, the PPU finishes a pass only after the feeder has
-       taken the pass's commands, and each command waits for the loads it
-       needs, counted in issue order. The last load of a layer (an ifmap
-       group, a late weight block or the residual rows of the last tile) is
-       needed by such a command, so every load has been taken. No unit or
-       top-level stimulus can therefore take the arm. ``tb_bz_seq`` asserts
-       the premise in every sequencer test (``a_loads_taken_at_accept``, no
-       load offered when a layer is accepted), and in ``seq_conv`` under
-       coverage each of the 80 layers left ``LD_PARAM`` in its first cycle.
+       output slice. The premise holds because ``bz_seq`` accepts a layer only
+       after the previous layer's last store, or after a flush or reset, which
+       empty the slice. That store waits for the PPU to finish the last tile,
+       the PPU finishes a pass only after the feeder has taken the pass's
+       commands, and each command waits for the loads it needs, counted in
+       issue order. The last load of a layer (an ifmap group, a late weight
+       block or the residual rows of the last tile) is needed by such a
+       command, so every load has been taken. By this argument no unit or
+       top-level stimulus can take the arm. ``tb_bz_seq`` asserts the premise
+       in every sequencer test (``a_loads_taken_at_accept``, no load offered
+       when a layer is accepted), and in ``seq_conv`` under coverage each of
+       the 80 layers left ``LD_PARAM`` in its first cycle.
    * - ``rtl/seq/bz_seq_pass.sv`` line 264 (``if`` arm at 263)
      - Unreachable for a legal layer. The pass steps to a further width tile
        only while ``tile_w`` is below ``F``, but rule 5 (``FOLD``) of the
