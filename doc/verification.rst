@@ -1246,24 +1246,24 @@ The other misses are:
        and ``rtl/noc/bz_noc.sv`` lines 206 to 209 (the arms of
        ``stride_phase``)
      - Executed but never counted. Neither case is exhaustive without its
-       ``default``: the stride field is three bits, the arms name 2, 3 and
-       4, and the ``default`` is the arm of ``U = 1``, which rule 3
-       (``DIM``) allows, so it runs in every stride-1 layer (``tb_bz_seq``
-       draws ``U`` from 1 to 4 and checks every tile's rows, which
-       ``times_u`` computes). The other values of the field are illegal.
-       The counts say nothing either way. In the C++ that Verilator 5.052
-       generated for the instrumented ``tb_bz_seq`` the four points of
-       ``times_u`` are registered but never incremented, while the ``if``
-       arms around its two calls were hit in every tile of ``seq_conv``.
-       In the C++ of an instrumented ``tb_bz_noc_mcast`` at 4 x 4 (its
-       compile was stopped by the memory guard, the generated code was
-       complete) the four line points of ``stride_phase`` have no increment
-       either, and only the conditional-expression points of line 207 have
-       one. A small probe outside the tree, a function with ``return`` in
-       each ``case`` arm beside one that assigns a variable in each arm,
-       got increments only in the second, so Verilator 5.052 drops the
-       counter of a ``case`` arm that ends in ``return``. The arms were
-       left as they are, as the RTL is not changed for coverage.
+       ``default``: the stride field is three bits, the arms name 2, 3 and 4,
+       and the ``default`` is the arm of ``U = 1``, which rule 3 (``DIM``)
+       allows, so it runs in every stride-1 layer (``tb_bz_seq`` draws ``U``
+       from 1 to 4 and checks the rows of every ifmap command, which rest on
+       ``times_u``). The other values of the field are illegal. The counts say
+       nothing either way. In the C++ that Verilator 5.052 generated for the
+       instrumented ``tb_bz_seq`` the four points of ``times_u`` are registered
+       but never incremented, while the ``if`` arms around its two calls were
+       hit in every tile of ``seq_conv``. In the C++ of an instrumented
+       ``tb_bz_noc_mcast`` at 4 x 4 (its compile was stopped for lack of memory
+       on the shared machine, after Verilator had written all of it) the four
+       line points of ``stride_phase`` have no increment either, and only the
+       conditional-expression points of line 207 have one. A small probe
+       outside the tree, a function with ``return`` in each ``case`` arm beside
+       one that assigns a variable in each arm, got increments only in the
+       second, so Verilator 5.052 drops the counter of a ``case`` arm that ends
+       in ``return``. The arms were left as they are, as the RTL is not changed
+       for coverage.
    * - ``rtl/seq/bz_seq_load.sv`` implicit ``else`` of the ``if`` at line
        233
      - Not exercised, and unreachable given a premise that is argued here and
