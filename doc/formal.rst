@@ -311,8 +311,10 @@ The simulation form was tried on copies of the RTL as well. With a
 two-entry mark queue ``seq_conv`` failed ``a_mark_never_waits``. With a
 three-entry queue ``seq_conv`` and ``seq_conv_busy`` passed, so the unit
 tests never offer a mark while three wait, and only the reach task shows
-that case. With the release gate widened to three tiles, four of the unit
-tests failed on their checks of the output buffers before any mark waited.
+that case. With the release gate widened to three tiles, the four unit
+tests run on it (``seq_conv``, ``seq_conv_busy``, ``seq_pool`` and
+``seq_fc``) failed on their checks of the output buffers before any mark
+waited.
 
 DMA beats
 ---------
