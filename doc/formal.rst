@@ -287,9 +287,9 @@ state that ``next_tile`` names.
      - k-induction, depth 4
 
 The three targets were run alone, one after the other, at a load average
-near 13, and not in a whole ``make formal`` call. ``formal-seq-mark``
-passed in 5 s, ``formal-seq-mark_reach`` in 25 s with its assertion failing
-in step 37, and ``formal-seq-param`` in 1 s.
+near 12, and not in a whole ``make formal`` call. ``formal-seq-mark``
+passed in 5 s, ``formal-seq-mark_reach`` in 23 s with its assertion failing
+in step 37, and ``formal-seq-param`` in 2 s.
 
 The simulation form of the mark property is ``a_mark_never_waits`` in
 ``tb_bz_seq``, which every sequencer unit test runs, and the premise of the

@@ -1269,7 +1269,7 @@ The other misses are:
      - Not exercised, and unreachable given a premise that is argued here and
        not proved. The arm is taken when the parameter load is not accepted in
        the first cycle of ``LD_PARAM``. ``make formal-seq-param`` proves
-       (k-induction, 1 s, see "Sequencer" in the formal note) that this never
+       (k-induction, 2 s, see "Sequencer" in the formal note) that this never
        happens when the load unit offers no load at the layer start. With the
        rule and the invariants taken out, a bounded run of the harness finds
        the wait in step 8, with the previous layer's last load still in the
