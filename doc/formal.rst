@@ -197,6 +197,125 @@ path is covered by simulation only.
 The end-to-end harness ``bz_noc_formal`` joins the global stage and two row
 stages of a 2 x 2 array. It is not proved, but it runs in simulation.
 
+Sequencer
+---------
+
+At the end of every tile ``bz_seq_pass`` offers a tile mark to the four-entry
+mark queue of ``bz_seq`` and waits in ``ST_MARK`` while the queue is full.
+The store side takes a mark once the PPU has finished its tile, and a PPU
+command of tile ``t`` leaves its two-entry queue only while ``t`` less the
+store reads is below ``out_buffers`` (2 with a double output buffer, else
+1). We prove that the wait never happens, so the mark is always taken in
+its first cycle.
+
+``bz_seq_pass_formal`` instantiates ``bz_seq_pass`` (with ``bz_seq_build``),
+``bz_seq_queue`` and the mark queue as ``bz_seq`` connects them, at full size
+(16 x 16 array, the counter widths of ``bz_seq``). The layer, its derived
+counts, the walker's tile and valid, every command ready, the load counts and
+the ring ready are free in every cycle. The store side is played by two free
+inputs. One takes the oldest mark in any cycle. The other ends a store read
+in any cycle in which fewer reads than taken marks have ended, so the read
+count never passes the marks taken, as in ``bz_seq``. The other rules are:
+
+* reset in the first cycle;
+* a layer starts only while the pass generator is idle and every command
+  queue and the mark queue are empty, because ``bz_seq`` accepts the next
+  layer only after the last store of the previous one;
+* the read count is cleared at the start. ``bz_seq`` clears it at the
+  handover, a few cycles later, but the walker gives the layer no tile
+  before the handover, so no PPU command waits on the count in between.
+
+The harness reads the tiles of the PPU queue from its slots and states the
+argument as invariants, with ``T`` the pass generator's tile and ``s`` the
+store reads:
+
+* the marks queued are ``T`` less the marks taken, and ``s`` is at most the
+  marks taken;
+* every tile before ``T`` had a PPU command before its mark, and the tile
+  reaches ``ST_MARK`` only after one of its own (``last_vpass`` changes only
+  in ``ST_SPAN``, so the push before ``ST_NEXT`` carried it);
+* the newest queued command is of tile ``T``, or of ``T - 1`` before tile
+  ``T`` has pushed one, and the two queued commands are at most one tile
+  apart;
+* the oldest queued tile is at most two tiles ahead of ``s``, and with the
+  queue empty ``T`` is at most one tile ahead of ``s`` (two before tile
+  ``T`` has pushed a command).
+
+At the mark of tile ``T`` the queue therefore holds only tiles ``T - 1`` and
+``T``, ``s`` is at least ``T - 3``, and at most three marks wait. The flags of
+both queues are asserted too, because the RTL's own assertions are left out
+of the proof.
+
+The parameter load of ``bz_seq_load`` is the first load of a layer. The
+load unit enters ``LD_PARAM`` from ``LD_IDLE`` through ``LD_HANDOVER``, and
+it waits there only if its output slice still holds a load or the slot ring
+has no room to track one. ``bz_seq_load_formal`` instantiates
+``bz_seq_load`` and ``bz_seq_ring`` as ``bz_seq`` connects them, at 32
+banks, with every other input free. Its one rule beyond reset is that a
+layer starts only while the load unit is idle and offers no load. That rule
+is the premise that the DMA has taken every load of the previous layer
+before ``bz_seq`` accepts the next one. It is argued in the verification
+note ("Code coverage"), asserted in ``tb_bz_seq``, and not proved. The
+invariants say that the slice's ready is the inverse of its valid out of
+reset, that the slice and the ring's in-flight queue are empty in
+``LD_HANDOVER`` and ``LD_PARAM``, and that ``LD_RING`` returns only to a
+state that ``next_tile`` names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Property
+     - Size
+     - Method
+   * - ``formal-seq-mark``
+     - A mark offered by ``bz_seq_pass`` is taken in the same cycle, with the
+       invariants above.
+     - 16 x 16, full counter widths
+     - k-induction, depth 4
+   * - ``formal-seq-mark_reach``
+     - A mark arrives with three marks queued and the PPU queue full, so the
+       bound is tight. An sby cover task took 80 s to reach step 16, so
+       this task asserts the opposite and passes only on the counterexample
+       of ``abc bmc3`` for that assertion.
+     - the same
+     - bounded model check, depth 45
+   * - ``formal-seq-param``
+     - The parameter load is accepted in the first cycle of ``LD_PARAM``,
+       given the start rule above.
+     - 32 banks
+     - k-induction, depth 4
+
+The three targets were run alone, one after the other, at a load average
+near 12, and not in a whole ``make formal`` call. ``formal-seq-mark``
+passed in 5 s, ``formal-seq-mark_reach`` in 23 s with its assertion failing
+in step 37, and ``formal-seq-param`` in 2 s.
+
+The simulation form of the mark property is ``a_mark_never_waits`` in
+``tb_bz_seq``, which every sequencer unit test runs, and the premise of the
+parameter-load proof is ``a_loads_taken_at_accept`` there.
+
+We ran each harness once against a fault as well, by hand with ``abc
+bmc3`` and outside ``make formal-mutants``:
+
+* with the PPU release gate of ``bz_seq_queue`` widened from two tiles to
+  three in a copy of the RTL, the mark harness failed in step 28 on the
+  invariant of the empty PPU queue. With its invariants taken out, it found
+  a mark waiting in step 46, and that reduced harness passed 56 steps on
+  the unchanged RTL;
+* without its start rule, the parameter-load harness failed in step 7 on
+  the invariant of the slice, and with its invariants taken out it found
+  the parameter load waiting in step 8, behind the previous layer's load.
+
+The simulation form was tried on copies of the RTL as well. With a
+two-entry mark queue ``seq_conv`` failed ``a_mark_never_waits``. With a
+three-entry queue ``seq_conv`` and ``seq_conv_busy`` passed, so the unit
+tests never offer a mark while three wait, and only the reach task shows
+that case. With the release gate widened to three tiles, the four unit
+tests run on it (``seq_conv``, ``seq_conv_busy``, ``seq_pool`` and
+``seq_fc``) failed on their checks of the output buffers before any mark
+waited.
+
 DMA beats
 ---------
 
