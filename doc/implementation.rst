@@ -903,17 +903,69 @@ and stopped on the congestion (GRT-0232). Both attempts are spent. A wider
 macro halo inside blocks, so that facing pins get a channel of their own,
 or a block grid that ends on M6 with a parent grid on M7, has not been run.
 
-``bz_feed`` failed twice in placement legalization (DPL-0036). The macro
-placer lines its register-file macros up in rows with only their 2 um halos
-between them, and every tied macro input gets its own tie cell next to its
-pin. The first run could not place 38 of those tie cells of one lane memory
-within the legalizer's default window of about 27 um. For the second run
-the window of the detailed placement step was widened to 100 um
-(``DETAIL_PLACEMENT_ARGS`` in ``syn/config.mk``), which placed every cell, but
-the legalization inside clock tree synthesis keeps the default window and
-failed on the same cells. Both attempts are spent. A fix that removes the
-cause, for instance a macro channel wide enough for the tie cells or one
-tie cell per constant net with its fan-out buffered, has not been run.
+``bz_feed`` failed twice in placement legalization (DPL-0036). The floorplan
+step of ORFS gives every load of a constant its own tie cell. ``bz_feed`` has
+2,726 such loads: the 64 write-mask pins of each of its 28 register-file
+macros (1,792), 420 constant write-data and address pins of those macros,
+and 514 constant bits of its two GLB request outputs. The macro placer covers every
+macro and its 2 um halo with a placement blockage and lines the macros up
+with nothing but the halos between them, so no tie cell can sit beside the
+pin it drives. Both runs had the same macro placement (the logs give the
+same checksum). The lane memories formed the top row, and at its left end
+the next row of macros lay 4.6 um below, which left one free cell row
+between their halos. The tie cells of that corner piled up in it, and all
+but one of the failing tie cells of both runs belong to the top row.
+
+- The first run could not place 38 tie cells of lane memory 3 within the
+  legalizer's default window of about 27 um.
+- The second run widened the window of the detailed placement step to
+  100 um (``DETAIL_PLACEMENT_ARGS`` in ``syn/config.mk``), which placed every
+  cell, but the legalization inside clock tree synthesis keeps the default
+  window and failed on 42 tie cells of lane memories 1, 3 and 5 and of one
+  return queue.
+
+We did not try a wider halo, because the blockage grows with it and the
+macros stay as close as their halos allow. For the third run ``syn/config.mk`` sets ``SKIP_REPAIR_TIE_FANOUT`` for
+``bz_feed`` alone, so the layout keeps the single tie-high and tie-low cells
+that synthesis maps. The tie-high cell drives the 1,793 write-mask and data
+pins, and the tie-low cell 419 macro pins and the 514 output bits. The ASAP7
+tie cells have no load limit in their Liberty view, and a constant net is
+not timed, so the resizer leaves both nets unbuffered. The setting acts from
+the floorplan on, and the synthesized netlist is the same file byte for
+byte as that of the two failed runs.
+
+We ran the third attempt through the ORFS targets that ``make pnr`` calls,
+from ``synth`` to ``grt``, with one core and every other setting of
+``syn/config.mk`` as for the second run. Its detailed routing and sign-off
+have not been run.
+
+.. list-table:: ``bz_feed``, third layout run to global routing
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - synthesis
+     - 26,020 cells, among them 28 macros and 2 tie cells, the same netlist
+       as before
+   * - floorplan and macro placement
+     - 25,992 standard cells at macro placement (28,716 in the failed
+       runs), 2 um halos, lane memories in two rows of four at the top right
+   * - placement
+     - every cell placed, largest move 43.8 um
+   * - clock tree synthesis
+     - 162 clock buffers, 4,972 hold buffers for 1,744 endpoints, every cell
+       placed by both legalizations, worst setup slack +77.7 ps (WC) and
+       worst hold slack 0.0 ps (BC) (``4_cts_final.rpt``)
+   * - global routing
+     - overflow 0 on every layer, 405,274 um of wire, 15 buffers added by the
+       repair after routing, 31,772 movable cells, worst setup slack
+       +107.9 ps (WC) and worst hold slack +15.8 ps (BC), no violation
+       (``5_global_route.rpt``)
+
+No tie cell moved far in this run. The cells that moved more than the
+default window of 27 um are 95 output buffers of the bottom edge, where the
+macro placer put a row of macros against the ports. The wider window of the
+detailed placement step placed them, so the run depends on it.
 
 Gate-level simulation
 ---------------------

@@ -99,6 +99,17 @@ ifeq ($(BZ_DESIGN),bz_dma_wr)
 export MACRO_PLACE_HALO = 6 2
 endif
 
+# The floorplan gives every load of a constant its own tie cell. In bz_feed
+# 2,212 of the 2,726 loads are inputs of the 28 register-file macros, among
+# them the 64 write-mask pins of each. The halos beside those pins are closed
+# to standard cells, so tie cells piled up in a single free cell row between
+# two rows of macros, and legalization failed on 38 of them in placement and
+# on 42 in clock tree synthesis. bz_feed therefore keeps the one tie-high and
+# one tie-low cell of synthesis.
+ifeq ($(BZ_DESIGN),bz_feed)
+export SKIP_REPAIR_TIE_FANOUT = 1
+endif
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
