@@ -107,6 +107,17 @@ ifeq ($(BZ_DESIGN),bz_glb)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# The floorplan gives every load of a constant its own tie cell. In bz_feed
+# 2,212 of the 2,726 loads are inputs of the 28 register-file macros, among
+# them the 64 write-mask pins of each. The halos beside those pins are closed
+# to standard cells, so tie cells piled up in a single free cell row between
+# two rows of macros, and legalization failed on 38 of them in placement and
+# on 42 in clock tree synthesis. bz_feed therefore keeps the one tie-high and
+# one tie-low cell of synthesis.
+ifeq ($(BZ_DESIGN),bz_feed)
+export SKIP_REPAIR_TIE_FANOUT = 1
+endif
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
@@ -117,12 +128,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BZ_MACRO_LIBS) $(BZ_BLOCK_BC_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# Every tied macro input gets its own tie cell next to its pin. Where the
-# macro placer lines up macros with only their halos between them, those tie
-# cells can be further from a free site than the default window of about
-# 27 um, and detailed placement fails (bz_feed, 38 cells), so the window is
-# widened to 100 um. The legalization inside clock tree synthesis keeps the
-# default window, and bz_feed still fails there.
+# Cells that global placement leaves inside the halos of a row of macros,
+# such as the port buffers behind the bottom macros of bz_feed, can be further
+# from a free site than the default window of about 27 um, so the window of
+# detailed placement is widened to 100 um. The legalization inside clock tree
+# synthesis keeps the default window.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {100 100}
 
 export NUM_CORES ?= $(shell nproc)
