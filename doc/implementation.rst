@@ -799,13 +799,13 @@ Results
      - Run time
      - Result
    * - ``bz_csr``
-     - 7,611
+     - 7,148
      - 2,712 um2
-     - 0
+     - 0 of 7,427
      - 0
      - +418.8 ps, +94.0 ps
      - +665.2 ps, +18.9 ps
-     - 105 min
+     - 27 min
      - pass
    * - ``bz_pe``
      - 24,122
@@ -862,11 +862,17 @@ none after the fifth, in 99 minutes with four threads, and peaked at
 12.9 GB. That of ``bz_cmd`` went from 4,791 to none in six passes, in 40
 minutes with six threads, and peaked at 10.9 GB. Two earlier starts of the
 ``bz_cmd`` route were stopped when the two routes together left less than
-1 GB of memory free. The
-``bz_csr`` row is from the previous release. Its cell count was
-not printed by ``syn/signoff.tcl`` and may count other cells, and its run
-time is wall-clock time. An earlier ``bz_csr`` layout with the unshifted port
-delays had passed too (WC +582 ps and +19 ps, BC +671 ps and +48 ps).
+1 GB of memory free.
+
+``bz_csr`` was laid out again with ``make pnr PNR_UNITS=bz_csr SYN_CORES=1``
+on the present config, from synthesis (6,941 cells) to sign-off in 28
+minutes of wall-clock time with one core, beside another route. Its
+detailed router went from 1,432 violations after the first pass to none
+after the fourth, and peaked at 2.7 GB. Its slacks and die area are those
+of the previous release's layout, whose row gave 7,611 cells from a count
+that was not made by ``syn/signoff.tcl``. An earlier ``bz_csr`` layout with
+the unshifted port delays had passed too
+(WC +582 ps and +19 ps, BC +671 ps and +48 ps).
 
 No other design has reached sign-off:
 
@@ -920,7 +926,7 @@ Gate-level simulation
 
 ``make gls`` runs outside CI, after ``make pnr``. It takes the final netlist
 of one laid-out unit of the reduced build (``GLS_UNIT``, ``bz_csr`` by
-default, or ``bz_pe``) from ``build/syn/results/asap7/<unit>/small/6_final.v``
+default, ``bz_pe`` or ``bz_cmd``) from ``build/syn/results/asap7/<unit>/small/6_final.v``
 and simulates it in Icarus Verilog with the PDK's standard-cell Verilog
 models against the unit's own testbench. The models keep the state of every
 flop in a user-defined primitive, which starts unknown, so every flop of the
@@ -931,11 +937,15 @@ same unit, for instance the synthesized ``1_2_yosys.v`` or a copy of a
 layout made elsewhere.
 
 - The module of the netlist is renamed, and a shell under the unit's name
-  (``dv/csr/gls_bz_csr.sv``, ``dv/pe/gls_bz_pe.sv``) instantiates it in place
-  of the RTL. From the first clock edge with ``rst_n`` low, the shell
-  requires the control outputs to be known at every edge and the data
-  outputs whenever they are valid, because the testbenches' compares let
-  unknown bits pass.
+  (``dv/csr/gls_bz_csr.sv``, ``dv/pe/gls_bz_pe.sv``, ``dv/cmd/gls_bz_cmd.sv``)
+  instantiates it in place of the RTL. From the first clock edge with
+  ``rst_n`` low, the shell requires the control outputs to be known at every
+  edge and the data outputs whenever they are valid, because the
+  testbenches' compares let unknown bits pass.
+- The shells share one checker (``dv/lib/bz_gls_check.sv``). It counts the
+  edges and stops the run half a cycle after the first edge with an unknown
+  output, so that the ``bz_pe`` and ``bz_cmd`` shells can print their
+  outputs on that edge first.
 - The run passes when the testbench prints its pass line, no check fails,
   vvp reports no run-time error and the shell reports no edge with an
   unknown output. vvp carries on after some errors, for instance a string
@@ -953,6 +963,13 @@ layout made elsewhere.
    * - ``bz_pe``
      - every ready, ``o_ps_valid``, ``o_idle`` and the four event outputs
      - ``o_ps_data`` while ``o_ps_valid`` is high
+   * - ``bz_cmd``
+     - the three valids, ``o_flush`` and the fields ``ring_head``, ``busy``,
+       ``halted``, ``aborting``, ``ev_done``, ``ev_error``,
+       ``ev_abort_done`` and ``err_valid`` of ``o_status``
+     - ``o_desc_req_addr``, ``o_rec_addr`` with ``o_rec_data`` and
+       ``o_layer`` while their valids are high, and the error fields of
+       ``o_status`` while ``err_valid`` is high
 
 ``tb_bz_csr`` runs with the parameters of the reduced build and seed 5, as
 in ``csr_small``. Icarus Verilog does not compile ``inside``, output
@@ -968,6 +985,22 @@ that the ``pe_*`` tests run in Verilator. For Icarus Verilog it keeps the
 passes' class handles in fixed arrays, the rows, weights, chain inputs and
 expected words of every pass in queues of its package, and the mode in an
 ``if`` chain.
+
+``tb_bz_cmd`` runs with the parameters of the reduced build and seed 9, as
+in ``cmd_small``, with all of its 90 episodes. Icarus Verilog draws other
+numbers from the same seed, so the episodes are not those of ``cmd_small``.
+Icarus takes no queue of structures, no field select of an array element,
+no unpacked function port, no bit select after a variable index into a
+packed array and no ``inside``. The testbench therefore keeps the
+descriptor words in a packed array, the ring in one array per field of a
+slot and every field of a pending fetch, record or layer in a queue of its
+own. vvp crashed on the size of a queue declared in a function, and on a
+``return`` from a nested loop that declares its index, because Icarus runs
+a block with declarations as a thread of its own. The testbench therefore
+uses a counted array there and declares those indices ahead of the loops.
+For the same reason a ``continue`` and a ``break`` no longer sit in a
+block with declarations, although neither was seen to fail. Icarus has no
+``shuffle``, and under ``__ICARUS__`` a loop of its own orders the regions.
 
 Accumulators of ``bz_pe``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,8 +2,9 @@
 # make gls runs outside CI, after make pnr. It simulates the final netlist of
 # one laid-out unit of the reduced build in Icarus Verilog with the PDK's
 # cell models, which start every flop unknown, against the unit's own
-# testbench. A shell module under the unit's name stands in for it, checks
-# its outputs for unknown bits and instantiates the netlist, renamed.
+# testbench. A shell module under the unit's name stands in for it,
+# instantiates the netlist, renamed, and checks its outputs for unknown bits
+# with the checker that every shell shares (dv/lib/bz_gls_check.sv).
 IVERILOG ?= iverilog
 VVP ?= vvp
 GLS_UNIT ?= bz_csr
@@ -25,6 +26,11 @@ GLS_INCS_bz_pe := dv/pe
 GLS_FILES_bz_pe := rtl/ram/model/fakeregfile_64x64.sv dv/pe/gls_bz_pe.sv \
 	dv/pe/bz_pe_tb_pkg.sv dv/pe/tb_bz_pe.sv
 GLS_ARGS_bz_pe := +mode=random +passes=400 +row=5 +seed=2
+
+GLS_TOP_bz_cmd := tb_bz_cmd
+GLS_PARAMS_bz_cmd := ARRAY_ROWS=4 ARRAY_COLS=4 GLB_BANKS=4
+GLS_FILES_bz_cmd := dv/cmd/gls_bz_cmd.sv dv/cmd/tb_bz_cmd.sv
+GLS_ARGS_bz_cmd := +seed=9
 
 # Flops that a shell forces to seeded values until their first write. The
 # rule lists every bit of them found in the netlist for the shell to include.
@@ -53,7 +59,8 @@ gls: syn-flow-check
 	$(IVERILOG) -g2012 -o $(GLS_WORK)/sim -s $(GLS_TOP_$(GLS_UNIT)) -Idv/lib -Irtl/pkg -I$(GLS_WORK) \
 		$(foreach d,$(GLS_INCS_$(GLS_UNIT)),-I$(d)) \
 		$(foreach p,$(GLS_PARAMS_$(GLS_UNIT)),-P$(GLS_TOP_$(GLS_UNIT)).$(p)) $(GLS_WORK)/timescale.v \
-		$$(cat rtl/pkg/pkg.f) $(GLS_WORK)/netlist.v $(GLS_CELLS) $(GLS_FILES_$(GLS_UNIT)) \
+		$$(cat rtl/pkg/pkg.f) $(GLS_WORK)/netlist.v $(GLS_CELLS) dv/lib/bz_gls_check.sv \
+		$(GLS_FILES_$(GLS_UNIT)) \
 		> $(GLS_WORK)/compile.log 2>&1 || { cat $(GLS_WORK)/compile.log; exit 1; }
 	@status=0; \
 	timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_WORK)/sim $(GLS_ARGS_$(GLS_UNIT)) \

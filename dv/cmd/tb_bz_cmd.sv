@@ -19,7 +19,9 @@ module tb_bz_cmd #(
   localparam int WINDOW = 4;  // fetched descriptors beyond the head
   localparam int GLB_WORDS = GLB_BANKS * GLB_BANK_WORDS;
 
-  typedef logic [31:0] words_t[32];
+  localparam int RING_SLOTS = 16;  // largest ring that the test programs
+
+  typedef logic [31:0][31:0] words_t;
 
   logic                            clk;
   logic                            rst_n;
@@ -123,6 +125,11 @@ module tb_bz_cmd #(
     longint base[7], size[7], minimum[7];
     bit used[7];
     bit ok;
+    logic [31:0] region_word;
+    // Loop indices are declared here, because Icarus Verilog runs a loop
+    // that declares its index as a block of its own, and a return from it
+    // does not leave the function.
+    int i, j, k;
 
     op = int'(w[0][7:0]);
     w4 = w[0][18];
@@ -155,7 +162,7 @@ module tb_bz_cmd #(
     b1 = int'(w[8][27:16]);
 
     // 1 opcode
-    if (!(op inside {1, 2, 3, 15})) return 1;
+    if (!(op == 1 || op == 2 || op == 3 || op == 15)) return 1;
 
     // 2 reserved
     if ((w[0] & ~32'h003f_00ff) != 0 || (w[4] & 32'hf800_0000) != 0
@@ -165,7 +172,7 @@ module tb_bz_cmd #(
     if (op != 3 && (w[29] != 0 || w[30] != 0 || w[31] != 0)) return 2;
     if (op == 15) begin
       if ((w[0] & ~32'h0001_00ff) != 0) return 2;
-      for (int k = 1; k < 32; k++) if (w[k] != 0) return 2;
+      for (k = 1; k < 32; k++) if (w[k] != 0) return 2;
       return 0;
     end
 
@@ -176,8 +183,8 @@ module tb_bz_cmd #(
         && pl < s && pr < s;
     if (op != 3 && (b1 != 0 || wstream)) ok = 0;
     if ((op == 1 || op == 2) && n != 1) ok = 0;
-    if (pool && !((op == 1 || op == 2) && !residual && pool_window inside {2, 3}
-        && pool_stride inside {1, 2}))
+    if (pool && !((op == 1 || op == 2) && !residual && (pool_window == 2 || pool_window == 3)
+        && (pool_stride == 1 || pool_stride == 2)))
       ok = 0;
     if (op == 2 && (m != c || w4)) ok = 0;
     if (op == 3 && !(h == 1 && wd == 1 && e == 1 && f == 1 && r == 1 && s == 1 && u == 1
@@ -195,8 +202,8 @@ module tb_bz_cmd #(
     // 5 folding
     c4 = ceil_div(c, 4);
     m4 = ceil_div(m, 4);
-    ok = p4 >= 1 && p4 <= 4 && ce inside {1, 2, 4, 8} && rows >= 1 && rows <= ARRAY_ROWS
-        && cols >= 1 && cols <= ARRAY_COLS && tile_h >= 1 && tile_h <= ep;
+    ok = p4 >= 1 && p4 <= 4 && (ce == 1 || ce == 2 || ce == 4 || ce == 8) && rows >= 1
+        && rows <= ARRAY_ROWS && cols >= 1 && cols <= ARRAY_COLS && tile_h >= 1 && tile_h <= ep;
     if (ok && (c4 % ce) != 0) ok = 0;
     if (op == 2 && (p4 != 1 || ce != 1)) ok = 0;
     if (op == 3) begin
@@ -220,9 +227,10 @@ module tb_bz_cmd #(
     if (rows_in > h) rows_in = h;
     opitch = ceil_div(f, 8);
     ppitch = ceil_div(fp, 8);
-    for (int k = 0; k < 7; k++) begin
-      base[k] = w[22+k][15:0];
-      size[k] = w[22+k][31:16];
+    for (k = 0; k < 7; k++) begin
+      region_word = w[22+k];
+      base[k] = region_word[15:0];
+      size[k] = region_word[31:16];
     end
     minimum[0] = c4 * rows_in * ipitch;
     minimum[1] = mb * p * bw;
@@ -237,7 +245,7 @@ module tb_bz_cmd #(
       minimum[6] = minimum[5];
     end
     used = '{1, 1, p > rows, p > rows, 1, residual, 1};
-    for (int k = 0; k < 7; k++) begin
+    for (k = 0; k < 7; k++) begin
       if (!used[k]) continue;
       if (base[k] + size[k] > GLB_WORDS) return 7;
       if (k == 1 && wstream) begin
@@ -251,8 +259,8 @@ module tb_bz_cmd #(
     end
 
     // 8 overlap
-    for (int i = 0; i < 7; i++) begin
-      for (int j = i + 1; j < 7; j++) begin
+    for (i = 0; i < 7; i++) begin
+      for (j = i + 1; j < 7; j++) begin
         if (used[i] && used[j] && base[i] < base[j] + size[j] && base[j] < base[i] + size[i])
           return 8;
       end
@@ -261,6 +269,7 @@ module tb_bz_cmd #(
   endfunction
 
   // Weight words of the largest FC pass, min(cols, MB) min(rows, P) Bw.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic longint pass_words(words_t w);
     longint c4, m4, p4, ce, g, mb, bw, rows, cols, kbytes;
     c4 = ceil_div(w[1][15:0], 4);
@@ -275,6 +284,7 @@ module tb_bz_cmd #(
     bw = ceil_div(4 * p4 * ce * kbytes, 32);
     return ((cols < mb) ? cols : mb) * ((rows < g) ? rows : g) * bw;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   int fc_checked;
   int fc_stream_checked;
@@ -335,28 +345,6 @@ module tb_bz_cmd #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // DESCRIPTOR GENERATION
-  function automatic void put_regions(ref words_t w, input longint minimum[7], input bit used[7],
-                                      input longint low);
-    longint next;
-    int order[7];
-    next  = low + $urandom_range(0, 40);
-    order = '{0, 1, 2, 3, 4, 5, 6};
-    order.shuffle();
-    foreach (order[k]) begin
-      int region;
-      longint size;
-      region = order[k];
-      if (used[region]) begin
-        size = minimum[region] + $urandom_range(0, 3);
-        w[22+region] = {16'(size), 16'(next)};
-        next += size + $urandom_range(0, 8);
-      end else begin
-        // unused regions may hold anything
-        w[22+region] = $urandom;
-      end
-    end
-  endfunction
-
   // A convolution is pooled one time in four, and an FC layer streams its
   // weights one time in three.
   function automatic words_t random_layer(int op);
@@ -368,7 +356,11 @@ module tb_bz_cmd #(
     longint minimum[7];
     bit used[7];
     int tries;
-    int choices[$];
+    // Icarus Verilog cannot size a queue of an automatic function.
+    int choices[8];
+    int choice_count;
+    longint low, next, total, words;
+    int order[7];
 
     for (tries = 0; tries < 200; tries++) begin
       foreach (w[k]) w[k] = '0;
@@ -418,19 +410,24 @@ module tb_bz_cmd #(
       kbytes = w4 ? 2 : 4;
 
       // entries per position: divisors of C4 that fit the scratchpads
-      choices.delete();
+      choice_count = 0;
       for (int k = 1; k <= 8; k++) begin
-        if (c4 % k == 0 && k inside {1, 2, 4, 8} && (op != 2 || k == 1) && k * (s - 1) + 4 <= 16
-            && s * k <= 16 && 4 * s * k * kbytes <= 512)
-          choices.push_back(k);
+        if (c4 % k == 0 && (k == 1 || k == 2 || k == 4 || k == 8) && (op != 2 || k == 1)
+            && k * (s - 1) + 4 <= 16 && s * k <= 16 && 4 * s * k * kbytes <= 512) begin
+          choices[choice_count] = k;
+          choice_count++;
+        end
       end
-      if (choices.size() == 0) continue;
-      ce = choices[$urandom_range(0, choices.size()-1)];
-      choices.delete();
+      if (choice_count == 0) continue;
+      ce = choices[$urandom_range(0, choice_count-1)];
+      choice_count = 0;
       for (int k = 1; k <= ((op == 2) ? 1 : 4); k++) begin
-        if (4 * k * s * ce * kbytes <= 512) choices.push_back(k);
+        if (4 * k * s * ce * kbytes <= 512) begin
+          choices[choice_count] = k;
+          choice_count++;
+        end
       end
-      p4 = choices[$urandom_range(0, choices.size()-1)];
+      p4 = choices[$urandom_range(0, choice_count-1)];
       rows = $urandom_range(1, ARRAY_ROWS);
       cols = $urandom_range(1, ARRAY_COLS);
       tile_h = $urandom_range(1, ep);
@@ -467,22 +464,20 @@ module tb_bz_cmd #(
         end
         wstream = $urandom_range(0, 2) == 0;
       end
-      used = '{1, 1, p > rows, p > rows, 1, residual, 1};
-      begin
-        longint total;
-        total = 0;
-        foreach (used[k]) if (used[k]) total += minimum[k] + 12;
-        if (wstream) begin
-          longint words;
-          words = ((cols < mb) ? cols : mb) * ((rows < p) ? rows : p) * bw;
-          slots = int'(ceil_div(words, 256)) + 1;
-          if (slots < 3) slots = 3;
-          if (total - minimum[1] + 40 + (slots + 1) * 256 <= GLB_WORDS)
-            slots += $urandom_range(0, 1);
-          total += slots * 256 - minimum[1];
-        end
-        if (total + 40 > GLB_WORDS) continue;
+      used  = '{1, 1, p > rows, p > rows, 1, residual, 1};
+
+      // Icarus Verilog runs a block with declarations as a thread of its own,
+      // so a continue inside one does not reach this loop.
+      total = 0;
+      foreach (used[k]) if (used[k]) total += minimum[k] + 12;
+      if (wstream) begin
+        words = ((cols < mb) ? cols : mb) * ((rows < p) ? rows : p) * bw;
+        slots = int'(ceil_div(words, 256)) + 1;
+        if (slots < 3) slots = 3;
+        if (total - minimum[1] + 40 + (slots + 1) * 256 <= GLB_WORDS) slots += $urandom_range(0, 1);
+        total += slots * 256 - minimum[1];
       end
+      if (total + 40 > GLB_WORDS) continue;
 
       w[0] = {
         10'd0,
@@ -519,15 +514,42 @@ module tb_bz_cmd #(
       w[14] = $urandom;
       w[15] = {24'd0, 8'($urandom)};
       for (int k = 16; k <= 21; k++) w[k] = $urandom;
+      low = 0;
       if (wstream) begin
         // the ring takes whole banks at the bottom or the top of the buffer
         ring_low = 1'($urandom);
-        used[1]  = 1'b0;
-        put_regions(w, minimum, used, ring_low ? slots * 256 : 0);
-        w[23] = {16'(slots * 256), 16'(ring_low ? 0 : GLB_WORDS - slots * 256)};
-      end else begin
-        put_regions(w, minimum, used, 0);
+        used[1] = 1'b0;
+        low = ring_low ? slots * 256 : 0;
       end
+
+      // regions in random order from low up
+      next  = low + $urandom_range(0, 40);
+      order = '{0, 1, 2, 3, 4, 5, 6};
+`ifdef __ICARUS__
+      for (int k = 6; k > 0; k--) begin
+        int pick, held;
+        pick = $urandom_range(0, k);
+        held = order[k];
+        order[k] = order[pick];
+        order[pick] = held;
+      end
+`else
+      order.shuffle();
+`endif
+      foreach (order[k]) begin
+        int region;
+        longint size;
+        region = order[k];
+        if (used[region]) begin
+          size = minimum[region] + $urandom_range(0, 3);
+          w[22+region] = {16'(size), 16'(next)};
+          next += size + $urandom_range(0, 8);
+        end else begin
+          // unused regions may hold anything
+          w[22+region] = $urandom;
+        end
+      end
+      if (wstream) w[23] = {16'(slots * 256), 16'(ring_low ? 0 : GLB_WORDS - slots * 256)};
       if (expected_detail(w) == 0) return w;
     end
     $display("FAIL no legal layer generated for opcode %0d", op);
@@ -632,14 +654,27 @@ module tb_bz_cmd #(
     return w;
   endfunction
 
+  // Icarus Verilog takes no bit select after a variable word index, and the
+  // word is drawn before the bit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic words_t set_bit(words_t w, int word, int index);
+    logic [31:0] value;
+    value = w[word];
+    value[index] = 1'b1;
+    w[word] = value;
+    return w;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Breaks an FC or streamed-weight rule of a legal layer.
   function automatic words_t illegal_fc_words(int rule);
     words_t w;
-    int m4, cols;
+    int m4, cols, word;
     unique case (rule)
       2: begin
         w = random_layer($urandom_range(1, 2));
-        w[29+$urandom_range(0, 2)][$urandom_range(0, 31)] = 1'b1;
+        word = 29 + $urandom_range(0, 2);
+        w = set_bit(w, word, $urandom_range(0, 31));
       end
       3: begin
         w = random_layer($urandom_range(1, 2));
@@ -677,9 +712,12 @@ module tb_bz_cmd #(
   // computed in full, since a change can also break an earlier rule.
   function automatic words_t illegal_words(int rule);
     words_t w;
-    int which;
-    if (rule inside {3, 4, 5, 7} && $urandom_range(0, 2) == 0) return illegal_pool_words(rule);
-    if (rule inside {2, 3, 5, 7} && $urandom_range(0, 2) == 0) return illegal_fc_words(rule);
+    int which, word;
+    logic [31:0] region_word;
+    if ((rule == 3 || rule == 4 || rule == 5 || rule == 7) && $urandom_range(0, 2) == 0)
+      return illegal_pool_words(rule);
+    if ((rule == 2 || rule == 3 || rule == 5 || rule == 7) && $urandom_range(0, 2) == 0)
+      return illegal_fc_words(rule);
     w = random_layer((rule == 4 || rule == 6) ? $urandom_range(1, 2) : $urandom_range(1, 3));
     which = $urandom_range(0, 7);
     unique case (rule)
@@ -687,14 +725,19 @@ module tb_bz_cmd #(
       2: begin
         unique case (which % 4)
           0: begin
-            if (w[0][7:0] == 8'h03) w[8][$urandom_range(28, 31)] = 1'b1;
-            else w[29+$urandom_range(0, 2)][$urandom_range(0, 31)] = 1'b1;
+            if (w[0][7:0] == 8'h03) begin
+              w[8][$urandom_range(28, 31)] = 1'b1;
+            end else begin
+              word = 29 + $urandom_range(0, 2);
+              w = set_bit(w, word, $urandom_range(0, 31));
+            end
           end
           1: w[0][$urandom_range(22, 31)] = 1'b1;
           2: w[6][3] = 1'b1;
           default: begin
             w = fence_words();
-            w[$urandom_range(1, 28)][$urandom_range(0, 15)] = 1'b1;
+            word = $urandom_range(1, 28);
+            w = set_bit(w, word, $urandom_range(0, 15));
           end
         endcase
       end
@@ -742,8 +785,10 @@ module tb_bz_cmd #(
       7: begin
         int region;
         region = ($urandom_range(0, 1) == 1) ? 1 : 4;
-        if (which < 4) w[22+region][31:16] = 16'd0;
-        else w[22+region][15:0] = 16'(GLB_WORDS - int'(w[22+region][31:16]) + 1);
+        region_word = w[22+region];
+        if (which < 4) region_word[31:16] = 16'd0;
+        else region_word[15:0] = 16'(GLB_WORDS - int'(region_word[31:16]) + 1);
+        w[22+region] = region_word;
       end
       default: begin
         // the smaller of ifmap and parameters moves onto the other's base
@@ -755,7 +800,7 @@ module tb_bz_cmd #(
   endfunction
 
   // RING AND PLANS
-  typedef struct {
+  typedef struct packed {
     words_t      w;
     int          detail;
     bit          fetch_err;   // the fetch of this slot gets an error response
@@ -769,7 +814,22 @@ module tb_bz_cmd #(
     int          dma_delay;   // cycles from dispatch to the error, random when zero
   } slot_t;
 
-  slot_t            ring                                                      [int];
+  typedef logic [$bits(slot_t)-1:0] slot_bits_t;
+
+  // Icarus Verilog selects no field of an array element, so the ring keeps
+  // an array for each field of slot_t.
+  words_t           ring_words                                                [RING_SLOTS];
+  int               ring_detail                                               [RING_SLOTS];
+  bit               ring_fetch_err                                            [RING_SLOTS];
+  axi_resp_e        ring_fetch_resp                                           [RING_SLOTS];
+  bit               ring_rec_err                                              [RING_SLOTS];
+  axi_resp_e        ring_rec_resp                                             [RING_SLOTS];
+  bit               ring_dma_err                                              [RING_SLOTS];
+  bit               ring_dma_write                                            [RING_SLOTS];
+  axi_resp_e        ring_dma_resp                                             [RING_SLOTS];
+  logic      [39:0] ring_dma_addr                                             [RING_SLOTS];
+  int               ring_dma_delay                                            [RING_SLOTS];
+  bit               ring_filled                                               [RING_SLOTS];
   logic      [39:0] ring_base;
   logic      [39:0] rec_base;
   int               ring_log2;
@@ -788,8 +848,8 @@ module tb_bz_cmd #(
   axi_resp_e        halt_resp;
   int               halt_index;
   logic      [39:0] halt_addr;
-  int               req_rise                                                  [int];
-  bit               wr_done_seen                                              [int];
+  int               req_rise                                                  [RING_SLOTS];
+  bit               wr_done_seen                                              [RING_SLOTS];
   bit               expect_ev_done;
   int               last_tag;
   bit               tag_known;
@@ -797,10 +857,10 @@ module tb_bz_cmd #(
   // statistics
   int               records_ok;
   int               records_bad;
-  int               detail_seen                                               [9];
+  int               detail_seen                                               [         9];
   int               pooled_ok;  // records of pooled layers, legal and illegal
   int               pooled_illegal;
-  int               halts                                                     [4];
+  int               halts                                                     [         4];
   int               aborts_done;
   int               barriers_checked;
   int               wraps;
@@ -819,69 +879,127 @@ module tb_bz_cmd #(
     return seq & ring_mask;
   endfunction
 
+  // A slot number indexes the 16 slots of the ring arrays, so its upper bits
+  // go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bit is_layer(int slot);
     int op;
-    op = ring[slot].w[0][7:0];
-    return ring[slot].detail == 0 && op inside {1, 2, 3};
+    op = ring_words[slot][0][7:0];
+    return ring_detail[slot] == 0 && (op == 1 || op == 2 || op == 3);
   endfunction
 
   function automatic bz_record_t expected_record(int slot);
     bz_record_t value;
     value = '0;
     value.index = 16'(slot);
-    value.opcode = ring[slot].w[0][7:0];
-    if (ring[slot].detail != 0) begin
+    value.opcode = ring_words[slot][0][7:0];
+    if (ring_detail[slot] != 0) begin
       value.status = ST_ILLEGAL;
-      value.detail = 8'(ring[slot].detail);
-    end else if (is_layer(slot) && ring[slot].dma_err) begin
-      value.status = ring[slot].dma_write ? ST_WRITE_ERROR : ST_READ_ERROR;
-      value.resp = ring[slot].dma_resp;
-      value.err_addr_lo = ring[slot].dma_addr[31:0];
-      value.err_addr_hi = ring[slot].dma_addr[39:32];
+      value.detail = 8'(ring_detail[slot]);
+    end else if (is_layer(slot) && ring_dma_err[slot]) begin
+      value.status = ring_dma_write[slot] ? ST_WRITE_ERROR : ST_READ_ERROR;
+      value.resp = ring_dma_resp[slot];
+      value.err_addr_lo = ring_dma_addr[slot][31:0];
+      value.err_addr_hi = ring_dma_addr[slot][39:32];
     end
     return value;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DESCRIPTOR MEMORY
-  typedef struct {
-    int slot;
-    int ready_cycle;
-  } pending_fetch_t;
-  pending_fetch_t fetches                 [$];
-  int             desc_ready_percent = 70;
+  // Icarus Verilog takes no queue of structures, so every field of a pending
+  // fetch, record or layer has a queue of its own.
+  int               fetch_slot               [$];
+  int               fetch_ready              [$];
+  int               desc_ready_percent = 70;
 
   // RECORD PORT
-  typedef struct {
-    int        slot;
-    int        ready_cycle;
-    axi_resp_e resp;
-  } pending_record_t;
-  pending_record_t records                [$];
-  int              rec_ready_percent = 70;
+  int               record_slot              [$];
+  int               record_ready             [$];
+  logic       [1:0] record_resp              [$];  // axi_resp_e
+  int               rec_ready_percent = 70;
 
   // SEQUENCER
-  typedef struct {
-    layer_tag_t tag;
-    int         slot;
-    int         done_cycle;
-    bit         error_planned;
-    bit         error_sent;
-    int         error_cycle;
-    bit         done_after_error;
-  } running_layer_t;
-  running_layer_t running                  [$];
-  int             layer_ready_percent = 60;
-  int             layer_time_max = 60;
-  int             flush_cycles;
+  layer_tag_t       running_tag              [$];
+  int               running_slot             [$];
+  int               running_done_cycle       [$];
+  bit               running_error_planned    [$];
+  bit               running_error_sent       [$];
+  int               running_error_cycle      [$];
+  bit               running_done_after_error [$];
+  int               layer_ready_percent = 60;
+  int               layer_time_max = 60;
+  int               flush_cycles;
+
+  function automatic void pop_record();
+    void'(record_slot.pop_front());
+    void'(record_ready.pop_front());
+    void'(record_resp.pop_front());
+  endfunction
+
+  function automatic void pop_running();
+    void'(running_tag.pop_front());
+    void'(running_slot.pop_front());
+    void'(running_done_cycle.pop_front());
+    void'(running_error_planned.pop_front());
+    void'(running_error_sent.pop_front());
+    void'(running_error_cycle.pop_front());
+    void'(running_done_after_error.pop_front());
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bz_dma_err_t dma_report(layer_tag_t tag, int slot);
+    bz_dma_err_t report;
+    report.tag   = tag;
+    report.write = ring_dma_write[slot];
+    report.resp  = ring_dma_resp[slot];
+    report.addr  = ring_dma_addr[slot];
+    return report;
+  endfunction
+
+  // Slots read before they are written read as zero.
+  function automatic void clear_ring();
+    for (int slot = 0; slot < RING_SLOTS; slot++) begin
+      ring_words[slot] = '0;
+      ring_detail[slot] = 0;
+      ring_fetch_err[slot] = 1'b0;
+      ring_fetch_resp[slot] = AXI_RESP_OKAY;
+      ring_rec_err[slot] = 1'b0;
+      ring_rec_resp[slot] = AXI_RESP_OKAY;
+      ring_dma_err[slot] = 1'b0;
+      ring_dma_write[slot] = 1'b0;
+      ring_dma_resp[slot] = AXI_RESP_OKAY;
+      ring_dma_addr[slot] = '0;
+      ring_dma_delay[slot] = 0;
+      ring_filled[slot] = 1'b0;
+      wr_done_seen[slot] = 1'b0;
+    end
+  endfunction
+
+  function automatic void put_slot(int slot, slot_t value);
+    ring_words[slot] = value.w;
+    ring_detail[slot] = value.detail;
+    ring_fetch_err[slot] = value.fetch_err;
+    ring_fetch_resp[slot] = value.fetch_resp;
+    ring_rec_err[slot] = value.rec_err;
+    ring_rec_resp[slot] = value.rec_resp;
+    ring_dma_err[slot] = value.dma_err;
+    ring_dma_write[slot] = value.dma_write;
+    ring_dma_resp[slot] = value.dma_resp;
+    ring_dma_addr[slot] = value.dma_addr;
+    ring_dma_delay[slot] = value.dma_delay;
+    ring_filled[slot] = 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CYCLE MONITOR AND RESPONDERS
   // Runs just before each clock edge on the values of the ending cycle, then
   // schedules the responder outputs for the next cycle.
-  logic           prev_desc_valid;
-  logic           prev_desc_fire;
-  logic           prev_rec_valid;
-  logic           prev_rec_fire;
-  bit             ev_done_due;
+  logic prev_desc_valid;
+  logic prev_desc_fire;
+  logic prev_rec_valid;
+  logic prev_rec_fire;
+  bit   ev_done_due;
 
   task automatic monitor_cycle();
     int slot;
@@ -904,7 +1022,8 @@ module tb_bz_cmd #(
                 $sformatf("fetch of slot %0d runs %0d ahead of head", slot, fetch_seq - head_seq))
       `BZ_CHECK(!status.halted, "fetch while halted")
       if (trace) $display("%0d fetch slot %0d", cycle, slot);
-      fetches.push_back('{slot: slot, ready_cycle: cycle + $urandom_range(2, 30)});
+      fetch_slot.push_back(slot);
+      fetch_ready.push_back(cycle + $urandom_range(2, 30));
       fetch_seq++;
     end
     prev_desc_fire  = desc_req_valid && desc_req_ready;
@@ -914,15 +1033,16 @@ module tb_bz_cmd #(
     if (layer_valid && layer_ready && !flush) begin
       int expect_slot;
       int expect_seq;
+      int error_delay;
       expect_seq = (dispatch_seq > head_seq) ? dispatch_seq : head_seq;
       while (expect_seq < tail_seq && !is_layer(slot_of(expect_seq))) expect_seq++;
       expect_slot = slot_of(expect_seq);
       `BZ_CHECK(int'(layer.index) == expect_slot,
                 $sformatf("layer of slot %0d dispatched, expected slot %0d", layer.index,
                           expect_slot))
-      `BZ_CHECK(layer.desc == pack(ring[expect_slot].w), "dispatched descriptor differs")
-      if (ring[expect_slot].w[0][7:0] == 8'h03)
-        check_fc_derived(ring[expect_slot].w, layer.derived);
+      `BZ_CHECK(layer.desc == pack(ring_words[expect_slot]), "dispatched descriptor differs")
+      if (ring_words[expect_slot][0][7:0] == 8'h03)
+        check_fc_derived(ring_words[expect_slot], layer.derived);
       if (tag_known) begin
         `BZ_CHECK(layer.tag == layer_tag_t'(last_tag + 1), $sformatf("tag %0d after %0d",
                                                                      layer.tag, last_tag))
@@ -934,13 +1054,13 @@ module tb_bz_cmd #(
       for (int q = head_seq; q < expect_seq; q++) begin
         int s;
         s = slot_of(q);
-        if (ring[expect_slot].w[0][17] && is_layer(s)) begin
+        if (ring_words[expect_slot][0][17] && is_layer(s)) begin
           `BZ_CHECK(wr_done_seen[s], $sformatf(
                                          "barrier layer %0d started before layer %0d completed",
                                          expect_slot, s))
           barriers_checked++;
         end
-        if (ring[s].w[0][7:0] == 8'h0f) begin
+        if (ring_words[s][0][7:0] == 8'h0f) begin
           for (int qt = head_seq; qt < q; qt++) begin
             int t;
             t = slot_of(qt);
@@ -953,21 +1073,15 @@ module tb_bz_cmd #(
 
       if (trace) $display("%0d dispatch slot %0d tag %0d", cycle, layer.index, layer.tag);
       wr_done_seen[expect_slot] = 1'b0;
-      running.push_back('{tag: layer.tag, slot: expect_slot,
-                        done_cycle: cycle + $urandom_range(1, layer_time_max),
-                        error_planned: ring[expect_slot].dma_err, error_sent: 1'b0,
-                        error_cycle:
-                        cycle
-                        + (
-                        (
-                        ring[expect_slot].dma_delay > 0
-                        ) ?
-                        ring[expect_slot].dma_delay
-                        : $urandom_range(
-                            1, layer_time_max
-                        )
-                        ),
-                        done_after_error: 1'($urandom)});
+      running_tag.push_back(layer.tag);
+      running_slot.push_back(expect_slot);
+      running_done_cycle.push_back(cycle + $urandom_range(1, layer_time_max));
+      running_error_planned.push_back(ring_dma_err[expect_slot]);
+      running_error_sent.push_back(1'b0);
+      error_delay = (ring_dma_delay[expect_slot] > 0) ? ring_dma_delay[expect_slot]
+          : $urandom_range(1, layer_time_max);
+      running_error_cycle.push_back(cycle + error_delay);
+      running_done_after_error.push_back(1'($urandom));
       dispatch_seq = expect_seq + 1;
     end
 
@@ -981,16 +1095,17 @@ module tb_bz_cmd #(
       `BZ_CHECK(rec_data == expected, $sformatf("record of slot %0d is %h, expected %h", slot,
                                                 rec_data, expected))
       `BZ_CHECK(rec_addr == rec_base + 40'(slot) * 32, $sformatf("record address %h", rec_addr))
-      `BZ_CHECK(!is_layer(slot) || ring[slot].dma_err || wr_done_seen[slot],
+      `BZ_CHECK(!is_layer(slot) || ring_dma_err[slot] || wr_done_seen[slot],
                     $sformatf("record of slot %0d before its layer completed", slot))
     end
     if (rec_valid && rec_ready) begin
       slot = int'(rec_data.index);
       if (trace) $display("%0d record slot %0d status %0d", cycle, slot, rec_data.status);
-      records.push_back('{slot: slot, ready_cycle: cycle + $urandom_range(1, 25),
-                        resp: ring[slot].rec_err ? ring[slot].rec_resp : AXI_RESP_OKAY});
+      record_slot.push_back(slot);
+      record_ready.push_back(cycle + $urandom_range(1, 25));
+      record_resp.push_back(ring_rec_err[slot] ? ring_rec_resp[slot] : AXI_RESP_OKAY);
       detail_seen[rec_data.detail<9?rec_data.detail : 0]++;
-      if (ring[slot].w[0][20] && ring[slot].w[0][7:0] != 8'h0f) begin
+      if (ring_words[slot][0][20] && ring_words[slot][0][7:0] != 8'h0f) begin
         if (rec_data.status == ST_OK) pooled_ok++;
         if (rec_data.status == ST_ILLEGAL) pooled_illegal++;
       end
@@ -1000,16 +1115,16 @@ module tb_bz_cmd #(
 
     // record responses move the head
     if (rec_done) begin
-      slot = records[0].slot;
+      slot = record_slot[0];
       if (trace) $display("%0d record done slot %0d resp %0d", cycle, slot, rec_resp);
-      void'(records.pop_front());
+      pop_record();
       if (rec_resp == AXI_RESP_OKAY) begin
         // Only the status, detail, response and address fields matter here.
         /* verilator lint_off UNUSEDSIGNAL */
         bz_record_t done_record;
         /* verilator lint_on UNUSEDSIGNAL */
         done_record = expected_record(slot);
-        ev_done_due = done_record.status == ST_OK && ring[slot].w[0][16];
+        ev_done_due = done_record.status == ST_OK && ring_words[slot][0][16];
         if (done_record.status == ST_OK) records_ok++;
         else records_bad++;
         if (done_record.status != ST_OK) begin
@@ -1019,7 +1134,7 @@ module tb_bz_cmd #(
           halt_resp = axi_resp_e'(done_record.resp);
           halt_index = slot;
           halt_addr = {done_record.err_addr_hi, done_record.err_addr_lo};
-          ring[slot].dma_err = 1'b0;
+          ring_dma_err[slot] = 1'b0;
         end
         `BZ_CHECK(slot == slot_of(head_seq), "record response out of order")
         if (slot == ring_mask) wraps++;
@@ -1038,11 +1153,11 @@ module tb_bz_cmd #(
     end
 
     // a fetch error halts once every earlier descriptor has its record
-    if (!expect_halt && !aborting && head_seq < tail_seq && ring[slot_of(head_seq)].fetch_err) begin
+    if (!expect_halt && !aborting && head_seq < tail_seq && ring_fetch_err[slot_of(head_seq)]) begin
       expect_halt = 1'b1;
       halt_status = ST_READ_ERROR;
       halt_detail = 8'd0;
-      halt_resp   = ring[slot_of(head_seq)].fetch_resp;
+      halt_resp   = ring_fetch_resp[slot_of(head_seq)];
       halt_index  = slot_of(head_seq);
       halt_addr   = ring_base + 40'(slot_of(head_seq)) * 128;
     end
@@ -1050,10 +1165,11 @@ module tb_bz_cmd #(
     // layer completions seen by the engine
     if (wr_done) begin
       if (trace) $display("%0d layer done tag %0d", cycle, wr_done_tag);
-      `BZ_CHECK(running.size() > 0 && running[0].tag == wr_done_tag, "completion without a layer")
-      if (running.size() > 0) begin
-        wr_done_seen[running[0].slot] = 1'b1;
-        void'(running.pop_front());
+      `BZ_CHECK(running_tag.size() > 0 && running_tag[0] == wr_done_tag,
+                "completion without a layer")
+      if (running_tag.size() > 0) begin
+        wr_done_seen[running_slot[0]] = 1'b1;
+        pop_running();
       end
     end
   endtask
@@ -1091,9 +1207,9 @@ module tb_bz_cmd #(
       `BZ_CHECK(error_reported, "halt without an error report")
       halt_seen = 1'b1;
       // the failed fetch or record write succeeds when tried again
-      if (ring.exists(halt_index)) begin
-        ring[halt_index].fetch_err = 1'b0;
-        ring[halt_index].rec_err   = 1'b0;
+      if (ring_filled[halt_index]) begin
+        ring_fetch_err[halt_index] = 1'b0;
+        ring_rec_err[halt_index]   = 1'b0;
       end
       if (trace) $display("%0d halt, head %0d", cycle, head_seq);
       halts[halt_status[1:0]]++;
@@ -1112,8 +1228,8 @@ module tb_bz_cmd #(
       bit planned;
       abort_error_seen = 1'b1;
       slot = int'(status.err_index);
-      planned = ring.exists(slot) && (ring[slot].detail != 0 || ring[slot].fetch_err ||
-                                      ring[slot].rec_err || ring[slot].dma_err);
+      planned = slot < RING_SLOTS && ring_filled[slot] && (ring_detail[slot] != 0
+          || ring_fetch_err[slot] || ring_rec_err[slot] || ring_dma_err[slot]);
       // an error record already written is still reported when the abort ends
       planned |= expect_halt && status.err_status == halt_status
           && int'(status.err_index) == halt_index;
@@ -1129,23 +1245,26 @@ module tb_bz_cmd #(
     desc_valid <= 1'b0;
     desc_resp  <= AXI_RESP_OKAY;
     desc_data  <= bz_desc_t'({32{$urandom}});
-    if (fetches.size() > 0 && cycle >= fetches[0].ready_cycle) begin
+    if (fetch_slot.size() > 0 && cycle >= fetch_ready[0]) begin
+      /* verilator lint_off UNUSEDSIGNAL */
       int slot;
-      slot = fetches[0].slot;
-      void'(fetches.pop_front());
+      /* verilator lint_on UNUSEDSIGNAL */
+      slot = fetch_slot[0];
+      void'(fetch_slot.pop_front());
+      void'(fetch_ready.pop_front());
       desc_valid <= 1'b1;
-      desc_data  <= pack(ring[slot].w);
-      desc_resp  <= ring[slot].fetch_err ? ring[slot].fetch_resp : AXI_RESP_OKAY;
+      desc_data  <= pack(ring_words[slot]);
+      desc_resp  <= ring_fetch_err[slot] ? ring_fetch_resp[slot] : AXI_RESP_OKAY;
     end
     desc_req_ready <= $urandom_range(1, 100) <= desc_ready_percent;
 
     // record responses
     rec_done <= 1'b0;
     rec_resp <= AXI_RESP_OKAY;
-    if (records.size() > 0 && cycle >= records[0].ready_cycle) begin
+    if (record_slot.size() > 0 && cycle >= record_ready[0]) begin
       rec_done <= 1'b1;
-      rec_resp <= records[0].resp;
-      records[0].ready_cycle = 32'h7fff_ffff;  // answered, retired by the monitor
+      rec_resp <= axi_resp_e'(record_resp[0]);
+      record_ready[0] = 32'h7fff_ffff;  // answered, retired by the monitor
     end
     rec_ready <= $urandom_range(1, 100) <= rec_ready_percent;
 
@@ -1157,25 +1276,20 @@ module tb_bz_cmd #(
     dma_err <= '0;
     error_now = 1'b0;
     if (flush) begin
-      running.delete();
+      while (running_tag.size() > 0) pop_running();
       if (flush_cycles > 0) flush_cycles--;
     end else begin
       flush_cycles = $urandom_range(0, 12);
     end
-    if (running.size() > 0) begin
-      if (running[0].error_planned && !running[0].error_sent) begin
-        if (cycle >= running[0].error_cycle) begin
+    if (running_tag.size() > 0) begin
+      if (running_error_planned[0] && !running_error_sent[0]) begin
+        if (cycle >= running_error_cycle[0]) begin
           int slot;
-          slot = running[0].slot;
+          slot = running_slot[0];
           dma_err_valid <= 1'b1;
-          dma_err <= '{
-              tag: running[0].tag,
-              write: ring[slot].dma_write,
-              resp: ring[slot].dma_resp,
-              addr: ring[slot].dma_addr
-          };
-          running[0].error_sent = 1'b1;
-          running[0].done_cycle = cycle + $urandom_range(1, 20);
+          dma_err <= dma_report(running_tag[0], slot);
+          running_error_sent[0] = 1'b1;
+          running_done_cycle[0] = cycle + $urandom_range(1, 20);
           dma_errors_sent++;
           error_now = 1'b1;
           if (trace) $display("%0d layer error sent for slot %0d", cycle, slot);
@@ -1188,32 +1302,25 @@ module tb_bz_cmd #(
             abort_error_seen = 1'b0;
           end
         end
-      end else if (cycle >= running[0].done_cycle
-                   && (!running[0].error_planned || running[0].done_after_error)) begin
+      end else if (cycle >= running_done_cycle[0]
+                   && (!running_error_planned[0] || running_done_after_error[0])) begin
         wr_done <= 1'b1;
-        wr_done_tag <= running[0].tag;
+        wr_done_tag <= running_tag[0];
       end
     end
     // a later layer may report its error before an earlier one
-    for (int k = 1; k < running.size(); k++) begin
-      if (running[k].error_planned && !running[k].error_sent && cycle >= running[k].error_cycle
+    for (int k = 1; k < running_tag.size(); k++) begin
+      if (running_error_planned[k] && !running_error_sent[k] && cycle >= running_error_cycle[k]
           && !error_now) begin
-        int slot;
-        slot = running[k].slot;
         dma_err_valid <= 1'b1;
-        dma_err <= '{
-            tag: running[k].tag,
-            write: ring[slot].dma_write,
-            resp: ring[slot].dma_resp,
-            addr: ring[slot].dma_addr
-        };
-        running[k].error_sent = 1'b1;
+        dma_err <= dma_report(running_tag[k], running_slot[k]);
+        running_error_sent[k] = 1'b1;
         dma_errors_sent++;
         break;
       end
     end
     layer_ready <= !flush && $urandom_range(1, 100) <= layer_ready_percent;
-    idle_units <= (running.size() == 0 && (!flush || flush_cycles == 0)) ? 6'h3f
+    idle_units <= (running_tag.size() == 0 && (!flush || flush_cycles == 0)) ? 6'h3f
         : 6'($urandom) & 6'h3e;
   endtask
 
@@ -1221,9 +1328,10 @@ module tb_bz_cmd #(
     forever begin
       @(posedge clk);
       if (!rst_n) begin
-        fetches.delete();
-        records.delete();
-        running.delete();
+        fetch_slot.delete();
+        fetch_ready.delete();
+        while (record_slot.size() > 0) pop_record();
+        while (running_tag.size() > 0) pop_running();
         prev_desc_valid = 1'b0;
         prev_desc_fire = 1'b0;
         prev_rec_valid = 1'b0;
@@ -1280,8 +1388,7 @@ module tb_bz_cmd #(
     ctrl.ring_reset <= 1'b0;
     ring_log2 = log2;
     ring_mask = (1 << log2) - 1;
-    ring.delete();
-    wr_done_seen.delete();
+    clear_ring();
     tail_seq = 0;
     head_seq = 0;
     fetch_seq = 0;
@@ -1300,13 +1407,17 @@ module tb_bz_cmd #(
   endtask
 
   // Fills free slots from the tail with the next descriptors of the plan.
-  slot_t plan[$];
+  slot_bits_t plan[$];
+
+  function automatic void plan_push(slot_t value);
+    plan.push_back(slot_bits_t'(value));
+  endfunction
 
   task automatic fill_ring();
     bit wrote;
     wrote = 1'b0;
     while (plan.size() > 0 && tail_seq - head_seq < ring_mask) begin
-      ring[slot_of(tail_seq)] = plan.pop_front();
+      put_slot(slot_of(tail_seq), slot_t'(plan.pop_front()));
       wr_done_seen[slot_of(tail_seq)] = 1'b0;
       tail_seq++;
       wrote = 1'b1;
@@ -1331,7 +1442,14 @@ module tb_bz_cmd #(
   endfunction
 
   function automatic axi_resp_e error_resp();
-    return ($urandom_range(0, 1) == 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    return axi_resp_e'(($urandom_range(0, 1) == 1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+  endfunction
+
+  // The address is drawn into a function result first. Written straight into
+  // the packed slot, where it straddles two words, Verilator draws it once
+  // per word.
+  function automatic logic [39:0] error_addr();
+    return {8'($urandom), 32'($urandom)};
   endfunction
 
   function automatic void make_plan(int count, int failure);
@@ -1357,7 +1475,7 @@ module tb_bz_cmd #(
             value.dma_err   = 1'b1;
             value.dma_write = 1'($urandom);
             value.dma_resp  = error_resp();
-            value.dma_addr  = {8'($urandom), 32'($urandom)};
+            value.dma_addr  = error_addr();
           end
           4: begin
             value.rec_err  = 1'b1;
@@ -1368,7 +1486,7 @@ module tb_bz_cmd #(
             value = plain_slot(random_layer(1));
             value.dma_err = 1'b1;
             value.dma_resp = error_resp();
-            value.dma_addr = {8'($urandom), 32'($urandom)};
+            value.dma_addr = error_addr();
             value.dma_delay = $urandom_range(150, 300);
           end
           6: value = plain_slot(illegal_words($urandom_range(1, 8)));
@@ -1380,14 +1498,14 @@ module tb_bz_cmd #(
         value.dma_err = 1'b1;
         value.dma_write = 1'b1;
         value.dma_resp = error_resp();
-        value.dma_addr = {8'($urandom), 32'($urandom)};
+        value.dma_addr = error_addr();
         value.dma_delay = $urandom_range(1, 20);
       end else if (failure == 6 && k == fail_at + 1) begin
         // a fetch error reported while the older illegal descriptor is checked
         value.fetch_err  = 1'b1;
         value.fetch_resp = error_resp();
       end
-      plan.push_back(value);
+      plan_push(value);
     end
   endfunction
 
@@ -1401,9 +1519,9 @@ module tb_bz_cmd #(
     error_reported = 1'b0;
     abort_on_error = 1'b0;
     // failed fetches and record writes succeed when tried again
-    foreach (ring[s]) begin
-      ring[s].fetch_err = 1'b0;
-      ring[s].rec_err   = 1'b0;
+    for (int s = 0; s < RING_SLOTS; s++) begin
+      ring_fetch_err[s] = 1'b0;
+      ring_rec_err[s]   = 1'b0;
     end
     fetch_seq = head_seq;
     dispatch_seq = head_seq;
@@ -1539,7 +1657,7 @@ module tb_bz_cmd #(
     // a single clean layer right after reset
     program_ring(2);
     set_enable(1'b1);
-    plan.push_back(plain_slot(random_layer(1)));
+    plan_push(plain_slot(random_layer(1)));
     run_plan(0, 20000);
 
     // abort while idle completes at once
@@ -1556,8 +1674,8 @@ module tb_bz_cmd #(
     // every illegal rule once in a row of short runs
     for (int rule = 1; rule <= 8; rule++) begin
       plan.delete();
-      plan.push_back(plain_slot(illegal_words(rule)));
-      plan.push_back(plain_slot(random_layer(1)));
+      plan_push(plain_slot(illegal_words(rule)));
+      plan_push(plain_slot(random_layer(1)));
       run_plan(0, 20000);
     end
 
@@ -1566,8 +1684,8 @@ module tb_bz_cmd #(
       `BZ_CHECK(expected_detail(ring_limit_layer(1'(refused))) == 7 * refused,
                 "ring limit layer does not sit on the limit")
       plan.delete();
-      plan.push_back(plain_slot(ring_limit_layer(1'(refused))));
-      plan.push_back(plain_slot(random_layer(3)));
+      plan_push(plain_slot(ring_limit_layer(1'(refused))));
+      plan_push(plain_slot(random_layer(3)));
       run_plan(0, 20000);
     end
 
@@ -1601,7 +1719,7 @@ module tb_bz_cmd #(
         resets_mid++;
         program_ring(2);
         set_enable(1'b1);
-        plan.push_back(plain_slot(random_layer(1)));
+        plan_push(plain_slot(random_layer(1)));
         run_plan(0, 20000);
       end
     end

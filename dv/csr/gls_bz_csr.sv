@@ -54,22 +54,11 @@ module bz_csr
   );
 
   // KNOWN OUTPUTS
-  // The flops of the netlist start unknown. From the first edge with rst_n
-  // low on, the control outputs must be known at every edge, and the read
-  // data whenever a read completes, because the testbench's compares do
-  // not fail on unknown bits.
-  logic reset_seen;
+  // The control outputs must be known at every edge, and the read data
+  // whenever a read completes. The testbench's compares do not fail on
+  // unknown bits.
   logic control_unknown;
-  int   edges_checked;
-  int   unknown_before_reset;
-  int   unknown_edges;
-
-  initial begin
-    reset_seen = 1'b0;
-    edges_checked = 0;
-    unknown_before_reset = 0;
-    unknown_edges = 0;
-  end
+  logic read_done;
 
   // Each output is tested alone, because Icarus Verilog reports unknown bits
   // in a concatenation that holds a packed structure.
@@ -83,31 +72,16 @@ module bz_csr
       o_irq
   );
 
-  always @(posedge clk) begin
-    if (!reset_seen) begin
-      if (control_unknown) begin
-        unknown_before_reset++;
-      end
-      reset_seen = rst_n === 1'b0;
-    end else begin
-      edges_checked++;
-      if (control_unknown ||
-          (i_apb_psel && i_apb_penable && o_apb_pready && !i_apb_pwrite &&
-           $isunknown(
-              o_apb_prdata
-          ))) begin
-        unknown_edges++;
-        $display("FAIL at %0t: unknown output of the bz_csr netlist", $time);
-        $fatal(1);
-      end
-    end
-  end
+  assign read_done = i_apb_psel && i_apb_penable && o_apb_pready && !i_apb_pwrite;
 
-  final begin
-    $display("gate level: %0d edges with known outputs after reset, %0d edges with unknown outputs",
-             edges_checked, unknown_edges);
-    $display("gate level: %0d edges with unknown control outputs before the first reset edge",
-             unknown_before_reset);
-  end
+  bz_gls_check #(
+      .UNIT("bz_csr")
+  ) u_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_control_unknown(control_unknown),
+      .i_data_valid     (read_done),
+      .i_data_unknown   (read_done && $isunknown(o_apb_prdata))
+  );
 
 endmodule

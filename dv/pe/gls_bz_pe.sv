@@ -107,25 +107,11 @@ module bz_pe
   end
 
   // KNOWN OUTPUTS
-  // The flops of the netlist start unknown. From the first clock edge with
-  // rst_n low on, the handshakes, o_idle and the event outputs must be known
-  // at every edge, and o_ps_data whenever o_ps_valid is high. The
-  // testbench's compares of chain words and event totals do not fail on
-  // unknown bits.
-  logic reset_seen;
+  // The handshakes, o_idle and the event outputs must be known at every
+  // edge, and o_ps_data whenever o_ps_valid is high. The testbench's compares
+  // of chain words and event totals do not fail on unknown bits.
   logic control_unknown;
-  int   edges_checked;
-  int   valid_edges;
-  int   unknown_before_reset;
-  int   unknown_edges;
-
-  initial begin
-    reset_seen = 1'b0;
-    edges_checked = 0;
-    valid_edges = 0;
-    unknown_before_reset = 0;
-    unknown_edges = 0;
-  end
+  logic data_unknown;
 
   assign control_unknown = $isunknown(
       o_cfg_ready
@@ -151,36 +137,28 @@ module bz_pe
       o_ev_stall
   );
 
+  assign data_unknown = o_ps_valid === 1'b1 && $isunknown(o_ps_data);
+
+  bz_gls_check #(
+      .UNIT("bz_pe")
+  ) u_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_control_unknown(control_unknown),
+      .i_data_valid     (o_ps_valid),
+      .i_data_unknown   (data_unknown)
+  );
+
   always @(posedge clk) begin
-    if (!reset_seen) begin
-      if (control_unknown) begin
-        unknown_before_reset++;
-      end
-      reset_seen = rst_n === 1'b0;
-    end else begin
-      edges_checked++;
-      if (o_ps_valid === 1'b1) begin
-        valid_edges++;
-      end
-      if (control_unknown || (o_ps_valid === 1'b1 && $isunknown(o_ps_data))) begin
-        unknown_edges++;
-        $display("FAIL at %0t: unknown output of the bz_pe netlist", $time);
-        $display("  readies cfg %b if %b fcfg %b flt %b ps %b, o_ps_valid %b, o_idle %b",
-                 o_cfg_ready, o_if_ready, o_fcfg_ready, o_flt_ready, o_ps_ready, o_ps_valid,
-                 o_idle);
-        $display("  events %b %b %b %b, o_ps_data %h", o_ev_macs, o_ev_rf_bytes, o_ev_array_bytes,
-                 o_ev_stall, o_ps_data);
-        $fatal(1);
-      end
+    if (u_check.reset_seen && (control_unknown || data_unknown)) begin
+      $display("  readies cfg %b if %b fcfg %b flt %b ps %b, o_ps_valid %b, o_idle %b",
+               o_cfg_ready, o_if_ready, o_fcfg_ready, o_flt_ready, o_ps_ready, o_ps_valid, o_idle);
+      $display("  events %b %b %b %b, o_ps_data %h", o_ev_macs, o_ev_rf_bytes, o_ev_array_bytes,
+               o_ev_stall, o_ps_data);
     end
   end
 
   final begin
-    $display("gate level: %0d edges with known outputs after reset, %0d edges with unknown outputs",
-             edges_checked, unknown_edges);
-    $display("gate level: %0d edges with o_ps_valid high", valid_edges);
-    $display("gate level: %0d edges with unknown control outputs before the first reset edge",
-             unknown_before_reset);
     if (held) begin
       $display("gate level: accumulators held at random bits until %0t", held_until);
     end else begin
