@@ -926,8 +926,8 @@ Gate-level simulation
 
 ``make gls`` runs outside CI, after ``make pnr``. It takes the final netlist
 of one laid-out unit of the reduced build (``GLS_UNIT``, ``bz_csr`` by
-default, ``bz_pe`` or ``bz_cmd``) from ``build/syn/results/asap7/<unit>/small/6_final.v``
-and simulates it in Icarus Verilog with the PDK's standard-cell Verilog
+default, ``bz_pe`` or ``bz_cmd``) from
+``build/syn/results/asap7/<unit>/small/6_final.v`` and simulates it in Icarus Verilog with the PDK's standard-cell Verilog
 models against the unit's own testbench. The models keep the state of every
 flop in a user-defined primitive, which starts unknown, so every flop of the
 netlist starts at X. Icarus Verilog runs them without delays, the clock
@@ -990,8 +990,8 @@ expected words of every pass in queues of its package, and the mode in an
 in ``cmd_small``, with all of its 90 episodes. Icarus Verilog draws other
 numbers from the same seed, so the episodes are not those of ``cmd_small``.
 Icarus takes no queue of structures, no field select of an array element,
-no unpacked function port, no bit select after a variable index into a
-packed array and no ``inside``. The testbench therefore keeps the
+no unpacked function port, no bit or part select after a variable word
+index and no ``inside``. The testbench therefore keeps the
 descriptor words in a packed array, the ring in one array per field of a
 slot and every field of a pending fetch, record or layer in a queue of its
 own. vvp crashed on the size of a queue declared in a function, and on a
@@ -1001,6 +1001,13 @@ uses a counted array there and declares those indices ahead of the loops.
 For the same reason a ``continue`` and a ``break`` no longer sit in a
 block with declarations, although neither was seen to fail. Icarus has no
 ``shuffle``, and under ``__ICARUS__`` a loop of its own orders the regions.
+
+Verilator draws a random value once per 32-bit word when it is written
+straight into a field of the packed slot that straddles two words, so the
+error address of a planned failure is drawn in a function of its own
+(``error_addr``). With that, the logs of ``cmd_full``, ``cmd_small`` and
+``cmd_err_info`` are the same as before the change, apart from the line
+number of ``$finish`` and the run times.
 
 Accumulators of ``bz_pe``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1058,11 +1065,31 @@ rows 0 and 7, no off-rate gap).
      - 21, then ``o_ps_data`` unknown
      - stopped by the shell
      - fail
+   * - ``bz_cmd``, synthesized (``1_2_yosys.v``)
+     - 90,191, none with an unknown output
+     - pass, 706 records and 201 FC hand-offs checked
+     - pass
+   * - ``bz_cmd``, after layout (``6_final.v``)
+     - 90,191, none with an unknown output
+     - pass, 706 records and 201 FC hand-offs checked
+     - pass
 
 Before the first reset edge the control outputs are unknown in every run,
-as they must be with every flop at X. The run of the synthesized ``bz_csr``
-netlist took 24 minutes on a loaded machine and that of the laid-out one 6
-minutes. Both ``bz_pe`` netlists were copies given as ``GLS_NETLIST``. The
-run of the laid-out one took 23 minutes, and 35 minutes in an earlier run of
-the same stimulus, and that of the synthesized one 13 minutes, on a machine
-with a load of 11 to 19 on 8 cores.
+as they must be with every flop at X. Both ``bz_csr`` netlists are those of
+its layout on the present config, and both were run with the shared
+checker in 4 minutes, on a machine with a load of 10 to 16 on 8 cores. In
+each run the data of 3,025 completed reads were checked.
+
+The ``bz_cmd`` netlists are copies of the results of the layout in the
+table of "Results" under "Layout", given as ``GLS_NETLIST``. Both runs see
+the same stimulus, and in each of them 3,778 edges had a valid request,
+record, layer or error report whose data were checked. The run of the
+laid-out netlist took 13 minutes and that of the synthesized one 12
+minutes. No flop of ``bz_cmd`` had to be held.
+
+Every ``bz_pe`` netlist was a copy given as ``GLS_NETLIST``. The laid-out
+one was run again with the shared checker in 17 minutes and gave the same
+figures as before, and so did the run with ``+gls_strict``, which printed
+the outputs of the failing edge before it stopped. The synthesized one was
+not run again, so its row is from the earlier shell, which had the same
+checks (13 minutes).
