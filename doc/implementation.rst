@@ -799,13 +799,13 @@ Results
      - Run time
      - Result
    * - ``bz_csr``
-     - 7,611
+     - 7,148
      - 2,712 um2
-     - 0
+     - 0 of 7,427
      - 0
      - +418.8 ps, +94.0 ps
      - +665.2 ps, +18.9 ps
-     - 105 min
+     - 27 min
      - pass
    * - ``bz_pe``
      - 24,122
@@ -862,11 +862,17 @@ none after the fifth, in 99 minutes with four threads, and peaked at
 12.9 GB. That of ``bz_cmd`` went from 4,791 to none in six passes, in 40
 minutes with six threads, and peaked at 10.9 GB. Two earlier starts of the
 ``bz_cmd`` route were stopped when the two routes together left less than
-1 GB of memory free. The
-``bz_csr`` row is from the previous release. Its cell count was
-not printed by ``syn/signoff.tcl`` and may count other cells, and its run
-time is wall-clock time. An earlier ``bz_csr`` layout with the unshifted port
-delays had passed too (WC +582 ps and +19 ps, BC +671 ps and +48 ps).
+1 GB of memory free.
+
+``bz_csr`` was laid out again with ``make pnr PNR_UNITS=bz_csr SYN_CORES=1``
+on the present config, from synthesis (6,941 cells) to sign-off in 28
+minutes of wall-clock time with one core, beside another route. Its
+detailed router went from 1,432 violations after the first pass to none
+after the fourth, and peaked at 2.7 GB. Its slacks and die area are those
+of the previous release's layout, whose row gave 7,611 cells from a count
+that was not made by ``syn/signoff.tcl``. An earlier ``bz_csr`` layout with
+the unshifted port delays had passed too
+(WC +582 ps and +19 ps, BC +671 ps and +48 ps).
 
 No other design has reached sign-off:
 
@@ -972,8 +978,8 @@ Gate-level simulation
 
 ``make gls`` runs outside CI, after ``make pnr``. It takes the final netlist
 of one laid-out unit of the reduced build (``GLS_UNIT``, ``bz_csr`` by
-default, or ``bz_pe``) from ``build/syn/results/asap7/<unit>/small/6_final.v``
-and simulates it in Icarus Verilog with the PDK's standard-cell Verilog
+default, ``bz_pe`` or ``bz_cmd``) from
+``build/syn/results/asap7/<unit>/small/6_final.v`` and simulates it in Icarus Verilog with the PDK's standard-cell Verilog
 models against the unit's own testbench. The models keep the state of every
 flop in a user-defined primitive, which starts unknown, so every flop of the
 netlist starts at X. Icarus Verilog runs them without delays, the clock
@@ -983,11 +989,15 @@ same unit, for instance the synthesized ``1_2_yosys.v`` or a copy of a
 layout made elsewhere.
 
 - The module of the netlist is renamed, and a shell under the unit's name
-  (``dv/csr/gls_bz_csr.sv``, ``dv/pe/gls_bz_pe.sv``) instantiates it in place
-  of the RTL. From the first clock edge with ``rst_n`` low, the shell
-  requires the control outputs to be known at every edge and the data
-  outputs whenever they are valid, because the testbenches' compares let
-  unknown bits pass.
+  (``dv/csr/gls_bz_csr.sv``, ``dv/pe/gls_bz_pe.sv``, ``dv/cmd/gls_bz_cmd.sv``)
+  instantiates it in place of the RTL. From the first clock edge with
+  ``rst_n`` low, the shell requires the control outputs to be known at every
+  edge and the data outputs whenever they are valid, because the
+  testbenches' compares let unknown bits pass.
+- The shells share one checker (``dv/lib/bz_gls_check.sv``). It counts the
+  edges and stops the run half a cycle after the first edge with an unknown
+  output, so that the ``bz_pe`` and ``bz_cmd`` shells can print their
+  outputs on that edge first.
 - The run passes when the testbench prints its pass line, no check fails,
   vvp reports no run-time error and the shell reports no edge with an
   unknown output. vvp carries on after some errors, for instance a string
@@ -1005,6 +1015,13 @@ layout made elsewhere.
    * - ``bz_pe``
      - every ready, ``o_ps_valid``, ``o_idle`` and the four event outputs
      - ``o_ps_data`` while ``o_ps_valid`` is high
+   * - ``bz_cmd``
+     - the three valids, ``o_flush`` and the fields ``ring_head``, ``busy``,
+       ``halted``, ``aborting``, ``ev_done``, ``ev_error``,
+       ``ev_abort_done`` and ``err_valid`` of ``o_status``
+     - ``o_desc_req_addr``, ``o_rec_addr`` with ``o_rec_data`` and
+       ``o_layer`` while their valids are high, and the error fields of
+       ``o_status`` while ``err_valid`` is high
 
 ``tb_bz_csr`` runs with the parameters of the reduced build and seed 5, as
 in ``csr_small``. Icarus Verilog does not compile ``inside``, output
@@ -1020,6 +1037,29 @@ that the ``pe_*`` tests run in Verilator. For Icarus Verilog it keeps the
 passes' class handles in fixed arrays, the rows, weights, chain inputs and
 expected words of every pass in queues of its package, and the mode in an
 ``if`` chain.
+
+``tb_bz_cmd`` runs with the parameters of the reduced build and seed 9, as
+in ``cmd_small``, with all of its 90 episodes. Icarus Verilog draws other
+numbers from the same seed, so the episodes are not those of ``cmd_small``.
+Icarus takes no queue of structures, no field select of an array element,
+no unpacked function port, no bit or part select after a variable word
+index and no ``inside``. The testbench therefore keeps the
+descriptor words in a packed array, the ring in one array per field of a
+slot and every field of a pending fetch, record or layer in a queue of its
+own. vvp crashed on the size of a queue declared in a function, and on a
+``return`` from a nested loop that declares its index, because Icarus runs
+a block with declarations as a thread of its own. The testbench therefore
+uses a counted array there and declares those indices ahead of the loops.
+For the same reason a ``continue`` and a ``break`` no longer sit in a
+block with declarations, although neither was seen to fail. Icarus has no
+``shuffle``, and under ``__ICARUS__`` a loop of its own orders the regions.
+
+Verilator draws a random value once per 32-bit word when it is written
+straight into a field of the packed slot that straddles two words, so the
+error address of a planned failure is drawn in a function of its own
+(``error_addr``). With that, the logs of ``cmd_full``, ``cmd_small`` and
+``cmd_err_info`` are the same as before the change, apart from the line
+number of ``$finish`` and the run times.
 
 Accumulators of ``bz_pe``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1077,11 +1117,31 @@ rows 0 and 7, no off-rate gap).
      - 21, then ``o_ps_data`` unknown
      - stopped by the shell
      - fail
+   * - ``bz_cmd``, synthesized (``1_2_yosys.v``)
+     - 90,191, none with an unknown output
+     - pass, 706 records and 201 FC hand-offs checked
+     - pass
+   * - ``bz_cmd``, after layout (``6_final.v``)
+     - 90,191, none with an unknown output
+     - pass, 706 records and 201 FC hand-offs checked
+     - pass
 
 Before the first reset edge the control outputs are unknown in every run,
-as they must be with every flop at X. The run of the synthesized ``bz_csr``
-netlist took 24 minutes on a loaded machine and that of the laid-out one 6
-minutes. Both ``bz_pe`` netlists were copies given as ``GLS_NETLIST``. The
-run of the laid-out one took 23 minutes, and 35 minutes in an earlier run of
-the same stimulus, and that of the synthesized one 13 minutes, on a machine
-with a load of 11 to 19 on 8 cores.
+as they must be with every flop at X. Both ``bz_csr`` netlists are those of
+its layout on the present config, and both were run with the shared
+checker in 4 minutes, on a machine with a load of 10 to 16 on 8 cores. In
+each run the data of 3,025 completed reads were checked.
+
+The ``bz_cmd`` netlists are copies of the results of the layout in the
+table of "Results" under "Layout", given as ``GLS_NETLIST``. Both runs see
+the same stimulus, and in each of them 3,778 edges had a valid request,
+record, layer or error report whose data were checked. The run of the
+laid-out netlist took 13 minutes and that of the synthesized one 12
+minutes. No flop of ``bz_cmd`` had to be held.
+
+Every ``bz_pe`` netlist was a copy given as ``GLS_NETLIST``. The laid-out
+one was run again with the shared checker in 17 minutes and gave the same
+figures as before, and so did the run with ``+gls_strict``, which printed
+the outputs of the failing edge before it stopped. The synthesized one was
+not run again, so its row is from the earlier shell, which had the same
+checks (13 minutes).
