@@ -633,6 +633,8 @@ ranges, the pass count against ``ceil(P / rows)``, psum ping-pong parity,
 completion counts, the store after the PPU, the ring's slot counts, that a
 ring load fills only empty slots and a pass read empties only full ones,
 and that a streamed filter command starts on a full slot.
+The unit testbench adds that a tile mark never waits and that no load is
+offered when a layer is accepted.
 
 .. list-table::
    :header-rows: 1

@@ -146,10 +146,11 @@ of this release.
 | Layout of `bz_cmd`, same SDC, placed with the config before the wider placement window | 29,882 cells, 10,612 um2 die, 0 of 30,525 nets unrouted, no DRC violation, WC setup +200.9 ps and hold +94.2 ps, BC setup +715.8 ps and hold +47.9 ps | sign-off | `make pnr PNR_UNITS=bz_cmd` |
 | Layout of `bz_noc`, same SDC, placed with the config before the wider placement window | 39,743 cells, 13,546 um2 die, 0 of 40,410 nets unrouted, no DRC violation, WC setup +439.7 ps and hold +92.5 ps, BC setup +828.2 ps and hold +47.6 ps | sign-off | `make pnr PNR_UNITS=bz_noc` |
 | Layout of the PPU lane block (`bz_ppu_lane`), same config and SDC | 4,285 cells, 1,522 um2 die, 0 of 4,342 nets unrouted, no DRC violation, WC +145.3 ps and +66.9 ps, BC +672.8 ps and +16.1 ps | sign-off | `make pnr PNR_UNITS=bz_ppu_lane` |
-| Layout of `bz_csr`, reduced build, config and SDC of the previous release | 7,611 cells, 2,712 um2 die, every net routed, no DRC violation, WC setup +418.8 ps and hold +94.0 ps, BC setup +665.2 ps and hold +18.9 ps | sign-off | `make pnr PNR_UNITS=bz_csr` |
-| Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test | passes, no unknown control output after reset (167,614 edges checked) | pass | `make gls` |
-| Gate-level run of the laid-out `bz_pe` netlist in Icarus against `tb_bz_pe` (random mode, row 5, seed 2, 400 passes), every flop starting at X except the 128 accumulator flops, which start at seeded random bits until their first write (`doc/implementation.rst`, "Accumulators of bz_pe") | passes, no unknown output after reset (100,338 edges checked, 6,225 chain words and the event totals compared), 23 min. The synthesized netlist passes the same run | pass | `make gls GLS_UNIT=bz_pe` |
-| Formal (SymbiYosys) | GLB same-word order, grant correctness and the 128-cycle grant bound (8 ports, 8 banks, the bound split into the arbiter's fairness and the skids' age order) and NoC multicast delivery in the global and row stages proved by k-induction; DMA beat tracking on the read and W sides checked by bounded model checking at two reads and two write bursts in flight to depth 37, which holds every run of its harness, with its covers reached | every property proved or bounded as `doc/formal.rst` states | `make formal` (passes in 1,608 s, outside CI; the DMA tasks passed again on this release's DMA) |
+| Layout of `bz_csr`, reduced build, same config and SDC | 7,148 cells, 2,712 um2 die, 0 of 7,427 nets unrouted, no DRC violation, WC setup +418.8 ps and hold +94.0 ps, BC setup +665.2 ps and hold +18.9 ps | sign-off | `make pnr PNR_UNITS=bz_csr` |
+| Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test (reduced parameters, seed 5) | passes, no unknown output after reset (167,614 edges, 3,025 read completions checked), 4 min. The synthesized netlist passes the same run | pass | `make gls` |
+| Gate-level run of the laid-out `bz_cmd` netlist in Icarus against `tb_bz_cmd` (reduced parameters, seed 9, all 90 episodes), every flop starting at X | passes, no unknown output after reset (90,191 edges, 3,778 with valid data checked, 706 records), 13 min. The synthesized netlist passes the same run | pass | `make gls GLS_UNIT=bz_cmd GLS_NETLIST=<its 6_final.v>` |
+| Gate-level run of the laid-out `bz_pe` netlist in Icarus against `tb_bz_pe` (random mode, row 5, seed 2, 400 passes), every flop starting at X except the 128 accumulator flops, which start at seeded random bits until their first write (`doc/implementation.rst`, "Accumulators of bz_pe") | passes, no unknown output after reset (100,338 edges checked, 6,225 chain words and the event totals compared), 17 min. The synthesized netlist passes the same run | pass | `make gls GLS_UNIT=bz_pe` |
+| Formal (SymbiYosys) | GLB same-word order, grant correctness and the 128-cycle grant bound (8 ports, 8 banks, the bound split into the arbiter's fairness and the skids' age order), NoC multicast delivery in the global and row stages, and the sequencer's mark queue (full size) and parameter load (given every load of a layer is taken before the next layer) proved by k-induction, with the mark queue's bound of three shown reached (`make formal-seq-mark_reach`); DMA beat tracking on the read and W sides checked by bounded model checking at two reads and two write bursts in flight to depth 37, which holds every run of its harness, with its covers reached | every property proved or bounded as `doc/formal.rst` states | `make formal` (passes in 1,608 s before the sequencer tasks were added, which take under 2 minutes; outside CI) |
 | Line and branch coverage of `rtl`, 73 unit tests and 51 top-level tests, on the RTL of this release | 99.3% of lines (4,502 of 4,536), 98.7% of branches (1,544 of 1,564). Every folder at 95% and 90% except `rtl/arr` (65.9% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.8%, 88.9%, one arm that the wrapper's assertion excludes) | 95% lines, 90% branches | `make coverage` (one complete run, 17 min 31 s on instrumented builds kept from an earlier call) |
 | Functional coverage of the same top-level runs | 305 of 341 bins hit. The 36 others, 23 stride, kernel and pad crosses that the legality rules exclude and 13 error crosses that no test exercises, are listed with their reasons. 34 of 48 `bz_top` ports rose and fell, and the other 14 are constant by "AXI usage" | every bin hit or explained | `make coverage` |
 | Further seeds of the unit tests (1001 to 1020, 75 tests) | 1,500 runs, 46 failed (20 the known `pe_straddle`). Every other failure was in a bench and was fixed, and its seeds pass | none failing | `make regress REGRESS_SET=unit SEEDS=20` (`doc/verification.rst`, "Further seeds") |
@@ -201,7 +202,7 @@ complete (below), so the known issues stand as listed.
   peak. The R channel is below the 85% busy aim, for the reasons above, after
   two attempts.
 - Layout of the reduced build is not complete. `bz_cmd`, `bz_noc`, `bz_pe`,
-  the PPU lane block and (with the previous release's config) `bz_csr` pass
+  the PPU lane block and `bz_csr` pass
   sign-off. `bz_cmd` and `bz_noc` were placed before the placement window of
   `syn/config.mk` was widened, and no cell of either moved more than the
   default window allows. `bz_feed` failed twice in placement legalization
@@ -285,10 +286,14 @@ complete (below), so the known issues stand as listed.
   (four bins) (`doc/verification.rst`, "Functional coverage"). The `R` and
   `B` backpressure bins are hit only by `top_rready_low`, two cycles each, so
   they depend on the same timing window as the entry above. Code misses
-  still open there: the else arm of the parameter load in `bz_seq_load`
-  (not yet exercised), the else arm of the mark wait in `bz_seq_pass` (most
-  likely unreachable, not proven), and the `default` arms of `stride_phase`
-  in `bz_noc` and `times_u` in `bz_seq_tile`, which Verilator counts as zero.
+  still open there: the else arm of the parameter load in `bz_seq_load`,
+  which `make formal-seq-param` proves unreachable once every load of a layer
+  is taken before the next layer is accepted (a premise argued and asserted
+  in `tb_bz_seq` but not proved), and the `default` arms (stride 1) of
+  `stride_phase` in `bz_noc` and `times_u` in `bz_seq_tile`, which run in
+  every stride-1 layer but which Verilator 5.052 never counts, because it
+  drops the counter of a `case` arm that ends in `return`. The mark wait of
+  `bz_seq_pass` is proved unreachable (`make formal-seq-mark`).
   A layer-count mismatch of the coverage monitor fails `make coverage` but
   not the simulation run itself. Port toggles are counted per port, not per
   bit, because Verilator 5.052 folds the cover points of a generate loop.
