@@ -951,11 +951,40 @@ see only what crosses the ports.
      - two 1x1 layers with rows of 32 bytes and one row per tile. The 30
        one-beat stores of A have their write responses held. B has 64
        channel groups, so its first tile leaves as 64 one-beat group loads,
-       and every ifmap read of B gets DECERR after 100 cycles. A's responses
-       are released 112 cycles after B's first group read is presented
+       every ifmap read of B gets DECERR, and the memory holds their data.
+       When B has presented no new group read for 64 cycles, A's responses
+       are released, and B's group data in the next cycle
      - the checks of ``top_err_two_layers``, at least one cycle with
        ``RVALID`` high and ``RREADY`` low and one with ``BVALID`` high and
        ``BREADY`` low, and an R handshake after the first refused beat
+   * - ``top_err_alone``
+     - the rounds of ``top_err_ifmap``, ``top_err_weight``,
+       ``top_err_param``, ``top_err_residual`` and ``top_err_output`` with
+       SLVERR and then DECERR on the whole tensor, but with write responses
+       after 4 to 60 cycles, ``BARRIER`` on the failing layer and, in the
+       memory, ``AWREADY`` low while a write burst is outstanding
+     - the checks of those tests, except that the first layer need not be
+       storing at the weight error; at the first error response no tensor
+       write is outstanding on the bus (none for a read error, only the
+       failing burst for a write error); every byte of the failing layer's
+       output span holds its value from before the run or the model's
+       output
+   * - ``top_err_overlap``
+     - three layers as in ``top_err_desc`` and ``top_err_record``, SLVERR
+       and then DECERR. The middle descriptor's doorbell is written once the
+       first layer has an output write accepted, and the first layer's write
+       responses are held until the fetch error is in. Or the middle layer's
+       record write gets the error, and its response is held until a write
+       of the third layer is accepted
+     - a tensor write outstanding at the error response; no record of the
+       middle or third layer, head at the middle descriptor, ``ERR_INFO``,
+       ``ERR_INDEX`` and ``ERR_ADDR`` (the descriptor or record address),
+       ``HALTED`` and ``ERROR``; the first layer's record and output; no
+       write of the third layer before the middle layer's last write
+       response; after a record error every byte of the third layer's output
+       span holds its old value or the model's; ``RESUME`` fetches the middle
+       descriptor again and runs it and the third layer with correct output,
+       records and counters
    * - ``top_illegal_rules``
      - 107 descriptors made from legal layers, several per legality rule
        (every reserved field, every dimension limit, each folding limit,

@@ -140,6 +140,10 @@ module bz_tb_axi_mem
     return pct > 0 && $urandom_range(0, 99) < pct;
   endfunction
 
+  function automatic bit r_held(longint unsigned addr);
+    return store.hold_r && addr >= store.hold_r_low && addr < store.hold_r_high;
+  endfunction
+
   // READ DATA SELECTION
   // A burst may send only when it is due and no older burst of its ID is
   // still in the queue, so data of one ID stays in order.
@@ -148,7 +152,7 @@ module bz_tb_axi_mem
     int candidates[$];
     seen = '0;
     foreach (reads[i]) begin
-      if (!seen[reads[i].id] && reads[i].due <= cycle) begin
+      if (!seen[reads[i].id] && reads[i].due <= cycle && !r_held(reads[i].addr)) begin
         if (locked && reads[i].serial == locked_serial) return i;
         candidates.push_back(i);
       end
@@ -351,7 +355,7 @@ module bz_tb_axi_mem
 
       // Ready outputs
       arready_s = reads.size() < MAX_READS && !chance(store.ar_stall_pct);
-      awready_s = !chance(store.aw_stall_pct);
+      awready_s = !chance(store.aw_stall_pct) && !(store.one_write && store.writes_outstanding > 0);
       w_held = w_hold_next();
       wready_s = !chance(store.w_stall_pct) && !w_held;
     end

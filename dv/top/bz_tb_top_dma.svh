@@ -4,6 +4,7 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   // One R beat per cycle while a tensor load streams
   localparam real LOAD_RATE_TARGET = 0.95;
   localparam int STORM_ROUNDS = 3;
+  localparam int PAIR_QUIET = 64;  // cycles without a new read of B before the paired release
 
   function new(virtual bz_tb_top_if top_vif, bz_tb_axi_store axi_store, bz_tb_apb_port apb_port,
                int rows, int cols, int banks, int lanes);
@@ -102,13 +103,16 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   // read_latency of zero or more replaces the cycles between the chosen point
   // and the release or the read latency of the round. With any_read, a read
   // of any tensor of B counts as B's first read, B's tensors being
-  // allocated after its ifmap.
+  // allocated after its ifmap. With paired the data of B's ifmap reads is
+  // held as well, and once B has stopped presenting new ones A's responses
+  // are released, and B's read data one cycle later.
   task two_failures(string what, bz_tb_layer a, bz_tb_layer b, bit load_first,
-                    int release_wait = -1, int read_latency = -1, bit any_read = 1'b0);
+                    int release_wait = -1, int read_latency = -1, bit any_read = 1'b0,
+                    bit paired = 1'b0);
     bz_tb_layer first;
     bz_tb_layer c;
     bz_tb_layer rerun [$];
-    longint unsigned a_low, a_high, b_low, b_high, start, write_error, read_error;
+    longint unsigned a_low, a_high, b_low, b_high, write_error, read_error;
     bit halted;
     logic [APB_DATA_W-1:0] low;
     logic [APB_DATA_W-1:0] high;
@@ -136,26 +140,12 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     a.error_low  = a_low & ~(BURST_BLOCK - 1);
     a.error_high = a_high;
     faults.hold_responses(a_low & ~longint'(31), a_high);
+    if (paired) faults.hold_read_data(b_low & ~longint'(31), b_high);
     doorbell();
 
     // Release A's responses at the chosen point
-    start = vif.cycle;
-    while (vif.cycle - start < ERROR_LIMIT) begin
-      if (load_first ? first_read_error_in(
-              b_low, b_high
-          ) != 0 : first_event(
-              EV_AR, b_low, any_read ? b.span_high : b_high
-          ) != 0)
-        break;
-      @(posedge vif.clk);
-    end
-    `BZ_CHECK(vif.cycle - start < ERROR_LIMIT,
-              $sformatf("%s: B never %s while A's write responses were held", what,
-                        load_first ? "got a read error" : "presented a read"))
-    repeat (release_wait >= 0 ? release_wait : load_first ? 32 : 4) @(posedge vif.clk);
-    $display("%s: A's write responses held for %0d cycles, %0d writes outstanding", what,
-             faults.b_held_cycles, store.writes_outstanding);
-    faults.release_holds();
+    if (paired) release_paired(what, b_low & ~longint'(31), b_high);
+    else release_at(what, b_low, b_high, b.span_high, load_first, release_wait, any_read);
 
     wait_status(STATUS_HALTED, ERROR_LIMIT, what);
     repeat (8) @(posedge vif.clk);
@@ -204,6 +194,59 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     $display("%s: %0d read error beats returned", what, store.errors_returned);
   endtask
 
+  // A's responses go once B has presented a read, or got a read error
+  task release_at(string what, longint unsigned b_low, longint unsigned b_high,
+                  longint unsigned b_span_high, bit load_first, int release_wait, bit any_read);
+    longint unsigned start;
+    start = vif.cycle;
+    while (vif.cycle - start < ERROR_LIMIT) begin
+      if (load_first ? first_read_error_in(
+              b_low, b_high
+          ) != 0 : first_event(
+              EV_AR, b_low, any_read ? b_span_high : b_high
+          ) != 0)
+        break;
+      @(posedge vif.clk);
+    end
+    `BZ_CHECK(vif.cycle - start < ERROR_LIMIT,
+              $sformatf("%s: B never %s while A's write responses were held", what,
+                        load_first ? "got a read error" : "presented a read"))
+    repeat (release_wait >= 0 ? release_wait : load_first ? 32 : 4) @(posedge vif.clk);
+    $display("%s: A's write responses held for %0d cycles, %0d writes outstanding", what,
+             faults.b_held_cycles, store.writes_outstanding);
+    faults.release_holds();
+  endtask
+
+  // A's responses go once B's ifmap reads have stopped coming, and B's read
+  // data one cycle later, so the two streams of errors start together.
+  task release_paired(string what, longint unsigned b_low, longint unsigned b_high);
+    longint unsigned start;
+    longint unsigned last_change;
+    int reads;
+    start = vif.cycle;
+    last_change = vif.cycle;
+    reads = 0;
+    while (vif.cycle - start < ERROR_LIMIT && (reads == 0 || vif.cycle - last_change < PAIR_QUIET))
+    begin
+      int count;
+      @(posedge vif.clk);
+      count = 0;
+      foreach (faults.events[i])
+      if (faults.events[i].kind == EV_AR && in_span(faults.events[i].addr, b_low, b_high)) count++;
+      if (count != reads) begin
+        reads = count;
+        last_change = vif.cycle;
+      end
+    end
+    `BZ_CHECK(reads > 0, $sformatf("%s: B presented no ifmap read while its data was held", what))
+    $display(
+        "%s: %0d ifmap reads of B held, A's write responses held for %0d cycles with %0d writes outstanding",
+        what, reads, faults.b_held_cycles, store.writes_outstanding);
+    faults.hold_b = 1'b0;
+    @(posedge vif.clk);
+    faults.hold_r = 1'b0;
+  endtask
+
   function longint unsigned first_read_error_in(longint unsigned low, longint unsigned high);
     foreach (faults.events[i])
     if (faults.events[i].kind == EV_R && faults.events[i].resp != 0 && in_span(
@@ -248,18 +291,17 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   // TOP_RREADY_LOW
   // A's 30 output rows are one-beat store commands with their write
   // responses held. B has 64 channel groups, so its first tile leaves as 64
-  // one-beat group loads, every one of them failing. They fall due while the
-  // R channel still carries B's 32 weight beats, so the ones that the DMA has
-  // in flight return back to back. A's responses, one a cycle, are released
-  // so that A's first failing response comes two cycles before B's first
-  // failing group beat. The report queue then takes two reports a cycle and
-  // sends one, and must hold RREADY and BREADY low with a response waiting
-  // and raise them again. It can fill only in the few cycles between A's
-  // first report and the flush that bz_cmd starts for it, since the flush
-  // ends the reports, so the release is timed to the cycle.
+  // one-beat group loads, every one of them failing, and the memory holds
+  // their data. Once B presents no new group read, A's responses are
+  // released, and B's group data one cycle later, so that the failing
+  // responses of both engines come one a cycle each from then on. The report
+  // queue takes two reports a cycle and sends one, and must hold RREADY and
+  // BREADY low with a response waiting and raise them again. It can fill
+  // only in the cycles between A's first report and the flush that bz_cmd
+  // starts for it, so the memory sets the start of both streams and the
+  // DMA's and sequencer's latency does not.
   task test_rready_low();
-    localparam int LATENCY = 100;
-    localparam int RELEASE_WAIT = LATENCY + 12;  // from B's first group address to A's release
+    localparam int LATENCY = 20;
     localparam int GROUPS = 64;
     bz_tb_layer a;
     bz_tb_layer b;
@@ -308,7 +350,7 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
 
     r_waits = vif.r_waits;
     b_waits = vif.b_waits;
-    two_failures("rready", a, b, 1'b0, RELEASE_WAIT, LATENCY);
+    two_failures("rready", a, b, 1'b0, -1, LATENCY, 1'b0, 1'b1);
     watching = 1'b0;
 
     read_errors = 0;

@@ -783,7 +783,7 @@ class bz_tb_top_env extends bz_tb_top_fc;
       layers.push_back(make_fc(name, shapes[i], 0, 0, '{default: 0}, 0, 1'b0, 1'b1, clamps[i]));
     end
     layers[$].desc[W_OPCODE] |= FLAG_IRQ;
-    run_fc_list("fc activation", layers, shapes);
+    run_fc_list("fc activation", layers, shapes, 1'b1);
   endtask
 
   // TOP_RESIDUAL

@@ -27,11 +27,12 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
   bz_tb_axi_event_t events[$];
 
   // AR or AW addresses in a range wait with ready low, W beats of bursts in a
-  // range wait from a given beat on, and B responses of writes in a range are
-  // not returned while the hold is set.
+  // range wait from a given beat on, and R data or B responses of bursts in a
+  // range are not returned while the hold is set.
   bit hold_ar = 1'b0;
   bit hold_aw = 1'b0;
   bit hold_w = 1'b0;
+  bit hold_r = 1'b0;
   bit hold_b = 1'b0;
   longint unsigned hold_ar_low;
   longint unsigned hold_ar_high;
@@ -40,6 +41,8 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
   longint unsigned hold_w_low;
   longint unsigned hold_w_high;
   int hold_w_beat;
+  longint unsigned hold_r_low;
+  longint unsigned hold_r_high;
   longint unsigned hold_b_low;
   longint unsigned hold_b_high;
   int ar_held_cycles = 0;
@@ -48,6 +51,7 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
   int b_held_cycles = 0;
 
   int error_delay = 0;  // extra cycles before an error B response
+  bit one_write = 1'b0;  // AWREADY low while a write burst is outstanding
 
   // Outstanding transactions by kind
   int desc_reads = 0;
@@ -100,6 +104,12 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
     hold_w = 1'b1;
   endfunction
 
+  function void hold_read_data(longint unsigned low, longint unsigned high);
+    hold_r_low = low;
+    hold_r_high = high;
+    hold_r = 1'b1;
+  endfunction
+
   function void hold_responses(longint unsigned low, longint unsigned high);
     hold_b_low = low;
     hold_b_high = high;
@@ -111,6 +121,7 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
     hold_ar = 1'b0;
     hold_aw = 1'b0;
     hold_w  = 1'b0;
+    hold_r  = 1'b0;
     hold_b  = 1'b0;
   endfunction
 endclass
@@ -120,6 +131,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   localparam int ABORT_BOUND = 3;  // from the PREADY cycle of the abort write to the last tensor request
   localparam int ERROR_BOUND = 1;  // from the handshake of the first error response to the last new request
   localparam int HOLD_CYCLES = 24;  // a held request waits this long after the abort
+  localparam int RECORD_HOLD = 5000;  // record response held after the next layer's ifmap load
   localparam longint unsigned RECORD_END = RECORD_ADDR + 64'h1_0000;
   localparam longint unsigned BURST_BLOCK = 512;  // bursts never leave a 512-byte block
   localparam longint unsigned ERROR_LIMIT = 100_000;
@@ -171,6 +183,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       "top_err_record": test_error_kind(ACCESS_RECORD);
       "top_err_late_write": test_late_write();
       "top_err_wstrb": test_error_wstrb();
+      "top_err_alone": test_error_alone();
+      "top_err_overlap": test_error_overlap();
       "top_abort_random": test_abort_random();
       "top_abort_drain": test_abort_drain();
       "top_abort_record": test_abort_record();
@@ -329,8 +343,11 @@ class bz_tb_top_err_env extends bz_tb_top_env;
 
   // A layer's first write waits until every write of the earlier layer is acknowledged.
   function void check_write_order(bz_tb_layer earlier, bz_tb_layer later);
-    longint unsigned acked;
-    acked = last_event(EV_B, earlier.span_low, earlier.span_high);
+    check_writes_after(later, last_event(EV_B, earlier.span_low, earlier.span_high), {
+                       "the last write of ", earlier.name});
+  endfunction
+
+  function void check_writes_after(bz_tb_layer later, longint unsigned acked, string earlier);
     foreach (faults.events[i]) begin
       bz_tb_axi_event_t entry;
       entry = faults.events[i];
@@ -338,11 +355,11 @@ class bz_tb_top_err_env extends bz_tb_top_env;
               entry.addr, later.span_low, later.span_high
           ))
         `BZ_CHECK(entry.cycle > acked, $sformatf(
-                  "%s: write at %h in cycle %0d before the last write of %s was acknowledged in cycle %0d",
+                  "%s: write at %h in cycle %0d before %s was acknowledged in cycle %0d",
                   later.name,
                   entry.addr,
                   entry.cycle,
-                  earlier.name,
+                  earlier,
                   acked
                   ))
     end
@@ -566,14 +583,32 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     end
   endtask
 
+  // Tensor writes accepted and not yet answered before a cycle, records left out
+  function int tensor_writes_before(longint unsigned cycle);
+    int count;
+    count = 0;
+    foreach (faults.events[i]) begin
+      if (faults.events[i].cycle >= cycle || in_span(
+              faults.events[i].addr, RECORD_ADDR, RECORD_END
+          ))
+        continue;
+      if (faults.events[i].kind == EV_AW) count++;
+      if (faults.events[i].kind == EV_B) count--;
+    end
+    return count;
+  endfunction
+
   // SLVERR AND DECERR ON EACH KIND OF ACCESS
   // Three layers: the middle one gets the error response, the first must
   // complete first and the third runs after RESUME. Writes are slow so that
   // the first layer still drains while the failing one loads. With
   // hold_started the error hits the failing layer's first output burst while
-  // a later burst of that layer waits in its data phase.
+  // a later burst of that layer waits in its data phase. With alone the
+  // failing layer has BARRIER, so it starts once the first layer's writes are
+  // acknowledged, and its own writes go one at a time, so no other tensor
+  // write is outstanding at its first error response.
   task error_round(access_e kind, logic [AXI_RESP_W-1:0] resp, bit whole_range,
-                   bit hold_started = 1'b0);
+                   bit hold_started = 1'b0, bit alone = 1'b0);
     bz_tb_layer first;
     bz_tb_layer failing;
     bz_tb_layer next;
@@ -593,8 +628,9 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     quiet_beats = 0;
     what = $sformatf("%s %s", kind.name(), resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR");
     if (hold_started) what = {what, " with a started burst"};
+    if (alone) what = {what, " alone"};
     random_traffic(60);
-    store.write_latency = $urandom_range(150, 300);
+    if (!alone) store.write_latency = $urandom_range(150, 300);
     ring_program(2);
     faults.events.delete();
     first = make_conv({what, " first"}, conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
@@ -602,7 +638,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     failing_shape.residual = kind == ACCESS_RESIDUAL;
     // Dense rows give output bursts of several beats, so the held one has beats left
     dense = hold_started;
-    failing = make_conv({what, " failing"}, failing_shape, 0, 4);
+    failing = make_conv({what, " failing"}, failing_shape, alone ? FLAG_BARRIER : 0, 4);
     dense = 1'b0;
     next = make_conv({what, " next"}, conv_shape(12, 8, 7, 7, 3, 1, 1), FLAG_IRQ, 0);
     put(first);
@@ -661,6 +697,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
       failing.error_low  = low & ~(BURST_BLOCK - 1);
       failing.error_high = high;
     end
+    faults.one_write = alone;
     doorbell();
 
     // Held beats go on once the error response is in
@@ -683,6 +720,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     // Halt after the first layer completes
     wait_status(STATUS_HALTED, ERROR_LIMIT, what);
     repeat (8) @(posedge vif.clk);
+    faults.one_write = 1'b0;
     head = layer_error ? failing.slot + 1 : failing.slot;
     reg_expect(REG_RING_HEAD, head, {what, " RING_HEAD"});
     check_error_report(failing, status, resp, on_write, layer_error, exact, what);
@@ -695,7 +733,16 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     check_write_order(failing, next);
     if (layer_error) begin
       quiet_beats = check_stopped(first, failing, next, first_error(on_write), what);
-      if (kind == ACCESS_RESIDUAL || hold_started) check_partial_output(failing, what);
+      if (kind == ACCESS_RESIDUAL || hold_started || alone) check_partial_output(failing, what);
+    end
+    if (alone) begin
+      int outstanding;
+      outstanding = tensor_writes_before(first_error(on_write));
+      $display("%s: %0d tensor writes outstanding at the first error response", what, outstanding);
+      `BZ_CHECK(outstanding == int'(on_write),
+                $sformatf(
+                    "%s: %0d tensor writes outstanding at the first error response, expected %0d",
+                    what, outstanding, int'(on_write)))
     end
     if (hold_started) begin
       int straddling;
@@ -708,7 +755,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     counters_clear();
 
     // The first layer was still storing when the failing one got its error
-    if (kind == ACCESS_WEIGHT) begin
+    if (kind == ACCESS_WEIGHT && !alone) begin
       longint unsigned error_cycle;
       error_cycle = first_error(1'b0);
       `BZ_CHECK(last_event(EV_B, first.span_low, first.span_high) > error_cycle,
@@ -746,6 +793,122 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   task test_error_kind(access_e kind);
     error_round(kind, AXI_RESP_SLVERR, 1'b0);
     error_round(kind, AXI_RESP_DECERR, 1'b1);
+  endtask
+
+  // Every tensor kind with both responses, no other tensor write outstanding
+  task test_error_alone();
+    access_e kinds[5];
+    kinds = '{ACCESS_IFMAP, ACCESS_WEIGHT, ACCESS_PARAM, ACCESS_RESIDUAL, ACCESS_OUTPUT};
+    foreach (kinds[i]) begin
+      error_round(kinds[i], AXI_RESP_SLVERR, 1'b1, 1'b0, 1'b1);
+      error_round(kinds[i], AXI_RESP_DECERR, 1'b1, 1'b0, 1'b1);
+    end
+  endtask
+
+  // DESCRIPTOR AND RECORD ERRORS UNDER STORES
+  // The fetch of the middle descriptor fails while the first layer stores,
+  // because its doorbell is written only once the first layer has a write
+  // outstanding, whose responses are then held until the error is in. Or
+  // the middle layer's record write fails, with its response held until the
+  // third layer has had time to load and compute. The third layer's first
+  // write waits for every write of the earlier layers, the record included,
+  // so it must present none before the record response. Either way the
+  // engine halts with head at the middle descriptor and no record of it, and
+  // RESUME fetches it again.
+  task overlap_round(access_e kind, logic [AXI_RESP_W-1:0] resp);
+    bz_tb_layer first;
+    bz_tb_layer failing;
+    bz_tb_layer next;
+    bz_tb_layer rerun[$];
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned start;
+    bit on_write;
+    bit halted;
+    int outstanding;
+    string what;
+
+    what =
+        $sformatf("%s %s under stores", kind.name(), resp == AXI_RESP_SLVERR ? "SLVERR" : "DECERR");
+    on_write = kind == ACCESS_RECORD;
+    random_traffic(40);
+    ring_program(2);
+    faults.events.delete();
+    first = make_conv({what, " first"}, conv_shape(8, 8, 8, 8, 3, 1, 1), 0, 0);
+    failing = make_conv({what, " failing"}, conv_shape(8, 12, 9, 9, 3, 1, 1), 0, 0);
+    next = make_conv({what, " next"}, conv_shape(12, 8, 7, 7, 3, 1, 1), FLAG_IRQ, 0);
+    put(first);
+    put(failing);
+    put(next);
+    low  = on_write ? record_addr_of(failing) : RING_ADDR + longint'(128 * failing.slot);
+    high = low + (on_write ? 32 : 128);
+    store.add_error(low, high, resp, on_write);
+
+    // Hold the responses until the error comes under a tensor write
+    start = vif.cycle;
+    if (on_write) begin
+      faults.hold_responses(low, high);
+      doorbell();
+      while ((faults.b_held_cycles == 0 || last_event(
+          EV_R, ifmap_addr_of(next), ifmap_addr_of(next) + ifmap_bytes_of(next)
+      ) == 0) && vif.cycle - start < ERROR_LIMIT)
+      @(posedge vif.clk);
+      repeat (RECORD_HOLD) @(posedge vif.clk);
+      `BZ_CHECK(first_event(EV_AW, next.span_low, next.span_high) == 0 && first_event(
+                    EV_W, next.span_low, next.span_high) == 0,
+                    $sformatf("%s: the third layer wrote while the record response was held", what))
+    end else begin
+      faults.hold_responses(first.span_low, first.span_high);
+      reg_write(REG_RING_TAIL, failing.slot);
+      while (first_event(
+          EV_AW, first.span_low, first.span_high
+      ) == 0 && vif.cycle - start < ERROR_LIMIT)
+      @(posedge vif.clk);
+      doorbell();
+      while (first_error(1'b0) == 0 && vif.cycle - start < ERROR_LIMIT) @(posedge vif.clk);
+    end
+    `BZ_CHECK(vif.cycle - start < ERROR_LIMIT,
+              $sformatf("%s: no %s while the responses were held", what,
+                        on_write ? "ifmap load of the third layer" : "fetch error"))
+    $display("%s: responses held for %0d cycles", what, faults.b_held_cycles);
+    faults.release_holds();
+
+    wait_status(STATUS_HALTED, ERROR_LIMIT, what);
+    repeat (8) @(posedge vif.clk);
+    outstanding = tensor_writes_before(first_error(on_write));
+    $display("%s: %0d tensor writes outstanding at the error response", what, outstanding);
+    `BZ_CHECK((outstanding > 0) != on_write,
+              $sformatf("%s: %0d tensor writes outstanding at the error response", what,
+                        outstanding))
+    reg_expect(REG_RING_HEAD, failing.slot, {what, " RING_HEAD"});
+    check_error_report(failing, on_write ? 3 : 2, resp, on_write, 1'b0, low, what);
+    check_completed(failing.slot);
+    check_no_record(failing);
+    check_no_record(next);
+    check_write_order(failing, next);
+    if (on_write) begin
+      check_writes_after(next, first_error(1'b1), "the record write");
+      check_partial_output(next, what);
+    end
+    expect_irq(32'h1 << IRQ_ERROR, what);
+    counters_clear();
+
+    store.clear_errors();
+    reg_write(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_RESUME));
+    wait_head(ring_tail % ring_slots(), ERROR_LIMIT, halted);
+    `BZ_CHECK(!halted, $sformatf("%s: halted after RESUME", what))
+    expect_irq(32'h1 << IRQ_DONE, {what, " after RESUME"});
+    check_queued();
+    rerun.push_back(failing);
+    rerun.push_back(next);
+    predict_rerun(rerun, what);
+  endtask
+
+  task test_error_overlap();
+    overlap_round(ACCESS_DESC, AXI_RESP_SLVERR);
+    overlap_round(ACCESS_DESC, AXI_RESP_DECERR);
+    overlap_round(ACCESS_RECORD, AXI_RESP_SLVERR);
+    overlap_round(ACCESS_RECORD, AXI_RESP_DECERR);
   endtask
 
   task test_error_wstrb();

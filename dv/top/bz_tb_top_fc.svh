@@ -421,10 +421,63 @@ class bz_tb_top_fc extends bz_tb_top_base;
   endfunction
 
   // Runs a list of FC layers as one batch and checks them.
-  task run_fc_list(string what, bz_tb_layer layers[$], shape_t shapes[$]);
+  // Outputs moved by each bound of the clamp, from the model's sums of the
+  // layer it ran last and its requantization without the clamp. A layer
+  // whose clamp bounds no output, or leaves one bound unused, fails.
+  function void check_clamps(bz_tb_layer layer);
+    desc_t desc;
+    longint unsigned params;
+    int m, n, batch, low, high, below, above;
+    desc = layer.desc;
+    m = int'(field(desc[W_CHANNELS], 16, 16));
+    n = int'(field(desc[W_KERNEL], 0, 16));
+    batch = int'(field(desc[W_CLAMP], 16, 12)) + 1;
+    low = int'(signed'(8'(field(desc[W_CLAMP], 0, 8))));
+    high = int'(signed'(8'(field(desc[W_CLAMP], 8, 8))));
+    params = {field(desc[W_ADDR_HI], 16, 8), desc[W_PARAM_ADDR]};
+    `BZ_CHECK((desc[W_OPCODE] & FLAG_RESIDUAL) == 0, $sformatf(
+              "%s: the clamp count leaves out the residual add", layer.name))
+    below = 0;
+    above = 0;
+    for (int b = 0; b < batch; b++)
+    for (int position = 0; position < n; position++)
+    for (int channel = 0; channel < m; channel++) begin
+      longint unsigned record;
+      int value;
+      record = params + longint'(8 * channel);
+      value = bz_model_requant(
+          bz_model_acc(
+              b * n + position, channel, 0, 0
+          ),
+          int'(store.read_word(
+              record
+          )),
+          int'(store.read_word(
+              record + 4
+          ) & 32'hffff),
+          int'(store.read_byte(
+              record + 6))
+      );
+      if (value < low) below++;
+      if (value > high) above++;
+    end
+    $display("%s: clamp %0d to %0d moves %0d outputs up and %0d down of %0d", layer.name, low,
+             high, below, above, batch * n * m);
+    `BZ_CHECK(below > 0 && above > 0, $sformatf(
+              "%s: clamp %0d to %0d moves %0d outputs up and %0d down, expected some of each",
+              layer.name,
+              low,
+              high,
+              below,
+              above
+              ))
+  endfunction
+
+  task run_fc_list(string what, bz_tb_layer layers[$], shape_t shapes[$], bit clamped = 1'b0);
     foreach (layers[i]) begin
       show_fc(layers[i], shapes[i]);
       ring_put_fc(layers[i]);
+      if (clamped) check_clamps(layers[i]);
     end
     run_queued(watchdog_cycles, what);
     expect_irq(32'h1 << IRQ_DONE, what);
