@@ -337,7 +337,9 @@ The tests are registered in ``dv/top/test.mk``. ``make test-<name>`` runs one.
        ``N = 5`` with ``B = 3``, and a clip of -40 to 70 on 37 to 53 at
        ``N = 6``, on 40 to 24 at ``N = 3`` with ``B = 2`` and on 61 to 30 at
        ``N = 4`` with ``W4``
-     - outputs, records, the interrupt, counters
+     - outputs, records, the interrupt, counters; for every layer, from the
+       model's sums requantized by ``bz_model_requant`` without the clamp,
+       at least one output below ``clamp_lo`` and one above ``clamp_hi``
    * - ``top_fc_wide``
      - full
      - 1024 to 1024 at ``N = 256`` with the mapper's folding
@@ -657,12 +659,11 @@ build ``top_smoke`` passes with the present model.
    * - ``top_fc_directed``
      - passes, 139 CPU seconds
    * - ``top_fc_activation``
-     - passes, five layers in one counter comparison, 1.4 CPU seconds. The
-       test does not count the outputs that the clamp changed. A probe copy
-       of it read every output back from the AXI memory after the run, and
-       on seed 1 and seeds 1001 to 1003 between 22% and 52% of each layer's
-       outputs sat at the lower bound, between 13% and 31% at the upper
-       bound, and none outside
+     - passes, five layers in one counter comparison, 1.4 CPU seconds. On
+       seed 1 the clamps moved 243 of 360, 134 of 318, 516 of 720, 61 of 144
+       and 65 of 120 outputs, and on seeds 1001 to 1020 each layer had at
+       least 26 outputs raised to its lower bound and 15 lowered to its
+       upper bound
    * - ``top_random_s1``, ``top_random_s2``
      - pass: 27 and 36 layers in six chains, every kind at least twice, 4 and
        7 linked, 4 and 5 fences, every layer placed at random, 25 and 35
@@ -952,8 +953,8 @@ see only what crosses the ports.
        one-beat stores of A have their write responses held. B has 64
        channel groups, so its first tile leaves as 64 one-beat group loads,
        every ifmap read of B gets DECERR, and the memory holds their data.
-       When B has presented no new group read for 64 cycles, A's responses
-       are released, and B's group data in the next cycle
+       When B has presented no new group read for 64 cycles, B's group data
+       is released, and A's responses in the next cycle
      - the checks of ``top_err_two_layers``, at least one cycle with
        ``RVALID`` high and ``RREADY`` low and one with ``BVALID`` high and
        ``BREADY`` low, and an R handshake after the first refused beat
@@ -1076,9 +1077,20 @@ Counters are compared with the model for the layers that run after each
        1,408 MACs before the end of the first pass, the fourth 10,112 MACs
        into the third, and the last one after the array had finished
    * - ``top_rready_low``
-     - passes. B's first failing group beat came two cycles after A's first
-       failing response, and ``RREADY`` and ``BREADY`` were each low for two
-       cycles with a response waiting ("Full report queue")
+     - passes. Ten group loads of B were held, B's first failing group beat
+       came one cycle before A's first failing response, and ``RREADY`` and
+       ``BREADY`` were each low for three cycles with a response waiting
+       ("Full report queue")
+   * - ``top_err_alone``
+     - passes, ten rounds. No tensor write was outstanding at the first
+       error response of a read, and only the failing burst at that of a
+       write, and no byte of the failing layers' output spans was written
+   * - ``top_err_overlap``
+     - passes. 2 and 17 tensor writes of the first layer were outstanding at
+       the fetch error responses. The record responses were held for 5,050
+       and 5,021 cycles, the third layer presented no write until they came,
+       and then wrote 32 and 8 bytes of its own output before the block
+       halted
    * - ``top_illegal_rules``
      - passes, 107 descriptors with details 1 to 8 reported 7, 24, 25, 7,
        19, 4, 17 and 4 times, seven of them ``FC`` or ``WSTREAM`` layers
@@ -1109,19 +1121,31 @@ meet:
 
 A full queue is therefore reachable from the ports. It needs a stream of
 failing write responses of one layer to meet failing one-beat loads of the
-next layer within a few cycles. In ``top_rready_low`` the 64 group loads of
-B's first tile fall due while the R channel still carries B's 32 weight
-beats. The seven in flight return back to back, two cycles after A's first
-failing write response. ``RREADY`` and ``BREADY`` are then each low for two
-cycles with a response waiting, on seed 1 and on seeds 1001 to 1010.
+next layer within a few cycles of the oldest layer's first report.
 
-We moved the release one cycle at a time on seed 1, in a build that took
-it as a plusarg. ``RREADY`` fell with a beat waiting only when A's first
-failing response came between four cycles before and four cycles after B's
-first failing group beat. The test keeps A's response first, as the order
-checks of ``top_err_two_layers`` expect. A change of DMA or sequencer
-latency can move the window, and the test then fails on its ``RREADY``
-check. We saw only the ports, not the reports inside the DMA.
+In ``top_rready_low`` the memory starts both streams itself. It holds A's
+write responses and the data of B's group loads until B has presented no
+new group read for 64 cycles, then releases B's group data and, one cycle
+later, A's responses. From then on the failing responses of both engines
+come one a cycle each. On seed 1 ten group loads were held, B's first
+failing group beat came one cycle before A's first failing response, and
+``RREADY`` and ``BREADY`` were each low for three cycles with a response
+waiting.
+
+The earlier form of the test timed A's release from B's first group
+address, so the meeting point moved with the latency of the DMA and the
+sequencer in issuing B's loads. Now the memory returns nothing of either
+stream before the release, so that latency no longer moves it. What can
+still move it is the delay inside the block from the reports to the flush.
+We measured the margin on seed 1 in a probe copy of the bench that took
+the gap between the two releases as a plusarg. ``RREADY`` and ``BREADY``
+fell with a response waiting for every gap from B's first failing beat six
+cycles before A's first failing response to four cycles after it, and for
+none at eight cycles before or at five or more after. The release one cycle
+before therefore leaves five cycles on either side. With B's error first
+the test makes the order checks of the first round of
+``top_err_two_layers``. We saw only the ports, not the reports inside the
+DMA.
 
 
 Coverage
@@ -1612,12 +1636,23 @@ Every bin that was not hit is listed below with its reason.
   ``cg_depthwise.x_layer.u1_x_k4_7_x_below``,
   ``cg_depthwise.x_layer.u1_x_k8_11_x_below``
 
-* Not exercised. The per-kind error tests (``top_err_ifmap``,
-  ``top_err_weight``, ``top_err_param``, ``top_err_residual`` and
-  ``top_err_output``) fail their layer right after a clean layer whose
-  stores are still on AXI, with write responses 150 to 300 cycles late, and
-  no other test of the subset had a tensor error with no other tensor write
-  outstanding, except two output ``SLVERR`` responses:
+* Hit after that run. ``top_err_alone`` and ``top_err_overlap`` were
+  written for these bins, and ``top_rready_low`` and ``top_fc_activation``
+  changed, after the run. We built the coverage build and ran the four with
+  ``make BUILD=build/cov BZ_COVERAGE=1 VL_JOBS=2 -j2`` on their result
+  files, and all passed. Alone they hit 15 of the 28 ``cg_error.x_error``
+  bins. ``scripts/coverage_report.py`` then read their data files together
+  with the other 122 kept from the run above (``top_conv_shapes`` and
+  ``top_field_wrap`` among them had been run again since, on the same RTL),
+  in place of its files for the two changed tests. That gave 26 of the 28
+  ``cg_error.x_error`` bins and 316 of 341 bins in all, with the line and
+  branch figures above unchanged. This is not a complete call of ``make
+  coverage``.
+  The eleven bins below were hit, the tensor ones by ``top_err_alone``,
+  whose failing layers have ``BARRIER`` and whose memory accepts one write
+  burst at a time, and the descriptor ones by ``top_err_overlap``. Both
+  tests check at the ports that the error came with no tensor write, or
+  with one, outstanding:
 
   ``cg_error.x_error.ifmap_x_decerr_x_none``,
   ``cg_error.x_error.ifmap_x_slverr_x_none``,
@@ -1627,15 +1662,19 @@ Every bin that was not hit is listed below with its reason.
   ``cg_error.x_error.residual_x_decerr_x_none``,
   ``cg_error.x_error.residual_x_slverr_x_none``,
   ``cg_error.x_error.weight_x_decerr_x_none``,
-  ``cg_error.x_error.weight_x_slverr_x_none``
-
-* Not exercised. Every descriptor-fetch and record-write error of the
-  subset came with no tensor write outstanding. A fetch error during an
-  earlier layer's stores, or a record error while the next layer stores,
-  has no test:
-
+  ``cg_error.x_error.weight_x_slverr_x_none``,
   ``cg_error.x_error.descriptor_x_decerr_x_busy``,
-  ``cg_error.x_error.descriptor_x_slverr_x_busy``,
+  ``cg_error.x_error.descriptor_x_slverr_x_busy``
+
+* Unreachable: a record is written once its layer and every earlier layer
+  have all their writes acknowledged, and a later layer's first write waits
+  until every write of earlier layers has been acknowledged ("Command
+  processing" in the interface note). We read that rule as including the
+  record writes, and the block follows it. In ``top_err_overlap`` the
+  record response was held for about 5,000 cycles after the third layer's
+  loads, and the third layer presented no write until it came, so no tensor
+  write can be outstanding at a record write error:
+
   ``cg_error.x_error.record_x_decerr_x_busy``,
   ``cg_error.x_error.record_x_slverr_x_busy``
 
@@ -1821,6 +1860,15 @@ REGRESS_FIRST=1001`` then made 40 runs, and all passed. On every seed
 ``top_rready_low`` held ``RREADY`` and ``BREADY`` low for two cycles each with
 a response waiting, with A's first failing write response two cycles before
 B's first failing read beat.
+
+``top_rready_low`` then got its paired release, ``top_fc_activation`` its
+clamp count, and ``top_err_alone`` and ``top_err_overlap`` were added.
+``make -j3 regress REGRESS_TESTS="top_rready_low top_err_alone
+top_err_overlap top_fc_activation" SEEDS=20`` made 80 runs on seeds 1001 to
+1020, and all passed. ``top_rready_low`` then had A's first failing
+response one cycle before B's first failing beat. Its release was then
+turned round, so that B's beat comes one cycle before A's response (see
+"Full report queue").
 
 Before that run we ran every seeded top-level test of ``dv/top/test.mk`` and
 ``dv/top/err.mk`` except the five performance tests on seeds 1001 to 1003,

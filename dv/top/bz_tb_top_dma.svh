@@ -104,8 +104,8 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   // and the release or the read latency of the round. With any_read, a read
   // of any tensor of B counts as B's first read, B's tensors being
   // allocated after its ifmap. With paired the data of B's ifmap reads is
-  // held as well, and once B has stopped presenting new ones A's responses
-  // are released, and B's read data one cycle later.
+  // held as well, and once B has stopped presenting new ones B's read data
+  // is released, and A's responses one cycle later.
   task two_failures(string what, bz_tb_layer a, bz_tb_layer b, bit load_first,
                     int release_wait = -1, int read_latency = -1, bit any_read = 1'b0,
                     bit paired = 1'b0);
@@ -217,8 +217,8 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     faults.release_holds();
   endtask
 
-  // A's responses go once B's ifmap reads have stopped coming, and B's read
-  // data one cycle later, so the two streams of errors start together.
+  // B's read data goes once its ifmap reads have stopped coming, and A's
+  // responses one cycle later, so the two streams of errors start together.
   task release_paired(string what, longint unsigned b_low, longint unsigned b_high);
     longint unsigned start;
     longint unsigned last_change;
@@ -242,9 +242,9 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     $display(
         "%s: %0d ifmap reads of B held, A's write responses held for %0d cycles with %0d writes outstanding",
         what, reads, faults.b_held_cycles, store.writes_outstanding);
-    faults.hold_b = 1'b0;
-    @(posedge vif.clk);
     faults.hold_r = 1'b0;
+    @(posedge vif.clk);
+    faults.hold_b = 1'b0;
   endtask
 
   function longint unsigned first_read_error_in(longint unsigned low, longint unsigned high);
@@ -292,14 +292,14 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
   // A's 30 output rows are one-beat store commands with their write
   // responses held. B has 64 channel groups, so its first tile leaves as 64
   // one-beat group loads, every one of them failing, and the memory holds
-  // their data. Once B presents no new group read, A's responses are
-  // released, and B's group data one cycle later, so that the failing
+  // their data. Once B presents no new group read, B's group data is
+  // released, and A's responses one cycle later, so that the failing
   // responses of both engines come one a cycle each from then on. The report
   // queue takes two reports a cycle and sends one, and must hold RREADY and
   // BREADY low with a response waiting and raise them again. It can fill
-  // only in the cycles between A's first report and the flush that bz_cmd
-  // starts for it, so the memory sets the start of both streams and the
-  // DMA's and sequencer's latency does not.
+  // only in the cycles around A's first report, before the flush that
+  // bz_cmd starts for it, so the memory sets the start of both streams and
+  // the DMA's and sequencer's latency does not.
   task test_rready_low();
     localparam int LATENCY = 20;
     localparam int GROUPS = 64;
@@ -350,7 +350,7 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
 
     r_waits = vif.r_waits;
     b_waits = vif.b_waits;
-    two_failures("rready", a, b, 1'b0, -1, LATENCY, 1'b0, 1'b1);
+    two_failures("rready", a, b, 1'b1, -1, LATENCY, 1'b0, 1'b1);
     watching = 1'b0;
 
     read_errors = 0;
@@ -369,8 +369,8 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
     read_error  = first_read_error_in(ifmap_addr_of(b), ifmap_addr_of(b) + ifmap_bytes_of(b));
     $display("rready: %0d failing read bursts and %0d failing write responses", read_errors,
              write_errors);
-    $display("rready: B's first failing group beat %0d cycles after A's first failing response",
-             longint'(read_error) - longint'(write_error));
+    $display("rready: B's first failing group beat %0d cycles before A's first failing response",
+             longint'(write_error) - longint'(read_error));
     $display("rready: %0d cycles with RVALID and not RREADY, %0d with BVALID and not BREADY",
              vif.r_waits - r_waits, vif.b_waits - b_waits);
     $display("rready: first beat refused in cycle %0d, next R handshake in cycle %0d", held_cycle,
