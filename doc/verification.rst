@@ -663,7 +663,8 @@ build ``top_smoke`` passes with the present model.
        seed 1 the clamps moved 243 of 360, 134 of 318, 516 of 720, 61 of 144
        and 65 of 120 outputs, and on seeds 1001 to 1020 each layer had at
        least 26 outputs raised to its lower bound and 15 lowered to its
-       upper bound
+       upper bound. A probe copy with no clamp (-128 to 127) on the first
+       layer failed on that layer
    * - ``top_random_s1``, ``top_random_s2``
      - pass: 27 and 36 layers in six chains, every kind at least twice, 4 and
        7 linked, 4 and 5 fences, every layer placed at random, 25 and 35
@@ -1084,7 +1085,10 @@ Counters are compared with the model for the layers that run after each
    * - ``top_err_alone``
      - passes, ten rounds. No tensor write was outstanding at the first
        error response of a read, and only the failing burst at that of a
-       write, and no byte of the failing layers' output spans was written
+       write, and no byte of the failing layers' output spans was written.
+       A probe copy of the bench without ``BARRIER`` and without the
+       one-write memory failed that check in five of the ten rounds (2 to
+       16 writes outstanding)
    * - ``top_err_overlap``
      - passes. 2 and 17 tensor writes of the first layer were outstanding at
        the fetch error responses. The record responses were held for 5,050
@@ -1138,11 +1142,13 @@ sequencer in issuing B's loads. Now the memory returns nothing of either
 stream before the release, so that latency no longer moves it. What can
 still move it is the delay inside the block from the reports to the flush.
 We measured the margin on seed 1 in a probe copy of the bench that took
-the gap between the two releases as a plusarg. ``RREADY`` and ``BREADY``
-fell with a response waiting for every gap from B's first failing beat six
-cycles before A's first failing response to four cycles after it, and for
-none at eight cycles before or at five or more after. The release one cycle
-before therefore leaves five cycles on either side. With B's error first
+the gap between the two releases as a plusarg, with B's first failing beat
+from eight cycles before A's first failing response to ten after it.
+``RREADY`` and ``BREADY`` both fell with a response waiting for every gap
+tried from six cycles before to four after (-6 and -4 to 4). At eight
+before only ``BREADY`` fell, and at 5, 6, 8 and 10 after neither did. The
+release one cycle before therefore leaves about five cycles on either
+side. With B's error first
 the test makes the order checks of the first round of
 ``top_err_two_layers``. We saw only the ports, not the reports inside the
 DMA.
@@ -1868,7 +1874,15 @@ top_err_overlap top_fc_activation" SEEDS=20`` made 80 runs on seeds 1001 to
 1020, and all passed. ``top_rready_low`` then had A's first failing
 response one cycle before B's first failing beat. Its release was then
 turned round, so that B's beat comes one cycle before A's response (see
-"Full report queue").
+"Full report queue"), and the same call on the final benches again made 80
+runs, and all passed. On every seed ``top_rready_low`` held ten group
+loads and ``RREADY`` and ``BREADY`` were each low for three cycles with a
+response waiting. ``top_err_alone`` had no tensor write outstanding at
+the 160 read errors and only the failing burst at the 40 write errors,
+``top_err_overlap`` had 2 to 17 tensor writes outstanding at its fetch
+errors and none at its record errors, and in ``top_fc_activation`` every
+layer had at least 26 outputs below its lower bound and 15 above its
+upper bound before the clamp.
 
 Before that run we ran every seeded top-level test of ``dv/top/test.mk`` and
 ``dv/top/err.mk`` except the five performance tests on seeds 1001 to 1003,
