@@ -826,8 +826,10 @@ The AXI memory also keeps a log of every handshake (AR, last R beat, AW, each
 W beat with the address of its burst, B), with the cycle in which each
 request was first presented. It can hold ``ARREADY`` or ``AWREADY`` low for
 an address range, hold ``WREADY`` low from a given beat of a write burst in a
-range, hold the B response of a write range, and delay an error B response. The tests read the log to check the order rules below, so they
-see only what crosses the ports.
+range, hold the R data of a read range or the B response of a write range,
+accept one write burst at a time, and delay an error B response. The tests
+read the log to check the order rules below, so they see only what crosses
+the ports.
 
 .. list-table::
    :header-rows: 1
