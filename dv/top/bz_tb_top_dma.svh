@@ -239,9 +239,8 @@ class bz_tb_top_dma_env extends bz_tb_top_field_env;
       end
     end
     `BZ_CHECK(reads > 0, $sformatf("%s: B presented no ifmap read while its data was held", what))
-    $display(
-        "%s: %0d ifmap reads of B held, A's write responses held for %0d cycles with %0d writes outstanding",
-        what, reads, faults.b_held_cycles, store.writes_outstanding);
+    $display("%s: %0d ifmap reads of B held, %0d writes of A outstanding", what, reads,
+             store.writes_outstanding);
     faults.hold_r = 1'b0;
     @(posedge vif.clk);
     faults.hold_b = 1'b0;

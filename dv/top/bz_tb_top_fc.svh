@@ -420,7 +420,6 @@ class bz_tb_top_fc extends bz_tb_top_base;
         hits.batched, hits.nibbles, hits.odd_channels);
   endfunction
 
-  // Runs a list of FC layers as one batch and checks them.
   // Outputs moved by each bound of the clamp, from the model's sums of the
   // layer it ran last and its requantization without the clamp. A layer
   // whose clamp bounds no output, or leaves one bound unused, fails.
@@ -443,21 +442,15 @@ class bz_tb_top_fc extends bz_tb_top_base;
     for (int position = 0; position < n; position++)
     for (int channel = 0; channel < m; channel++) begin
       longint unsigned record;
+      int bias;
+      int mult;
+      int shift;
       int value;
       record = params + longint'(8 * channel);
-      value = bz_model_requant(
-          bz_model_acc(
-              b * n + position, channel, 0, 0
-          ),
-          int'(store.read_word(
-              record
-          )),
-          int'(store.read_word(
-              record + 4
-          ) & 32'hffff),
-          int'(store.read_byte(
-              record + 6))
-      );
+      bias   = int'(store.read_word(record));
+      mult   = int'(store.read_word(record + 4) & 32'hffff);
+      shift  = int'(store.read_byte(record + 6));
+      value  = bz_model_requant(bz_model_acc(b * n + position, channel, 0, 0), bias, mult, shift);
       if (value < low) below++;
       if (value > high) above++;
     end
@@ -473,6 +466,7 @@ class bz_tb_top_fc extends bz_tb_top_base;
               ))
   endfunction
 
+  // Runs a list of FC layers as one batch and checks them.
   task run_fc_list(string what, bz_tb_layer layers[$], shape_t shapes[$], bit clamped = 1'b0);
     foreach (layers[i]) begin
       show_fc(layers[i], shapes[i]);
