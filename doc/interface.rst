@@ -356,7 +356,7 @@ Records and head advances follow ring order strictly.
   AXI. A layer without it can start loading as soon as the
   previous layer has read its last output word out of the buffer, while that
   layer's stores are still on AXI. Its first write, however, waits until every
-  write of earlier layers has been acknowledged.
+  write of earlier layers, their records included, has been acknowledged.
 * A ``FENCE`` descriptor completes once every earlier descriptor has
   completed, and no later descriptor starts before it completes. It writes a
   record like any other.

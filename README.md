@@ -152,7 +152,7 @@ of this release.
 | Gate-level run of the laid-out `bz_pe` netlist in Icarus against `tb_bz_pe` (random mode, row 5, seed 2, 400 passes), every flop starting at X except the 128 accumulator flops, which start at seeded random bits until their first write (`doc/implementation.rst`, "Accumulators of bz_pe") | passes, no unknown output after reset (100,338 edges checked, 6,225 chain words and the event totals compared), 17 min. The synthesized netlist passes the same run | pass | `make gls GLS_UNIT=bz_pe` |
 | Formal (SymbiYosys) | GLB same-word order, grant correctness and the 128-cycle grant bound (8 ports, 8 banks, the bound split into the arbiter's fairness and the skids' age order), NoC multicast delivery in the global and row stages, and the sequencer's mark queue (full size) and parameter load (given every load of a layer is taken before the next layer) proved by k-induction, with the mark queue's bound of three shown reached (`make formal-seq-mark_reach`); DMA beat tracking on the read and W sides checked by bounded model checking at two reads and two write bursts in flight to depth 37, which holds every run of its harness, with its covers reached | every property proved or bounded as `doc/formal.rst` states | `make formal` (passes in 1,608 s before the sequencer tasks were added, which take under 2 minutes; outside CI) |
 | Line and branch coverage of `rtl`, 73 unit tests and 51 top-level tests, on the RTL of this release | 99.3% of lines (4,502 of 4,536), 98.7% of branches (1,544 of 1,564). Every folder at 95% and 90% except `rtl/arr` (65.9% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.8%, 88.9%, one arm that the wrapper's assertion excludes) | 95% lines, 90% branches | `make coverage` (one complete run, 17 min 31 s on instrumented builds kept from an earlier call) |
-| Functional coverage of the same top-level runs | 305 of 341 bins hit. The 36 others, 23 stride, kernel and pad crosses that the legality rules exclude and 13 error crosses that no test exercises, are listed with their reasons. 34 of 48 `bz_top` ports rose and fell, and the other 14 are constant by "AXI usage" | every bin hit or explained | `make coverage` |
+| Functional coverage of the same top-level runs | 305 of 341 bins hit by the last complete `make coverage`. With the new error tests merged in (not a complete run) 316 of 341: the 25 others are 23 stride, kernel and pad crosses and 2 record-error crosses that the rules exclude, listed with their reasons. 34 of 48 `bz_top` ports rose and fell, and the other 14 are constant by "AXI usage" | every bin hit or explained | `make coverage` |
 | Further seeds of the unit tests (1001 to 1020, 75 tests) | 1,500 runs, 46 failed (20 the known `pe_straddle`). Every other failure was in a bench and was fixed, and its seeds pass | none failing | `make regress REGRESS_SET=unit SEEDS=20` (`doc/verification.rst`, "Further seeds") |
 | Further seeds of the top-level tests (1001 to 1020, the 57 seeded tests, the five performance tests left out), on the RTL of this release | 1,140 runs, 20 failed, all of them `top_rready_low` with its earlier stimulus, then a known failure. Its reworked stimulus and the new `top_fc_activation` pass on seeds 1001 to 1020, and `top_regs` with its seeded writes too | none failing | `make regress REGRESS_SET=top SEEDS=20 -j3` (`doc/verification.rst`, "Further seeds") |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 84 rows: 78 killed, 6 proved equivalent with `eqy`, none waived | every one killed or proved equivalent | `make mutants-all` (one complete run of 84 rows, M77 and M99 run alone after it; 59 rows in CI with `make mutants`) |
@@ -274,19 +274,14 @@ complete (below), so the known issues stand as listed.
   running), because the fault generators were kept line for line.
 - `pe_straddle` hangs by design on `ce` of 3, 5 or 7, which the legality
   check refuses. It is listed as a known failure of `make test`.
-- `top_rready_low` fills the DMA error report queue only because its
-  stimulus puts the first failing store response of one layer within about
-  four cycles of the first failing load beat of the next
-  (`doc/verification.rst`, "Full report queue"). A change of DMA or
-  sequencer latency can move that window, and the test then fails on its
-  `RREADY` check.
-- Thirteen crosses of `cg_error` are not exercised: a tensor error of each
-  kind with no other tensor write outstanding (nine bins), and a
-  descriptor-fetch or record-write error while tensor writes are outstanding
-  (four bins) (`doc/verification.rst`, "Functional coverage"). The `R` and
-  `B` backpressure bins are hit only by `top_rready_low`, two cycles each, so
-  they depend on the same timing window as the entry above. Code misses
-  still open there: the else arm of the parameter load in `bz_seq_load`,
+- Two crosses of `cg_error`, a record-write error while tensor writes are
+  outstanding, are unreachable, because a later layer's first write waits
+  for every earlier write, records included (`doc/verification.rst`,
+  "Functional coverage"). The `R` and `B` backpressure bins are hit only by
+  `top_rready_low`, three cycles each. Its stimulus fills the report queue
+  with about five cycles of margin on either side (`doc/verification.rst`,
+  "Full report queue").
+- Code coverage misses still open: the else arm of the parameter load in `bz_seq_load`,
   which `make formal-seq-param` proves unreachable once every load of a layer
   is taken before the next layer is accepted (a premise argued and asserted
   in `tb_bz_seq` but not proved), and the `default` arms (stride 1) of
@@ -297,9 +292,10 @@ complete (below), so the known issues stand as listed.
   A layer-count mismatch of the coverage monitor fails `make coverage` but
   not the simulation run itself. Port toggles are counted per port, not per
   bit, because Verilator 5.052 folds the cover points of a generate loop.
-  `top_fc_activation` does not itself check that its clamps changed an
-  output (a probe found 13% to 52% of each layer's outputs at a bound).
 - The top-level further-seed run predates the seeded writes of `top_regs`,
-  the new stimulus of `top_rready_low` and `top_fc_activation`, which were
-  run on 20 further seeds each on their own (`doc/verification.rst`,
-  "Further seeds").
+  the new stimulus of `top_rready_low` and `top_fc_activation` and the tests
+  `top_err_alone` and `top_err_overlap`, which were run on 20 further seeds
+  each on their own (`doc/verification.rst`, "Further seeds").
+- After a record-write error, the next layer can still write some bytes of
+  its own output (32 or 8 bytes with their strobes, correct data) before the
+  block halts. `doc/interface.rst` gives no stop bound for record errors.
