@@ -130,6 +130,7 @@ of this release.
 | Receptive field: all-ones inputs and weights, each raw sum checked against its tap count computed from the shape, for vertical, horizontal, wrapped, tiled, strided, depthwise, FC width and pooled foldings | every output equals its count | all | `make test-top_field_<kind>` |
 | Random chains of mixed layers with random buffer placement, traffic, barriers and fences | 6 chains per seed on the full build, 30 on the reduced build, every output byte, record and counter equal to the model | all | `make test-top_random_s1 test-top_random_s2 test-top_random_small_s1 test-top_random_small_s2` |
 | Abort in each phase (fetch, load, compute, output address held, mid-burst, record), two layers failing before one flush, and a storm of failing single-beat transfers on both DMA engines | every record, error register and counter as specified, the next descriptor clean after `RESUME` or a new ring | all | `make test-top_abort_phases test-top_err_two_layers test-top_err_storm` |
+| An error of each tensor kind and response with no other tensor write outstanding, and descriptor-fetch and record-write errors while stores are on AXI | the record, error registers, head, `HALTED`, stop bounds and `RESUME` as specified, and the outstanding writes at the first error checked at the ports | all | `make test-top_err_alone test-top_err_overlap` |
 | DMA load of packed unaligned tensors of a padded layer | 0.998 R beats per cycle (2,898 beats in 2,903 streaming cycles) | 0.95 | `make test-top_dma_unaligned` |
 | DMA load-rate bound of the interface note ("Load rate"), six row shapes | every load within its bound (112-byte rows: last word 3,207 cycles after the first beat, bound 3,210) | the bound | `make test-dma_random_s1` |
 | DMA R channel busy on a long contiguous read, 200-cycle latency | 100% (4,096 beats in 4,096 cycles) | 95% | `make test-dma_random_s1` |
