@@ -95,8 +95,15 @@ endif
 # facing pin edges can only run down the channel between them, and 4 um
 # holds about 145 tracks for some 210 wires. This block therefore keeps 6 um
 # free at the sides of each macro.
-ifeq ($(BZ_DESIGN),bz_dma_wr)
+#
+# The pooling block gets the same 6 um for its six column-queue macros. With
+# 2 um the macro placer set two of them 4 um apart, the pin edge of one
+# facing the back of the other, and the global route overflowed in that
+# channel. Neither block needs a congested route to pass, so both fail at
+# the first route that overflows.
+ifneq ($(filter $(BZ_DESIGN),bz_dma_wr bz_ppu_pool),)
 export MACRO_PLACE_HALO = 6 2
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose
 endif
 
 # CORNERS
