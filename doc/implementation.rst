@@ -887,21 +887,98 @@ No other design has reached sign-off:
   hold violation (``5_global_route.rpt``). Its detailed routing has not been
   run, because the memory held two routes at most and those went to
   ``bz_cmd`` and ``bz_noc``.
-- The blocks of ``bz_dma`` and its layout with them have not been run. Only
-  their synthesis has (see "DMA cells"). The run is
-  ``make pnr PNR_UNITS="bz_dma_rd_data bz_dma_wr bz_dma"``. The wider halo
-  of ``bz_dma_wr`` has not been tried in any layout.
+- The blocks of ``bz_dma`` were placed, given their clock trees and
+  globally routed (table below). Their detailed routing and the layout of
+  ``bz_dma`` with their abstracts have not been run. The run is
+  ``make pnr PNR_UNITS="bz_dma_rd_data bz_dma_wr bz_dma"``.
 
-``bz_ppu_pool`` failed global routing twice. The first run ended with an
-overflow of 107 (GRT-0116), all of it in the 4 um channel between two
-register-file macros whose M4 pins face each other. Under the M5 ceiling of
-a block that channel is the only way out for those pins. The second run let
-a block's global route end congested (``GLOBAL_ROUTE_ARGS`` in
-``syn/config.mk``), and its first route ended with the same overflow, but the
-incremental route after the repair of the design does not take that option
-and stopped on the congestion (GRT-0232). Both attempts are spent. A wider
-macro halo inside blocks, so that facing pins get a channel of their own,
-or a block grid that ends on M6 with a parent grid on M7, has not been run.
+``bz_ppu_pool`` failed global routing twice with the 2 um halo. The macro
+placer had set its six column-queue macros in three columns, and in the
+right-hand pair of columns the pin edges of two macros faced the backs of
+the other two across a 4 um channel. The first run ended with an overflow
+of 107 (GRT-0116), all of it at the upper end of that channel, where the
+pins of the upper macro leave. Under the M5 ceiling of a block that channel
+is the only way out for those pins. The second run let a block's global
+route end congested (``GLOBAL_ROUTE_ARGS`` in ``syn/config.mk``), and its
+first route ended with the same overflow, but the incremental route after
+the repair of the design does not take that option and stopped on the
+congestion (GRT-0232).
+
+The third run gives ``bz_ppu_pool`` the halo of ``bz_dma_wr``, 6 um at the
+sides and 2 um at the ends, and its global route no longer accepts
+congestion, so an overflow fails the stage at once. Synthesis gave the same
+netlist as in the two failed runs, byte for byte. The macro placer kept the
+three columns, with 12 um or more in front of each pin edge, and the first
+global route was free of overflow after four of its extra iterations. The
+three incremental routes of the stage (after the repair of the design, after
+the repair of timing and after power recovery) ended without error. Its
+figures are in the table below.
+
+.. list-table:: Blocks up to global routing, reduced build
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Macros and side halo
+     - Die area
+     - Cells not legalized
+     - After clock tree synthesis
+     - After global routing
+     - Overflow
+   * - ``bz_ppu_pool``
+     - 24,555
+     - 6, 6 um
+     - 11,779 um2
+     - 0
+     - +265.4 ps, +2.9 ps
+     - +206.0 ps, +0.4 ps
+     - 0 of 24,856 nets
+   * - ``bz_dma_wr``
+     - 25,338
+     - 12, 6 um
+     - 15,987 um2
+     - 0
+     - +229.8 ps, +0.01 ps
+     - +151.4 ps, +2.7 ps
+     - 0 of 28,249 nets
+   * - ``bz_dma_rd_data``
+     - 22,192
+     - none
+     - 6,803 um2
+     - 0
+     - +73.3 ps, +50.6 ps
+     - +61.7 ps, +51.0 ps
+     - 0 of 21,764 nets
+
+These are the ORFS stages of ``make pnr`` for a block (``BZ_BLOCK=1``,
+``BZ_SIZE=small``) up to the ORFS target ``grt``, run with one core on the
+RTL of this release. Cells are after synthesis and include the macros. The
+slacks are setup and hold, each the worst over both corners, from
+``4_cts_final.rpt`` and ``5_global_route.rpt``. Every worst setup path is
+at ``WC``. A count of zero means that detailed placement and both
+legalizations inside clock tree synthesis placed every cell.
+``bz_dma_rd_data`` takes the shared ``GLOBAL_ROUTE_ARGS`` of a block, which
+accept congestion, and its route still ended without overflow.
+
+The macro placer set 11 of the 12 macros of ``bz_dma_wr`` in a row along
+the top edge and a row along the bottom edge. Three pairs of them face pin
+edge to pin edge, two across 12 um and one across 14.2 um, which is the
+case its halo was chosen for (see "DMA cells"). The first global route was
+free of overflow after three extra iterations.
+
+Hold repair added 1 buffer to ``bz_ppu_pool`` in clock tree synthesis and 8
+in global routing, where the worst hold path, into a macro's write data,
+had -7.0 ps. ``bz_dma_wr`` needed 756 in clock tree synthesis, where 640
+endpoints failed hold by up to 55 ps, the worst of them write data and
+address inputs of its macros, and 10 in global routing (-12.3 ps at worst).
+``bz_dma_rd_data`` needed none. After global routing the hold margin of
+``bz_ppu_pool`` is +0.4 ps and that of ``bz_dma_wr`` +2.7 ps, so the
+parasitics of the detailed route decide whether they pass.
+
+Detailed routing, sign-off and the abstracts of the three blocks have not
+been run. The clock tree stage of ``bz_ppu_pool`` and the global route of
+each block were stopped once when the machine ran short of memory, and each
+was run again from its last finished stage.
 
 ``bz_feed`` failed twice in placement legalization (DPL-0036). The macro
 placer lines its register-file macros up in rows with only their 2 um halos
