@@ -40,7 +40,9 @@ Flow settings
 - Timing uses the slow corner (``WC``) for synthesis, and both corners
   (``WC`` and ``BC``) from floorplan on. Each corner reads the PDK's NLDM
   libraries and the two macro libraries.
-- Macros get a 2 um halo. The GDS merge accepts the macros without a layout.
+- Macros get a 2 um halo, and 6 um at their sides in the blocks
+  ``bz_dma_wr`` and ``bz_ppu_pool`` (see "DMA cells"). The GDS merge accepts
+  the macros without a layout.
 - The flow refuses an inferred memory above 4,096 bits. Arrays larger than
   that must sit behind a ``bz_ram_*`` wrapper. Yosys also infers a memory from
   an unpacked array of registers, so such arrays count against the limit

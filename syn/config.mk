@@ -79,7 +79,8 @@ endif
 # (GRT-0116). A block's global route may therefore end congested, and the
 # detailed router, whose DRC count is part of the sign-off, has to resolve it.
 # The incremental route after the repair of the design does not take this
-# option, and bz_ppu_pool still stops there (GRT-0232).
+# option, so bz_ppu_pool stopped there too (GRT-0232), and the two blocks
+# with macros take a wider halo below instead.
 ifneq ($(BZ_BLOCK),)
 export PDN_TCL = $(BZ_ROOT)/syn/pdn.tcl
 export MAX_ROUTING_LAYER = M5
@@ -107,11 +108,11 @@ export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_ste
 endif
 
 # The write data of the GLB banks reaches the RAM macros' inputs with little
-# more than their hold time. Hold repair after global routing closes it with
-# no margin, and the extraction after detailed routing then left -5.9 ps at
-# the fast corner, so this unit repairs hold with 20 ps to spare.
+# more than their hold time. Hold repair with no margin left -5.9 ps at the
+# fast corner after detailed routing, so this unit repairs hold with 10 ps to
+# spare. With 20 ps clock tree synthesis ran out of buffers (RSZ-0060).
 ifeq ($(BZ_DESIGN),bz_glb)
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # The floorplan gives every load of a constant its own tie cell. In bz_feed
