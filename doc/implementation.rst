@@ -845,6 +845,24 @@ Results
      - +828.2 ps, +47.6 ps
      - 195 min
      - pass
+   * - ``bz_seq``
+     - 39,167
+     - 13,878 um2
+     - 0 of 39,587
+     - 0
+     - +173.5 ps, +84.2 ps
+     - +640.1 ps, +38.9 ps
+     - 161 min
+     - pass
+   * - ``bz_glb``
+     - 43,675
+     - 40,233 um2
+     - 0 of 44,942
+     - 0
+     - +176.5 ps, +58.3 ps
+     - +434.5 ps, -5.9 ps
+     - 212 min
+     - fail (hold at BC)
 
 Every run used the RTL of this release and the port delays of
 "Constraints", with two cores unless said below. Up to eight layouts and the full-size synthesis ran at once
@@ -866,6 +884,28 @@ minutes with six threads, and peaked at 10.9 GB. Two earlier starts of the
 ``bz_cmd`` route were stopped when the two routes together left less than
 1 GB of memory free.
 
+``bz_seq`` was placed, given its clock tree and globally routed with the
+present config, and detail-routed alone on six threads in 48 minutes. Its
+router went from 8,553 violations after the first pass to none after the
+sixth and peaked at 13.3 GB. No cell of its placement moved more than
+1.1 um.
+
+``bz_glb`` routed every net with no DRC violation, but one hold path at the
+fast corner fails sign-off. It was placed, like ``bz_cmd`` and ``bz_noc``,
+before the placement window was widened, on a netlist that synthesis of the
+final RTL reproduces byte for byte. Its detailed route, resumed from its
+global route, went from 15,920 violations after the first pass to none after
+the eighth in 63 minutes with six threads, and peaked at
+20.6 GB, so it can only run alone on this machine. The worst hold paths
+(-5.9 ps to -3.8 ps) all run from ``bank_wdata_r`` to the ``wd_in`` pins of
+the RAM macros, the paths on which the hold repair after global routing had
+inserted 737 buffers with no margin. For the second attempt
+``syn/config.mk`` repairs hold of ``bz_glb`` with a 10 ps margin. A 20 ps
+margin ran out of buffers in clock tree synthesis (RSZ-0060, 7,877 hold
+buffers). With 10 ps, clock tree synthesis inserted 7,199 hold buffers for
+1,996 endpoints (6,788 for 1,892 with none). Its global route and detailed
+route have not been run.
+
 ``bz_csr`` was laid out again with ``make pnr PNR_UNITS=bz_csr SYN_CORES=1``
 on the present config, from synthesis (6,941 cells) to sign-off in 28
 minutes of wall-clock time with one core, beside another route. Its
@@ -878,23 +918,9 @@ the unshifted port delays had passed too
 
 No other design has reached sign-off:
 
-- ``bz_glb`` was stopped at the start of detailed routing, to leave the
-  memory to the other routes. After global routing its worst setup slack
-  was +168.6 ps and one hold path had -9.0 ps (``5_global_route.rpt``).
-  Its detailed routing was started again from that global route beside the
-  ``bz_cmd`` route and stopped in pin access, because the machine could not
-  run it and the ``bz_cmd`` route to their ends in the time left. A third
-  start, after the ``bz_cmd`` route had ended, had not finished its first
-  pass when the figures of this release were taken.
 - ``bz_ppu`` has not been laid out, because its pooling block has no
   abstract. Its synthesis with the lanes as blocks and its floorplan and
   power grid were run as the trial above.
-- ``bz_seq`` (38,960 cells after synthesis) was placed, given its clock tree
-  and globally routed with the present config. After global routing its
-  worst setup slack was +94.0 ps and its worst hold slack +41.7 ps, with no
-  hold violation (``5_global_route.rpt``). Its detailed routing has not been
-  run, because the memory held two routes at most and those went to
-  ``bz_cmd`` and ``bz_noc``.
 - The blocks of ``bz_dma`` were placed, given their clock trees and
   globally routed (table below). Their detailed routing and the layout of
   ``bz_dma`` with their abstracts have not been run. The run is
