@@ -146,6 +146,8 @@ of this release.
 | Layout of `bz_pe`, reduced build, this release's SDC and its config before the wider placement window | 24,122 cells, 9,187 um2 die, 0 of 24,180 nets unrouted, no DRC violation, WC setup +322.5 ps and hold +63.6 ps, BC setup +856.8 ps and hold +11.5 ps | sign-off of `doc/implementation.rst` | `make pnr PNR_UNITS=bz_pe` |
 | Layout of `bz_cmd`, same SDC, placed with the config before the wider placement window | 29,882 cells, 10,612 um2 die, 0 of 30,525 nets unrouted, no DRC violation, WC setup +200.9 ps and hold +94.2 ps, BC setup +715.8 ps and hold +47.9 ps | sign-off | `make pnr PNR_UNITS=bz_cmd` |
 | Layout of `bz_noc`, same SDC, placed with the config before the wider placement window | 39,743 cells, 13,546 um2 die, 0 of 40,410 nets unrouted, no DRC violation, WC setup +439.7 ps and hold +92.5 ps, BC setup +828.2 ps and hold +47.6 ps | sign-off | `make pnr PNR_UNITS=bz_noc` |
+| Layout of `bz_seq`, same config and SDC | 39,167 cells, 13,878 um2 die, 0 of 39,587 nets unrouted, no DRC violation, WC setup +173.5 ps and hold +84.2 ps, BC setup +640.1 ps and hold +38.9 ps | sign-off | `make pnr PNR_UNITS=bz_seq` |
+| Layout of `bz_glb`, same SDC, placed with the config before the wider placement window and repaired for hold with no margin | 43,675 cells, 40,233 um2 die, 0 of 44,942 nets unrouted, no DRC violation, WC setup +176.5 ps and hold +58.3 ps, BC setup +434.5 ps and hold -5.9 ps | sign-off (fails on BC hold) | `make pnr PNR_UNITS=bz_glb` |
 | Layout of the PPU lane block (`bz_ppu_lane`), same config and SDC | 4,285 cells, 1,522 um2 die, 0 of 4,342 nets unrouted, no DRC violation, WC +145.3 ps and +66.9 ps, BC +672.8 ps and +16.1 ps | sign-off | `make pnr PNR_UNITS=bz_ppu_lane` |
 | Layout of `bz_csr`, reduced build, same config and SDC | 7,148 cells, 2,712 um2 die, 0 of 7,427 nets unrouted, no DRC violation, WC setup +418.8 ps and hold +94.0 ps, BC setup +665.2 ps and hold +18.9 ps | sign-off | `make pnr PNR_UNITS=bz_csr` |
 | Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test (reduced parameters, seed 5) | passes, no unknown output after reset (167,614 edges, 3,025 read completions checked), 4 min. The synthesized netlist passes the same run | pass | `make gls` |
