@@ -127,6 +127,15 @@ module bz_dma_formal
   glb_word_t                       axi_rdata;
   glb_word_t                       glb_store_rdata;
 
+  // Commands of a kind that the run has none of are tied off, so that the
+  // idle engine folds away instead of being unrolled in every frame.
+  logic                            desc_req_valid;
+  logic                            load_valid;
+  logic                            store_valid;
+
+  assign desc_req_valid  = DESCS > 0 && i_desc_req_valid;
+  assign load_valid      = LOADS > 0 && i_load_valid;
+  assign store_valid     = STORES > 0 && i_store_valid;
   assign axi_rid         = i_axi_rid_tensor ? AXI_ID_TENSOR : AXI_ID_DESC;
   assign axi_rdata       = {{(AXI_DATA_W - 1) {1'b0}}, i_axi_rmark};
   assign glb_store_rdata = {{(GLB_WORD_W - 1) {1'b0}}, i_glb_store_rmark};
@@ -175,7 +184,7 @@ module bz_dma_formal
       .i_axi_rlast        (axi_rlast),
       .i_axi_rvalid       (i_axi_rvalid),
       .o_axi_rready       (axi_rready),
-      .i_desc_req_valid   (i_desc_req_valid),
+      .i_desc_req_valid   (desc_req_valid),
       .o_desc_req_ready   (desc_req_ready),
       .i_desc_req_addr    (i_desc_req_addr),
       .o_desc_valid       (desc_valid),
@@ -187,12 +196,12 @@ module bz_dma_formal
       .i_rec_data         ('0),
       .o_rec_done         (rec_done),
       .o_rec_resp         (rec_resp),
-      .i_load_valid       (i_load_valid),
+      .i_load_valid       (load_valid),
       .o_load_ready       (load_ready),
       .i_load_cmd         (load_cmd),
       .o_load_done        (load_done),
       .o_load_part        (load_part),
-      .i_store_valid      (i_store_valid),
+      .i_store_valid      (store_valid),
       .o_store_ready      (store_ready),
       .i_store_cmd        (store_cmd),
       .o_store_read_done  (store_read_done),
@@ -312,9 +321,9 @@ module bz_dma_formal
   bz_dma_cmd_t first_load_r;
   bz_dma_cmd_t first_store_r;
 
-  assign load_take  = i_load_valid && load_ready;
-  assign store_take = i_store_valid && store_ready;
-  assign desc_take  = i_desc_req_valid && desc_req_ready;
+  assign load_take  = load_valid && load_ready;
+  assign store_take = store_valid && store_ready;
+  assign desc_take  = desc_req_valid && desc_req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -328,9 +337,9 @@ module bz_dma_formal
       loads_r         <= loads_r + RUN_W'(load_take);
       stores_r        <= stores_r + RUN_W'(store_take);
       descs_r         <= descs_r + RUN_W'(desc_take);
-      load_refused_r  <= i_load_valid && !load_ready && !i_flush;
-      store_refused_r <= i_store_valid && !store_ready && !i_flush;
-      desc_refused_r  <= i_desc_req_valid && !desc_req_ready;
+      load_refused_r  <= load_valid && !load_ready && !i_flush;
+      store_refused_r <= store_valid && !store_ready && !i_flush;
+      desc_refused_r  <= desc_req_valid && !desc_req_ready;
       if (load_take && loads_r == '0) begin
         first_load_r <= load_cmd;
       end
@@ -475,10 +484,21 @@ module bz_dma_formal
   logic aw_refused_r;
   logic w_refused_r;
   axi_resp_e b_resp_last_r;
+  logic [AXI_STRB_W-1:0] w_strb_last_r;
+  logic w_mark_last_r;
+  logic w_last_last_r;
 
   assign aw_hs = axi_awvalid && i_axi_awready;
   assign w_hs  = axi_wvalid && i_axi_wready;
   assign b_hs  = i_axi_bvalid && axi_bready;
+
+  // A W beat stays valid until it is taken, also across a flush, so a beat
+  // that was presented while the trackers restarted belongs to the session
+  // before them and is left out of the new one.
+  logic w_carried_r;
+  logic w_session;
+
+  assign w_session = w_hs && !w_carried_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -487,14 +507,19 @@ module bz_dma_formal
       b_refused_r  <= 1'b0;
       aw_refused_r <= 1'b0;
       w_refused_r  <= 1'b0;
+      w_carried_r  <= 1'b0;
     end else begin
       aw_open_r    <= aw_open_r + OPEN_W'(aw_hs) - OPEN_W'(b_hs);
       w_open_r     <= w_open_r + OPEN_W'(w_hs && axi_wlast) - OPEN_W'(b_hs);
       b_refused_r  <= i_axi_bvalid && !axi_bready;
       aw_refused_r <= axi_awvalid && !i_axi_awready;
       w_refused_r  <= axi_wvalid && !i_axi_wready;
+      w_carried_r  <= axi_wvalid && !i_axi_wready && (!clear_n || w_carried_r);
     end
     b_resp_last_r <= i_axi_bresp;
+    w_strb_last_r <= axi_wstrb;
+    w_mark_last_r <= axi_wdata[0];
+    w_last_last_r <= axi_wlast;
   end
 
   // GLB STORE PORT
@@ -610,6 +635,7 @@ module bz_dma_formal
   logic beat_wait_r;
   logic beat_ok_r;  // OKAY, and no error beat of its load before it
   logic beat_load_r;
+  logic beat_mid_held_r;  // last beat of its burst, after R was held back
   glb_addr_t beat_glb_r;
   logic [1:0] beat_writes_r;
   logic beat_write;
@@ -646,6 +672,7 @@ module bz_dma_formal
         beat_wait_r <= 1'b1;
         beat_ok_r <= !load_err_r[r_load_idx] && !r_err;
         beat_load_r <= r_load_idx;
+        beat_mid_held_r <= axi_rlast && tensor_beat_r != '0 && r_withheld_r;
         beat_glb_r  <= load_cmd_r[r_load_idx].glb_addr
             + glb_addr_t'((r_addr - load_cmd_r[r_load_idx].addr) >> 5);
       end
@@ -686,7 +713,7 @@ module bz_dma_formal
   assign word_pick = glb_read && i_pick_word && !word_wait_r && !word_back_r && read_store != '0
       && clear_n;
   assign word_return = i_glb_store_rvalid && word_wait_r && word_ahead_r == '0;
-  assign word_send = w_hs && axi_wstrb[0] && axi_wdata[0];
+  assign word_send = w_session && axi_wstrb[0] && axi_wdata[0];
   assign word_store_done = store_done && (word_wait_r || word_back_r)
       && store_dones_r == 2'(word_store_r);
 
@@ -714,7 +741,7 @@ module bz_dma_formal
       if (word_send) begin
         word_sends_r <= word_sends_r + 1'b1;
       end
-      if (w_hs && store_held_r[0]) begin
+      if (w_session && store_held_r[0]) begin
         w_beats_r <= w_beats_r + 1'b1;
       end
       store_dones_r <= store_dones_r + 2'(store_done);
@@ -820,7 +847,7 @@ module bz_dma_formal
   assign w_first = axi_wvalid && !w_refused_r;
 
   assign ended = idle && ar_count_r == '0 && aw_open_r == '0 && w_open_r == '0
-      && glb_open_r == '0 && !i_load_valid && !i_store_valid && !i_desc_req_valid
+      && glb_open_r == '0 && !load_valid && !store_valid && !desc_req_valid
       && !err_pending_r;
 
 `ifndef VERILATOR
@@ -842,9 +869,9 @@ module bz_dma_formal
       assert (word_sends_r <= 2'd1);
       assert (!word_send || (word_back_r && word_sends_r == '0));
       if (!layer_err) begin
-        assert (!(w_hs && store_held_r[0]) || axi_wstrb == '1);
+        assert (!(w_session && store_held_r[0]) || axi_wstrb == '1);
         assert (!word_send || w_beats_r == word_beat_r);
-        assert (!(w_hs && (word_wait_r || word_back_r) && w_beats_r == word_beat_r) || word_send);
+        assert (!(w_session && (word_wait_r || word_back_r) && w_beats_r == word_beat_r) || word_send);
         assert (!word_store_done || word_sends_r == 2'd1);
       end
 
@@ -854,6 +881,12 @@ module bz_dma_formal
       assert (!(ar_first && err_age_r >= 2'd2));
       assert (!(aw_first && err_age_r >= 2'd2));
       assert (!(w_first && axi_wstrb != '0 && err_age_r >= 2'd2));
+    end
+
+    // A refused W beat is presented again unchanged, also across a flush
+    if (rst_n && w_refused_r) begin
+      assert (axi_wvalid && axi_wstrb == w_strb_last_r && axi_wdata[0] == w_mark_last_r
+          && axi_wlast == w_last_last_r);
     end
 
     // Every run has ended by DONE_BY, with every write burst whose address
@@ -868,20 +901,27 @@ module bz_dma_formal
   // stalls come late, under held readies, late responses and the whole budget
   always_comb begin
     if (clear_n && LOADS > 0) begin
-      cover (beat_write && tensor_count == 3'd2);
-      cover (beat_write && load_held_r == 2'b11);
-      cover (ar_hs && axi_arid == AXI_ID_TENSOR && axi_arlen == AXI_LEN_W'(1) && tensor_count == 3'd1);
+      cover (beat_pick && tensor_count == 3'd2);
+      if (LOADS > 1) begin
+        cover (beat_write && tensor_count == 3'd2);
+        cover (beat_write && load_held_r == 2'b11);
+        cover (ar_hs && axi_arid == AXI_ID_TENSOR && axi_arlen == AXI_LEN_W'(1)
+            && tensor_count == 3'd1);
+      end
       if (STALL_UNTIL > DONE_BY) begin
         cover (ar_hs && ar_refused_r && axi_arid == AXI_ID_TENSOR && tensor_count == 3'd1);
         cover (r_hs && i_axi_rid_tensor && axi_rlast && tensor_beat_r != '0 && r_withheld_r);
         cover (beat_write && glb_load_refused_r);
         cover (beat_write && 32'(stalls_r) == STALLS);
+        cover (beat_write && beat_mid_held_r);
       end
     end
     if (clear_n && STORES > 0) begin
       cover (word_send && aw_open_r == 4'd2);
-      cover (word_send && store_held_r == 2'b11);
-      cover (aw_hs && axi_awlen == AXI_LEN_W'(1) && aw_open_r == 4'd1);
+      if (STORES > 1) begin
+        cover (word_send && store_held_r == 2'b11);
+        cover (aw_hs && axi_awlen == AXI_LEN_W'(1) && aw_open_r == 4'd1);
+      end
       if (STALL_UNTIL > DONE_BY) begin
         cover (aw_hs && aw_refused_r && aw_open_r == 4'd1);
         cover (word_send && axi_wlast && w_refused_r);
@@ -889,6 +929,9 @@ module bz_dma_formal
         cover (b_hs && b_withheld_r && aw_open_r == 4'd2);
         cover (word_send && 32'(stalls_r) == STALLS);
       end
+    end
+    if (rst_n && STORES > 0 && STALL_UNTIL > DONE_BY) begin
+      cover (w_hs && w_carried_r && axi_wstrb != '0);
     end
   end
 `endif
@@ -910,7 +953,7 @@ module bz_dma_formal
 
   a_word_in_order :
   assert property (@(posedge clk) disable iff (!clear_n || layer_err)
-      w_hs && (word_wait_r || word_back_r) && w_beats_r == word_beat_r |-> word_send);
+      w_session && (word_wait_r || word_back_r) && w_beats_r == word_beat_r |-> word_send);
 
   a_word_at_its_beat :
   assert property (@(posedge clk) disable iff (!clear_n || layer_err)
@@ -918,7 +961,7 @@ module bz_dma_formal
 
   a_full_strobes :
   assert property (@(posedge clk) disable iff (!clear_n || layer_err)
-      w_hs && store_held_r[0] |-> axi_wstrb == '1);
+      w_session && store_held_r[0] |-> axi_wstrb == '1);
 
   a_word_by_store_done :
   assert property (@(posedge clk) disable iff (!clear_n || layer_err)
@@ -951,6 +994,9 @@ module bz_dma_formal
   c_last_word_after_held_wready :
   cover property (@(posedge clk) disable iff (!clear_n) word_send && axi_wlast && w_refused_r);
 
+  c_tracked_last_beat_after_held_r :
+  cover property (@(posedge clk) disable iff (!clear_n) beat_write && beat_mid_held_r);
+
   c_beat_after_held_glb :
   cover property (@(posedge clk) disable iff (!clear_n) beat_write && glb_load_refused_r);
 
@@ -959,6 +1005,14 @@ module bz_dma_formal
 
   c_response_after_withheld_b :
   cover property (@(posedge clk) disable iff (!clear_n) b_hs && b_withheld_r && aw_open_r == 4'd2);
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_refused_r |-> axi_wvalid && axi_wstrb == w_strb_last_r && axi_wdata[0] == w_mark_last_r
+      && axi_wlast == w_last_last_r);
+
+  c_strobed_beat_across_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) w_hs && w_carried_r && axi_wstrb != '0);
 
   a_run_ends :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(cycle_r) >= DONE_BY |-> ended);

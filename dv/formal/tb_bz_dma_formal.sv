@@ -51,6 +51,7 @@ module tb_bz_dma_formal
   int                          full_budget_runs;
   int                          held_beats;
   int                          held_words;
+  int                          carried_beats;
 
   bz_dma_formal #(
       .LOADS  (2),
@@ -194,6 +195,7 @@ module tb_bz_dma_formal
     full_budget_runs = 0;
     held_beats = 0;
     held_words = 0;
+    carried_beats = 0;
     for (int run = 0; run < RUNS; run++) begin
       // Dense stalls spend the budget early and sparse ones spread it out
       stall_odds = $urandom_range(4);
@@ -208,6 +210,7 @@ module tb_bz_dma_formal
              full_budget_runs, longest_run);
     $display("tracked beats after a held GLB ready %0d, tracked words after a held WREADY %0d",
              held_beats, held_words);
+    $display("strobed W beats held across a flush %0d", carried_beats);
     `BZ_CHECK(beats_written > RUNS / 4, "too few tracked beats written")
     `BZ_CHECK(words_sent > RUNS / 4, "too few tracked words sent")
     `BZ_CHECK(read_errors > 50 && write_errors > 50, "too few error responses")
@@ -224,6 +227,9 @@ module tb_bz_dma_formal
       write_errors  <= write_errors + int'(u_harness.b_err);
       held_beats    <= held_beats + int'(u_harness.beat_write && u_harness.glb_load_refused_r);
       held_words    <= held_words + int'(u_harness.word_send && u_harness.w_refused_r);
+    end
+    if (rst_n && u_harness.w_hs && u_harness.w_carried_r && u_harness.axi_wstrb != '0) begin
+      carried_beats <= carried_beats + 1;
     end
     if (rst_n && !u_harness.ended && int'(u_harness.cycle_r) + 1 > longest_run) begin
       longest_run <= int'(u_harness.cycle_r) + 1;
