@@ -12,7 +12,7 @@ write_stall_cover write_stall_side cover late
 bounded: mode bmc
 cover: mode cover
 early: depth 37
-late: depth 31
+late: depth 32
 
 [engines]
 bounded: abc bmc3
@@ -21,8 +21,8 @@ cover: smtbmc bitwuzla
 [script]
 read_side: read_slang -D SYNTHESIS -G LOADS=2 -G STORES=0 -G DESCS=1 -G STALLS=3 -G STALL_UNTIL=4 -G DONE_BY=36 -f dma.f --top bz_dma_formal
 write_side: read_slang -D SYNTHESIS -G LOADS=0 -G STORES=2 -G DESCS=0 -G STALLS=3 -G STALL_UNTIL=4 -G DONE_BY=36 -f dma.f --top bz_dma_formal
-read_stall_side: read_slang -D SYNTHESIS -G LOADS=1 -G STORES=0 -G DESCS=1 -G STALLS=4 -G FLUSH_WAIT=2 -G DONE_BY=30 -f dma.f --top bz_dma_formal
-write_stall_side: read_slang -D SYNTHESIS -G LOADS=0 -G STORES=1 -G DESCS=0 -G STALLS=4 -G FLUSH_WAIT=2 -G DONE_BY=30 -f dma.f --top bz_dma_formal
+read_stall_side: read_slang -D SYNTHESIS -G LOADS=1 -G STORES=0 -G DESCS=1 -G STALLS=5 -G FLUSH_WAIT=2 -G DONE_BY=31 -f dma.f --top bz_dma_formal
+write_stall_side: read_slang -D SYNTHESIS -G LOADS=0 -G STORES=1 -G DESCS=0 -G STALLS=5 -G FLUSH_WAIT=2 -G DONE_BY=31 -f dma.f --top bz_dma_formal
 prep -top bz_dma_formal
 flatten
 
