@@ -227,16 +227,18 @@ The harness plays the units around the DMA by these rules:
 * Commands are rows from beat-aligned addresses in the first 4 KiB page into
   whole GLB words, so beat ``k`` of a load is GLB word ``glb_addr + k`` and
   GLB word ``k`` of a store is its beat ``k``. A row there meets the 512-byte
-  and 4 KiB burst limits as in any other page. A run has at most two loads
-  and one descriptor fetch (read tasks) or two stores (write tasks), of one
-  layer tag, on disjoint DRAM bytes and GLB words. The record port is idle.
+  and 4 KiB burst limits as in any other page. A run has at most the loads
+  and the descriptor fetch (read tasks) or the stores (write tasks) that the
+  table of settings below gives, of one layer tag, on disjoint DRAM bytes
+  and GLB words. The record port is idle, and the command valids of the
+  engine that a task does not use are tied low, so that engine folds away.
 * Data words are zero except for their mark bit. No unit looks into tensor
   data, and tying the other bits off lets the data paths fold away.
 * A run starts with one reset cycle, cycle 0. In cycles 1 to 3 command
   starts and the flush are free. From cycle 4 on no new command starts, and
   a refused one is held until it is taken. A flush then comes only after an
-  error report, as ``bz_cmd`` sends one, and at the latest eight cycles
-  after it (``FLUSH_WAIT``).
+  error report, as ``bz_cmd`` sends one, and at the latest ``FLUSH_WAIT``
+  cycles after it.
 
 A session is the time between flushes. The harness follows the commands of
 each session, and the responses to transfers cut by a flush belong to no
@@ -266,11 +268,17 @@ layer of the session. It checks these properties:
        outstanding, so every write burst whose address was presented got all
        its beats, with zero strobes after an error.
 
-The W beats of bursts that a flush cut carry zero strobes and end before the
-next session's first command is taken, so they are not counted. This holds
-in the first pair of tasks below, in which WREADY is high whenever a flush
-can come. With backpressure in every cycle it does not (see "Backpressure in
-every cycle").
+A W beat that was presented before a flush stays valid, with its data and
+strobes, until it is accepted ("Errors" in the interface specification), so
+it can be accepted after the flush. The harness marks a W beat that is
+presented while its trackers restart, keeps the mark until the beat is
+accepted, and leaves that beat out of the new session. It also asserts that
+a refused W beat is presented again unchanged, so the beat it leaves out is
+the one presented before the flush. The other beats of bursts that a flush
+cut carry zero strobes. The DMA takes no store from the flush until it is
+quiet (the DMA note, "Flush and reset"), so they come before the next
+session's first store, and a beat of a cut burst counted in the new session
+would fail the strobe check.
 
 The harness runs in two settings of its stall rule, each a pair of read and
 write tasks in ``dma.sby``:
@@ -279,22 +287,32 @@ write tasks in ``dma.sby``:
    :header-rows: 1
 
    * - Tasks
+     - Commands
      - Held cycles
+     - ``FLUSH_WAIT``
      - ``DONE_BY``
      - Depth
+     - Engine
    * - ``read``, ``write``
+     - two loads and a descriptor fetch, or two stores
      - any, in cycles 1 to 3 only (``STALL_UNTIL`` 4)
+     - 8
      - 36
      - 37
+     - ``abc bmc3``
    * - ``read_stall``, ``write_stall``
-     - up to 8, in any cycle
-     - 44
-     - 45
+     - one load and a descriptor fetch, or one store
+     - up to 5, in any cycle
+     - 2
+     - 31
+     - 32
+     - ``abc bmc3``
 
 ``make formal-dma-read`` and ``make formal-dma-write`` run the first pair.
 The stall tasks free the readies in every cycle, so backpressure can come at
-any point of a transfer, but their checks do not finish on this machine (see
-"Backpressure in every cycle"), and they are not part of ``make formal``.
+any point of a transfer. They are the targets ``make formal-dma-read_stall``
+and ``make formal-dma-write_stall`` and are not part of ``make formal`` (see
+"Backpressure in every cycle").
 
 These checks are bounded model checks, not proofs. A bounded task passes
 only under three conditions, which ``make formal-dma-<task>`` checks:
@@ -351,34 +369,110 @@ them:
      - the tracked word leaves on W while both stores are held
      - 11
 
+The cover of a tracked beat accepted on R while two tensor bursts are open
+was added for the stall setting. It is also a cover of ``read_cover``, where
+it has not been run.
+
 Backpressure in every cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The stall tasks let the slave and the buffer hold back any transfer in any
-cycle. Eight held cycles are enough to stop every handshake of a two-beat
-store once (AW, two W beats, B, two GLB reads and their two returns), or to
-hold one handshake for as long as the flush may wait. We expect a held
-cycle to delay the rest of a run by about one cycle, which moves the end of
-the longest traced run from near cycle 30 to near 38. We set ``DONE_BY`` to
-44, the 36 of the first pair plus the eight held cycles, and the run-end
-assertion would check it at depth 45. In ``formal_dma_sim``, which runs this
-setting with both engines at once, the longest of 27,000 runs ended by cycle
-37.
+cycle of the run. Their runs are smaller than those of the first pair, so
+that the check reaches the end of every run:
 
-Neither stall task passes. On ``read_stall``, ``abc bmc3`` found no
-counterexample in frames 0 to 14 and was stopped by its time-out (1,500 s)
-while frame 15 had run for 16 minutes. From frame 12 on each frame took two
-to four times as long as the one before (44 s, 90 s and 337 s for frames 12
-to 14), because the held cycles can fall anywhere in the run, so a depth of
-45 is far out of reach on this machine. The 15 cycles checked do contain
-runs that spend the whole budget before the tracked beat is written (see
-the covers below), but not the ends of the longer runs. Copies of the
-harness with a budget of two held cycles, or with OKAY responses only, grew
-the same way in the frames we ran.
+* A run has one load and a descriptor fetch, or one store, of one or two
+  beats. A row that crosses a 512-byte block is two one-beat bursts, so two
+  tensor bursts or two write bursts are still in flight at once.
+* A run has up to five held cycles. One held cycle can hold back every
+  channel at once. With one store, five is the least number at which a W
+  beat with its strobes can be held across a flush. The W beat that follows
+  the failing burst is presented by the cycle of that burst's error
+  response, the flush comes at the earliest three cycles after the
+  response, and the beat must still wait in the cycle after the flush to
+  reach the next session. With four held cycles the cover of this case was
+  not reached in steps 0 to 17.
+* The flush comes at most two cycles after the error report.
 
-``write_stall`` found no counterexample in frames 0 to 17 and failed in
-frame 18, after 600 s. The counterexample is a fault of the harness, not of
-the DMA:
+Two loads or two stores under late backpressure, and a flush three to eight
+cycles after the report under late backpressure, are therefore left to
+``formal_dma_sim``. The first pair has two commands of each kind and the
+long flush wait, with held cycles in cycles 1 to 3 only.
+
+The longest traced run of the first pair ends near cycle 30 with two stores
+and a flush eight cycles after the report. One store ends a few cycles
+earlier, because its GLB reads do not wait behind those of another store,
+and the shorter flush wait takes six cycles off. Each held cycle can delay
+the rest of a run by about one cycle, which puts the end near cycle 26. We
+set ``DONE_BY`` to 31 for margin, and the run-end assertion checks it at
+depth 32.
+
+We chose this setting from runs of the write task in which the time per
+frame grew from frame 12 on. These are the seconds that frames 12 to 15
+took, with two stores and the first pair's flush wait unless the row says
+otherwise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Engine
+     - Frames 12 to 15
+   * - 8 held cycles, ``DONE_BY`` 44, before the fix
+     - ``abc bmc3``
+     - 8, 16, 28, 57
+   * - 8 held cycles, ``DONE_BY`` 44
+     - ``smtbmc bitwuzla``
+     - 32, 48, 97, stopped
+   * - 2 held cycles, ``DONE_BY`` 38
+     - ``smtbmc bitwuzla``
+     - 30, 50, 55, 92
+   * - 2 held cycles, flush wait 2, ``DONE_BY`` 32
+     - ``smtbmc bitwuzla``
+     - 22, 42, 59, 95
+   * - 2 held cycles, flush wait 2, commands in cycles 1 and 2 only,
+       ``DONE_BY`` 31
+     - ``smtbmc bitwuzla``
+     - 13, 20, 34, 62
+   * - 2 held cycles, flush wait 2, one store, ``DONE_BY`` 28
+     - ``smtbmc bitwuzla``
+     - 11, 13, 30, 44
+   * - 2 held cycles, flush wait 2, one store, ``DONE_BY`` 28
+     - ``smtbmc yices``
+     - 6, 23, 37, 60
+   * - 4 held cycles, flush wait 2, one store, ``DONE_BY`` 30
+     - ``abc bmc3``
+     - 1, 3, 6, 12
+   * - 5 held cycles, flush wait 2, one store, ``DONE_BY`` 31
+     - ``abc bmc3``
+     - 1, 2, 6, 11
+
+The number of held cycles changed the time per frame little, the number of
+commands and the flush wait changed it most, and ``abc bmc3`` was about
+three times as fast as the SMT engines. With one store the frames after
+the store's transfers took a few seconds each with ``abc bmc3``, and the
+last frame, which holds the run-end assertion, five to seven minutes. The
+first row is the failed run described below and the last two ran to their
+end. We stopped the others once the trend was clear, except the third and
+sixth rows, which the memory guard of the shared machine stopped. It also
+stopped a first run of the final setting in its last frame, which we then
+ran again.
+
+``make formal-dma-write_stall`` passes in this setting: ``abc bmc3`` found
+no counterexample in 32 frames (719 s), every run ended by cycle 31, and
+``write_stall_cover`` reached every cover (561 s).
+
+``make formal-dma-read_stall`` has not passed. In its one run in this
+setting ``abc bmc3`` found no counterexample in frames 0 to 18 of 32, and
+frames 15 to 18 took 22, 58, 97 and 157 s. We stopped it after 540 s, while
+frame 19 was running, to run its cover task in the time left. The read side
+has the four beats of the descriptor fetch on the R channel besides the
+load, so its transfers end later than those of a store and its frames keep
+growing for longer. A check that reaches frame 32 in this setting is still
+to be run.
+
+Before the fix, ``write_stall`` (then with two stores, eight held cycles
+and ``DONE_BY`` 44) found no counterexample in frames 0 to 17 and failed in
+frame 18. The counterexample was a fault of the harness, not of the DMA:
 
 .. list-table::
    :header-rows: 1
@@ -395,59 +489,28 @@ the DMA:
      - The beat was first presented in the cycle after the error response,
        which the error bound allows, so it must stay valid with its strobes
        until it is accepted. It belongs to the session before the flush.
-     - The harness restarts its trackers with the flush and counts the beat
-       as a W beat of the new session that carries the tracked word, so the
-       assertions that a word leaves once and at its own beat fail.
+     - The harness restarted its trackers with the flush and counted the
+       beat as a W beat of the new session that carries the tracked word,
+       so the assertions that a word leaves once and at its own beat
+       failed.
 
-The harness would have to keep a W beat that was presented before the flush
-out of the new session. We have not made that change, and the write stall
-task has not been run past frame 18. The same assertions run in
-``formal_dma_sim``, which did not produce this case in its 27,000 runs. The
-stall setting runs to the end of a run only there.
+The harness now leaves such a beat out of the new session (see "DMA
+beats"), and ``write_stall_cover`` reaches a strobed W beat accepted after
+it was held across a flush.
 
-The cover tasks of the stall setting have the covers of the first pair and
-the ones below. We ran them with ``sby`` alone, because the make target runs
-a cover task only after its check passes. ``read_stall_cover`` passed in
-349 s and ``write_stall_cover`` in 682 s, every cover reached.
+The cover tasks of the stall setting have the covers below, and the steps
+at which the make target first reached them:
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Cover
-     - Cycle
-   * - ``read_stall_cover``
-     - a two-beat tensor burst is accepted on AR while another is open
-     - 6
-   * - ``read_stall_cover``
-     - a tensor AR is accepted after ``ARREADY`` was held low, while another
-       tensor burst is open
-     - 7
-   * - ``read_stall_cover``
-     - the last beat of a two-beat tensor burst is accepted after the slave
-       held an R beat back
-     - 7
-   * - ``read_stall_cover``
-     - the tracked beat is written to the GLB while both loads are held
-     - 9
-   * - ``read_stall_cover``
-     - the tracked beat is written to the GLB while two tensor bursts are
-       open
-     - 9
-   * - ``read_stall_cover``
-     - the tracked beat is written to the GLB in the cycle after its ready
-       was held low
-     - 10
-   * - ``read_stall_cover``
-     - the tracked beat is written after all eight held cycles of the budget
-     - 12
+     - Step
    * - ``write_stall_cover``
      - the tracked word is read from the GLB in the cycle after the store
        port's ready was held low
      - 5
-   * - ``write_stall_cover``
-     - a two-beat write burst is accepted on AW while another is open
-     - 6
    * - ``write_stall_cover``
      - an AW is accepted after ``AWREADY`` was held low, while another
        burst is open
@@ -456,19 +519,45 @@ a cover task only after its check passes. ``read_stall_cover`` passed in
      - the tracked word leaves on W while two write bursts are open
      - 11
    * - ``write_stall_cover``
-     - the tracked word leaves on W while both stores are held
+     - the tracked word leaves after all five held cycles of the budget
      - 11
    * - ``write_stall_cover``
      - the tracked word leaves as the last beat of its burst after ``WREADY``
        was held low
      - 12
    * - ``write_stall_cover``
-     - the tracked word leaves after all eight held cycles of the budget
-     - 12
-   * - ``write_stall_cover``
      - a write response is taken after the slave held it back, with two
        bursts open
      - 13
+   * - ``write_stall_cover``
+     - a W beat with its strobes set is accepted in the session after the
+       flush that it was held across
+     - 17
+   * - ``read_stall_cover``
+     - the tracked beat is accepted on R while two tensor bursts are open
+     - 7
+   * - ``read_stall_cover``
+     - a tensor AR is accepted after ``ARREADY`` was held low, while another
+       tensor burst is open
+     - 7
+   * - ``read_stall_cover``
+     - the last beat of a two-beat tensor burst is accepted after the slave
+       held an R beat back between its beats
+     - 7
+   * - ``read_stall_cover``
+     - the tracked beat is written to the GLB in the cycle after its ready
+       was held low
+     - 10
+   * - ``read_stall_cover``
+     - the tracked beat is written after all five held cycles of the budget
+     - 10
+   * - ``read_stall_cover``
+     - the tracked beat, the last beat of a two-beat burst that the slave
+       held back after its first beat, is written to the GLB
+     - 11
+
+``read_stall_cover`` was run with ``sby`` alone (121 s), because the make
+target runs a cover task only after its check passes.
 
 The harness leaves out the record port, resets after cycle 0 (the DMA
 testbench resets under traffic), rows of several chunks, unaligned bases,
@@ -503,7 +592,8 @@ every simulation that contains ``bz_rr_arb``, as its own
      - pass, 1,180 tracked beats written, 1,205 tracked words sent, 201 read
        and 110 write error responses, 1,078 runs that spent the whole
        budget, 278 tracked beats written and 264 tracked words sent after a
-       held ready, every run ended by cycle 35
+       held ready, every run ended by cycle 35, no strobed W beat held
+       across a flush
 
 ``formal_dma_sim`` runs both engines in one run, with two loads, two stores
 and a descriptor fetch, which the proof splits into two tasks. It uses the
@@ -520,12 +610,17 @@ Wall-clock times are as each target printed them on the shared machine. The
 GLB and NoC rows and the whole-target time are from one ``make formal`` run,
 while other jobs kept the load average near 24 on eight cores. The DMA rows
 are from the targets run after the stall rule was added, at a load average
-near 15, the stall targets one at a time. A k-induction task runs its base case and its
-induction step on two cores, and a bounded DMA target runs its check and
-then its cover task. The stall targets ran with ``FORMAL_TIMEOUT`` at
-1,500 s (read) and 1,200 s (write). They are not in ``FORMAL_PROOFS``, so
-``make formal`` does not run them. The two DMA rows of ``make formal`` are from
-runs on the final harness, side by side on the loaded machine. The whole target took 1,608 s for the
+near 15. A k-induction task runs its base case and its induction step on
+two cores, and a bounded DMA target runs its check and then its cover task.
+The ``formal-dma-read`` and ``formal-dma-write`` rows are from the harness
+before the W beat fix, the tie-off of the idle engine, the assertion that a
+refused W beat is presented again unchanged and the cover of a tracked beat
+accepted on R while two tensor bursts are open. These two targets have not
+been run on the final harness. The stall
+rows are from the final harness, at a load average near 13, one target at a
+time with ``FORMAL_TIMEOUT`` at 2,700 s. The stall targets are not in
+``FORMAL_PROOFS``, so ``make formal`` does not run them, and its time below
+does not include them. The whole target took 1,608 s for the
 proofs and a few seconds for the three simulations, whose builds already
 existed. That is over the ten minutes that CI aims at, so ``make formal``
 runs outside CI.
@@ -567,11 +662,12 @@ runs outside CI.
      - pass, bounded to depth 37, covers reached
      - 695 s
    * - ``formal-dma-read_stall``
-     - fail, time-out in frame 15 of 45, no counterexample in frames 0 to 14
-     - 1,500 s
+     - not finished, stopped in frame 19 of 32, no counterexample in frames
+       0 to 18
+     - 540 s
    * - ``formal-dma-write_stall``
-     - fail, counterexample in frame 18, a fault of the harness
-     - 600 s
+     - pass, bounded to depth 32, covers reached
+     - 1,282 s
 
 Each proof also fails on a deliberate fault in a copy of the RTL
 (``make formal-mutants``, listed in the mutation note). All eight faults
