@@ -596,12 +596,17 @@ every simulation that contains ``bz_rr_arb``, as its own
        across a flush
 
 ``formal_dma_sim`` runs both engines in one run, with two loads, two stores
-and a descriptor fetch, which the proof splits into two tasks. It uses the
-stall rule of the stall tasks together with error responses. Each run draws
+and a descriptor fetch, which the proof splits into two tasks. Its stall
+rule is wider than that of the stall tasks, with up to eight held cycles in
+any cycle and the flush up to eight cycles after the report, together with
+error responses. Each run draws
 its own stall rate, so some runs spend the budget early and others spread
 it over the run. The harness checks its rules at the clock edge there, and
 its testbench resets it at the start of every run. Seeds 2 to 9, run on the
-same build, also passed, and their longest run ended by cycle 37.
+same build, also passed, and their longest run ended by cycle 37. The row
+above is from seed 1 on the final harness. Its random stimulus did not hold
+a strobed W beat across a flush in any run, so that case is reached only by
+``write_stall_cover``.
 
 Results
 -------
