@@ -613,22 +613,23 @@ Results
 
 Wall-clock times are as each target printed them on the shared machine. The
 GLB and NoC rows and the whole-target time are from one ``make formal`` run,
-while other jobs kept the load average near 24 on eight cores. The DMA rows
-are from the targets run after the stall rule was added, at a load average
-near 15. A k-induction task runs its base case and its induction step on
-two cores, and a bounded DMA target runs its check and then its cover task.
-The ``formal-dma-read`` and ``formal-dma-write`` rows are from the harness
-before the W beat fix, the tie-off of the idle engine, the assertion that a
-refused W beat is presented again unchanged and the cover of a tracked beat
-accepted on R while two tensor bursts are open. These two targets have not
-been run on the final harness. The stall
-rows are from the final harness, at a load average near 13, one target at a
-time with ``FORMAL_TIMEOUT`` at 2,700 s. The stall targets are not in
-``FORMAL_PROOFS``, so ``make formal`` does not run them, and its time below
-does not include them. The whole target took 1,608 s for the
-proofs and a few seconds for the three simulations, whose builds already
-existed. That is over the ten minutes that CI aims at, so ``make formal``
-runs outside CI.
+while other jobs kept the load average near 24 on eight cores. A k-induction
+task runs its base case and its induction step on two cores, and a bounded
+DMA target runs its check and then its cover task.
+
+The ``formal-dma-read`` row is from a run at a load average near 15 on the
+harness before the W beat fix, the tie-off of the idle engine, the
+assertion that a refused W beat is presented again unchanged and the cover
+of a tracked beat accepted on R while two tensor bursts are open. That
+target has not been run on the final harness. The ``formal-dma-write`` row
+and the stall rows are from the final harness, at a load average near 13,
+one target at a time, the stall targets with ``FORMAL_TIMEOUT`` at 2,700 s.
+
+The stall targets are not in ``FORMAL_PROOFS``, so ``make formal`` does not
+run them, and its time does not include them. The whole target took 1,608 s
+for the proofs and a few seconds for the three simulations, whose builds
+already existed. That is over the ten minutes that CI aims at, so ``make
+formal`` runs outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -665,7 +666,7 @@ runs outside CI.
      - 930 s
    * - ``formal-dma-write``
      - pass, bounded to depth 37, covers reached
-     - 695 s
+     - 316 s
    * - ``formal-dma-read_stall``
      - not finished, stopped in frame 19 of 32, no counterexample in frames
        0 to 18
