@@ -264,11 +264,13 @@ complete (below), so the known issues stand as listed.
 - The DMA beat checks of `make formal` are bounded, at two reads and two
   write bursts in flight with single-row commands of one layer, and the
   harness's AXI and GLB readies are free only in its first three cycles.
-  Its stall tasks, which hold readies and responses back in any cycle (up to
-  eight held cycles), do not pass: `make formal-dma-read_stall` timed out
-  with frames 0 to 14 of 45 clean, and `make formal-dma-write_stall` failed
-  in frame 18 on a harness fault, a W beat held across a flush
-  (`doc/formal.rst`). They are not part of `make formal`.
+  Its stall tasks hold readies and responses back in any cycle at a smaller
+  run (one load and a descriptor fetch, or one store, up to five held
+  cycles, the flush at most two cycles after the report).
+  `make formal-dma-write_stall` passes (depth 32, covers reached, 1,282 s).
+  `make formal-dma-read_stall` has not passed: its check was stopped in
+  frame 19 of 32 with frames 0 to 18 clean, and its cover task passes
+  (`doc/formal.rst`). The stall tasks are not part of `make formal`.
   NoC columns 8 to 15 are covered in simulation only (`doc/formal.rst`).
   `make formal` takes about 27 minutes on a loaded machine, over the ten
   minutes CI aims at, so it runs outside CI.
