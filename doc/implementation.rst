@@ -854,6 +854,24 @@ Results
      - +640.1 ps, +38.9 ps
      - 161 min
      - pass
+   * - ``bz_feed``
+     - 31,800
+     - 24,591 um2
+     - 0 of 34,710
+     - 0
+     - +168.7 ps, +94.8 ps
+     - +787.4 ps, +22.9 ps
+     - 85 min
+     - pass
+   * - ``bz_ppu_pool`` (block)
+     - 24,302
+     - 11,779 um2
+     - 0 of 24,675
+     - 0
+     - +243.3 ps, +68.5 ps
+     - +766.3 ps, +9.8 ps
+     - 74 min
+     - pass
    * - ``bz_glb``
      - 43,675
      - 40,233 um2
@@ -890,6 +908,18 @@ router went from 8,553 violations after the first pass to none after the
 sixth and peaked at 13.3 GB. No cell of its placement moved more than
 1.1 um.
 
+``bz_feed`` (third attempt, see below) and the pooling block were
+detail-routed side by side from the global routes of the table "Blocks up
+to global routing" and of the third ``bz_feed`` run. The router of
+``bz_feed`` went from 13,130 violations after the first pass to none after
+the ninth, in 49 minutes with six threads, and peaked at 14.5 GB. That of
+``bz_ppu_pool`` went from 7,934 to none after the seventh, in 45 minutes
+with three threads, and peaked at 8.8 GB. The abstract of ``bz_ppu_pool``
+(LEF and a timing model per corner) was written after its sign-off. The
+cell counts of the table are those of the final netlists, with the hold
+buffers of clock tree synthesis, which is why ``bz_feed`` has 31,800 cells
+against 26,020 after synthesis.
+
 ``bz_glb`` routed every net with no DRC violation, but one hold path at the
 fast corner fails sign-off. It was placed, like ``bz_cmd`` and ``bz_noc``,
 before the placement window was widened, on a netlist that synthesis of the
@@ -918,9 +948,10 @@ the unshifted port delays had passed too
 
 No other design has reached sign-off:
 
-- ``bz_ppu`` has not been laid out, because its pooling block has no
-  abstract. Its synthesis with the lanes as blocks and its floorplan and
-  power grid were run as the trial above.
+- ``bz_ppu`` has not been laid out. Its two blocks now have abstracts, and
+  its synthesis with the lanes as blocks and its floorplan and power grid
+  were run as the trial above. The run is
+  ``make pnr PNR_UNITS=bz_ppu`` after the blocks.
 - The blocks of ``bz_dma`` were placed, given their clock trees and
   globally routed (table below). Their detailed routing and the layout of
   ``bz_dma`` with their abstracts have not been run. The run is
@@ -1009,8 +1040,9 @@ address inputs of its macros, and 10 in global routing (-12.3 ps at worst).
 ``bz_ppu_pool`` is +0.4 ps and that of ``bz_dma_wr`` +2.7 ps, so the
 parasitics of the detailed route decide whether they pass.
 
-Detailed routing, sign-off and the abstracts of the three blocks have not
-been run. The clock tree stage of ``bz_ppu_pool`` and the global route of
+Detailed routing, sign-off and the abstracts of the two ``bz_dma`` blocks
+have not been run. Those of ``bz_ppu_pool`` are in the table "Reduced
+build". The clock tree stage of ``bz_ppu_pool`` and the global route of
 each block were stopped once when the machine ran short of memory, and each
 was run again from its last finished stage.
 
@@ -1047,8 +1079,10 @@ byte as that of the two failed runs.
 
 We ran the third attempt through the ORFS targets that ``make pnr`` calls,
 from ``synth`` to ``grt``, with one core and every other setting of
-``syn/config.mk`` as for the second run. Its detailed routing and sign-off
-have not been run.
+``syn/config.mk`` as for the second run, and its detailed routing and
+sign-off afterwards (table "Reduced build"). The tie-high net has 1,794
+terminals across the die. It is static, and the flow runs no noise
+analysis on it.
 
 .. list-table:: ``bz_feed``, third layout run to global routing
    :header-rows: 1
