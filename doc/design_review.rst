@@ -77,7 +77,7 @@ as a known issue.
      - Layout of the reduced build with a 32-lane PPU is far past the router's capacity.
      - high
      - ``make pnr`` runs unit by unit with an 8-lane PPU in the reduced build, and a unit past 40,000 cells is laid out as blocks from the same config and SDC.
-     - ``make pnr`` (``implementation.rst``, "Layout"). Not yet complete: ``bz_csr``, ``bz_cmd``, ``bz_noc``, ``bz_pe`` and the PPU lane block pass sign-off, and the other units and blocks (``bz_dma`` now as two blocks and a parent) are listed there and in the README with the stage each run reached
+     - ``make pnr`` (``implementation.rst``, "Layout"). Not yet complete: ``bz_csr``, ``bz_cmd``, ``bz_feed``, ``bz_noc``, ``bz_pe``, ``bz_seq``, the PPU lane block and the pooling block pass sign-off, ``bz_glb`` fails it on one hold path at the fast corner, and the ``bz_ppu`` parent and the ``bz_dma`` blocks and parent are listed there and in the README with the stage each run reached
    * - R13
      - Each 112-byte ifmap row issued as its own burst caps the read channel at 0.62 beats per cycle.
      - medium

@@ -149,6 +149,8 @@ of this release.
 | Layout of `bz_seq`, same config and SDC | 39,167 cells, 13,878 um2 die, 0 of 39,587 nets unrouted, no DRC violation, WC setup +173.5 ps and hold +84.2 ps, BC setup +640.1 ps and hold +38.9 ps | sign-off | `make pnr PNR_UNITS=bz_seq` |
 | Layout of `bz_glb`, same SDC, placed with the config before the wider placement window and repaired for hold with no margin | 43,675 cells, 40,233 um2 die, 0 of 44,942 nets unrouted, no DRC violation, WC setup +176.5 ps and hold +58.3 ps, BC setup +434.5 ps and hold -5.9 ps | sign-off (fails on BC hold) | `make pnr PNR_UNITS=bz_glb` |
 | Layout of the PPU lane block (`bz_ppu_lane`), same config and SDC | 4,285 cells, 1,522 um2 die, 0 of 4,342 nets unrouted, no DRC violation, WC +145.3 ps and +66.9 ps, BC +672.8 ps and +16.1 ps | sign-off | `make pnr PNR_UNITS=bz_ppu_lane` |
+| Layout of `bz_feed`, same config and SDC, with the tie cells of synthesis kept | 31,800 cells, 24,591 um2 die, 0 of 34,710 nets unrouted, no DRC violation, WC setup +168.7 ps and hold +94.8 ps, BC setup +787.4 ps and hold +22.9 ps | sign-off | `make pnr PNR_UNITS=bz_feed` |
+| Layout of the pooling block (`bz_ppu_pool`), same config and SDC, 6 um side halo | 24,302 cells, 11,779 um2 die, 0 of 24,675 nets unrouted, no DRC violation, WC setup +243.3 ps and hold +68.5 ps, BC setup +766.3 ps and hold +9.8 ps | sign-off | `make pnr PNR_UNITS=bz_ppu_pool` |
 | Layout of `bz_csr`, reduced build, same config and SDC | 7,148 cells, 2,712 um2 die, 0 of 7,427 nets unrouted, no DRC violation, WC setup +418.8 ps and hold +94.0 ps, BC setup +665.2 ps and hold +18.9 ps | sign-off | `make pnr PNR_UNITS=bz_csr` |
 | Gate-level run of the laid-out `bz_csr` netlist in Icarus, every flop starting at X, against the unit test (reduced parameters, seed 5) | passes, no unknown output after reset (167,614 edges, 3,025 read completions checked), 4 min. The synthesized netlist passes the same run | pass | `make gls` |
 | Gate-level run of the laid-out `bz_cmd` netlist in Icarus against `tb_bz_cmd` (reduced parameters, seed 9, all 90 episodes), every flop starting at X | passes, no unknown output after reset (90,191 edges, 3,778 with valid data checked, 706 records), 13 min. The synthesized netlist passes the same run | pass | `make gls GLS_UNIT=bz_cmd GLS_NETLIST=<its 6_final.v>` |
@@ -204,27 +206,22 @@ complete (below), so the known issues stand as listed.
   failure of `make test`). The 256-bit port bounds the layer at about 6.8% of
   peak. The R channel is below the 85% busy aim, for the reasons above, after
   two attempts.
-- Layout of the reduced build is not complete. `bz_cmd`, `bz_noc`, `bz_pe`,
-  the PPU lane block and `bz_csr` pass
-  sign-off. `bz_cmd` and `bz_noc` were placed before the placement window of
-  `syn/config.mk` was widened, and no cell of either moved more than the
-  default window allows. `bz_feed` failed twice in placement legalization
-  (DPL-0036, tie cells of a lane memory between macros lined up with only
-  their halos between them; the wider placement window fixed detailed
-  placement but not the legalization inside clock tree synthesis). The
-  pooling block (`bz_ppu_pool`) failed twice in global routing (overflow in a
-  4 um channel between two macros under the block's M5 ceiling), so the
-  `bz_ppu` parent, which places the block abstracts, was not laid out.
-  `bz_glb` has no sign-off: its detailed routing has not run to its end,
-  because the memory went to the other routes (after global routing +168.6
-  ps, with one hold path at -9.0 ps). `bz_seq` (38,960 cells) was globally
-  routed (+94.0 ps setup, +41.7 ps hold) but not detail-routed. `bz_dma` is
-  split into two blocks and a parent, all under the limit (`make synth-blocks
-  BZ_DESIGN=bz_dma`), and none of them has been laid out. Its write-engine
-  block keeps 12 register-file macros under the block's M5 ceiling, where the
-  pooling block failed, and its parent holds 38 macros, more than the 28 of
-  `bz_feed`, whose tie cells failed legalization. One detailed route of these
-  units needs 9 to 13 GB, so two at most run side by side here.
+- Layout of the reduced build is not complete. `bz_cmd`, `bz_csr`,
+  `bz_feed`, `bz_noc`, `bz_pe`, `bz_seq` and the two PPU blocks (lane and
+  pooling) pass sign-off. `bz_glb` routes every net with no DRC violation
+  but fails sign-off on hold at the fast corner (-5.9 ps, from
+  `bank_wdata_r` to the write-data pins of the RAM macros). Its second
+  attempt repairs hold with a 10 ps margin and has been run through clock
+  tree synthesis only, because its detailed route needs about 21 GB and
+  must run alone here. The `bz_ppu` parent and the `bz_dma` blocks and
+  parent have not been laid out: the two `bz_dma` blocks and the pooling
+  block were globally routed without overflow (`doc/implementation.rst`,
+  "Results"). `bz_cmd`, `bz_noc` and `bz_glb` were placed before the
+  placement window of `syn/config.mk` was widened, and no cell of
+  `bz_cmd` or `bz_noc` moved more than the default window allows. `bz_feed`
+  keeps the single tie-high and tie-low cells of synthesis, so one tie net
+  has 1,794 terminals across the die, and the flow runs no noise analysis
+  on it.
 - `bz_cmd` has +11.2 ps at full size on `i_rec_resp` to `head_rec_addr_r`,
   because the 200 ps port-delay shift falls on that path, and `bz_ppu` shows
   a combinational arc from `i_cmd` to `o_cmd_ready`.
