@@ -736,13 +736,10 @@ while other jobs kept the load average near 24 on eight cores. A k-induction
 task runs its base case and its induction step on two cores, and a bounded
 DMA target runs its check and then its cover task.
 
-The ``formal-dma-read`` row is from a run at a load average near 15 on the
-harness before the W beat fix, the tie-off of the idle engine, the
-assertion that a refused W beat is presented again unchanged and the cover
-of a tracked beat accepted on R while two tensor bursts are open. That
-target has not been run on the final harness. The ``formal-dma-write`` row
-and the stall rows are from the final harness, at a load average near 13,
-one target at a time, the stall targets with ``FORMAL_TIMEOUT`` at 2,700 s.
+The DMA rows are from the final harness, one target at a time, the stall
+targets with ``FORMAL_TIMEOUT`` at 2,700 s. ``formal-dma-write`` and the
+stall targets ran at a load average near 13, and ``formal-dma-read`` beside
+three detailed routes (every run ended by cycle 36, covers reached).
 
 The stall targets are not in ``FORMAL_PROOFS``, so ``make formal`` does not
 run them, and its time does not include them. The whole target took 1,608 s
@@ -782,7 +779,7 @@ formal`` runs outside CI.
      - 3 s
    * - ``formal-dma-read``
      - pass, bounded to depth 37, covers reached
-     - 930 s
+     - 414 s
    * - ``formal-dma-write``
      - pass, bounded to depth 37, covers reached
      - 316 s
