@@ -739,7 +739,7 @@ DMA target runs its check and then its cover task.
 The DMA rows are from the final harness, one target at a time, the stall
 targets with ``FORMAL_TIMEOUT`` at 2,700 s. ``formal-dma-write`` and the
 stall targets ran at a load average near 13, and ``formal-dma-read`` beside
-three detailed routes (every run ended by cycle 36, covers reached).
+the sign-off of two layouts (every run ended by cycle 36, covers reached).
 
 The stall targets are not in ``FORMAL_PROOFS``, so ``make formal`` does not
 run them, and its time does not include them. The whole target took 1,608 s
