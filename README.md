@@ -159,7 +159,7 @@ of this release.
 | Line and branch coverage of `rtl`, 73 unit tests and 51 top-level tests, on the RTL of this release | 99.3% of lines (4,502 of 4,536), 98.7% of branches (1,544 of 1,564). Every folder at 95% and 90% except `rtl/arr` (65.9% of lines, the rest are constant functions evaluated at elaboration) and `rtl/ram` (93.8%, 88.9%, one arm that the wrapper's assertion excludes) | 95% lines, 90% branches | `make coverage` (one complete run, 17 min 31 s on instrumented builds kept from an earlier call) |
 | Functional coverage of the same top-level runs | 305 of 341 bins hit by the last complete `make coverage`. With the new error tests merged in (not a complete run) 316 of 341: the 25 others are 23 stride, kernel and pad crosses and 2 record-error crosses that the rules exclude, listed with their reasons. 34 of 48 `bz_top` ports rose and fell, and the other 14 are constant by "AXI usage" | every bin hit or explained | `make coverage` |
 | Further seeds of the unit tests (1001 to 1020, 75 tests) | 1,500 runs, 46 failed (20 the known `pe_straddle`). Every other failure was in a bench and was fixed, and its seeds pass | none failing | `make regress REGRESS_SET=unit SEEDS=20` (`doc/verification.rst`, "Further seeds") |
-| Further seeds of the top-level tests (1001 to 1020, the 57 seeded tests, the five performance tests left out), on the RTL of this release | 1,140 runs, 20 failed, all of them `top_rready_low` with its earlier stimulus, then a known failure. Its reworked stimulus and the new `top_fc_activation` pass on seeds 1001 to 1020, and `top_regs` with its seeded writes too | none failing | `make regress REGRESS_SET=top SEEDS=20 -j3` (`doc/verification.rst`, "Further seeds") |
+| Further seeds of the top-level tests (1001 to 1020, the 57 seeded tests, the five performance tests left out), on the RTL of this release | 1,140 runs, 20 failed, all of them `top_rready_low` with its earlier stimulus, then a known failure. The present stimulus of `top_rready_low`, `top_fc_activation` with its clamp check and the new `top_err_alone` and `top_err_overlap` pass on seeds 1001 to 1020 (80 runs), and `top_regs` with its seeded writes too | none failing | `make regress REGRESS_SET=top SEEDS=20 -j3` (`doc/verification.rst`, "Further seeds") |
 | Mutants (deliberate test bugs in copies, `doc/mutants.rst`) | 84 rows: 78 killed, 6 proved equivalent with `eqy`, none waived | every one killed or proved equivalent | `make mutants-all` (one complete run of 84 rows, M77 and M99 run alone after it; 59 rows in CI with `make mutants`) |
 
 The convolution target was first missed with a single output-row tile
