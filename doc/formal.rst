@@ -797,5 +797,5 @@ were caught in one run of 392 s. After the stall rule was added,
 ``make formal-mutant-dma_wr_word_kept`` was caught again, in step 12. The
 row ``dma_rd_error_forgotten`` now names line 279 of ``bz_dma_rd_data.sv``,
 where the line moved and now reads ``plan_r.cmd_first``, and
-``make formal-mutant-dma_rd_error_forgotten`` was caught by the read task. Both DMA faults were caught again on the final harness, by the read and
-write tasks.
+``make formal-mutant-dma_rd_error_forgotten`` was caught by the read task. Both DMA faults were caught again on the
+final harness, by the read and write tasks.
