@@ -933,8 +933,10 @@ inserted 737 buffers with no margin. For the second attempt
 ``syn/config.mk`` repairs hold of ``bz_glb`` with a 10 ps margin. A 20 ps
 margin ran out of buffers in clock tree synthesis (RSZ-0060, 7,877 hold
 buffers). With 10 ps, clock tree synthesis inserted 7,199 hold buffers for
-1,996 endpoints (6,788 for 1,892 with none). Its global route and detailed
-route have not been run.
+1,996 endpoints (6,788 for 1,892 with none), and global routing ended with
+no overflow, 180 more hold buffers, worst setup slack +179.7 ps and worst
+hold slack +10.1 ps at BC (``5_global_route.rpt``). Its detailed route has
+not been run.
 
 ``bz_csr`` was laid out again with ``make pnr PNR_UNITS=bz_csr SYN_CORES=1``
 on the present config, from synthesis (6,941 cells) to sign-off in 28

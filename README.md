@@ -211,9 +211,9 @@ complete (below), so the known issues stand as listed.
   pooling) pass sign-off. `bz_glb` routes every net with no DRC violation
   but fails sign-off on hold at the fast corner (-5.9 ps, from
   `bank_wdata_r` to the write-data pins of the RAM macros). Its second
-  attempt repairs hold with a 10 ps margin and has been run through clock
-  tree synthesis only, because its detailed route needs about 21 GB and
-  must run alone here. The `bz_ppu` parent and the `bz_dma` blocks and
+  attempt repairs hold with a 10 ps margin and has been run through global
+  routing (+179.7 ps setup, +10.1 ps hold, no overflow) but not detailed
+  routing, which needs about 21 GB and must run alone here. The `bz_ppu` parent and the `bz_dma` blocks and
   parent have not been laid out: the two `bz_dma` blocks and the pooling
   block were globally routed without overflow (`doc/implementation.rst`,
   "Results"). `bz_cmd`, `bz_noc` and `bz_glb` were placed before the
