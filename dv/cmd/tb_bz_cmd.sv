@@ -1372,6 +1372,9 @@ module tb_bz_cmd #(
   task automatic program_ring(input int log2);
     logic [39:0] new_ring_base;
     logic [39:0] new_rec_base;
+    // The ring model holds RING_SLOTS slots, so a larger ring would lose writes
+    `BZ_CHECK((1 << log2) <= RING_SLOTS, $sformatf("ring of %0d slots, model holds %0d", 1 << log2,
+                                                   RING_SLOTS))
     new_ring_base = {8'($urandom), 32'($urandom)} & ~40'h7f;
     new_rec_base  = {8'($urandom), 32'($urandom)} & ~40'h1f;
 
