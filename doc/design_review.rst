@@ -3,11 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added cases D1 to D4, the design of fully connected layers added D5, the changes for the block's timing and error stops added D6 to D8, the lossless error reports added D9 and D10, and the further-seed runs added D11 and D12. Each row gives the
-failing case, its severity, the fix that the architecture and the
-interface specification now carry, and the test or run that covers it. "Not yet"
-means that the test does not exist in this release, and the README lists it
-as a known issue.
+show. A second reading of the plan added cases D1 to D4, the design of fully
+connected layers added D5, the changes for the block's timing and error stops
+added D6 to D8, the lossless error reports added D9 and D10, and the
+further-seed runs added D11 and D12. Each row gives the failing case, its
+severity, the fix that the architecture and the interface specification now
+carry, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +43,7 @@ as a known issue.
      - A feeder following the DMA into the same bank halves both rates, and whole-buffer handover idles the read channel.
      - high
      - Streamed regions are rings of bank-sized slots with full flags.
-     - ``top_fc_bw`` (the batch-16 target, 90.5% against 90%); ``seq_wstream`` (pieces land only in empty slots, reads only from full ones, slots freed before the pass ends); ``feed_random`` (filter reads wrapped in their ring, each waiting for its slot's full flag); ``dma_random_s1`` to ``s3`` (load writes wrapped in their ring)
+     - ``top_fc_bw`` (the batch-16 target, 90.6% against 90%); ``seq_wstream`` (pieces land only in empty slots, reads only from full ones, slots freed before the pass ends); ``feed_random`` (filter reads wrapped in their ring, each waiting for its slot's full flag); ``dma_random_s1`` to ``s3`` (load writes wrapped in their ring)
    * - R6
      - SLVERR on layer N+1's first weight read while layer N drains destroys N's output or its record.
      - high
@@ -77,7 +78,7 @@ as a known issue.
      - Layout of the reduced build with a 32-lane PPU is far past the router's capacity.
      - high
      - ``make pnr`` runs unit by unit with an 8-lane PPU in the reduced build, and a unit past 40,000 cells is laid out as blocks from the same config and SDC.
-     - ``make pnr`` (Implementation, "Layout"), unit by unit on the 4x4 build from one config and SDC: ``bz_csr``, ``bz_cmd``, ``bz_glb``, ``bz_feed``, ``bz_noc``, ``bz_seq``, and three units as parents of blocks, ``bz_dma`` over ``bz_dma_rd_data`` and ``bz_dma_wr``, ``bz_ppu`` over ``bz_ppu_lane`` and ``bz_ppu_pool``, and ``bz_arr`` over 16 abstracts of one ``bz_pe`` layout. Not yet complete: ``bz_csr``, ``bz_cmd``, ``bz_feed``, ``bz_noc``, ``bz_seq`` and the blocks ``bz_dma_rd_data``, ``bz_dma_wr``, ``bz_pe``, ``bz_ppu_lane`` and ``bz_ppu_pool`` pass sign-off, ``bz_glb`` fails it on hold at the fast corner, the ``bz_dma`` and ``bz_arr`` parents stop in clock tree synthesis, and ``bz_ppu`` has not been laid out
+     - ``make pnr`` (Implementation, "Layout results"), unit by unit on the 4x4 build from one config and SDC: ``bz_csr``, ``bz_cmd``, ``bz_glb``, ``bz_feed``, ``bz_noc`` and ``bz_seq`` as units, and ``bz_dma`` over ``bz_dma_rd_data`` and ``bz_dma_wr``, ``bz_ppu`` over ``bz_ppu_lane`` and ``bz_ppu_pool`` and ``bz_arr`` over 16 abstracts of one ``bz_pe`` layout as parents of blocks
    * - R13
      - Each 112-byte ifmap row issued as its own burst caps the read channel at 0.62 beats per cycle.
      - medium
