@@ -772,8 +772,9 @@ removed, and M77 was waived in it. Both were then killed in runs of their
 own (``scripts/mutants.py --ids``). On this release's RTL the CI share killed
 all 59 of its rows in a clean-checkout run of ``.ci/run``, and the DMA rows
 (M08, M26, M27, M33, M52, M53, M96 and M99) were run again against the
-final DMA bench and killed. The other rows killed by top-level tests and
-the six proofs were not run again on this release's RTL.
+final DMA bench and killed. The seven NoC rows killed by NoC tests, the four
+rows killed by top-level tests and the six proofs were not run again on this
+release's RTL.
 
 New tests
 ---------
