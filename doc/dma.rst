@@ -283,65 +283,27 @@ Size
 ----
 
 The reduced build leaves the parameters of ``bz_dma`` at their defaults, so
-it is the full build. The figures below are from
-``make synth BZ_DESIGN=bz_dma BZ_SIZE=small`` at the slow corner before
-placement. Cells include the macros.
+it is the full build. ``make synth BZ_DESIGN=bz_dma BZ_SIZE=small`` gives
+65,844 cells with 50 macros and 8,321 flip-flops at the slow corner before
+placement. The worst path runs from ``rst_n`` to the synchronous reset of the
+queue of reads in flight, which the reset rule needs, and the worst path
+between registers has +582.2 ps and runs in the load command queue. No path
+runs from ``i_flush`` or ``i_rec_valid`` to an output.
 
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Cells
-     - Flip-flops
-     - Macros
-     - Worst slack
-   * - before the size changes
-     - 65,697
-     - 10,427
-     - 47
-     - +446.3 ps
-   * - after the size changes
-     - 53,310
-     - 7,625
-     - 50
-     - +422.1 ps
-   * - this release
-     - 65,844
-     - 8,321
-     - 50
-     - +332.7 ps
-
-The saving of the second row comes from the walker output stages, the carry
-word of the load realigner, the separate window registers of the W
-realigner, the read buffer's error flags (now in a macro), the second output
-register of the command queues and the command copies of the three walkers
-that read their queue in place. Its worst path is ``rst_n`` to the gated ``o_store_ready``,
-which the reset rule needs, and the worst path between registers has
-+678.9 ps. No path runs from ``i_flush`` or ``i_rec_valid`` to an output.
-
-The unit stays above the 40,000 cells of a unit-by-unit layout. More than
-half of its flip-flops (about 4,250) hold 256-bit words that the design needs
-at one beat per cycle: the descriptor (four beats, handed to bz_cmd in one cycle), the
+The unit stays above the 40,000 cells of a unit-by-unit layout, so it is laid
+out as the parent of two blocks (implementation note, "Layout"). More than
+half of its flip-flops hold 256-bit words that the design needs at one beat
+per cycle: the descriptor (four beats, handed to bz_cmd in one cycle), the
 read buffer's output queue, the load realigner's accumulator and its GLB
 write queue, the W realigner's window, beat register and beat queue, the W
-register and the record data. None of them can move into a macro. Each is
-a stage of one or two entries that the macro's read latency would stall, or
-it is read as a whole. The rest
-are the AR and AW walkers, which copy their command from the port, the two
-burst builders and the error report queue. Smaller steps would change interfaces:
-returning the descriptor beat by beat into bz_cmd's own queue would save
-its 1,024 flip-flops, and building the W beats from whole bursts and a
-packed GLB byte stream would remove the W walker and piece cutter.
-
-The third row was measured once, after the single error report queue,
-the paired load pieces, the move of the command and word queues onto
-``bz_fifo_rf`` and the load realigner of this note, so the share of each is
-not known. The realigner adds the second rotator, the plan register (about
-230 flip-flops) and two more words in its GLB write queue (about 600
-flip-flops with their write selection). The worst path runs from ``rst_n``
-to the synchronous reset of the queue of reads in flight, and the worst path
-between registers has +582.2 ps and runs in the load command queue. No path
-of the realigner is among the ten worst.
+register and the record data. None of them can move into a macro. Each is a
+stage of one or two entries that the macro's read latency would stall, or it
+is read as a whole. The rest are the AR and AW walkers, which copy their
+command from the port, the two burst builders, the error report queue and
+the realigner's plan register. Smaller steps would change interfaces:
+returning the descriptor beat by beat into bz_cmd's own queue would save its
+1,024 flip-flops, and building the W beats from whole bursts and a packed
+GLB byte stream would remove the W walker and piece cutter.
 
 Verification
 ------------

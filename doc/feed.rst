@@ -318,79 +318,23 @@ Size and timing
 ---------------
 
 ``bz_feed`` has no size parameter, so its reduced netlist is its full one.
-``make synth BZ_DESIGN=bz_feed BZ_SIZE=small`` gave these figures at the
-slow corner before placement.
+Its cells, macros and worst slack from ``make synth`` are in the
+implementation note, "Results", and its layout in "Layout results" there.
 
-.. list-table::
-   :header-rows: 1
+The unit keeps its queues and block storage in register-file macros. The
+order, return and output queues are ``fakeregfile_64x64`` macros read at the
+macro read port, so they need no flop heads. The block and drain registers
+of block order live in the eight lane memories described under block order,
+because as flops (3,840 of them, with their scatter multiplexers) they kept
+the unit above the 40,000 cells of a unit-by-unit layout. The filter stream
+never gathers, and synthesis does not see that through a macro, so the
+filter pipe ties those fields after its order queue.
 
-   * - RTL
-     - Cells
-     - Flops
-     - ``fakeregfile_64x64``
-     - Worst slack
-   * - two-entry command slices, fixed-latency delay lines, flop output
-       queues of 8 and 12 words
-     - 87,191
-     - 14,204
-     - 0
-     - +484.6 ps
-   * - order queues, return queues and output queues of 16 words in
-       register-file macros, two-entry command slices
-     - 67,917
-     - 9,798
-     - 18
-     - not recorded
-   * - one-entry command registers, no return queue on the filter stream
-     - 57,398
-     - 8,000
-     - 14
-     - +493.5 ps
-   * - order queues in register-file macros
-     - 88,958
-     - 11,752
-     - 16
-     - +497.2 ps
-   * - fields the filter stream never sets tied behind its order queue
-     - 54,275
-     - 7,608
-     - 16
-     - +534.4 ps
-   * - command slices, ring gate, queue heads at the macro read port
-     - 46,204
-     - 5,779
-     - 16
-     - +510.0 ps
-   * - blocks assembled in eight lane memories
-     - 25,577
-     - 1,987
-     - 24
-     - +495.2 ps
-
-With the order queue in a macro, synthesis no longer saw that the filter
-stream never gathers, and kept a second copy of the gather, block and drain
-registers. The filter pipe now ties those fields after the macro.
-
-Moving the heads of the five macro queues to the macro read port removed
-their two output entries (about 1,800 flops) and the multiplexers that load
-them.
-
-The block and drain registers of block order (3,840 flops) and their scatter
-multiplexers then moved into the lane memories described under block order.
-The unit is now below the 40,000 cells of a unit-by-unit layout. Of the
-remaining flops, 1,254 are the two command slices (the ifmap command alone is
-985 bits, 829 of them configuration words that go out once per pass) and
-256 are the gather register of word order and fully connected words. The
+Most of the remaining flops are the two command slices (the ifmap command
+alone is 985 bits, 829 of them configuration words that go out once per
+pass) and the gather register of word order and fully connected words. The
 macros are poorly filled: the queues use 16 or 24 of the 64 words of each
 macro, and the lanes 16 words of 32 bits.
-
-The filter stream has since taken a return queue of its own (one more
-``fakeregfile_64x64``), and its direct push into the output queue is gone.
-The unit has not been synthesized again since that change.
-
-In the last run the worst path runs from the ifmap command slice through
-the next-address adders to ``addr_r`` (+495.2 ps), and the unit has no
-combinational path from an input to an output.
 
 Verification
 ------------

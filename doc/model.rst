@@ -299,8 +299,9 @@ under the build folder when present, else ``python3``) and fail without them.
 Open points
 -----------
 
-* The ``FC`` time estimate of the mapper has not been compared with the
-  block. It decides between foldings, and the cycle figures above are
-  estimates only.
+* The ``FC`` time estimate of the mapper decides between foldings. It has
+  been compared with the block only on the two ``FC`` targets (verification
+  note, "Results"), and it is low where the weight stream bounds the layer,
+  because it assumes one R beat per cycle.
 * The mapper streams weights only when no resident folding fits, so a layer
   whose resident weights fit gets ``WSTREAM`` only when the caller sets it.

@@ -380,38 +380,31 @@ We measure the reduced build (``ARRAY_COLS = 4``, ``PPU_LANES = 8``) with
 ``make synth BZ_DESIGN=bz_ppu BZ_SIZE=small``, which maps it to ASAP7 and
 times it at the slow corner before placement with a 1,876 ps clock. The run
 passes the flow's memory check, so no inferred memory is above 4,096 bits in
-this build. The first column is the RTL of the last release, the second the
-RTL with the request register, the hold entries without data and the
-column queue in macros. The full-size unit has not been synthesized since.
+this build. The full-size unit is in the implementation note, "Results".
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Before
-     - Now
+     - Reduced build
      - Budget
    * - cells, with the ``fakeregfile_64x64`` macros
-     - 92,107
      - 83,548
      - 40,000
    * - ``fakeregfile_64x64`` macros
-     - 26
      - 36
      -
    * - worst slack
-     - +140 ps
      - +248.5 ps, sideband to the write mask of a staging macro
      - +150 ps
    * - input to output
-     - ``rst_n`` to ``o_psum_ready`` and ``o_cmd_ready``
      - ``i_cmd`` (``kind``) to ``o_cmd_ready``, ``rst_n`` to ``o_psum_ready``
      - no path from ``i_flush`` or a GLB ready
 
-The blocks the unit is laid out as are in ``implementation.rst``, "Blocks
-and parents". The unit stays above
-the budget, because the eight requantization lanes alone take 34,824 cells
-and are needed in every build for one psum word per cycle.
+The blocks the unit is laid out as are in the implementation note, "Blocks
+and parents". The unit stays above the budget, because the eight
+requantization lanes alone take 34,824 cells and are needed in every build
+for one psum word per cycle.
 
 Verification
 ------------

@@ -541,36 +541,22 @@ Depthwise rate
 --------------
 
 The layer of the depthwise target (3x3, stride 2, padding 1 on 56x56x64)
-takes 11,941 cycles from descriptor fetch to interrupt in ``make
-test-top_dw_perf`` (200-cycle read latency, 10% backpressure), 3.7% of peak,
-and the R channel carries a beat in 58.6% of them (6,998 beats). The known
-failure recorded 3.0% before the changes of this section. The reference
-model folds the layer on 3 rows and 15 columns with tiles of 5 rows, so every
-pass holds exactly three whole channel groups and the per-group rows send the
-same rows as before for this folding. The passes now move one ifmap word per
-cycle, which the depthwise targeting of ``noc.rst`` allows. The changes were
-not measured one by one.
+takes 9,900 cycles from descriptor fetch to interrupt in ``make
+test-top_dw_perf`` (200-cycle read latency, 10% backpressure), 4.5% of peak,
+and the R channel carries a beat in 70.7% of them (6,998 beats). The
+reference model folds the layer on 3 rows and 15 columns with tiles of 5
+rows, so every pass holds exactly three whole channel groups. The passes move
+one ifmap word per cycle, which the depthwise targeting of the network on
+chip note allows.
 
-We followed the layer with a monitor bound into ``bz_top`` for one run, which
-is not part of the project. It gave this picture:
-
-* Every pass takes 270 cycles, its 264 ifmap words at one per cycle and its
-  header. The feed needs 7,936 words and 34 headers for the layer, about
-  8,140 cycles, against 6,998 R beats. With this folding the R channel can
-  therefore be at most about 86% busy however well the loads overlap, so the
-  aim of 85% is not reached by the feed alone. Each row is 57 positions in 8
-  bus words while its DRAM row is 7 beats, and neighbouring tiles share a
-  row.
-* The first pass starts about 1,770 cycles after the layer is accepted,
-  because the test's ifmap address is not 32-byte aligned, so tile 0 is one
-  load and the pass waits for all of it. With ``i_load_part`` driven by the
-  DMA the pass would wait for three groups only.
-* The later tiles are single loads for the same reason. Their loads run at
-  about 0.8 beats per cycle behind the realigner of unaligned rows, and two
-  of the five tile changes wait about 100 cycles for the next tile.
-
-The numbers above are from one run on seed 1 and name no bound of the
-block in general.
+Every pass takes 270 cycles, its 264 ifmap words at one per cycle and its
+header. The feed needs 7,936 words and 34 headers for the layer, about 8,140
+cycles, against 6,998 R beats, so with this folding the R channel can be at
+most about 86% busy however well the loads overlap. Each row is 57 positions
+in 8 bus words while its DRAM row is 7 beats, and neighbouring tiles share a
+row. These feed figures come from one run on seed 1 with a monitor bound
+into ``bz_top``, which is not part of the project, on an RTL whose feeder
+and mapper are those of this release.
 
 Verification
 ------------
