@@ -54,7 +54,7 @@ builds:
 The latest clean-checkout run of `.ci/run` on this RTL had `make lint` and
 `make elab` clean, `make test` at 146 passed and 0 failed, with the known
 failures `pe_straddle` and `top_dw_perf`, and `make mutants` at 59 of 59 rows
-killed. The performance figures below come from that run.
+killed. The figures of the `make test` targets below come from that run.
 
 ### Targets
 
@@ -91,7 +91,7 @@ tests also measure the rate of each unit, listed in the unit's note.
 | Layers of every mode through the RTL, descriptor to interrupt (about twenty shapes each, directed cases and the 105 stride, kernel and padding crosses) | every output byte, record and counter equal to the model | `make test` |
 | Errors, aborts, resets and ring wrap under traffic | records, registers, stop bounds and `RESUME` as specified | `make test` |
 | Functional coverage of the top-level runs | 305 of 341 bins in the last complete run, and 316 with two later error tests merged in (not a complete run), the other 25 unreachable with their reasons | `make coverage` |
-| Formal proofs | GLB order, grant correctness and the 128-cycle grant bound, NoC multicast delivery, and the sequencer's mark queue and parameter load proved by k-induction. DMA beat tracking checked by bounded model checking to depths that hold every run of its harness | `make formal`, `make formal-dma-read_stall`, `make formal-dma-write_stall` |
+| Formal proofs | GLB same-word order and grant correctness, the parts of the 128-cycle grant bound (their composition is argued in the note), NoC multicast delivery in the global and row stages, the sequencer's mark queue and its parameter load (given a start rule asserted in simulation), all proved by k-induction. DMA beat tracking checked by bounded model checking to depths that hold every run of its harness | `make formal`, `make formal-dma-read_stall`, `make formal-dma-write_stall` |
 | Further seeds 1001 to 1020 | 1,500 unit runs (on an earlier RTL) and 1,140 top-level runs. Every failure was the known `pe_straddle`, the earlier stimulus of `top_rready_low` or a fault of a bench, since fixed | `make regress SEEDS=20` |
 | Gate-level runs of the laid-out `bz_csr`, `bz_cmd` and `bz_pe` netlists from X | pass | `make gls` (Implementation, "Gate-level results") |
 
