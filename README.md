@@ -185,9 +185,9 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
   known failure of `make test`), because the 256-bit port alone bounds the
   layer at about 6.8%.
 - `pe_straddle` hangs (a known failure of `make test`), because windows with
-  `ce` of 3, 5 or 7 straddle a 4-entry part of the PE's ifmap FIFO. Rule 5
-  (`FOLD`) of the Interface specification refuses those shapes, which
-  `make test-top_illegal_rules` checks.
+  `ce` of 3, 5 or 7 straddle a 4-entry part of the PE's ifmap FIFO, and rule
+  5 (`FOLD`) of the Interface specification refuses those shapes
+  (`make test-top_illegal_rules`).
 - A design of the layout table whose Result is not pass has not met
   sign-off, for the reason given in the Implementation note, "Layout
   results".
@@ -239,8 +239,8 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
 - The further-seed run of the unit tests predates the last changes to
   `bz_dma`, `bz_seq` and `bz_ppu`, and that of the top-level tests predates
   the present error environment, because neither run was repeated after
-  those changes. The top-level tests added or changed since were run alone on
-  20 seeds (Verification, "Further seeds").
+  those changes, apart from the top-level tests added or changed since
+  (Verification, "Further seeds").
 - The reference model predicts no stall counter, because stalls depend on
   timing, so the tests only print them.
 - After a record-write error the next layer can write 32 or 8 bytes of its own
