@@ -71,7 +71,7 @@ backpressure, on the full build with the mapper's folding.
 | The convolution above with 4-bit weights | none | 65.6% of 2,048 MACs per cycle (21,509 cycles) | `make test-top_w4_perf` |
 | Full-size block synthesized and timed at 533 MHz, slow corner | no negative slack | +132 ps worst slack before placement, 7,242,874 cells | `make synth` |
 | Layout of the reduced build from one config and SDC, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the layout table below | `make pnr` |
-| Synthesized reduced netlist passes a top-level test | pass | `top_smoke` and `top_random_small_s1` pass | `make gls-top-sim` |
+| Synthesized reduced netlist passes a top-level test | pass | `top_smoke` and `top_random_small_s1` pass | `make gls-top-sim` (`GLS_TOP_TEST` selects the test) |
 | The same netlist started from X in Icarus leaves reset with every control output known | pass | pass, on all 507 edges after reset | `make gls-top-reset` |
 | Reference model against onnxruntime on random shapes | twenty shapes agree | 302 of 302 shapes agree | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc test-onnx_crosses` |
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.7% of branches | `make coverage` |
@@ -82,9 +82,9 @@ backpressure, on the full build with the mapper's folding.
 The top-level tests compare every output byte, completion record and access
 counter of each completed layer with the reference model, and the
 receptive-field tests check that every output sums its field once across all
-folds. The method and results are
-in the Verification note, and the proofs in the Formal proofs note. The unit
-tests also measure the rate of each unit, listed in the unit's note.
+folds. The method and results are in the Verification note, and the proofs in
+the Formal proofs note. The unit tests also measure the rate of each unit,
+listed in the unit's note.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -93,7 +93,7 @@ tests also measure the rate of each unit, listed in the unit's note.
 | Functional coverage of the top-level runs | 305 of 341 bins in the last complete run, and 316 with two later error tests merged in (not a complete run), the other 25 unreachable with their reasons | `make coverage` |
 | Formal proofs | GLB same-word order and grant correctness, the parts of the 128-cycle grant bound (their composition is argued in the note), NoC multicast delivery in the global and row stages, the sequencer's mark queue and its parameter load (given a start rule asserted in simulation), all proved by k-induction. DMA beat tracking checked by bounded model checking to depths that hold every run of its harness | `make formal`, `make formal-dma-read_stall`, `make formal-dma-write_stall` |
 | Further seeds 1001 to 1020 | 1,500 unit runs (on an earlier RTL) and 1,140 top-level runs. Every failure was the known `pe_straddle`, the earlier stimulus of `top_rready_low` or a fault of a bench, since fixed | `make regress SEEDS=20` |
-| Gate-level runs of the laid-out `bz_csr`, `bz_cmd` and `bz_pe` netlists from X | pass | `make gls` (Implementation, "Gate-level results") |
+| Gate-level runs of the laid-out `bz_csr`, `bz_cmd` and `bz_pe` netlists from X (the `bz_pe` accumulators from random bits) | pass | `make gls` (Implementation, "Gate-level results") |
 
 ## Building and testing
 
