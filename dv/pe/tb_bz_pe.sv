@@ -1,4 +1,5 @@
 `include "bz_tb_util.svh"
+`include "bz_pe_tb_drive.svh"
 
 module tb_bz_pe;
 
@@ -113,197 +114,25 @@ module tb_bz_pe;
   int cfg_sent;
   int fcfg_sent;
 
-  initial begin
-    forever begin
-      int next;
-      bz_pe_pass p;
-      @(posedge clk);
-      if (!rst_n || restart || drop) begin
-        cfg_valid <= 1'b0;
-        if (restart) cfg_sent <= 0;
-      end else begin
-        next = cfg_sent;
-        if (cfg_valid && cfg_ready) next++;
-        cfg_sent <= next;
-        if (!cfg_valid || cfg_ready) begin
-          if (next < pass_count && !chance(gap_percent)) begin
-            p = passes[next];
-            cfg_valid <= 1'b1;
-            cfg_data  <= p.cfg();
-          end else begin
-            cfg_valid <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  `BZ_PE_CFG_DRIVER(cfg_valid, cfg_ready, cfg_data, cfg_sent, cfg)
+  `BZ_PE_CFG_DRIVER(fcfg_valid, fcfg_ready, fcfg_data, fcfg_sent, fcfg)
 
-  initial begin
-    forever begin
-      int next;
-      bz_pe_pass p;
-      @(posedge clk);
-      if (!rst_n || restart || drop) begin
-        fcfg_valid <= 1'b0;
-        if (restart) fcfg_sent <= 0;
-      end else begin
-        next = fcfg_sent;
-        if (fcfg_valid && fcfg_ready) next++;
-        fcfg_sent <= next;
-        if (!fcfg_valid || fcfg_ready) begin
-          if (next < pass_count && !chance(gap_percent)) begin
-            p = passes[next];
-            fcfg_valid <= 1'b1;
-            fcfg_data  <= p.fcfg();
-          end else begin
-            fcfg_valid <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // IFMAP DRIVER
-  // Halves of a pass follow its configuration, as they do on the row bus.
+  // STREAM DRIVERS
+  // Halves and filter beats of a pass follow its configuration, as they do on
+  // the row bus.
   int if_pass;
   int if_half;
-
-  initial begin
-    forever begin
-      int pass_index;
-      int half_index;
-      bz_pe_pass p;
-      @(posedge clk);
-      if (!rst_n || restart || drop) begin
-        if_valid <= 1'b0;
-        if (restart) begin
-          if_pass <= 0;
-          if_half <= 0;
-        end
-      end else begin
-        pass_index = if_pass;
-        half_index = if_half;
-        if (if_valid && if_ready) begin
-          p = passes[pass_index];
-          half_index++;
-          if (half_index == p.halves()) begin
-            pass_index++;
-            half_index = 0;
-          end
-        end
-        while (pass_index < pass_count) begin
-          p = passes[pass_index];
-          if (p.active) break;
-          pass_index++;
-        end
-        if_pass <= pass_index;
-        if_half <= half_index;
-        if (!if_valid || if_ready) begin
-          if (pass_index < pass_count && cfg_sent > pass_index && !chance(gap_percent)) begin
-            p = passes[pass_index];
-            if_valid <= 1'b1;
-            if_data  <= p.half(half_index);
-          end else begin
-            if_valid <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // FILTER DRIVER
   int flt_pass;
   int flt_beat;
-
-  initial begin
-    forever begin
-      int pass_index;
-      int beat_index;
-      bz_pe_pass p;
-      @(posedge clk);
-      if (!rst_n || restart || drop) begin
-        flt_valid <= 1'b0;
-        if (restart) begin
-          flt_pass <= 0;
-          flt_beat <= 0;
-        end
-      end else begin
-        pass_index = flt_pass;
-        beat_index = flt_beat;
-        if (flt_valid && flt_ready) begin
-          p = passes[pass_index];
-          beat_index++;
-          if (beat_index == p.beats()) begin
-            pass_index++;
-            beat_index = 0;
-          end
-        end
-        while (pass_index < pass_count) begin
-          p = passes[pass_index];
-          if (p.active) break;
-          pass_index++;
-        end
-        flt_pass <= pass_index;
-        flt_beat <= beat_index;
-        if (!flt_valid || flt_ready) begin
-          if (pass_index < pass_count && fcfg_sent > pass_index && !chance(gap_percent)) begin
-            p = passes[pass_index];
-            flt_valid <= 1'b1;
-            flt_data  <= p.beat(beat_index);
-          end else begin
-            flt_valid <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // CHAIN INPUT DRIVER
   int in_pass;
   int in_word;
 
-  initial begin
-    forever begin
-      int pass_index;
-      int word_index;
-      bz_pe_pass p;
-      @(posedge clk);
-      if (!rst_n || restart || drop) begin
-        ps_in_valid <= 1'b0;
-        if (restart) begin
-          in_pass <= 0;
-          in_word <= 0;
-        end
-      end else begin
-        pass_index = in_pass;
-        word_index = in_word;
-        if (ps_in_valid && ps_in_ready) begin
-          p = passes[pass_index];
-          word_index++;
-          if (word_index == p.chain_words()) begin
-            pass_index++;
-            word_index = 0;
-          end
-        end
-        while (pass_index < pass_count) begin
-          p = passes[pass_index];
-          if (p.takes_input(head_row)) break;
-          pass_index++;
-        end
-        in_pass <= pass_index;
-        in_word <= word_index;
-        if (!ps_in_valid || ps_in_ready) begin
-          if (pass_index < pass_count && !chance(gap_percent)) begin
-            p = passes[pass_index];
-            ps_in_valid <= 1'b1;
-            ps_in_data  <= p.psum_in(word_index);
-          end else begin
-            ps_in_valid <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  `BZ_PE_STREAM_DRIVER(if_valid, if_ready, if_data, if_pass, if_half, halves, p.active,
+                       cfg_sent > pass_index, half)
+  `BZ_PE_STREAM_DRIVER(flt_valid, flt_ready, flt_data, flt_pass, flt_beat, beats, p.active,
+                       fcfg_sent > pass_index, beat)
+  `BZ_PE_STREAM_DRIVER(ps_in_valid, ps_in_ready, ps_in_data, in_pass, in_word, chain_words,
+                       p.takes_input(head_row), 1'b1, psum_in)
 
   // CHAIN OUTPUT MONITOR
   int out_count;
