@@ -9,8 +9,7 @@ rtl/ram/bz_ram_rf_64x64.sv
 rtl/ram/model/fakeram7_256x256.sv
 rtl/ram/model/fakeregfile_64x64.sv
 dv/lib/tb_bz_fifo.sv
-dv/lib/tb_bz_skid.sv
-dv/lib/tb_bz_slice.sv
+dv/lib/tb_bz_skid_slice.sv
 dv/lib/tb_bz_rr_arb.sv
 dv/lib/tb_bz_ram_sp_256x256.sv
 dv/lib/tb_bz_ram_rf_64x64.sv

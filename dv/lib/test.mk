@@ -14,8 +14,8 @@ $(eval $(call BZ_VL_TEST,lib_fifo_rf_head_d2,tb_bz_fifo,dv/lib/lib.f,+seed=3,-GR
 $(eval $(call BZ_VL_TEST,lib_fifo_rf_head_d16,tb_bz_fifo,dv/lib/lib.f,+seed=5,-GRF=1 -GFLOP_HEAD=0 -GDEPTH=16 -GWIDTH=100))
 $(eval $(call BZ_VL_TEST,lib_fifo_rf_head_d64,tb_bz_fifo,dv/lib/lib.f,+seed=8,-GRF=1 -GFLOP_HEAD=0 -GDEPTH=64 -GWIDTH=130))
 
-$(eval $(call BZ_VL_TEST,lib_skid,tb_bz_skid,dv/lib/lib.f,,))
-$(eval $(call BZ_VL_TEST,lib_slice,tb_bz_slice,dv/lib/lib.f,,))
+$(eval $(call BZ_VL_TEST,lib_skid,tb_bz_skid_slice,dv/lib/lib.f,,))
+$(eval $(call BZ_VL_TEST,lib_slice,tb_bz_skid_slice,dv/lib/lib.f,,-GSLICE=1))
 
 # Arbiter widths cover a single requester, odd and power of two
 $(eval $(call BZ_VL_TEST,lib_rr_arb_n1,tb_bz_rr_arb,dv/lib/lib.f,,-GN=1))
