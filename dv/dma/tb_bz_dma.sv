@@ -1,5 +1,6 @@
 // Runs random 4-D loads and stores through bz_dma against an AXI memory model and a GLB model.
 `include "bz_tb_util.svh"
+`include "bz_tb_axi.svh"
 
 // The models mix 64-bit addresses with narrow command fields, and helpers take
 // whole commands to read a few fields of them.
@@ -39,43 +40,7 @@ module tb_bz_dma
   logic flush_request;
 
   // DUT PORTS
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [AXI_SIZE_W-1:0] awsize;
-  logic [AXI_BURST_W-1:0] awburst;
-  logic awlock;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic [3:0] awqos;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  axi_resp_e bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [AXI_SIZE_W-1:0] arsize;
-  logic [AXI_BURST_W-1:0] arburst;
-  logic arlock;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic [3:0] arqos;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  axi_resp_e rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
+  `BZ_TB_AXI_SIGNALS(axi_resp_e)
 
   logic desc_req_valid;
   logic desc_req_ready;
@@ -121,43 +86,7 @@ module tb_bz_dma
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .o_axi_awid         (awid),
-      .o_axi_awaddr       (awaddr),
-      .o_axi_awlen        (awlen),
-      .o_axi_awsize       (awsize),
-      .o_axi_awburst      (awburst),
-      .o_axi_awlock       (awlock),
-      .o_axi_awcache      (awcache),
-      .o_axi_awprot       (awprot),
-      .o_axi_awqos        (awqos),
-      .o_axi_awvalid      (awvalid),
-      .i_axi_awready      (awready),
-      .o_axi_wdata        (wdata),
-      .o_axi_wstrb        (wstrb),
-      .o_axi_wlast        (wlast),
-      .o_axi_wvalid       (wvalid),
-      .i_axi_wready       (wready),
-      .i_axi_bid          (bid),
-      .i_axi_bresp        (bresp),
-      .i_axi_bvalid       (bvalid),
-      .o_axi_bready       (bready),
-      .o_axi_arid         (arid),
-      .o_axi_araddr       (araddr),
-      .o_axi_arlen        (arlen),
-      .o_axi_arsize       (arsize),
-      .o_axi_arburst      (arburst),
-      .o_axi_arlock       (arlock),
-      .o_axi_arcache      (arcache),
-      .o_axi_arprot       (arprot),
-      .o_axi_arqos        (arqos),
-      .o_axi_arvalid      (arvalid),
-      .i_axi_arready      (arready),
-      .i_axi_rid          (rid),
-      .i_axi_rdata        (rdata),
-      .i_axi_rresp        (rresp),
-      .i_axi_rlast        (rlast),
-      .i_axi_rvalid       (rvalid),
-      .o_axi_rready       (rready),
+      `BZ_TB_AXI_PORTS,
       .i_desc_req_valid   (desc_req_valid),
       .o_desc_req_ready   (desc_req_ready),
       .i_desc_req_addr    (desc_req_addr),

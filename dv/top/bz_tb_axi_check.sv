@@ -1,4 +1,6 @@
 // AXI4 protocol checks on the master port of bz_top and on the memory model.
+`include "bz_tb_axi.svh"
+
 // Burst bookkeeping is procedural and starts from declared values.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
@@ -8,43 +10,7 @@ module bz_tb_axi_check
 (
     input logic                   clk,
     input logic                   rst_n,
-    input logic [   AXI_ID_W-1:0] awid,
-    input logic [ AXI_ADDR_W-1:0] awaddr,
-    input logic [  AXI_LEN_W-1:0] awlen,
-    input logic [ AXI_SIZE_W-1:0] awsize,
-    input logic [AXI_BURST_W-1:0] awburst,
-    input logic                   awlock,
-    input logic [            3:0] awcache,
-    input logic [            2:0] awprot,
-    input logic [            3:0] awqos,
-    input logic                   awvalid,
-    input logic                   awready,
-    input logic [ AXI_DATA_W-1:0] wdata,
-    input logic [ AXI_STRB_W-1:0] wstrb,
-    input logic                   wlast,
-    input logic                   wvalid,
-    input logic                   wready,
-    input logic [   AXI_ID_W-1:0] bid,
-    input logic [ AXI_RESP_W-1:0] bresp,
-    input logic                   bvalid,
-    input logic                   bready,
-    input logic [   AXI_ID_W-1:0] arid,
-    input logic [ AXI_ADDR_W-1:0] araddr,
-    input logic [  AXI_LEN_W-1:0] arlen,
-    input logic [ AXI_SIZE_W-1:0] arsize,
-    input logic [AXI_BURST_W-1:0] arburst,
-    input logic                   arlock,
-    input logic [            3:0] arcache,
-    input logic [            2:0] arprot,
-    input logic [            3:0] arqos,
-    input logic                   arvalid,
-    input logic                   arready,
-    input logic [   AXI_ID_W-1:0] rid,
-    input logic [ AXI_DATA_W-1:0] rdata,
-    input logic [ AXI_RESP_W-1:0] rresp,
-    input logic                   rlast,
-    input logic                   rvalid,
-    input logic                   rready
+    `BZ_TB_AXI_INPUTS
 );
 
   localparam int LINE_SHIFT = $clog2(AXI_DATA_W / 8);

@@ -1,4 +1,6 @@
 // Takes the bz_top netlist out of reset with every flop unknown and checks that its control outputs are known.
+`include "bz_tb_axi.svh"
+
 module gls_tb_bz_top
   import bz_pkg::*;
   import bz_csr_pkg::*;
@@ -21,32 +23,7 @@ module gls_tb_bz_top
   always #1 clk = !clk;
 
   // DUT PORTS
-  logic [   AXI_ID_W-1:0] awid;
-  logic [ AXI_ADDR_W-1:0] awaddr;
-  logic [  AXI_LEN_W-1:0] awlen;
-  logic [ AXI_SIZE_W-1:0] awsize;
-  logic [AXI_BURST_W-1:0] awburst;
-  logic                   awlock;
-  logic [            3:0] awcache;
-  logic [            2:0] awprot;
-  logic [            3:0] awqos;
-  logic                   awvalid;
-  logic [ AXI_DATA_W-1:0] wdata;
-  logic [ AXI_STRB_W-1:0] wstrb;
-  logic                   wlast;
-  logic                   wvalid;
-  logic                   bready;
-  logic [   AXI_ID_W-1:0] arid;
-  logic [ AXI_ADDR_W-1:0] araddr;
-  logic [  AXI_LEN_W-1:0] arlen;
-  logic [ AXI_SIZE_W-1:0] arsize;
-  logic [AXI_BURST_W-1:0] arburst;
-  logic                   arlock;
-  logic [            3:0] arcache;
-  logic [            2:0] arprot;
-  logic [            3:0] arqos;
-  logic                   arvalid;
-  logic                   rready;
+  `BZ_TB_AXI_SIGNALS(logic [AXI_RESP_W-1:0])
   logic                   psel = 1'b0;
   logic                   penable = 1'b0;
   logic                   pwrite = 1'b0;
@@ -58,6 +35,18 @@ module gls_tb_bz_top
   logic                   irq;
 
   // The AXI slave is idle and ready, so no response ever arrives.
+  assign awready = 1'b1;
+  assign wready  = 1'b1;
+  assign bid     = '0;
+  assign bresp   = '0;
+  assign bvalid  = 1'b0;
+  assign arready = 1'b1;
+  assign rid     = '0;
+  assign rdata   = '0;
+  assign rresp   = '0;
+  assign rlast   = 1'b0;
+  assign rvalid  = 1'b0;
+
   bz_top #(
       .ARRAY_ROWS(ARRAY_ROWS),
       .ARRAY_COLS(ARRAY_COLS),
@@ -66,43 +55,7 @@ module gls_tb_bz_top
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (awlen),
-      .o_axi_awsize (awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_awlock (awlock),
-      .o_axi_awcache(awcache),
-      .o_axi_awprot (awprot),
-      .o_axi_awqos  (awqos),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(1'b1),
-      .o_axi_wdata  (wdata),
-      .o_axi_wstrb  (wstrb),
-      .o_axi_wlast  (wlast),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (1'b1),
-      .i_axi_bid    ('0),
-      .i_axi_bresp  ('0),
-      .i_axi_bvalid (1'b0),
-      .o_axi_bready (bready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (araddr),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (arsize),
-      .o_axi_arburst(arburst),
-      .o_axi_arlock (arlock),
-      .o_axi_arcache(arcache),
-      .o_axi_arprot (arprot),
-      .o_axi_arqos  (arqos),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(1'b1),
-      .i_axi_rid    ('0),
-      .i_axi_rdata  ('0),
-      .i_axi_rresp  ('0),
-      .i_axi_rlast  (1'b0),
-      .i_axi_rvalid (1'b0),
-      .o_axi_rready (rready),
+      `BZ_TB_AXI_PORTS,
       .i_apb_psel   (psel),
       .i_apb_penable(penable),
       .i_apb_pwrite (pwrite),

@@ -1,5 +1,6 @@
 // Runs layers through bz_top from descriptor to interrupt against the reference model.
 `include "bz_tb_util.svh"
+`include "bz_tb_axi.svh"
 
 // Addresses are 64-bit testbench integers mixed with 32-bit offsets.
 /* verilator lint_off WIDTHEXPAND */
@@ -24,43 +25,7 @@ module tb_bz_top
   always #1 clk = !clk;
 
   // DUT PORTS
-  logic [   AXI_ID_W-1:0] awid;
-  logic [ AXI_ADDR_W-1:0] awaddr;
-  logic [  AXI_LEN_W-1:0] awlen;
-  logic [ AXI_SIZE_W-1:0] awsize;
-  logic [AXI_BURST_W-1:0] awburst;
-  logic                   awlock;
-  logic [            3:0] awcache;
-  logic [            2:0] awprot;
-  logic [            3:0] awqos;
-  logic                   awvalid;
-  logic                   awready;
-  logic [ AXI_DATA_W-1:0] wdata;
-  logic [ AXI_STRB_W-1:0] wstrb;
-  logic                   wlast;
-  logic                   wvalid;
-  logic                   wready;
-  logic [   AXI_ID_W-1:0] bid;
-  logic [ AXI_RESP_W-1:0] bresp;
-  logic                   bvalid;
-  logic                   bready;
-  logic [   AXI_ID_W-1:0] arid;
-  logic [ AXI_ADDR_W-1:0] araddr;
-  logic [  AXI_LEN_W-1:0] arlen;
-  logic [ AXI_SIZE_W-1:0] arsize;
-  logic [AXI_BURST_W-1:0] arburst;
-  logic                   arlock;
-  logic [            3:0] arcache;
-  logic [            2:0] arprot;
-  logic [            3:0] arqos;
-  logic                   arvalid;
-  logic                   arready;
-  logic [   AXI_ID_W-1:0] rid;
-  logic [ AXI_DATA_W-1:0] rdata;
-  logic [ AXI_RESP_W-1:0] rresp;
-  logic                   rlast;
-  logic                   rvalid;
-  logic                   rready;
+  `BZ_TB_AXI_SIGNALS(logic [AXI_RESP_W-1:0])
   logic                   psel;
   logic                   penable;
   logic                   pwrite;
@@ -81,43 +46,7 @@ module tb_bz_top
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (awlen),
-      .o_axi_awsize (awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_awlock (awlock),
-      .o_axi_awcache(awcache),
-      .o_axi_awprot (awprot),
-      .o_axi_awqos  (awqos),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(awready),
-      .o_axi_wdata  (wdata),
-      .o_axi_wstrb  (wstrb),
-      .o_axi_wlast  (wlast),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (wready),
-      .i_axi_bid    (bid),
-      .i_axi_bresp  (bresp),
-      .i_axi_bvalid (bvalid),
-      .o_axi_bready (bready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (araddr),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (arsize),
-      .o_axi_arburst(arburst),
-      .o_axi_arlock (arlock),
-      .o_axi_arcache(arcache),
-      .o_axi_arprot (arprot),
-      .o_axi_arqos  (arqos),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(arready),
-      .i_axi_rid    (rid),
-      .i_axi_rdata  (rdata),
-      .i_axi_rresp  (rresp),
-      .i_axi_rlast  (rlast),
-      .i_axi_rvalid (rvalid),
-      .o_axi_rready (rready),
+      `BZ_TB_AXI_PORTS,
       .i_apb_psel   (psel),
       .i_apb_penable(penable),
       .i_apb_pwrite (pwrite),
@@ -162,47 +91,7 @@ module tb_bz_top
       .i_rready (rready)
   );
 
-  bz_tb_axi_check axi_check (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (awid),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awlock (awlock),
-      .awcache(awcache),
-      .awprot (awprot),
-      .awqos  (awqos),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .wvalid (wvalid),
-      .wready (wready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .bvalid (bvalid),
-      .bready (bready),
-      .arid   (arid),
-      .araddr (araddr),
-      .arlen  (arlen),
-      .arsize (arsize),
-      .arburst(arburst),
-      .arlock (arlock),
-      .arcache(arcache),
-      .arprot (arprot),
-      .arqos  (arqos),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast),
-      .rvalid (rvalid),
-      .rready (rready)
-  );
+  bz_tb_axi_check axi_check (.*);
 
   bz_tb_apb_master apb (
       .clk        (clk),
