@@ -232,6 +232,13 @@ module tb_bz_dma
     return addr >= lo && addr < hi;
   endfunction
 
+  function automatic void clear_error_ranges();
+    rd_err_lo = 0;
+    rd_err_hi = 0;
+    wr_err_lo = 0;
+    wr_err_hi = 0;
+  endfunction
+
   // GLB MODEL STATE
   glb_word_t glb     [GLB_WORDS];
   glb_word_t glb_rq  [        $];
@@ -1517,10 +1524,7 @@ module tb_bz_dma
     resp_hold_until = 0;
     flush_delay_min = 3;
     flush_delay_max = 200;
-    rd_err_lo = 0;
-    rd_err_hi = 0;
-    wr_err_lo = 0;
-    wr_err_hi = 0;
+    clear_error_ranges();
   endtask
 
   // Two stores of one layer, and an error range on the last beat of the
@@ -1590,10 +1594,7 @@ module tb_bz_dma
     last_mode = LAST_RANDOM;
     flush_delay_min = 3;
     flush_delay_max = 200;
-    rd_err_lo = 0;
-    rd_err_hi = 0;
-    wr_err_lo = 0;
-    wr_err_hi = 0;
+    clear_error_ranges();
   endtask
 
   // A failing command, its flush, 63 clean commands and one more failing
@@ -1631,10 +1632,7 @@ module tb_bz_dma
     `BZ_CHECK((write ? errors_seen_wr : errors_seen_rd) == seen_before + 2,
               $sformatf("%0d reports for two failing commands 64 commands apart",
                         (write ? errors_seen_wr : errors_seen_rd) - seen_before))
-    rd_err_lo = 0;
-    rd_err_hi = 0;
-    wr_err_lo = 0;
-    wr_err_hi = 0;
+    clear_error_ranges();
   endtask
 
   // Four loads of cnt1 rows, one per GLB slot, timed from the first tensor
@@ -1705,10 +1703,7 @@ module tb_bz_dma
     `BZ_SEED
     errors = 0;
     cycle = 0;
-    rd_err_lo = 0;
-    rd_err_hi = 0;
-    wr_err_lo = 0;
-    wr_err_hi = 0;
+    clear_error_ranges();
     loads_done = 0;
     ring_loads = 0;
     last_mode = LAST_RANDOM;
@@ -1818,10 +1813,7 @@ module tb_bz_dma
     $display("flushes after an error %0d", error_flushes);
     `BZ_CHECK(errors_expected_rd > 0 && errors_expected_wr > 0, "error phase hit no error range")
     check_store_area();
-    rd_err_lo = 0;
-    rd_err_hi = 0;
-    wr_err_lo = 0;
-    wr_err_hi = 0;
+    clear_error_ranges();
 
     // A layer of two stores whose very last write response fails. The
     // failed layer must end without its done pulse, which the layer check
