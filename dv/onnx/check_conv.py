@@ -318,6 +318,27 @@ def check_shape(lib, label, shape, rng):
     return ok
 
 
+def check_shapes(lib, runs, check, what, missing=0):
+    """Runs check on every (label, shape, build, seed, extra arguments) and prints the verdict.
+
+    A shape file without shapes is counted in missing, as a failure."""
+    failed = missing
+    for label, shape, build, seed, *extra in runs:
+        rng = np.random.default_rng(seed)
+        lib.bz_model_config(*build)
+        try:
+            good = check(lib, label, shape, rng, *extra)
+        except Exception as error:  # a crash of one shape counts as a failure
+            print(f"{label}: error {error}")
+            good = False
+        failed += not good
+    if failed:
+        print(f"FAIL onnxruntime {what}: {failed} of {len(runs)} shapes")
+        return 1
+    print(f"PASS onnxruntime {what}: {len(runs)} shapes")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--model", required=True, help="shared library of the reference model")
@@ -325,33 +346,20 @@ def main():
     args = parser.parse_args()
 
     lib = load_model(args.model)
-    failed = 0
-    total = 0
+    runs = []
+    missing = 0
     for path in args.cases:
         with open(path) as handle:
             shapes = json.load(handle)["shapes"]
         name = path.rsplit("/", 1)[-1].removesuffix(".json")
         if not shapes:
             print(f"{name}: no shapes")
-            failed += 1
+            missing += 1
+        # Odd shapes are mapped for the reduced build
         for index, shape in enumerate(shapes):
-            rng = np.random.default_rng(DATA_SEED + index)
-            # Odd shapes are mapped for the reduced build
-            build = BUILDS[index % 2]
-            lib.bz_model_config(*build)
-            label = f"{name} {index:2d} {'full ' if index % 2 == 0 else 'small'}"
-            try:
-                good = check_shape(lib, label, shape, rng)
-            except Exception as error:  # a crash of one shape counts as a failure
-                print(f"{label}: error {error}")
-                good = False
-            failed += not good
-            total += 1
-    if failed:
-        print(f"FAIL onnxruntime agreement: {failed} of {total} shapes")
-        return 1
-    print(f"PASS onnxruntime agreement: {total} shapes")
-    return 0
+            runs.append((f"{name} {index:2d} {'full ' if index % 2 == 0 else 'small'}", shape,
+                         BUILDS[index % 2], DATA_SEED + index))
+    return check_shapes(lib, runs, check_shape, "agreement", missing)
 
 
 if __name__ == "__main__":

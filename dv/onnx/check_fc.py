@@ -10,7 +10,8 @@ from onnx import TensorProto, helper, numpy_helper
 
 import check_conv
 from check_conv import (BUILDS, DATA_SEED, FLAG_W4, IFMAP_ADDR, OUT_ADDR, PARAM_ADDR, WEIGHT_ADDR,
-                        fixed_point, folding_text, pack_params, pack_weights, pack_weights_w4, run)
+                        check_shapes, fixed_point, folding_text, pack_params, pack_weights,
+                        pack_weights_w4, run)
 
 OP_FC = 0x03
 
@@ -189,21 +190,7 @@ def main():
         with open(args.directed) as handle:
             for index, shape in enumerate(json.load(handle)["shapes"]):
                 runs.append((f"fc directed {index} full", shape, BUILDS[0], DATA_SEED + 100 + index))
-    failed = 0 if runs else 1
-    for label, shape, build, seed in runs:
-        rng = np.random.default_rng(seed)
-        lib.bz_model_config(*build)
-        try:
-            good = check_shape(lib, label, shape, rng)
-        except Exception as error:  # a crash of one shape counts as a failure
-            print(f"{label}: error {error}")
-            good = False
-        failed += not good
-    if failed:
-        print(f"FAIL onnxruntime matrix multiply agreement: {failed} of {len(runs)} shapes")
-        return 1
-    print(f"PASS onnxruntime matrix multiply agreement: {len(runs)} shapes")
-    return 0
+    return check_shapes(lib, runs, check_shape, "matrix multiply agreement", 0 if runs else 1)
 
 
 if __name__ == "__main__":

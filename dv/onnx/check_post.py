@@ -10,8 +10,8 @@ from onnx import TensorProto, helper, numpy_helper
 
 import check_conv
 from check_conv import (BUILDS, DATA_SEED, FLAG_W4, IFMAP_ADDR, OP_CONV, OP_DWCONV, PARAM_ADDR,
-                        WEIGHT_ADDR, draw_layer, folding_text, layer_descriptor, pack_ifmap,
-                        pack_layer_weights, pack_params, qlinear_conv, read_output, run)
+                        WEIGHT_ADDR, check_shapes, draw_layer, folding_text, layer_descriptor,
+                        pack_ifmap, pack_layer_weights, pack_params, qlinear_conv, read_output, run)
 
 FLAG_RESIDUAL = 1 << 19
 FLAG_POOL = 1 << 20
@@ -171,30 +171,18 @@ def main():
 
     lib = check_conv.load_model(args.model)
     lib.bz_model_requant.argtypes = [ctypes.c_int] * 4
-    failed = 0
-    total = 0
+    runs = []
+    missing = 0
     for kind, path in (("pool", args.pool), ("residual", args.residual)):
         with open(path) as handle:
             shapes = json.load(handle)["shapes"]
         if not shapes:
             print(f"{path}: no shapes")
-            failed += 1
+            missing += 1
         for index, shape in enumerate(shapes):
-            rng = np.random.default_rng(DATA_SEED + index)
-            lib.bz_model_config(*BUILDS[index % 2])
-            label = f"{kind:8s} {index:2d} {'full ' if index % 2 == 0 else 'small'}"
-            try:
-                good = check_shape(lib, label, shape, rng, kind)
-            except Exception as error:  # a crash of one shape counts as a failure
-                print(f"{label}: error {error}")
-                good = False
-            failed += not good
-            total += 1
-    if failed:
-        print(f"FAIL onnxruntime pooling and residual agreement: {failed} of {total} shapes")
-        return 1
-    print(f"PASS onnxruntime pooling and residual agreement: {total} shapes")
-    return 0
+            runs.append((f"{kind:8s} {index:2d} {'full ' if index % 2 == 0 else 'small'}", shape,
+                         BUILDS[index % 2], DATA_SEED + index, kind))
+    return check_shapes(lib, runs, check_shape, "pooling and residual agreement", missing)
 
 
 if __name__ == "__main__":
