@@ -1,5 +1,6 @@
 // APB register test of bz_csr against a register model written from the interface note.
 `include "bz_tb_util.svh"
+`include "bz_tb_apb.svh"
 
 module tb_bz_csr #(
     parameter int ARRAY_ROWS = 16,
@@ -17,16 +18,7 @@ module tb_bz_csr #(
 
   logic                            clk;
   logic                            rst_n;
-  logic                            psel;
-  logic                            penable;
-  logic                            pwrite;
-  logic           [APB_ADDR_W-1:0] paddr;
-  logic           [APB_DATA_W-1:0] pwdata;
-  logic           [APB_STRB_W-1:0] pstrb;
-  logic           [           2:0] pprot;
-  logic           [APB_DATA_W-1:0] prdata;
-  logic                            pready;
-  logic                            pslverr;
+  `BZ_TB_APB_SIGNALS
   bz_ctrl_t                        ctrl;
   bz_cmd_status_t                  status;
   bz_count_inc_t                   count_dma;
@@ -42,16 +34,7 @@ module tb_bz_csr #(
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .i_apb_psel   (psel),
-      .i_apb_penable(penable),
-      .i_apb_pwrite (pwrite),
-      .i_apb_paddr  (paddr),
-      .i_apb_pwdata (pwdata),
-      .i_apb_pstrb  (pstrb),
-      .i_apb_pprot  (pprot),
-      .o_apb_prdata (prdata),
-      .o_apb_pready (pready),
-      .o_apb_pslverr(pslverr),
+      `BZ_TB_APB_PORTS,
       .o_ctrl       (ctrl),
       .i_status     (status),
       .i_count_dma  (count_dma),

@@ -1,5 +1,6 @@
 // Takes the bz_top netlist out of reset with every flop unknown and checks that its control outputs are known.
 `include "bz_tb_axi.svh"
+`include "bz_tb_apb.svh"
 
 module gls_tb_bz_top
   import bz_pkg::*;
@@ -29,6 +30,8 @@ module gls_tb_bz_top
   logic                   pwrite = 1'b0;
   logic [ APB_ADDR_W-1:0] paddr = '0;
   logic [ APB_DATA_W-1:0] pwdata = '0;
+  logic [ APB_STRB_W-1:0] pstrb = '1;
+  logic [            2:0] pprot = '0;
   logic [ APB_DATA_W-1:0] prdata;
   logic                   pready;
   logic                   pslverr;
@@ -56,16 +59,7 @@ module gls_tb_bz_top
       .clk          (clk),
       .rst_n        (rst_n),
       `BZ_TB_AXI_PORTS,
-      .i_apb_psel   (psel),
-      .i_apb_penable(penable),
-      .i_apb_pwrite (pwrite),
-      .i_apb_paddr  (paddr),
-      .i_apb_pwdata (pwdata),
-      .i_apb_pstrb  ('1),
-      .i_apb_pprot  ('0),
-      .o_apb_prdata (prdata),
-      .o_apb_pready (pready),
-      .o_apb_pslverr(pslverr),
+      `BZ_TB_APB_PORTS,
       .o_irq        (irq)
   );
 

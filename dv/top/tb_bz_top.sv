@@ -1,6 +1,7 @@
 // Runs layers through bz_top from descriptor to interrupt against the reference model.
 `include "bz_tb_util.svh"
 `include "bz_tb_axi.svh"
+`include "bz_tb_apb.svh"
 
 // Addresses are 64-bit testbench integers mixed with 32-bit offsets.
 /* verilator lint_off WIDTHEXPAND */
@@ -26,16 +27,7 @@ module tb_bz_top
 
   // DUT PORTS
   `BZ_TB_AXI_SIGNALS(logic [AXI_RESP_W-1:0])
-  logic                   psel;
-  logic                   penable;
-  logic                   pwrite;
-  logic [ APB_ADDR_W-1:0] paddr;
-  logic [ APB_DATA_W-1:0] pwdata;
-  logic [ APB_STRB_W-1:0] pstrb;
-  logic [            2:0] pprot;
-  logic [ APB_DATA_W-1:0] prdata;
-  logic                   pready;
-  logic                   pslverr;
+  `BZ_TB_APB_SIGNALS
   logic                   irq;
 
   bz_top #(
@@ -47,16 +39,7 @@ module tb_bz_top
       .clk          (clk),
       .rst_n        (rst_n),
       `BZ_TB_AXI_PORTS,
-      .i_apb_psel   (psel),
-      .i_apb_penable(penable),
-      .i_apb_pwrite (pwrite),
-      .i_apb_paddr  (paddr),
-      .i_apb_pwdata (pwdata),
-      .i_apb_pstrb  (pstrb),
-      .i_apb_pprot  (pprot),
-      .o_apb_prdata (prdata),
-      .o_apb_pready (pready),
-      .o_apb_pslverr(pslverr),
+      `BZ_TB_APB_PORTS,
       .o_irq        (irq)
   );
 
