@@ -142,14 +142,28 @@ $(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/test/$(1).result
-	@cat $$<
-	@grep -q '^PASS' $$<
+	@$$(call bz_test_verdict,$(1),$$<)
 endef
 
 define BZ_KNOWN_FAIL
 KNOWN_FAIL += $(1)
 KNOWN_FAIL_REASON_$(1) := $(2)
 endef
+
+# VERDICTS
+# A known failure that passes fails its target, so that the known issues of
+# README.md and the KNOWN_FAIL list are brought up to date with it.
+bz_known_update = known-fail-passes: the known issues in README.md and the KNOWN_FAIL list must be updated for
+bz_test_verdict = cat $(2); \
+	$(if $(filter $(1),$(KNOWN_FAIL)),\
+		if grep -q '^PASS' $(2); then \
+			echo "known-fail-passes $(1)"; \
+			echo "$(bz_known_update) $(1)"; \
+		else \
+			echo "known-fail $(1): $(KNOWN_FAIL_REASON_$(1))"; \
+		fi; \
+		exit 1,\
+		grep -q '^PASS' $(2))
 
 include dv/cov.mk
 include $(sort $(wildcard dv/*/test.mk))
@@ -159,15 +173,18 @@ include dv/formal/formal.mk
 # make synth and make pnr run outside CI.
 include syn/syn.mk
 
+# A known failure that fails is listed with its reason and not counted.
 test: $(BZ_FIRST_BUILDS) $(foreach t,$(BZ_TESTS),$(BUILD)/test/$(t).result)
-	@passed=0; failed=0; \
+	@passed=0; failed=0; passing_known=""; \
 	for t in $(sort $(BZ_TESTS)); do \
 		line=$$(cat $(BUILD)/test/$$t.result); \
 		case " $(KNOWN_FAIL) " in \
 		*" $$t "*) known=1 ;; \
 		*) known=0 ;; \
 		esac; \
-		if [[ $$line == PASS* ]]; then \
+		if [[ $$line == PASS* && $$known == 1 ]]; then \
+			failed=$$((failed + 1)); passing_known+=" $$t"; echo "known-fail-passes $$t"; \
+		elif [[ $$line == PASS* ]]; then \
 			passed=$$((passed + 1)); echo "$$line"; \
 		elif [[ $$known == 0 ]]; then \
 			failed=$$((failed + 1)); echo "$$line"; \
@@ -177,6 +194,7 @@ test: $(BZ_FIRST_BUILDS) $(foreach t,$(BZ_TESTS),$(BUILD)/test/$(t).result)
 		if ! grep -q '^PASS' $(BUILD)/test/$(t).result 2>/dev/null; then \
 			echo "known-fail $(t): $(KNOWN_FAIL_REASON_$(t))"; \
 		fi;) \
+	if [[ -n $$passing_known ]]; then echo "$(bz_known_update)$$passing_known"; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[[ $$failed == 0 ]]
 

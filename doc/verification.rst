@@ -21,12 +21,15 @@ zero, prints a ``PASS`` line and prints no line containing ``FAIL``,
 and a wall-clock time-out (``BZ_TIMEOUT``, 900 seconds) are failures.
 
 A test listed with ``BZ_KNOWN_FAIL`` still runs. When it fails, ``make test``
-prints ``known-fail <name>: <reason>`` and does not count it, and when it
-passes it is counted as passed. ``pe_straddle`` is listed because windows
-with ``ce`` of 3, 5 or 7 hang the ifmap FIFO, which the legality check
-refuses, and the test stays to show the hang. ``top_dw_perf`` is listed
-because the 256-bit port alone bounds the depthwise layer at about 6.8% of
-peak against the 45% target.
+prints ``known-fail <name>: <reason>`` and does not count it. When it
+passes, ``make test`` prints ``known-fail-passes <name>`` and a line saying
+that the known issues and the ``KNOWN_FAIL`` list must be updated, and counts
+it as failed. ``make test-<name>`` prints the same lines for a known failure
+and fails in both cases. ``pe_straddle`` is listed because windows with
+``ce`` of 3, 5 or 7 hang the ifmap FIFO, which the legality check refuses,
+and the test stays to show the hang. ``top_dw_perf`` is listed because the
+256-bit port alone bounds the depthwise layer at about 6.8% of peak against
+the 45% target.
 
 Every test takes its seed from ``+seed`` and prints it first. The same value
 goes to ``+verilator+seed``, which sets the random initial register state

@@ -32,8 +32,7 @@ $(BUILD)/test/$(1).result: $(BUILD)/test/$(1)/sim FORCE
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/test/$(1).result
-	@cat $$<
-	@grep -q '^PASS' $$<
+	@$$(call bz_test_verdict,$(1),$$<)
 endef
 
 $(eval $(call BZ_TOP_BUILD,top_build_full,))
