@@ -38,6 +38,18 @@ GLS_HELD_bz_pe := u_mac.acc_r
 
 .PHONY: gls
 
+# Verdict of a run from the exit status in $status and the log: the bench's
+# PASS line, the checker's count of edges with known outputs, and no FAIL or
+# VVP ERROR line. Arguments are the label, the log and the bench.
+gls_verdict = if (( status != 0 )) || grep -Eq 'FAIL|VVP ERROR' $(2) || \
+		! grep -q '^PASS $(3)' $(2) || \
+		! grep -Eq '^gate level: [1-9][0-9]* edges with known outputs after reset, 0 edges' \
+			$(2); then \
+		echo "$(1): FAIL (exit status $$status, see $(2))"; \
+		exit 1; \
+	fi; \
+	echo "$(1): PASS"
+
 # The cell models name no timescale, so one is given ahead of every file. vvp
 # reports some run-time errors and carries on, so they fail the run as well.
 gls: syn-flow-check
@@ -66,14 +78,7 @@ gls: syn-flow-check
 	timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_WORK)/sim $(GLS_ARGS_$(GLS_UNIT)) \
 		> $(GLS_WORK)/sim.log 2>&1 || status=$$?; \
 	grep -E '^(PASS|FAIL)|^gate level' $(GLS_WORK)/sim.log || true; \
-	if (( status != 0 )) || grep -Eq 'FAIL|VVP ERROR' $(GLS_WORK)/sim.log || \
-		! grep -q '^PASS $(GLS_TOP_$(GLS_UNIT))' $(GLS_WORK)/sim.log || \
-		! grep -Eq '^gate level: [1-9][0-9]* edges with known outputs after reset, 0 edges' \
-			$(GLS_WORK)/sim.log; then \
-		echo "gls $(GLS_UNIT): FAIL (exit status $$status, see $(GLS_WORK)/sim.log)"; \
-		exit 1; \
-	fi; \
-	echo "gls $(GLS_UNIT): PASS"
+	$(call gls_verdict,gls $(GLS_UNIT),$(GLS_WORK)/sim.log,$(GLS_TOP_$(GLS_UNIT)))
 
 # TOP LEVEL
 # make gls-top runs outside CI, after make synth BZ_SIZE=small. It takes the
@@ -125,7 +130,7 @@ gls-top: gls-top-sim gls-top-reset
 
 gls-top-netlist: syn-flow-check
 	@for design in $(GLS_TOP_DESIGNS); do \
-		netlist=$(SYN_WORK)/results/asap7/$$design/small/1_2_yosys.v; \
+		netlist=$(call syn_results,$$design,small)/1_2_yosys.v; \
 		test -f $$netlist || { echo "gls-top: $$netlist is missing, run make synth BZ_SIZE=small"; exit 1; }; \
 	done
 	@mkdir -p $(GLS_TOP_WORK)/netlist
@@ -188,11 +193,4 @@ gls-top-reset: gls-top-netlist
 	timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_TOP_WORK)/reset_sim > $(GLS_TOP_WORK)/reset.log 2>&1 || status=$$?; \
 	echo "gls-top-reset: run took $$((SECONDS - start)) s"; \
 	grep -E '^(PASS|FAIL|read )|^gate level|edges after reset' $(GLS_TOP_WORK)/reset.log || true; \
-	if (( status != 0 )) || grep -Eq 'FAIL|VVP ERROR' $(GLS_TOP_WORK)/reset.log || \
-		! grep -q '^PASS gls_tb_bz_top' $(GLS_TOP_WORK)/reset.log || \
-		! grep -Eq '^gate level: [1-9][0-9]* edges with known outputs after reset, 0 edges' \
-			$(GLS_TOP_WORK)/reset.log; then \
-		echo "gls-top-reset: FAIL (exit status $$status, see $(GLS_TOP_WORK)/reset.log)"; \
-		exit 1; \
-	fi; \
-	echo "gls-top-reset: PASS"
+	$(call gls_verdict,gls-top-reset,$(GLS_TOP_WORK)/reset.log,gls_tb_bz_top)
