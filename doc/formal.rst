@@ -487,16 +487,22 @@ Target                               Result                                     
 ==================================== ============================================= =======
 
 The GLB and NoC rows come from one ``make formal`` run at a load average
-near 24 on eight cores, which took 1,608 s for all its proofs. That run
-predates the sequencer tasks and the present DMA harness. The sequencer
-rows were run alone, one after the other, at a load average near 12. The
-DMA rows are from the present harness, one target at a time, the stall
-targets with ``FORMAL_TIMEOUT`` at 2,700 s. ``formal-dma-write`` and the
-stall targets ran at a load average near 13, and ``formal-dma-read`` beside
-the sign-off of two layouts. The check of ``formal-dma-write_stall`` took
-719 s and its cover task 561 s. ``formal-dma-read_stall`` ran alone on one
-core beside layouts, its check in 617 s of solver time (frames 15 to 21
-took 32 to 97 s each) and its cover task in 106 s.
+near 24 on eight cores, which predates the sequencer tasks and the present
+DMA harness. The sequencer rows were run alone, one after the other, at a
+load average near 12. The DMA rows are from the present harness, one target
+at a time, the stall targets with ``FORMAL_TIMEOUT`` at 2,700 s.
+``formal-dma-write`` and the stall targets ran at a load average near 13,
+and ``formal-dma-read`` beside the sign-off of two layouts. The check of
+``formal-dma-write_stall`` took 719 s and its cover task 561 s.
+``formal-dma-read_stall`` ran alone on one core beside layouts, its check in
+617 s of solver time (frames 15 to 21 took 32 to 97 s each) and its cover
+task in 106 s.
+
+No complete ``make formal`` has been run on the present harnesses, so this
+note gives no time for the whole target. The thirteen tasks of
+``FORMAL_PROOFS`` add up to 898 s in the table above. That sum adds times
+measured apart and at different loads, leaves out the three harness
+simulations, and is not the wall clock of a parallel run.
 
 Not proved
 ----------
