@@ -537,7 +537,11 @@ order rules on the log, so they see only what crosses the ports.
        ``WSTREAM`` layers folded by the mapper and then broken, some with two
        broken rules, and a legal layer whose unused psum and residual fields
        are out of range. The detail of ``bz_model_check_desc`` must be in the
-       record and in ``ERR_INFO``, and every rule reported at least once.
+       record and in ``ERR_INFO``, and every rule reported at least once. A
+       variant that the model finds legal for the layers drawn is made again
+       from newly drawn layers, up to 20 draws, after which the test fails,
+       so all 107 are run. The test prints how many were checked and how
+       many were drawn again.
 
 After every abort we check:
 

@@ -136,6 +136,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
   localparam longint unsigned BURST_BLOCK = 512;  // bursts never leave a 512-byte block
   localparam longint unsigned ERROR_LIMIT = 100_000;
   localparam int DETAIL_FOLD = 5;  // record detail of the FOLD legality rule
+  localparam int ILLEGAL_DRAWS = 20;  // draws of one illegal variant before the test fails
 
   typedef enum int {
     ACCESS_DESC,
@@ -1972,6 +1973,52 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     end
   endfunction
 
+  // Layers that the illegal variants are made from
+  function void variant_bases(output bz_tb_layer base, output bz_tb_layer narrow,
+                              output bz_tb_layer folded);
+    base   = make_conv("illegal base", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 0);
+    narrow = make_conv("illegal narrow", conv_shape(8, 8, 6, 6, 3, 1, 1), 0, 0);
+    folded = make_conv("illegal folded", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 1);
+    `BZ_CHECK(passes_of(folded.desc).vertical > 1, "illegal: folded base has one vertical pass")
+  endfunction
+
+  // A variant that the model finds legal is drawn again from fresh bases, at
+  // the same place in the list, until it is illegal. Returns the number of
+  // variants drawn again.
+  function int draw_illegal(ref desc_t variants[$]);
+    int redrawn;
+    redrawn = 0;
+    foreach (variants[i]) begin
+      int draws;
+      int detail;
+      draws  = 1;
+      detail = bz_model_check_desc(variants[i]);
+      while (detail == 0 && draws < ILLEGAL_DRAWS) begin
+        bz_tb_layer base;
+        bz_tb_layer narrow;
+        bz_tb_layer folded;
+        desc_t drawn[$];
+        variant_bases(base, narrow, folded);
+        illegal_variants(base, narrow, folded, drawn);
+        `BZ_CHECK(drawn.size() == variants.size(), $sformatf(
+                  "illegal: %0d variants drawn, %0d before", drawn.size(), variants.size()))
+        variants[i] = drawn[i];
+        detail = bz_model_check_desc(variants[i]);
+        draws++;
+      end
+      if (detail == 0) begin
+        $display("FAIL at %0t: illegal variant %0d is legal in the model after %0d draws", $time,
+                 i, draws);
+        $fatal(1);
+      end
+      if (draws > 1) begin
+        $display("illegal variant %0d drawn %0d times", i, draws);
+        redrawn++;
+      end
+    end
+    return redrawn;
+  endfunction
+
   task test_illegal_rules();
     bz_tb_layer base;
     bz_tb_layer narrow;
@@ -1982,6 +2029,8 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     desc_t straddles[$];
     int first_straddle;
     int straddle_put;
+    int checked;
+    int redrawn;
     int hits[9];
     int index;
     bit first_batch;
@@ -1992,15 +2041,14 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     first_batch = 1'b1;
     ring_program(4);
     faults.events.delete();
-    base   = make_conv("illegal base", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 0);
-    narrow = make_conv("illegal narrow", conv_shape(8, 8, 6, 6, 3, 1, 1), 0, 0);
-    folded = make_conv("illegal folded", conv_shape(32, 8, 6, 6, 3, 1, 1), 0, 1);
-    `BZ_CHECK(passes_of(folded.desc).vertical > 1, "illegal: folded base has one vertical pass")
+    variant_bases(base, narrow, folded);
     illegal_variants(base, narrow, folded, variants);
+    redrawn = draw_illegal(variants);
     straddle_variants(straddles);
     first_straddle = variants.size();
     foreach (straddles[i]) variants.push_back(straddles[i]);
     straddle_put = 0;
+    checked = 0;
     foreach (hits[i]) hits[i] = 0;
 
     // Regions a layer does not use may hold anything
@@ -2022,10 +2070,6 @@ class bz_tb_top_err_env extends bz_tb_top_env;
         bz_tb_layer layer;
         int detail;
         detail = bz_model_check_desc(variants[index]);
-        if (detail == 0) begin
-          $display("illegal variant %0d is legal in the model, skipped", index);
-          continue;
-        end
         layer = new();
         layer.name = $sformatf("illegal variant %0d (detail %0d)", index, detail);
         if (index >= first_straddle)
@@ -2040,6 +2084,7 @@ class bz_tb_top_err_env extends bz_tb_top_env;
                   "%s: model record %h %h", layer.name, layer.record[0], layer.record[1]))
         hits[detail]++;
         if (index >= first_straddle) straddle_put++;
+        else checked++;
         batch.push_back(layer);
         k++;
       end
@@ -2073,6 +2118,10 @@ class bz_tb_top_err_env extends bz_tb_top_env;
     check_counters("illegal", 1'b1);
 
     $display("illegal: %0d descriptors, by detail %p", variants.size(), hits);
+    $display("illegal: %0d of %0d random variants checked, %0d of them drawn again", checked,
+             first_straddle, redrawn);
+    `BZ_CHECK(checked == first_straddle, $sformatf("illegal: %0d of %0d random variants run",
+                                                   checked, first_straddle))
     for (int rule = 1; rule <= 8; rule++)
       `BZ_CHECK(hits[rule] > 0, $sformatf("illegal: no descriptor breaks rule %0d first", rule))
     `BZ_CHECK(straddle_put == straddles.size() && straddles.size() == 3,
