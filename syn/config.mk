@@ -126,6 +126,35 @@ ifeq ($(BZ_DESIGN),bz_feed)
 export SKIP_REPAIR_TIE_FANOUT = 1
 endif
 
+# CLOCK LATENCY
+# The SDC moves the port delays by the design's clock latency at the slow
+# corner, which stands for the tree of the neighbouring unit. A unit of
+# 30,000 cells has about 200 ps. The tree of a parent runs to the clock pins
+# of its blocks and on through their own trees, and its other sinks are
+# balanced against those. In the first layouts of the parents the tree of
+# bz_dma reached its macros after 300 to 410 ps and the flops inside its
+# blocks after 500 to 700 ps, and that of bz_arr, whose PEs hold deeper
+# trees, took up to 1,330 ps on a die of 619 um; with the 200 ps of a unit
+# the hold repair of both ran out of buffers (RSZ-0060). One value serves
+# both corners: a higher one trades the hold of the inputs at the slow corner
+# for that of the outputs at the fast one.
+export BZ_CLOCK_LATENCY = 200
+ifeq ($(BZ_BLOCKS),)
+else ifeq ($(BZ_DESIGN),bz_arr)
+export BZ_CLOCK_LATENCY = 700
+else
+export BZ_CLOCK_LATENCY = 450
+endif
+
+# By default clock tree synthesis clustered the clock pins of the 16 PE
+# abstracts of bz_arr in groups of up to four within 192 um, and a trial
+# tree reached them after 559 to 1,314 ps. In pairs within 50 um the spread
+# was 591 to 943 ps.
+ifeq ($(BZ_DESIGN)$(BZ_BLOCKS),bz_arrbz_pe)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_max_diameter 50 -macro_clustering_size 2
+endif
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
@@ -135,6 +164,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BZ_MACRO_LIBS) $(BZ_BLOCK_BC_LIBS)
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# A parent holds little logic beside the abstracts of its blocks, so at 40%
+# its die is mostly empty and its clock tree long: bz_arr came to 619 um a
+# side for 16 PEs of 96 um. Parents are packed to 60%, and their clock port
+# is fixed at the middle of the bottom edge (syn/io_clock.tcl). The macro
+# placer keeps their macros BZ_MACRO_FENCE um inside the core
+# (syn/macro_fence.tcl), because in the first layouts it set macros against
+# the top edge of the core, the hold buffers of the input ports there had no
+# free row within reach, and clock tree synthesis stopped when it could not
+# legalize them (DPL-0036).
+ifneq ($(BZ_BLOCKS),)
+export CORE_UTILIZATION = 60
+export IO_CONSTRAINTS = $(BZ_ROOT)/syn/io_clock.tcl
+export BZ_MACRO_FENCE = 10
+export MACRO_PLACEMENT_TCL = $(BZ_ROOT)/syn/macro_fence.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BZ_ROOT)/syn/grt_window.tcl
+endif
 
 # Cells that global placement leaves inside the halos of a row of macros,
 # such as the port buffers behind the bottom macros of bz_feed, can be further

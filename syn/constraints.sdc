@@ -10,11 +10,12 @@ create_clock -name clk -period $clock_period $clock_port
 # The port delays are referenced to the ideal clock, but once the clock is
 # propagated the registers on both sides of a port sit behind their own clock
 # trees. The neighbouring unit's tree is taken to be as long as this one's,
-# about 200 ps at the slow corner for a unit of 30,000 cells, so the delays
-# are moved by that much. Without it, every register loaded straight from an
+# so the delays are moved by the design's own clock latency at the slow
+# corner, which the config gives as BZ_CLOCK_LATENCY (about 200 ps for a
+# unit of 30,000 cells). Without it, every register loaded straight from an
 # input fails hold by roughly the insertion delay, and the hold repair runs
 # out of buffers on the wide data inputs.
-set io_clock_latency 200
+set io_clock_latency $::env(BZ_CLOCK_LATENCY)
 set input_max [expr {0.30 * $clock_period + $io_clock_latency}]
 set input_min [expr {0.05 * $clock_period + $io_clock_latency}]
 set output_max [expr {0.30 * $clock_period - $io_clock_latency}]
