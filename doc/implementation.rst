@@ -69,31 +69,56 @@ are no timing exceptions.
      - Maximum delay
      - Minimum delay
    * - inputs, ``rst_n`` included
-     - 763 ps (30% + 200 ps)
-     - 294 ps (5% + 200 ps)
+     - 30% of the period + L
+     - 5% of the period + L
    * - outputs
-     - 363 ps (30% - 200 ps)
-     - -106 ps (5% - 200 ps)
+     - 30% of the period - L
+     - 5% of the period - L
 
 The maximum delays leave the SoC side 30% of the period for its logic and
 wires, and the minimum delays stand for a clock-to-output time and a short
 wire outside the block.
 
 The port delays are referenced to the ideal clock, while from clock tree
-synthesis on the registers behind a port are clocked through the unit's own
-tree. We take the neighbouring unit's tree to be as long as this one's, about
-200 ps at the slow corner for a unit of 30,000 cells, so every input is
-launched and every output captured 200 ps late, which cancels the unit's own
-insertion delay. Without the shift, every register loaded straight from an
-input fails hold by about the insertion delay, and the hold repair runs out
-of buffers on the wide data inputs. Before clock tree synthesis input paths
-are therefore 200 ps tighter and output paths 200 ps looser than they will be.
+synthesis on the registers behind a port are clocked through the design's
+own tree. We take the neighbouring unit's tree to be as long as this one's,
+so every input is launched and every output captured L late, which cancels
+the design's own insertion delay. Without the shift, every register loaded
+straight from an input fails hold by about the insertion delay, and the hold
+repair runs out of buffers on the wide data inputs. Before clock tree
+synthesis input paths are therefore L tighter and output paths L looser than
+they will be.
 
-The same budgets serve a unit, a block and a parent, so a design's worst
-slack is often a port path. The paths between units are timed at the top
-level against the units' own timing models. Before placement we time with
-ideal clocks and ideal input drivers, so the unbuffered reset net does not
-show up as a slow path.
+``syn/config.mk`` gives L as ``BZ_CLOCK_LATENCY``, the design's clock
+latency at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Designs
+     - L
+     - Input delays (max, min)
+     - Output delays (max, min)
+   * - every unit and block, and ``make synth``
+     - 200 ps
+     - 763 ps, 294 ps
+     - 363 ps, -106 ps
+   * - parents ``bz_dma`` and ``bz_ppu``
+     - 450 ps
+     - 1,013 ps, 544 ps
+     - 113 ps, -356 ps
+   * - parent ``bz_arr``
+     - 700 ps
+     - 1,263 ps, 794 ps
+     - -137 ps, -606 ps
+
+A unit of 30,000 cells has a tree of about 200 ps. A parent's tree runs to
+the clock pins of its blocks and on through their own trees ("Parents"
+below), so it is longer. The same budgets serve a unit, a block and a
+parent, so a design's worst slack is often a port path. The paths between
+units are timed at the top level against the units' own timing models.
+Before placement we time with ideal clocks and ideal input drivers, so the
+unbuffered reset net does not show up as a slow path.
 
 Hierarchical synthesis
 ----------------------
@@ -394,6 +419,22 @@ Per-design settings
      - the tie cells of synthesis are kept (``SKIP_REPAIR_TIE_FANOUT``)
      - One tie cell per constant load piles up in the single free cell rows
        between the halos of its 28 macros, and legalization failed there.
+   * - every parent
+     - core utilization of 60%, the clock port fixed at the middle of the
+       bottom edge (``syn/io_clock.tcl``), macros kept 10 um inside the
+       core (``BZ_MACRO_FENCE``, ``syn/macro_fence.tcl``)
+     - At 40% a parent's die is mostly empty and its clock tree long
+       (``bz_arr`` came to 619 um a side). With no fence the macro placer
+       set macros against the top edge of the core, and the hold buffers of
+       the input ports there could not be legalized in clock tree synthesis
+       (DPL-0036).
+   * - ``bz_arr``
+     - clock tree synthesis clusters the PE clock pins in pairs within
+       50 um (``CTS_ARGS``)
+     - By default the PE clock pins were clustered in groups of up to four
+       within 192 um, and a trial tree on the placed parent reached them
+       after 559 ps to 1,314 ps. In pairs within 50 um the spread was
+       591 ps to 943 ps.
    * - every design
      - detailed placement window of 100 um (``DETAIL_PLACEMENT_ARGS``)
      - Cells that global placement leaves inside a row of macro halos can be
@@ -478,13 +519,13 @@ at each corner from ``syn/signoff.tcl``.
      - 
      - fail (clock tree synthesis)
    * - ``bz_glb``
-     - 43,675
+     - 43,527
      - 40,233 um2
-     - 0 of 44,942
+     - 0 of 44,794
      - 0
-     - +176.5 ps, +58.3 ps
-     - +434.5 ps, -5.9 ps
-     - fail (hold at BC), first attempt
+     - +194.4 ps, +60.5 ps
+     - +448.1 ps, -4.5 ps
+     - fail (hold at BC)
    * - ``bz_feed``
      - 31,800
      - 24,591 um2
@@ -551,13 +592,23 @@ at each corner from ``syn/signoff.tcl``.
      - not yet laid out
 
 Every run used the RTL of this release and the port delays of
-"Constraints". ``bz_cmd``, ``bz_noc`` and the first ``bz_glb`` attempt were
-placed before the detailed placement window was widened, and no cell of
-``bz_cmd`` or ``bz_noc`` moved more than 1.2 um, far inside the default
-window. ``bz_ppu_lane`` was laid out again on the present config and gave
-the same figures. ``bz_feed`` needs the wider
+"Constraints". ``bz_cmd`` and ``bz_noc`` were placed before the detailed
+placement window was widened, and no cell of either moved more than 1.2 um,
+far inside the default window. ``bz_ppu_lane`` was laid out again on the
+present config and gave the same figures. ``bz_feed`` needs the wider
 window, because 95 output buffers at its bottom edge moved further than
 27 um.
+
+``bz_glb`` misses hold at ``BC`` after two attempts. The first repaired
+hold with no margin and ended at -5.9 ps. The second, in the table, repairs
+it with a 10 ps margin (``syn/config.mk``) and inserted 7,199 hold buffers in
+clock tree synthesis. Its global route had +10.1 ps of hold at ``BC``, and
+after detailed routing (16,045 violations after the first pass, 3,109 after
+the second and none after the last, 95 minutes and a peak of 20.8 GB with six
+threads) ten paths are left between -4.5 ps and -2.6 ps. All of them run
+from ``bank_wdata_r`` to the write-data pins of the RAM macro of bank 3, as
+in the first attempt. The flow repairs hold only before detailed routing,
+so the extracted parasitics of the final route are never repaired against.
 
 Parents
 ~~~~~~~
@@ -604,16 +655,6 @@ the channels between its macros, so the tree reaches them through long
 buffered wires. A second attempt needs a parent floorplan that keeps the
 clock source and the channel registers close, or a clock tree built with the
 macros as obstructions, and has not been run.
-
-The ``bz_glb`` row is its first attempt, repaired for hold with no margin,
-whose worst hold paths (-5.9 ps to -3.8 ps) run from ``bank_wdata_r`` to the
-write-data pins of the RAM macros. The second attempt repairs hold with a
-10 ps margin (``syn/config.mk``). It was placed, given its clock tree (7,199
-hold buffers) and globally routed with no overflow, at +179.7 ps setup and
-+67.9 ps hold at WC and +433.5 ps setup and +10.1 ps hold at BC. Its detailed
-route went from 16,045 violations after the first pass to 6,234 during the
-second and was then stopped, at 19.8 GB with four threads, to free the
-machine for the test runs, so the attempt has no sign-off result.
 
 ``bz_ppu`` has not been laid out. Its two blocks were laid out again on the
 present config and gave the same figures as before, the pooling block too

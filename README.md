@@ -169,7 +169,7 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
 | `bz_dma_rd_data` (block of `bz_dma`) | 21,357 | 6,803 | +104.3 / +99.4 | +460.6 / +49.7 | pass |
 | `bz_dma_wr` (block of `bz_dma`) | 27,067 | 15,987 | +203.8 / +74.8 | +529.5 / +14.0 | pass |
 | `bz_dma` (parent) | pending | pending | pending | pending | pending |
-| `bz_glb` | pending | pending | pending | pending | pending |
+| `bz_glb` | 43,527 | 40,233 | +194.4 / +60.5 | +448.1 / -4.5 | fail: BC hold after two attempts, the RAM write data of bank 3 |
 | `bz_feed` | 31,800 | 24,591 | +168.7 / +94.8 | +787.4 / +22.9 | pass |
 | `bz_noc` | 39,743 | 13,546 | +439.7 / +92.5 | +828.2 / +47.6 | pass |
 | `bz_pe` (block of `bz_arr`) | 24,105 | 9,187 | +325.8 / +65.3 | +797.8 / +8.9 | pass |
@@ -188,9 +188,11 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
   `ce` of 3, 5 or 7 straddle a 4-entry part of the PE's ifmap FIFO, and rule
   5 (`FOLD`) of the Interface specification refuses those shapes
   (`make test-top_illegal_rules`).
-- A design of the layout table whose Result is not pass has not met
-  sign-off, for the reason given in the Implementation note, "Layout
-  results".
+- `bz_glb` misses sign-off after two layout attempts, at -4.5 ps of hold at
+  BC on the RAM write data of bank 3 (`make pnr PNR_UNITS=bz_glb`), because
+  the flow repairs hold only before detailed routing, and a 10 ps margin did
+  not cover the change of the final parasitics (Implementation, "Layout
+  results").
 - Timing of the full-size block is from before placement, because only the
   reduced build is laid out, and its port delays assume a neighbouring clock
   tree that only a top-level layout can confirm.
