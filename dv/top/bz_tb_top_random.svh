@@ -61,6 +61,12 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   kind_e kind_queue[$];
   random_cover_t tally;
 
+  // Shape range knobs, raised only by the soak tests
+  int extra_channels = 0;
+  int extra_size = 0;
+  int max_pad = 4;
+  int max_products = 4;
+
   function new(virtual bz_tb_top_if top_vif, bz_tb_axi_store axi_store, bz_tb_apb_port apb_port,
                int rows, int cols, int banks, int lanes);
     super.new(top_vif, axi_store, apb_port, rows, cols, banks, lanes);
@@ -124,8 +130,8 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   function shape_t random_conv(kind_e kind);
     shape_t shape;
     int channels, size;
-    channels = small_build() ? 12 : 40;
-    size = small_build() ? 10 : 20;
+    channels = (small_build() ? 12 : 40) + extra_channels;
+    size = (small_build() ? 10 : 20) + extra_size;
     shape = blank_shape(kind == KIND_DEPTHWISE ? OP_DWCONV : OP_CONV);
     case (kind)
       KIND_STRIDED: begin
@@ -152,10 +158,10 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
     endcase
     shape.c = pick(1, channels);
     shape.m = kind == KIND_DEPTHWISE ? shape.c : pick(1, channels);
-    shape.pad_top = pick(0, min_int(shape.r - 1, 4));
-    shape.pad_bottom = pick(0, min_int(shape.r - 1, 4));
-    shape.pad_left = pick(0, min_int(shape.s - 1, 4));
-    shape.pad_right = pick(0, min_int(shape.s - 1, 4));
+    shape.pad_top = pick(0, min_int(shape.r - 1, max_pad));
+    shape.pad_bottom = pick(0, min_int(shape.r - 1, max_pad));
+    shape.pad_left = pick(0, min_int(shape.s - 1, max_pad));
+    shape.pad_right = pick(0, min_int(shape.s - 1, max_pad));
     shape.h = pick(max_int(1, shape.r - shape.pad_top - shape.pad_bottom), size);
     shape.w = pick(max_int(1, shape.s - shape.pad_left - shape.pad_right), size + 4);
     shape.w4 = kind == KIND_W4;
@@ -188,10 +194,10 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   function shape_t random_fc(bit batched);
     shape_t shape;
     int channels, outputs, positions, products;
-    channels = pick(1, small_build() ? 64 : 320);
-    outputs = pick(1, small_build() ? 40 : 160);
-    positions = batched ? pick(1, 12) : pick(1, 40);
-    products = batched ? pick(2, 4) : 1;
+    channels = pick(1, (small_build() ? 64 : 320) + 4 * extra_channels);
+    outputs = pick(1, (small_build() ? 40 : 160) + 4 * extra_channels);
+    positions = batched ? pick(1, 12) : pick(1, 40 + 4 * extra_size);
+    products = batched ? pick(2, max_products) : 1;
     shape = fc_shape(channels, outputs, positions, products);
     shape.w4 = one_in(3);
     shape.residual = one_in(4);

@@ -196,6 +196,7 @@ complete (below), so the known issues stand as listed.
   specification ("Legality rules") admits only `ce` of 1, 2, 4 or 8, and
   `make test-top_illegal_rules` shows all three shapes refused with record
   status `ILLEGAL` and detail 5.
+- `top_conv_ce2_s7`, a known failure of `make test`, hangs with no AXI beat for 200,000 cycles on a legal convolution (C 16, M 27, 20x28 input, 6x7 kernel, pads 2, 3, 4 and 1) with the mapper's folding of `ce` 2, 12 rows and 16 columns, and the cause is not yet found. `top_random_s1` hit it on seed 4005.
 - The netlist top-level test runs in Verilator with its own nonblocking model of `DFFHQx4_ASAP7_75t_R`, because the PDK's table primitive races there, and it is two-state; the X check runs in Icarus at reset only.
 - Layout of the reduced build is not complete ("Layout of the reduced
   build" above). The `bz_dma` and `bz_arr` parents stopped in clock tree
