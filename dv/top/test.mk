@@ -105,14 +105,13 @@ BZ_TESTS := $(foreach t,$(UNIT_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
 
 # SOAK TESTS
 # Wider random chains under traffic storms and APB probes, paused fetching,
-# and a small network of linked layers. The random chains and the network
-# take more than a minute, so they run in make regress and alone, not in
-# make test.
+# and a small network of linked layers. The random chains take more than a
+# minute, so they run in make regress and alone, not in make test.
 $(eval $(call BZ_TOP_TEST,top_soak_random,top_build_full,+watchdog=6000000 +chains=3,1))
 $(eval $(call BZ_TOP_TEST,top_enable_pause,top_build_full,+watchdog=4000000 +chains=3,1))
 $(eval $(call BZ_TOP_TEST,top_net_layers,top_build_full,+watchdog=6000000,1))
-BZ_TESTS := $(filter-out top_soak_random top_net_layers,$(BZ_TESTS))
+BZ_TESTS := $(filter-out top_soak_random,$(BZ_TESTS))
 
 # A legal layer that hangs, found by top_random_s1 on seed 4005
 $(eval $(call BZ_TOP_TEST,top_conv_ce2_s7,top_build_full,+watchdog=1000000,1))
-$(eval $(call BZ_KNOWN_FAIL,top_conv_ce2_s7,the block hangs on a legal 7x7 CONV with the mapper folding of ce 2 and the cause is not found))
+$(eval $(call BZ_KNOWN_FAIL,top_conv_ce2_s7,the block hangs on a legal 6x7 CONV with the mapper folding of ce 2 and the cause is not found))
