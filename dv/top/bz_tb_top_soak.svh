@@ -229,6 +229,7 @@ class bz_tb_top_soak_env extends bz_tb_top_dma_env;
       bit halted;
       int length;
       int first_order;
+      int pauses;
       longint unsigned first_beats;
       what   = $sformatf("chain %0d", index);
       length = pick(4, MAX_CHAIN);
@@ -248,9 +249,11 @@ class bz_tb_top_soak_env extends bz_tb_top_dma_env;
       end
       doorbell();
 
-      for (int pause = pick(1, 3); pause > 0; pause--) begin
+      // The first pause comes early, so descriptors are left behind it
+      pauses = pick(1, 3);
+      for (int pause = 0; pause < pauses; pause++) begin
         int left;
-        repeat (pick(0, 4000)) @(posedge vif.clk);
+        repeat (pause == 0 ? pick(0, 400) : pick(0, 4000)) @(posedge vif.clk);
         pause_fetching($sformatf("%s pause %0d", what, pause), first_order, first_beats, left);
         paused_short += int'(left > 0);
       end
