@@ -188,6 +188,10 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
   `ce` of 3, 5 or 7 straddle a 4-entry part of the PE's ifmap FIFO, and rule
   5 (`FOLD`) of the Interface specification refuses those shapes
   (`make test-top_illegal_rules`).
+- A legal convolution hangs with no record (`make test-top_conv_ce2_s7`, a
+  known failure of `make test`, C 16, M 27, 20x28 input, 6x7 kernel, pads
+  2, 3, 4 and 1, the mapper's folding of `ce` 2 on 12 rows and 16 columns),
+  because of a fault not yet located; `top_random_s1` met it on seed 4005.
 - `bz_glb` misses sign-off after two layout attempts, at -4.5 ps of hold at
   BC on the RAM write data of bank 3 (`make pnr PNR_UNITS=bz_glb`), because
   the flow repairs hold only before detailed routing, and a 10 ps margin did
