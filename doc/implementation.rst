@@ -511,13 +511,13 @@ at each corner from ``syn/signoff.tcl``.
      - +529.5 ps, +14.0 ps
      - pass
    * - ``bz_dma`` (parent)
-     - 26,243 placed
      - 
      - 
      - 
      - 
+     - +3.3 ps, repaired (after clock tree synthesis)
      - 
-     - fail (clock tree synthesis)
+     - fail (global route overflow), two attempts
    * - ``bz_glb``
      - 43,527
      - 40,233 um2
@@ -551,13 +551,14 @@ at each corner from ``syn/signoff.tcl``.
      - +797.8 ps, +8.9 ps
      - pass
    * - ``bz_arr`` (parent)
-     - 41,765 placed
+     - 42,515 placed
      - 
      - 
      - 
+     - -311.1 ps, repaired (after clock tree synthesis)
      - 
-     - 
-     - fail (clock tree synthesis)
+     - fail (setup on ``o_idle``, legalization in global route), two
+       attempts
    * - ``bz_seq``
      - 39,167
      - 13,878 um2
@@ -648,17 +649,39 @@ the slow corner before repair:
 
 The block abstracts carry their own clock insertion (112 ps to 145 ps for
 ``bz_pe``, up to 290 ps for ``bz_dma_wr``), and this version of the flow's
-clock tree synthesis takes it into account by default. What breaks hold is
-the latency of the parent's own tree, three to six times the 200 ps that
-the port delays assume, and its skew. The register sinks of a parent sit in
-the channels between its macros, so the tree reaches them through long
-buffered wires. A second attempt needs a parent floorplan that keeps the
-clock source and the channel registers close, or a clock tree built with the
-macros as obstructions, and has not been run.
+clock tree synthesis takes it into account by default. What broke hold was
+the latency of the parent's own tree, three to six times the 200 ps that the
+port delays then assumed for every design, and its skew.
 
-``bz_ppu`` has not been laid out. Its two blocks were laid out again on the
-present config and gave the same figures as before, the pooling block too
-late for the parent to be run.
+The second attempts use the parent settings of "Per-design settings" and
+the parent latencies of "Constraints". They got through clock tree
+synthesis, and both then stopped in global routing:
+
+.. list-table:: Second attempts of the parents
+   :header-rows: 1
+
+   * - Design
+     - Clock tree synthesis
+     - Global route
+   * - ``bz_dma``
+     - hold repaired with 1,301 buffers, worst setup slack +3.3 ps at WC
+     - overflow of 43,636 after 30 congestion iterations (28,736 on M6,
+       8,920 on M7), GRT-0116
+   * - ``bz_arr``
+     - hold repaired with 712 buffers, worst setup slack -311.1 ps at WC
+       on ``o_idle``
+     - routed, then one wire buffer of the repair that follows it could not
+       be legalized within 100 um (DPL-0036)
+
+The packing to 60% that shortened the clock trees also leaves the wires of
+``bz_dma`` that cross its blocks and macros too few tracks on M6 and M7. In
+``bz_arr`` the path to ``o_idle`` starts at a PE's clock pin (667 ps into
+the tree), leaves the PE 670 ps later through its combinational idle term,
+and crosses the parent through about 1,000 ps of buffers and the AND of all
+16 terms to the port. The idle of a PE therefore has to be registered before
+the array reduces it, with ``bz_cmd``'s flush rule waiting for the added
+stage, which is a change of the RTL of ``bz_pe``, ``bz_arr`` and
+``bz_cmd``. Both parents are listed as misses after two attempts.
 
 Layout runs
 ~~~~~~~~~~~

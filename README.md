@@ -168,12 +168,12 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
 | `bz_cmd` | 29,882 | 10,612 | +200.9 / +94.2 | +715.8 / +47.9 | pass |
 | `bz_dma_rd_data` (block of `bz_dma`) | 21,357 | 6,803 | +104.3 / +99.4 | +460.6 / +49.7 | pass |
 | `bz_dma_wr` (block of `bz_dma`) | 27,067 | 15,987 | +203.8 / +74.8 | +529.5 / +14.0 | pass |
-| `bz_dma` (parent) | pending | pending | pending | pending | pending |
+| `bz_dma` (parent) |  |  | +3.3 / repaired, after clock tree synthesis |  | fail after two attempts: global route overflow of 43,636, mostly on M6 |
 | `bz_glb` | 43,527 | 40,233 | +194.4 / +60.5 | +448.1 / -4.5 | fail: BC hold after two attempts, the RAM write data of bank 3 |
 | `bz_feed` | 31,800 | 24,591 | +168.7 / +94.8 | +787.4 / +22.9 | pass |
 | `bz_noc` | 39,743 | 13,546 | +439.7 / +92.5 | +828.2 / +47.6 | pass |
 | `bz_pe` (block of `bz_arr`) | 24,105 | 9,187 | +325.8 / +65.3 | +797.8 / +8.9 | pass |
-| `bz_arr` (parent of 16 `bz_pe`) | pending | pending | pending | pending | pending |
+| `bz_arr` (parent of 16 `bz_pe`) | 42,515 placed |  | -311.1 / repaired, after clock tree synthesis |  | fail after two attempts: setup on `o_idle`, and one repair buffer not legalized in global route |
 | `bz_seq` | 39,167 | 13,878 | +173.5 / +84.2 | +640.1 / +38.9 | pass |
 | `bz_ppu_lane` (block of `bz_ppu`) | 4,285 | 1,522 | +145.3 / +66.9 | +672.8 / +16.1 | pass |
 | `bz_ppu_pool` (block of `bz_ppu`) | 24,302 | 11,779 | +243.3 / +68.5 | +766.3 / +9.8 | pass |
@@ -197,6 +197,14 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
   the flow repairs hold only before detailed routing, and a 10 ps margin did
   not cover the change of the final parasitics (Implementation, "Layout
   results").
+- The `bz_dma` parent misses layout after two attempts: packed to 60% for a
+  short clock tree, its global route overflows (43,636, mostly on M6) over
+  the blocks and macros (Implementation, "Parents").
+- The `bz_arr` parent misses layout after two attempts, at -311.1 ps of
+  setup on `o_idle` after clock tree synthesis, because the idle of every
+  PE is combinational and crosses the array into one AND, so it must be
+  registered in the PE with `bz_cmd`'s flush rule waiting for the stage
+  (Implementation, "Parents").
 - Timing of the full-size block is from before placement, because only the
   reduced build is laid out, and its port delays assume a neighbouring clock
   tree that only a top-level layout can confirm.
