@@ -302,6 +302,28 @@ reduced.
        ``top_random_small_s2``
      - Random chains (below) on seeds 1 and 2, and on the reduced build on
        seeds 3 and 4.
+   * - ``top_enable_pause``
+     - Random chains in which ``ENABLE`` is cleared one to three times per
+       chain, the first time early. The block must go idle having completed
+       exactly the descriptors it fetched, stay still for 3,000 cycles, and
+       finish every output once enabled again.
+   * - ``top_net_layers``
+     - A small network of linked layers on a 64x64 RGB input: a stem with
+       max pooling, depthwise, pointwise, 4-bit strided, residual, 64 to 128
+       channels and 1x1 with average pooling, then a streamed ``FC`` 1024 to
+       250 and a 4-bit batched ``FC`` of 12 products.
+   * - ``top_conv_ce2_s7``
+     - One legal convolution (C 16, M 27, 20x28 input, 6x7 kernel, pads 2,
+       3, 4 and 1) with the mapper's folding of ``ce`` 2 on 12 rows and 16
+       columns, which sits at the ifmap scratchpad limit. A known failure:
+       the block hangs in mid-layer (README, known issues).
+   * - ``top_soak_random`` (``make regress`` and ``make
+       test-top_soak_random`` only, 60 to 126 s)
+     - Random chains with more channels, larger images, pads up to 7 and up
+       to 8 products, while latency (0 to 900 cycles), stall and gap rates
+       (up to 97%) and interleaving change every 1 to 3,000 cycles, and APB
+       reads and writes run during the layers (``PSLVERR`` cases included),
+       checked against values that do not depend on timing.
    * - ``top_field_vertical``, ``top_field_horizontal``, ``top_field_wrap``,
        ``top_field_tiles``, ``top_field_strides``, ``top_field_depthwise``,
        ``top_field_fc_width``, ``top_field_pool``
@@ -996,3 +1018,12 @@ and these were run on seeds 1001 to 1020 on their own:
 The testbench files shared by the other 55 tests (memory model, environment
 and error environment) also changed after the 1,140-run call, to add these
 tests, and those tests were not run on further seeds again.
+
+On the present RTL and testbench of the release (before the soak tests were
+added), ``make regress REGRESS_SET=top`` on seeds 3001 to 3003 made 180 runs
+of 60 tests with no failure. ``top_random_s1`` ran on seeds 4001 to 4035
+(1,113 layers) and failed once, on seed 4005, on the hang that
+``top_conv_ce2_s7`` reduces. ``top_random_small_s1`` passed on seeds 4001 to
+4004 and 4006 to 4035 (5,468 layers), ``top_soak_random`` on seeds 1 and
+5001 to 5008, and ``top_enable_pause`` on seeds 1 and 5001 to 5005.
+
