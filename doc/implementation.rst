@@ -584,13 +584,13 @@ at each corner from ``syn/signoff.tcl``.
      - +766.3 ps, +9.8 ps
      - pass
    * - ``bz_ppu`` (parent)
-     - not yet laid out
-     -
-     -
-     -
-     -
-     -
-     - not yet laid out
+     - 36,607
+     - 59,007 um2
+     - 0 of 39,132
+     - 0
+     - +57.4 ps, +49.6 ps
+     - +396.5 ps, -70.5 ps
+     - fail (hold at BC), first attempt
 
 Every run used the RTL of this release and the port delays of
 "Constraints". ``bz_cmd`` and ``bz_noc`` were placed before the detailed
@@ -683,6 +683,21 @@ the array reduces it, with ``bz_cmd``'s flush rule waiting for the added
 stage, which is a change of the RTL of ``bz_pe``, ``bz_arr`` and
 ``bz_cmd``. Both parents are listed as misses after two attempts.
 
+``bz_ppu`` was laid out once, with the same parent settings and the
+latency of ``bz_dma`` (450 ps), which was not measured on its own tree. Its
+global route stopped first on two wire buffers that the repair after it set
+between macros and that the default window of about 27 um could not
+legalize. With the 100 um window of detailed placement for that step
+(``syn/grt_window.tcl``), it was routed again from the same clock tree, and
+the detailed route ended with no violation after 48 minutes at a peak of
+18.7 GB with four threads. It misses hold at ``BC`` by up to 70.5 ps on
+outputs loaded straight from registers (``o_psum_hold``, ``o_glb_wr_req``).
+With 450 ps the output minimum delay is -356 ps, so such an output may not
+change until 356 ps after the ideal edge, later than the parent's tree
+delivers the clock at ``BC``, and delaying those outputs would cost setup at
+``WC``, where the worst slack is +57.4 ps. A second attempt needs the
+latency of its own tree, and has not been run.
+
 Layout runs
 ~~~~~~~~~~~
 
@@ -690,8 +705,9 @@ Layout runs
 list side by side with ``PNR_UNITS`` on a machine of 23 GB. Detailed routing
 takes the most memory, and a detailed route that peaks above 12 GB is run
 with no other route beside it. These are ``bz_noc`` (12.9 GB), ``bz_seq``
-(13.3 GB), ``bz_feed`` (14.5 GB) and ``bz_glb`` (20.6 GB with six threads,
-19.8 GB with four), which must have the machine to itself. The other
+(13.3 GB), ``bz_feed`` (14.5 GB), ``bz_ppu`` (18.7 GB with four threads) and
+``bz_glb`` (20.8 GB with six threads), which must have the machine to
+themselves. The other
 recorded peaks are 11.0 GB for ``bz_dma_wr``, 10.9 GB for ``bz_cmd``,
 8.8 GB for ``bz_ppu_pool``, 8.4 GB for ``bz_pe``, 7.0 GB for
 ``bz_dma_rd_data`` and 2.7 GB for ``bz_csr``. A detailed route with four

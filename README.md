@@ -159,8 +159,7 @@ targets are described in the Implementation note.
 out as parents of separately laid out blocks (Implementation, "Layout"). A
 design passes when every net is routed, the router reports no DRC violation
 and no setup or hold slack is negative at WC or BC. Cells include the hold
-buffers. A row marked pending has no result yet, and release 1.0 passes
-`make pnr` only for the designs whose row reads pass.
+buffers.
 
 | Design | Cells | Die um2 | WC setup / hold ps | BC setup / hold ps | Result |
 |---|---|---|---|---|---|
@@ -177,7 +176,7 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
 | `bz_seq` | 39,167 | 13,878 | +173.5 / +84.2 | +640.1 / +38.9 | pass |
 | `bz_ppu_lane` (block of `bz_ppu`) | 4,285 | 1,522 | +145.3 / +66.9 | +672.8 / +16.1 | pass |
 | `bz_ppu_pool` (block of `bz_ppu`) | 24,302 | 11,779 | +243.3 / +68.5 | +766.3 / +9.8 | pass |
-| `bz_ppu` (parent) | pending | pending | pending | pending | pending |
+| `bz_ppu` (parent) | 36,607 | 59,007 | +57.4 / +49.6 | +396.5 / -70.5 | fail: BC hold on registered outputs, first attempt |
 
 ## Known issues
 
@@ -205,6 +204,10 @@ buffers. A row marked pending has no result yet, and release 1.0 passes
   PE is combinational and crosses the array into one AND, so it must be
   registered in the PE with `bz_cmd`'s flush rule waiting for the stage
   (Implementation, "Parents").
+- The `bz_ppu` parent misses hold at BC by 70.5 ps on outputs loaded
+  straight from registers in its first layout attempt, because the 450 ps
+  clock latency it was given, taken from `bz_dma`, asks its outputs to hold
+  longer than its own tree does at BC; a second attempt has not been run.
 - Timing of the full-size block is from before placement, because only the
   reduced build is laid out, and its port delays assume a neighbouring clock
   tree that only a top-level layout can confirm.
