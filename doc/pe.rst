@@ -168,6 +168,18 @@ admits three shapes that break this (``ce`` 3 with ``S`` 5, ``ce`` 5 with
 ``S`` 3 and ``ce`` 7 with ``S`` 2), and the PE stops on them for good. The
 random tests draw only shapes that meet the stricter rule.
 
+Taking the next half is not the same as keeping the rate. When ``S ce`` is
+14 or more, the FIFO holds at most one pixel beyond the window in compute,
+so a PE takes a half only when it is about to stall, and the other halves of
+the same bus word each wait two pixel times. The row stage hands every half
+of its head word to one PE before it moves on, so the other PEs of the row
+run dry meanwhile. ``make test-top_conv_ce2_s7`` (C 16, M 27, 20x28, 6x7
+kernel, ``ce`` 2) is correct in every output and counter but takes 316,432
+cycles, about 3% of peak, where a 32-entry FIFO took 16,004 in a trial
+build. A 6x6 kernel of the same layer (``S ce`` 12) took 221,943 cycles. The
+fix within 16 entries is in the row stage, which must be able to serve a
+later word for another PE while one PE waits.
+
 Psum
 ~~~~
 

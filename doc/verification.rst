@@ -316,7 +316,8 @@ reduced.
      - One legal convolution (C 16, M 27, 20x28 input, 6x7 kernel, pads 2,
        3, 4 and 1) with the mapper's folding of ``ce`` 2 on 12 rows and 16
        columns, which sits at the ifmap scratchpad limit. A known failure:
-       the block hangs in mid-layer (README, known issues).
+       the layer is correct but so slow that no AXI beat comes for more than
+       the bench's 200,000-cycle bound (README, known issues).
    * - ``top_soak_random`` (``make regress`` and ``make
        test-top_soak_random`` only, 60 to 126 s)
      - Random chains with more channels, larger images, pads up to 7 and up
@@ -1022,7 +1023,7 @@ tests, and those tests were not run on further seeds again.
 On the present RTL and testbench of the release (before the soak tests were
 added), ``make regress REGRESS_SET=top`` on seeds 3001 to 3003 made 180 runs
 of 60 tests with no failure. ``top_random_s1`` ran on seeds 4001 to 4035
-(1,113 layers) and failed once, on seed 4005, on the hang that
+(1,113 layers) and failed once, on seed 4005, on the slow layer that
 ``top_conv_ce2_s7`` reduces. ``top_random_small_s1`` passed on seeds 4001 to
 4004 and 4006 to 4035 (5,468 layers), ``top_soak_random`` on seeds 1 and
 5001 to 5008, and ``top_enable_pause`` on seeds 1 and 5001 to 5005.

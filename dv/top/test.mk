@@ -111,6 +111,6 @@ $(eval $(call BZ_TOP_TEST,top_enable_pause,top_build_full,+watchdog=4000000 +cha
 $(eval $(call BZ_TOP_TEST,top_net_layers,top_build_full,+watchdog=6000000,1))
 BZ_TESTS := $(filter-out top_soak_random,$(BZ_TESTS))
 
-# A legal layer that hangs, found by top_random_s1 on seed 4005
+# A legal layer that runs at about 3% of peak, found by top_random_s1 on seed 4005
 $(eval $(call BZ_TOP_TEST,top_conv_ce2_s7,top_build_full,+watchdog=1000000,1))
 $(eval $(call BZ_KNOWN_FAIL,top_conv_ce2_s7,at S ce 14 the 16-entry PE ifmap FIFO takes a half only when the PE is about to stall so the row stages serve one PE at a time and the layer needs 316432 cycles with no AXI beat for more than the 200000-cycle bound))

@@ -187,20 +187,12 @@ buffers.
   `ce` of 3, 5 or 7 straddle a 4-entry part of the PE's ifmap FIFO, and rule
   5 (`FOLD`) of the Interface specification refuses those shapes
   (`make test-top_illegal_rules`).
-- A legal convolution runs at 3.1% of peak and its test stops after 200,000
-  cycles with no AXI beat (`make test-top_conv_ce2_s7`, a known failure of
-  `make test`, C 16, M 27, 20x28 input, 6x7 kernel, pads 2, 3, 4 and 1, the
-  mapper's folding of `ce` 2 on 12 rows and 16 columns, met by
-  `top_random_s1` on seed 4005). With `S ce = 14` the 16-entry ifmap FIFO of
-  the PE holds at most one pixel beyond the pixel in compute, so a PE takes a
-  half only when it is about to stall, and every further half of its word or
-  block waits two pixel times. The row stage hands all halves of its head
-  word to one PE before the next word, so the other PEs of the row run dry
-  meanwhile. It is a loss of rate, not a deadlock. With `QUIET_CYCLES` of
-  the top-level bench raised to 2,000,000, the test passes, and the layer
-  ends after 316,432 cycles with every output, record and counter equal to
-  the model. The same layer with a 6x6 kernel (`S ce = 12`, run with
-  `+shape=16,27,20,28,6,6,1,2,3,4,1`) ends after 221,943 cycles.
+- A legal convolution (C 16, M 27, 20x28 input, 6x7 kernel, the mapper's
+  `ce` of 2) completes correctly but at 3.1% of peak, with no AXI beat for
+  more than the testbench's 200,000-cycle bound (`make
+  test-top_conv_ce2_s7`, a known failure), because at `S ce = 14` the
+  16-entry ifmap FIFO of a PE takes a half only when the PE is about to
+  stall, and the row stage serves one PE at a time (Processing element, "Ifmap").
 - `bz_glb` misses sign-off after two layout attempts, at -4.5 ps of hold at
   BC on the RAM write data of bank 3 (`make pnr PNR_UNITS=bz_glb`), because
   the flow repairs hold only before detailed routing, and a 10 ps margin did
