@@ -176,9 +176,9 @@ of its head word to one PE before it moves on, so the other PEs of the row
 run dry meanwhile. ``make test-top_conv_ce2_s7`` (C 16, M 27, 20x28, 6x7
 kernel, ``ce`` 2) is correct in every output and counter but takes 316,432
 cycles, about 3% of peak, where a 32-entry FIFO took 16,004 in a trial
-build. A 6x6 kernel of the same layer (``S ce`` 12) took 221,943 cycles. The
-fix within 16 entries is in the row stage, which must be able to serve a
-later word for another PE while one PE waits.
+build. A 6x6 kernel of the same layer (``S ce`` 12) took 221,943 cycles. A
+fix within 16 entries would let the row stage serve a later word for another
+PE while one PE waits.
 
 Psum
 ~~~~
