@@ -7,3 +7,4 @@ rtl/pkg/bz_ppu_pkg.sv
 rtl/pkg/bz_seq_pkg.sv
 rtl/pkg/bz_csr_pkg.sv
 rtl/pkg/bz_cmd_pkg.sv
+rtl/pkg/bz_secded_pkg.sv
