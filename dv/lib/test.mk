@@ -31,3 +31,7 @@ $(eval $(call BZ_VL_TEST,lib_fifo_rf_out1_d8,tb_bz_fifo,dv/lib/lib.f,+seed=10,-G
 $(eval $(call BZ_VL_TEST,lib_fifo_rf_heads2_d10,tb_bz_fifo,dv/lib/lib.f,+seed=12,-GRF=1 -GHEADS=2 -GDEPTH=10 -GWIDTH=256))
 
 $(eval $(call BZ_VL_TEST,lib_ram_rf_64x64_mask,tb_bz_ram_rf_64x64,dv/lib/lib.f,+seed=2,-GWRITE_MASK=1))
+
+# SECDED codec at the (72,64) and (39,32) codes
+$(eval $(call BZ_VL_TEST,lib_secded_72_64,tb_bz_secded,dv/lib/lib.f,+seed=3,-GDATA_W=64 -GCHECK_W=8))
+$(eval $(call BZ_VL_TEST,lib_secded_39_32,tb_bz_secded,dv/lib/lib.f,+seed=4,-GDATA_W=32 -GCHECK_W=7))
