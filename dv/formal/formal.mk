@@ -78,6 +78,36 @@ formal-seq-mark_reach: FORCE
 		exit 1; \
 	fi
 
+# SECDED CODEC
+# The codec has no state, so each width is one k-induction proof of depth 1
+# over every data word and inverted position. Its target then runs the
+# cover task <task>_cover, and passes only when sby reports the proof and
+# every cover reached.
+FORMAL_PROOFS += secded-w64 secded-w32
+
+formal-secded-%: FORCE
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/secded-$* $(BUILD)/formal/secded-$*_cover
+	@start=$$(date +%s); status=0; cover=0; log=$(BUILD)/formal/secded-$*.log; \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/secded-$* \
+		dv/formal/secded.sby $* > $$log 2>&1 || status=$$?; \
+	if [[ $$status == 0 ]] && grep -q 'summary: successful proof' $$log; then \
+		TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/secded-$*_cover \
+			dv/formal/secded.sby $*_cover > $(BUILD)/formal/secded-$*_cover.log 2>&1 || cover=$$?; \
+	else \
+		status=1; \
+	fi; \
+	reached=$$(grep -c 'summary: *reached cover' $(BUILD)/formal/secded-$*_cover.log 2> /dev/null || true); \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [[ $$status == 0 && $$cover == 0 ]] && grep -q 'DONE (PASS' $(BUILD)/formal/secded-$*_cover.log; then \
+		echo "PASS formal-secded-$* ($${seconds} s, proof, $${reached} covers reached)" \
+			| tee $(BUILD)/formal/secded-$*.result; \
+	else \
+		echo "FAIL formal-secded-$* ($${seconds} s, proof status $$status, cover status $$cover, see $$log)" \
+			| tee $(BUILD)/formal/secded-$*.result; \
+		exit 1; \
+	fi
+
 # SIMULATION OF THE HARNESSES
 # The concurrent versions of the properties run in Verilator under random
 # stimulus that keeps the same requester rules.
