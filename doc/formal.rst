@@ -377,6 +377,47 @@ several chunks, unaligned bases, ``glb_offset``, ``pack1``, rings, more than
 one layer tag, and the full sizes of 32 reads and 512 beats. Those are
 covered by the DMA testbench in simulation only.
 
+SECDED codec
+------------
+
+``bz_secded_enc`` and ``bz_secded_dec`` are the codec of the later SECDED
+work and no unit uses them yet. ``bz_secded_formal`` encodes a free data
+word and decodes it as encoded, with one inverted position and with two
+distinct inverted positions. A fourth decoder takes a free received word of
+its own. Positions are free inputs below the codeword width, data bits
+first. The harness checks:
+
+* the clean codeword gives its data, a zero syndrome and neither flag;
+* one inverted position gives the original data with ``o_corrected`` and
+  without ``o_uncorrectable``;
+* two inverted positions give ``o_uncorrectable`` without ``o_corrected``;
+* for any received word the flags never rise together. With neither flag
+  the word is a codeword and its data passes unchanged. With
+  ``o_corrected`` the corrected data and its check bits lie at distance one
+  from the word. With ``o_uncorrectable`` neither the word nor the word with
+  a free probe position inverted is a codeword.
+
+The last property judges the decoder against the encoder's code alone, so
+it reaches syndromes of three or more inversions that match no column. The
+codec has no state, so a k-induction proof of depth 1 (``smtbmc
+bitwuzla``) covers every data word and every choice of positions. Each
+target runs its cover task ``<task>_cover`` after the proof and passes only
+when both pass. The covers reach a corrected data bit, a corrected check
+bit, two inverted data bits, a data and a check bit, two check bits, and an
+uncorrectable word with an odd syndrome.
+
+===================== ======= =====
+Target                Code    Depth
+===================== ======= =====
+``formal-secded-w64`` (72,64) 1
+``formal-secded-w32`` (39,32) 1
+===================== ======= =====
+
+The proofs take the encoder's matrix as given. A matrix that differs from
+the column rule of ``bz_secded_pkg`` but still has distinct odd-weight
+columns passes them, and ``lib_secded_72_64`` and ``lib_secded_39_32``
+catch it against the bench's own matrix.
+
 Simulation of the harnesses
 ---------------------------
 
@@ -459,6 +500,14 @@ simulation, ``seq_conv`` fails ``a_mark_never_waits`` with a two-entry mark
 queue. With three entries the unit tests pass, so only the reach task shows
 three marks waiting.
 
+The SECDED harness was run by hand against five faults in copies of the
+codec, outside ``make formal-mutants``. Both proofs and both unit tests
+fail when the decoder also takes every odd syndrome as corrected, corrects
+only check bit 0 or returns the data uncorrected, and when the data columns
+start at weight one. With ties of the column rule going to the highest
+value, the proofs pass, because the matrix is still a SECDED code, and both
+unit tests fail on the syndromes of single inversions.
+
 Results
 -------
 
@@ -484,6 +533,8 @@ Target                               Result                                     
 ``formal-dma-write``                 bounded to depth 37, covers reached           316 s
 ``formal-dma-write_stall``           bounded to depth 32, covers reached           1,282 s
 ``formal-dma-read_stall``            bounded to depth 32, covers reached           730 s
+``formal-secded-w64``                proof, 6 covers reached                       35 s
+``formal-secded-w32``                proof, 6 covers reached                       10 s
 ==================================== ============================================= =======
 
 The GLB and NoC rows come from one ``make formal`` run at a load average
@@ -497,6 +548,8 @@ the sign-off of two layouts. The check of ``formal-dma-write_stall`` took
 719 s and its cover task 561 s. ``formal-dma-read_stall`` ran alone on one
 core beside layouts, its check in 617 s of solver time (frames 15 to 21
 took 32 to 97 s each) and its cover task in 106 s.
+The SECDED rows were run one after the other at a load average near 16,
+each time including its cover task.
 
 Not proved
 ----------
@@ -513,3 +566,6 @@ Not proved
 * NoC columns 8 to 15 and the end-to-end multicast harness are covered in
   simulation only.
 * The composition of the GLB progress step is an argument of this note.
+* The SECDED proofs take the encoder's matrix as given and hold at the two
+  widths in use, (72,64) and (39,32). The column rule is checked by the unit
+  tests only.

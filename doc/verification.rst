@@ -56,6 +56,17 @@ Each unit testbench is described with its results in the note named below.
   the arbiter with a round-robin model, and ``lib_ram_sp_256x256``,
   ``lib_ram_rf_64x64`` and ``lib_ram_rf_64x64_mask`` the RAM wrappers with a
   reference array.
+* ``lib_secded_72_64`` and ``lib_secded_39_32`` run the SECDED encoder and
+  decoder of the buffer and scratchpad codes, which no unit uses yet. The
+  bench builds its own Hsiao matrix from the column rule stated in
+  ``bz_secded_pkg`` and compares the encoder's check bits with its own
+  parity. On the zero word, all ones, every walking one and 16 random words
+  it decodes the clean codeword, every single inversion and every pair of
+  inversions of the 72 or 39 positions, and checks the data, both flags and
+  the syndrome, which for a single inversion must equal the column of the
+  inverted position. Random triple inversions (48 per word) add syndromes
+  that match no column. Results are in the formal proofs note ("SECDED
+  codec").
 * ``csr_full`` and ``csr_small`` run random APB traffic against a register
   model, and ``cmd_full`` and ``cmd_small`` run random rings of legal and
   illegal descriptors against an independent legality checker, with errors,
