@@ -41,8 +41,9 @@ module bz_secded_dec
   assign check_hit = |syndrome && (syndrome & (syndrome - 1'b1)) == '0;
 
   // OUTPUTS
-  // Any nonzero syndrome that is no column, an even weight among them, is
-  // uncorrectable.
+  // A nonzero syndrome that matches no column is uncorrectable, odd weights
+  // included, which a decoder using only the syndrome's parity would take as
+  // corrected.
   assign o_data = i_data ^ data_hit;
   assign o_syndrome = syndrome;
   assign o_corrected = |data_hit || check_hit;
