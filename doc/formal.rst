@@ -533,8 +533,8 @@ Target                               Result                                     
 ``formal-dma-write``                 bounded to depth 37, covers reached           316 s
 ``formal-dma-write_stall``           bounded to depth 32, covers reached           1,282 s
 ``formal-dma-read_stall``            bounded to depth 32, covers reached           730 s
-``formal-secded-w64``                proof, 6 covers reached                       35 s
-``formal-secded-w32``                proof, 6 covers reached                       10 s
+``formal-secded-w64``                proof, 6 covers reached                       38 s
+``formal-secded-w32``                proof, 6 covers reached                       9 s
 ==================================== ============================================= =======
 
 The GLB and NoC rows come from one ``make formal`` run at a load average
@@ -548,7 +548,7 @@ the sign-off of two layouts. The check of ``formal-dma-write_stall`` took
 719 s and its cover task 561 s. ``formal-dma-read_stall`` ran alone on one
 core beside layouts, its check in 617 s of solver time (frames 15 to 21
 took 32 to 97 s each) and its cover task in 106 s.
-The SECDED rows were run one after the other at a load average near 16,
+The SECDED rows were run one after the other at a load average near 24,
 each time including its cover task.
 
 Not proved
