@@ -54,8 +54,7 @@ builds:
 The latest clean-checkout run of `.ci/run` on this RTL had `make lint` and
 `make elab` clean, `make test` at 150 passed and 0 failed, with the known
 failures `pe_straddle`, `top_conv_ce2_s7` and `top_dw_perf`, and `make
-mutants` at 59 of 59 rows
-killed. The figures of the `make test` targets below come from that run.
+mutants` at 59 of 59 rows killed. The figures of the `make test` targets below come from that run.
 
 ### Targets
 
