@@ -1,10 +1,11 @@
 # FORMAL
 #
 # Each proof is one SymbiYosys task. A proof passes only when sby reports a
-# proof. A bounded task (mode bmc) passes only when sby reports PASS, its
-# cover task <task>_cover passes, and its depth is more than the DONE_BY
-# cycle by which its harness asserts that every run has ended. Anything else,
-# an undecided or timed-out run included, fails the target.
+# proof, and, if its sby file has a task <task>_cover, when that passes too.
+# A bounded task (mode bmc) passes only when sby reports PASS, its cover task
+# <task>_cover passes, and its depth is more than the DONE_BY cycle by which
+# its harness asserts that every run has ended. Anything else, an undecided
+# or timed-out run included, fails the target.
 FORMAL_PROOFS := glb-arb glb-order glb-age glb-count noc-global_ifmap noc-global_filter \
 	noc-row_ifmap noc-row_filter dma-read dma-write
 SBY ?= sby
@@ -33,15 +34,21 @@ formal-%: FORCE
 	if [[ $$status == 0 && $$verdict == bounded ]]; then \
 		depth=$$(sed -n 's/^depth //p' $(BUILD)/formal/$*/config.sby); \
 		done_by=$$(sed -n 's/.*-G DONE_BY=\([0-9]*\).*/\1/p' $(BUILD)/formal/$*/config.sby); \
+		if [[ -z $$done_by || -z $$depth ]] || (( depth <= done_by )); then \
+			status=1; note=", depth $$depth does not pass DONE_BY $$done_by"; \
+		else \
+			note=", bounded to depth $$depth, every run ends by cycle $$done_by"; \
+		fi; \
+	fi; \
+	if [[ $$status == 0 && $$verdict != fail ]] && { [[ $$verdict == bounded ]] || \
+			grep -Eq '^$(call formal_task,$*)_cover( |$$)' $$sby_file; }; then \
 		cover=0; \
 		TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/$*_cover $$sby_file \
 			$(call formal_task,$*)_cover > $(BUILD)/formal/$*_cover.log 2>&1 || cover=$$?; \
-		if [[ -z $$done_by || -z $$depth ]] || (( depth <= done_by )); then \
-			status=1; note=", depth $$depth does not pass DONE_BY $$done_by"; \
-		elif [[ $$cover != 0 ]] || ! grep -q 'DONE (PASS' $(BUILD)/formal/$*_cover.log; then \
+		if [[ $$cover != 0 ]] || ! grep -q 'DONE (PASS' $(BUILD)/formal/$*_cover.log; then \
 			status=1; note=", cover task failed, see $(BUILD)/formal/$*_cover.log"; \
 		else \
-			note=", bounded to depth $$depth, every run ends by cycle $$done_by, covers reached"; \
+			note="$$note, covers reached"; \
 		fi; \
 	fi; \
 	seconds=$$(( $$(date +%s) - start )); \
@@ -80,33 +87,8 @@ formal-seq-mark_reach: FORCE
 
 # SECDED CODEC
 # The codec has no state, so each width is one k-induction proof of depth 1
-# over every data word and inverted position. Its target then runs the
-# cover task <task>_cover, and passes only when sby reports the proof and
-# every cover reached.
+# over every data word and inverted position, followed by its cover task.
 FORMAL_PROOFS += secded-w64 secded-w32
-
-formal-secded-%: FORCE
-	@mkdir -p $(BUILD)/formal
-	@rm -rf $(BUILD)/formal/secded-$* $(BUILD)/formal/secded-$*_cover
-	@start=$$(date +%s); status=0; cover=0; log=$(BUILD)/formal/secded-$*.log; \
-	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/secded-$* \
-		dv/formal/secded.sby $* > $$log 2>&1 || status=$$?; \
-	if [[ $$status == 0 ]] && grep -q 'summary: successful proof' $$log; then \
-		TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(BUILD)/formal/secded-$*_cover \
-			dv/formal/secded.sby $*_cover > $(BUILD)/formal/secded-$*_cover.log 2>&1 || cover=$$?; \
-	else \
-		status=1; \
-	fi; \
-	reached=$$(grep -c 'summary: *reached cover' $(BUILD)/formal/secded-$*_cover.log 2> /dev/null || true); \
-	seconds=$$(( $$(date +%s) - start )); \
-	if [[ $$status == 0 && $$cover == 0 ]] && grep -q 'DONE (PASS' $(BUILD)/formal/secded-$*_cover.log; then \
-		echo "PASS formal-secded-$* ($${seconds} s, proof, $${reached} covers reached)" \
-			| tee $(BUILD)/formal/secded-$*.result; \
-	else \
-		echo "FAIL formal-secded-$* ($${seconds} s, proof status $$status, cover status $$cover, see $$log)" \
-			| tee $(BUILD)/formal/secded-$*.result; \
-		exit 1; \
-	fi
 
 # SIMULATION OF THE HARNESSES
 # The concurrent versions of the properties run in Verilator under random
