@@ -187,7 +187,11 @@ endif
 # from a free site than the default window of about 27 um, so the window of
 # detailed placement is widened to 100 um. The legalization inside clock tree
 # synthesis keeps the default window.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {100 100}
+# The flow keeps DETAIL_PLACEMENT_ARGS for placement only, so the window is
+# also given as BZ_PLACEMENT_WINDOW for the legalization after global
+# routing of a parent (syn/grt_window.tcl).
+export BZ_PLACEMENT_WINDOW = 100 100
+export DETAIL_PLACEMENT_ARGS = -max_displacement {$(BZ_PLACEMENT_WINDOW)}
 
 export NUM_CORES ?= $(shell nproc)
 
