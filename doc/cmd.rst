@@ -35,10 +35,8 @@ built.
 
 A ``CNT_LO`` read registers the lower half together with the upper half and
 the pending carry of that counter in the first access cycle. One cycle after
-the access completes, the upper half plus the carry is written into a single
-latch that every ``CNT_HI`` address returns. We read the interface text as
-one shared latch, so ``CNT_HI[i]`` returns the upper half of whichever
-counter was read through ``CNT_LO`` last.
+the access completes, the upper half plus the carry is written into the
+single latch that every ``CNT_HI`` address returns.
 
 Counts reach a register two cycles after the cycle they occur in. A
 ``CNT_CLEAR`` write clears every counter and the registered increments at
@@ -152,8 +150,6 @@ has been handed over.
 
 The rules are read as follows where the interface leaves room.
 
-* The weight block limit is ``4 p4 S ce`` bytes (half that with ``W4``)
-  against 512.
 * The psum regions are checked only when ``P`` is larger than ``rows``, and
   the residual region only with ``RESIDUAL``. Unused regions may hold any
   value.

@@ -171,7 +171,7 @@ Woven channel groups
 In convolution mode (``interleaved = 0``) with ``ce`` of 2, 4 or 8 the ``ce``
 stored groups ``g ce`` to ``g ce + ce - 1`` of pair ``g`` are woven by
 position, so entry ``e`` of bus word ``k`` is position ``(8 k + e) / ce`` of
-group ``(8 k + e) mod ce``. Stored word ``j`` of the ``ce`` groups therefore
+stored group ``g ce + (8 k + e) mod ce``. Stored word ``j`` of the ``ce`` groups therefore
 covers exactly bus words ``j ce`` to ``j ce + ce - 1``, which we call a block.
 
 Block order

@@ -92,6 +92,9 @@ AXI usage
 * Every burst is INCR with ``SIZE`` = 5 (32 bytes), ``LEN`` at most 15, and
   never crosses a 4 KiB boundary. ``LOCK``, ``CACHE``, ``PROT`` and ``QOS``
   are zero.
+* ``ARADDR`` and ``AWADDR`` can be unaligned. The first burst of a run (see
+  "DRAM transfers") starts at the run's first byte, and every later burst of
+  the run starts on a beat boundary.
 * Reads use ID 0 for descriptors and ID 1 for tensors. Responses of different
   IDs may return in any order. Up to 32 tensor read bursts are outstanding.
 * Writes use ID 0 and complete in order. ``WSTRB`` marks exactly the bytes of
@@ -198,22 +201,22 @@ one wait state (``PREADY`` is high in the second cycle of the access phase).
      - ``ERR_ADDR_LO``
      - RO
      - 0
-     - failing AXI address [31:0]
+     - failing AXI address [31:0], zero for ``ILLEGAL``
    * - 0x04C
      - ``ERR_ADDR_HI``
      - RO
      - 0
-     - [7:0] failing AXI address [39:32]
+     - [7:0] failing AXI address [39:32], zero for ``ILLEGAL``
    * - 0x100 + 8i
      - ``CNT_LO[i]``
      - RO
      - 0
-     - counter i [31:0], reading it latches [63:32] for ``CNT_HI[i]``
+     - counter i [31:0], reading it latches its [63:32] for ``CNT_HI``
    * - 0x104 + 8i
      - ``CNT_HI[i]``
      - RO
      - 0
-     - counter i [63:32] as latched by the last read of any ``CNT_LO``
+     - [63:32] of the counter whose ``CNT_LO`` was read last (one latch serves every ``CNT_HI`` address)
 
 Unused bits read as zero and ignore writes. ``RING_SIZE`` values outside 1 to
 15 are written as the nearest limit. ``RING_TAIL`` bits at or above the ring
@@ -265,7 +268,7 @@ and are only reported.
      - 32 per buffer bank access, reads and writes
    * - 4
      - ``ARRAY``
-     - per PE in use (array row below the pass's ``rows`` and column below its ``cols``): 8 per filter beat accepted, 16 per ifmap half accepted (both halves of the last bus word of a row count), 16 per chain word taken from the PE above or from psum-in (a row-0 PE with ``head_zero`` takes none); plus 16 per chain word leaving the bottom row of a column. PEs below the pass's rows that only forward the chain count nothing
+     - per PE in use (array row below the pass's ``rows`` and column below its ``cols``): 8 per filter beat accepted, 16 per ifmap half accepted, 16 per chain word taken from the PE above or from psum-in (a row-0 PE with ``head_zero`` takes none); plus 16 per chain word leaving the bottom row of a column. PEs below the pass's rows that only forward the chain count nothing. In one pass a PE in use accepts ``4 Bw`` filter beats (four 64-bit beats per filter word) and ``2 ceil(npos ce / 8)`` ifmap halves (two 128-bit halves per bus word of its row, see "Ifmap rows of a pass")
    * - 5
      - ``RF``
      - per PE in use and MAC cycle: the ifmap bytes used (1 INT8, 2 with 4-bit weights, 4 ``DWCONV``) plus 4 weight bytes; plus 8 per weight beat written, 4 per ifmap entry kept (the first ``npos ce`` entries of the row), and 32 per chain word staged (16 written and 16 read)
@@ -309,7 +312,7 @@ it sends are those of "Ifmap rows of a pass".
    * - ifmap feed
      - per stored group and every row sent to it that lies inside the image, ``min(ceil(npos / 8), ipitch)``. A ``DWCONV`` group counts only the rows of its own set. A ``CONV`` pass with ``ce`` above 1 and ``p4 (S + 7 - 16 / ce) > 16`` reads ``ce min(ceil(npos ce / 8), ce ipitch)`` per pair group instead. Rows outside the image and words past the stored row are sent without a read
    * - psum
-     - ``cols ceil(F p4 / 2)`` writes by every vertical pass but the last, and as many reads by every vertical pass but the first
+     - ``cols ceil(f p4 / 2)`` writes by every vertical pass but the last, and as many reads by every vertical pass but the first, with ``cols`` the jobs of the pass and ``f`` its output positions as in "Counters"
    * - PPU
      - in the last vertical pass, per column and group below ``M4``: one parameter read, ``opitch`` output writes and, with ``RESIDUAL``, ``opitch`` residual reads
    * - pooling
@@ -567,7 +570,7 @@ as the record's detail.
    * - 2 ``RESERVED``
      - reserved bits and words are zero, words 29 to 31 are zero unless the opcode is ``FC``, and a ``FENCE`` has no other field set
    * - 3 ``DIM``
-     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC``, ``B1`` zero and ``WSTREAM`` clear unless the opcode is ``FC``. With ``POOL`` the opcode is ``CONV`` or ``DWCONV``, ``RESIDUAL`` is clear, ``pool_window`` is 2 or 3 and ``pool_stride`` 1 or 2
+     - ``C``, ``M``, ``H``, ``W``, ``N`` within their ranges, ``R``, ``S`` 1 to 11, ``U`` 1 to 4, pads 0 to 7 and less than the kernel size, ``N = 1`` for ``CONV`` and ``DWCONV``, ``M = C`` and ``W4`` clear for ``DWCONV``, unit shape for ``FC`` (``H``, ``W``, ``E``, ``F``, ``R``, ``S`` and ``U`` of 1, pads zero), ``B1`` zero and ``WSTREAM`` clear unless the opcode is ``FC``. With ``POOL`` the opcode is ``CONV`` or ``DWCONV``, ``RESIDUAL`` is clear, ``pool_window`` is 2 or 3 and ``pool_stride`` 1 or 2
    * - 4 ``SHAPE``
      - ``E`` and ``F`` as above, and with ``POOL`` both at least ``pool_window - 2 pool_pad``
    * - 5 ``FOLD``
@@ -602,7 +605,7 @@ Completion record
      - opcode, detail (legality rule number for ``ILLEGAL``)
    * - 2, 3
      - [31:0], [7:0]
-     - failing address [39:0]
+     - failing address [39:0], zero for ``ILLEGAL``
    * - 4, 5
      - 
      - cycles from the descriptor's fetch request to the record write
@@ -777,6 +780,14 @@ own jobs. Group ``b`` gets ``[e_lo U + r_min, e_hi U + r_max]``, where
 ``e_lo`` is ``e_a`` for ``b = b_a`` and ``e0`` otherwise, and ``e_hi`` is
 ``e_b`` for ``b = b_b`` and ``e0 + Et - 1`` otherwise. The rows between jobs
 when ``U`` is larger than ``R`` are sent here too.
+
+A ``CONV`` or ``DWCONV`` pass sends each of its rows in ``ceil(npos ce /
+8)`` bus words of eight entries, with ``npos`` as in "Counters". With ``ce``
+of 1, bus word ``k`` holds positions ``8 k`` to ``8 k + 7`` of the padded
+row. With ``ce`` above 1, the stored groups ``g ce`` to ``g ce + ce - 1`` of
+channel group pair ``g`` are woven by position into one row, and entry ``e``
+of bus word ``k`` is position ``(8 k + e) / ce`` of stored group ``g ce +
+(8 k + e) mod ce``.
 
 An ``FC`` pass sends every one of its rows the ``Nt`` positions of the tile,
 ``ce`` entries per position, in ``ceil(Nt ce / 8)`` bus words per row. Entry
