@@ -69,56 +69,39 @@ are no timing exceptions.
      - Maximum delay
      - Minimum delay
    * - inputs, ``rst_n`` included
-     - 30% of the period + L
-     - 5% of the period + L
+     - 30% of the period (563 ps)
+     - 20 ps
    * - outputs
-     - 30% of the period - L
-     - 5% of the period - L
+     - 30% of the period (563 ps)
+     - -20 ps
+
+Every delay is taken from the arrival of the clock at one flip-flop of the
+design (``-reference_pin``), which stands for the clock of the neighbouring
+unit. Under ideal clocks that is the clock edge itself. From clock tree
+synthesis on it is the design's own insertion delay at the corner being
+timed, so at each corner an input is launched and an output captured as
+late as the design's own registers are clocked. The flow reads one SDC for
+both corners, so a fixed latency could only be right at one of them. The SDC
+takes the first flip-flop that OpenSTA lists, and the canonical SDC of
+synthesis names it for every later stage.
 
 The maximum delays leave the SoC side 30% of the period for its logic and
-wires, and the minimum delays stand for a clock-to-output time and a short
-wire outside the block.
+wires. The minimum delays hold the two sides of a connection between units
+to one figure. A sending design's outputs must not change until 20 ps after
+its clock arrives, and a receiving design assumes that its inputs hold that
+long after its own clock arrives. With equal clock trees on both sides, what
+one unit is held to is exactly what the next one assumes, at each corner.
+The 20 ps is a clock-to-output time, which the PDK's flip-flops exceed at the
+fast corner (about 30 ps), so a registered output needs no hold buffers and
+an input needs them only where it reaches a register with less delay than
+the register's hold time.
 
-The port delays are referenced to the ideal clock, while from clock tree
-synthesis on the registers behind a port are clocked through the design's
-own tree. We take the neighbouring unit's tree to be as long as this one's,
-so every input is launched and every output captured L late, which cancels
-the design's own insertion delay. Without the shift, every register loaded
-straight from an input fails hold by about the insertion delay, and the hold
-repair runs out of buffers on the wide data inputs. Before clock tree
-synthesis input paths are therefore L tighter and output paths L looser than
-they will be.
-
-``syn/config.mk`` gives L as ``BZ_CLOCK_LATENCY``, the design's clock
-latency at the slow corner:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Designs
-     - L
-     - Input delays (max, min)
-     - Output delays (max, min)
-   * - every unit and block, and ``make synth``
-     - 200 ps
-     - 763 ps, 294 ps
-     - 363 ps, -106 ps
-   * - parents ``bz_dma`` and ``bz_ppu``
-     - 450 ps
-     - 1,013 ps, 544 ps
-     - 113 ps, -356 ps
-   * - parent ``bz_arr``
-     - 700 ps
-     - 1,263 ps, 794 ps
-     - -137 ps, -606 ps
-
-A unit of 30,000 cells has a tree of about 200 ps. A parent's tree runs to
-the clock pins of its blocks and on through their own trees ("Parents"
-below), so it is longer. The same budgets serve a unit, a block and a
-parent, so a design's worst slack is often a port path. The paths between
-units are timed at the top level against the units' own timing models.
-Before placement we time with ideal clocks and ideal input drivers, so the
-unbuffered reset net does not show up as a slow path.
+The premise is that the top level balances the clock pins of its units,
+each loaded by the unit's own tree, so that their flip-flops are clocked
+together. The skew that a top-level tree leaves between two units eats into
+the clock-to-output time of the sending unit, and only a layout of the top
+level can confirm it. ``bz_top`` holds only its units, so its ports keep the
+ideal edge.
 
 Hierarchical synthesis
 ----------------------

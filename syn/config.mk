@@ -126,26 +126,6 @@ ifeq ($(BZ_DESIGN),bz_feed)
 export SKIP_REPAIR_TIE_FANOUT = 1
 endif
 
-# CLOCK LATENCY
-# The SDC moves the port delays by the design's clock latency at the slow
-# corner, which stands for the tree of the neighbouring unit. A unit of
-# 30,000 cells has about 200 ps. The tree of a parent runs to the clock pins
-# of its blocks and on through their own trees, and its other sinks are
-# balanced against those. In the first layouts of the parents the tree of
-# bz_dma reached its macros after 300 to 410 ps and the flops inside its
-# blocks after 500 to 700 ps, and that of bz_arr, whose PEs hold deeper
-# trees, took up to 1,330 ps on a die of 619 um; with the 200 ps of a unit
-# the hold repair of both ran out of buffers (RSZ-0060). One value serves
-# both corners: a higher one trades the hold of the inputs at the slow corner
-# for that of the outputs at the fast one.
-export BZ_CLOCK_LATENCY = 200
-ifeq ($(BZ_BLOCKS),)
-else ifeq ($(BZ_DESIGN),bz_arr)
-export BZ_CLOCK_LATENCY = 700
-else
-export BZ_CLOCK_LATENCY = 450
-endif
-
 # By default clock tree synthesis clustered the clock pins of the 16 PE
 # abstracts of bz_arr in groups of up to four within 192 um, and a trial
 # tree reached them after 559 to 1,314 ps. In pairs within 50 um the spread

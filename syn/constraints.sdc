@@ -4,26 +4,36 @@ set clock_port [get_ports clk]
 create_clock -name clk -period $clock_period $clock_port
 
 # PORT DELAYS
-# The SoC logic beyond each port is given 30% of the period. The minimum
-# delays stand for a flop and a short wire on that side.
+# The SoC logic beyond each port is given 30% of the period.
 #
-# The port delays are referenced to the ideal clock, but once the clock is
-# propagated the registers on both sides of a port sit behind their own clock
-# trees. The neighbouring unit's tree is taken to be as long as this one's,
-# so the delays are moved by the design's own clock latency at the slow
-# corner, which the config gives as BZ_CLOCK_LATENCY (about 200 ps for a
-# unit of 30,000 cells). Without it, every register loaded straight from an
-# input fails hold by roughly the insertion delay, and the hold repair runs
-# out of buffers on the wide data inputs.
-set io_clock_latency $::env(BZ_CLOCK_LATENCY)
-set input_max [expr {0.30 * $clock_period + $io_clock_latency}]
-set input_min [expr {0.05 * $clock_period + $io_clock_latency}]
-set output_max [expr {0.30 * $clock_period - $io_clock_latency}]
-set output_min [expr {0.05 * $clock_period - $io_clock_latency}]
+# Every port delay is taken from the arrival of the clock at one flip-flop of
+# the design, which stands for the neighbouring unit's tree: under ideal
+# clocks that is the edge itself, and from clock tree synthesis on it is the
+# design's own insertion delay at each corner. A fixed latency cannot follow
+# the corners, because the flow reads one SDC for both.
+#
+# The minimum delays hold both sides of a connection to one figure. An output
+# must not change until hold_credit after the clock arrives, and an input is
+# assumed to hold exactly that long. The PDK's
+# flip-flops take about 30 ps from clock to output at the fast corner, so a
+# registered output meets it without buffers.
+set hold_credit 20
+set input_max [expr {0.30 * $clock_period}]
+set output_max [expr {0.30 * $clock_period}]
+
+# A timing model of a unit is no flip-flop, so bz_top, which holds only the
+# units, keeps the ideal edge.
+set reference {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if { [string match DFF* [get_property [get_cells -of_objects $pin] ref_name]] } {
+    set reference [list -reference_pin $pin]
+    break
+  }
+}
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $hold_credit -clock clk {*}$reference -add_delay $data_inputs
+set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min [expr {-$hold_credit}] -clock clk {*}$reference -add_delay [all_outputs]
