@@ -201,12 +201,28 @@ in the cycle the flush starts, since ``bz_seq`` flushes as well. Entering
 request or record already presented stays valid until it is accepted, and a
 record in flight completes and advances the head. When the flush ends,
 ``ABORT_DONE`` and ``HALTED`` are set. A failure that has not yet halted the
-engine, including one reported in the abort cycle, is loaded into the error
-registers and raises ``ERROR`` at the same time. Layer and fetch errors
-reported after the abort cycle belong to descriptors being dropped and are
-ignored, but a record write that fails during the abort is reported.
-``ABORT`` while not busy sets ``HALTED`` and ``ABORT_DONE`` in the next
-cycle, and ``ABORT`` while halted only raises ``ABORT_DONE``.
+engine is loaded into the error registers and raises ``ERROR`` at the same
+time. That includes an error response whose R or B handshake is in the
+completion cycle of the ``CTRL`` write or one cycle before it (for a
+descriptor fetch, the handshake of its last beat). Layer and fetch errors
+with a later handshake belong to descriptors being dropped and are ignored,
+but a record write that fails during the abort is reported. ``ABORT`` while
+not busy sets ``HALTED`` and ``ABORT_DONE`` in the next cycle, and
+``ABORT`` while halted only raises ``ABORT_DONE``.
+
+The abort, a DMA report and a descriptor each pass one register on their way
+from the bus, so the cut is made at that depth:
+
+* ``bz_cmd`` sees ``ABORT`` in the cycle after the completion cycle and holds
+  ``o_abort`` high from then until it halts.
+* The DMA registers ``o_abort`` and does not queue the report of an R or B
+  handshake made while ``o_abort`` was high. A queued report reaches
+  ``bz_cmd`` three or more cycles after its handshake, which can be after
+  the abort, so ``bz_cmd`` takes reports during the abort too. The halt
+  waits until the DMA is idle, its report queue included.
+* A descriptor arrives one cycle after its last beat. The ones that
+  ``bz_cmd`` still takes in the cycle it sees ``ABORT`` are therefore those
+  up to the completion cycle.
 
 ``RESUME`` rewinds the fetch pointer to the head. After an illegal
 descriptor or a layer error the head is already past the failing

@@ -182,6 +182,13 @@ handshake, so they are not affected. The command id of an engine's last
 report, which keeps a command to one report, is cleared by the flush, since
 ids wrap after 64 commands.
 
+``i_abort`` is high from the cycle in which bz_cmd sees ``CTRL.ABORT`` until
+it halts. The DMA registers it and does not queue the report of an R or B
+handshake made while ``i_abort`` was high. Since both the abort and a report
+pass one register from the bus, bz_cmd gets exactly the reports of the
+handshakes up to the completion cycle of the abort write, which it still
+takes during the abort. Reports already queued are sent as usual.
+
 From the cycle after an error response on a tensor beat or write response,
 the DMA holds back the failed layer on its own, because the flush from
 bz_cmd can come much later, once the earlier layers have written their

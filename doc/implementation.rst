@@ -755,9 +755,9 @@ different clock buffers would show as a failing check.
      - every ready, ``o_ps_valid``, ``o_idle`` and the four event outputs
      - ``o_ps_data`` while ``o_ps_valid`` is high
    * - ``bz_cmd``
-     - the three valids, ``o_flush`` and the fields ``ring_head``, ``busy``,
-       ``halted``, ``aborting``, ``ev_done``, ``ev_error``,
-       ``ev_abort_done`` and ``err_valid`` of ``o_status``
+     - the three valids, ``o_flush``, ``o_abort`` and the fields
+       ``ring_head``, ``busy``, ``halted``, ``aborting``, ``ev_done``,
+       ``ev_error``, ``ev_abort_done`` and ``err_valid`` of ``o_status``
      - ``o_desc_req_addr``, ``o_rec_addr`` with ``o_rec_data`` and
        ``o_layer`` while their valids are high, and the error fields of
        ``o_status`` while ``err_valid`` is high

@@ -269,6 +269,9 @@ packed, index 0 lowest.
    * - ``o_flush``, ``i_idle``
      - out, in
      - ``i_idle`` is ``[5:0]``, the ``o_idle`` of ``bz_dma``, ``bz_seq``, ``bz_feed``, ``bz_noc``, ``bz_arr`` and ``bz_ppu`` from bit 0 up
+   * - ``o_abort``
+     - out
+     - level, to ``i_abort`` of ``bz_dma``
 
 .. list-table:: ``bz_dma``
    :header-rows: 1
@@ -303,7 +306,7 @@ packed, index 0 lowest.
    * - ``o_glb_store_valid``, ``i_glb_store_ready``, ``o_glb_store_req``, ``i_glb_store_rvalid``, ``i_glb_store_rdata``
      - 
      - GLB store port
-   * - ``i_flush``, ``o_idle``, ``o_count``
+   * - ``i_flush``, ``i_abort``, ``o_idle``, ``o_count``
      - 
      - 
 

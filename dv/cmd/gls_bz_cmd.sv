@@ -36,6 +36,7 @@ module bz_cmd
     input  logic                            i_dma_err_valid,
     input  bz_dma_err_t                     i_dma_err,
     output logic                            o_flush,
+    output logic                            o_abort,
     input  logic           [           5:0] i_idle
 );
 
@@ -64,11 +65,12 @@ module bz_cmd
       .i_dma_err_valid    (i_dma_err_valid),
       .i_dma_err          (i_dma_err),
       .o_flush            (o_flush),
+      .o_abort            (o_abort),
       .i_idle             (i_idle)
   );
 
   // KNOWN OUTPUTS
-  // The valids, o_flush and the state and event fields of o_status must be
+  // The valids, o_flush, o_abort and the state and event fields of o_status must be
   // known at every edge. Each request's address and data must be known while
   // it is valid, and the error fields of o_status while err_valid is high.
   // The testbench's compares do not fail on unknown bits.
@@ -86,6 +88,8 @@ module bz_cmd
       o_layer_valid
   ) || $isunknown(
       o_flush
+  ) || $isunknown(
+      o_abort
   ) || $isunknown(
       o_status.ring_head
   ) || $isunknown(
@@ -139,8 +143,8 @@ module bz_cmd
 
   always @(posedge clk) begin
     if (u_check.reset_seen && (control_unknown || data_unknown)) begin
-      $display("  valids desc %b rec %b layer %b, o_flush %b, status %b", o_desc_req_valid,
-               o_rec_valid, o_layer_valid, o_flush, o_status);
+      $display("  valids desc %b rec %b layer %b, o_flush %b, o_abort %b, status %b",
+               o_desc_req_valid, o_rec_valid, o_layer_valid, o_flush, o_abort, o_status);
       $display("  o_desc_req_addr %h, o_rec_addr %h, o_rec_data %h", o_desc_req_addr, o_rec_addr,
                o_rec_data);
       $display("  o_layer %h", o_layer);

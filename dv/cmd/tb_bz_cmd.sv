@@ -52,6 +52,7 @@ module tb_bz_cmd #(
   logic                            dma_err_valid;
   bz_dma_err_t                     dma_err;
   logic                            flush;
+  logic                            dma_abort;
   logic           [           5:0] idle_units;
 
   bz_cmd #(
@@ -83,6 +84,7 @@ module tb_bz_cmd #(
       .i_dma_err_valid    (dma_err_valid),
       .i_dma_err          (dma_err),
       .o_flush            (flush),
+      .o_abort            (dma_abort),
       .i_idle             (idle_units)
   );
 
@@ -947,6 +949,27 @@ module tb_bz_cmd #(
     void'(running_done_after_error.pop_front());
   endfunction
 
+  // DMA REPORT PATH
+  // The directed abort cases start a report as an R or B handshake. The DMA
+  // drops it when o_abort is high in the handshake cycle or o_flush in the
+  // cycle before. Otherwise it arrives REPORT_CYCLES later, after any extra
+  // wait in the report queue, and the queue sends one report per cycle.
+  localparam int REPORT_CYCLES = 3;
+  localparam int ERR_BITS = $bits(bz_dma_err_t);
+
+  bit                  hold_layers;  // no layer completes
+
+  int                  port_cycle                         [$];
+  logic [ERR_BITS-1:0] port_report                        [$];
+  int                  port_wait                          [$];
+  int                  port_id                            [$];
+  int                  deliver_cycle                      [$];
+  logic [ERR_BITS-1:0] deliver_report                     [$];
+  int                  last_delivery;
+  bit                  flush_before;
+  bit                  report_decided                     [2];
+  bit                  report_kept                        [2];
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bz_dma_err_t dma_report(layer_tag_t tag, int slot);
     bz_dma_err_t report;
@@ -1162,6 +1185,28 @@ module tb_bz_cmd #(
       halt_addr   = ring_base + 40'(slot_of(head_seq)) * 128;
     end
 
+    // handshakes of the directed abort cases
+    if (port_cycle.size() > 0) begin
+      `BZ_CHECK(port_cycle[0] >= cycle, $sformatf("handshake of cycle %0d missed", port_cycle[0]))
+    end
+    while (port_cycle.size() > 0 && port_cycle[0] == cycle) begin
+      bit kept;
+      kept = !dma_abort && !flush_before;
+      report_decided[port_id[0]] = 1'b1;
+      report_kept[port_id[0]] = kept;
+      if (kept) begin
+        last_delivery = (cycle + REPORT_CYCLES + port_wait[0] > last_delivery)
+            ? cycle + REPORT_CYCLES + port_wait[0] : last_delivery + 1;
+        deliver_cycle.push_back(last_delivery);
+        deliver_report.push_back(port_report[0]);
+      end
+      void'(port_cycle.pop_front());
+      void'(port_report.pop_front());
+      void'(port_wait.pop_front());
+      void'(port_id.pop_front());
+    end
+    flush_before = flush;
+
     // layer completions seen by the engine
     if (wr_done) begin
       if (trace) $display("%0d layer done tag %0d", cycle, wr_done_tag);
@@ -1241,6 +1286,7 @@ module tb_bz_cmd #(
   // RESPONDER OUTPUTS
   task automatic drive_cycle();
     bit error_now;
+    bit port_busy;
     // descriptor data
     desc_valid <= 1'b0;
     desc_resp  <= AXI_RESP_OKAY;
@@ -1302,7 +1348,7 @@ module tb_bz_cmd #(
             abort_error_seen = 1'b0;
           end
         end
-      end else if (cycle >= running_done_cycle[0]
+      end else if (!hold_layers && cycle >= running_done_cycle[0]
                    && (!running_error_planned[0] || running_done_after_error[0])) begin
         wr_done <= 1'b1;
         wr_done_tag <= running_tag[0];
@@ -1319,8 +1365,19 @@ module tb_bz_cmd #(
         break;
       end
     end
+    // reports of the directed abort cases
+    port_busy = port_cycle.size() > 0 || deliver_cycle.size() > 0;
+    if (deliver_cycle.size() > 0) begin
+      `BZ_CHECK(deliver_cycle[0] >= cycle, "report delivery missed")
+      if (deliver_cycle[0] == cycle) begin
+        dma_err_valid <= 1'b1;
+        dma_err <= bz_dma_err_t'(deliver_report[0]);
+        void'(deliver_cycle.pop_front());
+        void'(deliver_report.pop_front());
+      end
+    end
     layer_ready <= !flush && $urandom_range(1, 100) <= layer_ready_percent;
-    idle_units <= (running_tag.size() == 0 && (!flush || flush_cycles == 0)) ? 6'h3f
+    idle_units <= (running_tag.size() == 0 && (!flush || flush_cycles == 0) && !port_busy) ? 6'h3f
         : 6'($urandom) & 6'h3e;
   endtask
 
@@ -1332,6 +1389,14 @@ module tb_bz_cmd #(
         fetch_ready.delete();
         while (record_slot.size() > 0) pop_record();
         while (running_tag.size() > 0) pop_running();
+        port_cycle.delete();
+        port_report.delete();
+        port_wait.delete();
+        port_id.delete();
+        deliver_cycle.delete();
+        deliver_report.delete();
+        last_delivery = 0;
+        flush_before = 1'b0;
         prev_desc_valid = 1'b0;
         prev_desc_fire = 1'b0;
         prev_rec_valid = 1'b0;
@@ -1603,6 +1668,160 @@ module tb_bz_cmd #(
     abort_on_error = 1'b0;
   endtask
 
+  // ABORT AROUND A LAYER ERROR
+  // Cycle a is the PREADY cycle of the CTRL write, the cycle before the
+  // engine sees the abort. A report counts when its handshake is in cycle a
+  // or earlier, and the oldest layer among those that count is reported.
+  // Report k belongs to running layer case_layer[k], has its handshake in
+  // cycle a + case_offset[k] and, on a tie, is ahead of the later ones.
+  int port_cases;
+  int port_cases_error;
+  int case_layer[2];
+  int case_offset[2];
+  bit case_write[2];
+
+  task automatic abort_at_port(input int layers, input int count, input int queue_wait);
+    int abort_cycle;
+    int waited;
+    int expect_k;
+    int head_slot;
+    int slot[2];
+    logic [ERR_BITS-1:0] report[2];
+    // The tag is not visible in the error registers.
+    /* verilator lint_off UNUSEDSIGNAL */
+    bz_dma_err_t expected;
+    /* verilator lint_on UNUSEDSIGNAL */
+    bit seen_error;
+    bit seen_record;
+    bit seen_info;
+    logic [7:0] got_status;
+    logic [7:0] got_detail;
+    axi_resp_e got_resp;
+    int got_index;
+    logic [39:0] got_addr;
+    string what;
+
+    what = $sformatf("abort case: %0d layers, reports at offsets", layers);
+    for (int k = 0; k < count; k++) begin
+      what = {
+        what,
+        $sformatf(" %0d (layer %0d, %s)", case_offset[k], case_layer[k], case_write[k] ? "B" : "R")
+      };
+    end
+    what = {what, $sformatf(", queue wait %0d", queue_wait)};
+    if (trace) $display("%0d %s", cycle, what);
+
+    reset_block();
+    program_ring(2);
+    set_enable(1'b1);
+    hold_layers = 1'b1;
+    layer_ready_percent = 100;
+    for (int k = 0; k < layers; k++) begin
+      words_t w;
+      w = random_layer(1);
+      w[0][17] = 1'b0;
+      plan_push(plain_slot(w));
+    end
+    fill_ring();
+    waited = 0;
+    while (running_tag.size() < layers && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    `BZ_CHECK(running_tag.size() == layers, {what, ": layers not dispatched"})
+    head_slot = slot_of(head_seq);
+
+    // the failing bursts, marked in the ring for the monitor's checks
+    for (int k = 0; k < count; k++) begin
+      bz_dma_err_t value;
+      slot[k] = running_slot[case_layer[k]];
+      value.tag = running_tag[case_layer[k]];
+      value.write = case_write[k];
+      value.resp = error_resp();
+      value.addr = error_addr();
+      report[k] = value;
+      ring_dma_err[slot[k]] = 1'b1;
+      ring_dma_write[slot[k]] = value.write;
+      ring_dma_resp[slot[k]] = value.resp;
+      ring_dma_addr[slot[k]] = value.addr;
+      report_decided[k] = 1'b0;
+      report_kept[k] = 1'b0;
+    end
+
+    // handshakes in cycle order
+    abort_cycle = cycle + 8;
+    for (int k = 0; k < count; k++) begin
+      int pick;
+      pick = k;
+      if (count == 2 && case_offset[1] < case_offset[0]) pick = 1 - k;
+      port_cycle.push_back(abort_cycle + case_offset[pick]);
+      port_report.push_back(report[pick]);
+      port_wait.push_back(queue_wait);
+      port_id.push_back(pick);
+    end
+
+    // the abort is seen in cycle a + 1
+    seen_error  = 1'b0;
+    seen_record = 1'b0;
+    seen_info   = 1'b0;
+    while (cycle != abort_cycle + 1) begin
+      seen_error |= status.ev_error;
+      seen_record |= rec_valid;
+      @(negedge clk);
+    end
+    aborting = 1'b1;
+    abort_done_flag = 1'b0;
+    ctrl.abort <= 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      ctrl.abort <= 1'b0;
+      seen_error |= status.ev_error;
+      seen_record |= rec_valid;
+      if (status.err_valid) begin
+        seen_info  = 1'b1;
+        got_status = status.err_status;
+        got_detail = status.err_detail;
+        got_resp   = status.err_resp;
+        got_index  = int'(status.err_index);
+        got_addr   = status.err_addr;
+      end
+      waited++;
+    end while (!abort_done_flag && waited < 20000);
+    `BZ_CHECK(abort_done_flag, {what, ": no ABORT_DONE"})
+
+    // expected outcome
+    expect_k = -1;
+    for (int k = 0; k < count; k++) begin
+      `BZ_CHECK(report_decided[k] && report_kept[k] == (case_offset[k] <= 0), $sformatf(
+                "%s: report %0d %s by the DMA", what, k, report_kept[k] ? "kept" : "dropped"))
+      if (case_offset[k] <= 0 && (expect_k < 0 || case_layer[k] < case_layer[expect_k])) begin
+        expect_k = k;
+      end
+    end
+    `BZ_CHECK(seen_error == (expect_k >= 0) && seen_info == (expect_k >= 0),
+              $sformatf("%s: ERROR %0b, expected %0b", what, seen_error, expect_k >= 0))
+    if (expect_k >= 0 && seen_info) begin
+      expected = bz_dma_err_t'(report[expect_k]);
+      `BZ_CHECK(
+          got_status == (expected.write ? ST_WRITE_ERROR : ST_READ_ERROR) && got_detail == 8'd0 && got_resp == expected.resp && got_index == slot[expect_k] && got_addr == expected.addr,
+          $sformatf("%s: error registers %0d/%0d/%0d slot %0d addr %h, expected slot %0d addr %h",
+                    what, got_status, got_detail, got_resp, got_index, got_addr, slot[expect_k],
+                    expected.addr))
+      port_cases_error++;
+    end
+    `BZ_CHECK(!seen_record, {what, ": record written"})
+    `BZ_CHECK(status.halted && int'(status.ring_head) == head_slot, {what,
+                                                                     ": not halted at the head"})
+    port_cases++;
+
+    // RESUME runs the same layers without errors
+    for (int k = 0; k < count; k++) ring_dma_err[slot[k]] = 1'b0;
+    hold_layers = 1'b0;
+    finish_abort();
+    run_plan(0, 20000);
+  endtask
+
   task automatic reset_block();
     rst_n <= 1'b0;
     ctrl <= '0;
@@ -1643,6 +1862,7 @@ module tb_bz_cmd #(
     dma_err_valid = 1'b0;
     dma_err = '0;
     error_abort = 1'b0;
+    hold_layers = 1'b0;
     idle_units = 6'h3f;
     ring_mask = 1;
     aborting = 1'b0;
@@ -1691,6 +1911,36 @@ module tb_bz_cmd #(
       plan_push(plain_slot(random_layer(3)));
       run_plan(0, 20000);
     end
+
+    // layer errors around the abort, one report at a time, then a younger
+    // layer's report ahead of an older one's in the report queue
+    for (int offset = -4; offset <= 3; offset++) begin
+      for (int queue_wait = 0; queue_wait <= 2; queue_wait += 2) begin
+        for (int write = 0; write <= 1; write++) begin
+          case_layer[0]  = 0;
+          case_offset[0] = offset;
+          case_write[0]  = 1'(write);
+          abort_at_port(1, 1, queue_wait);
+        end
+      end
+    end
+    for (int younger = -1; younger <= 1; younger++) begin
+      for (int older = -1; older <= 1; older++) begin
+        for (int queue_wait = 0; queue_wait <= 1; queue_wait++) begin
+          case_layer[0]  = 1;
+          case_offset[0] = younger;
+          case_write[0]  = 1'b0;
+          case_layer[1]  = 0;
+          case_offset[1] = older;
+          case_write[1]  = 1'b1;
+          abort_at_port(2, 2, queue_wait);
+        end
+      end
+    end
+    $display("abort cases around a layer error: %0d, %0d of them reporting it", port_cases,
+             port_cases_error);
+    `BZ_CHECK(port_cases == 50 && port_cases_error == 36, "abort cases around a layer error")
+    layer_ready_percent = 60;
 
     // random episodes
     for (int episode = 0; episode < EPISODES; episode++) begin

@@ -122,6 +122,7 @@ module tb_bz_dma
       .i_glb_store_rvalid (glb_store_rvalid),
       .i_glb_store_rdata  (glb_store_rdata),
       .i_flush            (flush),
+      .i_abort            (1'b0),
       .o_idle             (idle),
       .o_count            (count)
   );

@@ -219,6 +219,7 @@ module bz_dma_formal
       .i_glb_store_rvalid (i_glb_store_rvalid),
       .i_glb_store_rdata  (glb_store_rdata),
       .i_flush            (i_flush),
+      .i_abort            (1'b0),
       .o_idle             (idle),
       .o_count            (count)
   );

@@ -34,6 +34,7 @@ module bz_cmd
     input  logic                            i_dma_err_valid,
     input  bz_dma_err_t                     i_dma_err,
     output logic                            o_flush,
+    output logic                            o_abort,
     input  logic           [           5:0] i_idle
 );
 
@@ -126,6 +127,9 @@ module bz_cmd
   ring_index_t tail_slot;
 
   assign tail_slot = i_ctrl.ring_tail & ring_mask_r;
+  // A descriptor arrives one cycle after its last R beat, and the abort one
+  // cycle after the PREADY cycle of its write, so the responses taken are
+  // exactly those of R handshakes up to the abort cycle.
   assign fetch_discard = ctl_r != CTL_RUN;
   assign fetch_launch = (ctl_r == CTL_RUN) && i_ctrl.enable && !i_ctrl.abort
       && !i_ctrl.ring_reset && !err_pending_r && fetch_launch_ready
@@ -205,6 +209,11 @@ module bz_cmd
   assign layer_fire = layer_valid_r && i_layer_ready;
 
   // DESCRIPTOR WINDOW
+  // A DMA report reaches this unit three or more cycles after its R or B
+  // handshake, so reports are still taken during an abort. The DMA drops the
+  // reports of handshakes after the abort cycle (o_abort), which leaves only
+  // those of layers that failed before it.
+  logic                dma_err_taken;
   logic                rec_idle;
   logic                done_hit;
   logic                dma_hit;
@@ -217,6 +226,8 @@ module bz_cmd
   logic         [ 7:0] oldest_opcode;
   logic                oldest_irq;
   logic         [63:0] oldest_age;
+
+  assign dma_err_taken = i_dma_err_valid && (ctl_r inside {CTL_RUN, CTL_ABORT});
 
   bz_cmd_window u_window (
       .clk               (clk),
@@ -236,7 +247,7 @@ module bz_cmd
       .i_layer_tag       (layer_tag_r),
       .i_wr_done         (i_layer_wr_done),
       .i_wr_done_tag     (i_layer_wr_done_tag),
-      .i_dma_err         (i_dma_err_valid && (ctl_r == CTL_RUN)),
+      .i_dma_err         (dma_err_taken),
       .i_dma_err_tag     (i_dma_err.tag),
       .i_rec_busy        (!rec_idle),
       .i_free            (entry_free),
@@ -593,6 +604,7 @@ module bz_cmd
   end
 
   assign o_flush = ctl_r inside {CTL_FLUSH, CTL_ABORT};
+  assign o_abort = abort_now || (ctl_r == CTL_ABORT);
 
   assign o_status = '{
           ring_head: head_r,
@@ -635,6 +647,16 @@ module bz_cmd
   a_check_running :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_r == STAGE_CHECK && ctl_r == CTL_RUN |-> check_busy || check_done);
+
+  // Reports are held in the DMA until it is idle, which the halt waits for.
+  a_no_report_lost_at_halt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt_now || (ctl_r == CTL_HALTED) |-> !i_dma_err_valid);
+
+  // The DMA drops reports only while o_abort is high, so it must not fall
+  // before the halt.
+  a_abort_held_until_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) o_abort && !halt_now |=> o_abort);
 
   a_halted_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

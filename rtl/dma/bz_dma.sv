@@ -95,6 +95,7 @@ module bz_dma
     input  glb_word_t   i_glb_store_rdata,
 
     input  logic          i_flush,
+    input  logic          i_abort,  // from the cycle after the abort write until the halt
     output logic          o_idle,
     output bz_count_inc_t o_count
 );
@@ -130,6 +131,8 @@ module bz_dma
   logic        wr_fail;
 
   logic        report_room;
+  logic        rd_push;
+  logic        wr_push;
 
   // FIXED AXI FIELDS
   assign o_axi_awid    = AXI_ID_WRITE;
@@ -239,6 +242,24 @@ module bz_dma
       .o_stall            (wr_stall)
   );
 
+  // ABORT CUT
+  // The abort reaches this unit one cycle after the PREADY cycle of its
+  // write, as a report reaches the queue one cycle after its R or B
+  // handshake. A report is therefore dropped while the registered abort is
+  // high, which keeps exactly the handshakes up to the abort cycle.
+  logic abort_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_r <= 1'b0;
+    end else begin
+      abort_r <= i_abort;
+    end
+  end
+
+  assign rd_push = rd_err_valid && !abort_r;
+  assign wr_push = wr_err_valid && !abort_r;
+
   // ERROR REPORTS
   // One queue holds the reports of both engines in the order of their error
   // responses, a read report ahead of a write report of the same cycle. An
@@ -258,9 +279,9 @@ module bz_dma
   bz_dma_err_t err_r;
 
   assign errq_pop = errq_count_r != '0;
-  assign errq_second = errq_wr_ptr_r + errq_ptr_t'(rd_err_valid);
-  assign errq_count_nxt = errq_count_r + errq_count_t'(rd_err_valid) +
-      errq_count_t'(wr_err_valid) - errq_count_t'(errq_pop);
+  assign errq_second = errq_wr_ptr_r + errq_ptr_t'(rd_push);
+  assign errq_count_nxt = errq_count_r + errq_count_t'(rd_push) + errq_count_t'(wr_push) -
+      errq_count_t'(errq_pop);
   assign report_room = errq_count_nxt <= errq_count_t'(ERRQ_DEPTH - 2);
 
   always_ff @(posedge clk) begin
@@ -270,7 +291,7 @@ module bz_dma
       errq_count_r  <= '0;
       err_valid_r   <= 1'b0;
     end else begin
-      errq_wr_ptr_r <= errq_wr_ptr_r + errq_ptr_t'(rd_err_valid) + errq_ptr_t'(wr_err_valid);
+      errq_wr_ptr_r <= errq_wr_ptr_r + errq_ptr_t'(rd_push) + errq_ptr_t'(wr_push);
       errq_rd_ptr_r <= errq_rd_ptr_r + errq_ptr_t'(errq_pop);
       errq_count_r  <= errq_count_nxt;
       err_valid_r   <= errq_pop;
@@ -278,10 +299,10 @@ module bz_dma
   end
 
   always_ff @(posedge clk) begin
-    if (rd_err_valid) begin
+    if (rd_push) begin
       errq_r[errq_wr_ptr_r] <= rd_err;
     end
-    if (wr_err_valid) begin
+    if (wr_push) begin
       errq_r[errq_second] <= wr_err;
     end
     if (errq_pop) begin
@@ -314,7 +335,14 @@ module bz_dma
 `ifndef SYNTHESIS
   a_errq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(errq_count_r) + 32'(rd_err_valid) + 32'(wr_err_valid) <= ERRQ_DEPTH + 32'(errq_pop));
+      32'(errq_count_r) + 32'(rd_push) + 32'(wr_push) <= ERRQ_DEPTH + 32'(errq_pop));
+
+  a_abort_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) i_abort |=> !rd_push && !wr_push);
+
+  a_reports_before_abort_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_abort |=> (rd_push == rd_err_valid) && (wr_push == wr_err_valid));
 
   a_reports_held_back :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -85,6 +85,7 @@ module bz_top
   bz_count_inc_t                        count_glb;
   bz_count_inc_t                        count_arr;
   logic                                 flush;
+  logic                                 abort;
   logic                                 idle_dma;
   logic                                 idle_seq;
   logic                                 idle_feed;
@@ -238,6 +239,7 @@ module bz_top
       .i_dma_err_valid    (dma_err_valid),
       .i_dma_err          (dma_err),
       .o_flush            (flush),
+      .o_abort            (abort),
       .i_idle             ({idle_ppu, idle_arr, idle_noc, idle_feed, idle_seq, idle_dma})
   );
 
@@ -317,6 +319,7 @@ module bz_top
       .i_glb_store_rvalid (glb_rvalid[GLB_PORT_STORE]),
       .i_glb_store_rdata  (glb_rdata[GLB_PORT_STORE]),
       .i_flush            (flush),
+      .i_abort            (abort),
       .o_idle             (idle_dma),
       .o_count            (count_dma)
   );
