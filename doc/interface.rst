@@ -985,4 +985,9 @@ Concurrent requests
 * Doorbell during abort: the tail is stored, and nothing is fetched until
   ``RESUME``.
 * Abort in the cycle of an error response: the abort takes effect, the error
-  registers are loaded and ``ERROR`` is set, and no record is written.
+  registers are loaded and ``ERROR`` is set, and no record is written. The
+  same holds for an error response one cycle before the completion cycle of
+  the ``CTRL`` write, while layer and fetch errors with a later response are
+  ignored. The response of a tensor read or write is the handshake of the
+  failing R beat or of the B response. A descriptor is taken whole, so the
+  response of a descriptor fetch is the handshake of its last R beat.
