@@ -68,6 +68,18 @@ if { $drc_count > 0 } {
   incr failures
 }
 
+# CLOCK LATENCY
+# The port delays are taken from the clock at one flip-flop, which must lie
+# within the spread of the design's own tree at each corner.
+if { [regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} \
+  [read_text $::env(RESULTS_DIR)/6_final.sdc] -> reference] } {
+  puts "port delays taken from $reference"
+}
+foreach corner $::env(CORNERS) {
+  puts "clock latency at $corner"
+  report_clock_latency -scenes $corner -digits 1
+}
+
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -corner $corner -max]
