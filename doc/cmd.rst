@@ -164,6 +164,9 @@ Failures are kept in one error register that holds the oldest failing entry.
 A failure of an older entry replaces it, and a failure of a newer one is
 ignored, because every later descriptor is dropped anyway. Staging and
 dispatch stop for entries behind the failure and fetching stops altogether.
+Each descriptor request keeps its address in ``bz_cmd_fetch`` until its
+response, so a fetch error is loaded with the address of its own burst
+whether or not its descriptor has reached the head.
 
 .. list-table::
    :header-rows: 1

@@ -914,6 +914,7 @@ module tb_bz_cmd #(
   int               fetch_slot               [$];
   int               fetch_ready              [$];
   int               desc_ready_percent = 70;
+  int               fetch_held_slot = -1;
 
   // RECORD PORT
   int               record_slot              [$];
@@ -1046,7 +1047,8 @@ module tb_bz_cmd #(
       `BZ_CHECK(!status.halted, "fetch while halted")
       if (trace) $display("%0d fetch slot %0d", cycle, slot);
       fetch_slot.push_back(slot);
-      fetch_ready.push_back(cycle + $urandom_range(2, 30));
+      if (slot == fetch_held_slot) fetch_ready.push_back(32'h7fff_ffff);
+      else fetch_ready.push_back(cycle + $urandom_range(2, 30));
       fetch_seq++;
     end
     prev_desc_fire  = desc_req_valid && desc_req_ready;
@@ -1280,6 +1282,12 @@ module tb_bz_cmd #(
           && int'(status.err_index) == halt_index;
       `BZ_CHECK(planned,
                 $sformatf("error report during abort for slot %0d without a planned failure", slot))
+      if (slot < RING_SLOTS && status.err_status == ST_READ_ERROR && ring_fetch_err[slot]
+          && !ring_dma_err[slot]) begin
+        `BZ_CHECK(status.err_addr == ring_base + 40'(slot) * 128,
+                  $sformatf("fetch error of slot %0d reported during abort with address %h", slot,
+                            status.err_addr))
+      end
     end
   endtask
 
@@ -1822,6 +1830,134 @@ module tb_bz_cmd #(
     run_plan(0, 20000);
   endtask
 
+  // ABORT AROUND A FETCH ERROR
+  // The last R beat of the failing fetch is in cycle a + offset, and its
+  // descriptor arrives one cycle later. The error counts when offset <= 0.
+  // A prefetched failure sits behind a held layer at the head and ahead of
+  // a clean one.
+  int fetch_cases;
+  int fetch_cases_error;
+
+  task automatic abort_at_fetch(input bit prefetched, input int offset);
+    int abort_cycle;
+    int waited;
+    int lead;
+    int head_slot;
+    int fail_slot;
+    int held;
+    bit expect_error;
+    slot_t value;
+    axi_resp_e resp;
+    logic [39:0] expect_addr;
+    bit seen_error;
+    bit seen_record;
+    bit seen_info;
+    logic [7:0] got_status;
+    logic [7:0] got_detail;
+    axi_resp_e got_resp;
+    int got_index;
+    logic [39:0] got_addr;
+    string what;
+
+    what = $sformatf(
+        "fetch abort case: %0s, last beat at offset %0d",
+        prefetched ? "prefetched" : "at the head",
+        offset
+    );
+    if (trace) $display("%0d %s", cycle, what);
+
+    // clean layers move the head first
+    reset_block();
+    program_ring(3);
+    set_enable(1'b1);
+    layer_ready_percent = 100;
+    lead = $urandom_range(0, 7);
+    for (int k = 0; k < lead; k++) plan_push(plain_slot(random_layer($urandom_range(1, 3))));
+    if (lead > 0) run_plan(0, 20000);
+    head_slot = slot_of(head_seq);
+    fail_slot = slot_of(head_seq + int'(prefetched));
+
+    // the failing fetch is held until its cycle is known
+    hold_layers = 1'b1;
+    fetch_held_slot = fail_slot;
+    aborting = 1'b1;
+    abort_done_flag = 1'b0;
+    resp = error_resp();
+    if (prefetched) begin
+      words_t w;
+      w = random_layer(1);
+      w[0][17] = 1'b0;
+      plan_push(plain_slot(w));
+    end
+    value = plain_slot(random_layer(1));
+    value.fetch_err = 1'b1;
+    value.fetch_resp = resp;
+    plan_push(value);
+    if (prefetched) plan_push(plain_slot(random_layer(1)));
+    fill_ring();
+
+    seen_error = 1'b0;
+    seen_record = 1'b0;
+    seen_info = 1'b0;
+    waited = 0;
+    while ((fetch_seq <= head_seq + int'(prefetched) || running_tag.size() != int'(prefetched))
+           && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    `BZ_CHECK(waited < 20000, {what, ": failing fetch not requested"})
+    abort_cycle = cycle + 8 + ((offset < 0) ? -offset : 0);
+    held = -1;
+    for (int k = 0; k < fetch_slot.size(); k++)
+      if (held < 0 && fetch_slot[k] == fail_slot) held = k;
+    `BZ_CHECK(held >= 0, {what, ": failing fetch not outstanding"})
+    if (held >= 0) fetch_ready[held] = abort_cycle + offset + 1;
+    fetch_held_slot = -1;
+
+    // the abort is seen in cycle a + 1
+    do begin
+      @(negedge clk);
+      ctrl.abort <= cycle == abort_cycle + 1;
+      seen_error |= status.ev_error;
+      seen_record |= rec_valid;
+      if (status.err_valid) begin
+        seen_info  = 1'b1;
+        got_status = status.err_status;
+        got_detail = status.err_detail;
+        got_resp   = status.err_resp;
+        got_index  = int'(status.err_index);
+        got_addr   = status.err_addr;
+      end
+      waited++;
+    end while (!abort_done_flag && waited < 40000);
+    ctrl.abort <= 1'b0;
+    `BZ_CHECK(abort_done_flag, {what, ": no ABORT_DONE"})
+
+    // expected outcome
+    expect_error = offset <= 0;
+    expect_addr  = ring_base + 40'(fail_slot) * 128;
+    `BZ_CHECK(seen_error == expect_error && seen_info == expect_error,
+              $sformatf("%s: ERROR %0b, expected %0b", what, seen_error, expect_error))
+    if (expect_error && seen_info) begin
+      `BZ_CHECK(
+          got_status == ST_READ_ERROR && got_detail == 8'd0 && got_resp == resp && got_index == fail_slot && got_addr == expect_addr,
+          $sformatf(
+              "%s: error registers %0d/%0d/%0d slot %0d addr %h, expected 2/0/%0d slot %0d addr %h",
+              what, got_status, got_detail, got_resp, got_index, got_addr, resp, fail_slot,
+              expect_addr))
+      fetch_cases_error++;
+    end
+    `BZ_CHECK(!seen_record, {what, ": record written"})
+    `BZ_CHECK(status.halted && int'(status.ring_head) == head_slot, {what,
+                                                                     ": not halted at the head"})
+    fetch_cases++;
+
+    // RESUME fetches the failing descriptor again and runs the rest
+    hold_layers = 1'b0;
+    finish_abort();
+    run_plan(0, 20000);
+  endtask
+
   task automatic reset_block();
     rst_n <= 1'b0;
     ctrl <= '0;
@@ -1940,6 +2076,15 @@ module tb_bz_cmd #(
     $display("abort cases around a layer error: %0d, %0d of them reporting it", port_cases,
              port_cases_error);
     `BZ_CHECK(port_cases == 50 && port_cases_error == 36, "abort cases around a layer error")
+
+    // fetch errors around the abort, at the head and behind a running layer
+    for (int prefetched = 0; prefetched <= 1; prefetched++) begin
+      if (prefetched == 1) abort_at_fetch(1'b1, -40);
+      for (int offset = -4; offset <= 3; offset++) abort_at_fetch(1'(prefetched), offset);
+    end
+    $display("abort cases around a fetch error: %0d, %0d of them reporting it", fetch_cases,
+             fetch_cases_error);
+    `BZ_CHECK(fetch_cases == 17 && fetch_cases_error == 11, "abort cases around a fetch error")
     layer_ready_percent = 60;
 
     // random episodes

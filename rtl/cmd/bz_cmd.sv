@@ -62,7 +62,6 @@ module bz_cmd
   logic         [            1:0] flush_cycles_r;
   ring_index_t                    head_r;
   ring_index_t                    ring_mask_r;
-  logic         [ AXI_ADDR_W-1:0] head_desc_addr_r;
   logic         [ AXI_ADDR_W-1:0] head_rec_addr_r;
   layer_tag_t                     layer_tag_r;
 
@@ -110,21 +109,22 @@ module bz_cmd
   endfunction
 
   // FETCH
-  logic        fetch_launch;
-  logic        fetch_rewind;
-  ring_index_t fetch_rewind_slot;
-  ring_index_t fetch_slot;
-  logic        fetch_launch_ready;
-  logic        fetch_discard;
-  logic        resp_seen;
-  logic        resp_error;
-  axi_resp_e   resp;
-  logic        queue_valid;
-  logic        queue_error;
-  bz_desc_t    queue_desc;
-  logic        queue_pop;
-  logic        fetch_quiet;
-  ring_index_t tail_slot;
+  logic                         fetch_launch;
+  logic                         fetch_rewind;
+  ring_index_t                  fetch_rewind_slot;
+  ring_index_t                  fetch_slot;
+  logic                         fetch_launch_ready;
+  logic                         fetch_discard;
+  logic                         resp_seen;
+  logic                         resp_error;
+  axi_resp_e                    resp;
+  logic        [AXI_ADDR_W-1:0] resp_addr;
+  logic                         queue_valid;
+  logic                         queue_error;
+  bz_desc_t                     queue_desc;
+  logic                         queue_pop;
+  logic                         fetch_quiet;
+  ring_index_t                  tail_slot;
 
   assign tail_slot = i_ctrl.ring_tail & ring_mask_r;
   // A descriptor arrives one cycle after its last R beat, and the abort one
@@ -157,6 +157,7 @@ module bz_cmd
       .o_resp_seen     (resp_seen),
       .o_resp_error    (resp_error),
       .o_resp          (resp),
+      .o_resp_addr     (resp_addr),
       .o_queue_valid   (queue_valid),
       .o_queue_error   (queue_error),
       .o_queue_desc    (queue_desc),
@@ -436,7 +437,7 @@ module bz_cmd
       err_status_nxt  = ST_READ_ERROR;
       err_detail_nxt  = ILL_NONE;
       err_resp_nxt    = resp;
-      err_addr_nxt    = '0;
+      err_addr_nxt    = resp_addr;
     end
 
     if (check_illegal && clear_of_error(
@@ -459,11 +460,6 @@ module bz_cmd
       err_detail_nxt  = ILL_NONE;
       err_resp_nxt    = i_dma_err.resp;
       err_addr_nxt    = i_dma_err.addr;
-    end
-
-    // The failing descriptor of a fetch error is at head when the flush starts.
-    if (flush_start && (oldest_state == ENT_FETCH_ERR)) begin
-      err_addr_nxt = head_desc_addr_r;
     end
 
     if (rec_bad) begin
@@ -572,15 +568,13 @@ module bz_cmd
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_r           <= '0;
-      ring_mask_r      <= '0;
-      head_desc_addr_r <= '0;
-      head_rec_addr_r  <= '0;
+      head_r          <= '0;
+      ring_mask_r     <= '0;
+      head_rec_addr_r <= '0;
     end else begin
-      head_r           <= head_nxt;
-      ring_mask_r      <= RING_INDEX_W'((32'd1 << i_ctrl.ring_log2) - 32'd1);
-      head_desc_addr_r <= i_ctrl.ring_base + AXI_ADDR_W'({head_nxt, 7'd0});
-      head_rec_addr_r  <= i_ctrl.rec_base + AXI_ADDR_W'({head_nxt, 5'd0});
+      head_r          <= head_nxt;
+      ring_mask_r     <= RING_INDEX_W'((32'd1 << i_ctrl.ring_log2) - 32'd1);
+      head_rec_addr_r <= i_ctrl.rec_base + AXI_ADDR_W'({head_nxt, 5'd0});
     end
   end
 
@@ -657,6 +651,18 @@ module bz_cmd
   // before the halt.
   a_abort_held_until_halt :
   assert property (@(posedge clk) disable iff (!rst_n) o_abort && !halt_now |=> o_abort);
+
+  // A fetch error carries the address of its own descriptor, wherever it
+  // stands in the window when the engine stops.
+  a_response_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_seen |-> resp_addr == i_ctrl.ring_base + AXI_ADDR_W'({ent_slot[resp_ptr], 7'd0}));
+
+  a_fetch_error_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_r == CTL_RUN) && oldest_valid && (oldest_state == ENT_FETCH_ERR) |->
+      err_pending_r && (err_entry_r == old_ptr)
+      && (err_addr_r == i_ctrl.ring_base + AXI_ADDR_W'({ent_slot[old_ptr], 7'd0})));
 
   a_halted_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

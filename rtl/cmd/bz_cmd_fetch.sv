@@ -24,6 +24,7 @@ module bz_cmd_fetch
     output logic                         o_resp_seen,
     output logic                         o_resp_error,
     output axi_resp_e                    o_resp,
+    output logic        [AXI_ADDR_W-1:0] o_resp_addr,
     output logic                         o_queue_valid,
     output logic                         o_queue_error,
     output bz_desc_t                     o_queue_desc,
@@ -45,6 +46,9 @@ module bz_cmd_fetch
   logic                         req_fire;
   logic                         push;
   logic                         queue_ready;
+  logic                         addr_ready;
+  logic                         addr_valid;
+  logic        [   COUNT_W-1:0] addr_count;
   logic                         pop;
   logic        [   QUEUE_W-1:0] queue_out;
 
@@ -96,6 +100,24 @@ module bz_cmd_fetch
     end
   end
 
+  // OUTSTANDING ADDRESSES
+  // Every response takes the address of its request, discarded ones too, so
+  // a fetch error reports its burst wherever its entry stands in the window.
+  bz_fifo #(
+      .WIDTH(AXI_ADDR_W),
+      .DEPTH(DEPTH)
+  ) u_outstanding (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .i_valid(req_fire),
+      .o_ready(addr_ready),
+      .i_data (req_addr_r),
+      .o_valid(addr_valid),
+      .i_ready(i_desc_valid),
+      .o_data (o_resp_addr),
+      .o_count(addr_count)
+  );
+
   // Every descriptor asked for has a queue slot waiting for it.
   assign o_launch_ready = !req_valid_r && ((32'(outstanding_r) + 32'(queue_count)) < DEPTH);
   assign o_fetch_slot = fetch_r;
@@ -129,6 +151,13 @@ module bz_cmd_fetch
 `ifndef SYNTHESIS
   a_no_unrequested_response :
   assert property (@(posedge clk) disable iff (!rst_n) i_desc_valid |-> outstanding_r != '0);
+
+  a_address_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> addr_ready);
+
+  a_address_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (addr_count == outstanding_r) && (addr_valid == (outstanding_r != '0)));
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_ready);
