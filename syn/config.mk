@@ -107,11 +107,13 @@ export MACRO_PLACE_HALO = 6 2
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose
 endif
 
-# The write data of the GLB banks reaches the RAM macros' inputs with little
-# more than their hold time. Hold repair with no margin left -5.9 ps at the
-# fast corner after detailed routing, so this unit repairs hold with 10 ps to
-# spare. With 20 ps clock tree synthesis ran out of buffers (RSZ-0060).
-ifeq ($(BZ_DESIGN),bz_glb)
+# The write data of the GLB banks and of the PE's weight memory reach the
+# macros' inputs with little more than their hold time. The flow repairs hold
+# only before detailed routing, and with no margin the final parasitics left
+# -5.9 ps (bz_glb) and -2.9 ps (bz_pe) at the fast corner, so these designs
+# repair hold with 10 ps to spare. With 20 ps clock tree synthesis of bz_glb
+# ran out of buffers (RSZ-0060).
+ifneq ($(filter $(BZ_DESIGN),bz_glb bz_pe),)
 export HOLD_SLACK_MARGIN = 10
 endif
 
