@@ -393,11 +393,13 @@ Per-design settings
      - A channel between two facing pin edges with 2 um halos holds about
        145 tracks for some 210 wires, and the incremental routes after
        repair do not accept congestion.
-   * - ``bz_glb``
+   * - ``bz_glb``, ``bz_pe``
      - hold repair with a 10 ps margin (``HOLD_SLACK_MARGIN``)
-     - The bank write data reaches the RAM macros' inputs with little more
-       than their hold time, and repair with no margin left -5.9 ps at
-       ``BC`` after detailed routing.
+     - The write data of the bank RAMs and of the PE's weight memory reaches
+       the macros' inputs with little more than their hold time. The flow
+       repairs hold only before detailed routing, and with no margin the
+       final parasitics left -5.9 ps (``bz_glb``) and -2.9 ps (``bz_pe``) at
+       ``BC``.
    * - ``bz_feed``
      - the tie cells of synthesis are kept (``SKIP_REPAIR_TIE_FANOUT``)
      - One tie cell per constant load piles up in the single free cell rows
