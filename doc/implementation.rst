@@ -137,12 +137,9 @@ Results
 -------
 
 Slacks are in ps at the slow corner before placement, and cells include the
-macros. The figures are from ``make synth`` on the RTL of this release. Every
-unit but ``bz_ppu`` was run on commit ``3ebfb3f``, whose RTL differs from
-this release only in assertions, which synthesis does not read, and in the
-shift clamp of the ``bz_ppu`` parameter loader. ``bz_ppu`` was synthesized
-again with the clamp on commit ``e72d601``, and ``bz_top`` was timed again
-against its new model in the same run.
+macros. The figures are from ``make synth`` on the RTL and constraints of
+this release. Under ideal clocks the port delays are taken from the clock
+edge itself ("Constraints").
 
 .. list-table:: Full size, ``make synth``
    :header-rows: 1
@@ -154,9 +151,9 @@ against its new model in the same run.
      - Worst path
    * - ``bz_pe``
      - 24,814
-     - +511
      - +695
-     - ``i_if_valid`` to the window count of ``u_ifmap``
+     - +695
+     - weight macro read data to the product register of ``u_mac``
    * - ``bz_arr``
      - 292,047 with 256 PE black boxes, 6,644,175 with the PEs
      - +331
@@ -174,45 +171,45 @@ against its new model in the same run.
      - a register of ``u_intake`` to its ``ready_r``
    * - ``bz_noc``
      - 128,571
-     - +196
+     - +396
      - +687
      - ``i_ppu_hold`` to the psum-out slice
    * - ``bz_dma``
-     - 65,844
-     - +333
-     - +582
-     - ``rst_n`` to ``u_rd.u_afifo``
+     - 66,562
+     - +533
+     - +627
+     - a realigner queue pointer to ``o_glb_load_req``
    * - ``bz_feed``
      - 26,020
-     - +369
      - +538
-     - ``i_glb_if_ready`` to ``u_ifmap.addr_r``
+     - +538
+     - ``u_ifmap`` command register to ``u_ifmap.addr_r``
    * - ``bz_seq``
      - 51,240
-     - +143
+     - +311
      - +498
-     - ``i_ring_read_slot`` to the ring's full flags
+     - a register to ``o_ifmap_cmd_valid``
    * - ``bz_cmd``
-     - 29,382
-     - +11
-     - +608
-     - ``i_rec_resp`` to ``head_rec_addr_r``
+     - 29,858
+     - +337
+     - +686
+     - ``i_ctrl`` (ring base) to the fetch address register
    * - ``bz_csr``
      - 6,687
-     - +436
+     - +588
      - +1,044
-     - ``i_count_glb`` to ``inc_r``
+     - ``rst_n`` to ``o_apb_pready``
    * - ``bz_top``
-     - 9 of its own, 7,242,874 with the units
-     - +132
+     - 9 of its own, 7,244,068 with the units
+     - +332
      - +523
      - ``rst_n`` through ``u_glb`` ``o_req_ready`` to ``u_ppu``
        ``i_glb_wr_ready``
 
-``bz_cmd`` has the least margin, on the record response input, where the
-200 ps port-delay shift falls. In the worst path of ``bz_arr`` the
-column-tag match of a row stage drives ``i_if_valid`` of the 16 PEs of the
-row, the largest fan-out of any path between registers in the array.
+``bz_ppu`` has the least margin, between two registers of its intake. In the
+worst path of ``bz_arr`` the column-tag match of a row stage drives
+``i_if_valid`` of the 16 PEs of the row, the largest fan-out of any path
+between registers in the array.
 
 No design infers a memory above 4,096 bits, and every inferred memory maps
 to flip-flops. The macros are the 32 ``fakeram7_256x256`` of ``bz_glb`` and
@@ -222,7 +219,7 @@ to flip-flops. The macros are the 32 ``fakeram7_256x256`` of ``bz_glb`` and
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
-The whole block is 7,242,874 cells, its worst slack is +132 ps and no path
+The whole block is 7,244,068 cells, its worst slack is +332 ps and no path
 fails. No path crosses the combinational arcs of two units. A unit output
 that has an arc from an input can join a path of the unit that drives it to
 a path of the unit it drives. Every such output is listed below with the
@@ -236,37 +233,41 @@ worst top-level path through it.
      - Worst slack
    * - ``bz_glb`` ``o_req_ready``
      - the eight requesters
-     - +132 (PPU write) to +625 (psum read)
+     - +332 (PPU write) to +825 (psum read)
    * - ``bz_dma`` ``o_load_ready``, ``o_store_ready``
      - ``u_seq``
-     - +761, +451
+     - +1,031, +700
    * - ``bz_dma`` AXI valids and readies
      - ports
-     - +538 to +594
+     - +579 to +682
    * - ``bz_dma`` ``o_glb_load_valid``, ``o_glb_store_valid``
      - ``u_glb``
-     - +654, +733
+     - +863, +1,002
    * - ``bz_dma`` ``o_desc_req_ready``, ``o_rec_ready``
      - ``u_cmd``
-     - +842, +892
+     - +908, +1,131
    * - ``bz_seq`` ``o_layer_ready``
      - ``u_cmd``
-     - +926
+     - +949
    * - ``bz_ppu`` ``o_psum_ready``, ``o_cmd_ready``
      - ``u_noc``, ``u_seq``
-     - +629, +767
+     - +829, +875
    * - ``bz_csr`` ``o_apb_pready``, ``o_irq``
      - ports
      - +588
+   * - ``bz_cmd`` ``o_abort``
+     - ``u_dma``
+     - +1,599
 
-Every one of these paths starts at ``rst_n``, except that through
-``o_layer_ready``, which starts at a register of ``bz_seq`` or, through
-``i_flush``, at the control state register of ``bz_cmd``. ``bz_glb``
-registers ``o_req_ready`` behind a two-entry request skid per port, so no
-path runs from a requester through the bank arbiters and back. The input
-readies of ``bz_noc`` and the command readies of ``bz_feed`` are registers,
-so those two units have no arc. Timing is before placement, so wires will
-take more from every path above.
+Every one of these paths starts at ``rst_n``, except those through
+``o_layer_ready``, ``o_cmd_ready`` and ``o_abort``, which start at
+registers. ``o_layer_ready`` starts at a register of ``bz_seq`` or, through
+``i_flush``, at the control state register of ``bz_cmd``, and ``o_abort``
+at the abort bit of ``bz_csr``. ``bz_glb`` registers ``o_req_ready`` behind
+a two-entry request skid per port, so no path runs from a requester through
+the bank arbiters and back. The input readies of ``bz_noc`` and the command
+readies of ``bz_feed`` are registers, so those two units have no arc. Timing
+is before placement, so wires will take more from every path above.
 
 Layout
 ------
