@@ -69,7 +69,7 @@ backpressure, on the full build with the mapper's folding.
 | Fully connected at batch 16 (1024 to 1024) | at least 90% of AXI read bandwidth | 90.6% (33,798 R beats in 37,310 cycles) | `make test-top_fc_bw` |
 | Fully connected at batch 256 (512 to 512) | at least 80% of peak INT8 MACs | 90.1% (72,706 cycles) | `make test-top_fc_perf` |
 | The convolution above with 4-bit weights | none | 65.6% of 2,048 MACs per cycle (21,509 cycles) | `make test-top_w4_perf` |
-| Full-size block synthesized and timed at 533 MHz, slow corner | no negative slack | +132 ps worst slack before placement, 7,242,874 cells | `make synth` |
+| Full-size block synthesized and timed at 533 MHz, slow corner | no negative slack | +332 ps worst slack before placement, 7,244,068 cells | `make synth` |
 | Layout of the reduced build from one config and SDC, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the layout table below | `make pnr` |
 | Synthesized reduced netlist passes a top-level test | pass | `top_smoke` and `top_random_small_s1` pass | `make gls-top-sim` (`GLS_TOP_TEST` selects the test) |
 | The same netlist started from X in Icarus leaves reset with every control output known | pass | pass, on all 507 edges after reset | `make gls-top-reset` |
