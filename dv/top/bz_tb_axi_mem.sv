@@ -141,7 +141,8 @@ module bz_tb_axi_mem
   endfunction
 
   function automatic bit r_held(longint unsigned addr);
-    return store.hold_r && addr >= store.hold_r_low && addr < store.hold_r_high;
+    return store.hold_r && addr >= store.hold_r_low && addr < store.hold_r_high &&
+        (store.release_r_edge == 0 || store.now < store.release_r_edge);
   endfunction
 
   // READ DATA SELECTION
@@ -176,7 +177,8 @@ module bz_tb_axi_mem
   endfunction
 
   function automatic bit b_held(longint unsigned addr);
-    return store.hold_b && addr >= store.hold_b_low && addr < store.hold_b_high;
+    return store.hold_b && addr >= store.hold_b_low && addr < store.hold_b_high &&
+        (store.release_b_edge == 0 || store.now < store.release_b_edge);
   endfunction
 
   // CLOCKED BEHAVIOUR

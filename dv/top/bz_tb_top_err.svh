@@ -45,6 +45,10 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
   longint unsigned hold_r_high;
   longint unsigned hold_b_low;
   longint unsigned hold_b_high;
+  // Edge, counted as now, from which a held R burst or B response goes out.
+  // Zero keeps it held until the hold is released.
+  longint unsigned release_r_edge = 0;
+  longint unsigned release_b_edge = 0;
   int ar_held_cycles = 0;
   int aw_held_cycles = 0;
   int w_held_cycles = 0;
@@ -120,9 +124,11 @@ class bz_tb_axi_fault_store extends bz_tb_axi_store;
   function void release_holds();
     hold_ar = 1'b0;
     hold_aw = 1'b0;
-    hold_w  = 1'b0;
-    hold_r  = 1'b0;
-    hold_b  = 1'b0;
+    hold_w = 1'b0;
+    hold_r = 1'b0;
+    hold_b = 1'b0;
+    release_r_edge = 0;
+    release_b_edge = 0;
   endfunction
 endclass
 

@@ -613,5 +613,6 @@ package bz_tb_top_pkg;
   `include "bz_tb_top_field.svh"
   `include "bz_tb_top_dma.svh"
   `include "bz_tb_top_soak.svh"
+  `include "bz_tb_top_abort.svh"
 
 endpackage
