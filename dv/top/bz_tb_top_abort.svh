@@ -4,6 +4,7 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
   localparam int PREADY_DELAY = 4;  // from the falling edge that queues an APB write to its PREADY cycle
   localparam int SETTLE_CYCLES = 32;  // a held response waits at least this long before its release
   localparam longint unsigned TIMED_LIMIT = 100_000;
+  localparam int DESC_LAST_BEAT = 4 * DESC_WORDS / (AXI_DATA_W / 8) - 1;  // of a descriptor fetch
 
   typedef enum int {
     TIMED_READ,   // first weight burst of the layer
@@ -58,8 +59,10 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
   endfunction
 
   // TIMING
-  // Waits until the held response is due and nothing else is on its channel.
-  task wait_held(bit on_write, longint unsigned low, longint unsigned high, string what);
+  // Waits until the held response is due and nothing else is on its
+  // channel, and with also_b until a B response is held as well.
+  task wait_held(bit on_write, longint unsigned low, longint unsigned high, string what,
+                 bit also_b = 1'b0);
     longint unsigned start;
     int quiet;
     start = vif.cycle;
@@ -70,7 +73,7 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
         if (faults.b_held_cycles >= SETTLE_CYCLES) break;
       end else begin
         quiet = first_event(EV_AR, low, high) != 0 && !vif.rvalid ? quiet + 1 : 0;
-        if (quiet >= SETTLE_CYCLES) break;
+        if (quiet >= SETTLE_CYCLES && (!also_b || faults.b_held_cycles >= SETTLE_CYCLES)) break;
       end
       if (vif.cycle - start > TIMED_LIMIT) begin
         `BZ_CHECK(0, $sformatf("%s: the held response was never due", what))
@@ -105,17 +108,23 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     wait fork;
   endtask
 
-  // Handshake of the first error response inside a range and its burst
-  // address, zero when there is none. A read burst counts from its first beat.
-  function longint unsigned error_handshake(bit on_write, longint unsigned low,
-                                            longint unsigned high, output longint unsigned addr);
+  // Handshake of the first error response inside a range, its first beat
+  // and its burst address, zero when there is none. A tensor read counts
+  // from its first beat and a descriptor fetch from its last.
+  function longint unsigned error_handshake(timed_e kind, longint unsigned low,
+                                            longint unsigned high, output longint unsigned first,
+                                            output longint unsigned addr);
+    bit on_write;
+    on_write = kind == TIMED_WRITE || kind == TIMED_RECORD;
     addr = 0;
+    first = 0;
     foreach (faults.events[i])
     if (faults.events[i].kind == (on_write ? EV_B : EV_R) && faults.events[i].resp != 0 && in_span(
             faults.events[i].addr, low, high
         )) begin
-      addr = faults.events[i].addr;
-      return on_write ? faults.events[i].cycle : faults.events[i].first_cycle;
+      addr  = faults.events[i].addr;
+      first = on_write ? faults.events[i].cycle : faults.events[i].first_cycle;
+      return kind == TIMED_READ ? first : faults.events[i].cycle;
     end
     return 0;
   endfunction
@@ -160,8 +169,14 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
   // layer. A later one is dropped with the aborted layer, except a record
   // write error, which is reported whenever it comes. A clean layer is then
   // queued, and RESUME runs the aborted layer again and the clean one.
+  //
+  // With ahead set a storing layer is queued first and its write responses
+  // are held until the abort write has completed, so the timed fetch is a
+  // prefetch behind a layer that is still running. Head then stays at the
+  // storing layer, and RESUME runs both.
   task timed_round(timed_e kind, logic [AXI_RESP_W-1:0] resp, int offset, shape_t shape,
-                   string label);
+                   string label, bit ahead = 1'b0);
+    bz_tb_layer storing;
     bz_tb_layer layer;
     bz_tb_layer clean;
     bz_tb_layer rerun[$];
@@ -173,6 +188,7 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     longint unsigned planned;
     longint unsigned abort_cycle;
     longint unsigned handshake;
+    longint unsigned first_beat;
     longint unsigned failing_addr;
     longint unsigned bound;
     logic [APB_DATA_W-1:0] irq_status;
@@ -185,9 +201,11 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     bit reported;
     bit halted;
     int errors_before;
+    int release_offset;
     string what;
     string diffs;
 
+    if (ahead) label = {label, " behind a storing layer"};
     what = $sformatf(
         "%s, %s, %s, error at %s",
         kind.name(),
@@ -201,12 +219,18 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     on_write = kind == TIMED_WRITE || kind == TIMED_RECORD;
     tensor = kind == TIMED_READ || kind == TIMED_WRITE;
     reported = kind == TIMED_RECORD || offset <= 0;
+    release_offset = kind == TIMED_FETCH ? offset - DESC_LAST_BEAT : offset;
 
     // Layer and held response
     store.set_traffic(4, 4, 0, 0, 1'b0);
     faults.release_holds();
     faults.events.delete();
     read_err_regs(previous);
+    if (ahead) begin
+      storing = make_conv({what, " storing"}, conv_shape(8, 8, 7, 7, 3, 1, 1), 0, 0);
+      put(storing);
+      faults.hold_responses(storing.span_low, storing.span_high);
+    end
     layer = make_layer({what, " layer"}, shape, FLAG_IRQ, 0);
     put(layer);
     case (kind)
@@ -237,14 +261,19 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     doorbell();
 
     // Abort against the release
-    wait_held(on_write, hold_low, high, what);
-    timed_abort(on_write, offset, planned, abort_cycle);
+    wait_held(on_write, hold_low, high, what, ahead);
+    timed_abort(on_write, release_offset, planned, abort_cycle);
+    if (ahead) begin
+      `BZ_CHECK(store.writes_outstanding > 0,
+                $sformatf("%s: no write of the storing layer outstanding at the abort", what))
+      faults.release_b_edge = faults.now + 1;
+    end
     wait_irq_status(IRQ_ABORT_DONE, TIMED_LIMIT, what);
     `BZ_CHECK(
         store.reads_outstanding == 0 && store.writes_outstanding == 0 && faults.early_beats == 0,
         $sformatf("%s: %0d reads, %0d writes and %0d beats outstanding at ABORT_DONE", what,
                   store.reads_outstanding, store.writes_outstanding, faults.early_beats))
-    handshake = error_handshake(on_write, hold_low, high, failing_addr);
+    handshake = error_handshake(kind, hold_low, high, first_beat, failing_addr);
     $display("%s: abort PREADY in cycle %0d, error response handshake in cycle %0d", what,
              abort_cycle, handshake);
     `BZ_CHECK(abort_cycle == planned,
@@ -254,7 +283,7 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
               $sformatf(
                   "%s: error response handshake in cycle %0d, PREADY in %0d, offset %0d wanted",
                   what, handshake, abort_cycle, offset))
-    `BZ_CHECK(first_error(on_write) == handshake,
+    `BZ_CHECK(first_error(on_write) == first_beat,
                   $sformatf("%s: an error response in cycle %0d before the timed one", what,
                             first_error(on_write)))
     if (kind == TIMED_READ) begin
@@ -289,7 +318,7 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     diffs = {
       compare("IRQ_STATUS", irq_status, expected_irq),
       compare("STATUS", status, 32'h1 << STATUS_HALTED),
-      compare("RING_HEAD", head, layer.slot),
+      compare("RING_HEAD", head, ahead ? storing.slot : layer.slot),
       compare("ERR_INFO", after.info, expected.info),
       compare("ERR_INDEX", after.index, expected.index),
       compare("ERR_ADDR", after.addr, expected.addr)
@@ -298,6 +327,7 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     `BZ_CHECK(vif.irq, $sformatf("%s: o_irq low", what))
 
     // Memory and bus
+    if (ahead) check_no_record(storing);
     check_no_record(layer);
     bound = tensor && reported ? abort_cycle + longint'(offset) + ERROR_BOUND :
         abort_cycle + ABORT_BOUND;
@@ -317,7 +347,10 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
 
     // A head past the layer has already been reported, so only the clean
     // layer is then expected to run.
-    if (int'(head) == layer.slot) begin
+    if (ahead && int'(head) == storing.slot) begin
+      rerun.push_back(storing);
+      rerun.push_back(layer);
+    end else if (int'(head) == layer.slot) begin
       rerun.push_back(layer);
     end else begin
       void'(queued.pop_front());
@@ -342,14 +375,14 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
   endtask
 
   // TESTS
-  // The offset is the error handshake cycle minus the PREADY cycle. The
-  // example layer of 4 to 8 channels on a 9x10 input with a 4x2 kernel at
-  // stride 3 and 4-bit weights takes the offsets in rising order, then an 8
-  // to 12 channel 3x3 layer in falling order. SLVERR and DECERR alternate
-  // from case to case, so every offset gets both, and an error report always
-  // differs from the one the registers held before. A descriptor burst has
-  // four beats, so its fetch also starts three cycles early, which puts its
-  // last error beat in the abort cycle.
+  // The offset is the error handshake cycle minus the PREADY cycle, and the
+  // handshake of a descriptor fetch is that of its last beat. The example
+  // layer of 4 to 8 channels on a 9x10 input with a 4x2 kernel at stride 3
+  // and 4-bit weights takes the offsets in rising order, then an 8 to 12
+  // channel 3x3 layer in falling order. SLVERR and DECERR alternate from case
+  // to case, so every offset gets both, and an error report always differs
+  // from the one the registers held before. The fetch test then times a
+  // prefetch behind a storing layer at a - 1 and a.
   task test_timed(timed_e kind);
     shape_t example;
     shape_t other;
@@ -359,7 +392,6 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
     example.w4 = 1'b1;
     other = conv_shape(8, 12, 9, 9, 3, 1, 1);
     offsets = '{-2, -1, 0, 1};
-    if (kind == TIMED_FETCH) offsets.push_front(-3);
     count = offsets.size();
     store.set_traffic(4, 4, 0, 0, 1'b0);
     ring_program(3);
@@ -367,6 +399,10 @@ class bz_tb_top_abort_env extends bz_tb_top_soak_env;
       timed_round(kind, k % 2 == 0 ? AXI_RESP_SLVERR : AXI_RESP_DECERR,
                   k < count ? offsets[k] : offsets[2*count-1-k], k < count ? example : other,
                   k < count ? "example layer" : "3x3 layer");
+    if (kind == TIMED_FETCH) begin
+      timed_round(kind, AXI_RESP_SLVERR, -1, example, "example layer", 1'b1);
+      timed_round(kind, AXI_RESP_DECERR, 0, other, "3x3 layer", 1'b1);
+    end
     $display("%s: %0d of %0d cases as specified", kind.name(), timed_cases - differing.size(),
              timed_cases);
     foreach (differing[i]) $display("  differs: %s", differing[i]);

@@ -23,10 +23,10 @@ $(eval $(call BZ_TOP_TEST,top_reset_states,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_rready_low,top_build_full,+watchdog=1500000))
 $(eval $(call BZ_TOP_TEST,top_err_alone,top_build_full,+watchdog=6000000))
 $(eval $(call BZ_TOP_TEST,top_err_overlap,top_build_full,+watchdog=3000000))
+
+# Error responses timed against the completion cycle of an abort write
 $(eval $(call BZ_TOP_TEST,top_abort_read_error,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_abort_write_error,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_abort_fetch_error,top_build_full,+watchdog=2000000))
 $(eval $(call BZ_TOP_TEST,top_abort_record_error,top_build_full,+watchdog=2000000))
-$(eval $(call BZ_KNOWN_FAIL,top_abort_read_error,a tensor read error response whose R handshake is in the PREADY cycle of the abort write or one cycle before it is dropped with the abort and ERROR and the error registers are not loaded))
-$(eval $(call BZ_KNOWN_FAIL,top_abort_write_error,a tensor write error response whose B handshake is in the PREADY cycle of the abort write or one cycle before it is dropped with the abort and ERROR and the error registers are not loaded))
-$(eval $(call BZ_KNOWN_FAIL,top_abort_fetch_error,a descriptor fetch error response whose first beat is up to two cycles before the PREADY of the abort write is dropped with the abort and one three cycles before it loads ERR_ADDR with zero))
+$(eval $(call BZ_KNOWN_FAIL,top_abort_fetch_error,a descriptor fetch error whose last R beat is in the PREADY cycle of the abort write or one cycle before it is reported with ERR_ADDR zero instead of the descriptor address at the head of the ring and behind a running layer alike))

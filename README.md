@@ -193,15 +193,6 @@ buffers.
   test-top_conv_ce2_s7`, a known failure), because at `S ce = 14` the
   16-entry ifmap FIFO of a PE takes a half only when the PE is about to
   stall, and the row stage serves one PE at a time (Processing element, "Ifmap").
-- An AXI error response that meets an abort is dropped with it (`make
-  test-top_abort_read_error`, `test-top_abort_write_error` and
-  `test-top_abort_fetch_error`, known failures). A tensor read or write
-  error whose handshake is in the `PREADY` cycle of the `CTRL.ABORT` write
-  or one cycle before it, and a descriptor fetch error whose first beat is
-  up to two cycles before it, leave `ERROR` clear and the error registers
-  unchanged, where the Interface specification ("Concurrent requests")
-  reports them. A fetch error three cycles before it is reported with
-  `ERR_ADDR` zero.
 - `bz_glb` misses sign-off after two layout attempts, at -4.5 ps of hold at
   BC on the RAM write data of bank 3 (`make pnr PNR_UNITS=bz_glb`), because
   the flow repairs hold only before detailed routing, and a 10 ps margin did
