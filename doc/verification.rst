@@ -551,6 +551,20 @@ order rules on the log, so they see only what crosses the ports.
        must equal 32 bytes per R and W handshake, and after a fetch abort no
        tensor request may appear and ``GLB``, ``ARRAY``, ``RF`` and ``MACS``
        must be zero.
+   * - ``top_abort_read_error``, ``top_abort_write_error``,
+       ``top_abort_fetch_error``, ``top_abort_record_error``
+     - An error response released so that its handshake falls a set number
+       of cycles from the ``PREADY`` of a ``CTRL`` write of ``ABORT``: the
+       failing R beat of a weight read, the B response of the first output
+       burst, the last R beat of a descriptor fetch or the B response of a
+       record write, at two and one cycles before, in and one cycle after
+       the completion cycle, on two layer shapes with ``SLVERR`` and
+       ``DECERR``. The fetch test adds a prefetched descriptor behind a layer
+       whose writes are still outstanding. The bench fails a case whose
+       handshake missed its cycle. ``IRQ_STATUS``, ``STATUS``, ``RING_HEAD``
+       and the error registers must be as specified (unchanged where the
+       error is ignored), no record may be written for the aborted layer,
+       and ``RESUME`` must run it again and a clean layer against the model.
    * - ``top_ring_wrap``
      - Eleven descriptors on a four-slot ring, a chain of ``BARRIER`` layers
        with a fence every third slot, doorbells written as soon as a slot is
