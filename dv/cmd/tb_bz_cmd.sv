@@ -1676,6 +1676,32 @@ module tb_bz_cmd #(
     abort_on_error = 1'b0;
   endtask
 
+  // ERRORS SEEN AROUND AN ABORT
+  typedef struct packed {
+    bit          error;   // ERROR event
+    bit          record;  // completion record written
+    bit          info;    // error registers valid
+    logic [7:0]  status;
+    logic [7:0]  detail;
+    axi_resp_e   resp;
+    int          index;
+    logic [39:0] addr;
+  } abort_seen_t;
+
+  // The error registers are kept as last seen valid.
+  task automatic sample_abort_seen(inout abort_seen_t seen);
+    seen.error |= status.ev_error;
+    seen.record |= rec_valid;
+    if (status.err_valid) begin
+      seen.info   = 1'b1;
+      seen.status = status.err_status;
+      seen.detail = status.err_detail;
+      seen.resp   = status.err_resp;
+      seen.index  = int'(status.err_index);
+      seen.addr   = status.err_addr;
+    end
+  endtask
+
   // ABORT AROUND A LAYER ERROR
   // Cycle a is the PREADY cycle of the CTRL write, the cycle before the
   // engine sees the abort. A report counts when its handshake is in cycle a
@@ -1699,14 +1725,7 @@ module tb_bz_cmd #(
     /* verilator lint_off UNUSEDSIGNAL */
     bz_dma_err_t expected;
     /* verilator lint_on UNUSEDSIGNAL */
-    bit seen_error;
-    bit seen_record;
-    bit seen_info;
-    logic [7:0] got_status;
-    logic [7:0] got_detail;
-    axi_resp_e got_resp;
-    int got_index;
-    logic [39:0] got_addr;
+    abort_seen_t seen;
     string what;
 
     what = $sformatf("abort case: %0d layers, reports at offsets", layers);
@@ -1769,12 +1788,10 @@ module tb_bz_cmd #(
     end
 
     // the abort is seen in cycle a + 1
-    seen_error  = 1'b0;
-    seen_record = 1'b0;
-    seen_info   = 1'b0;
+    seen = '0;
     while (cycle != abort_cycle + 1) begin
-      seen_error |= status.ev_error;
-      seen_record |= rec_valid;
+      seen.error |= status.ev_error;
+      seen.record |= rec_valid;
       @(negedge clk);
     end
     aborting = 1'b1;
@@ -1784,16 +1801,7 @@ module tb_bz_cmd #(
     do begin
       @(negedge clk);
       ctrl.abort <= 1'b0;
-      seen_error |= status.ev_error;
-      seen_record |= rec_valid;
-      if (status.err_valid) begin
-        seen_info  = 1'b1;
-        got_status = status.err_status;
-        got_detail = status.err_detail;
-        got_resp   = status.err_resp;
-        got_index  = int'(status.err_index);
-        got_addr   = status.err_addr;
-      end
+      sample_abort_seen(seen);
       waited++;
     end while (!abort_done_flag && waited < 20000);
     `BZ_CHECK(abort_done_flag, {what, ": no ABORT_DONE"})
@@ -1807,18 +1815,18 @@ module tb_bz_cmd #(
         expect_k = k;
       end
     end
-    `BZ_CHECK(seen_error == (expect_k >= 0) && seen_info == (expect_k >= 0),
-              $sformatf("%s: ERROR %0b, expected %0b", what, seen_error, expect_k >= 0))
-    if (expect_k >= 0 && seen_info) begin
+    `BZ_CHECK(seen.error == (expect_k >= 0) && seen.info == (expect_k >= 0),
+              $sformatf("%s: ERROR %0b, expected %0b", what, seen.error, expect_k >= 0))
+    if (expect_k >= 0 && seen.info) begin
       expected = bz_dma_err_t'(report[expect_k]);
       `BZ_CHECK(
-          got_status == (expected.write ? ST_WRITE_ERROR : ST_READ_ERROR) && got_detail == 8'd0 && got_resp == expected.resp && got_index == slot[expect_k] && got_addr == expected.addr,
+          seen.status == (expected.write ? ST_WRITE_ERROR : ST_READ_ERROR) && seen.detail == 8'd0 && seen.resp == expected.resp && seen.index == slot[expect_k] && seen.addr == expected.addr,
           $sformatf("%s: error registers %0d/%0d/%0d slot %0d addr %h, expected slot %0d addr %h",
-                    what, got_status, got_detail, got_resp, got_index, got_addr, slot[expect_k],
-                    expected.addr))
+                    what, seen.status, seen.detail, seen.resp, seen.index, seen.addr,
+                    slot[expect_k], expected.addr))
       port_cases_error++;
     end
-    `BZ_CHECK(!seen_record, {what, ": record written"})
+    `BZ_CHECK(!seen.record, {what, ": record written"})
     `BZ_CHECK(status.halted && int'(status.ring_head) == head_slot, {what,
                                                                      ": not halted at the head"})
     port_cases++;
@@ -1849,14 +1857,7 @@ module tb_bz_cmd #(
     slot_t value;
     axi_resp_e resp;
     logic [39:0] expect_addr;
-    bit seen_error;
-    bit seen_record;
-    bit seen_info;
-    logic [7:0] got_status;
-    logic [7:0] got_detail;
-    axi_resp_e got_resp;
-    int got_index;
-    logic [39:0] got_addr;
+    abort_seen_t seen;
     string what;
 
     what = $sformatf(
@@ -1896,9 +1897,7 @@ module tb_bz_cmd #(
     if (prefetched) plan_push(plain_slot(random_layer(1)));
     fill_ring();
 
-    seen_error = 1'b0;
-    seen_record = 1'b0;
-    seen_info = 1'b0;
+    seen   = '0;
     waited = 0;
     while ((fetch_seq <= head_seq + int'(prefetched) || running_tag.size() != int'(prefetched))
            && waited < 20000) begin
@@ -1918,16 +1917,7 @@ module tb_bz_cmd #(
     do begin
       @(negedge clk);
       ctrl.abort <= cycle == abort_cycle + 1;
-      seen_error |= status.ev_error;
-      seen_record |= rec_valid;
-      if (status.err_valid) begin
-        seen_info  = 1'b1;
-        got_status = status.err_status;
-        got_detail = status.err_detail;
-        got_resp   = status.err_resp;
-        got_index  = int'(status.err_index);
-        got_addr   = status.err_addr;
-      end
+      sample_abort_seen(seen);
       waited++;
     end while (!abort_done_flag && waited < 40000);
     ctrl.abort <= 1'b0;
@@ -1936,18 +1926,18 @@ module tb_bz_cmd #(
     // expected outcome
     expect_error = offset <= 0;
     expect_addr  = ring_base + 40'(fail_slot) * 128;
-    `BZ_CHECK(seen_error == expect_error && seen_info == expect_error,
-              $sformatf("%s: ERROR %0b, expected %0b", what, seen_error, expect_error))
-    if (expect_error && seen_info) begin
+    `BZ_CHECK(seen.error == expect_error && seen.info == expect_error,
+              $sformatf("%s: ERROR %0b, expected %0b", what, seen.error, expect_error))
+    if (expect_error && seen.info) begin
       `BZ_CHECK(
-          got_status == ST_READ_ERROR && got_detail == 8'd0 && got_resp == resp && got_index == fail_slot && got_addr == expect_addr,
+          seen.status == ST_READ_ERROR && seen.detail == 8'd0 && seen.resp == resp && seen.index == fail_slot && seen.addr == expect_addr,
           $sformatf(
               "%s: error registers %0d/%0d/%0d slot %0d addr %h, expected 2/0/%0d slot %0d addr %h",
-              what, got_status, got_detail, got_resp, got_index, got_addr, resp, fail_slot,
+              what, seen.status, seen.detail, seen.resp, seen.index, seen.addr, resp, fail_slot,
               expect_addr))
       fetch_cases_error++;
     end
-    `BZ_CHECK(!seen_record, {what, ": record written"})
+    `BZ_CHECK(!seen.record, {what, ": record written"})
     `BZ_CHECK(status.halted && int'(status.ring_head) == head_slot, {what,
                                                                      ": not halted at the head"})
     fetch_cases++;
