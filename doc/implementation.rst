@@ -449,9 +449,10 @@ or line fails ``make pnr``.
 Layout results
 ~~~~~~~~~~~~~~
 
-Cells are those of the final netlist, with the hold buffers (``bz_feed`` has
-26,020 cells after synthesis and 31,800 after layout). Slacks are the worst
-at each corner from ``syn/signoff.tcl``.
+Cells are those of the final netlist, with the hold buffers. Slacks are the
+worst at each corner from ``syn/signoff.tcl``. Every run used the RTL and
+the port delays of this release. The designs not listed have not been laid
+out under these port delays.
 
 .. list-table:: Reduced build, ``make pnr``
    :header-rows: 1
@@ -465,224 +466,88 @@ at each corner from ``syn/signoff.tcl``.
      - Setup and hold at BC
      - Result
    * - ``bz_csr``
-     - 7,148
+     - 7,137
      - 2,712 um2
-     - 0 of 7,427
+     - 0 of 7,422
      - 0
-     - +418.8 ps, +94.0 ps
-     - +665.2 ps, +18.9 ps
+     - +443.8 ps, +40.9 ps
+     - +685.9 ps, +26.1 ps
      - pass
    * - ``bz_cmd``
-     - 29,882
-     - 10,612 um2
-     - 0 of 30,525
+     - 30,133
+     - 10,729 um2
+     - 0 of 30,760
      - 0
-     - +200.9 ps, +94.2 ps
-     - +715.8 ps, +47.9 ps
-     - pass
-   * - ``bz_dma_rd_data`` (block)
-     - 21,357
-     - 6,803 um2
-     - 0 of 21,638
-     - 0
-     - +104.3 ps, +99.4 ps
-     - +460.6 ps, +49.7 ps
-     - pass
-   * - ``bz_dma_wr`` (block)
-     - 27,067
-     - 15,987 um2
-     - 0 of 28,029
-     - 0
-     - +203.8 ps, +74.8 ps
-     - +529.5 ps, +14.0 ps
-     - pass
-   * - ``bz_dma`` (parent)
-     - 
-     - 
-     - 
-     - 
-     - +3.3 ps, repaired (after clock tree synthesis)
-     - 
-     - fail (global route overflow), two attempts
-   * - ``bz_glb``
-     - 43,527
-     - 40,233 um2
-     - 0 of 44,794
-     - 0
-     - +194.4 ps, +60.5 ps
-     - +448.1 ps, -4.5 ps
-     - fail (hold at BC)
-   * - ``bz_feed``
-     - 31,800
-     - 24,591 um2
-     - 0 of 34,710
-     - 0
-     - +168.7 ps, +94.8 ps
-     - +787.4 ps, +22.9 ps
-     - pass
-   * - ``bz_noc``
-     - 39,743
-     - 13,546 um2
-     - 0 of 40,410
-     - 0
-     - +439.7 ps, +92.5 ps
-     - +828.2 ps, +47.6 ps
+     - +131.9 ps, +37.1 ps
+     - +703.1 ps, +25.9 ps
      - pass
    * - ``bz_pe`` (block)
-     - 24,105
+     - 24,272
      - 9,187 um2
-     - 0 of 24,166
+     - 0 of 24,326
      - 0
-     - +325.8 ps, +65.3 ps
-     - +797.8 ps, +8.9 ps
-     - pass
-   * - ``bz_arr`` (parent)
-     - 42,515 placed
-     - 
-     - 
-     - 
-     - -311.1 ps, repaired (after clock tree synthesis)
-     - 
-     - fail (setup on ``o_idle``, legalization in global route), two
-       attempts
-   * - ``bz_seq``
-     - 39,167
-     - 13,878 um2
-     - 0 of 39,587
-     - 0
-     - +173.5 ps, +84.2 ps
-     - +640.1 ps, +38.9 ps
-     - pass
+     - +326.5 ps, +39.8 ps
+     - +848.4 ps, +7.7 ps
+     - pass, second attempt
    * - ``bz_ppu_lane`` (block)
-     - 4,285
+     - 4,283
      - 1,522 um2
-     - 0 of 4,342
+     - 0 of 4,340
      - 0
-     - +145.3 ps, +66.9 ps
-     - +672.8 ps, +16.1 ps
+     - +202.7 ps, +7.7 ps
+     - +798.0 ps, +14.5 ps
      - pass
-   * - ``bz_ppu_pool`` (block)
-     - 24,302
-     - 11,779 um2
-     - 0 of 24,675
-     - 0
-     - +243.3 ps, +68.5 ps
-     - +766.3 ps, +9.8 ps
-     - pass
-   * - ``bz_ppu`` (parent)
-     - 36,607
-     - 59,007 um2
-     - 0 of 39,132
-     - 0
-     - +57.4 ps, +49.6 ps
-     - +396.5 ps, -70.5 ps
-     - fail (hold at BC), first attempt
 
-Every run used the RTL of this release and the port delays of
-"Constraints". ``bz_cmd`` and ``bz_noc`` were placed before the detailed
-placement window was widened, and no cell of either moved more than 1.2 um,
-far inside the default window. ``bz_ppu_lane`` was laid out again on the
-present config and gave the same figures. ``bz_feed`` needs the wider
-window, because 95 output buffers at its bottom edge moved further than
-27 um.
+Sign-off prints the clock latency of each design's tree, from which the
+port delays are taken. ``bz_csr`` reaches its flip-flops after 119 ps to
+149 ps at ``WC`` and 64 ps to 82 ps at ``BC``, and ``bz_cmd`` after 201 ps
+to 261 ps and 117 ps to 147 ps. The reference is one of those flip-flops,
+so an input of ``bz_cmd`` is launched about 100 ps earlier at ``BC`` than
+at ``WC``, as the tree of a neighbouring unit of the same size would launch
+it.
 
-``bz_glb`` misses hold at ``BC`` after two attempts. The first repaired
-hold with no margin and ended at -5.9 ps. The second, in the table, repairs
-it with a 10 ps margin (``syn/config.mk``) and inserted 7,199 hold buffers in
-clock tree synthesis. Its global route had +10.1 ps of hold at ``BC``, and
-after detailed routing (16,045 violations after the first pass, 3,109 after
-the second and none after the last, 95 minutes and a peak of 20.8 GB with six
-threads) ten paths are left between -4.5 ps and -2.6 ps. All of them run
-from ``bank_wdata_r`` to the write-data pins of the RAM macro of bank 3, as
-in the first attempt. The flow repairs hold only before detailed routing,
-so the extracted parasitics of the final route are never repaired against.
+The first layout of ``bz_pe`` under these delays repaired hold with no
+margin. The repair after global routing found no violation, and after
+detailed routing ten paths from ``i_flt_data`` to the write-data pins of the
+weight macro were left between -2.9 ps and -2.3 ps at ``BC``. The second
+attempt, in the table, repairs hold with the 10 ps margin of "Per-design
+settings" from clock tree synthesis on (140 hold buffers there against 79)
+and passes.
 
 Parents
 ~~~~~~~
 
-The first layouts of ``bz_dma`` and ``bz_arr`` stopped in clock tree
-synthesis, when hold repair reached its buffer limit (RSZ-0060) with 6,390
-and 12,520 hold buffers inserted and the worst hold slack still at -579 ps
-and -690 ps. Both were placed without error (26,243 and 41,765 cells with
-the block instances). The failing paths run from input ports of the parent
-to input pins of its blocks (``i_store_cmd`` to ``u_wr`` in ``bz_dma``,
-``i_col_psum`` to the PEs of row 0 in ``bz_arr``) and, in ``bz_arr``, to the
-input registers of the row stages.
+No parent has been laid out under the present port delays. Their layouts
+under the earlier delays, which assumed a fixed clock latency per design,
+showed three things that the next attempts must deal with.
 
-The cause is the parent's clock tree, not the blocks. We ran the flow's
-clock tree synthesis again on the placed databases and timed the result at
-the slow corner before repair:
+- The parent's own clock tree is long. The flow's clock tree synthesis on
+  the placed parents reached a read-buffer macro of ``bz_dma`` after 402 ps
+  and the clock pin of ``u_wr`` after 775 ps, and the row-stage registers of
+  ``bz_arr`` after 672 ps to 1,328 ps, with skews of 662 ps and 656 ps at
+  the slow corner. The block abstracts carry their own insertion (112 ps to
+  145 ps for ``bz_pe``, up to 290 ps for ``bz_dma_wr``), which the flow takes
+  into account. The packing to 60% and the fixed clock port of "Per-design
+  settings" brought both parents through clock tree synthesis.
+- The global route of ``bz_dma`` overflowed by 43,636 after 30 congestion
+  iterations (28,736 on M6, 8,920 on M7), GRT-0116, because the packing to
+  60% leaves the wires that cross its blocks and macros too few tracks on
+  M6 and M7.
+- In ``bz_arr`` the path to ``o_idle`` starts at a PE's clock pin (667 ps
+  into the tree), leaves the PE 670 ps later through its combinational idle
+  term, and crosses the parent through about 1,000 ps of buffers and the
+  AND of all 16 terms to the port, -311.1 ps at ``WC`` after clock tree
+  synthesis. The idle of a PE therefore has to be registered before the
+  array reduces it, with ``bz_cmd``'s flush rule waiting for the added
+  stage, which is a change of the RTL of ``bz_pe``, ``bz_arr`` and
+  ``bz_cmd``.
 
-.. list-table:: Parent clock trees before hold repair, slow corner
-   :header-rows: 1
-
-   * - Design
-     - Clock latency
-     - Skew
-     - Worst hold slack
-   * - ``bz_dma``
-     - 402 ps to a read-buffer macro, 775 ps to the clock pin of ``u_wr``
-     - 662 ps
-     - -639 ps
-   * - ``bz_dma``, without sink clustering
-     - 393 ps to 1,581 ps
-     - 1,478 ps
-     - -1,445 ps
-   * - ``bz_arr``
-     - 672 ps to 1,328 ps, both at row-stage registers
-     - 656 ps
-     - -845 ps
-
-The block abstracts carry their own clock insertion (112 ps to 145 ps for
-``bz_pe``, up to 290 ps for ``bz_dma_wr``), and this version of the flow's
-clock tree synthesis takes it into account by default. What broke hold was
-the latency of the parent's own tree, three to six times the 200 ps that the
-port delays then assumed for every design, and its skew.
-
-The second attempts use the parent settings of "Per-design settings" and
-the parent latencies of "Constraints". They got through clock tree
-synthesis, and both then stopped in global routing:
-
-.. list-table:: Second attempts of the parents
-   :header-rows: 1
-
-   * - Design
-     - Clock tree synthesis
-     - Global route
-   * - ``bz_dma``
-     - hold repaired with 1,301 buffers, worst setup slack +3.3 ps at WC
-     - overflow of 43,636 after 30 congestion iterations (28,736 on M6,
-       8,920 on M7), GRT-0116
-   * - ``bz_arr``
-     - hold repaired with 712 buffers, worst setup slack -311.1 ps at WC
-       on ``o_idle``
-     - routed, then one wire buffer of the repair that follows it could not
-       be legalized within 100 um (DPL-0036)
-
-The packing to 60% that shortened the clock trees also leaves the wires of
-``bz_dma`` that cross its blocks and macros too few tracks on M6 and M7. In
-``bz_arr`` the path to ``o_idle`` starts at a PE's clock pin (667 ps into
-the tree), leaves the PE 670 ps later through its combinational idle term,
-and crosses the parent through about 1,000 ps of buffers and the AND of all
-16 terms to the port. The idle of a PE therefore has to be registered before
-the array reduces it, with ``bz_cmd``'s flush rule waiting for the added
-stage, which is a change of the RTL of ``bz_pe``, ``bz_arr`` and
-``bz_cmd``. Both parents are listed as misses after two attempts.
-
-``bz_ppu`` was laid out once, with the same parent settings and the
-latency of ``bz_dma`` (450 ps), which was not measured on its own tree. Its
-global route stopped first on two wire buffers that the repair after it set
-between macros and that the default window of about 27 um could not
-legalize. With the 100 um window of detailed placement for that step
-(``syn/grt_window.tcl``), it was routed again from the same clock tree, and
-the detailed route ended with no violation after 48 minutes at a peak of
-18.7 GB with four threads. It misses hold at ``BC`` by up to 70.5 ps on
-outputs loaded straight from registers (``o_psum_hold``, ``o_glb_wr_req``).
-With 450 ps the output minimum delay is -356 ps, so such an output may not
-change until 356 ps after the ideal edge, later than the parent's tree
-delivers the clock at ``BC``, and delaying those outputs would cost setup at
-``WC``, where the worst slack is +57.4 ps. A second attempt needs the
-latency of its own tree, and has not been run.
+``bz_ppu`` routed with no violation after 48 minutes at a peak of 18.7 GB
+with four threads, once its legalization after global routing had the
+100 um window (``syn/grt_window.tcl``). It missed hold at ``BC`` by up to
+70.5 ps on outputs loaded straight from registers, because the fixed
+latency of 450 ps held its outputs longer than its own tree delivered the
+clock at ``BC``. The present delays follow the design's own tree instead.
 
 Layout runs
 ~~~~~~~~~~~
@@ -698,7 +563,9 @@ recorded peaks are 11.0 GB for ``bz_dma_wr``, 10.9 GB for ``bz_cmd``,
 8.8 GB for ``bz_ppu_pool``, 8.4 GB for ``bz_pe``, 7.0 GB for
 ``bz_dma_rd_data`` and 2.7 GB for ``bz_csr``. A detailed route with four
 threads took 33 minutes for ``bz_dma_rd_data``, 31 for ``bz_pe`` and 33 for
-``bz_dma_wr``.
+``bz_dma_wr``. With two threads on two cores the whole flow, synthesis to
+sign-off, took 12 minutes for ``bz_csr``, 7 for ``bz_ppu_lane``, 52 for
+``bz_pe`` and 63 for ``bz_cmd``.
 
 Gate-level simulation
 ---------------------
@@ -805,18 +672,20 @@ Gate-level results
      - 21, then ``o_ps_data`` unknown
      - stopped by the shell
      - fail
-   * - ``bz_cmd``, synthesized and after layout, each
-     - 90,191, none with an unknown output
-     - pass, 706 records and 201 FC hand-offs checked, 3,778 edges with
-       valid data
+   * - ``bz_cmd``, after layout
+     - 132,666, none with an unknown output
+     - pass, 858 records, 215 FC hand-offs and 67 aborts around a timed
+       error checked, 4,722 edges with valid data
      - pass
 
 Before the first reset edge the control outputs are unknown in every run,
 as they must be with every flop at X. The ``bz_csr`` and ``bz_cmd`` netlists
-are those of the layouts in "Layout results". The laid-out ``bz_pe`` netlist
-is that of its earlier layout as a unit, and the netlist of its layout as a
-block of ``bz_arr`` has not been simulated. The synthesized ``bz_pe`` run was
-made with an earlier shell that had the same checks but not the shared
+after layout are those of "Layout results", and the synthesized ``bz_csr``
+netlist is that of the same RTL. The synthesized ``bz_cmd`` netlist of the
+present RTL has not been simulated. The laid-out ``bz_pe`` netlist is that
+of its earlier layout as a unit, and the netlist of its layout as a block of
+``bz_arr`` has not been simulated. The synthesized ``bz_pe`` run was made
+with an earlier shell that had the same checks but not the shared
 checker. A run takes 4 minutes for ``bz_csr``, 12 to 13 minutes for
 ``bz_cmd`` and 13 to 17 minutes for ``bz_pe`` on a loaded machine.
 

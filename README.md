@@ -52,9 +52,10 @@ builds:
 | reduced | 4x4 | 4 banks, 32 KiB | 8 | `make lint`, `make elab`, three top-level tests and the mutant runs, `make pnr`, the gate-level runs |
 
 The latest clean-checkout run of `.ci/run` on this RTL had `make lint` and
-`make elab` clean, `make test` at 150 passed and 0 failed, with the known
+`make elab` clean, `make test` at 154 passed and 0 failed, with the known
 failures `pe_straddle`, `top_conv_ce2_s7` and `top_dw_perf`, and `make
-mutants` at 59 of 59 rows killed. The figures of the `make test` targets below come from that run.
+mutants` at 59 of 59 rows killed. The figures of the `make test` targets
+below come from that run.
 
 ### Targets
 
@@ -71,8 +72,8 @@ backpressure, on the full build with the mapper's folding.
 | The convolution above with 4-bit weights | none | 65.6% of 2,048 MACs per cycle (21,509 cycles) | `make test-top_w4_perf` |
 | Full-size block synthesized and timed at 533 MHz, slow corner | no negative slack | +332 ps worst slack before placement, 7,244,068 cells | `make synth` |
 | Layout of the reduced build from one config and SDC, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the layout table below | `make pnr` |
-| Synthesized reduced netlist passes a top-level test | pass | `top_smoke` and `top_random_small_s1` pass | `make gls-top-sim` (`GLS_TOP_TEST` selects the test) |
-| The same netlist started from X in Icarus leaves reset with every control output known | pass | pass, on all 507 edges after reset | `make gls-top-reset` |
+| Synthesized reduced netlist passes a top-level test | pass | `top_smoke` and `top_random_small_s1` pass, on the RTL before the abort cut (known issues) | `make gls-top-sim` (`GLS_TOP_TEST` selects the test) |
+| The same netlist started from X in Icarus leaves reset with every control output known | pass | pass, on all 507 edges after reset, on the RTL before the abort cut | `make gls-top-reset` |
 | Reference model against onnxruntime on random shapes | twenty shapes agree | 302 of 302 shapes agree | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc test-onnx_crosses` |
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.7% of branches | `make coverage` |
 | Planted one-line faults | 30, at most two waived | 84 rows, 78 killed, 6 proved equivalent, none waived | `make mutants-all` |
@@ -93,7 +94,7 @@ listed in the unit's note.
 | Functional coverage of the top-level runs | 305 of 341 bins in the last complete run, and 316 with two later error tests merged in (not a complete run), the other 25 unreachable with their reasons | `make coverage` |
 | Formal proofs | GLB same-word order and grant correctness, the parts of the 128-cycle grant bound (their composition is argued in the note), NoC multicast delivery in the global and row stages, the sequencer's mark queue and its parameter load (given a start rule asserted in simulation), all proved by k-induction. DMA beat tracking checked by bounded model checking to depths that hold every run of its harness | `make formal`, `make formal-dma-read_stall`, `make formal-dma-write_stall` |
 | Further seeds 1001 to 1020 | 1,500 unit runs (on an earlier RTL) and 1,140 top-level runs. Every failure was the known `pe_straddle`, the earlier stimulus of `top_rready_low` or a fault of a bench, since fixed | `make regress SEEDS=20` |
-| Gate-level runs of the laid-out `bz_csr`, `bz_cmd` and `bz_pe` netlists from X (the `bz_pe` accumulators from random bits) | pass | `make gls` (Implementation, "Gate-level results") |
+| Gate-level runs of the laid-out `bz_csr` and `bz_cmd` netlists of the table below, and of an earlier `bz_pe` layout, from X (the `bz_pe` accumulators from random bits) | pass | `make gls` (Implementation, "Gate-level results") |
 
 ## Building and testing
 
@@ -159,24 +160,21 @@ targets are described in the Implementation note.
 out as parents of separately laid out blocks (Implementation, "Layout"). A
 design passes when every net is routed, the router reports no DRC violation
 and no setup or hold slack is negative at WC or BC. Cells include the hold
-buffers.
+buffers. The port delays are taken from the design's own clock at each
+corner, with one 20 ps hold figure on both sides of a connection
+(Implementation, "Constraints"). The table gives every design laid out under
+these constraints and the present RTL.
 
 | Design | Cells | Die um2 | WC setup / hold ps | BC setup / hold ps | Result |
 |---|---|---|---|---|---|
-| `bz_csr` | 7,148 | 2,712 | +418.8 / +94.0 | +665.2 / +18.9 | pass |
-| `bz_cmd` | 29,882 | 10,612 | +200.9 / +94.2 | +715.8 / +47.9 | pass |
-| `bz_dma_rd_data` (block of `bz_dma`) | 21,357 | 6,803 | +104.3 / +99.4 | +460.6 / +49.7 | pass |
-| `bz_dma_wr` (block of `bz_dma`) | 27,067 | 15,987 | +203.8 / +74.8 | +529.5 / +14.0 | pass |
-| `bz_dma` (parent) |  |  | +3.3 / repaired, after clock tree synthesis |  | fail after two attempts: global route overflow of 43,636, mostly on M6 |
-| `bz_glb` | 43,527 | 40,233 | +194.4 / +60.5 | +448.1 / -4.5 | fail: BC hold after two attempts, the RAM write data of bank 3 |
-| `bz_feed` | 31,800 | 24,591 | +168.7 / +94.8 | +787.4 / +22.9 | pass |
-| `bz_noc` | 39,743 | 13,546 | +439.7 / +92.5 | +828.2 / +47.6 | pass |
-| `bz_pe` (block of `bz_arr`) | 24,105 | 9,187 | +325.8 / +65.3 | +797.8 / +8.9 | pass |
-| `bz_arr` (parent of 16 `bz_pe`) | 42,515 placed |  | -311.1 / repaired, after clock tree synthesis |  | fail after two attempts: setup on `o_idle`, and one repair buffer not legalized in global route |
-| `bz_seq` | 39,167 | 13,878 | +173.5 / +84.2 | +640.1 / +38.9 | pass |
-| `bz_ppu_lane` (block of `bz_ppu`) | 4,285 | 1,522 | +145.3 / +66.9 | +672.8 / +16.1 | pass |
-| `bz_ppu_pool` (block of `bz_ppu`) | 24,302 | 11,779 | +243.3 / +68.5 | +766.3 / +9.8 | pass |
-| `bz_ppu` (parent) | 36,607 | 59,007 | +57.4 / +49.6 | +396.5 / -70.5 | fail: BC hold on registered outputs, first attempt |
+| `bz_csr` | 7,137 | 2,712 | +443.8 / +40.9 | +685.9 / +26.1 | pass |
+| `bz_cmd` | 30,133 | 10,729 | +131.9 / +37.1 | +703.1 / +25.9 | pass |
+| `bz_pe` (block of `bz_arr`) | 24,272 | 9,187 | +326.5 / +39.8 | +848.4 / +7.7 | pass, second attempt |
+| `bz_ppu_lane` (block of `bz_ppu`) | 4,283 | 1,522 | +202.7 / +7.7 | +798.0 / +14.5 | pass |
+
+`bz_dma_rd_data`, `bz_dma_wr`, `bz_dma`, `bz_glb`, `bz_feed`, `bz_noc`,
+`bz_arr`, `bz_seq`, `bz_ppu_pool` and `bz_ppu` have not been laid out under
+these constraints (known issues).
 
 ## Known issues
 
@@ -193,23 +191,26 @@ buffers.
   test-top_conv_ce2_s7`, a known failure), because at `S ce = 14` the
   16-entry ifmap FIFO of a PE takes a half only when the PE is about to
   stall, and the row stage serves one PE at a time (Processing element, "Ifmap").
-- `bz_glb` misses sign-off after two layout attempts, at -4.5 ps of hold at
-  BC on the RAM write data of bank 3 (`make pnr PNR_UNITS=bz_glb`), because
-  the flow repairs hold only before detailed routing, and a 10 ps margin did
-  not cover the change of the final parasitics (Implementation, "Layout
-  results").
-- The `bz_dma` parent misses layout after two attempts: packed to 60% for a
-  short clock tree, its global route overflows (43,636, mostly on M6) over
-  the blocks and macros (Implementation, "Parents").
-- The `bz_arr` parent misses layout after two attempts, at -311.1 ps of
-  setup on `o_idle` after clock tree synthesis, because the idle of every
-  PE is combinational and crosses the array into one AND, so it must be
-  registered in the PE with `bz_cmd`'s flush rule waiting for the stage
+- `bz_dma_rd_data`, `bz_dma_wr`, `bz_dma`, `bz_glb`, `bz_feed`, `bz_noc`,
+  `bz_arr`, `bz_seq`, `bz_ppu_pool` and `bz_ppu` have no layout under the
+  present port delays, because a layout of one design takes one to two
+  hours on this machine and only the designs of the table above have been
+  run since the delays changed.
+- The `bz_dma` parent is expected to overflow in global routing, because its
+  two layouts under the earlier port delays, packed to 60% for a short clock
+  tree, overflowed by 43,636 (mostly on M6) over the blocks and macros
   (Implementation, "Parents").
-- The `bz_ppu` parent misses hold at BC by 70.5 ps on outputs loaded
-  straight from registers in its first layout attempt, because the 450 ps
-  clock latency it was given, taken from `bz_dma`, asks its outputs to hold
-  longer than its own tree does at BC; a second attempt has not been run.
+- The `bz_arr` parent cannot meet setup on `o_idle` (-311.1 ps after clock
+  tree synthesis in its last layout), because the idle of every PE is
+  combinational and crosses the array into one AND, so it must be registered
+  in the PE with `bz_cmd`'s flush rule waiting for the stage
+  (Implementation, "Parents").
+- Writing a ring register in the cycle after the completion of a `RESUME`
+  write is accepted without `PSLVERR`, and a descriptor of the old ring can
+  then run, because `STATUS.BUSY` is still clear in the first cycle after
+  `RESUME` while the fetch starts (found by reading the RTL, no test yet).
+- The abort cut of `bz_dma` is exercised only by the top-level abort tests,
+  because the DMA unit bench and the DMA formal harness tie `i_abort` low.
 - Timing of the full-size block is from before placement, because only the
   reduced build is laid out, and its port delays assume a neighbouring clock
   tree that only a top-level layout can confirm.
@@ -241,9 +242,13 @@ buffers.
 - `make mutants` leaves out the DMA and NoC rows, because each rebuilds most
   of its bench, and the rows killed by top-level tests and the `eqy` proofs,
   which take a top-level build or a proof each (Mutation testing, "Running").
-- Of the mutant rows only the CI share and the DMA rows were run on this RTL,
-  because the complete `make mutants-all` run predates this release's last
-  changes to `bz_dma` and `bz_seq` (Mutation testing, "Results").
+- Of the mutant rows only the CI share was run on this RTL, because the
+  complete `make mutants-all` run predates the last changes to `bz_dma`,
+  `bz_seq` and `bz_cmd` (Mutation testing, "Results").
+- `make coverage`, the further-seed runs and the top-level gate-level runs
+  (`make gls-top-sim`, `make gls-top-reset`) predate the abort cut in
+  `bz_cmd` and `bz_dma` and the fetch address queue of `bz_cmd`, because
+  none of them was repeated after those changes.
 - The `eqy` proof of mutant M67 covers four columns, because the 16-column
   unit has not been run through `eqy`.
 - The mutant runner is two scripts of 672 lines together, because the fault
