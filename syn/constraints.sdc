@@ -14,15 +14,15 @@ create_clock -name clk -period $clock_period $clock_port
 #
 # The minimum delays hold both sides of a connection to one figure. An output
 # must not change until hold_credit after the clock arrives, and an input is
-# assumed to hold exactly that long. The PDK's
-# flip-flops take about 30 ps from clock to output at the fast corner, so a
-# registered output meets it without buffers.
+# assumed to hold exactly that long. The PDK's flip-flops take about 30 ps
+# from clock to output at the fast corner, so a registered output meets it
+# without buffers.
 set hold_credit 20
 set input_max [expr {0.30 * $clock_period}]
 set output_max [expr {0.30 * $clock_period}]
 
-# A timing model of a unit is no flip-flop, so bz_top, which holds only the
-# units, keeps the ideal edge.
+# The timing model of a unit is not a flip-flop, so bz_top, which holds only
+# its units, keeps the ideal edge.
 set reference {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if { [string match DFF* [get_property [get_cells -of_objects $pin] ref_name]] } {
