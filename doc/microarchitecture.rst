@@ -15,11 +15,10 @@ and once raised it stays high with stable data until the transfer.
 Inside the array and the NoC every ready is a register. A receiver computes
 its ready for the next cycle from its state after the current cycle's
 transfers, so a high ready always means room for one more transfer, and no
-margin is kept. A row stage raises the valid of every target PE in the same
-cycle and only when every target's ready is high. The global stages of
-``bz_noc`` offer a word to each target row stage from registers and let each
-one take it when its ready is high, so their valids do not depend on the row
-readies.
+margin is kept. The global stages of ``bz_noc`` offer a word to each target
+row stage from registers, and a row stage offers each half or beat to its
+target PEs the same way. Each target takes the offer when its own ready is
+high, so no valid depends on a ready.
 
 Every unit that holds layer state has ``i_flush`` and ``o_idle``. While
 ``i_flush`` is high the unit drops its queued work and in-flight data, accepts

@@ -10,10 +10,10 @@ Every hop is a valid and ready handshake with a registered ready. A receiver
 sets its ready from its occupancy after the current cycle, so a high ready
 means room for one transfer. Between ``bz_noc`` and the row stages in
 ``bz_arr`` the valids are registered as well (see below), so no path runs
-from an input of ``bz_noc`` to one of its outputs. Inside a row stage, the
-stage computes the AND of its PEs' ready flags and raises the valids of all
-target PEs together, so the only combinational path there is a ready register
-in the PE through that AND into the PE's write enable.
+from an input of ``bz_noc`` to one of its outputs. A row stage offers each
+half or beat to its PEs from an output register with one pending flag per
+target PE, as the global stages offer words to the row stages, so no path
+runs from the row stage's queues or from a PE's ready into a PE.
 
 Global stages
 -------------
@@ -74,16 +74,28 @@ The row stage has a two-entry queue per bus and works on the head word.
    * - ``NOC_CFG``
      - updates the pending configuration and is popped at once
    * - ``NOC_MARK``
-     - waits until every PE of the row has configuration room, then hands all
-       of them their configuration in one cycle and commits the pending values
+     - commits the pending values and offers every PE of the row its
+       configuration
    * - ``NOC_DATA``
-     - delivered to the matching PEs in halves (ifmap) or beats (filter),
-       each only when every matching PE is ready, or dropped when no PE
-       matches
+     - offered to the matching PEs in halves (ifmap) or beats (filter), or
+       dropped when no PE matches
 
-A PE receives its configuration before any data word of the pass, because the
-marker precedes the data in the queue. Every PE of the row gets a
-configuration on every marker, including PEs that are not in use.
+Each bus has an output register between the head word and the PEs. It holds
+one set of configurations, one ifmap half or one filter beat, with a pending
+flag for each PE that is to take it. The valid of a PE is its pending flag,
+and the data the PE sees leave registers and stay stable while any flag is
+set. A PE takes the offer in any cycle in which its ready is high, which
+clears its flag. The register is loaded from the head word in a cycle when
+no flag is set or when every set flag clears, so the PEs of a row can take
+one half or beat per cycle while they are ready, one cycle after the head
+word reaches the front of the queue.
+
+The targets of a half or beat are the PEs whose committed IDs match the head
+word when it is loaded. A marker sets the flag of every PE of the row, and
+the word after a marker waits until every PE has taken its configuration. A
+PE therefore receives its configuration before any data word of the pass, and
+every PE of the row gets a configuration on every marker, including PEs that
+are not in use.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +191,8 @@ return, and the tag line marks them to be discarded. ``o_idle`` of
 ``bz_noc`` is high when both global queues, both command queues, the psum
 buffers and the slices are empty and no read is outstanding.
 
-``bz_noc_row`` reports ``o_idle`` when both of its input queues are empty.
+``bz_noc_row`` reports ``o_idle`` when both of its input queues are empty and
+no pending flag of its output registers is set.
 The committed IDs of the last pass are not work. ``bz_arr`` registers the
 ``o_idle`` of every PE and row stage and drives its own ``o_idle`` from a
 flop, so no path runs from a PE across the array to the port. The flop is
