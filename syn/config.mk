@@ -101,10 +101,20 @@ endif
 # 2 um the macro placer set two of them 4 um apart, the pin edge of one
 # facing the back of the other, and the global route overflowed in that
 # channel. Neither block needs a congested route to pass, so both fail at
-# the first route that overflows.
-ifneq ($(filter $(BZ_DESIGN),bz_dma_wr bz_ppu_pool),)
+# the first route that overflows. The 33 read-buffer macros of the bz_dma
+# parent have the same pin edge and get the same halo.
+ifneq ($(filter $(BZ_DESIGN),bz_dma_wr bz_ppu_pool bz_dma),)
 export MACRO_PLACE_HALO = 6 2
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose
+endif
+
+# The parent reaches the pins of a PE abstract on M4 and M5 beside the
+# block, since the block's own wires and grid fill those layers over it.
+# With the default halo of 2 um the global route of bz_arr overflowed by
+# 22,846 around the PEs at 14% use overall, so the PEs keep 10 um free on
+# every side.
+ifeq ($(BZ_DESIGN)$(BZ_BLOCKS),bz_arrbz_pe)
+export MACRO_PLACE_HALO = 10 10
 endif
 
 # The write data of the GLB banks and of the PE's weight memory reach the
