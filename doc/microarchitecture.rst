@@ -462,7 +462,7 @@ packed, index 0 lowest.
      - ``[ARRAY_COLS-1:0]``, one shared ``filter_beat_t``
    * - ``i_flush``, ``o_idle``
      - in, out
-     - ``o_idle`` high when both input queues are empty
+     - ``o_idle`` high when both input queues are empty and no offer is pending
 
 .. list-table:: ``bz_pe``
    :header-rows: 1
