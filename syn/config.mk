@@ -168,9 +168,11 @@ export PLACE_DENSITY ?= 0.60
 # legalize them (DPL-0036).
 # bz_dma is packed to 45% instead, because at 60% its global route
 # overflowed on M6 and M7, the only layers that cross its blocks and the
-# read-buffer macros.
+# read-buffer macros. bz_arr is packed to 45% as well, because at 60% its
+# PEs with their 10 um halos took 91% of the core and the macro placer
+# found no solution (MPL-0040).
 ifneq ($(BZ_BLOCKS),)
-export CORE_UTILIZATION = $(if $(filter bz_dma,$(BZ_DESIGN)),45,60)
+export CORE_UTILIZATION = $(if $(filter bz_dma bz_arr,$(BZ_DESIGN)),45,60)
 export IO_CONSTRAINTS = $(BZ_ROOT)/syn/io_clock.tcl
 export BZ_MACRO_FENCE = 10
 export MACRO_PLACEMENT_TCL = $(BZ_ROOT)/syn/macro_fence.tcl
