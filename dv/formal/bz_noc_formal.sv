@@ -323,13 +323,13 @@ module bz_noc_formal
 
   // QUEUED WORDS
   // The stages still hold a word for the tracked PE while the global queue or
-  // the PE's row queue is not empty.
+  // the PE's row queue is not empty, or while the row offers the PE a unit.
   logic [ARRAY_ROWS-1:0] row_if_queued;
   logic [ARRAY_ROWS-1:0] row_flt_queued;
 
   for (genvar row = 0; row < ARRAY_ROWS; row++) begin : gen_row_queued
-    assign row_if_queued[row]  = gen_row[row].u_row.if_head_valid;
-    assign row_flt_queued[row] = gen_row[row].u_row.flt_head_valid;
+    assign row_if_queued[row]  = gen_row[row].u_row.if_head_valid || pe_if_valid[row][col_sel];
+    assign row_flt_queued[row] = gen_row[row].u_row.flt_head_valid || pe_flt_valid[row][col_sel];
   end
 
   assign if_queued  = u_noc.ifmap_head_valid || row_if_queued[row_sel];

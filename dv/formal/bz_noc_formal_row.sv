@@ -29,6 +29,7 @@ module bz_noc_formal_row
   localparam int BEAT_W = $bits(filter_beat_t);
   localparam int BEATS = GLB_WORD_W / BEAT_W;
   localparam int HALF_W = $bits(ifmap_half_t);
+  localparam int BEAT_IDX_W = $clog2(BEATS);
   localparam int COL_SEL_W = (ARRAY_COLS > 1) ? $clog2(ARRAY_COLS) : 1;
 `ifdef BZ_FORMAL_FILTER
   localparam bit CHECK_IFMAP = 1'b0;
@@ -96,7 +97,7 @@ module bz_noc_formal_row
 
   logic unused_outputs;
 
-  assign unused_outputs = ^{pe_cfg_valid, pe_cfg, pe_fcfg_valid, pe_fcfg, row_idle};
+  assign unused_outputs = ^{pe_cfg, pe_fcfg, row_idle};
 
   // INPUT RULES
   // The global stage holds a word it offers until the row takes it, and
@@ -152,18 +153,53 @@ module bz_noc_formal_row
       .i_pick_ifmap  (i_pick_ifmap),
       .i_if_deliver  (pe_if_valid[col_sel] && i_pe_if_ready[col_sel]),
       .i_if_unit     (pe_if_data),
-      .i_if_queued   (u_row.if_head_valid),
+      .i_if_queued   (u_row.if_head_valid || pe_if_valid[col_sel]),
       .i_flt_match   (flt_match(flt_ids_r, i_filter, row_r)),
       .i_pick_filter (i_pick_filter),
       .i_flt_deliver (pe_flt_valid[col_sel] && i_pe_flt_ready[col_sel]),
       .i_flt_unit    (pe_flt_data),
-      .i_flt_queued  (u_row.flt_head_valid)
+      .i_flt_queued  (u_row.flt_head_valid || pe_flt_valid[col_sel])
   );
+
+  // OFFER RULES
+  // An offer the tracked PE does not take stays with the same data, and no
+  // data unit is offered to the row while a configuration is.
+  logic         if_kept_r;
+  logic         flt_kept_r;
+  ifmap_half_t  if_last_r;
+  filter_beat_t flt_last_r;
+
+  always_ff @(posedge clk) begin
+    if (!clear_n) begin
+      if_kept_r  <= 1'b0;
+      flt_kept_r <= 1'b0;
+    end else begin
+      if_kept_r  <= pe_if_valid[col_sel] && !i_pe_if_ready[col_sel];
+      flt_kept_r <= pe_flt_valid[col_sel] && !i_pe_flt_ready[col_sel];
+    end
+    if_last_r  <= pe_if_data;
+    flt_last_r <= pe_flt_data;
+  end
+
+  always_comb begin
+    if (clear_n) begin
+      if (CHECK_IFMAP) begin
+        assert (!if_kept_r || (pe_if_valid[col_sel] && pe_if_data == if_last_r));
+        assert (pe_if_valid == '0 || pe_cfg_valid == '0);
+      end
+      if (CHECK_FILTER) begin
+        assert (!flt_kept_r || (pe_flt_valid[col_sel] && pe_flt_data == flt_last_r));
+        assert (pe_flt_valid == '0 || pe_fcfg_valid == '0);
+      end
+    end
+  end
 
   // INDUCTION INVARIANTS
   // The stage's own IDs, advanced over the words still in its queue, are
   // the reference IDs, and a tracked word in the queue expects exactly what
-  // the IDs in force when it reaches the head give it.
+  // the IDs in force when it reaches the head give it. A unit offered to the
+  // tracked PE is the next one its tracker expects, and while the head word
+  // is partly loaded the offer register holds its last loaded unit.
 `ifdef FORMAL
   if_ids_t               if_row_ids;
   if_ids_t               if_head_ids;
@@ -262,6 +298,28 @@ module bz_noc_formal_row
   assign flt_next_first  = flt_count == 2'd2 && flt_next.kind == NOC_DATA && flt_next.data[0];
   assign flt_next_second = flt_count == 2'd2 && flt_next.kind == NOC_DATA && flt_next.data[1];
 
+  logic                  if_flag;
+  logic                  if_out_first;
+  logic                  if_out_second;
+  logic                  if_out_index;
+  logic                  flt_flag;
+  logic                  flt_out_first;
+  logic                  flt_out_second;
+  logic [           1:0] flt_out_index;
+  logic [BEAT_IDX_W-1:0] flt_loaded;  // beats of the head word taken by the tracked PE
+  logic [BEAT_IDX_W-1:0] flt_last_loaded;
+
+  assign if_flag         = u_row.if_flag_r[col_sel];
+  assign if_out_first    = if_flag && u_row.if_out_r[0];
+  assign if_out_second   = if_flag && u_row.if_out_r[1];
+  assign if_out_index    = u_row.if_out_r[2];
+  assign flt_flag        = u_row.flt_flag_r[col_sel];
+  assign flt_out_first   = flt_flag && u_row.flt_out_r[0];
+  assign flt_out_second  = flt_flag && u_row.flt_out_r[1];
+  assign flt_out_index   = u_row.flt_out_r[3:2];
+  assign flt_last_loaded = u_row.flt_beat_r - 1'b1;
+  assign flt_loaded      = u_row.flt_beat_r - BEAT_IDX_W'(u_row.flt_beat_r != '0 && flt_flag);
+
   always_comb begin
     if (rst_n) begin
       assert (32'(col_r) < ARRAY_COLS);
@@ -282,30 +340,45 @@ module bz_noc_formal_row
         ));
         assert (!u_row.if_half_r || (if_count != '0 && if_head.kind == NOC_DATA
             && u_row.if_target != '0));
+        assert (!u_row.if_half_r || (u_row.if_out_r == if_head.data[0+:HALF_W]
+            && (u_row.if_flag_r & ~u_row.if_target) == '0));
+        assert (u_row.if_half_r || !(if_out_first || if_out_second) || if_out_index);
+        if (if_out_first) begin
+          assert (u_source.u_if_track.first_owed && !u_row.if_out_r[1]
+              && if_out_index == u_source.u_if_track.first_count_r);
+          assert (!if_next_first && (u_row.if_half_r || !if_head_first));
+        end
+        if (if_out_second) begin
+          assert (u_source.u_if_track.second_owed && !u_source.u_if_track.first_owed
+              && if_out_index == u_source.u_if_track.second_count_r);
+          assert (!if_next_second && (u_row.if_half_r || !if_head_second));
+        end
         assert (u_source.u_if_track.first_r != 2'd3 && u_source.u_if_track.second_r != 2'd3);
         assert (u_source.u_if_track.second_r == 2'd0 || u_source.u_if_track.first_r != 2'd0);
         assert (!(if_head_second && if_next_first));
         assert (!(if_head_first && if_next_first) && !(if_head_second && if_next_second));
         if (u_source.u_if_track.first_owed) begin
-          assert (if_head_first || if_next_first);
+          assert (if_head_first || if_next_first || if_out_first);
         end
         if (if_head_first) begin
           assert (u_source.u_if_track.first_expect_r == if_match(if_row_ids, if_head));
-          assert (u_source.u_if_track.first_count_r == (u_source.u_if_track.first_expect_r ? u_row.if_half_r : 1'b0));
+          assert (u_source.u_if_track.first_count_r == (u_source.u_if_track.first_expect_r ? u_row.if_half_r && !if_flag : 1'b0));
         end else begin
-          assert (u_source.u_if_track.first_count_r == '0 || u_source.u_if_track.first_r != 2'd1);
+          assert (u_source.u_if_track.first_count_r == '0 || u_source.u_if_track.first_r != 2'd1
+              || if_out_first);
         end
         if (if_next_first) begin
           assert (u_source.u_if_track.first_expect_r == if_match(if_head_ids, if_next));
         end
         if (u_source.u_if_track.second_owed) begin
-          assert (if_head_second || if_next_second);
+          assert (if_head_second || if_next_second || if_out_second);
         end
         if (if_head_second) begin
           assert (u_source.u_if_track.second_expect_r == if_match(if_row_ids, if_head));
-          assert (u_source.u_if_track.second_count_r == (u_source.u_if_track.second_expect_r ? u_row.if_half_r : 1'b0));
+          assert (u_source.u_if_track.second_count_r == (u_source.u_if_track.second_expect_r ? u_row.if_half_r && !if_flag : 1'b0));
         end else begin
-          assert (u_source.u_if_track.second_count_r == '0 || u_source.u_if_track.second_r != 2'd1);
+          assert (u_source.u_if_track.second_count_r == '0 || u_source.u_if_track.second_r != 2'd1
+              || if_out_second);
         end
         if (if_next_second) begin
           assert (u_source.u_if_track.second_expect_r == if_match(if_head_ids, if_next));
@@ -327,30 +400,46 @@ module bz_noc_formal_row
         ));
         assert (u_row.flt_beat_r == '0 || (flt_count != '0 && flt_head.kind == NOC_DATA
             && u_row.flt_target != '0));
+        assert (u_row.flt_beat_r == '0 || (u_row.flt_out_r == flt_head.data[flt_last_loaded*BEAT_W+:BEAT_W]
+            && (u_row.flt_flag_r & ~u_row.flt_target) == '0));
+        assert (u_row.flt_beat_r != '0 || !(flt_out_first || flt_out_second)
+            || flt_out_index == 2'(BEATS - 1));
+        if (flt_out_first) begin
+          assert (u_source.u_flt_track.first_owed && !u_row.flt_out_r[1]
+              && flt_out_index == u_source.u_flt_track.first_count_r);
+          assert (!flt_next_first && (u_row.flt_beat_r != '0 || !flt_head_first));
+        end
+        if (flt_out_second) begin
+          assert (u_source.u_flt_track.second_owed && !u_source.u_flt_track.first_owed
+              && flt_out_index == u_source.u_flt_track.second_count_r);
+          assert (!flt_next_second && (u_row.flt_beat_r != '0 || !flt_head_second));
+        end
         assert (u_source.u_flt_track.first_r != 2'd3 && u_source.u_flt_track.second_r != 2'd3);
         assert (u_source.u_flt_track.second_r == 2'd0 || u_source.u_flt_track.first_r != 2'd0);
         assert (!(flt_head_second && flt_next_first));
         assert (!(flt_head_first && flt_next_first) && !(flt_head_second && flt_next_second));
         if (u_source.u_flt_track.first_owed) begin
-          assert (flt_head_first || flt_next_first);
+          assert (flt_head_first || flt_next_first || flt_out_first);
         end
         if (flt_head_first) begin
           assert (u_source.u_flt_track.first_expect_r == flt_match(flt_row_ids, flt_head, row_r));
-          assert (u_source.u_flt_track.first_count_r == (u_source.u_flt_track.first_expect_r ? u_row.flt_beat_r : '0));
+          assert (u_source.u_flt_track.first_count_r == (u_source.u_flt_track.first_expect_r ? flt_loaded : '0));
         end else begin
-          assert (u_source.u_flt_track.first_count_r == '0 || u_source.u_flt_track.first_r != 2'd1);
+          assert (u_source.u_flt_track.first_count_r == '0 || u_source.u_flt_track.first_r != 2'd1
+              || flt_out_first);
         end
         if (flt_next_first) begin
           assert (u_source.u_flt_track.first_expect_r == flt_match(flt_head_ids, flt_next, row_r));
         end
         if (u_source.u_flt_track.second_owed) begin
-          assert (flt_head_second || flt_next_second);
+          assert (flt_head_second || flt_next_second || flt_out_second);
         end
         if (flt_head_second) begin
           assert (u_source.u_flt_track.second_expect_r == flt_match(flt_row_ids, flt_head, row_r));
-          assert (u_source.u_flt_track.second_count_r == (u_source.u_flt_track.second_expect_r ? u_row.flt_beat_r : '0));
+          assert (u_source.u_flt_track.second_count_r == (u_source.u_flt_track.second_expect_r ? flt_loaded : '0));
         end else begin
-          assert (u_source.u_flt_track.second_count_r == '0 || u_source.u_flt_track.second_r != 2'd1);
+          assert (u_source.u_flt_track.second_count_r == '0 || u_source.u_flt_track.second_r != 2'd1
+              || flt_out_second);
         end
         if (flt_next_second) begin
           assert (u_source.u_flt_track.second_expect_r == flt_match(flt_head_ids, flt_next, row_r));

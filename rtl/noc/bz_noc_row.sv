@@ -121,38 +121,36 @@ module bz_noc_row
   // IFMAP PE CONFIGURATION
   logic [ARRAY_COLS-1:0] pend_col_used;
   logic [ARRAY_COLS-1:0] pend_active;
+  logic [ARRAY_COLS-1:0] pend_through;
+  logic [ARRAY_COLS-1:0] pend_tail;
   logic                  pend_row_used;
   logic                  pend_row_tail;
-  logic                  if_mark;
 
   assign pend_row_used = ROW_CNT_W'(i_row) < pend_pass_r.rows;
   assign pend_row_tail = ROW_CNT_W'(i_row) + 1'b1 == pend_pass_r.rows;
 
   always_comb begin
     for (int col = 0; col < ARRAY_COLS; col++) begin
-      pend_col_used[col]    = COL_CNT_W'(col) < pend_pass_r.cols;
-      pend_active[col]      = pend_col_used[col] && pend_row_used;
-      o_pe_cfg[col].pass    = pend_pass_r;
-      o_pe_cfg[col].active  = pend_active[col];
-      o_pe_cfg[col].through = pend_col_used[col] && !pend_row_used;
-      o_pe_cfg[col].tail    = pend_col_used[col] && pend_row_tail;
+      pend_col_used[col] = COL_CNT_W'(col) < pend_pass_r.cols;
+      pend_active[col]   = pend_col_used[col] && pend_row_used;
+      pend_through[col]  = pend_col_used[col] && !pend_row_used;
+      pend_tail[col]     = pend_col_used[col] && pend_row_tail;
     end
   end
-
-  // The marker is taken only when every PE of the row has room for its
-  // configuration, so all of them get it in the same cycle.
-  assign if_mark = if_head_valid && if_head.kind == NOC_MARK && (i_pe_cfg_ready == '1);
-  assign o_pe_cfg_valid = if_mark ? '1 : '0;
 
   // IFMAP COMMITTED CONFIGURATION
   // The column ID e * U + r is formed with shifts and adds when the marker
   // commits, as U is 1 to 4.
-  logic                               dw_r;
-  logic [   GROUP_W-1:0]              group_r;
-  logic [ARRAY_COLS-1:0]              active_r;
-  logic [ARRAY_COLS-1:0][GROUP_W-1:0] col_group_r;
-  logic [ARRAY_COLS-1:0][  IMG_W-1:0] col_row_r;
-  logic                               pend_dw;
+  bz_pass_cfg_t                               pass_r;
+  logic                                       dw_r;
+  logic         [   GROUP_W-1:0]              group_r;
+  logic         [ARRAY_COLS-1:0]              active_r;
+  logic         [ARRAY_COLS-1:0]              through_r;
+  logic         [ARRAY_COLS-1:0]              tail_r;
+  logic         [ARRAY_COLS-1:0][GROUP_W-1:0] col_group_r;
+  logic         [ARRAY_COLS-1:0][  IMG_W-1:0] col_row_r;
+  logic                                       pend_dw;
+  logic                                       if_mark;
 
   assign pend_dw = pend_pass_r.mode == PE_MODE_DW;
 
@@ -169,15 +167,21 @@ module bz_noc_row
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
+      pass_r      <= '0;
       dw_r        <= 1'b0;
       group_r     <= '0;
       active_r    <= '0;
+      through_r   <= '0;
+      tail_r      <= '0;
       col_group_r <= '0;
       col_row_r   <= '0;
     end else if (if_mark) begin
-      dw_r     <= pend_dw;
-      group_r  <= pend_group_r;
-      active_r <= pend_active;
+      pass_r    <= pend_pass_r;
+      dw_r      <= pend_dw;
+      group_r   <= pend_group_r;
+      active_r  <= pend_active;
+      through_r <= pend_through;
+      tail_r    <= pend_tail;
       for (int col = 0; col < ARRAY_COLS; col++) begin
         col_group_r[col] <= pend_dw ? pend_dw_group_r[col] : '0;
         col_row_r[col]   <= padded_row(pend_out_row_r[col], pend_pass_r.u, pend_filter_row_r);
@@ -185,12 +189,19 @@ module bz_noc_row
     end
   end
 
-  // IFMAP DELIVERY
+  always_comb begin
+    for (int col = 0; col < ARRAY_COLS; col++) begin
+      o_pe_cfg[col].pass    = pass_r;
+      o_pe_cfg[col].active  = active_r[col];
+      o_pe_cfg[col].through = through_r[col];
+      o_pe_cfg[col].tail    = tail_r[col];
+    end
+  end
+
+  // IFMAP TARGETS
   logic                  if_data;
   logic                  row_match;
   logic [ARRAY_COLS-1:0] if_target;
-  logic                  if_fire;
-  logic                  if_half_r;
 
   assign if_data   = if_head_valid && if_head.kind == NOC_DATA;
   assign row_match = dw_r || group_r == if_head.row_tag;
@@ -202,20 +213,51 @@ module bz_noc_row
     end
   end
 
-  assign if_fire = if_data && if_target != '0 && ((~if_target | i_pe_if_ready) == '1);
-  assign o_pe_if_valid = if_fire ? if_target : '0;
-  assign o_pe_if_data = if_half_r ? if_head.data[HALF_W+:HALF_W] : if_head.data[0+:HALF_W];
+  // IFMAP OFFER
+  // The PE valids are the flags of this register, and a flag clears when its
+  // PE is ready. The register takes the next marker or half only in a cycle
+  // when no flag stays set, so the PE readies reach no PE input.
+  logic        [  ARRAY_COLS-1:0] cfg_flag_r;
+  logic        [  ARRAY_COLS-1:0] if_flag_r;
+  ifmap_half_t                    if_out_r;
+  logic                           if_half_r;
+  logic        [2*ARRAY_COLS-1:0] if_kept;  // flags that stay set
+  logic                           if_held;
+  logic                           if_load;
+  logic                           if_drop;
 
-  // A word that matches no PE of the row is dropped.
-  assign if_pop = if_take_cfg || if_mark || (if_data && if_target == '0) || (if_fire && if_half_r);
+  assign if_kept = {cfg_flag_r & ~i_pe_cfg_ready, if_flag_r & ~i_pe_if_ready};
+  assign if_held = if_kept != '0;
+  assign if_mark = if_head_valid && if_head.kind == NOC_MARK && !if_held;
+  assign if_load = if_data && if_target != '0 && !if_held;
+  assign if_drop = if_data && if_target == '0;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
-      if_half_r <= 1'b0;
-    end else if (if_fire) begin
-      if_half_r <= !if_half_r;
+      cfg_flag_r <= '0;
+      if_flag_r  <= '0;
+      if_half_r  <= 1'b0;
+    end else begin
+      cfg_flag_r <= if_mark ? '1 : cfg_flag_r & ~i_pe_cfg_ready;
+      if_flag_r  <= if_load ? if_target : if_flag_r & ~i_pe_if_ready;
+      if (if_load) begin
+        if_half_r <= !if_half_r;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (if_load) begin
+      if_out_r <= if_half_r ? if_head.data[HALF_W+:HALF_W] : if_head.data[0+:HALF_W];
+    end
+  end
+
+  assign o_pe_cfg_valid = cfg_flag_r;
+  assign o_pe_if_valid = if_flag_r;
+  assign o_pe_if_data = if_out_r;
+
+  // A word that matches no PE of the row is dropped.
+  assign if_pop = if_take_cfg || if_mark || if_drop || (if_load && if_half_r);
 
   // FILTER INPUT QUEUE
   logic                  flt_head_valid;
@@ -254,43 +296,43 @@ module bz_noc_row
     end
   end
 
-  // FILTER PE CONFIGURATION
-  logic [ARRAY_COLS-1:0] flt_pend_active;
-  logic                  flt_mark;
+  // FILTER COMMITTED CONFIGURATION
+  logic [  ARRAY_COLS-1:0]             flt_pend_active;
+  logic [  ARRAY_COLS-1:0]             flt_active_r;
+  logic [  ARRAY_COLS-1:0][MBLK_W-1:0] flt_block_r;
+  logic [WBLK_WORDS_W-1:0]             flt_words_r;
+  logic                                flt_mark;
 
   always_comb begin
     for (int col = 0; col < ARRAY_COLS; col++) begin
-      flt_pend_active[col]  = flt_pend_r.rows[i_row] && flt_pend_r.cols[col];
-      o_pe_fcfg[col].active = flt_pend_active[col];
-      o_pe_fcfg[col].words  = flt_pend_r.words;
+      flt_pend_active[col] = flt_pend_r.rows[i_row] && flt_pend_r.cols[col];
     end
   end
-
-  assign flt_mark = flt_head_valid && flt_head.kind == NOC_MARK && (i_pe_fcfg_ready == '1);
-  assign o_pe_fcfg_valid = flt_mark ? '1 : '0;
-
-  // FILTER COMMITTED CONFIGURATION
-  logic [ARRAY_COLS-1:0]             flt_active_r;
-  logic [ARRAY_COLS-1:0][MBLK_W-1:0] flt_block_r;
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
       flt_active_r <= '0;
       flt_block_r  <= '0;
+      flt_words_r  <= '0;
     end else if (flt_mark) begin
       flt_active_r <= flt_pend_active;
+      flt_words_r  <= flt_pend_r.words;
       for (int col = 0; col < ARRAY_COLS; col++) begin
         flt_block_r[col] <= flt_pend_r.mb[col];
       end
     end
   end
 
-  // FILTER DELIVERY
+  always_comb begin
+    for (int col = 0; col < ARRAY_COLS; col++) begin
+      o_pe_fcfg[col].active = flt_active_r[col];
+      o_pe_fcfg[col].words  = flt_words_r;
+    end
+  end
+
+  // FILTER TARGETS
   logic                  flt_data;
   logic [ARRAY_COLS-1:0] flt_target;
-  logic                  flt_fire;
-  logic [BEAT_IDX_W-1:0] flt_beat_r;
-  logic                  flt_last_beat;
 
   assign flt_data = flt_head_valid && flt_head.kind == NOC_DATA;
 
@@ -301,26 +343,55 @@ module bz_noc_row
     end
   end
 
-  assign flt_fire = flt_data && flt_target != '0 && ((~flt_target | i_pe_flt_ready) == '1);
-  assign flt_last_beat = flt_beat_r == BEAT_IDX_W'(BEATS - 1);
-  assign o_pe_flt_valid = flt_fire ? flt_target : '0;
-  assign o_pe_flt_data = flt_head.data[flt_beat_r*BEAT_W+:BEAT_W];
+  // FILTER OFFER
+  logic         [  ARRAY_COLS-1:0] fcfg_flag_r;
+  logic         [  ARRAY_COLS-1:0] flt_flag_r;
+  filter_beat_t                    flt_out_r;
+  logic         [  BEAT_IDX_W-1:0] flt_beat_r;
+  logic                            flt_last_beat;
+  logic         [2*ARRAY_COLS-1:0] flt_kept;
+  logic                            flt_held;
+  logic                            flt_load;
+  logic                            flt_drop;
 
-  assign flt_pop = flt_take_cfg || flt_mark || (flt_data && flt_target == '0)
-      || (flt_fire && flt_last_beat);
+  assign flt_kept = {fcfg_flag_r & ~i_pe_fcfg_ready, flt_flag_r & ~i_pe_flt_ready};
+  assign flt_held = flt_kept != '0;
+  assign flt_mark = flt_head_valid && flt_head.kind == NOC_MARK && !flt_held;
+  assign flt_load = flt_data && flt_target != '0 && !flt_held;
+  assign flt_drop = flt_data && flt_target == '0;
+  assign flt_last_beat = flt_beat_r == BEAT_IDX_W'(BEATS - 1);
 
   always_ff @(posedge clk) begin
     if (!clear_n) begin
-      flt_beat_r <= '0;
-    end else if (flt_fire) begin
-      flt_beat_r <= flt_beat_r + 1'b1;
+      fcfg_flag_r <= '0;
+      flt_flag_r  <= '0;
+      flt_beat_r  <= '0;
+    end else begin
+      fcfg_flag_r <= flt_mark ? '1 : fcfg_flag_r & ~i_pe_fcfg_ready;
+      flt_flag_r  <= flt_load ? flt_target : flt_flag_r & ~i_pe_flt_ready;
+      if (flt_load) begin
+        flt_beat_r <= flt_beat_r + 1'b1;
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (flt_load) begin
+      flt_out_r <= flt_head.data[flt_beat_r*BEAT_W+:BEAT_W];
+    end
+  end
+
+  assign o_pe_fcfg_valid = fcfg_flag_r;
+  assign o_pe_flt_valid = flt_flag_r;
+  assign o_pe_flt_data = flt_out_r;
+
+  assign flt_pop = flt_take_cfg || flt_mark || flt_drop || (flt_load && flt_last_beat);
+
   // IDLE
-  // Committed IDs are not work, so the row stage is idle once both queues
-  // are empty. A word being delivered in halves or beats stays at the head.
-  assign o_idle = !if_head_valid && !flt_head_valid;
+  // Committed IDs are not work. A word being offered in halves or beats stays
+  // at the head until its last one is loaded.
+  assign o_idle = !if_head_valid && !flt_head_valid
+      && {cfg_flag_r, if_flag_r, fcfg_flag_r, flt_flag_r} == '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -344,32 +415,96 @@ module bz_noc_row
     end
   end
 
-  a_if_only_matching_pes :
-  assert property (@(posedge clk) disable iff (!clear_n) (o_pe_if_valid & ~if_id_match) == '0);
+  // Targets at load
+  a_if_targets_match_ids :
+  assert property (@(posedge clk) disable iff (!clear_n) if_data |-> if_target == if_id_match);
 
-  a_if_every_matching_pe :
+  a_flt_targets_match_ids :
   assert property (@(posedge clk) disable iff (!clear_n)
-      o_pe_if_valid != '0 |-> o_pe_if_valid == if_id_match);
+      flt_data && flt_target != '0 |-> flt_head.row_tag == i_row
+      && (flt_target & ~flt_active_r) == '0);
 
-  a_if_needs_ready :
-  assert property (@(posedge clk) disable iff (!clear_n) (o_pe_if_valid & ~i_pe_if_ready) == '0);
+  a_if_load_sets_targets :
+  assert property (@(posedge clk) disable iff (!clear_n) if_load |=> o_pe_if_valid == $past(
+      if_target
+  ) && o_pe_cfg_valid == '0);
 
-  a_flt_needs_ready :
-  assert property (@(posedge clk) disable iff (!clear_n) (o_pe_flt_valid & ~i_pe_flt_ready) == '0);
-
-  a_flt_only_matching_pes :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      o_pe_flt_valid != '0 |-> flt_head.row_tag == i_row
-      && (o_pe_flt_valid & ~flt_active_r) == '0);
-
-  a_cfg_needs_ready :
-  assert property (@(posedge clk) disable iff (!clear_n)
-      (o_pe_cfg_valid & ~i_pe_cfg_ready) == '0 && (o_pe_fcfg_valid & ~i_pe_fcfg_ready) == '0);
+  a_flt_load_sets_targets :
+  assert property (@(posedge clk) disable iff (!clear_n) flt_load |=> o_pe_flt_valid == $past(
+      flt_target
+  ) && o_pe_fcfg_valid == '0);
 
   a_cfg_to_whole_row :
   assert property (@(posedge clk) disable iff (!clear_n)
-      (o_pe_cfg_valid == '0 || o_pe_cfg_valid == '1)
-      && (o_pe_fcfg_valid == '0 || o_pe_fcfg_valid == '1));
+      if_mark |=> o_pe_cfg_valid == '1 && o_pe_if_valid == '0);
+
+  a_fcfg_to_whole_row :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      flt_mark |=> o_pe_fcfg_valid == '1 && o_pe_flt_valid == '0);
+
+  // A flag rises only at a load and falls only when its PE takes the offer.
+  a_if_flags_rise_at_load :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      !if_load && !if_mark |=> ({o_pe_cfg_valid, o_pe_if_valid} & ~$past(
+      {o_pe_cfg_valid, o_pe_if_valid}
+  )) == '0);
+
+  a_if_flags_fall_at_take :
+  assert property (@(posedge clk) disable iff (!clear_n) if_held |=> ($past(
+      if_kept
+  ) & ~{o_pe_cfg_valid, o_pe_if_valid}) == '0);
+
+  a_flt_flags_rise_at_load :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      !flt_load && !flt_mark |=> ({o_pe_fcfg_valid, o_pe_flt_valid} & ~$past(
+      {o_pe_fcfg_valid, o_pe_flt_valid}
+  )) == '0);
+
+  a_flt_flags_fall_at_take :
+  assert property (@(posedge clk) disable iff (!clear_n) flt_held |=> ($past(
+      flt_kept
+  ) & ~{o_pe_fcfg_valid, o_pe_flt_valid}) == '0);
+
+  // Offers stay put while a flag is set
+  a_if_offer_stable :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_pe_if_valid != '0 && !if_load |=> $stable(
+      o_pe_if_data
+  ));
+
+  a_cfg_offer_stable :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_pe_cfg_valid != '0 && !if_mark |=> $stable(
+      o_pe_cfg
+  ));
+
+  a_flt_offer_stable :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_pe_flt_valid != '0 && !flt_load |=> $stable(
+      o_pe_flt_data
+  ));
+
+  a_fcfg_offer_stable :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_pe_fcfg_valid != '0 && !flt_mark |=> $stable(
+      o_pe_fcfg
+  ));
+
+  a_if_no_load_while_held :
+  assert property (@(posedge clk) disable iff (!clear_n) if_held |-> !if_load && !if_mark);
+
+  a_flt_no_load_while_held :
+  assert property (@(posedge clk) disable iff (!clear_n) flt_held |-> !flt_load && !flt_mark);
+
+  // A pass's configuration before its data, and the last data of a pass
+  // before the next configuration
+  a_if_cfg_apart :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_pe_cfg_valid == '0 || o_pe_if_valid == '0);
+
+  a_flt_cfg_apart :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_pe_fcfg_valid == '0 || o_pe_flt_valid == '0);
 
   a_if_half_held :
   assert property (@(posedge clk) disable iff (!clear_n) if_half_r |-> if_data && $stable(if_head));
@@ -391,8 +526,10 @@ module bz_noc_row
       i_filter
   ));
 
-  a_idle_no_partial_word :
-  assert property (@(posedge clk) disable iff (!clear_n) o_idle |-> !if_half_r && flt_beat_r == '0);
+  a_idle_only_when_empty :
+  assert property (@(posedge clk) disable iff (!clear_n)
+      o_idle |-> !if_half_r && flt_beat_r == '0 && o_pe_cfg_valid == '0 && o_pe_if_valid == '0
+      && o_pe_fcfg_valid == '0 && o_pe_flt_valid == '0);
 `endif
 
 endmodule
