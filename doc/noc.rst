@@ -92,10 +92,11 @@ word reaches the front of the queue.
 
 The targets of a half or beat are the PEs whose committed IDs match the head
 word when it is loaded. A marker sets the flag of every PE of the row, and
-the word after a marker waits until every PE has taken its configuration. A
-PE therefore receives its configuration before any data word of the pass, and
-every PE of the row gets a configuration on every marker, including PEs that
-are not in use.
+the next half, beat or marker waits until every PE has taken its
+configuration. A PE therefore receives its configuration before any data word
+of the pass, and every PE of the row gets a configuration on every marker,
+including PEs that are not in use. Configuration words and data words that
+match no PE do not wait, because they leave the output register alone.
 
 .. list-table::
    :header-rows: 1
@@ -261,7 +262,7 @@ check that it is idle and that the next pass is delivered exactly. They run at
 row stage: low in the cycle after the stage takes a word, high once the
 traffic has drained and right after a flush or reset. It fails if no
 multicast ifmap word is ever taken by some rows while others are full, so the
-row-by-row take of the global stage is exercised (86 cycles at 4 x 4 on
+row-by-row take of the global stage is exercised (64 cycles at 4 x 4 on
 seed 3).
 
 .. list-table::
