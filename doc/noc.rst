@@ -228,9 +228,9 @@ count.
 Verification
 ------------
 
-The NoC has two testbenches in ``dv/noc``. Both check every delivery against
-expectations that the testbench computes from the configuration, and both run
-with the RTL assertions on.
+The NoC has three testbenches in ``dv/noc``. Each checks every delivery
+against expectations that the testbench computes from the configuration, and
+each runs with the RTL assertions on.
 
 * ``tb_bz_noc_mcast`` drives ``bz_noc`` and the row stages with random passes
   (rows, columns, ``g_i``, ``r_i``, ``e_j``, ``dg_j``, ``U``, depthwise on and
@@ -239,6 +239,19 @@ with the RTL assertions on.
   keeps a queue per PE and port, so a word that reaches a wrong PE, a word
   that is lost or duplicated, and a word that arrives before its pass
   configuration all fail. It also measures the bus rates below.
+* ``tb_bz_noc_row`` drives one row stage alone, at 16 and at 4 columns and
+  on several rows, with random passes and data words whose tags match chosen
+  PEs or miss them by one field. Its model applies every accepted word in
+  stream order and queues the configurations, halves and beats of each PE with
+  the pass they belong to. Each PE port keeps a credit with a random return
+  rate, single ports stall for up to 1,000 cycles, and some phases keep every
+  port ready. Between clock edges the testbench flips the PE readies and the
+  input valids and fails if a PE valid, offered data, an input ready or
+  ``o_idle`` follows them. It also fails if an offer changes before it is
+  taken, if ``o_idle`` is high while a PE valid is high, in the cycle after a
+  word is taken or with a delivery still due, and if anything of the old
+  stream arrives after a flush or reset. The first pass after a flush may
+  leave out configuration words, because the flush clears the pending values.
 * ``tb_bz_noc_psum`` runs groups of vertical passes through the psum engines
   with a GLB model of fixed latency and random readies, and a model of each
   column that adds a random contribution per pass. The final sums at the PPU,
@@ -285,6 +298,15 @@ seed 3).
        in feeder order)
      - 1 word per cycle
      - 264 words in 264 cycles
+   * - Row stage at full readiness, ifmap words for four PEs each
+     - 2 cycles per word
+     - 64 words in 128 cycles
+   * - Row stage at full readiness, ifmap words that no PE takes
+     - 1 cycle per word
+     - 64 words in 64 cycles
+   * - Row stage at full readiness, filter words for every PE
+     - 4 cycles per word
+     - 64 words in 256 cycles
    * - Psum-in
      - 2 column words per cycle
      - 1.99 words per cycle

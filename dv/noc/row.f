@@ -1,0 +1,7 @@
++incdir+dv/lib
+-f rtl/pkg/pkg.f
+rtl/lib/bz_fifo.sv
+rtl/lib/bz_skid.sv
+rtl/lib/bz_slice.sv
+rtl/noc/bz_noc_row.sv
+dv/noc/tb_bz_noc_row.sv
