@@ -17,10 +17,3 @@ $(eval $(call BZ_VL_TEST,noc_row_16_r9,tb_bz_noc_row,dv/noc/row.f,+row=9 +seed=2
 $(eval $(call BZ_VL_TEST,noc_row_16_r15,tb_bz_noc_row,dv/noc/row.f,+row=15 +seed=3,))
 $(eval $(call BZ_VL_TEST,noc_row_4x,tb_bz_noc_row,dv/noc/row.f,+row=2 +seed=4,-GARRAY_COLS=4))
 $(eval $(call BZ_VL_TEST,noc_row_4x_r3,tb_bz_noc_row,dv/noc/row.f,+row=3 +seed=5,-GARRAY_COLS=4))
-
-# The row stage still offers with the earlier protocol
-$(eval $(call BZ_KNOWN_FAIL,noc_row_16,the present row stage raises the PE valids together only when every target is ready so a valid follows the PE readies and no offer is held))
-$(eval $(call BZ_KNOWN_FAIL,noc_row_16_r9,the present row stage raises the PE valids together only when every target is ready so a valid follows the PE readies and no offer is held))
-$(eval $(call BZ_KNOWN_FAIL,noc_row_16_r15,the present row stage raises the PE valids together only when every target is ready so a valid follows the PE readies and no offer is held))
-$(eval $(call BZ_KNOWN_FAIL,noc_row_4x,the present row stage raises the PE valids together only when every target is ready so a valid follows the PE readies and no offer is held))
-$(eval $(call BZ_KNOWN_FAIL,noc_row_4x_r3,the present row stage raises the PE valids together only when every target is ready so a valid follows the PE readies and no offer is held))

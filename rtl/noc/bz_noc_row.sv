@@ -252,11 +252,8 @@ module bz_noc_row
     end
   end
 
-  // The valids are masked in reset. The flags hold their power-up values until
-  // the first clock edge of a reset, and a PE whose ready is also at its
-  // power-up value would take one.
-  assign o_pe_cfg_valid = rst_n ? cfg_flag_r : '0;
-  assign o_pe_if_valid = rst_n ? if_flag_r : '0;
+  assign o_pe_cfg_valid = cfg_flag_r;
+  assign o_pe_if_valid = if_flag_r;
   assign o_pe_if_data = if_out_r;
 
   // A word that matches no PE of the row is dropped.
@@ -384,8 +381,8 @@ module bz_noc_row
     end
   end
 
-  assign o_pe_fcfg_valid = rst_n ? fcfg_flag_r : '0;
-  assign o_pe_flt_valid = rst_n ? flt_flag_r : '0;
+  assign o_pe_fcfg_valid = fcfg_flag_r;
+  assign o_pe_flt_valid = flt_flag_r;
   assign o_pe_flt_data = flt_out_r;
 
   assign flt_pop = flt_take_cfg || flt_mark || flt_drop || (flt_load && flt_last_beat);

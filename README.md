@@ -210,12 +210,6 @@ been laid out under these constraints (known issues).
   path is combinational across the parent and into the PE. The row stage
   must compare IDs before its queue and drive its PE valids from registers,
   and the PEs need wider channels (Implementation, "Parents").
-- The row stage tests (`make test-noc_row_16` and the other `noc_row_*`,
-  known failures of `make test`) fail on the present row stage, because it
-  raises the valids of all target PEs together and only when every target is
-  ready. A PE valid therefore follows the PE readies within the cycle, and no
-  offer ever waits at a PE that is not ready, against the output register of
-  Network on chip, "Row stage".
 - The DMA formal harness ties `i_abort` low, because its environment flushes
   only after an error report and would have to model the abort flush of
   `bz_cmd`. The abort cut is checked by the DMA unit bench and the top-level
