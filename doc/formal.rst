@@ -150,7 +150,8 @@ the stages' IDs, advanced over their queues, to the harness copies.
 The global stage routes by row index alone and the row index of the row
 stage is free, so two rows show a tracked row beside a neighbour that holds
 the bus word back. The columns of a row stage are identical and joined only
-by the AND of their readies, which two columns exercise. Columns 8 to 15
+by the rule that the next offer loads when every flag has cleared, which two
+columns exercise. Columns 8 to 15
 take their IDs from the second column word, which a two-column row does not
 use, so that path is covered in simulation only. The end-to-end harness
 ``bz_noc_formal`` (global stage and two row stages of a 2 x 2 array) is not
@@ -477,7 +478,7 @@ were caught again on the present harness.
   (line 37). ``formal-glb-arb`` fails, a held request passed by more grants
   than the bound allows.
 * ``noc_dw_group`` makes the row match ignore depthwise mode
-  (``bz_noc_row.sv`` line 196). ``formal-noc-row_ifmap`` fails, a depthwise
+  (``bz_noc_row.sv`` line 207). ``formal-noc-row_ifmap`` fails, a depthwise
   word dropped while a later word is delivered.
 * ``noc_sent_lost`` makes the global stage forget which rows took a filter
   word (``bz_noc.sv`` line 123). ``formal-noc-global_filter`` fails, a row
