@@ -39,15 +39,9 @@ module bz_ram_rf_64x64 #(
 
   // Before the first clock edge the enables still hold the power-up values
   // of the flops that drive them, and a write then lands during reset, so
-  // the address check starts after that edge.
-  logic started_r;
-
-  initial started_r = 1'b0;
-
-  always_ff @(posedge clk) started_r <= 1'b1;
-
+  // the address check starts at the second edge.
   a_no_read_during_write :
-  assert property (@(posedge clk) disable iff (!started_r) !(i_ren && i_wen && i_raddr == i_waddr));
+  assert property (@(posedge clk) 1'b1 |=> !(i_ren && i_wen && i_raddr == i_waddr));
 `endif
 
 endmodule
