@@ -388,12 +388,13 @@ Per-design settings
      - Under the M5 ceiling the pins of facing macros can only leave through
        the channel between them, and the detailed router, whose DRC count is
        part of the sign-off, can resolve the congestion.
-   * - ``bz_dma_wr``, ``bz_ppu_pool``
+   * - ``bz_dma_wr``, ``bz_ppu_pool``, ``bz_dma``
      - macro halo of 6 um at the sides and 2 um at the ends, global route
        fails on the first overflow
      - A channel between two facing pin edges with 2 um halos holds about
        145 tracks for some 210 wires, and the incremental routes after
-       repair do not accept congestion.
+       repair do not accept congestion. The read-buffer macros of ``bz_dma``
+       have the same pin edge.
    * - ``bz_glb``, ``bz_pe``
      - hold repair with a 10 ps margin (``HOLD_SLACK_MARGIN``)
      - The write data of the bank RAMs and of the PE's weight memory reaches
@@ -418,6 +419,11 @@ Per-design settings
      - core utilization of 45%
      - At 60% its global route overflowed on M6 and M7, the only layers
        that cross its blocks and its read-buffer macros.
+   * - ``bz_arr``
+     - macro halo of 10 um on every side, core utilization of 45%
+     - With 2 um halos the global route overflowed by 22,846 around the PEs
+       at 14% use overall. At 60% the PEs with 10 um halos took 91% of the
+       core and the macro placer found no solution (MPL-0040).
    * - ``bz_arr``
      - clock tree synthesis clusters the PE clock pins in pairs within
        50 um (``CTS_ARGS``)
