@@ -36,6 +36,9 @@ the last draw (the registered idle of ``bz_arr``, the abort cut of
 FIFO of ``bz_cmd_fetch``), one row for each slip that the change could
 easily have carried: a dropped term, an operand from the wrong state, or a
 signal one cycle early or late. They use the operators of the list.
+M109 to M116 were written the same way for the output register of
+``bz_noc_row``, covering its per-PE flags, the hold of loads and markers,
+the beat count, the committed configuration and the idle output.
 
 A draw only adds rows, with new Ids. A row leaves the table only when its
 copy does not build or its line is gone from the RTL, so the Ids have gaps.
@@ -160,14 +163,6 @@ Rows
      - ``overlap_free = 1'b0;``
      - ``overlap_free = 1'b1;``
      - cmd_full
-     - killed
-   * - M21
-     - ``rtl/noc/bz_noc_row.sv``
-     - 138
-     - wrong operator
-     - ``o_pe_cfg[col].tail    = pend_col_used[col] && pend_row_tail;``
-     - ``o_pe_cfg[col].tail    = pend_col_used[col] || pend_row_tail;``
-     - noc_mcast_4x4
      - killed
    * - M22
      - ``rtl/noc/bz_noc_psum_out.sv``
@@ -519,7 +514,7 @@ Rows
      - stuck bit
      - ``.i_ready(if_pop),``
      - ``.i_ready(1'b0),``
-     - noc_mcast_4x4
+     - noc_row_4x
      - killed
    * - M67
      - ``rtl/noc/bz_noc_psum_out.sv``
@@ -537,29 +532,13 @@ Rows
      - ``;``
      - noc_psum_in_idle
      - killed
-   * - M69
-     - ``rtl/noc/bz_noc_row.sv``
-     - 323
-     - inverted condition
-     - ``assign o_idle = !if_head_valid && !flt_head_valid;``
-     - ``assign o_idle = !if_head_valid && flt_head_valid;``
-     - noc_mcast_4x4
-     - killed
-   * - M70
-     - ``rtl/noc/bz_noc_row.sv``
-     - 206
-     - wrong operand
-     - ``assign o_pe_if_valid = if_fire ? if_target : '0;``
-     - ``assign o_pe_if_valid = if_fire ? if_fire : '0;``
-     - noc_mcast_4x4
-     - killed
    * - M71
      - ``rtl/noc/bz_noc_row.sv``
-     - 166
+     - 164
      - off by one
      - ``if (stride[2]) sum = sum + {out_row[IMG_W-3:0], 2'b00};``
      - ``if (stride[2]) sum = sum + {out_row[IMG_W-3:0], 2'b01};``
-     - noc_mcast_4x4
+     - noc_row_4x
      - killed
    * - M72
      - ``rtl/pe/bz_pe.sv``
@@ -833,11 +812,75 @@ Rows
      - ``assign wr_push = wr_err_valid && 1'b1;``
      - dma_random_s1
      - killed
+   * - M109
+     - ``rtl/noc/bz_noc_row.sv``
+     - 371
+     - wrong operand
+     - ``flt_flag_r  <= flt_load ? flt_target : flt_flag_r & ~i_pe_flt_ready;``
+     - ``flt_flag_r <= flt_load ? flt_target : flt_flag_r & ~i_pe_fcfg_ready;``
+     - noc_row_4x
+     - killed
+   * - M110
+     - ``rtl/noc/bz_noc_row.sv``
+     - 232
+     - stuck bit
+     - ``assign if_load = if_data && if_target != '0 && !if_held;``
+     - ``assign if_load = if_data && if_target != '0 && 1'b1;``
+     - noc_row_4x
+     - killed
+   * - M111
+     - ``rtl/noc/bz_noc_row.sv``
+     - 231
+     - wrong operand
+     - ``assign if_mark = if_head_valid && if_head.kind == NOC_MARK && !if_held;``
+     - ``assign if_mark = if_head_valid && if_head.kind == NOC_MARK && (cfg_flag_r & ~i_pe_cfg_ready) == '0;``
+     - noc_row_4x
+     - killed
+   * - M112
+     - ``rtl/noc/bz_noc_row.sv``
+     - 394
+     - stuck bit
+     - ``&& {cfg_flag_r, if_flag_r, fcfg_flag_r, flt_flag_r} == '0;``
+     - ``&& {ARRAY_COLS'(0), if_flag_r, fcfg_flag_r, flt_flag_r} == '0;``
+     - noc_row_4x
+     - killed
+   * - M113
+     - ``rtl/noc/bz_noc_row.sv``
+     - 362
+     - off by one
+     - ``assign flt_last_beat = flt_beat_r == BEAT_IDX_W'(BEATS - 1);``
+     - ``assign flt_last_beat = flt_beat_r == BEAT_IDX_W'(BEATS - 2);``
+     - noc_row_4x
+     - killed
+   * - M114
+     - ``rtl/noc/bz_noc_row.sv``
+     - 183
+     - wrong operand
+     - ``through_r <= pend_through;``
+     - ``through_r <= pend_tail;``
+     - noc_row_4x
+     - killed
+   * - M115
+     - ``rtl/noc/bz_noc_row.sv``
+     - 357
+     - stuck bit
+     - ``assign flt_kept = {fcfg_flag_r & ~i_pe_fcfg_ready, flt_flag_r & ~i_pe_flt_ready};``
+     - ``assign flt_kept = {ARRAY_COLS'(0), flt_flag_r & ~i_pe_flt_ready};``
+     - noc_row_4x
+     - killed
+   * - M116
+     - ``rtl/noc/bz_noc_row.sv``
+     - 260
+     - inverted condition
+     - ``assign if_pop = if_take_cfg || if_mark || if_drop || (if_load && if_half_r);``
+     - ``assign if_pop = if_take_cfg || if_mark || if_drop || (if_load && !if_half_r);``
+     - noc_row_4x
+     - killed
 
 Results
 -------
 
-The table holds 93 rows. 87 are killed, 85 of them by the unit's own tests
+The table holds 98 rows. 92 are killed, 90 of them by the unit's own tests
 and 2 by a top-level test on the small build (M82 and M86), 6 are proved
 equivalent by ``eqy``, and none is waived.
 
@@ -852,9 +895,9 @@ in runs of their own (``scripts/mutants.py --ids``). On the RTL before
 the abort cut the CI share killed all 59 of its rows in a clean-checkout
 run of ``.ci/run``, and the DMA rows (M08, M26, M27, M33,
 M52, M53, M96 and M99) were run again against the DMA bench of that time
-and killed. The seven NoC
-rows killed by NoC tests, the rows killed by top-level tests and the six
-proofs were not run again after that.
+and killed. The NoC
+rows killed by NoC tests (other than M66 and M71, below), the rows killed by
+top-level tests and the six proofs were not run again after that.
 
 M100 to M108 were run on the present RTL with ``scripts/mutants.py --ids``
 and an empty ``--top``, so that a survivor of its unit's tests would have
@@ -865,6 +908,14 @@ M107 and M108 were run again once the DMA bench drove the abort input, and
 the same way. ``arr_idle`` now kills M76 and M78 ahead of the top-level
 tests, so both moved into the CI share. M82 passes ``arr_reset`` and
 ``arr_idle`` and was not run again on the small build.
+
+M109 to M116, with M66 and M71, were run the same way once ``bz_noc_row``
+had its own tests ahead of ``noc_mcast_4x4``, and ``noc_row_4x`` killed all
+ten. M66 trips the bench's cycle watchdog and M114 its configuration check.
+The other eight stop on an assertion inside ``bz_noc_row``, so the seven new
+ones among them were also run in copies with those assertions removed, and
+``noc_row_4x`` then failed each of them on its own checks of the PE offers,
+the beats and halves taken and the idle output.
 
 On the present RTL ``make mutants MUTANT_JOBS=1`` killed all 68 of its rows
 in 17 minutes. Its baselines came from ``make test-<name>`` runs of the 16

@@ -22,6 +22,7 @@ UNIT_TESTS = {
     "noc": ["noc_mcast_4x4", "noc_psum_4x4"],
     "bz_noc_psum_in": ["noc_psum_4x4", "noc_psum_in_idle"],
     "bz_noc_psum_out": ["noc_psum_4x4"],
+    "bz_noc_row": ["noc_row_4x", "noc_row_16", "noc_mcast_4x4"],
     "pe": ["pe_random_head", "pe_random_row", "pe_shapes_head", "pe_fc_head", "pe_interrupt",
            "pe_stall"],
     "arr": ["arr_reset", "arr_idle"],
