@@ -332,6 +332,21 @@ reduced.
        columns, which sits at the ifmap scratchpad limit. A known failure:
        the layer is correct but so slow that no AXI beat comes for more than
        the bench's 200,000-cycle bound (README, known issues).
+   * - ``top_conv_woven``, ``top_conv_woven_small`` (reduced)
+     - Random convolutions with ``ce`` of 2, 4 and 8, INT8 and ``W4``, in
+       block order and in word order (Feeder, "Block order"), strides 1 to 4
+       in turn, in batches of one to three, under read and write latency of
+       1 to 150 cycles, 0 to 40% ``ARREADY``, ``AWREADY`` and ``WREADY``
+       low, 0 to 40% R gaps and random interleaving, drawn again every 200
+       to 3,000 cycles. The mapper folds the block-order layers where it
+       picks the class within eight shapes, and otherwise ``p4`` and ``ce``
+       are preset. Word order needs ``p4 (S + 7 - 16 / ce) > 16``, which
+       with ``ce`` 2 takes ``W4`` and ``S ce`` of 12 or more, so with ``S
+       ce`` kept at 8 or less it is reached only with ``ce`` of 4 and 8.
+       Word-order layers are always preset. Every class and stride must
+       occur. Ten layers run on the full build and forty on the reduced one,
+       ``+layers`` gives more and ``+max_window`` raises the ``S ce`` limit.
+       ``DWCONV`` has ``ce`` of 1, so no depthwise layer weaves.
    * - ``top_soak_random`` (``make regress`` and ``make
        test-top_soak_random`` only, 60 to 126 s)
      - Random chains with more channels, larger images, pads up to 7 and up
@@ -1088,3 +1103,13 @@ except the known failure ``top_conv_ce2_s7``, which stopped as it does in
 ``make test``, with no AXI beat for 200,000 cycles. The longest run,
 ``top_fc_wide``, took 176 seconds. Seeds 1002 and up and the unit tests have
 not been run on this RTL.
+
+The woven tests were run on the RTL of commit ``9a8124a``, whose row stage
+offers configurations, halves and beats to its PEs from registers with one
+flag per PE. ``make regress-runs REGRESS_LIST="top_conv_woven
+top_conv_woven_small" SEEDS=5`` passed all ten runs, and seed 1 of each
+passed in ``make test``. The full-build runs took 21,500 to 64,000 cycles for
+ten layers, the slowest layer 32,034 cycles, and no layer hung. The reduced
+build with ``+max_window=12 +layers=60`` on seed 7, which adds ``ce`` 2 in
+word order at ``S ce`` of 12, passed as well. Word order with ``ce`` 2 at
+``S ce`` of 12 has not been run on the full build.

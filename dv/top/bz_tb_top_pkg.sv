@@ -615,5 +615,6 @@ package bz_tb_top_pkg;
   `include "bz_tb_top_soak.svh"
   `include "bz_tb_top_abort.svh"
   `include "bz_tb_top_lock.svh"
+  `include "bz_tb_top_woven.svh"
 
 endpackage

@@ -208,6 +208,11 @@ class bz_tb_top_random_env extends bz_tb_top_err_env;
   // The mapper must find a folding before the layer builder runs
   function bit mappable(shape_t shape);
     desc_t desc;
+    return map_shape(shape, desc);
+  endfunction
+
+  // The mapper's descriptor for a shape, with dense strides and no addresses
+  function bit map_shape(shape_t shape, output desc_t desc);
     foreach (desc[i]) desc[i] = 0;
     desc[W_OPCODE] = shape.opcode | (shape.w4 ? FLAG_W4 : 0) | (shape.residual ? FLAG_RESIDUAL : 0) |
         (shape.wstream ? FLAG_WSTREAM : 0) | (shape.pool_window != 0 ? FLAG_POOL : 0);

@@ -139,7 +139,7 @@ module tb_bz_top
 
   // MAIN
   initial begin
-    bz_tb_top_lock_env env;
+    bz_tb_top_woven_env env;
     int errors;
     int unsigned seed;
     `BZ_SEED

@@ -80,6 +80,8 @@ $(eval $(call BZ_TOP_TEST,top_field_fc_width,top_build_full,+watchdog=2000000,1)
 $(eval $(call BZ_TOP_TEST,top_field_pool,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_TOP_TEST,top_dma_unaligned,top_build_full,+watchdog=2000000,1))
 $(eval $(call BZ_TOP_TEST,top_fc_activation,top_build_full,+watchdog=2000000))
+$(eval $(call BZ_TOP_TEST,top_conv_woven,top_build_full,+watchdog=400000,1))
+$(eval $(call BZ_TOP_TEST,top_conv_woven_small,top_build_small,+watchdog=400000 +layers=40,1))
 $(eval $(call BZ_KNOWN_FAIL,top_dw_perf,the 256-bit port bounds the layer at about 6.8 percent of peak against the 45 percent target and it measures 4.5 percent))
 
 include dv/top/err.mk
@@ -96,7 +98,7 @@ UNIT_LONG_TESTS := noc_mcast ppu_random ppu_small noc_mcast_4x4 dma_random_s1 dm
 TOP_LONG_TESTS := top_fc_wide top_conv_large top_conv_pointwise top_conv_perf top_residual top_conv_w4 \
 	top_conv_strided top_conv_shapes top_w4_perf top_dw_perf top_dwconv top_conv_pool
 TOP_LONG_TESTS += top_illegal_rules top_abort_random top_random_s1 top_random_s2 top_conv_crosses \
-	top_dwconv_crosses top_abort_phases
+	top_dwconv_crosses top_abort_phases top_conv_woven
 BZ_TESTS := $(foreach t,$(UNIT_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
 	$(filter-out $(UNIT_LONG_TESTS) top_%,$(BZ_TESTS)) \
 	$(foreach t,$(TOP_LONG_TESTS),$(filter $(t),$(BZ_TESTS))) \
