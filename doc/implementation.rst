@@ -138,7 +138,9 @@ Results
 
 Slacks are in ps at the slow corner before placement, and cells include the
 macros. The figures are from ``make synth`` on the RTL and constraints of
-this release. Under ideal clocks the port delays are taken from the clock
+this release, except those of ``bz_arr`` and ``bz_top``, which are from the
+row stage before its output register (Network on chip note, "Row stage").
+``make synth`` has not been run since that change. Under ideal clocks the port delays are taken from the clock
 edge itself ("Constraints").
 
 .. list-table:: Full size, ``make synth``
@@ -207,9 +209,9 @@ edge itself ("Constraints").
        ``i_glb_wr_ready``
 
 ``bz_ppu`` has the least margin, between two registers of its intake. In the
-worst path of ``bz_arr`` the column-tag match of a row stage drives
-``i_if_valid`` of the 16 PEs of the row, the largest fan-out of any path
-between registers in the array.
+worst path of that earlier ``bz_arr`` the column-tag match of a row stage
+drove ``i_if_valid`` of the 16 PEs of the row, the path that the output
+register removes.
 
 No design infers a memory above 4,096 bits, and every inferred memory maps
 to flip-flops. The macros are the 32 ``fakeram7_256x256`` of ``bz_glb`` and
@@ -568,21 +570,27 @@ out under them.
   overflowed by 22,846 after 30 congestion iterations (14,732 on M6, 4,044
   on M5, 2,787 on M4 and 1,283 on M7), GRT-0116. The layers were 14% used
   overall, so the overflow is local to the pin edges of the PEs and the
-  channels between them.
+  channels between them. The PEs now keep 10 um free on every side, and
+  the parent is packed to 45% ("Per-design settings").
 - Its worst setup slack after clock tree synthesis was -442.2 ps at ``WC``,
   from a register of a row stage's ifmap queue through the head select and
   the ID compare into ``i_if_valid`` of a PE. The tree reaches that PE's
   clock pin after 581 ps and the row-stage register after 1,193 ps, near
   the latest PE clock pin plus a PE's own insertion delay, and the PE's
-  timing model asks for 764 ps of setup at that input. A row stage
-  whose PE valids leave registers, with the ID compare made before its
-  queue, would remove the path.
-- ``o_idle`` now leaves a flip-flop (Network on chip note, "Flush and
-  idle") and had +934.5 ps at ``WC`` after clock tree synthesis, where the
-  combinational idle of the earlier RTL had -311.1 ps.
+  timing model asks for 764 ps of setup at that input.
+- The row stage now offers to its PEs from an output register with one flag
+  per PE (Network on chip note, "Row stage"). The registers took the
+  parent to 42,209 cells before placement, past
+  ``PNR_MAX_CELLS``, so ``make pnr`` does not lay it out. A trial run of the
+  flow to clock tree synthesis with the new settings, outside ``make pnr``,
+  ended at -115.7 ps at ``WC``, from the ``i_flush`` input across the wider
+  die to a PE. The row stages have to become blocks of their own, as the
+  PEs are, before ``bz_arr`` can be laid out again.
 - ``bz_dma``, packed to 45%, had +54.3 ps at ``WC`` after clock tree
   synthesis, and its global route still overflowed after 25 of 30
-  congestion iterations, where the run was stopped unfinished.
+  congestion iterations, where the run was stopped unfinished. Its
+  read-buffer macros now keep 6 um at their pin edges, which no layout has
+  tried yet.
 
 The layouts of the parents under the earlier delays, which assumed a fixed
 clock latency per design, showed two more things.

@@ -176,9 +176,10 @@ these constraints and the present RTL.
 | `bz_ppu_lane` (block of `bz_ppu`) | 4,283 | 1,522 | +202.7 / +7.7 | +798.0 / +14.5 | pass |
 | `bz_ppu_pool` (block of `bz_ppu`) | 24,326 | 11,779 | +256.5 / +25.9 | +809.6 / +4.8 | pass |
 
-The first attempts of the `bz_arr` and `bz_dma` parents did not get through
-global routing, and `bz_glb`, `bz_feed`, `bz_seq` and `bz_ppu` have not
-been laid out under these constraints (known issues).
+The first attempt of the `bz_dma` parent did not get through global
+routing, `bz_arr` is past the 40,000 cells of one layout since its row
+stages offer from registers, and `bz_glb`, `bz_feed`, `bz_seq` and `bz_ppu`
+have not been laid out under these constraints (known issues).
 
 ## Known issues
 
@@ -195,6 +196,13 @@ been laid out under these constraints (known issues).
   test-top_conv_ce2_s7`, a known failure), because at `S ce = 14` the
   16-entry ifmap FIFO of a PE takes a half only when the PE is about to
   stall, and the row stage serves one PE at a time (Processing element, "Ifmap").
+- A convolution folded by the mapper to `ce` 8 in block order (C 63, M 30,
+  16x22 input, 5x1 kernel at stride 3, `p4` 2, `S ce` of 8) is correct but
+  takes 13,884 cycles, 2.9% of peak, with a `STALL_PE` count of 1,093,644
+  (`build/test/top_build_full/sim +test=top_conv_ce2_s7
+  +shape=63,30,16,22,5,1,3,1,0,0,0 +fold=2,8,10,12,3`). The row stage before
+  its output register took the same 13,884 cycles. The cause has not been
+  traced, and no test bounds the cycles of woven passes.
 - `bz_glb`, `bz_feed`, `bz_seq` and `bz_ppu` have no layout under the
   present port delays, because a layout of one design takes about an
   hour on eight cores and the machine's memory allows two detailed routes
@@ -202,14 +210,15 @@ been laid out under these constraints (known issues).
 - The `bz_dma` parent has no layout. Packed to 45%, its first attempt under
   the present port delays still had overflow in global routing after 25 of
   its 30 congestion iterations, where the run was stopped unfinished
+  (Implementation, "Parents"). Its read-buffer macros now keep 6 um at their
+  pin edges, which no layout has tried yet.
+- The `bz_arr` parent has no layout. Its row stages now offer halves, beats
+  and configurations to the PEs from registers with a flag per PE, which
+  removed the path of its first attempt from a row stage's queue through the
+  ID compare into a PE. The output registers took `bz_arr` from 38,098 to
+  42,209 cells before placement, past the 40,000 of one layout, so `make
+  pnr` refuses it. The row stages have to become blocks of their own
   (Implementation, "Parents").
-- The `bz_arr` parent has no layout. Its first attempt under the present
-  port delays overflowed in global routing by 22,846 around the PEs, and
-  after clock tree synthesis it had -442.2 ps at WC from a row stage's
-  ifmap queue through the ID compare into a PE's `i_if_valid`, because that
-  path is combinational across the parent and into the PE. The row stage
-  must compare IDs before its queue and drive its PE valids from registers,
-  and the PEs need wider channels (Implementation, "Parents").
 - The DMA formal harness ties `i_abort` low, because its environment flushes
   only after an error report and would have to model the abort flush of
   `bz_cmd`. The abort cut is checked by the DMA unit bench and the top-level
