@@ -70,12 +70,12 @@ backpressure, on the full build with the mapper's folding.
 | Fully connected at batch 16 (1024 to 1024) | at least 90% of AXI read bandwidth | 90.6% (33,798 R beats in 37,310 cycles) | `make test-top_fc_bw` |
 | Fully connected at batch 256 (512 to 512) | at least 80% of peak INT8 MACs | 90.1% (72,706 cycles) | `make test-top_fc_perf` |
 | The convolution above with 4-bit weights | none | 65.6% of 2,048 MACs per cycle (21,509 cycles) | `make test-top_w4_perf` |
-| Full-size block synthesized and timed at 533 MHz, slow corner | no negative slack | +332 ps worst slack before placement, 7,244,068 cells | `make synth` |
+| Full-size block synthesized and timed at 533 MHz, slow corner | no negative slack | +332 ps worst slack before placement, 7,244,068 cells, on the row stage before its output register (not run since) | `make synth` |
 | Layout of the reduced build from one config and SDC, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the layout table below | `make pnr` |
-| Synthesized reduced netlist passes a top-level test | pass | `top_smoke` passes; `top_random_small_s1` passed on an earlier RTL and was not run again (known issues) | `make gls-top-sim` (`GLS_TOP_TEST` selects the test) |
-| The same netlist started from X in Icarus leaves reset with every control output known | pass | pass, on all 507 edges after reset | `make gls-top-reset` |
+| Synthesized reduced netlist passes a top-level test | pass | `top_smoke` passed on the row stage before its output register, and `top_random_small_s1` on an earlier RTL; neither was run again (known issues) | `make gls-top-sim` (`GLS_TOP_TEST` selects the test) |
+| The same netlist started from X in Icarus leaves reset with every control output known | pass | pass, on all 507 edges after reset, on the row stage before its output register (not run since) | `make gls-top-reset` |
 | Reference model against onnxruntime on random shapes | twenty shapes agree | 302 of 302 shapes agree | `make test-model_onnx test-onnx_conv_modes test-onnx_post test-onnx_fc test-onnx_crosses` |
-| Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.7% of branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.7% of branches, on the row stage before its output register (not run since) | `make coverage` |
 | Planted one-line faults | 30, at most two waived | 93 rows, 87 killed, 6 proved equivalent, none waived | `make mutants-all` |
 
 ### Verification
@@ -262,6 +262,10 @@ have not been laid out under these constraints (known issues).
   `bz_cmd` and `bz_dma`, because only seed 1001 of the top-level tests and
   `top_smoke` on the netlist were run again (the netlist build of
   `top_random_small_s1` ran out of memory beside the layouts).
+- `make synth`, `make coverage`, the gate-level runs and the seed runs of
+  `make regress` predate the row stage's output register, because the
+  layouts left no memory for them. On the present RTL only `make test`, the
+  mutant rows of the row stage and five seeds of the woven tests were run.
 - The `eqy` proof of mutant M67 covers four columns, because the 16-column
   unit has not been run through `eqy`.
 - The mutant runner is two scripts of 672 lines together, because the fault
