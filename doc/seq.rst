@@ -541,7 +541,7 @@ Depthwise rate
 --------------
 
 The layer of the depthwise target (3x3, stride 2, padding 1 on 56x56x64)
-takes 9,900 cycles from descriptor fetch to interrupt in ``make
+takes 9,902 cycles from descriptor fetch to interrupt in ``make
 test-top_dw_perf`` (200-cycle read latency, 10% backpressure), 4.5% of peak,
 and the R channel carries a beat in 70.7% of them (6,998 beats). The
 reference model folds the layer on 3 rows and 15 columns with tiles of 5

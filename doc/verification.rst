@@ -667,23 +667,23 @@ Results
 
 The last clean-checkout ``.ci/run`` on the RTL of this release, with an
 empty ``HOME``, had lint and ``make elab`` clean, and ``make -j4 lint test
-elab`` gave 156 passed, 0 failed, with the known failures ``pe_straddle``,
+elab`` gave 163 passed, 0 failed, with the known failures ``pe_straddle``,
 ``top_conv_ce2_s7`` and ``top_dw_perf``. ``make mutants`` then killed 68 of
-68 rows, and the whole run took 17 minutes beside two layouts. The
+68 rows, and the whole run took 37 minutes beside one layout. The
 performance figures below come from the same run.
 
 =================================  ======  ====================================
 Test                               Target  Measured
 =================================  ======  ====================================
-``make test-top_conv_perf``        85%     31,203 cycles, 90.5% of 1,024 MACs
+``make test-top_conv_perf``        85%     31,205 cycles, 90.4% of 1,024 MACs
                                            per cycle
-``make test-top_w4_perf``          none    21,509 cycles, 65.6% of 2,048 MACs
+``make test-top_w4_perf``          none    21,513 cycles, 65.6% of 2,048 MACs
                                            per cycle
-``make test-top_fc_perf``          80%     72,706 cycles, 90.1% of 1,024 MACs
+``make test-top_fc_perf``          80%     72,713 cycles, 90.1% of 1,024 MACs
                                            per cycle
 ``make test-top_fc_bw``            90%     R channel 90.6% busy (33,798 beats
-                                           in 37,310 cycles)
-``make test-top_dw_perf``          45%     9,900 cycles, 4.5% of 1,024 MACs per
+                                           in 37,320 cycles)
+``make test-top_dw_perf``          45%     9,902 cycles, 4.5% of 1,024 MACs per
                                            cycle, R channel 70.7% busy
 ``make test-top_dma_unaligned``    0.95    0.998 R beats per cycle (2,898 beats
                                            in 2,903 cycles)
@@ -1104,12 +1104,13 @@ except the known failure ``top_conv_ce2_s7``, which stopped as it does in
 ``top_fc_wide``, took 176 seconds. Seeds 1002 and up and the unit tests have
 not been run on this RTL.
 
-The woven tests were run on the RTL of commit ``9a8124a``, whose row stage
+The woven tests were run on the RTL of commit ``4687bb3``, whose row stage
 offers configurations, halves and beats to its PEs from registers with one
 flag per PE. ``make regress-runs REGRESS_LIST="top_conv_woven
 top_conv_woven_small" SEEDS=5`` passed all ten runs, and seed 1 of each
-passed in ``make test``. The full-build runs took 21,500 to 64,000 cycles for
-ten layers, the slowest layer 32,034 cycles, and no layer hung. The reduced
-build with ``+max_window=12 +layers=60`` on seed 7, which adds ``ce`` 2 in
-word order at ``S ce`` of 12, passed as well. Word order with ``ce`` 2 at
-``S ce`` of 12 has not been run on the full build.
+passed in ``make test``. On the full build the slowest of the ten layers of
+a run took 5,033 to 32,034 cycles, and no layer hung. On an earlier commit
+of the same row stage the reduced build with ``+max_window=12 +layers=60``
+on seed 7, which adds ``ce`` 2 in word order at ``S ce`` of 12, passed as
+well. Word order with ``ce`` 2 at ``S ce`` of 12 has not been run on the
+full build.

@@ -52,7 +52,7 @@ builds:
 | reduced | 4x4 | 4 banks, 32 KiB | 8 | `make lint`, `make elab`, three top-level tests and the mutant runs, `make pnr`, the gate-level runs |
 
 The latest clean-checkout run of `.ci/run` on this RTL had `make lint` and
-`make elab` clean, `make test` at 156 passed and 0 failed, with the known
+`make elab` clean, `make test` at 163 passed and 0 failed, with the known
 failures `pe_straddle`, `top_conv_ce2_s7` and `top_dw_perf`, and `make
 mutants` at 68 of 68 rows killed. The figures of the `make test` targets
 below come from that run.
@@ -65,11 +65,11 @@ backpressure, on the full build with the mapper's folding.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| 3x3 stride-1 convolution, 28x28x64 to 64 | at least 85% of peak INT8 MACs | 90.5% (31,203 cycles) | `make test-top_conv_perf` |
-| 3x3 stride-2 depthwise layer on 56x56x64 | at least 45% of peak INT8 MACs | 4.5% (9,900 cycles), missed (known issues) | `make test-top_dw_perf` |
-| Fully connected at batch 16 (1024 to 1024) | at least 90% of AXI read bandwidth | 90.6% (33,798 R beats in 37,310 cycles) | `make test-top_fc_bw` |
-| Fully connected at batch 256 (512 to 512) | at least 80% of peak INT8 MACs | 90.1% (72,706 cycles) | `make test-top_fc_perf` |
-| The convolution above with 4-bit weights | none | 65.6% of 2,048 MACs per cycle (21,509 cycles) | `make test-top_w4_perf` |
+| 3x3 stride-1 convolution, 28x28x64 to 64 | at least 85% of peak INT8 MACs | 90.4% (31,205 cycles) | `make test-top_conv_perf` |
+| 3x3 stride-2 depthwise layer on 56x56x64 | at least 45% of peak INT8 MACs | 4.5% (9,902 cycles), missed (known issues) | `make test-top_dw_perf` |
+| Fully connected at batch 16 (1024 to 1024) | at least 90% of AXI read bandwidth | 90.6% (33,798 R beats in 37,320 cycles) | `make test-top_fc_bw` |
+| Fully connected at batch 256 (512 to 512) | at least 80% of peak INT8 MACs | 90.1% (72,713 cycles) | `make test-top_fc_perf` |
+| The convolution above with 4-bit weights | none | 65.6% of 2,048 MACs per cycle (21,513 cycles) | `make test-top_w4_perf` |
 | Full-size block synthesized and timed at 533 MHz, slow corner | no negative slack | +332 ps worst slack before placement, 7,244,068 cells, on the row stage before its output register (not run since) | `make synth` |
 | Layout of the reduced build from one config and SDC, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | the layout table below | `make pnr` |
 | Synthesized reduced netlist passes a top-level test | pass | `top_smoke` passed on the row stage before its output register, and `top_random_small_s1` on an earlier RTL; neither was run again (known issues) | `make gls-top-sim` (`GLS_TOP_TEST` selects the test) |
@@ -204,9 +204,11 @@ have not been laid out under these constraints (known issues).
   its output register took the same 13,884 cycles. The cause has not been
   traced, and no test bounds the cycles of woven passes.
 - `bz_glb`, `bz_feed`, `bz_seq` and `bz_ppu` have no layout under the
-  present port delays, because a layout of one design takes about an
-  hour on eight cores and the machine's memory allows two detailed routes
-  at a time.
+  present port delays, because a layout of one design takes one to two
+  hours on eight cores and the machine's memory allows two detailed routes
+  at a time. The first attempt of `bz_seq` was stopped unfinished in
+  detailed routing, and the blocks of `bz_ppu` were laid out again and
+  passed with the figures of the table.
 - The `bz_dma` parent has no layout. Packed to 45%, its first attempt under
   the present port delays still had overflow in global routing after 25 of
   its 30 congestion iterations, where the run was stopped unfinished
