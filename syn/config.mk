@@ -22,6 +22,7 @@ export VERILOG_TOP_PARAMS = $(BZ_PARAMS_$(BZ_SIZE))
 # macro models under rtl/ram/model are left out, because synthesis takes the
 # macros as black boxes from their Liberty views.
 BZ_FOLDERS_bz_arr = arr noc pe
+BZ_FOLDERS_bz_noc_row = noc
 BZ_FOLDERS_bz_ppu_lane = ppu
 BZ_FOLDERS_bz_ppu_pool = ppu
 BZ_FOLDERS_bz_dma_rd_data = dma
@@ -112,8 +113,8 @@ endif
 # block, since the block's own wires and grid fill those layers over it.
 # With the default halo of 2 um the global route of bz_arr overflowed by
 # 22,846 around the PEs at 14% use overall, so the PEs keep 10 um free on
-# every side.
-ifeq ($(BZ_DESIGN)$(BZ_BLOCKS),bz_arrbz_pe)
+# every side, and so do the row-stage abstracts.
+ifeq ($(BZ_DESIGN)$(if $(BZ_BLOCKS),_blocks),bz_arr_blocks)
 export MACRO_PLACE_HALO = 10 10
 endif
 
@@ -142,7 +143,7 @@ endif
 # abstracts of bz_arr in groups of up to four within 192 um, and a trial
 # tree reached them after 559 to 1,314 ps. In pairs within 50 um the spread
 # was 591 to 943 ps.
-ifeq ($(BZ_DESIGN)$(BZ_BLOCKS),bz_arrbz_pe)
+ifeq ($(BZ_DESIGN)$(if $(BZ_BLOCKS),_blocks),bz_arr_blocks)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
   -macro_clustering_max_diameter 50 -macro_clustering_size 2
 endif

@@ -16,10 +16,11 @@ syn_blackboxes_bz_top := bz_csr bz_cmd bz_dma bz_glb bz_feed bz_noc bz_arr bz_se
 
 # bz_arr, bz_dma and bz_ppu are over the cell limit, so some of their
 # submodules are laid out first as blocks, and the unit's own layout places
-# their abstracts as macros. bz_arr places 16 abstracts of one bz_pe layout,
-# so its row stages, the chain links between PEs and the event counters are
-# laid out and timed with the PEs as they are. A block must come before its
-# parent in the list.
+# their abstracts as macros. bz_arr places 16 abstracts of one bz_pe layout
+# and one abstract of one bz_noc_row layout per row, so the chain links
+# between PEs and the event counters are laid out and timed with the blocks
+# as they are. A row stage takes its row number from a port, so one layout
+# serves every row. A block must come before its parent in the list.
 #
 # The read buffer of bz_dma stays in the parent with its 33 register-file
 # macros, because a block routes no higher than M5 and nothing can cross a
@@ -27,9 +28,9 @@ syn_blackboxes_bz_top := bz_csr bz_cmd bz_dma bz_glb bz_feed bz_noc bz_arr bz_se
 # block, and the write engine, whose ports are nearly all ports of the unit,
 # becomes the other one with its 12 queue macros.
 PNR_UNITS ?= bz_csr bz_cmd bz_dma_rd_data bz_dma_wr bz_dma bz_glb bz_feed bz_noc \
-	bz_pe bz_arr bz_seq bz_ppu_lane bz_ppu_pool bz_ppu
+	bz_pe bz_noc_row bz_arr bz_seq bz_ppu_lane bz_ppu_pool bz_ppu
 PNR_MAX_CELLS := 40000
-pnr_blocks_bz_arr := bz_pe
+pnr_blocks_bz_arr := bz_noc_row bz_pe
 pnr_blocks_bz_dma := bz_dma_rd_data bz_dma_wr
 pnr_blocks_bz_ppu := bz_ppu_lane bz_ppu_pool
 pnr_block_designs := $(pnr_blocks_bz_arr) $(pnr_blocks_bz_dma) $(pnr_blocks_bz_ppu)
