@@ -25,6 +25,8 @@ Every unit that holds layer state has ``i_flush`` and ``o_idle``. While
 no new commands and keeps any AXI transfer already started legal. ``o_idle``
 is high when the unit holds no work of any layer. A GLB request that is
 still waiting for its grant may be withdrawn while ``i_flush`` is high.
+``bz_arr`` registers its flush and so applies it one cycle after its port
+(network on chip note, "Flush and idle").
 
 Unit connections
 ----------------

@@ -622,7 +622,7 @@ Rows
      - killed
    * - M82
      - ``rtl/arr/bz_arr.sv``
-     - 80
+     - 97
      - stuck bit
      - ``.i_ifmap_valid  (i_row_ifmap_valid[row]),``
      - ``.i_ifmap_valid  (1'b0),``
@@ -630,7 +630,7 @@ Rows
      - killed
    * - M83
      - ``rtl/arr/bz_arr.sv``
-     - 156
+     - 173
      - wrong reset value
      - ``out_bytes_r <= '0;``
      - ``out_bytes_r <= '1;``
@@ -742,17 +742,17 @@ Rows
      - killed
    * - M100
      - ``rtl/arr/bz_arr.sv``
-     - 234
+     - 253
      - stuck bit
-     - ``(flush_r || (pe_idle_r == '1 && row_idle_r == '1 && !work_in_r)));``
-     - ``(flush_r || (pe_idle_r == '1 && row_idle_r == '1 && 1'b1)));``
+     - ``(cleared_r || (pe_idle_r == '1 && row_idle_r == '1 && !work_in_r)));``
+     - ``(cleared_r || (pe_idle_r == '1 && row_idle_r == '1 && 1'b1)));``
      - arr_idle
      - killed
    * - M101
      - ``rtl/arr/bz_arr.sv``
-     - 233
+     - 252
      - stuck bit
-     - ``assign idle_nxt = i_flush || (!work_in &&``
+     - ``assign idle_nxt = flush_r || (!work_in &&``
      - ``assign idle_nxt = 1'b0 || (!work_in &&``
      - arr_idle
      - killed

@@ -194,25 +194,51 @@ buffers and the slices are empty and no read is outstanding.
 
 ``bz_noc_row`` reports ``o_idle`` when both of its input queues are empty and
 no pending flag of its output registers is set.
-The committed IDs of the last pass are not work. ``bz_arr`` registers the
-``o_idle`` of every PE and row stage and drives its own ``o_idle`` from a
-flop, so no path runs from a PE across the array to the port. The flop is
-set in a cycle when either of these held:
+The committed IDs of the last pass are not work.
 
-- ``i_flush`` was high in the cycle before, because a flush empties every PE
+``bz_arr`` registers ``i_flush`` once per row, and each copy drives the row
+stage and the PEs of its row. The port then ends at these flops in the
+parent, and no path runs from it across the array into the synchronous
+clears of the PEs. The array therefore clears one edge later than the units
+around it. A flush that is high in cycle ``t`` empties every PE and row stage
+at the end of cycle ``t + 1``, and a word that the array takes in cycle ``t``
+is dropped with them.
+
+Nothing is lost in the cycle after the port's flush falls, while the rows
+still clear, because no word crosses the ports of ``bz_arr`` in that cycle:
+
+- The row valids of ``bz_noc`` are the head flags of its two global stages,
+  masked by the sent flags, and the psum chain inputs are the head flags of
+  the column buffers of ``bz_noc_psum_in``. All of them are flops
+  (``bz_fifo``) whose clear wins over a push, so every row and chain valid
+  is low in the cycle after the flush.
+- The column readies of ``bz_noc_psum_out`` are flops that the flush clears,
+  and they stay low until the engine has taken a new psum command, which is
+  two cycles after the flush at the earliest. The command processor also holds
+  ``o_flush`` for at least two cycles, so the array is already empty when the
+  flush falls.
+
+An assertion of ``bz_arr`` checks that no filter, ifmap or psum input valid
+is high while its rows clear.
+
+``bz_arr`` also registers the ``o_idle`` of every PE and row stage and drives
+its own ``o_idle`` from a flop, so no path runs from a PE across the array to
+the port. The flop is set in a cycle when either of these held:
+
+- the row flush was high in the cycle before, because it empties every PE
   and row stage at the next edge;
 - no filter, ifmap or psum input valid was high in the cycle before, and in
-  the cycle before that either ``i_flush`` was high, or every PE and row
+  the cycle before that either the row flush was high, or every PE and row
   stage was idle and no such valid was high.
 
 A PE or row stage that is idle starts work only by taking a word at these
 inputs, and the inputs from the PE above in a psum chain stay low while that
 PE is idle. The registered ``o_idle`` is therefore high only while every PE
 and row stage is idle, and it falls no later than their combined idle does.
-Outside a flush it rises up to two cycles later. The command processor reads
-it only from the third cycle of a flush (command processor note, "Errors and
-abort"), when the flush term has already set it, so a flush takes as long as
-before.
+Outside a flush it rises up to two cycles later. After ``i_flush`` rises in
+cycle ``t`` it is high from cycle ``t + 2``. The command processor reads it
+only from the third cycle of a flush (command processor note, "Errors and
+abort"), which is cycle ``t + 2``, so a flush takes as long as before.
 
 Array
 -----
@@ -264,10 +290,12 @@ each runs with the RTL assertions on.
   events for 256, 16 and 5 inputs.
 * ``tb_bz_arr_idle`` (in ``dv/arr``) drives a 2 x 2 array with random data
   words that match no PE, psum words that stay in the head PEs, and random
-  flushes and resets. It expects ``o_idle`` low in the cycle after any word
-  is taken and while a psum word is held, high in the cycle after a flush or
-  reset, and high once no valid has been high for four cycles and no psum
-  word is held.
+  flushes and resets. Like the senders in ``bz_noc``, it offers no word in
+  the cycle after a flush. It expects ``o_idle`` low in the cycle after any
+  word is taken and while a psum word is held, high in the cycle after a
+  reset and in the second cycle after a flush, and high once no valid has
+  been high for four cycles and no psum word is held. A word taken in the
+  cycle of a flush counts as work until the rows clear it.
 
 Both NoC testbenches also flush and reset the NoC in mid-traffic and then
 check that it is idle and that the next pass is delivered exactly. They run at

@@ -76,11 +76,13 @@ module tb_bz_arr_idle
   int                    held;
   int                    quiet;
   logic                  cleared;
+  logic                  flush_last;
   logic                  taken;
   logic                  busy;
   int                    busy_checks;
   int                    idle_checks;
   int                    clear_checks;
+  int                    silent_checks;
 
   task automatic check_cycle(input int cycle);
     if (cleared) begin
@@ -104,20 +106,29 @@ module tb_bz_arr_idle
   logic [ $bits(bz_ifmap_word_t)-1:0] ifmap_bits;
   logic [            LANE_WORD_W-1:0] psum_bits;
 
-  // A valid is held until its word is taken. Across a flush or reset its
-  // sender drops it or keeps offering it, at random.
+  // A valid is held until its word is taken. Across a reset its sender drops
+  // it or keeps offering it, at random. A flush clears the senders at the
+  // edge that ends its cycle, as in bz_noc, so they offer nothing in the
+  // cycle after it.
   task automatic drive_cycle();
     logic drop;
 
-    drop = cleared && $urandom_range(1) == 0;
+    drop = !rst_n && $urandom_range(1) == 0;
     filter_valid &= ~(filter_took |{ARRAY_ROWS{drop}});
     ifmap_valid &= ~(ifmap_took |{ARRAY_ROWS{drop}});
     psum_valid &= ~(psum_took |{ARRAY_COLS{drop}});
 
+    flush_last = flush;
+    if (flush_last) begin
+      filter_valid = '0;
+      ifmap_valid  = '0;
+      psum_valid   = '0;
+    end
+
     if ($urandom_range(19) == 0) begin
       busy = !busy;
     end
-    if (busy) begin
+    if (busy && !flush_last) begin
       for (int row = 0; row < ARRAY_ROWS; row++) begin
         if ($urandom_range(3) == 0) filter_valid[row] = 1'b1;
         if ($urandom_range(3) == 0) ifmap_valid[row] = 1'b1;
@@ -155,11 +166,18 @@ module tb_bz_arr_idle
   endtask
 
   // Readies and idle come from flops, so after the inputs change on the
-  // falling edge they show this cycle's transfers.
+  // falling edge they show this cycle's transfers. The array applies a flush
+  // one cycle after its port, so a word taken in the cycle of the port's
+  // flush is work until the next edge.
   task automatic account_cycle();
     logic clearing;
 
-    clearing = !rst_n || flush;
+    clearing = !rst_n || flush_last;
+    if (flush_last) begin
+      `BZ_CHECK(filter_valid == '0 && ifmap_valid == '0 && psum_valid == '0,
+                "word offered while the array clears a flush")
+      silent_checks++;
+    end
     filter_took = filter_valid & filter_ready;
     ifmap_took = ifmap_valid & ifmap_ready;
     psum_took = psum_valid & psum_ready;
@@ -177,26 +195,28 @@ module tb_bz_arr_idle
 
   initial begin
     `BZ_SEED
-    errors       = 0;
-    held         = 0;
-    quiet        = 0;
-    cleared      = 1'b1;
-    taken        = 1'b0;
-    busy         = 1'b0;
-    busy_checks  = 0;
-    idle_checks  = 0;
-    clear_checks = 0;
-    filter_took  = '0;
-    ifmap_took   = '0;
-    psum_took    = '0;
-    rst_n        = 1'b0;
-    flush        = 1'b0;
-    filter_valid = '0;
-    ifmap_valid  = '0;
-    psum_valid   = '0;
-    filter       = '0;
-    ifmap        = '0;
-    psum         = '0;
+    errors        = 0;
+    held          = 0;
+    quiet         = 0;
+    cleared       = 1'b1;
+    flush_last    = 1'b0;
+    taken         = 1'b0;
+    busy          = 1'b0;
+    busy_checks   = 0;
+    idle_checks   = 0;
+    clear_checks  = 0;
+    silent_checks = 0;
+    filter_took   = '0;
+    ifmap_took    = '0;
+    psum_took     = '0;
+    rst_n         = 1'b0;
+    flush         = 1'b0;
+    filter_valid  = '0;
+    ifmap_valid   = '0;
+    psum_valid    = '0;
+    filter        = '0;
+    ifmap         = '0;
+    psum          = '0;
     repeat (3) @(negedge clk);
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -206,9 +226,9 @@ module tb_bz_arr_idle
       @(negedge clk);
     end
 
-    $display("%0d busy, %0d idle and %0d flush or reset checks", busy_checks, idle_checks,
-             clear_checks);
-    `BZ_CHECK(busy_checks > 500 && idle_checks > 500 && clear_checks > 50,
+    $display("%0d busy, %0d idle, %0d flush or reset and %0d row flush input checks", busy_checks,
+             idle_checks, clear_checks, silent_checks);
+    `BZ_CHECK(busy_checks > 500 && idle_checks > 500 && clear_checks > 50 && silent_checks > 50,
               "too few cycles of some kind were checked")
     `BZ_FINISH("tb_bz_arr_idle")
   end

@@ -56,6 +56,23 @@ module bz_arr
   assign o_col_out               = chain_data[ARRAY_ROWS];
   assign chain_ready[ARRAY_ROWS] = i_col_out_ready;
 
+  // ROW FLUSH
+  // The port is registered once per row, so each copy drives one row stage
+  // and the PEs of its row and the port reaches no synchronous clear. Keep
+  // the copies apart in synthesis, which would otherwise merge them.
+  logic [ARRAY_ROWS-1:0] row_flush_r;
+
+  for (genvar row = 0; row < ARRAY_ROWS; row++) begin : gen_row_flush
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        row_flush_r[row] <= 1'b0;
+      end else begin
+        row_flush_r[row] <= i_flush;
+      end
+    end
+  end
+
   // ROWS
   for (genvar row = 0; row < ARRAY_ROWS; row++) begin : gen_row
     logic         [ARRAY_COLS-1:0] cfg_valid;
@@ -95,7 +112,7 @@ module bz_arr
         .o_pe_flt_valid (flt_valid),
         .i_pe_flt_ready (flt_ready),
         .o_pe_flt_data  (flt_data),
-        .i_flush        (i_flush),
+        .i_flush        (row_flush_r[row]),
         .o_idle         (row_idle[row])
     );
 
@@ -126,7 +143,7 @@ module bz_arr
           .o_ps_valid      (chain_valid[row+1][col]),
           .i_ps_ready      (chain_ready[row+1][col]),
           .o_ps_data       (chain_data[row+1][col]),
-          .i_flush         (i_flush),
+          .i_flush         (row_flush_r[row]),
           .o_idle          (pe_idle[PE]),
           .o_ev_macs       (ev_macs[PE]),
           .o_ev_rf_bytes   (ev_rf_bytes[PE]),
@@ -219,19 +236,21 @@ module bz_arr
   // The idle of each PE and row stage is registered before the AND, and the
   // port is a flop, so no path runs from a PE across the array to the port.
   // The registered terms lag the array by a cycle, so the flop is also
-  // cleared while an input valid is high in this or the last cycle. A flush
-  // empties the array at the next edge whatever it holds.
+  // cleared while an input valid is high in this or the last cycle. The row
+  // flush empties the array at the next edge whatever it holds, which is the
+  // second edge after the port's flush.
   logic [       PES-1:0] pe_idle_r;
   logic [ARRAY_ROWS-1:0] row_idle_r;
   logic                  work_in;
   logic                  work_in_r;
-  logic                  flush_r;
+  logic                  flush_r;  // copy of the row flush
+  logic                  cleared_r;  // row flush in the last cycle
   logic                  idle_nxt;
   logic                  idle_r;
 
   assign work_in = i_row_filter_valid != '0 || i_row_ifmap_valid != '0 || i_col_psum_valid != '0;
-  assign idle_nxt = i_flush || (!work_in &&
-      (flush_r || (pe_idle_r == '1 && row_idle_r == '1 && !work_in_r)));
+  assign idle_nxt = flush_r || (!work_in &&
+      (cleared_r || (pe_idle_r == '1 && row_idle_r == '1 && !work_in_r)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -239,12 +258,14 @@ module bz_arr
       row_idle_r <= '1;
       work_in_r  <= 1'b0;
       flush_r    <= 1'b0;
+      cleared_r  <= 1'b0;
       idle_r     <= 1'b1;
     end else begin
       pe_idle_r  <= pe_idle;
       row_idle_r <= row_idle;
       work_in_r  <= work_in;
       flush_r    <= i_flush;
+      cleared_r  <= flush_r;
       idle_r     <= idle_nxt;
     end
   end
@@ -261,8 +282,9 @@ module bz_arr
         i_col_psum[col]
     ));
 
+    // The tail word is dropped at the edge that ends a row flush cycle.
     a_tail_output_held :
-    assert property (@(posedge clk) disable iff (!rst_n || i_flush)
+    assert property (@(posedge clk) disable iff (!rst_n || i_flush || flush_r)
         o_col_out_valid[col] && !i_col_out_ready[col]
         |=> o_col_out_valid[col] && $stable(
         o_col_out[col]
@@ -279,7 +301,18 @@ module bz_arr
       pe_idle == '1 && row_idle == '1 && !work_in ##1 !work_in |=> o_idle);
 
   a_idle_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) i_flush |=> o_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) i_flush |=> ##1 o_idle);
+
+  a_row_flush_set :
+  assert property (@(posedge clk) disable iff (!rst_n) i_flush |=> row_flush_r == '1 && flush_r);
+
+  a_row_flush_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !i_flush |=> row_flush_r == '0 && !flush_r);
+
+  // Every sender was flushed at the edge that starts a row flush cycle and
+  // offers from registers, so no word can arrive while the rows clear.
+  a_no_word_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_r |-> !work_in);
 `endif
 
 endmodule
