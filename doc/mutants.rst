@@ -876,6 +876,30 @@ Rows
      - ``assign if_pop = if_take_cfg || if_mark || if_drop || (if_load && !if_half_r);``
      - noc_row_4x
      - killed
+   * - M117
+     - ``rtl/arr/bz_arr.sv``
+     - 65
+     - off by one
+     - ``for (genvar row = 0; row < ARRAY_ROWS; row++) begin : gen_row_flush``
+     - ``for (genvar row = 0; row < ARRAY_ROWS - 1; row++) begin : gen_row_flush``
+     - arr_reset
+     - not yet run
+   * - M118
+     - ``rtl/arr/bz_arr.sv``
+     - 268
+     - wrong operand
+     - ``cleared_r  <= flush_r;``
+     - ``cleared_r <= i_flush;``
+     - arr_idle
+     - not yet run
+   * - M119
+     - ``rtl/arr/bz_arr.sv``
+     - 252
+     - off by one
+     - ``assign idle_nxt = flush_r || (!work_in &&``
+     - ``assign idle_nxt = i_flush || (!work_in &&``
+     - arr_idle
+     - not yet run
 
 Results
 -------
