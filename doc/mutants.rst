@@ -38,7 +38,10 @@ easily have carried: a dropped term, an operand from the wrong state, or a
 signal one cycle early or late. They use the operators of the list.
 M109 to M116 were written the same way for the output register of
 ``bz_noc_row``, covering its per-PE flags, the hold of loads and markers,
-the beat count, the committed configuration and the idle output.
+the beat count, the committed configuration and the idle output. M117 to
+M119 cover the registered flush of ``bz_arr``: a row left out of the row
+flush flops, the second-stage copy of the flush taken from the port, and
+the idle flop following the port's flush instead of its registered copy.
 
 A draw only adds rows, with new Ids. A row leaves the table only when its
 copy does not build or its line is gone from the RTL, so the Ids have gaps.
@@ -71,7 +74,7 @@ names the unit's first test.
 
 ``make mutants`` is the CI share. It runs after ``make test``, reuses its
 builds and verdicts, and runs every row of a unit other than ``bz_dma`` and
-``bz_noc`` that a unit test killed, against that test only. These are 68
+``bz_noc`` that a unit test killed, against that test only. These are 71
 rows. It fails when one of them survives or a row's text is gone. The DMA
 and NoC rows stay out of CI because each rebuilds most of its bench. The
 rows killed by top-level tests and the equivalence proofs also run only in
@@ -883,7 +886,7 @@ Rows
      - ``for (genvar row = 0; row < ARRAY_ROWS; row++) begin : gen_row_flush``
      - ``for (genvar row = 0; row < ARRAY_ROWS - 1; row++) begin : gen_row_flush``
      - arr_reset
-     - not yet run
+     - killed
    * - M118
      - ``rtl/arr/bz_arr.sv``
      - 268
@@ -891,7 +894,7 @@ Rows
      - ``cleared_r  <= flush_r;``
      - ``cleared_r <= i_flush;``
      - arr_idle
-     - not yet run
+     - killed
    * - M119
      - ``rtl/arr/bz_arr.sv``
      - 252
@@ -899,12 +902,12 @@ Rows
      - ``assign idle_nxt = flush_r || (!work_in &&``
      - ``assign idle_nxt = i_flush || (!work_in &&``
      - arr_idle
-     - not yet run
+     - killed
 
 Results
 -------
 
-The table holds 98 rows. 92 are killed, 90 of them by the unit's own tests
+The table holds 101 rows. 95 are killed, 93 of them by the unit's own tests
 and 2 by a top-level test on the small build (M82 and M86), 6 are proved
 equivalent by ``eqy``, and none is waived.
 
@@ -941,9 +944,23 @@ ones among them were also run in copies with those assertions removed, and
 ``noc_row_4x`` then failed each of them on its own checks of the PE offers,
 the beats and halves taken and the idle output.
 
-On the present RTL ``make mutants MUTANT_JOBS=1`` killed all 68 of its rows
-in 17 minutes. Its baselines came from ``make test-<name>`` runs of the 16
-tests that the share uses, not from a whole ``make test``.
+M117 to M119 were run the same way, each alone, and each was killed by the
+test in its Test column. M118 and M119 fail the idle checks of ``arr_idle``
+itself. M118 drops the idle again in the cycle after a flush has set it,
+and M119 shows idle while a word taken in the cycle of the port's flush is
+still in the array. M117 leaves the flush flop of the last row unwritten,
+so it keeps its random initial value. In ``arr_reset`` that value is low,
+and the run stops on ``a_row_flush_set`` in ``bz_arr``. We also ran copies
+without the two row flush assertions, one with M117 and one with the last
+row's flush tied low, and both arr benches passed them.
+Their PEs never take a configuration, so every row word leaves its row
+stage within two cycles whether the row is flushed or not. The kill of M117
+rests on that assertion alone.
+
+Before M117 to M119 were added, ``make mutants MUTANT_JOBS=1`` killed all
+68 rows of the share in 17 minutes. Its baselines came from ``make
+test-<name>`` runs of the 16 tests that the share uses, not from a whole
+``make test``.
 
 New tests
 ---------
