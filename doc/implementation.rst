@@ -27,7 +27,7 @@ build folder.
 
 Every top module gets all four parameters, and a unit that does not declare
 one ignores it. ``bz_dma``, ``bz_feed`` and ``bz_pe`` have no size parameter,
-so their netlists are the same at both sizes.
+so their RTL is the same at both sizes.
 
 Flow settings
 -------------
@@ -49,8 +49,8 @@ Flow settings
   unpacked array of registers, so such arrays count against the limit even
   though they map to flip-flops.
 - A design reads the packages, ``rtl/lib``, ``rtl/ram`` and its own folder
-  (``bz_arr`` also ``rtl/noc`` and ``rtl/pe``, a block that of its unit,
-  ``bz_top`` every folder). ORFS runs a design again only when a file it
+  (``bz_arr`` also ``rtl/noc`` and ``rtl/pe``, a block the folder of its
+  unit, ``bz_top`` every folder). ORFS runs a design again only when a file it
   reads is newer than its netlist.
 - The ORFS runs get two cores (``SYN_CORES``), and the synthesis targets run
   one design at a time even under ``make -j``.
@@ -279,7 +279,8 @@ Layout
 of 40,000 cells or more is not laid out and counts as a failure. ``bz_dma``
 (65,844 cells) and ``bz_ppu`` (83,548 cells, ``make synth BZ_DESIGN=<unit>
 BZ_SIZE=small``) are over the limit, and ``bz_arr`` holds 16 PEs of 24,814
-cells each, so these three are laid out as parents of blocks:
+cells each and four row stages of about 11,000, so these three are laid out
+as parents of blocks:
 
 - ``bz_csr``, ``bz_cmd``, ``bz_glb``, ``bz_feed``, ``bz_noc`` and ``bz_seq``
   are laid out as units.
@@ -288,15 +289,17 @@ cells each, so these three are laid out as parents of blocks:
   read buffer keeps its 33 register-file macros in the parent, where M6 and
   M7 pass over them, because inside a block a wire can cross a macro only
   on M5.
-- ``bz_arr`` is the parent of 16 abstracts of one ``bz_pe`` layout. The row
-  stages, the chain links between PEs and the event counters are laid out
-  and timed once, with the PEs as they are.
+- ``bz_arr`` is the parent of 16 abstracts of one ``bz_pe`` layout and four
+  abstracts of one ``bz_noc_row`` layout, which takes its row number from a
+  port. The flush registers, the chain links between PEs and the event
+  counters are laid out in the parent and timed with the blocks as they
+  are.
 - ``bz_ppu`` is the parent of eight abstracts of one ``bz_ppu_lane`` layout
   (a requantization lane) and of ``bz_ppu_pool`` (the pooling engine and its
   six column-queue macros). The parent is the element path.
 
 The list is ``bz_csr bz_cmd bz_dma_rd_data bz_dma_wr bz_dma bz_glb bz_feed
-bz_noc bz_pe bz_arr bz_seq bz_ppu_lane bz_ppu_pool bz_ppu``, every block
+bz_noc bz_pe bz_noc_row bz_arr bz_seq bz_ppu_lane bz_ppu_pool bz_ppu``, every block
 ahead of its parent, and ``make pnr PNR_UNITS="<designs>"`` runs part of it.
 
 Blocks and parents
@@ -313,7 +316,7 @@ parent, as ``bz_dma_rd_data`` sits inside ``bz_dma_rd``.
   the M5 stripes to their M4 pins.
 - After sign-off, ORFS's ``generate_abstract`` writes the block's LEF view
   and one timing model per corner from the routed database and its
-  extracted parasitics. It runs even when the block fails, so the parent can
+  extracted parasitics. It runs even when the block fails sign-off, so the parent can
   still be laid out and the block's failure stays on the list.
 - ``make pnr`` sets ``BZ_BLOCKS`` for a parent. Its synthesis takes the
   blocks as black boxes from the RTL, and ``syn/blocks.tcl`` removes the
@@ -385,7 +388,7 @@ Per-design settings
    * - Designs
      - Setting
      - Reason
-   * - every block
+   * - every block but ``bz_dma_wr`` and ``bz_ppu_pool``
      - global route allowed to end congested (``-allow_congestion``)
      - Under the M5 ceiling the pins of facing macros can only leave through
        the channel between them, and the detailed router, whose DRC count is
@@ -409,8 +412,8 @@ Per-design settings
      - One tie cell per constant load piles up in the single free cell rows
        between the halos of its 28 macros, and legalization failed there.
    * - every parent
-     - core utilization of 60%, the clock port fixed at the middle of the
-       bottom edge (``syn/io_clock.tcl``), macros kept 10 um inside the
+     - core utilization of 60% (45% for ``bz_dma`` and ``bz_arr``, below),
+       the clock port fixed at the middle of the bottom edge (``syn/io_clock.tcl``), macros kept 10 um inside the
        core (``BZ_MACRO_FENCE``, ``syn/macro_fence.tcl``)
      - At 40% a parent's die is mostly empty and its clock tree long
        (``bz_arr`` came to 619 um a side). With no fence the macro placer
@@ -422,13 +425,14 @@ Per-design settings
      - At 60% its global route overflowed on M6 and M7, the only layers
        that cross its blocks and its read-buffer macros.
    * - ``bz_arr``
-     - macro halo of 10 um on every side, core utilization of 45%
+     - macro halo of 10 um on every side of the PE and row-stage
+       abstracts, core utilization of 45%
      - With 2 um halos the global route overflowed by 22,846 around the PEs
        at 14% use overall. At 60% the PEs with 10 um halos took 91% of the
        core and the macro placer found no solution (MPL-0040).
    * - ``bz_arr``
-     - clock tree synthesis clusters the PE clock pins in pairs within
-       50 um (``CTS_ARGS``)
+     - clock tree synthesis clusters the clock pins of the abstracts in
+       pairs within 50 um (``CTS_ARGS``)
      - By default the PE clock pins were clustered in groups of up to four
        within 192 um, and a trial tree on the placed parent reached them
        after 559 ps to 1,314 ps. In pairs within 50 um the spread was
@@ -463,8 +467,8 @@ Layout results
 
 Cells are those of the final netlist, with the hold buffers. Slacks are the
 worst at each corner from ``syn/signoff.tcl``. Every run used the RTL and
-the port delays of this release. The designs not listed have no layout
-under these port delays ("Parents").
+the port delays of this release. The designs not listed did not pass
+("Misses").
 
 .. list-table:: Reduced build, ``make pnr``
    :header-rows: 1
@@ -525,6 +529,22 @@ under these port delays ("Parents").
      - +326.5 ps, +39.8 ps
      - +848.4 ps, +7.7 ps
      - pass, second attempt
+   * - ``bz_noc_row`` (block)
+     - 11,111
+     - 4,069 um2
+     - 0 of 11,494
+     - 0
+     - +426.8 ps, +31.8 ps
+     - +914.7 ps, +26.3 ps
+     - pass
+   * - ``bz_seq``
+     - 39,186
+     - 13,878 um2
+     - 0 of 39,609
+     - 0
+     - +208.4 ps, +39.9 ps
+     - +661.9 ps, +26.0 ps
+     - pass
    * - ``bz_ppu_lane`` (block)
      - 4,283
      - 1,522 um2
@@ -558,60 +578,41 @@ attempt, in the table, repairs hold with the 10 ps margin of "Per-design
 settings" from clock tree synthesis on (140 hold buffers there against 79)
 and passes.
 
-Parents
-~~~~~~~
+Misses
+~~~~~~
 
-The first layouts of ``bz_arr`` and ``bz_dma`` under the present port
-delays did not get through global routing, and ``bz_ppu`` has not been laid
-out under them.
+``bz_arr`` misses setup after two attempts under these port delays, the
+first attempt of ``bz_dma`` did not get through global routing, and
+``bz_ppu`` has not been laid out under them. The first attempt of
+``bz_seq`` was stopped unfinished in detailed routing, and its second is in
+the table.
 
-- ``bz_arr`` (38,098 cells before placement beside its 16 PE abstracts,
-  packed to 60%) passed clock tree synthesis, and its global route
-  overflowed by 22,846 after 30 congestion iterations (14,732 on M6, 4,044
-  on M5, 2,787 on M4 and 1,283 on M7), GRT-0116. The layers were 14% used
-  overall, so the overflow is local to the pin edges of the PEs and the
-  channels between them. The PEs now keep 10 um free on every side, and
-  the parent is packed to 45% ("Per-design settings").
-- Its worst setup slack after clock tree synthesis was -442.2 ps at ``WC``,
-  from a register of a row stage's ifmap queue through the head select and
-  the ID compare into ``i_if_valid`` of a PE. The tree reaches that PE's
-  clock pin after 581 ps and the row-stage register after 1,193 ps, near
-  the latest PE clock pin plus a PE's own insertion delay, and the PE's
-  timing model asks for 764 ps of setup at that input.
-- The row stage now offers to its PEs from an output register with one flag
-  per PE (Network on chip note, "Row stage"). The registers took the
-  parent to 42,209 cells before placement, past
-  ``PNR_MAX_CELLS``, so ``make pnr`` does not lay it out. A trial run of the
-  flow to clock tree synthesis with the new settings, outside ``make pnr``,
-  ended at -115.7 ps at ``WC``, from the ``i_flush`` input across the wider
-  die to a PE. The row stages have to become blocks of their own, as the
-  PEs are, before ``bz_arr`` can be laid out again.
-- ``bz_dma``, packed to 45%, had +54.3 ps at ``WC`` after clock tree
-  synthesis, and its global route still overflowed after 25 of 30
-  congestion iterations, where the run was stopped unfinished. Its
+- The second attempt of ``bz_arr`` places 16 PE and four row-stage
+  abstracts beside 1,870 cells of its own, packed to 45% on a core of
+  363,240 um2. Its global route ended with no overflow at 11% use. The
+  worst setup slack at ``WC`` was -241.3 ps after clock tree synthesis and
+  -322.8 ps after global routing and repair, on 15 endpoints, every one the
+  ``rst_n`` pin of a PE. The input is launched 563 ps after the parent's own
+  flip-flops are clocked, and clock tree synthesis delays those to 977 ps
+  with a chain of buffers to match the PEs' inner trees, while the tree
+  reaches the PE's clock pin after 602 ps. The wire across the die takes
+  about 800 ps more, and the PE's timing model asks for 384 ps of setup at
+  that pin for its own reset tree. Detailed routing with four threads had
+  reached 22.7 GB at 20% of its first iteration, near the memory of the
+  machine, and was stopped there.
+- The first attempt of ``bz_arr`` had the row stages inside the parent and
+  its PEs at 2 um halos on a core packed to 60%. Its global route overflowed
+  by 22,846 (GRT-0116), and its worst setup path after clock tree
+  synthesis, -442.2 ps, ran from a row stage's ifmap queue through the ID
+  compare into ``i_if_valid`` of a PE. Since then the row stages offer from
+  registers and are blocks of their own, and the flush is registered once
+  per row (Network on chip note, "Row stage" and "Flush and idle"), which
+  removed that path and the path from ``i_flush`` into the PEs.
+- The first attempt of ``bz_dma``, packed to 45%, had +54.3 ps at ``WC``
+  after clock tree synthesis, and its global route still overflowed after 25
+  of its 30 congestion iterations, where the run was stopped unfinished. Its
   read-buffer macros now keep 6 um at their pin edges, which no layout has
   tried yet.
-
-The layouts of the parents under the earlier delays, which assumed a fixed
-clock latency per design, showed two more things.
-
-- The parent's own clock tree is long. The flow's clock tree synthesis on
-  the placed parents reached a read-buffer macro of ``bz_dma`` after 402 ps
-  and the clock pin of ``u_wr`` after 775 ps, and the row-stage registers of
-  ``bz_arr`` after 672 ps to 1,328 ps, with skews of 662 ps and 656 ps at
-  the slow corner. The block abstracts carry their own insertion (112 ps to
-  145 ps for ``bz_pe``, up to 290 ps for ``bz_dma_wr``), which the flow takes
-  into account.
-- The global route of ``bz_dma`` at 60% overflowed by 43,636 after 30
-  congestion iterations (28,736 on M6, 8,920 on M7), which is why it is now
-  packed to 45% ("Per-design settings").
-
-``bz_ppu`` routed with no violation after 48 minutes at a peak of 18.7 GB
-with four threads, once its legalization after global routing had the
-100 um window (``syn/grt_window.tcl``). It missed hold at ``BC`` by up to
-70.5 ps on outputs loaded straight from registers, because the fixed
-latency of 450 ps held its outputs longer than its own tree delivered the
-clock at ``BC``. The present delays follow the design's own tree instead.
 
 Layout runs
 ~~~~~~~~~~~
@@ -624,9 +625,12 @@ threads), ``bz_seq`` (13.3 GB), ``bz_feed`` (14.5 GB), ``bz_ppu`` (18.7 GB
 with four threads) and ``bz_glb`` (20.8 GB with six threads). The other
 recorded peaks are 10.9 GB for ``bz_dma_wr``, 10.7 GB for ``bz_cmd``,
 9.5 GB for ``bz_ppu_pool``, 8.4 GB for ``bz_pe``, 7.5 GB for
-``bz_dma_rd_data`` and 2.7 GB for ``bz_csr``. With two threads on two cores
-the whole flow, synthesis to sign-off, took 12 minutes for ``bz_csr``, 7 for
-``bz_ppu_lane`` and 52 for ``bz_pe``. On eight cores, with two threads up to
+``bz_dma_rd_data`` and 2.7 GB for ``bz_csr``. The detailed route of the
+``bz_arr`` parent passed 22.7 GB with four threads before it was a fifth
+done ("Misses"). With two threads on two cores the whole flow, synthesis to
+sign-off, took 12 minutes for ``bz_csr``, 7 for ``bz_ppu_lane`` and 52 for
+``bz_pe``, and with four threads from global routing on 23 minutes for
+``bz_noc_row`` and 44 for ``bz_seq``. On eight cores, with two threads up to
 clock tree synthesis, four from global routing on and two designs routed
 side by side, it took 49 minutes for ``bz_dma_rd_data``, 69 for
 ``bz_dma_wr``, 55 for ``bz_cmd`` and 57 for ``bz_ppu_pool``, of which the

@@ -54,8 +54,9 @@ builds:
 The latest clean-checkout run of `.ci/run` on this RTL had `make lint` and
 `make elab` clean, `make test` at 163 passed and 0 failed, with the known
 failures `pe_straddle`, `top_conv_ce2_s7` and `top_dw_perf`, and `make
-mutants` at 68 of 68 rows killed. The figures of the `make test` targets
-below come from that run.
+mutants` at 68 of 68 rows killed. The three rows added since, for the
+registered flush of `bz_arr`, were run alone and killed. The figures of the
+`make test` targets below come from that run.
 
 ### Targets
 
@@ -173,6 +174,8 @@ these constraints and the present RTL.
 | `bz_dma_wr` (block of `bz_dma`) | 26,866 | 15,987 | +198.9 / +49.8 | +572.9 / +4.8 | pass |
 | `bz_noc` | 39,707 | 13,546 | +409.6 / +31.8 | +850.7 / +20.3 | pass |
 | `bz_pe` (block of `bz_arr`) | 24,272 | 9,187 | +326.5 / +39.8 | +848.4 / +7.7 | pass, second attempt |
+| `bz_noc_row` (block of `bz_arr`) | 11,111 | 4,069 | +426.8 / +31.8 | +914.7 / +26.3 | pass |
+| `bz_seq` | 39,186 | 13,878 | +208.4 / +39.9 | +661.9 / +26.0 | pass |
 | `bz_ppu_lane` (block of `bz_ppu`) | 4,283 | 1,522 | +202.7 / +7.7 | +798.0 / +14.5 | pass |
 | `bz_ppu_pool` (block of `bz_ppu`) | 24,326 | 11,779 | +256.5 / +25.9 | +809.6 / +4.8 | pass |
 
