@@ -180,9 +180,9 @@ these constraints and the present RTL.
 | `bz_ppu_pool` (block of `bz_ppu`) | 24,326 | 11,779 | +256.5 / +25.9 | +809.6 / +4.8 | pass |
 
 The first attempt of the `bz_dma` parent did not get through global
-routing, `bz_arr` is past the 40,000 cells of one layout since its row
-stages offer from registers, and `bz_glb`, `bz_feed`, `bz_seq` and `bz_ppu`
-have not been laid out under these constraints (known issues).
+routing, the `bz_arr` parent misses setup on its reset input, and `bz_glb`,
+`bz_feed` and `bz_ppu` have not been laid out under these constraints (known
+issues).
 
 ## Known issues
 
@@ -206,31 +206,36 @@ have not been laid out under these constraints (known issues).
   +shape=63,30,16,22,5,1,3,1,0,0,0 +fold=2,8,10,12,3`). The row stage before
   its output register took the same 13,884 cycles. The cause has not been
   traced, and no test bounds the cycles of woven passes.
-- `bz_glb`, `bz_feed`, `bz_seq` and `bz_ppu` have no layout under the
-  present port delays, because a layout of one design takes one to two
-  hours on eight cores and the machine's memory allows two detailed routes
-  at a time. The first attempt of `bz_seq` was stopped unfinished in
-  detailed routing, and the blocks of `bz_ppu` were laid out again and
-  passed with the figures of the table.
+- `bz_glb`, `bz_feed` and `bz_ppu` have no layout under the present port
+  delays, because a layout of one design takes up to an hour on eight cores
+  and the largest detailed routes have to run one at a time. The blocks of
+  `bz_ppu` were laid out again and passed with the figures of the table.
 - The `bz_dma` parent has no layout. Packed to 45%, its first attempt under
   the present port delays still had overflow in global routing after 25 of
   its 30 congestion iterations, where the run was stopped unfinished
-  (Implementation, "Parents"). Its read-buffer macros now keep 6 um at their
+  (Implementation, "Misses"). Its read-buffer macros now keep 6 um at their
   pin edges, which no layout has tried yet.
-- The `bz_arr` parent has no layout. Its row stages now offer halves, beats
-  and configurations to the PEs from registers with a flag per PE, which
-  removed the path of its first attempt from a row stage's queue through the
-  ID compare into a PE. The output registers took `bz_arr` from 38,098 to
-  42,209 cells before placement, past the 40,000 of one layout, so `make
-  pnr` refuses it. The row stages have to become blocks of their own
-  (Implementation, "Parents").
+- The `bz_arr` parent misses setup after two attempts. In the second, with
+  its row stages and PEs as blocks, the worst slack at WC after global
+  routing was -322.8 ps on 15 paths from the `rst_n` input to the `rst_n`
+  pins of the PEs, because the input is given 30% of the period after the
+  parent's late-clocked flip-flops and then crosses the die (Implementation,
+  "Misses"). Its detailed route passed 22.7 GB with four threads at a fifth
+  of its first iteration and was stopped. Registering `rst_n` once per row
+  in the parent, as the flush is, would end the input at flip-flops beside
+  the port, and the weight RAM's address check, which starts at the second
+  clock edge, may then have to start one edge later.
 - The DMA formal harness ties `i_abort` low, because its environment flushes
   only after an error report and would have to model the abort flush of
   `bz_cmd`. The abort cut is checked by the DMA unit bench and the top-level
   abort tests.
 - Timing of the full-size block is from before placement, because only the
-  reduced build is laid out, and its port delays assume a neighbouring clock
-  tree that only a top-level layout can confirm.
+  reduced build is laid out.
+- The hold budgets of the ports leave nothing for clock skew between units.
+  A sending unit is held to 20 ps after its own clock and a receiving unit
+  assumes 20 ps after its own, so two units compose only where the top-level
+  tree clocks their flip-flops together (Implementation, "Constraints"), and
+  no top-level layout has checked that.
 - The top-level netlist test runs two-state in Verilator with its own flop
   model (`dv/top/gls_dff.v`), because the PDK's flop primitive races there,
   so the check from X covers reset only (`make gls-top-reset`).
