@@ -513,6 +513,14 @@ the port delays of this release. The designs not listed did not pass
      - +198.9 ps, +49.8 ps
      - +572.9 ps, +4.8 ps
      - pass
+   * - ``bz_feed``
+     - 28,730
+     - 24,591 um2
+     - 0 of 31,641
+     - 0
+     - +193.5 ps, +38.6 ps
+     - +792.5 ps, +11.5 ps
+     - pass
    * - ``bz_noc``
      - 39,707
      - 13,546 um2
@@ -583,7 +591,7 @@ Misses
 
 ``bz_arr`` misses setup after two attempts under these port delays, the
 first attempt of ``bz_dma`` did not get through global routing, and
-``bz_ppu`` has not been laid out under them. The first attempt of
+``bz_glb`` and ``bz_ppu`` have not been laid out under them. The first attempt of
 ``bz_seq`` was stopped unfinished in detailed routing, and its second is in
 the table.
 
@@ -630,7 +638,8 @@ recorded peaks are 10.9 GB for ``bz_dma_wr``, 10.7 GB for ``bz_cmd``,
 done ("Misses"). With two threads on two cores the whole flow, synthesis to
 sign-off, took 12 minutes for ``bz_csr``, 7 for ``bz_ppu_lane`` and 52 for
 ``bz_pe``, and with four threads from global routing on 23 minutes for
-``bz_noc_row`` and 44 for ``bz_seq``. On eight cores, with two threads up to
+``bz_noc_row``, 44 for ``bz_seq`` and 52 for ``bz_feed``, whose detailed
+route peaked at 13.5 GB. On eight cores, with two threads up to
 clock tree synthesis, four from global routing on and two designs routed
 side by side, it took 49 minutes for ``bz_dma_rd_data``, 69 for
 ``bz_dma_wr``, 55 for ``bz_cmd`` and 57 for ``bz_ppu_pool``, of which the

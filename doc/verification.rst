@@ -1101,8 +1101,11 @@ and the registered idle of ``bz_arr``. On commit ``a1ee542``, which has them,
 the 68 seeded top-level tests on seed 1001 in 8 minutes. Every run passed
 except the known failure ``top_conv_ce2_s7``, which stopped as it does in
 ``make test``, with no AXI beat for 200,000 cycles. The longest run,
-``top_fc_wide``, took 176 seconds. Seeds 1002 and up and the unit tests have
-not been run on this RTL.
+``top_fc_wide``, took 176 seconds. The same command on the RTL of this
+release, with the registered flush of ``bz_arr`` and the row stage's output
+register, made 71 runs of the 71 seeded top-level tests on seed 1001 in
+about 11 minutes, and again every run passed except ``top_conv_ce2_s7``.
+Seeds 1002 and up and the unit tests have not been run on this RTL.
 
 The woven tests were run on the RTL of commit ``4687bb3``, whose row stage
 offers configurations, halves and beats to its PEs from registers with one

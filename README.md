@@ -172,6 +172,7 @@ these constraints and the present RTL.
 | `bz_cmd` | 30,552 | 10,830 | +145.4 / +34.6 | +656.6 / +24.9 | pass |
 | `bz_dma_rd_data` (block of `bz_dma`) | 21,349 | 6,803 | +106.0 / +59.9 | +462.8 / +36.8 | pass |
 | `bz_dma_wr` (block of `bz_dma`) | 26,866 | 15,987 | +198.9 / +49.8 | +572.9 / +4.8 | pass |
+| `bz_feed` | 28,730 | 24,591 | +193.5 / +38.6 | +792.5 / +11.5 | pass |
 | `bz_noc` | 39,707 | 13,546 | +409.6 / +31.8 | +850.7 / +20.3 | pass |
 | `bz_pe` (block of `bz_arr`) | 24,272 | 9,187 | +326.5 / +39.8 | +848.4 / +7.7 | pass, second attempt |
 | `bz_noc_row` (block of `bz_arr`) | 11,111 | 4,069 | +426.8 / +31.8 | +914.7 / +26.3 | pass |
@@ -180,9 +181,8 @@ these constraints and the present RTL.
 | `bz_ppu_pool` (block of `bz_ppu`) | 24,326 | 11,779 | +256.5 / +25.9 | +809.6 / +4.8 | pass |
 
 The first attempt of the `bz_dma` parent did not get through global
-routing, the `bz_arr` parent misses setup on its reset input, and `bz_glb`,
-`bz_feed` and `bz_ppu` have not been laid out under these constraints (known
-issues).
+routing, the `bz_arr` parent misses setup on its reset input, and `bz_glb`
+and `bz_ppu` have not been laid out under these constraints (known issues).
 
 ## Known issues
 
@@ -206,9 +206,9 @@ issues).
   +shape=63,30,16,22,5,1,3,1,0,0,0 +fold=2,8,10,12,3`). The row stage before
   its output register took the same 13,884 cycles. The cause has not been
   traced, and no test bounds the cycles of woven passes.
-- `bz_glb`, `bz_feed` and `bz_ppu` have no layout under the present port
-  delays, because a layout of one design takes up to an hour on eight cores
-  and the largest detailed routes have to run one at a time. The blocks of
+- `bz_glb` and `bz_ppu` have no layout under the present port delays,
+  because a layout of one design takes up to an hour on eight cores and the
+  largest detailed routes have to run one at a time. The blocks of
   `bz_ppu` were laid out again and passed with the figures of the table.
 - The `bz_dma` parent has no layout. Packed to 45%, its first attempt under
   the present port delays still had overflow in global routing after 25 of
@@ -272,10 +272,11 @@ issues).
   `bz_cmd` and `bz_dma`, because only seed 1001 of the top-level tests and
   `top_smoke` on the netlist were run again (the netlist build of
   `top_random_small_s1` ran out of memory beside the layouts).
-- `make synth`, `make coverage`, the gate-level runs and the seed runs of
-  `make regress` predate the row stage's output register, because the
-  layouts left no memory for them. On the present RTL only `make test`, the
-  mutant rows of the row stage and five seeds of the woven tests were run.
+- `make synth`, `make coverage` and the gate-level runs predate the row
+  stage's output register and the registered flush of `bz_arr`, because the
+  layouts left no memory for them. On the present RTL `make test`, the CI
+  share of the mutant rows, five seeds of the woven tests and seed 1001 of
+  the top-level seed runs were run (Verification, "Further seeds").
 - The `eqy` proof of mutant M67 covers four columns, because the 16-column
   unit has not been run through `eqy`.
 - The mutant runner is two scripts of 672 lines together, because the fault
