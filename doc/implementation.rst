@@ -590,9 +590,10 @@ Misses
 ~~~~~~
 
 ``bz_arr`` misses setup after two attempts under these port delays, the
-first attempt of ``bz_dma`` did not get through global routing, and
-``bz_glb`` and ``bz_ppu`` have not been laid out under them. The first attempt of
-``bz_seq`` was stopped unfinished in detailed routing, and its second is in
+first attempt of ``bz_dma`` did not get through global routing, the first
+attempt of ``bz_glb`` was stopped unfinished in detailed routing, and
+``bz_ppu`` has not been laid out under them. The first attempt of ``bz_seq``
+was stopped unfinished in detailed routing as well, and its second is in
 the table.
 
 - The second attempt of ``bz_arr`` places 16 PE and four row-stage
@@ -616,6 +617,12 @@ the table.
   registers and are blocks of their own, and the flush is registered once
   per row (Network on chip note, "Row stage" and "Flush and idle"), which
   removed that path and the path from ``i_flush`` into the PEs.
+- The first attempt of ``bz_glb`` (34,586 cells before placement) had
+  +297.0 ps of setup slack at ``WC`` after global routing and one hold path
+  at -5.4 ps at ``BC``, from a write-data register to the write-data pin of
+  a bank macro, which the hold repair after detailed routing would have to
+  close. Its detailed route peaked at 17.7 GB with four threads and was
+  stopped in its third iteration with 2,521 violations left.
 - The first attempt of ``bz_dma``, packed to 45%, had +54.3 ps at ``WC``
   after clock tree synthesis, and its global route still overflowed after 25
   of its 30 congestion iterations, where the run was stopped unfinished. Its

@@ -181,8 +181,9 @@ these constraints and the present RTL.
 | `bz_ppu_pool` (block of `bz_ppu`) | 24,326 | 11,779 | +256.5 / +25.9 | +809.6 / +4.8 | pass |
 
 The first attempt of the `bz_dma` parent did not get through global
-routing, the `bz_arr` parent misses setup on its reset input, and `bz_glb`
-and `bz_ppu` have not been laid out under these constraints (known issues).
+routing, the `bz_arr` parent misses setup on its reset input, the first
+attempt of `bz_glb` was stopped unfinished in detailed routing, and `bz_ppu`
+has not been laid out under these constraints (known issues).
 
 ## Known issues
 
@@ -206,10 +207,14 @@ and `bz_ppu` have not been laid out under these constraints (known issues).
   +shape=63,30,16,22,5,1,3,1,0,0,0 +fold=2,8,10,12,3`). The row stage before
   its output register took the same 13,884 cycles. The cause has not been
   traced, and no test bounds the cycles of woven passes.
-- `bz_glb` and `bz_ppu` have no layout under the present port delays,
-  because a layout of one design takes up to an hour on eight cores and the
-  largest detailed routes have to run one at a time. The blocks of
-  `bz_ppu` were laid out again and passed with the figures of the table.
+- `bz_glb` and `bz_ppu` have no finished layout under the present port
+  delays, because a layout of one design takes up to an hour on eight cores
+  and the largest detailed routes have to run one at a time. The first
+  attempt of `bz_glb` was stopped in the third iteration of detailed routing
+  with 2,521 violations left. After global routing it had +297.0 ps of setup
+  slack at WC and one hold path at -5.4 ps at BC, from a write-data register
+  to a bank macro (Implementation, "Misses"). The blocks of `bz_ppu` were
+  laid out again and passed with the figures of the table.
 - The `bz_dma` parent has no layout. Packed to 45%, its first attempt under
   the present port delays still had overflow in global routing after 25 of
   its 30 congestion iterations, where the run was stopped unfinished
