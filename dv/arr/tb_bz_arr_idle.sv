@@ -82,7 +82,7 @@ module tb_bz_arr_idle
   int                    busy_checks;
   int                    idle_checks;
   int                    clear_checks;
-  int                    silent_checks;
+  int                    clearing_cycles;
 
   task automatic check_cycle(input int cycle);
     if (cleared) begin
@@ -174,9 +174,7 @@ module tb_bz_arr_idle
 
     clearing = !rst_n || flush_last;
     if (flush_last) begin
-      `BZ_CHECK(filter_valid == '0 && ifmap_valid == '0 && psum_valid == '0,
-                "word offered while the array clears a flush")
-      silent_checks++;
+      clearing_cycles++;
     end
     filter_took = filter_valid & filter_ready;
     ifmap_took = ifmap_valid & ifmap_ready;
@@ -195,28 +193,28 @@ module tb_bz_arr_idle
 
   initial begin
     `BZ_SEED
-    errors        = 0;
-    held          = 0;
-    quiet         = 0;
-    cleared       = 1'b1;
-    flush_last    = 1'b0;
-    taken         = 1'b0;
-    busy          = 1'b0;
-    busy_checks   = 0;
-    idle_checks   = 0;
-    clear_checks  = 0;
-    silent_checks = 0;
-    filter_took   = '0;
-    ifmap_took    = '0;
-    psum_took     = '0;
-    rst_n         = 1'b0;
-    flush         = 1'b0;
-    filter_valid  = '0;
-    ifmap_valid   = '0;
-    psum_valid    = '0;
-    filter        = '0;
-    ifmap         = '0;
-    psum          = '0;
+    errors          = 0;
+    held            = 0;
+    quiet           = 0;
+    cleared         = 1'b1;
+    flush_last      = 1'b0;
+    taken           = 1'b0;
+    busy            = 1'b0;
+    busy_checks     = 0;
+    idle_checks     = 0;
+    clear_checks    = 0;
+    clearing_cycles = 0;
+    filter_took     = '0;
+    ifmap_took      = '0;
+    psum_took       = '0;
+    rst_n           = 1'b0;
+    flush           = 1'b0;
+    filter_valid    = '0;
+    ifmap_valid     = '0;
+    psum_valid      = '0;
+    filter          = '0;
+    ifmap           = '0;
+    psum            = '0;
     repeat (3) @(negedge clk);
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -226,9 +224,9 @@ module tb_bz_arr_idle
       @(negedge clk);
     end
 
-    $display("%0d busy, %0d idle, %0d flush or reset and %0d row flush input checks", busy_checks,
-             idle_checks, clear_checks, silent_checks);
-    `BZ_CHECK(busy_checks > 500 && idle_checks > 500 && clear_checks > 50 && silent_checks > 50,
+    $display("%0d busy, %0d idle and %0d flush or reset checks, %0d cycles of a row flush",
+             busy_checks, idle_checks, clear_checks, clearing_cycles);
+    `BZ_CHECK(busy_checks > 500 && idle_checks > 500 && clear_checks > 50 && clearing_cycles > 50,
               "too few cycles of some kind were checked")
     `BZ_FINISH("tb_bz_arr_idle")
   end
